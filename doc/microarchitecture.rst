@@ -1,0 +1,236 @@
+Microarchitecture
+=================
+
+This guide describes the units inside the engine and the protocols between
+them. What software sees is in the interface specification
+(``interface.rst``). All widths, opcodes and field positions named here are
+defined once in ``rtl/isk_defs.vh``.
+
+Values and registers
+--------------------
+
+A field value is a little-endian sequence of 64-bit words. Every job slot has
+32 registers of up to 9 words (576 bits). A micro-op that names a modulus
+(``msel``: p or n) works on ``nw`` words, the word count of that modulus in the
+job's context, and every register it reads or writes is taken over exactly
+``nw`` words. A beat is 256 bits (4 words), so a value of ``nw`` words is
+``ceil(nw/4)`` beats. A writer writes all ``ceil(nw/4)`` beats and zeroes the
+words from ``nw`` to the end of its last beat. A reader reads the same beats
+and ignores any words from ``nw`` up. Words in beats above ``ceil(nw/4)`` are
+never read.
+
+Job flow
+--------
+
+``isk_ring`` allocates a slot, has ``isk_dma`` fetch the descriptor into the
+slot's descriptor buffer and presents jobs to ``isk_seq`` on the start port,
+at most one per cycle, each ring's jobs in ring order. ``isk_ring`` also holds
+back a CTX_LOAD until every older job of its ring has completed, and holds
+back every younger job of the ring until the CTX_LOAD has completed.
+
+``isk_seq`` decodes the opcode and checks it against the build (BAD_OPCODE),
+then checks the context: a CTX_LOAD needs the context neither LOADING nor
+referenced by any job (otherwise CTX_BUSY); every other opcode needs the
+context VALID (otherwise CTX_INVALID). A rejected job takes no reference and
+changes no context state; it is reported done at once with its status. An
+accepted job increments the context's reference count (``ref_inc``); an
+accepted CTX_LOAD also sends ``load_begin``, which sets the context LOADING and
+increments its load generation. When the job is done ``isk_seq`` sends
+``ref_dec`` for a job that took a reference, and for a CTX_LOAD also
+``load_end`` with ``ok`` set when the status is OK. ``load_end`` sets the
+context VALID when ``ok`` is set and INVALID otherwise.
+
+A job is done when its program has ended or been killed and none of its
+micro-ops is in flight in any unit. ``isk_seq`` then reports
+``job_done`` (slot, status) to ``isk_ring``, at most one per cycle. A kill
+(``kill_valid`` with a slot mask, from a ring abort) stops issue for every
+running job in the mask and sets its status to ABORTED. A unit completion with
+a nonzero status kills its job with that status, unless the job already has a
+nonzero status.
+
+Micro-op issue
+--------------
+
+``isk_seq`` has three issue ports: MUL (``isk_mmul``), ALU (``isk_alu``) and
+AUX. The AUX port has one valid per target unit (``isk_dma``, ``isk_ctx``,
+``isk_pre``, ``isk_scal`` and, in build F, ``isk_key``) and one shared
+payload. A port transfers when valid and ready are both high; ready does not
+depend on valid. Every issued micro-op carries the job's slot, the job's
+context, ``nw`` of its modulus, its operation, resolved register numbers
+(index modes already applied), ``msel`` and the immediate.
+
+Each unit reports every accepted micro-op exactly once on its completion port
+(``done``): slot, status, and for flag writers the flag mask and values, and
+for NEXTD the digit index. A unit reports ``done`` no earlier than the cycle in
+which its last operand-memory write is granted, and for a STORE no earlier
+than the B response of its last write. ``isk_seq`` counts micro-ops in flight
+per job and decrements the count for every ``done``.
+
+Operand memory protocol
+-----------------------
+
+``isk_opm`` has one requester port per unit and direction. A request carries
+slot, register, beat, write data (write ports only) and ``final``. The request
+is held until ``ready``; ready may depend on valid. Read data returns on the
+port's response bus exactly ``ISK_OPM_RD_LAT`` cycles after the grant cycle,
+with ``rsp_valid``. Register r lives in bank r mod 4. A bank grants one access
+per cycle; writes win over reads, and round-robin order applies within the
+writes and within the reads. Each bank reports every granted request with
+``final`` set on its event port in the grant cycle (valid, write, slot,
+register).
+
+A writer sets ``final`` on the last beat of a micro-op's destination write. A
+reader sets ``final`` on the last beat of each source it reads for a micro-op.
+When both sources of a micro-op name the same register, the unit reads it
+once and sets ``final`` once.
+
+Scoreboard
+----------
+
+Per job, ``isk_seq`` keeps a pending-write bit per register, a pending-read
+count per register (two bits), a pending bit for the flags, a pending bit per
+digit stream and a written mask. At issue it sets the pending-write bit of the
+destination, adds one to the pending-read count of every distinct source, sets
+the flag pending bit for a flag writer and the stream pending bit for a
+recoding. A write event clears the pending-write bit; a read event subtracts
+one from the count; a ``done`` with a flag mask clears the flag pending bit; a
+``done`` of a recoding clears the stream pending bit.
+
+A micro-op may issue when none of its sources has a pending write, its
+destination has no pending write and a pending-read count of zero, none of its
+sources has a full pending-read count, it writes flags only while the flag
+pending bit is clear, and its unit is ready. A control micro-op that reads
+flags waits for the flag pending bit; NEXTD waits for its stream's pending
+bit. The issue window is the next four micro-ops in program order and never
+reaches past a control micro-op. A micro-op in the window may issue ahead of
+an older one only when neither reads or writes a register that the other
+writes and neither writes a register the other reads.
+
+Micro-op word
+-------------
+
+==========  =======  ==========================================================
+Field       Bits     Meaning
+==========  =======  ==========================================================
+op          47:42    operation
+dst         41:37    destination register
+srca        36:32    first source register
+srcb        31:27    second source register
+msel        26       modulus: 0 p, 1 n
+xmode       25:24    index mode: 0 none, 1 add stream 0 index, 2 add stream 1
+                     index (to srca; to the field number times two for CLD)
+imm         23:0     immediate, by operation
+==========  =======  ==========================================================
+
+Control micro-ops
+~~~~~~~~~~~~~~~~~
+
+Control micro-ops run inside ``isk_seq`` and occupy no issue port.
+
+=====  ==================================================================
+Op     Effect
+=====  ==================================================================
+NOP    nothing
+END    ends the program; the status stays as set (OK by default)
+JMP    jump to imm[10:0]
+BR     jump to imm[10:0] when flag imm[14:12] is set (clear when imm[15])
+BRX    jump to imm[10:0] when condition imm[19:16] holds (fails when
+       imm[15]): a-class 0, a-class -3, a-class generic, full build,
+       descriptor flag MOD_N
+CALL   push the next address and jump to imm[10:0] (four-entry stack)
+RET    pop and jump
+LDCNT  set loop counter imm[12] to: imm[11:0] (source 0), ``nw`` of msel
+       (source 1) or the bit length of msel (source 2), source in imm[15:13]
+LOOP   decrement counter imm[12]; jump to imm[10:0] when the result is not
+       zero
+FAIL   set the status to imm[3:0] and end the program
+SETF   flags = (flags & ~imm[7:0]) | (imm[15:8] & imm[7:0])
+SYNC   wait until none of the job's micro-ops is in flight
+=====  ==================================================================
+
+ALU micro-ops
+~~~~~~~~~~~~~
+
+All ALU operations work over ``nw`` words of the modulus ``m`` selected by
+``msel``. Modular operations take fully reduced inputs and give fully reduced
+results.
+
+=====  =============================  ===============================
+Op     Result                         Flags
+=====  =============================  ===============================
+MADD   dst = (a + b) mod m
+MSUB   dst = (a - b) mod m
+MHALF  dst = a / 2 mod m
+CMP    none                           EQ a = b, LT a < b, ZERO a = 0
+MSML   dst = k a mod m, k = 2, 3, 4
+       or 8 for imm[1:0] = 0..3
+ADD    dst = a + b (plain)            CARRY out of word nw-1
+SUB    dst = a - b (plain)            LT borrow, ZERO result zero
+SHR    dst = a >> 1 (plain)
+COPY   dst = a
+SEL    dst = imm[8] ? a : b
+MNEG   dst = (m - a) mod m
+SETI   dst = imm (zero-extended)
+CMPM   none                           EQ a = m, LT a < m, ZERO a = 0
+=====  =============================  ===============================
+
+The flags an ALU micro-op writes are exactly those in its row; the others keep
+their values.
+
+Multiplier micro-op
+~~~~~~~~~~~~~~~~~~~
+
+MMUL computes dst = a b R^-1 mod m with R = 2^(64 nw), for fully reduced a and
+b, and writes a fully reduced result.
+
+AUX micro-ops
+~~~~~~~~~~~~~
+
+======  ======  ===============================================================
+Op      Unit    Effect
+======  ======  ===============================================================
+LOAD    dma     dst = descriptor operand imm[1:0], part imm[3:2] (0 whole,
+                1 first half, 2 second half of the operand's bytes), kind
+                imm[5:4]: 0 element of nw words (a nonzero byte above nw words
+                is RANGE), 1 digest (the leftmost min(L, ceil(bitlen(n)/8))
+                bytes; L goes to isk_scal), 2 raw (up to 9 words). An odd
+                length with a half part is RANGE. A bus error is BUS_ERROR.
+STORE   dma     writes srca as a big-endian string of ceil(bitlen(m)/8) bytes
+                at the result address plus imm[3:0] times that length
+CLD     ctx     dst = context field imm[5:0] of the job's context
+CST     ctx     context field imm[5:0] of the job's context = srca
+PRE     pre     imm[3:0] = 0 MODCHK: srca holds a modulus for msel; checks it
+                (odd, 160 to 521 bits for p, 160 bits to bitlen(p) + 1 for n),
+                writes the modulus table entry (m, m', nw, bit length) and
+                dst = R mod m; failure is CTX_PARAM. 1 ACLASS: srca holds a;
+                classifies it against p (0, p - 3, other) and writes the
+                context's a-class
+SCAL    scal    imm[3:0] = 0 DIGEST: dst = (srca >> shift) reduced once mod n.
+                1 RANGE: srca must be 1..n-1, else SIG_INVALID. 2 WNAF: recode
+                srca into stream imm[4] with width imm[7:5]. 3 FIXED: recode
+                srca into unsigned windows of imm[7:5] bits over bitlen(m).
+                4 NEXTD: next digit of stream imm[4], most significant first
+======  ======  ===============================================================
+
+NEXTD completes with flags DZERO (digit zero), DSIGN (digit negative) and DEND
+(no digit left) and with the stream's index: (|d| - 1) / 2 for a wNAF stream
+and d for a fixed-window stream. The index is what BR, MMUL and CLD use in
+index modes 1 and 2.
+
+A wNAF stream of a scalar below n holds exactly bitlen(n) + 1 digits, so two
+streams recoded from scalars mod n stay aligned digit by digit. A fixed-window
+stream holds ceil(bitlen(m) / w) digits.
+
+Context store
+-------------
+
+``isk_ctx`` keeps, per context, the state (INVALID, LOADING, VALID), a
+reference count, a load generation, the a-class, the modulus table entries
+for p and n (m, m', nw, bit length) in flops with four registered read ports,
+and the constant store. The constant store has 64 fields of 576 bits per
+context: the named fields of ``ISK_CF_*`` and, from field 32, the G table as
+(x, y) pairs, x of entry k at 32 + 2k and y at 33 + 2k.
+
+The multiplier lanes keep the modulus per phase under a tag of context,
+modulus select and load generation, so a reloaded context is never served
+from a stale copy.
