@@ -136,7 +136,7 @@ JMP    jump to imm[10:0]
 BR     jump to imm[10:0] when flag imm[14:12] is set (clear when imm[15])
 BRX    jump to imm[10:0] when condition imm[19:16] holds (fails when
        imm[15]): a-class 0, a-class -3, a-class generic, full build,
-       descriptor flag MOD_N
+       descriptor flag MOD_N, descriptor flag Y_ODD
 CALL   push the next address and jump to imm[10:0] (four-entry stack)
 RET    pop and jump
 LDCNT  set loop counter imm[12] to: imm[11:0] (source 0), ``nw`` of msel
@@ -193,7 +193,9 @@ LOAD    dma     dst = descriptor operand imm[1:0], part imm[3:2] (0 whole,
                 1 first half, 2 second half of the operand's bytes), kind
                 imm[5:4]: 0 element of nw words (a nonzero byte above nw words
                 is RANGE), 1 digest (the leftmost min(L, ceil(bitlen(n)/8))
-                bytes; L goes to isk_scal), 2 raw (up to 9 words). An odd
+                bytes; L goes to isk_scal), 2 raw (up to 9 words), 3
+                signature component (as 0, but a nonzero byte above nw words
+                is SIG_INVALID). An odd
                 length with a half part is RANGE. A bus error is BUS_ERROR.
 STORE   dma     writes srca as a big-endian string of ceil(bitlen(m)/8) bytes
                 at the result address plus imm[3:0] times that length

@@ -58,6 +58,7 @@
 
 // Descriptor flag bits
 `define ISK_DFLAG_MOD_N 0
+`define ISK_DFLAG_Y_ODD 1
 
 // Completion record fields (bit positions in the 128-bit record)
 `define ISK_CPL_TAG 63:0
@@ -220,6 +221,7 @@
 `define ISK_XCOND_ACLASS_GEN 4'd2
 `define ISK_XCOND_FULL_BUILD 4'd3
 `define ISK_XCOND_MOD_N 4'd4
+`define ISK_XCOND_Y_ODD 4'd5
 
 // LOAD immediate fields
 `define ISK_LD_OPND 1:0
@@ -231,6 +233,7 @@
 `define ISK_LD_KIND_ELEM 2'd0
 `define ISK_LD_KIND_DIGEST 2'd1
 `define ISK_LD_KIND_RAW 2'd2
+`define ISK_LD_KIND_SIG 2'd3
 
 // STORE immediate fields
 `define ISK_ST_ELEM 3:0

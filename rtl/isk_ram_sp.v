@@ -12,4 +12,116 @@ module isk_ram_sp #(
     output wire [ WIDTH-1:0] rdata
 );
 
+`ifdef ISK_ASAP7_MACROS
+
+  // Select the platform macro
+  generate
+    if (DEPTH == 256 && WIDTH == 256) begin : g_256x256
+      fakeram7_256x256 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 128 && WIDTH == 64) begin : g_128x64
+      fakeram7_128x64 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 64 && WIDTH == 256) begin : g_64x256
+      fakeram7_64x256 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 2048 && WIDTH == 39) begin : g_2048x39
+      fakeram7_2048x39 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 256 && WIDTH == 32) begin : g_256x32
+      fakeram7_256x32 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 256 && WIDTH == 34) begin : g_256x34
+      fakeram7_256x34 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 64 && WIDTH == 21) begin : g_64x21
+      fakeram7_64x21 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 64 && WIDTH == 25) begin : g_64x25
+      fakeram7_64x25 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 64 && WIDTH == 28) begin : g_64x28
+      fakeram7_64x28 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else begin : g_no_macro
+      // Stop elaboration: the platform has no macro of this size.
+      isk_ram_sp_error_no_macro_for_this_size u_error ();
+    end
+  endgenerate
+
+`else
+
+  // Behavioral model
+  // verilog_lint: waive unpacked-dimensions-range-ordering
+  reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
+  reg [WIDTH-1:0] rdata_reg;
+
+  always @(posedge clk) begin
+    if (en) begin
+      if (we) begin
+        mem_reg[addr] <= wdata;
+      end else begin
+        rdata_reg <= mem_reg[addr];
+      end
+    end
+  end
+
+  assign rdata = rdata_reg;
+
+`endif
+
 endmodule
