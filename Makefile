@@ -4,19 +4,60 @@ SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
+YOSYS ?= yosys
+SLANG ?= slang
 VL_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/model \
 	-CFLAGS -O1 -LDFLAGS -lcrypto --x-assign unique --x-initial unique
 REF_SRC := dv/model/isk_ref_pkg.sv dv/model/isk_ref.c
-RTL_V := $(shell sed -n 's/^rtl\//rtl\//p' rtl/isk_v.f)
+BUILDS := v
+TOP_v := isk_top_v
 
-.PHONY: all lint test elab ucode clean
+# unit and top-level test targets add themselves to TESTS
+TESTS :=
+
+.PHONY: all lint test elab clean
 
 all: lint test elab
 
-include $(wildcard dv/unit/*/unit.mk)
+include $(sort $(wildcard dv/unit/*/unit.mk))
 include $(wildcard dv/top/top.mk)
+include $(wildcard dv/formal/*/formal.mk)
 include $(wildcard syn/syn.mk)
 include $(wildcard dv/mutants/mutants.mk)
+
+# Lint every shipped build with Verilator -Wall and slang
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@echo "lint: build $* with verilator -Wall"
+	$(VERILATOR) --lint-only -Wall -f rtl/isk_$*.f rtl/lint/isk_lint.vlt --top-module $(TOP_$*)
+	@echo "lint: build $* with slang"
+	$(SLANG) -q -f rtl/isk_$*.f --top $(TOP_$*)
+	@echo "lint: build $* clean"
+
+# Elaborate every build in Yosys and reject latches, loops and bad nets
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: build $* in yosys"
+	$(YOSYS) -q -l $(BUILD)/elab/isk_$*.log -p "read_slang -f rtl/isk_$*.f --top $(TOP_$*); \
+		hierarchy -check -top $(TOP_$*); proc; flatten; opt_clean; \
+		select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+		check -assert -noinit"
+	@echo "elab: build $* has no latch, loop, undriven or multiply driven net"
+
+# Run every test, keep going past failures, then total the results
+test:
+	@mkdir -p $(BUILD)/logs
+	@rm -f $(BUILD)/logs/*.log
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(TESTS))) || true
+	@dv/test_summary.sh $(BUILD)/logs $(TESTS)
+
+$(BUILD)/logs/%.log:
+	@echo "test: $* started"
+	@$(MAKE) --no-print-directory $* > $@ 2>&1; echo "exit $$?" >> $@
+	@echo "test: $* finished: $$(grep -E '^[A-Za-z]*:? *[0-9]+ passed, [0-9]+ failed' $@ | tail -1)"
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,180 @@
+Design review
+=============
+
+The architecture was reviewed before design work by working concrete cases
+through it: operations that meet on the same state, full queues, errors and
+resets in mid-operation, and the cycle and storage budgets. A second review
+of the plan against the requirements followed. Each row below is one fault
+that was shown with a failing case, the fix now in the design, and the test
+or run that covers it. Severity is high when the fault corrupts a result,
+accepts an invalid signature, hangs or misses a required target.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A branch after a compare used the previous compare's flags, so a
+       signature check could flip. The same held for a digit read after a
+       recoding.
+     - high
+     - Flag and digit-stream pending bits; control micro-ops wait on them.
+     - ``test-seq`` (flag and stream waits) and the ``isk_seq`` checker
+       assertion that no branch resolves with the flags pending
+   * - 2
+     - A multiplication waiting in a lane's operand buffer read a register
+       that a younger ALU micro-op had already overwritten. A store held
+       behind AXI backpressure had the same hazard.
+     - high
+     - Pending-read counts per register, cleared at the read grant; a
+       writer waits for a zero count.
+     - ``test-seq`` (held operand read, then a writer of the source)
+   * - 3
+     - A lane reused P-256's modulus after its context was reloaded with
+       secp256k1, so the load itself computed with the old p.
+     - high
+     - The lane's modulus tag carries the context's load generation.
+     - ``test-mmul`` (generation change between products) and the
+       top-level reload test
+   * - 4
+     - Sixteen verifies, a CTX_LOAD and an ECDH on one ring: the load
+       started while the verifies held the context and was rejected.
+     - high
+     - A CTX_LOAD starts only after every older job of its ring completed.
+     - ``test-ring`` fence case and the top-level fence test
+   * - 5
+     - An abort freed a slot with its descriptor read outstanding, and the
+       late beats landed in another ring's descriptor.
+     - high
+     - A slot is freed only after its descriptor read's last beat.
+     - ``test-ring`` abort with a delayed descriptor read
+   * - 6
+     - The digest shift ignored the digest length, so a 64-byte digest on
+       P-521 was shifted by 7.
+     - high
+     - Shift by max(0, 8 min(L, ceil(bitlen(n)/8)) - bitlen(n)).
+     - ``test-scal`` digest cases and ``test-ucode`` digest lengths
+   * - 7
+     - A CTX_LOAD and a younger verify were both fetched before the opcode
+       was known, and the verify ran on the old curve.
+     - high
+     - The fence is enforced at job start, with jobs of a ring starting in
+       ring order.
+     - ``test-ring`` fence case
+   * - 8
+     - Same case as 3, found independently.
+     - high
+     - As 3.
+     - As 3
+   * - 9
+     - r = x + p - n passed the second compare, (r + n) mod p = x, and was
+       accepted although OpenSSL rejects it.
+     - high
+     - The second compare runs only when r + n < p, tested as r < p - n;
+       with n > p an r not below p is invalid.
+     - ``test-ucode`` forged cases
+   * - 10
+     - A bus error or abort during a CTX_LOAD left the context LOADING, so
+       every later job failed until reset.
+     - high
+     - A load that ends without success leaves its context INVALID.
+     - ``test-ctx`` load end without success
+   * - 11
+     - A key written by key generation during a zeroize walk stayed valid
+       with zero words.
+     - medium
+     - Key writes wait while the walker runs.
+     - Not built yet (build F)
+   * - 12
+     - An even blinded scalar cannot be recoded into odd digits.
+     - medium
+     - Add n when even, by constant-time select.
+     - Not built yet (build F)
+   * - 13
+     - The lane's m_i loop did not close in six phases at N <= 4.
+     - high
+     - m_i on a side path from the previous resolved low word.
+     - ``test-mmul`` back-to-back steps at every N, and ``syn-lane``
+   * - 14
+     - A queueing estimate gave 60% lane use at 192 bits and thin margin at
+       P-256.
+     - high
+     - Four-entry issue window, fused small multiples, pending writes
+       cleared at the write grant, the latency budget, and interleaving of
+       the inversion chain.
+     - ``perf``
+   * - 15
+     - Unpacked wNAF digits for 16 jobs needed 84 kbit against 20 kbit.
+     - high
+     - Packed wNAF streams of 640 bits.
+     - ``test-scal`` recoding at 521 bits
+   * - 16
+     - Same case as 2, found independently.
+     - high
+     - As 2.
+     - As 2
+   * - 17
+     - The context-load table build needed about 75 live values against
+       32 registers.
+     - high
+     - Batches of affine conversions, each with one inversion, stored out
+       at once.
+     - ``test-ucode`` context loads with the table checked
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 18
+     - A store held behind backpressure and a multiplication both read r5;
+       the multiplication's read cleared a single pending-read bit, and a
+       younger write overwrote r5 before the store read it.
+     - high
+     - Two-bit pending-read counts; a writer waits for zero and a reader
+       stalls at a full count.
+     - ``test-seq`` (two readers, then a writer)
+   * - 19
+     - A CTX_LOAD rejected as CTX_BUSY still decremented the context's
+       count at completion, and a literal reading of the failure rule set
+       an in-use context INVALID.
+     - high
+     - A job decrements only a reference it took, and only a load that
+       started changes the context state.
+     - ``test-seq`` start rejects and ``test-ctx``
+   * - 20
+     - On secp256k1, r + n overflows four words, so the sum wraps below p
+       and a crafted r = x + 2^256 - n is accepted.
+     - high
+     - Compare r with p - n (stored at context load) instead of forming
+       r + n.
+     - ``test-ucode`` forged secp256k1 case
+   * - 21
+     - A zeroize during an s_key message leaves a partly erased key marked
+       valid.
+     - medium
+     - A message in progress at zeroize is discarded to its last word
+       without writing or setting valid.
+     - Not built yet (build F); the rule is in the test plan
+   * - 22
+     - Build F's blinded k P returns (k + n) P on curves where n is not the
+       order of P.
+     - medium
+     - Build F runs the raw k P command on the variable-time path, whose
+       scalar is public.
+     - Not built yet (build F); the rule is in the test plan
