@@ -6,55 +6,441 @@ module isk_pre (
     input wire rst_n,
 
     // micro-op issue
-    input  wire                        s_uop_valid,
-    output wire                        s_uop_ready,
-    input  wire [    `ISK_SLOT_W-1:0]  s_uop_slot,
-    input  wire [     `ISK_CTX_W-1:0]  s_uop_ctx,
-    input  wire [      `ISK_NW_W-1:0]  s_uop_nw,
-    input  wire [ `ISK_UOP_OP_W-1:0]   s_uop_op,
-    input  wire [`ISK_REG_IDX_W-1:0]   s_uop_dst,
-    input  wire [`ISK_REG_IDX_W-1:0]   s_uop_srca,
-    input  wire                        s_uop_msel,
-    input  wire [`ISK_UOP_IMM_W-1:0]   s_uop_imm,
+    input  wire                      s_uop_valid,
+    output wire                      s_uop_ready,
+    input  wire [   `ISK_SLOT_W-1:0] s_uop_slot,
+    input  wire [    `ISK_CTX_W-1:0] s_uop_ctx,
+    input  wire [     `ISK_NW_W-1:0] s_uop_nw,
+    input  wire [ `ISK_UOP_OP_W-1:0] s_uop_op,
+    input  wire [`ISK_REG_IDX_W-1:0] s_uop_dst,
+    input  wire [`ISK_REG_IDX_W-1:0] s_uop_srca,
+    input  wire                      s_uop_msel,
+    input  wire [`ISK_UOP_IMM_W-1:0] s_uop_imm,
 
     // modulus table read port (p for the a-class)
-    output wire [ `ISK_CTX_W-1:0] m_mod_ctx,
-    output wire                   m_mod_msel,
-    input  wire [ `ISK_REG_W-1:0] m_mod_m,
+    output wire [`ISK_CTX_W-1:0] m_mod_ctx,
+    output wire                  m_mod_msel,
+    input  wire [`ISK_REG_W-1:0] m_mod_m,
 
     // modulus table and a-class writes
-    output wire                       m_mod_wr_valid,
-    output wire [   `ISK_CTX_W-1:0]   m_mod_wr_ctx,
-    output wire                       m_mod_wr_msel,
-    output wire [   `ISK_REG_W-1:0]   m_mod_wr_m,
-    output wire [`ISK_MPRIME_W-1:0]   m_mod_wr_mprime,
-    output wire [    `ISK_NW_W-1:0]   m_mod_wr_nw,
-    output wire [`ISK_BITLEN_W-1:0]   m_mod_wr_bitlen,
-    output wire                       m_aclass_wr_valid,
-    output wire [   `ISK_CTX_W-1:0]   m_aclass_wr_ctx,
-    output wire [`ISK_ACLASS_W-1:0]   m_aclass_wr_class,
+    output wire                     m_mod_wr_valid,
+    output wire [   `ISK_CTX_W-1:0] m_mod_wr_ctx,
+    output wire                     m_mod_wr_msel,
+    output wire [   `ISK_REG_W-1:0] m_mod_wr_m,
+    output wire [`ISK_MPRIME_W-1:0] m_mod_wr_mprime,
+    output wire [    `ISK_NW_W-1:0] m_mod_wr_nw,
+    output wire [`ISK_BITLEN_W-1:0] m_mod_wr_bitlen,
+    output wire                     m_aclass_wr_valid,
+    output wire [   `ISK_CTX_W-1:0] m_aclass_wr_ctx,
+    output wire [`ISK_ACLASS_W-1:0] m_aclass_wr_class,
 
     // operand memory
-    output wire                        m_rd_valid,
-    input  wire                        m_rd_ready,
-    output wire [    `ISK_SLOT_W-1:0]  m_rd_slot,
-    output wire [ `ISK_REG_IDX_W-1:0]  m_rd_reg,
-    output wire [`ISK_BEAT_IDX_W-1:0]  m_rd_beat,
-    output wire                        m_rd_final,
-    input  wire                        m_rd_rsp_valid,
-    input  wire [    `ISK_BEAT_W-1:0]  m_rd_rsp_data,
-    output wire                        m_wr_valid,
-    input  wire                        m_wr_ready,
-    output wire [    `ISK_SLOT_W-1:0]  m_wr_slot,
-    output wire [ `ISK_REG_IDX_W-1:0]  m_wr_reg,
-    output wire [`ISK_BEAT_IDX_W-1:0]  m_wr_beat,
-    output wire [    `ISK_BEAT_W-1:0]  m_wr_data,
-    output wire                        m_wr_final,
+    output wire                       m_rd_valid,
+    input  wire                       m_rd_ready,
+    output wire [    `ISK_SLOT_W-1:0] m_rd_slot,
+    output wire [ `ISK_REG_IDX_W-1:0] m_rd_reg,
+    output wire [`ISK_BEAT_IDX_W-1:0] m_rd_beat,
+    output wire                       m_rd_final,
+    input  wire                       m_rd_rsp_valid,
+    input  wire [    `ISK_BEAT_W-1:0] m_rd_rsp_data,
+    output wire                       m_wr_valid,
+    input  wire                       m_wr_ready,
+    output wire [    `ISK_SLOT_W-1:0] m_wr_slot,
+    output wire [ `ISK_REG_IDX_W-1:0] m_wr_reg,
+    output wire [`ISK_BEAT_IDX_W-1:0] m_wr_beat,
+    output wire [    `ISK_BEAT_W-1:0] m_wr_data,
+    output wire                       m_wr_final,
 
     // completion
-    output wire                       m_done_valid,
-    output wire [   `ISK_SLOT_W-1:0]  m_done_slot,
-    output wire [ `ISK_STATUS_W-1:0]  m_done_status
+    output wire                     m_done_valid,
+    output wire [  `ISK_SLOT_W-1:0] m_done_slot,
+    output wire [`ISK_STATUS_W-1:0] m_done_status
 );
+
+  localparam integer WORD_W = `ISK_WORD_W;
+  localparam integer WORDS = `ISK_WORDS;
+  localparam integer REG_W = `ISK_REG_W;
+  localparam integer BEAT_W = `ISK_BEAT_W;
+  localparam integer WIDX_W = 4;
+  localparam integer POS_W = 6;
+  localparam integer COUNT_W = 11;
+  localparam [WIDX_W-1:0] LAST_WORD = 4'd8;
+  localparam [POS_W-1:0] LAST_BIT = 6'd63;
+  localparam [`ISK_BITLEN_W-1:0] P_MIN = 10'd160;
+  localparam [`ISK_BITLEN_W-1:0] P_MAX = 10'd521;
+  localparam [`ISK_BITLEN_W-1:0] N_MIN = 10'd160;
+
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_READ = 4'd1;
+  localparam [3:0] ST_WAIT = 4'd2;
+  localparam [3:0] ST_FIND_WORD = 4'd3;
+  localparam [3:0] ST_FIND_BIT = 4'd4;
+  localparam [3:0] ST_CHECK = 4'd5;
+  localparam [3:0] ST_MPRIME = 4'd6;
+  localparam [3:0] ST_RINIT = 4'd7;
+  localparam [3:0] ST_DOUBLE = 4'd8;
+  localparam [3:0] ST_SELECT = 4'd9;
+  localparam [3:0] ST_WRITE = 4'd10;
+  localparam [3:0] ST_CLASS = 4'd11;
+  localparam [3:0] ST_DONE = 4'd12;
+
+  // Last beat index of an nw-word value
+  function [1:0] last_beat;
+    input [`ISK_NW_W-1:0] nw;
+    begin
+      if (nw > 4'd8) last_beat = 2'd2;
+      else if (nw > 4'd4) last_beat = 2'd1;
+      else last_beat = 2'd0;
+    end
+  endfunction
+
+  reg  [               3:0] state_reg;
+
+  // Request
+  reg  [   `ISK_SLOT_W-1:0] slot_reg;
+  reg  [    `ISK_CTX_W-1:0] ctx_reg;
+  reg                       msel_reg;
+  reg  [`ISK_REG_IDX_W-1:0] dst_reg;
+  reg  [`ISK_REG_IDX_W-1:0] srca_reg;
+  reg  [     `ISK_NW_W-1:0] nw_reg;
+  reg                       aclass_reg;
+  reg  [               1:0] last_reg;
+  reg  [               1:0] rd_beat_reg;
+  reg  [               1:0] rsp_beat_reg;
+  reg  [ `ISK_STATUS_W-1:0] status_reg;
+
+  // Datapath
+  reg  [         REG_W-1:0] value_reg;
+  reg  [         REG_W-1:0] x_reg;
+  reg  [         REG_W-1:0] diff_reg;
+  reg  [        WIDX_W-1:0] index_reg;
+  reg  [        WORD_W-1:0] top_word_reg;
+  reg  [        WIDX_W-1:0] top_index_reg;
+  reg  [ `ISK_BITLEN_W-1:0] bitlen_reg;
+  reg  [        WORD_W-1:0] hensel_reg;
+  reg  [        WORD_W-1:0] mprime_reg;
+  reg  [         POS_W-1:0] bit_reg;
+  reg  [       COUNT_W-1:0] doubles_reg;
+  reg                       carry_reg;
+  reg                       borrow_reg;
+  reg                       zero_reg;
+  reg                       m3_reg;
+  reg  [               1:0] wr_beat_reg;
+
+  // Bit length of p per context for the n check
+  reg  [ `ISK_BITLEN_W-1:0] pbits_reg                           [0:`ISK_CTXS-1];
+
+  wire                      accept = s_uop_valid && s_uop_ready;
+  wire                      rd_grant = m_rd_valid && m_rd_ready;
+  wire                      wr_grant = m_wr_valid && m_wr_ready;
+
+  assign s_uop_ready = (state_reg == ST_IDLE);
+
+  // Select word index_reg
+  wire [WORD_W-1:0] x_word = x_reg[index_reg*WORD_W+:WORD_W];
+  wire [WORD_W-1:0] m_word = value_reg[index_reg*WORD_W+:WORD_W];
+  wire [WORD_W-1:0] p_word = m_mod_m[index_reg*WORD_W+:WORD_W];
+  wire index_in_nw = ({1'b0, index_reg} < {1'b0, nw_reg});
+  wire index_last = (index_reg == LAST_WORD);
+
+  // Double one word and subtract the modulus
+  wire [WORD_W-1:0] twice_word = {x_word[WORD_W-2:0], carry_reg};
+  wire [WORD_W:0] sub_word = {1'b0, twice_word} - {1'b0, m_word} - {{WORD_W{1'b0}}, borrow_reg};
+  wire double_last = ({1'b0, index_reg} == {1'b0, nw_reg} - 5'd1);
+
+  // Compare one word of a with zero and p - 3
+  wire [WORD_W-1:0] a_word = index_in_nw ? m_word : {WORD_W{1'b0}};
+  wire [WORD_W-1:0] three = (index_reg == 0) ? 64'd3 : 64'd0;
+  wire [WORD_W:0] pm3_word = {1'b0, p_word} - {1'b0, three} - {{WORD_W{1'b0}}, borrow_reg};
+
+  // Find the top nonzero word
+  reg [WIDX_W-1:0] top_index;
+  integer w;
+  always @(*) begin
+    top_index = {WIDX_W{1'b0}};
+    for (w = 0; w < WORDS; w = w + 1) begin
+      if (value_reg[w*WORD_W+:WORD_W] != 0) top_index = w[WIDX_W-1:0];
+    end
+  end
+
+  // Find the top set bit of that word
+  reg [POS_W-1:0] top_bit;
+  integer b;
+  always @(*) begin
+    top_bit = {POS_W{1'b0}};
+    for (b = 0; b < WORD_W; b = b + 1) begin
+      if (top_word_reg[b]) top_bit = b[POS_W-1:0];
+    end
+  end
+
+  wire top_zero = (top_word_reg == 0);
+
+  // Range checks
+  wire [`ISK_BITLEN_W-1:0] pbits = pbits_reg[ctx_reg];
+  wire [`ISK_BITLEN_W:0] n_max = {1'b0, pbits} + 11'd1;
+  wire p_ok = (bitlen_reg >= P_MIN) && (bitlen_reg <= P_MAX);
+  wire n_ok = (bitlen_reg >= N_MIN) && ({1'b0, bitlen_reg} <= n_max);
+  wire range_ok = (msel_reg == `ISK_MSEL_N) ? n_ok : p_ok;
+  wire odd_ok = value_reg[0];
+  wire [`ISK_BITLEN_W:0] bitlen_round = {1'b0, bitlen_reg} + 11'd63;
+  wire [`ISK_NW_W-1:0] bitlen_nw = bitlen_round[`ISK_NW_W+5:6];
+
+  // Start point 2^(bitlen-1)
+  wire [`ISK_BITLEN_W-1:0] top_pos = bitlen_reg - 1'b1;
+  wire [`ISK_BITLEN_W:0] double_count = {1'b0, nw_reg, 6'd0} - {1'b0, bitlen_reg} + 11'd1;
+
+  // Hensel lifting, one bit of m' per cycle
+  wire [WORD_W:0] hensel_sum = {1'b0, hensel_reg} + {1'b0, value_reg[WORD_W-1:0]};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= ST_IDLE;
+    end else begin
+      case (state_reg)
+        ST_IDLE: begin
+          if (accept) state_reg <= ST_READ;
+        end
+        ST_READ: begin
+          if (rd_grant && m_rd_final) state_reg <= ST_WAIT;
+        end
+        ST_WAIT: begin
+          if (m_rd_rsp_valid && (rsp_beat_reg == last_reg)) begin
+            state_reg <= aclass_reg ? ST_CLASS : ST_FIND_WORD;
+          end
+        end
+        ST_FIND_WORD: state_reg <= ST_FIND_BIT;
+        ST_FIND_BIT: state_reg <= ST_CHECK;
+        ST_CHECK: state_reg <= (odd_ok && range_ok) ? ST_MPRIME : ST_DONE;
+        ST_MPRIME: begin
+          if (bit_reg == LAST_BIT) state_reg <= ST_RINIT;
+        end
+        ST_RINIT: state_reg <= ST_DOUBLE;
+        ST_DOUBLE: begin
+          if (double_last) state_reg <= ST_SELECT;
+        end
+        ST_SELECT: begin
+          if (doubles_reg == 1) state_reg <= ST_WRITE;
+          else state_reg <= ST_DOUBLE;
+        end
+        ST_WRITE: begin
+          if (wr_grant && m_wr_final) state_reg <= ST_DONE;
+        end
+        ST_CLASS: begin
+          if (index_last) state_reg <= ST_DONE;
+        end
+        ST_DONE: state_reg <= ST_IDLE;
+        default: state_reg <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // Latch the request
+  always @(posedge clk) begin
+    if (accept) begin
+      slot_reg   <= s_uop_slot;
+      ctx_reg    <= s_uop_ctx;
+      msel_reg   <= s_uop_msel;
+      dst_reg    <= s_uop_dst;
+      srca_reg   <= s_uop_srca;
+      nw_reg     <= s_uop_nw;
+      aclass_reg <= (s_uop_imm[3:0] == `ISK_PR_ACLASS);
+      last_reg   <= (s_uop_imm[3:0] == `ISK_PR_ACLASS) ? last_beat(s_uop_nw) : 2'd2;
+    end else if (state_reg == ST_CHECK) begin
+      nw_reg <= bitlen_nw;
+    end
+  end
+
+  // Read the source
+  always @(posedge clk) begin
+    if (accept) begin
+      rd_beat_reg  <= 2'd0;
+      rsp_beat_reg <= 2'd0;
+    end else begin
+      if (rd_grant) rd_beat_reg <= rd_beat_reg + 2'd1;
+      if (m_rd_rsp_valid) rsp_beat_reg <= rsp_beat_reg + 2'd1;
+    end
+  end
+
+  assign m_rd_valid = (state_reg == ST_READ);
+  assign m_rd_slot  = slot_reg;
+  assign m_rd_reg   = srca_reg;
+  assign m_rd_beat  = rd_beat_reg;
+  assign m_rd_final = (rd_beat_reg == last_reg);
+
+  // Collect the returned beats
+  always @(posedge clk) begin
+    if (accept) begin
+      value_reg <= {REG_W{1'b0}};
+    end else if (m_rd_rsp_valid) begin
+      case (rsp_beat_reg)
+        2'd0: value_reg[0+:BEAT_W] <= m_rd_rsp_data;
+        2'd1: value_reg[BEAT_W+:BEAT_W] <= m_rd_rsp_data;
+        default: value_reg[2*BEAT_W+:WORD_W] <= m_rd_rsp_data[WORD_W-1:0];
+      endcase
+    end
+  end
+
+  // Bit length
+  always @(posedge clk) begin
+    if (state_reg == ST_FIND_WORD) begin
+      top_index_reg <= top_index;
+      top_word_reg  <= value_reg[top_index*WORD_W+:WORD_W];
+    end
+    if (state_reg == ST_FIND_BIT) begin
+      bitlen_reg <= top_zero ? {`ISK_BITLEN_W{1'b0}} : {top_index_reg, top_bit} + 1'b1;
+    end
+  end
+
+  // Record p's bit length for the n check of the same load
+  integer c;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (c = 0; c < `ISK_CTXS; c = c + 1) pbits_reg[c] <= {`ISK_BITLEN_W{1'b0}};
+    end else if ((state_reg == ST_CHECK) && (msel_reg == `ISK_MSEL_P)) begin
+      pbits_reg[ctx_reg] <= (odd_ok && range_ok) ? bitlen_reg : {`ISK_BITLEN_W{1'b0}};
+    end
+  end
+
+  // Status
+  always @(posedge clk) begin
+    if (accept) begin
+      status_reg <= ((s_uop_imm[3:0] == `ISK_PR_MODCHK) || (s_uop_imm[3:0] == `ISK_PR_ACLASS)) ?
+          `ISK_ST_OK : `ISK_ST_BAD_OPCODE;
+    end else if ((state_reg == ST_CHECK) && !(odd_ok && range_ok)) begin
+      status_reg <= `ISK_ST_CTX_PARAM;
+    end
+  end
+
+  // Word count and m'
+  always @(posedge clk) begin
+    if (state_reg == ST_CHECK) begin
+      hensel_reg <= 64'd1;
+      bit_reg    <= {POS_W{1'b0}};
+      mprime_reg <= {WORD_W{1'b0}};
+    end else if (state_reg == ST_MPRIME) begin
+      bit_reg <= bit_reg + 1'b1;
+      if (hensel_reg[0]) begin
+        mprime_reg[bit_reg] <= 1'b1;
+        hensel_reg <= hensel_sum[WORD_W:1];
+      end else begin
+        hensel_reg <= hensel_reg >> 1;
+      end
+    end
+  end
+
+  // Modular doubling from 2^(bitlen-1) up to R mod m
+  integer i;
+  always @(posedge clk) begin
+    case (state_reg)
+      ST_RINIT: begin
+        for (i = 0; i < WORDS; i = i + 1) begin
+          x_reg[i*WORD_W+:WORD_W] <= (top_pos[`ISK_BITLEN_W-1:6] == i[3:0]) ?
+              ({{(WORD_W - 1) {1'b0}}, 1'b1} << top_pos[5:0]) : {WORD_W{1'b0}};
+        end
+        diff_reg    <= {REG_W{1'b0}};
+        doubles_reg <= double_count;
+        index_reg   <= {WIDX_W{1'b0}};
+        carry_reg   <= 1'b0;
+        borrow_reg  <= 1'b0;
+      end
+      ST_DOUBLE: begin
+        x_reg[index_reg*WORD_W+:WORD_W] <= twice_word;
+        diff_reg[index_reg*WORD_W+:WORD_W] <= sub_word[WORD_W-1:0];
+        carry_reg <= x_word[WORD_W-1];
+        borrow_reg <= sub_word[WORD_W];
+        index_reg <= index_reg + 1'b1;
+      end
+      ST_SELECT: begin
+        // A carry out of the top word means 2x is past R, so it is above m
+        if (carry_reg || !borrow_reg) x_reg <= diff_reg;
+        doubles_reg <= doubles_reg - 1'b1;
+        index_reg   <= {WIDX_W{1'b0}};
+        carry_reg   <= 1'b0;
+        borrow_reg  <= 1'b0;
+      end
+      ST_WAIT: begin
+        index_reg  <= {WIDX_W{1'b0}};
+        borrow_reg <= 1'b0;
+        zero_reg   <= 1'b1;
+        m3_reg     <= 1'b1;
+      end
+      ST_CLASS: begin
+        if (a_word != 0) zero_reg <= 1'b0;
+        if (a_word != pm3_word[WORD_W-1:0]) m3_reg <= 1'b0;
+        borrow_reg <= pm3_word[WORD_W];
+        index_reg  <= index_reg + 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  // Write R mod m and the table entry
+  always @(posedge clk) begin
+    if (state_reg == ST_SELECT) wr_beat_reg <= 2'd0;
+    else if (wr_grant) wr_beat_reg <= wr_beat_reg + 2'd1;
+  end
+
+  reg table_wr_reg;
+  reg class_wr_reg;
+  reg [`ISK_ACLASS_W-1:0] class_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      table_wr_reg <= 1'b0;
+      class_wr_reg <= 1'b0;
+    end else begin
+      table_wr_reg <= (state_reg == ST_SELECT) && (doubles_reg == 1);
+      class_wr_reg <= (state_reg == ST_CLASS) && index_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    if ((state_reg == ST_CLASS) && index_last) begin
+      if (zero_reg && (a_word == 0)) class_reg <= `ISK_ACLASS_ZERO;
+      else if (m3_reg && (a_word == pm3_word[WORD_W-1:0])) class_reg <= `ISK_ACLASS_M3;
+      else class_reg <= `ISK_ACLASS_GEN;
+    end
+  end
+
+  assign m_mod_ctx = ctx_reg;
+  assign m_mod_msel = `ISK_MSEL_P;
+
+  assign m_mod_wr_valid = table_wr_reg;
+  assign m_mod_wr_ctx = ctx_reg;
+  assign m_mod_wr_msel = msel_reg;
+  assign m_mod_wr_m = value_reg;
+  assign m_mod_wr_mprime = mprime_reg;
+  assign m_mod_wr_nw = nw_reg;
+  assign m_mod_wr_bitlen = bitlen_reg;
+
+  assign m_aclass_wr_valid = class_wr_reg;
+  assign m_aclass_wr_ctx = ctx_reg;
+  assign m_aclass_wr_class = class_reg;
+
+  wire [1:0] wr_last = last_beat(nw_reg);
+
+  assign m_wr_valid = (state_reg == ST_WRITE);
+  assign m_wr_slot = slot_reg;
+  assign m_wr_reg = dst_reg;
+  assign m_wr_beat = wr_beat_reg;
+  assign m_wr_final = (wr_beat_reg == wr_last);
+  assign m_wr_data = (wr_beat_reg == 2'd2) ?
+      {{(BEAT_W - WORD_W) {1'b0}}, x_reg[2*BEAT_W+:WORD_W]} :
+      x_reg[wr_beat_reg[0]*BEAT_W+:BEAT_W];
+
+  wire unused_pre = ^{s_uop_op, s_uop_imm[`ISK_UOP_IMM_W-1:4], bitlen_round[`ISK_BITLEN_W],
+      bitlen_round[5:0], hensel_sum[0]};
+
+  // Completion
+  reg done_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) done_valid_reg <= 1'b0;
+    else done_valid_reg <= (state_reg == ST_DONE);
+  end
+
+  assign m_done_valid  = done_valid_reg;
+  assign m_done_slot   = slot_reg;
+  assign m_done_status = status_reg;
 
 endmodule

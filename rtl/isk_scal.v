@@ -8,57 +8,515 @@ module isk_scal #(
     input wire rst_n,
 
     // micro-op issue
-    input  wire                        s_uop_valid,
-    output wire                        s_uop_ready,
-    input  wire [    `ISK_SLOT_W-1:0]  s_uop_slot,
-    input  wire [     `ISK_CTX_W-1:0]  s_uop_ctx,
-    input  wire [      `ISK_NW_W-1:0]  s_uop_nw,
-    input  wire [ `ISK_UOP_OP_W-1:0]   s_uop_op,
-    input  wire [`ISK_REG_IDX_W-1:0]   s_uop_dst,
-    input  wire [`ISK_REG_IDX_W-1:0]   s_uop_srca,
-    input  wire                        s_uop_msel,
-    input  wire [`ISK_UOP_IMM_W-1:0]   s_uop_imm,
+    input  wire                      s_uop_valid,
+    output wire                      s_uop_ready,
+    input  wire [   `ISK_SLOT_W-1:0] s_uop_slot,
+    input  wire [    `ISK_CTX_W-1:0] s_uop_ctx,
+    input  wire [     `ISK_NW_W-1:0] s_uop_nw,
+    input  wire [ `ISK_UOP_OP_W-1:0] s_uop_op,
+    input  wire [`ISK_REG_IDX_W-1:0] s_uop_dst,
+    input  wire [`ISK_REG_IDX_W-1:0] s_uop_srca,
+    input  wire                      s_uop_msel,
+    input  wire [`ISK_UOP_IMM_W-1:0] s_uop_imm,
 
     // context bit lengths
     input wire [`ISK_CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_p,
     input wire [`ISK_CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_n,
 
     // digest byte length from isk_dma
-    input wire                        s_dig_valid,
-    input wire [   `ISK_SLOT_W-1:0]   s_dig_slot,
-    input wire [`ISK_DESC_LEN_W-1:0]  s_dig_len,
+    input wire                       s_dig_valid,
+    input wire [    `ISK_SLOT_W-1:0] s_dig_slot,
+    input wire [`ISK_DESC_LEN_W-1:0] s_dig_len,
 
     // modulus table read port (n)
-    output wire [   `ISK_CTX_W-1:0] m_mod_ctx,
-    output wire                     m_mod_msel,
-    input  wire [   `ISK_REG_W-1:0] m_mod_m,
+    output wire [`ISK_CTX_W-1:0] m_mod_ctx,
+    output wire                  m_mod_msel,
+    input  wire [`ISK_REG_W-1:0] m_mod_m,
 
     // operand memory
-    output wire                        m_rd_valid,
-    input  wire                        m_rd_ready,
-    output wire [    `ISK_SLOT_W-1:0]  m_rd_slot,
-    output wire [ `ISK_REG_IDX_W-1:0]  m_rd_reg,
-    output wire [`ISK_BEAT_IDX_W-1:0]  m_rd_beat,
-    output wire                        m_rd_final,
-    input  wire                        m_rd_rsp_valid,
-    input  wire [    `ISK_BEAT_W-1:0]  m_rd_rsp_data,
-    output wire                        m_wr_valid,
-    input  wire                        m_wr_ready,
-    output wire [    `ISK_SLOT_W-1:0]  m_wr_slot,
-    output wire [ `ISK_REG_IDX_W-1:0]  m_wr_reg,
-    output wire [`ISK_BEAT_IDX_W-1:0]  m_wr_beat,
-    output wire [    `ISK_BEAT_W-1:0]  m_wr_data,
-    output wire                        m_wr_final,
+    output wire                       m_rd_valid,
+    input  wire                       m_rd_ready,
+    output wire [    `ISK_SLOT_W-1:0] m_rd_slot,
+    output wire [ `ISK_REG_IDX_W-1:0] m_rd_reg,
+    output wire [`ISK_BEAT_IDX_W-1:0] m_rd_beat,
+    output wire                       m_rd_final,
+    input  wire                       m_rd_rsp_valid,
+    input  wire [    `ISK_BEAT_W-1:0] m_rd_rsp_data,
+    output wire                       m_wr_valid,
+    input  wire                       m_wr_ready,
+    output wire [    `ISK_SLOT_W-1:0] m_wr_slot,
+    output wire [ `ISK_REG_IDX_W-1:0] m_wr_reg,
+    output wire [`ISK_BEAT_IDX_W-1:0] m_wr_beat,
+    output wire [    `ISK_BEAT_W-1:0] m_wr_data,
+    output wire                       m_wr_final,
 
     // completion with flags and digit index
-    output wire                       m_done_valid,
-    output wire [   `ISK_SLOT_W-1:0]  m_done_slot,
-    output wire [ `ISK_STATUS_W-1:0]  m_done_status,
-    output wire [  `ISK_FLAGS_W-1:0]  m_done_fmask,
-    output wire [  `ISK_FLAGS_W-1:0]  m_done_fval,
-    output wire                       m_done_idx_we,
-    output wire                       m_done_idx_stream,
-    output wire [    `ISK_IDX_W-1:0]  m_done_idx
+    output wire                     m_done_valid,
+    output wire [  `ISK_SLOT_W-1:0] m_done_slot,
+    output wire [`ISK_STATUS_W-1:0] m_done_status,
+    output wire [ `ISK_FLAGS_W-1:0] m_done_fmask,
+    output wire [ `ISK_FLAGS_W-1:0] m_done_fval,
+    output wire                     m_done_idx_we,
+    output wire                     m_done_idx_stream,
+    output wire [   `ISK_IDX_W-1:0] m_done_idx
 );
+
+  localparam integer WORD_W = `ISK_WORD_W;
+  localparam integer REG_W = `ISK_REG_W;
+  localparam integer BEAT_W = `ISK_BEAT_W;
+  localparam integer OPQ_DEPTH = 4;
+  localparam integer OPQ_PTR_W = 2;
+  localparam integer NDQ_DEPTH = 2;
+  localparam [OPQ_PTR_W:0] OPQ_FULL = 3'd4;
+  localparam [1:0] NDQ_FULL = 2'd2;
+  localparam integer SUB_W = 3;
+  localparam integer LEN_W = 8;
+  localparam [3:0] LAST_WORD = 4'd8;
+  localparam [LEN_W-1:0] LEN_MAX = 8'hff;
+
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_READ = 4'd1;
+  localparam [3:0] ST_WAIT = 4'd2;
+  localparam [3:0] ST_LOOP = 4'd3;
+  localparam [3:0] ST_DECIDE = 4'd4;
+  localparam [3:0] ST_WRITE = 4'd5;
+  localparam [3:0] ST_HAND = 4'd6;
+  localparam [3:0] ST_REPLY = 4'd7;
+
+  localparam [SUB_W-1:0] SUB_DIGEST = 3'd0;
+  localparam [SUB_W-1:0] SUB_RANGE = 3'd1;
+  localparam [SUB_W-1:0] SUB_WNAF = 3'd2;
+  localparam [SUB_W-1:0] SUB_FIXED = 3'd3;
+
+  // Last beat index of an nw-word value
+  function [1:0] last_beat;
+    input [`ISK_NW_W-1:0] nw;
+    begin
+      if (nw > 4'd8) last_beat = 2'd2;
+      else if (nw > 4'd4) last_beat = 2'd1;
+      else last_beat = 2'd0;
+    end
+  endfunction
+
+  // Zero the words of a beat from nw up
+  function [BEAT_W-1:0] mask_beat;
+    input [BEAT_W-1:0] data;
+    input [1:0] beat;
+    input [`ISK_NW_W-1:0] nw;
+    integer j;
+    reg [3:0] index;
+    begin
+      for (j = 0; j < `ISK_BEAT_WORDS; j = j + 1) begin
+        index = {beat, j[1:0]};
+        if (index < nw) mask_beat[j*WORD_W+:WORD_W] = data[j*WORD_W+:WORD_W];
+        else mask_beat[j*WORD_W+:WORD_W] = {WORD_W{1'b0}};
+      end
+    end
+  endfunction
+
+  wire unused_scal = ^{s_uop_op, s_uop_imm[`ISK_UOP_IMM_W-1:8], s_uop_imm[3]};
+
+  // Digest length per slot, saturated
+  reg [LEN_W-1:0] digest_len_reg[0:`ISK_SLOTS-1];
+
+  always @(posedge clk) begin
+    if (s_dig_valid) begin
+      digest_len_reg[s_dig_slot] <= (s_dig_len > {8'd0, LEN_MAX}) ? LEN_MAX : s_dig_len[LEN_W-1:0];
+    end
+  end
+
+  // Issue split: NEXTD to the reader queue, everything else to the operand queue
+  reg  [OPQ_PTR_W:0] opq_count_reg;
+  reg  [        1:0] ndq_count_reg;
+  wire               is_nextd = (s_uop_imm[3:0] == `ISK_SC_NEXTD);
+  wire               accept = s_uop_valid && s_uop_ready;
+  wire               opq_push = accept && !is_nextd;
+  wire               ndq_push = accept && is_nextd;
+  wire               opq_pop;
+  wire               ndq_pop;
+
+  assign s_uop_ready = (opq_count_reg != OPQ_FULL) && (ndq_count_reg != NDQ_FULL);
+
+  // Operand queue
+  reg [   `ISK_SLOT_W-1:0] opq_slot_reg  [0:OPQ_DEPTH-1];
+  reg [    `ISK_CTX_W-1:0] opq_ctx_reg   [0:OPQ_DEPTH-1];
+  reg [     `ISK_NW_W-1:0] opq_nw_reg    [0:OPQ_DEPTH-1];
+  reg                      opq_msel_reg  [0:OPQ_DEPTH-1];
+  reg [`ISK_REG_IDX_W-1:0] opq_dst_reg   [0:OPQ_DEPTH-1];
+  reg [`ISK_REG_IDX_W-1:0] opq_srca_reg  [0:OPQ_DEPTH-1];
+  reg [         SUB_W-1:0] opq_sub_reg   [0:OPQ_DEPTH-1];
+  reg                      opq_stream_reg[0:OPQ_DEPTH-1];
+  reg [               2:0] opq_width_reg [0:OPQ_DEPTH-1];
+  reg                      opq_bad_reg   [0:OPQ_DEPTH-1];
+  reg [     OPQ_PTR_W-1:0] opq_head_reg;
+  reg [     OPQ_PTR_W-1:0] opq_tail_reg;
+
+  always @(posedge clk) begin
+    if (opq_push) begin
+      opq_slot_reg[opq_tail_reg]   <= s_uop_slot;
+      opq_ctx_reg[opq_tail_reg]    <= s_uop_ctx;
+      opq_nw_reg[opq_tail_reg]     <= s_uop_nw;
+      opq_msel_reg[opq_tail_reg]   <= s_uop_msel;
+      opq_dst_reg[opq_tail_reg]    <= s_uop_dst;
+      opq_srca_reg[opq_tail_reg]   <= s_uop_srca;
+      opq_sub_reg[opq_tail_reg]    <= s_uop_imm[SUB_W-1:0];
+      opq_stream_reg[opq_tail_reg] <= s_uop_imm[`ISK_SC_STREAM];
+      opq_width_reg[opq_tail_reg]  <= s_uop_imm[`ISK_SC_WIN];
+      opq_bad_reg[opq_tail_reg]    <= (s_uop_imm[3:0] > `ISK_SC_FIXED);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      opq_head_reg  <= {OPQ_PTR_W{1'b0}};
+      opq_tail_reg  <= {OPQ_PTR_W{1'b0}};
+      opq_count_reg <= {(OPQ_PTR_W + 1) {1'b0}};
+    end else begin
+      if (opq_push) opq_tail_reg <= opq_tail_reg + 1'b1;
+      if (opq_pop) opq_head_reg <= opq_head_reg + 1'b1;
+      if (opq_push && !opq_pop) opq_count_reg <= opq_count_reg + 1'b1;
+      if (opq_pop && !opq_push) opq_count_reg <= opq_count_reg - 1'b1;
+    end
+  end
+
+  // NEXTD queue
+  reg [`ISK_SLOT_W-1:0] ndq_slot_reg  [0:NDQ_DEPTH-1];
+  reg                   ndq_stream_reg[0:NDQ_DEPTH-1];
+  reg                   ndq_head_reg;
+  reg                   ndq_tail_reg;
+
+  always @(posedge clk) begin
+    if (ndq_push) begin
+      ndq_slot_reg[ndq_tail_reg]   <= s_uop_slot;
+      ndq_stream_reg[ndq_tail_reg] <= s_uop_imm[`ISK_SC_STREAM];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ndq_head_reg  <= 1'b0;
+      ndq_tail_reg  <= 1'b0;
+      ndq_count_reg <= 2'd0;
+    end else begin
+      if (ndq_push) ndq_tail_reg <= !ndq_tail_reg;
+      if (ndq_pop) ndq_head_reg <= !ndq_head_reg;
+      if (ndq_push && !ndq_pop) ndq_count_reg <= ndq_count_reg + 2'd1;
+      if (ndq_pop && !ndq_push) ndq_count_reg <= ndq_count_reg - 2'd1;
+    end
+  end
+
+  // Operand engine
+  reg  [               3:0] state_reg;
+  reg  [   `ISK_SLOT_W-1:0] slot_reg;
+  reg  [    `ISK_CTX_W-1:0] ctx_reg;
+  reg  [     `ISK_NW_W-1:0] nw_reg;
+  reg                       msel_reg;
+  reg  [`ISK_REG_IDX_W-1:0] dst_reg;
+  reg  [`ISK_REG_IDX_W-1:0] srca_reg;
+  reg  [         SUB_W-1:0] sub_reg;
+  reg                       stream_reg;
+  reg  [               2:0] width_reg;
+  reg  [ `ISK_BITLEN_W-1:0] bitlen_reg;
+  reg  [         LEN_W-1:0] len_reg;
+  reg  [               1:0] last_reg;
+  reg  [               1:0] rd_beat_reg;
+  reg  [               1:0] rsp_beat_reg;
+  reg  [               1:0] wr_beat_reg;
+  reg  [               2:0] shift_reg;
+  reg  [         REG_W-1:0] value_reg;
+  reg  [         REG_W-1:0] modulus_reg;
+  reg  [         REG_W-1:0] diff_reg;
+  reg  [               3:0] index_reg;
+  reg                       borrow_reg;
+  reg                       nonzero_reg;
+  reg  [ `ISK_STATUS_W-1:0] status_reg;
+
+  wire                      rd_grant = m_rd_valid && m_rd_ready;
+  wire                      wr_grant = m_wr_valid && m_wr_ready;
+  wire                      recode_ready;
+  wire                      op_done_ready;
+
+  assign opq_pop = (state_reg == ST_IDLE) && (opq_count_reg != 0);
+
+  wire [`ISK_CTX_W-1:0] head_ctx = opq_ctx_reg[opq_head_reg];
+  wire [`ISK_BITLEN_W-1:0] head_bitlen = opq_msel_reg[opq_head_reg] ?
+      ctx_bitlen_n[head_ctx*`ISK_BITLEN_W+:`ISK_BITLEN_W] :
+      ctx_bitlen_p[head_ctx*`ISK_BITLEN_W+:`ISK_BITLEN_W];
+
+  // Digest shift: max(0, 8 min(L, ceil(bitlen / 8)) - bitlen)
+  wire [`ISK_BITLEN_W:0] bytes_round = {1'b0, bitlen_reg} + 11'd7;
+  wire [LEN_W-1:0] bytes = bytes_round[LEN_W+2:3];
+  wire [LEN_W-1:0] kept = (len_reg < bytes) ? len_reg : bytes;
+  wire [`ISK_BITLEN_W+1:0] excess = {1'b0, kept, 3'b000} - {2'b00, bitlen_reg};
+  wire [2:0] shift = excess[`ISK_BITLEN_W+1] ? 3'd0 : excess[2:0];
+
+  // Shift, then subtract n, one word per cycle
+  wire [WORD_W-1:0] word_now = value_reg[index_reg*WORD_W+:WORD_W];
+  wire [3:0] index_up = index_reg + 4'd1;
+  wire [WORD_W-1:0] word_up = (index_reg == LAST_WORD) ? {WORD_W{1'b0}} :
+      value_reg[index_up*WORD_W+:WORD_W];
+  wire [2*WORD_W-1:0] word_pair = {word_up, word_now} >> shift_reg;
+  wire [WORD_W-1:0] word_shifted = word_pair[WORD_W-1:0];
+  wire [WORD_W-1:0] n_word = modulus_reg[index_reg*WORD_W+:WORD_W];
+  wire [WORD_W:0] sub_word = {1'b0, word_shifted} - {1'b0, n_word} - {{WORD_W{1'b0}}, borrow_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= ST_IDLE;
+    end else begin
+      case (state_reg)
+        ST_IDLE: begin
+          if (opq_pop) state_reg <= opq_bad_reg[opq_head_reg] ? ST_REPLY : ST_READ;
+        end
+        ST_READ:   if (rd_grant && m_rd_final) state_reg <= ST_WAIT;
+        ST_WAIT: begin
+          if (m_rd_rsp_valid && (rsp_beat_reg == last_reg)) begin
+            state_reg <= ((sub_reg == SUB_WNAF) || (sub_reg == SUB_FIXED)) ? ST_HAND : ST_LOOP;
+          end
+        end
+        ST_LOOP:   if (index_reg == LAST_WORD) state_reg <= ST_DECIDE;
+        ST_DECIDE: state_reg <= (sub_reg == SUB_DIGEST) ? ST_WRITE : ST_REPLY;
+        ST_WRITE:  if (wr_grant && m_wr_final) state_reg <= ST_REPLY;
+        ST_HAND:   if (recode_ready) state_reg <= ST_IDLE;
+        ST_REPLY:  if (op_done_ready) state_reg <= ST_IDLE;
+        default:   state_reg <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // Take the queue head
+  always @(posedge clk) begin
+    if (opq_pop) begin
+      slot_reg     <= opq_slot_reg[opq_head_reg];
+      ctx_reg      <= head_ctx;
+      nw_reg       <= opq_nw_reg[opq_head_reg];
+      msel_reg     <= opq_msel_reg[opq_head_reg];
+      dst_reg      <= opq_dst_reg[opq_head_reg];
+      srca_reg     <= opq_srca_reg[opq_head_reg];
+      sub_reg      <= opq_sub_reg[opq_head_reg];
+      stream_reg   <= opq_stream_reg[opq_head_reg];
+      width_reg    <= opq_width_reg[opq_head_reg];
+      bitlen_reg   <= head_bitlen;
+      len_reg      <= digest_len_reg[opq_slot_reg[opq_head_reg]];
+      last_reg     <= last_beat(opq_nw_reg[opq_head_reg]);
+      rd_beat_reg  <= 2'd0;
+      rsp_beat_reg <= 2'd0;
+      value_reg    <= {REG_W{1'b0}};
+      status_reg   <= opq_bad_reg[opq_head_reg] ? `ISK_ST_BAD_OPCODE : `ISK_ST_OK;
+    end else begin
+      if (rd_grant) rd_beat_reg <= rd_beat_reg + 2'd1;
+      if (m_rd_rsp_valid) begin
+        rsp_beat_reg <= rsp_beat_reg + 2'd1;
+        case (rsp_beat_reg)
+          2'd0: value_reg[0+:BEAT_W] <= mask_beat(m_rd_rsp_data, 2'd0, nw_reg);
+          2'd1: value_reg[BEAT_W+:BEAT_W] <= mask_beat(m_rd_rsp_data, 2'd1, nw_reg);
+          default: begin
+            value_reg[2*BEAT_W+:WORD_W] <= mask_beat(m_rd_rsp_data, 2'd2, nw_reg) [WORD_W-1:0];
+          end
+        endcase
+      end
+      if (state_reg == ST_LOOP) value_reg[index_reg*WORD_W+:WORD_W] <= word_shifted;
+      if ((state_reg == ST_DECIDE) && !borrow_reg) value_reg <= diff_reg;
+      if ((state_reg == ST_DECIDE) && (sub_reg == SUB_RANGE) && !(nonzero_reg && borrow_reg)) begin
+        status_reg <= `ISK_ST_SIG_INVALID;
+      end
+    end
+  end
+
+  // Word loop
+  always @(posedge clk) begin
+    if (state_reg == ST_WAIT) begin
+      modulus_reg <= m_mod_m;
+      shift_reg   <= (sub_reg == SUB_DIGEST) ? shift : 3'd0;
+      index_reg   <= 4'd0;
+      borrow_reg  <= 1'b0;
+      nonzero_reg <= 1'b0;
+    end else if (state_reg == ST_LOOP) begin
+      diff_reg[index_reg*WORD_W+:WORD_W] <= sub_word[WORD_W-1:0];
+      borrow_reg <= sub_word[WORD_W];
+      if (word_shifted != 0) nonzero_reg <= 1'b1;
+      index_reg <= index_reg + 4'd1;
+    end
+  end
+
+  // Read srca
+  assign m_mod_ctx  = ctx_reg;
+  assign m_mod_msel = msel_reg;
+  assign m_rd_valid = (state_reg == ST_READ);
+  assign m_rd_slot  = slot_reg;
+  assign m_rd_reg   = srca_reg;
+  assign m_rd_beat  = rd_beat_reg;
+  assign m_rd_final = (rd_beat_reg == last_reg);
+
+  // Write the reduced digest
+  always @(posedge clk) begin
+    if (state_reg == ST_DECIDE) wr_beat_reg <= 2'd0;
+    else if (wr_grant) wr_beat_reg <= wr_beat_reg + 2'd1;
+  end
+
+  assign m_wr_valid = (state_reg == ST_WRITE);
+  assign m_wr_slot = slot_reg;
+  assign m_wr_reg = dst_reg;
+  assign m_wr_beat = wr_beat_reg;
+  assign m_wr_final = (wr_beat_reg == last_reg);
+  assign m_wr_data  = (wr_beat_reg == 2'd2) ?
+      {{(BEAT_W - WORD_W) {1'b0}}, value_reg[2*BEAT_W+:WORD_W]} :
+      value_reg[wr_beat_reg[0]*BEAT_W+:BEAT_W];
+
+  // Recoder and digit reader
+  wire                   recode_wr_valid;
+  wire                   recode_wr_ready;
+  wire [            8:0] recode_wr_addr;
+  wire [           63:0] recode_wr_data;
+  wire                   init_valid;
+  wire [  `ISK_SLOT_W:0] init_stream;
+  wire                   init_fixed;
+  wire [            2:0] init_width;
+  wire [            9:0] init_ptr;
+  wire [            9:0] init_left;
+  wire [            2:0] init_skip;
+  wire                   recode_done_valid;
+  wire                   recode_done_ready;
+  wire [`ISK_SLOT_W-1:0] recode_done_slot;
+
+  isk_scal_recode u_recode (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_valid      (state_reg == ST_HAND),
+      .s_ready      (recode_ready),
+      .s_slot       (slot_reg),
+      .s_stream     (stream_reg),
+      .s_fixed      (sub_reg == SUB_FIXED),
+      .s_width      (width_reg),
+      .s_bitlen     (bitlen_reg),
+      .s_value      (value_reg),
+      .m_wr_valid   (recode_wr_valid),
+      .m_wr_ready   (recode_wr_ready),
+      .m_wr_addr    (recode_wr_addr),
+      .m_wr_data    (recode_wr_data),
+      .m_init_valid (init_valid),
+      .m_init_stream(init_stream),
+      .m_init_fixed (init_fixed),
+      .m_init_width (init_width),
+      .m_init_ptr   (init_ptr),
+      .m_init_left  (init_left),
+      .m_init_skip  (init_skip),
+      .m_done_valid (recode_done_valid),
+      .m_done_ready (recode_done_ready),
+      .m_done_slot  (recode_done_slot)
+  );
+
+  wire                   nextd_ready;
+  wire                   store_rd_valid;
+  wire [            8:0] store_rd_addr;
+  wire [           63:0] store_rdata;
+  wire                   nextd_done_valid;
+  wire                   nextd_done_ready;
+  wire [`ISK_SLOT_W-1:0] nextd_done_slot;
+  wire                   nextd_done_stream;
+  wire                   nextd_done_sign;
+  wire                   nextd_done_zero;
+  wire                   nextd_done_end;
+  wire [ `ISK_IDX_W-1:0] nextd_done_idx;
+
+  assign ndq_pop = nextd_ready && (ndq_count_reg != 0);
+
+  isk_scal_nextd u_nextd (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_valid      (ndq_count_reg != 0),
+      .s_ready      (nextd_ready),
+      .s_slot       (ndq_slot_reg[ndq_head_reg]),
+      .s_stream     (ndq_stream_reg[ndq_head_reg]),
+      .s_init_valid (init_valid),
+      .s_init_stream(init_stream),
+      .s_init_fixed (init_fixed),
+      .s_init_width (init_width),
+      .s_init_ptr   (init_ptr),
+      .s_init_left  (init_left),
+      .s_init_skip  (init_skip),
+      .m_rd_valid   (store_rd_valid),
+      .m_rd_addr    (store_rd_addr),
+      .m_rd_data    (store_rdata),
+      .m_done_valid (nextd_done_valid),
+      .m_done_ready (nextd_done_ready),
+      .m_done_slot  (nextd_done_slot),
+      .m_done_stream(nextd_done_stream),
+      .m_done_sign  (nextd_done_sign),
+      .m_done_zero  (nextd_done_zero),
+      .m_done_end   (nextd_done_end),
+      .m_done_idx   (nextd_done_idx)
+  );
+
+  // Digit store: reads win, the recoder holds its word until the port is free
+  assign recode_wr_ready = !store_rd_valid;
+
+  isk_scal_store u_store (
+      .clk  (clk),
+      .en   (store_rd_valid || recode_wr_valid),
+      .we   (!store_rd_valid),
+      .addr (store_rd_valid ? store_rd_addr : recode_wr_addr),
+      .wdata(recode_wr_data),
+      .rdata(store_rdata)
+  );
+
+  wire unused_math = ^{bytes_round[2:0], excess[`ISK_BITLEN_W:3], word_pair[2*WORD_W-1:WORD_W]};
+  wire unused_build = (FULL_BUILD != 0);
+
+  // Completion: digit replies first, then recodes, then operand results
+  wire op_done_valid = (state_reg == ST_REPLY);
+
+  assign nextd_done_ready  = 1'b1;
+  assign recode_done_ready = !nextd_done_valid;
+  assign op_done_ready     = !nextd_done_valid && !recode_done_valid;
+
+  reg                     done_valid_reg;
+  reg [  `ISK_SLOT_W-1:0] done_slot_reg;
+  reg [`ISK_STATUS_W-1:0] done_status_reg;
+  reg                     done_digit_reg;
+  reg [ `ISK_FLAGS_W-1:0] done_fval_reg;
+  reg                     done_stream_reg;
+  reg [   `ISK_IDX_W-1:0] done_idx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_valid_reg <= 1'b0;
+      done_digit_reg <= 1'b0;
+    end else begin
+      done_valid_reg <= nextd_done_valid || recode_done_valid || op_done_valid;
+      done_digit_reg <= nextd_done_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    done_fval_reg <= {`ISK_FLAGS_W{1'b0}};
+    if (nextd_done_valid) begin
+      done_slot_reg   <= nextd_done_slot;
+      done_status_reg <= `ISK_ST_OK;
+      done_stream_reg <= nextd_done_stream;
+      done_idx_reg    <= nextd_done_idx;
+      done_fval_reg[`ISK_FLAG_DSIGN] <= nextd_done_sign;
+      done_fval_reg[`ISK_FLAG_DZERO] <= nextd_done_zero;
+      done_fval_reg[`ISK_FLAG_DEND]  <= nextd_done_end;
+    end else if (recode_done_valid) begin
+      done_slot_reg   <= recode_done_slot;
+      done_status_reg <= `ISK_ST_OK;
+    end else begin
+      done_slot_reg   <= slot_reg;
+      done_status_reg <= status_reg;
+    end
+  end
+
+  localparam [`ISK_FLAGS_W-1:0] DIGIT_FLAGS = (8'd1 << `ISK_FLAG_DSIGN) |
+      (8'd1 << `ISK_FLAG_DZERO) | (8'd1 << `ISK_FLAG_DEND);
+
+  assign m_done_valid      = done_valid_reg;
+  assign m_done_slot       = done_slot_reg;
+  assign m_done_status     = done_status_reg;
+  assign m_done_fmask      = done_digit_reg ? DIGIT_FLAGS : {`ISK_FLAGS_W{1'b0}};
+  assign m_done_fval       = done_fval_reg;
+  assign m_done_idx_we     = done_digit_reg;
+  assign m_done_idx_stream = done_stream_reg;
+  assign m_done_idx        = done_idx_reg;
 
 endmodule

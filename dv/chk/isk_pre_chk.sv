@@ -1,0 +1,52 @@
+// Context preparation checker
+`include "isk_defs.vh"
+
+module isk_pre_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic s_uop_valid,
+    input logic s_uop_ready,
+    input logic m_rd_valid,
+    input logic m_rd_ready,
+    input logic [3:0] m_rd_slot,
+    input logic [4:0] m_rd_reg,
+    input logic [1:0] m_rd_beat,
+    input logic m_wr_valid,
+    input logic m_wr_ready,
+    input logic [3:0] m_wr_slot,
+    input logic [4:0] m_wr_reg,
+    input logic [1:0] m_wr_beat,
+    input logic [255:0] m_wr_data,
+    input logic m_done_valid,
+    input logic [3:0] m_done_status,
+    input logic m_mod_wr_valid,
+    input logic [9:0] m_mod_wr_bitlen
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Hold requests until taken
+  a_rd_hold :
+  assert property (m_rd_valid && !m_rd_ready |=> m_rd_valid && $stable(
+      {m_rd_slot, m_rd_reg, m_rd_beat}
+  ));
+  a_wr_hold :
+  assert property (m_wr_valid && !m_wr_ready |=> m_wr_valid && $stable(
+      {m_wr_slot, m_wr_reg, m_wr_beat, m_wr_data}
+  ));
+
+  // One request at a time: not ready while busy
+  a_busy :
+  assert property (s_uop_valid && s_uop_ready |=> !s_uop_ready);
+  a_done_idle :
+  assert property (m_done_valid |-> !m_rd_valid && !m_wr_valid);
+
+  // Table entries only for moduli in range
+  a_table_range :
+  assert property (m_mod_wr_valid |-> m_mod_wr_bitlen >= 10'd160 && m_mod_wr_bitlen <= 10'd522);
+
+endmodule
+
+bind isk_pre isk_pre_chk u_pre_chk (.*);

@@ -1,0 +1,282 @@
+// Context preparation testbench
+`include "isk_defs.vh"
+
+module tb_pre;
+  import isk_ref_pkg::*;
+
+  import "DPI-C" function void isk_pre_ref_rmod(
+    input isk_val_t m,
+    input int nw,
+    output isk_val_t r
+  );
+  import "DPI-C" function int isk_pre_ref_bits(input isk_val_t m);
+
+  bit clk = 0;
+  bit rst_n = 0;
+  always #5 clk = !clk;
+
+  int passed = 0;
+  int failed = 0;
+
+  logic s_uop_valid = 0;
+  wire s_uop_ready;
+  logic [3:0] s_uop_slot = 0;
+  logic [3:0] s_uop_ctx = 0;
+  logic [3:0] s_uop_nw = 0;
+  logic [5:0] s_uop_op = `ISK_UOP_PRE;
+  logic [4:0] s_uop_dst = 0;
+  logic [4:0] s_uop_srca = 0;
+  logic s_uop_msel = 0;
+  logic [23:0] s_uop_imm = 0;
+
+  wire [3:0] m_mod_ctx;
+  wire m_mod_msel;
+  logic [575:0] m_mod_m;
+  wire m_mod_wr_valid;
+  wire [3:0] m_mod_wr_ctx;
+  wire m_mod_wr_msel;
+  wire [575:0] m_mod_wr_m;
+  wire [63:0] m_mod_wr_mprime;
+  wire [3:0] m_mod_wr_nw;
+  wire [9:0] m_mod_wr_bitlen;
+  wire m_aclass_wr_valid;
+  wire [3:0] m_aclass_wr_ctx;
+  wire [1:0] m_aclass_wr_class;
+
+  wire m_rd_valid;
+  logic m_rd_ready;
+  wire [3:0] m_rd_slot;
+  wire [4:0] m_rd_reg;
+  wire [1:0] m_rd_beat;
+  wire m_rd_final;
+  logic m_rd_rsp_valid;
+  logic [255:0] m_rd_rsp_data;
+  wire m_wr_valid;
+  logic m_wr_ready;
+  wire [3:0] m_wr_slot;
+  wire [4:0] m_wr_reg;
+  wire [1:0] m_wr_beat;
+  wire [255:0] m_wr_data;
+  wire m_wr_final;
+  wire m_done_valid;
+  wire [3:0] m_done_slot;
+  wire [3:0] m_done_status;
+
+  isk_pre dut (.*);
+
+  // Operand memory and modulus table models
+  bit [575:0] regs[16][32];
+  bit [575:0] mods[16][2];
+  bit [63:0] mprimes[16][2];
+  int nws[16][2];
+  int bitlens[16][2];
+  int table_writes = 0;
+  int dst_writes = 0;
+  int aclass[16];
+  int ready_pct = 70;
+
+  always @(posedge clk) m_mod_m <= mods[m_mod_ctx][m_mod_msel];
+
+  always @(posedge clk) begin
+    if (m_mod_wr_valid) begin
+      mods[m_mod_wr_ctx][m_mod_wr_msel] = m_mod_wr_m;
+      mprimes[m_mod_wr_ctx][m_mod_wr_msel] = m_mod_wr_mprime;
+      nws[m_mod_wr_ctx][m_mod_wr_msel] = m_mod_wr_nw;
+      bitlens[m_mod_wr_ctx][m_mod_wr_msel] = m_mod_wr_bitlen;
+      table_writes++;
+    end
+    if (m_aclass_wr_valid) aclass[m_aclass_wr_ctx] = m_aclass_wr_class;
+  end
+
+  logic [  2:0] rsp_pipe_valid;
+  logic [255:0] rsp_pipe_data  [3];
+
+  always @(posedge clk) begin
+    m_rd_ready <= ($urandom_range(99) < ready_pct);
+    m_wr_ready <= ($urandom_range(99) < ready_pct);
+  end
+
+  always @(posedge clk) begin
+    bit [767:0] wide;
+    rsp_pipe_valid   <= {rsp_pipe_valid[1:0], 1'b0};
+    rsp_pipe_data[1] <= rsp_pipe_data[0];
+    rsp_pipe_data[2] <= rsp_pipe_data[1];
+    if (m_rd_valid && m_rd_ready) begin
+      wide = {192'b0, regs[m_rd_slot][m_rd_reg]};
+      rsp_pipe_valid[0] <= 1'b1;
+      rsp_pipe_data[0]  <= wide[m_rd_beat*256+:256];
+    end
+    if (m_wr_valid && m_wr_ready) begin
+      wide = {192'b0, regs[m_wr_slot][m_wr_reg]};
+      wide[m_wr_beat*256+:256] = m_wr_data;
+      regs[m_wr_slot][m_wr_reg] = wide[575:0];
+      if (m_wr_final) dst_writes++;
+    end
+  end
+
+  assign m_rd_rsp_valid = rsp_pipe_valid[2];
+  assign m_rd_rsp_data  = rsp_pipe_data[2];
+
+  function automatic void check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $display("FAIL: %s", what);
+    end
+  endfunction
+
+  // Run one micro-op and wait for its completion
+  task automatic run(input int ctx, input bit msel, input int nw, input int imm, output int status);
+    int waited = 0;
+    @(negedge clk);
+    s_uop_valid = 1;
+    s_uop_slot = ctx;
+    s_uop_ctx = ctx;
+    s_uop_msel = msel;
+    s_uop_nw = nw;
+    s_uop_srca = 2;
+    s_uop_dst = 3;
+    s_uop_imm = imm;
+    @(posedge clk);
+    while (!s_uop_ready) @(posedge clk);
+    @(negedge clk);
+    s_uop_valid = 0;
+    while (!m_done_valid) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 20000) begin
+        status = -1;
+        return;
+      end
+    end
+    check(m_done_slot == ctx, "done slot");
+    status = m_done_status;
+    @(posedge clk);
+    check(!m_done_valid, "single done");
+  endtask
+
+  // MODCHK that should pass
+  task automatic modchk_ok(int ctx, bit msel, bit [575:0] m, string name);
+    bit [575:0] r;
+    bit [ 63:0] mp;
+    bit [575:0] mask;
+    int bits, nw, status;
+    bits = isk_pre_ref_bits(m);
+    nw   = (bits + 63) / 64;
+    isk_ref_mprime(m, mp);
+    isk_pre_ref_rmod(m, nw, r);
+    regs[ctx][2] = m;
+    regs[ctx][3] = '1;
+    run(ctx, msel, 0, `ISK_PR_MODCHK, status);
+    check(status == `ISK_ST_OK, $sformatf("%s MODCHK status %0d", name, status));
+    check(mods[ctx][msel] == m, $sformatf("%s table m", name));
+    check(mprimes[ctx][msel] == mp, $sformatf("%s m' %h expected %h", name, mprimes[ctx][msel], mp
+          ));
+    check(nws[ctx][msel] == nw && bitlens[ctx][msel] == bits, $sformatf(
+          "%s nw %0d bits %0d", name, nws[ctx][msel], bitlens[ctx][msel]));
+    mask = (576'b1 << (64 * nw)) - 1;
+    check((regs[ctx][3] & mask) == r, $sformatf("%s R mod m", name));
+    if (nw < 9 && nw % 4 != 0)
+      check(regs[ctx][3][64*nw+:64] == 64'd0, $sformatf("%s zero above nw", name));
+  endtask
+
+  // MODCHK that should fail without writes
+  task automatic modchk_bad(int ctx, bit msel, bit [575:0] m, string name);
+    int status, tables, writes;
+    tables = table_writes;
+    writes = dst_writes;
+    regs[ctx][2] = m;
+    run(ctx, msel, 0, `ISK_PR_MODCHK, status);
+    check(status == `ISK_ST_CTX_PARAM, $sformatf("%s rejected, status %0d", name, status));
+    check(tables == table_writes && writes == dst_writes, $sformatf("%s no writes", name));
+  endtask
+
+  task automatic aclass_check(int ctx, bit [575:0] a, int expect_class, string name);
+    int status;
+    regs[ctx][2] = a;
+    aclass[ctx]  = -1;
+    run(ctx, 0, nws[ctx][0], `ISK_PR_ACLASS, status);
+    check(status == `ISK_ST_OK && aclass[ctx] == expect_class, $sformatf(
+          "%s a-class %0d expected %0d", name, aclass[ctx], expect_class));
+  endtask
+
+  initial begin
+    bit [575:0] p, a, b, n, gx, gy, m;
+    int count, nid;
+    if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
+    repeat (5) @(posedge clk);
+    rst_n = 1;
+    repeat (2) @(posedge clk);
+
+    $display("pre: named curves");
+    count = isk_ref_curve_count();
+    for (int c = 0; c < count; c++) begin
+      string name;
+      int ctx = c % 16;
+      nid  = isk_ref_curve(c, p, a, b, n, gx, gy);
+      name = isk_ref_curve_name(nid);
+      modchk_ok(ctx, 0, p, {name, " p"});
+      modchk_ok(ctx, 1, n, {name, " n"});
+      aclass_check(ctx, a,
+                   (a == 0) ? `ISK_ACLASS_ZERO : (a == p - 3) ? `ISK_ACLASS_M3 : `ISK_ACLASS_GEN, {
+                   name, " a"});
+      aclass_check(ctx, 0, `ISK_ACLASS_ZERO, {name, " zero"});
+      aclass_check(ctx, p - 3, `ISK_ACLASS_M3, {name, " p-3"});
+      aclass_check(ctx, p - 4, `ISK_ACLASS_GEN, {name, " p-4"});
+      aclass_check(ctx, 3, `ISK_ACLASS_GEN, {name, " three"});
+    end
+    $display("pre: %0d curves", count);
+
+    $display("pre: random moduli of every width");
+    for (int bits = 160; bits <= 521; bits++) begin
+      int ctx = bits % 16;
+      int nbits;
+      isk_ref_rand_modulus(bits, m);
+      modchk_ok(ctx, 0, m, $sformatf("p%0d", bits));
+      nbits = $urandom_range(160, bits + 1);
+      isk_ref_rand_modulus(nbits, m);
+      modchk_ok(ctx, 1, m, $sformatf("n%0d", nbits));
+      isk_ref_rand_below(mods[ctx][0], a);
+      aclass_check(
+          ctx, a,
+          (a == 0) ? `ISK_ACLASS_ZERO : (a == mods[ctx][0] - 3) ? `ISK_ACLASS_M3 : `ISK_ACLASS_GEN,
+          $sformatf("random a %0d", bits));
+    end
+
+    $display("pre: rejections");
+    isk_ref_rand_modulus(256, m);
+    modchk_bad(1, 0, m + 1, "even p");
+    isk_ref_rand_modulus(159, m);
+    modchk_bad(1, 0, m, "p of 159 bits");
+    isk_ref_rand_modulus(522, m);
+    modchk_bad(1, 0, m, "p of 522 bits");
+    modchk_bad(1, 0, 0, "zero p");
+    isk_ref_rand_modulus(256, m);
+    modchk_ok(2, 0, m, "p256");
+    isk_ref_rand_modulus(258, m);
+    modchk_bad(2, 1, m, "n of bitlen(p)+2");
+    isk_ref_rand_modulus(159, m);
+    modchk_bad(2, 1, m, "n of 159 bits");
+    isk_ref_rand_modulus(200, m);
+    modchk_bad(2, 1, m + 1, "even n");
+    isk_ref_rand_modulus(257, m);
+    modchk_ok(2, 1, m, "n of bitlen(p)+1");
+    isk_ref_rand_modulus(521, m);
+    modchk_ok(3, 0, m, "p521");
+    isk_ref_rand_modulus(522, m);
+    modchk_ok(3, 1, m, "n of 522 bits");
+
+    repeat (10) @(posedge clk);
+    $display("pre: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "pre: failures");
+    $finish;
+  end
+
+  initial begin
+    #200000000;
+    $display("pre: watchdog expired");
+    $display("pre: %0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "pre: timeout");
+  end
+
+endmodule
