@@ -8,54 +8,451 @@ module isk_regs #(
     input wire rst_n,
 
     // AXI4-Lite slave
-    input  wire [`ISK_AXIL_ADDR_W-1:0]  s_axil_awaddr,
-    input  wire                         s_axil_awvalid,
-    output wire                         s_axil_awready,
-    input  wire [`ISK_AXIL_DATA_W-1:0]  s_axil_wdata,
-    input  wire [                 3:0]  s_axil_wstrb,
-    input  wire                         s_axil_wvalid,
-    output wire                         s_axil_wready,
-    output wire [                 1:0]  s_axil_bresp,
-    output wire                         s_axil_bvalid,
-    input  wire                         s_axil_bready,
-    input  wire [`ISK_AXIL_ADDR_W-1:0]  s_axil_araddr,
-    input  wire                         s_axil_arvalid,
-    output wire                         s_axil_arready,
-    output wire [`ISK_AXIL_DATA_W-1:0]  s_axil_rdata,
-    output wire [                 1:0]  s_axil_rresp,
-    output wire                         s_axil_rvalid,
-    input  wire                         s_axil_rready,
+    input  wire [`ISK_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  wire                        s_axil_awvalid,
+    output wire                        s_axil_awready,
+    input  wire [`ISK_AXIL_DATA_W-1:0] s_axil_wdata,
+    input  wire [                 3:0] s_axil_wstrb,
+    input  wire                        s_axil_wvalid,
+    output wire                        s_axil_wready,
+    output wire [                 1:0] s_axil_bresp,
+    output wire                        s_axil_bvalid,
+    input  wire                        s_axil_bready,
+    input  wire [`ISK_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  wire                        s_axil_arvalid,
+    output wire                        s_axil_arready,
+    output wire [`ISK_AXIL_DATA_W-1:0] s_axil_rdata,
+    output wire [                 1:0] s_axil_rresp,
+    output wire                        s_axil_rvalid,
+    input  wire                        s_axil_rready,
 
     // ring configuration and control
-    output wire [`ISK_RINGS*`ISK_AXI_ADDR_W-1:0]  cfg_sq_base,
-    output wire [`ISK_RINGS*`ISK_AXI_ADDR_W-1:0]  cfg_cq_base,
-    output wire [`ISK_RINGS*`ISK_RING_IDX_W-1:0]  cfg_size,
-    output wire [`ISK_RINGS*`ISK_RING_IDX_W-1:0]  cfg_prod,
-    output wire [                `ISK_RINGS-1:0]  cfg_level,
-    output wire [              `ISK_RINGS*4-1:0]  cfg_weight,
-    output wire [              `ISK_RINGS*4-1:0]  cfg_limit,
-    output wire [                `ISK_RINGS-1:0]  ctl_enable_set,
-    output wire [                `ISK_RINGS-1:0]  ctl_enable_clr,
-    output wire [                `ISK_RINGS-1:0]  ctl_abort,
-    output wire [                `ISK_RINGS-1:0]  ctl_idx_clear,
+    output wire [`ISK_RINGS*`ISK_AXI_ADDR_W-1:0] cfg_sq_base,
+    output wire [`ISK_RINGS*`ISK_AXI_ADDR_W-1:0] cfg_cq_base,
+    output wire [`ISK_RINGS*`ISK_RING_IDX_W-1:0] cfg_size,
+    output wire [`ISK_RINGS*`ISK_RING_IDX_W-1:0] cfg_prod,
+    output wire [                `ISK_RINGS-1:0] cfg_level,
+    output wire [              `ISK_RINGS*4-1:0] cfg_weight,
+    output wire [              `ISK_RINGS*4-1:0] cfg_limit,
+    output wire [                `ISK_RINGS-1:0] ctl_enable_set,
+    output wire [                `ISK_RINGS-1:0] ctl_enable_clr,
+    output wire [                `ISK_RINGS-1:0] ctl_abort,
+    output wire [                `ISK_RINGS-1:0] ctl_idx_clear,
 
     // ring status
-    input wire [`ISK_RINGS*`ISK_RING_IDX_W-1:0]  sts_fetch,
-    input wire [`ISK_RINGS*`ISK_RING_IDX_W-1:0]  sts_comp,
-    input wire [              `ISK_RINGS*2-1:0]  sts_state,
-    input wire [              `ISK_RINGS*5-1:0]  sts_inflight,
-    input wire [                `ISK_RINGS-1:0]  evt_cpl,
-    input wire [                `ISK_RINGS-1:0]  evt_cpl_error,
+    input wire [`ISK_RINGS*`ISK_RING_IDX_W-1:0] sts_fetch,
+    input wire [`ISK_RINGS*`ISK_RING_IDX_W-1:0] sts_comp,
+    input wire [              `ISK_RINGS*2-1:0] sts_state,
+    input wire [              `ISK_RINGS*5-1:0] sts_inflight,
+    input wire [                `ISK_RINGS-1:0] evt_cpl,
+    input wire [                `ISK_RINGS-1:0] evt_cpl_error,
 
     // context status and invalidate
-    input  wire [`ISK_CTXS*`ISK_CTX_ST_W-1:0]  ctx_state,
-    input  wire [             `ISK_CTXS-1:0]   ctx_busy,
-    output wire                                m_inval_valid,
-    output wire [             `ISK_CTXS-1:0]   m_inval_mask,
-    input  wire [             `ISK_CTXS-1:0]   inval_refused,
+    input  wire [`ISK_CTXS*`ISK_CTX_ST_W-1:0] ctx_state,
+    input  wire [              `ISK_CTXS-1:0] ctx_busy,
+    output wire                               m_inval_valid,
+    output wire [              `ISK_CTXS-1:0] m_inval_mask,
+    input  wire [              `ISK_CTXS-1:0] inval_refused,
 
     // one level interrupt per ring
     output wire [`ISK_RINGS-1:0] irq
 );
+
+  localparam integer RINGS = `ISK_RINGS;
+  localparam integer ADDR_W = `ISK_AXIL_ADDR_W;
+  localparam integer DATA_W = `ISK_AXIL_DATA_W;
+  localparam integer IDX_W = `ISK_RING_IDX_W;
+  localparam integer BASE_W = `ISK_AXI_ADDR_W;
+
+  localparam [1:0] RESP_OKAY = 2'b00;
+  localparam [1:0] ST_STOPPED = 2'd0;
+  localparam [1:0] ST_RUNNING = 2'd1;
+
+  localparam [IDX_W-1:0] SIZE_MIN = 13'd2;
+  localparam [IDX_W-1:0] SIZE_MAX = 13'd4096;
+
+  // Global offsets
+  localparam [ADDR_W-1:0] A_ID = 12'h000;
+  localparam [ADDR_W-1:0] A_VERSION = 12'h004;
+  localparam [ADDR_W-1:0] A_BUILD = 12'h008;
+  localparam [ADDR_W-1:0] A_CTX_STATE = 12'h010;
+  localparam [ADDR_W-1:0] A_CTX_BUSY = 12'h014;
+  localparam [ADDR_W-1:0] A_CTX_INVAL = 12'h018;
+  localparam [ADDR_W-1:0] A_CTX_REFUSED = 12'h01C;
+  localparam [ADDR_W-1:0] A_IRQ_STATUS = 12'h020;
+
+  // Ring offsets
+  localparam [ADDR_W-1:0] RING_BASE = 12'h100;
+  localparam [ADDR_W-1:0] RING_END = 12'h300;
+  localparam [5:0] R_SQ_BASE_LO = 6'h00;
+  localparam [5:0] R_SQ_BASE_HI = 6'h04;
+  localparam [5:0] R_CQ_BASE_LO = 6'h08;
+  localparam [5:0] R_CQ_BASE_HI = 6'h0C;
+  localparam [5:0] R_SIZE = 6'h10;
+  localparam [5:0] R_CTRL = 6'h14;
+  localparam [5:0] R_PROD = 6'h18;
+  localparam [5:0] R_FETCH = 6'h1C;
+  localparam [5:0] R_COMP = 6'h20;
+  localparam [5:0] R_STATUS = 6'h24;
+  localparam [5:0] R_IRQ = 6'h28;
+  localparam [5:0] R_IRQ_EN = 6'h2C;
+
+  // CTRL fields
+  localparam integer C_ENABLE = 0;
+  localparam integer C_ABORT = 1;
+  localparam integer C_LEVEL = 4;
+  localparam integer C_WEIGHT = 8;
+  localparam integer C_LIMIT = 12;
+
+  localparam [DATA_W-1:0] ID_VALUE = 32'h4953_4B50;
+  localparam [DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
+  localparam [DATA_W-1:0] BUILD_VALUE = {
+    3'd0, 5'd`ISK_CTXS, 3'd0, 5'd`ISK_SLOTS, 4'd0, 4'd`ISK_RINGS, 7'd0, FULL_BUILD != 0
+  };
+
+  integer r;
+
+  // Ring registers
+  reg [BASE_W-1:0] sq_base_reg[0:RINGS-1];
+  reg [BASE_W-1:0] cq_base_reg[0:RINGS-1];
+  reg [IDX_W-1:0] size_reg[0:RINGS-1];
+  reg [IDX_W-1:0] prod_reg[0:RINGS-1];
+  reg [3:0] weight_reg[0:RINGS-1];
+  reg [3:0] limit_reg[0:RINGS-1];
+  reg [RINGS-1:0] level_reg;
+  reg [1:0] irq_reg[0:RINGS-1];
+  reg [1:0] irq_en_reg[0:RINGS-1];
+
+  // Control pulses
+  reg [RINGS-1:0] enable_set_reg;
+  reg [RINGS-1:0] enable_clr_reg;
+  reg [RINGS-1:0] abort_reg;
+  reg [RINGS-1:0] idx_clear_reg;
+  reg inval_valid_reg;
+  reg [`ISK_CTXS-1:0] inval_mask_reg;
+
+  // Bus state
+  reg aw_full_reg;
+  reg [ADDR_W-1:0] aw_addr_reg;
+  reg w_full_reg;
+  reg [DATA_W-1:0] w_data_reg;
+  reg [3:0] w_strb_reg;
+  reg bvalid_reg;
+  reg awready_reg;
+  reg wready_reg;
+  reg arready_reg;
+  reg rvalid_reg;
+  reg [DATA_W-1:0] rdata_reg;
+
+  // Handshakes
+  wire aw_fire = s_axil_awvalid && awready_reg;
+  wire w_fire = s_axil_wvalid && wready_reg;
+  wire ar_fire = s_axil_arvalid && arready_reg;
+  wire write_go = aw_full_reg && w_full_reg && (!bvalid_reg || s_axil_bready);
+  wire b_fire = bvalid_reg && s_axil_bready;
+  wire rvalid_next = ar_fire || (rvalid_reg && !s_axil_rready);
+
+  // Decode the write
+  wire [31:0] strb_mask = {
+    {8{w_strb_reg[3]}}, {8{w_strb_reg[2]}}, {8{w_strb_reg[1]}}, {8{w_strb_reg[0]}}
+  };
+  wire write_ring = (aw_addr_reg >= RING_BASE) && (aw_addr_reg < RING_END);
+  wire [`ISK_RING_W-1:0] write_index = aw_addr_reg[`ISK_RING_W+5:6] - RING_BASE[`ISK_RING_W+5:6];
+  wire [5:0] write_offset = aw_addr_reg[5:0];
+
+  // Merge strobed bytes into a register value
+  function [DATA_W-1:0] merge;
+    input [DATA_W-1:0] old;
+    input [DATA_W-1:0] data;
+    input [DATA_W-1:0] mask;
+    begin
+      merge = (old & ~mask) | (data & mask);
+    end
+  endfunction
+
+  // Clamp a ring size
+  function [IDX_W-1:0] clamp_size;
+    input [IDX_W-1:0] value;
+    begin
+      if (value < SIZE_MIN) begin
+        clamp_size = SIZE_MIN;
+      end else if (value > SIZE_MAX) begin
+        clamp_size = SIZE_MAX;
+      end else begin
+        clamp_size = value;
+      end
+    end
+  endfunction
+
+  // Merge the write into the addressed ring register
+  reg [DATA_W-1:0] sq_lo_next;
+  reg [DATA_W-1:0] sq_hi_next;
+  reg [DATA_W-1:0] cq_lo_next;
+  reg [DATA_W-1:0] cq_hi_next;
+  reg [DATA_W-1:0] size_next;
+  reg [DATA_W-1:0] prod_next;
+
+  always @(*) begin
+    sq_lo_next = merge(sq_base_reg[write_index][31:0], w_data_reg, strb_mask);
+    sq_hi_next = merge(sq_base_reg[write_index][63:32], w_data_reg, strb_mask);
+    cq_lo_next = merge(cq_base_reg[write_index][31:0], w_data_reg, strb_mask);
+    cq_hi_next = merge(cq_base_reg[write_index][63:32], w_data_reg, strb_mask);
+    size_next  = merge({19'd0, size_reg[write_index]}, w_data_reg, strb_mask);
+    prod_next  = merge({19'd0, prod_reg[write_index]}, w_data_reg, strb_mask);
+  end
+
+  // Drop the byte address and the bits above each field
+  wire unused_bits = &{
+    1'b0,
+    s_axil_awaddr[1:0],
+    s_axil_araddr[1:0],
+    sq_lo_next[5:0],
+    cq_lo_next[3:0],
+    size_next[DATA_W-1:IDX_W],
+    prod_next[DATA_W-1:IDX_W]
+  };
+
+  // Read one ring register
+  wire [ADDR_W-1:0] read_addr = {s_axil_araddr[ADDR_W-1:2], 2'b00};
+  wire read_ring = (read_addr >= RING_BASE) && (read_addr < RING_END);
+  wire [`ISK_RING_W-1:0] read_index = read_addr[`ISK_RING_W+5:6] - RING_BASE[`ISK_RING_W+5:6];
+  reg [DATA_W-1:0] read_value;
+  reg [DATA_W-1:0] ctrl_value;
+  reg [1:0] read_state;
+
+  always @(*) begin
+    read_state = sts_state[read_index*2+:2];
+    ctrl_value = {DATA_W{1'b0}};
+    ctrl_value[C_ENABLE] = read_state == ST_RUNNING;
+    ctrl_value[C_LEVEL] = level_reg[read_index];
+    ctrl_value[C_WEIGHT+:4] = weight_reg[read_index];
+    ctrl_value[C_LIMIT+:4] = limit_reg[read_index];
+
+    read_value = {DATA_W{1'b0}};
+    if (read_ring) begin
+      case (read_addr[5:0])
+        R_SQ_BASE_LO: read_value = {sq_base_reg[read_index][31:6], 6'd0};
+        R_SQ_BASE_HI: read_value = sq_base_reg[read_index][63:32];
+        R_CQ_BASE_LO: read_value = {cq_base_reg[read_index][31:4], 4'd0};
+        R_CQ_BASE_HI: read_value = cq_base_reg[read_index][63:32];
+        R_SIZE:       read_value = {19'd0, size_reg[read_index]};
+        R_CTRL:       read_value = ctrl_value;
+        R_PROD:       read_value = {19'd0, prod_reg[read_index]};
+        R_FETCH:      read_value = {19'd0, sts_fetch[read_index*IDX_W+:IDX_W]};
+        R_COMP:       read_value = {19'd0, sts_comp[read_index*IDX_W+:IDX_W]};
+        R_STATUS:     read_value = {19'd0, sts_inflight[read_index*5+:5], 6'd0, read_state};
+        R_IRQ:        read_value = {30'd0, irq_reg[read_index]};
+        R_IRQ_EN:     read_value = {30'd0, irq_en_reg[read_index]};
+        default:      read_value = {DATA_W{1'b0}};
+      endcase
+    end else begin
+      case (read_addr)
+        A_ID:          read_value = ID_VALUE;
+        A_VERSION:     read_value = VERSION_VALUE;
+        A_BUILD:       read_value = BUILD_VALUE;
+        A_CTX_STATE:   read_value = ctx_state;
+        A_CTX_BUSY:    read_value = {16'd0, ctx_busy};
+        A_CTX_REFUSED: read_value = {16'd0, inval_refused};
+        A_IRQ_STATUS:  read_value = {24'd0, irq};
+        default:       read_value = {DATA_W{1'b0}};
+      endcase
+    end
+  end
+
+  // Bus handshakes
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_full_reg <= 1'b0;
+      aw_addr_reg <= {ADDR_W{1'b0}};
+      w_full_reg  <= 1'b0;
+      w_data_reg  <= {DATA_W{1'b0}};
+      w_strb_reg  <= 4'd0;
+      bvalid_reg  <= 1'b0;
+      awready_reg <= 1'b0;
+      wready_reg  <= 1'b0;
+      arready_reg <= 1'b0;
+      rvalid_reg  <= 1'b0;
+      rdata_reg   <= {DATA_W{1'b0}};
+    end else begin
+      // Hold the write address and data
+      if (aw_fire) begin
+        aw_full_reg <= 1'b1;
+        aw_addr_reg <= {s_axil_awaddr[ADDR_W-1:2], 2'b00};
+      end else if (write_go) begin
+        aw_full_reg <= 1'b0;
+      end
+
+      if (w_fire) begin
+        w_full_reg <= 1'b1;
+        w_data_reg <= s_axil_wdata;
+        w_strb_reg <= s_axil_wstrb;
+      end else if (write_go) begin
+        w_full_reg <= 1'b0;
+      end
+
+      awready_reg <= !(aw_fire || (aw_full_reg && !write_go));
+      wready_reg  <= !(w_fire || (w_full_reg && !write_go));
+
+      // Respond to the write
+      if (write_go) begin
+        bvalid_reg <= 1'b1;
+      end else if (b_fire) begin
+        bvalid_reg <= 1'b0;
+      end
+
+      // Answer the read
+      if (ar_fire) begin
+        rdata_reg <= read_value;
+      end
+      rvalid_reg  <= rvalid_next;
+      arready_reg <= !rvalid_next;
+    end
+  end
+
+  // Register writes and events
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (r = 0; r < RINGS; r = r + 1) begin
+        sq_base_reg[r] <= {BASE_W{1'b0}};
+        cq_base_reg[r] <= {BASE_W{1'b0}};
+        size_reg[r]    <= SIZE_MIN;
+        prod_reg[r]    <= {IDX_W{1'b0}};
+        weight_reg[r]  <= 4'd0;
+        limit_reg[r]   <= 4'd0;
+        irq_reg[r]     <= 2'd0;
+        irq_en_reg[r]  <= 2'd0;
+      end
+      level_reg       <= {RINGS{1'b0}};
+      enable_set_reg  <= {RINGS{1'b0}};
+      enable_clr_reg  <= {RINGS{1'b0}};
+      abort_reg       <= {RINGS{1'b0}};
+      idx_clear_reg   <= {RINGS{1'b0}};
+      inval_valid_reg <= 1'b0;
+      inval_mask_reg  <= {`ISK_CTXS{1'b0}};
+    end else begin
+      enable_set_reg  <= {RINGS{1'b0}};
+      enable_clr_reg  <= {RINGS{1'b0}};
+      abort_reg       <= {RINGS{1'b0}};
+      idx_clear_reg   <= {RINGS{1'b0}};
+      inval_valid_reg <= 1'b0;
+
+      // Invalidate contexts
+      if (write_go && !write_ring && (aw_addr_reg == A_CTX_INVAL)) begin
+        inval_valid_reg <= 1'b1;
+        inval_mask_reg  <= w_data_reg[`ISK_CTXS-1:0] & strb_mask[`ISK_CTXS-1:0];
+      end
+
+      for (r = 0; r < RINGS; r = r + 1) begin
+        // Clear interrupt bits written with one
+        if (write_go && write_ring && (write_index == r[`ISK_RING_W-1:0]) && (write_offset == R_IRQ)) begin
+          irq_reg[r] <= irq_reg[r] & ~(w_data_reg[1:0] & strb_mask[1:0]);
+        end
+
+        // Set interrupt bits on events; a set wins over a clear in the same cycle
+        if (evt_cpl[r]) begin
+          irq_reg[r][0] <= 1'b1;
+        end
+        if (evt_cpl_error[r]) begin
+          irq_reg[r][1] <= 1'b1;
+        end
+      end
+
+      // Write one ring register
+      if (write_go && write_ring) begin
+        case (write_offset)
+          R_SQ_BASE_LO: begin
+            if (idle(write_index)) begin
+              sq_base_reg[write_index][31:6] <= sq_lo_next[31:6];
+            end
+          end
+          R_SQ_BASE_HI: begin
+            if (idle(write_index)) begin
+              sq_base_reg[write_index][63:32] <= sq_hi_next;
+            end
+          end
+          R_CQ_BASE_LO: begin
+            if (idle(write_index)) begin
+              cq_base_reg[write_index][31:4] <= cq_lo_next[31:4];
+            end
+          end
+          R_CQ_BASE_HI: begin
+            if (idle(write_index)) begin
+              cq_base_reg[write_index][63:32] <= cq_hi_next;
+            end
+          end
+          R_SIZE: begin
+            if (idle(write_index)) begin
+              size_reg[write_index] <= clamp_size(size_next[IDX_W-1:0]);
+              prod_reg[write_index] <= {IDX_W{1'b0}};
+              idx_clear_reg[write_index] <= 1'b1;
+            end
+          end
+          R_CTRL: begin
+            if (w_strb_reg[0]) begin
+              enable_set_reg[write_index] <= w_data_reg[C_ENABLE];
+              enable_clr_reg[write_index] <= !w_data_reg[C_ENABLE];
+              abort_reg[write_index] <= w_data_reg[C_ABORT];
+              level_reg[write_index] <= w_data_reg[C_LEVEL];
+            end
+            if (w_strb_reg[1]) begin
+              weight_reg[write_index] <= w_data_reg[C_WEIGHT+:4];
+              limit_reg[write_index]  <= w_data_reg[C_LIMIT+:4];
+            end
+          end
+          R_PROD: begin
+            prod_reg[write_index] <= prod_next[IDX_W-1:0];
+          end
+          R_IRQ_EN: begin
+            if (w_strb_reg[0]) begin
+              irq_en_reg[write_index] <= w_data_reg[1:0];
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  // Check that a ring is stopped with nothing outstanding
+  function idle;
+    input [`ISK_RING_W-1:0] index;
+    begin
+      idle = (sts_state[index*2+:2] == ST_STOPPED) && (sts_inflight[index*5+:5] == 5'd0);
+    end
+  endfunction
+
+  // Outputs
+  genvar gr;
+  generate
+    for (gr = 0; gr < RINGS; gr = gr + 1) begin : g_ring
+      assign cfg_sq_base[gr*BASE_W+:BASE_W] = sq_base_reg[gr];
+      assign cfg_cq_base[gr*BASE_W+:BASE_W] = cq_base_reg[gr];
+      assign cfg_size[gr*IDX_W+:IDX_W]      = size_reg[gr];
+      assign cfg_prod[gr*IDX_W+:IDX_W]      = prod_reg[gr];
+      assign cfg_weight[gr*4+:4]            = weight_reg[gr];
+      assign cfg_limit[gr*4+:4]             = limit_reg[gr];
+      assign irq[gr]                        = |(irq_reg[gr] & irq_en_reg[gr]);
+    end
+  endgenerate
+
+  assign cfg_level      = level_reg;
+  assign ctl_enable_set = enable_set_reg;
+  assign ctl_enable_clr = enable_clr_reg;
+  assign ctl_abort      = abort_reg;
+  assign ctl_idx_clear  = idx_clear_reg;
+  assign m_inval_valid  = inval_valid_reg;
+  assign m_inval_mask   = inval_mask_reg;
+
+  // Gate the readies with the reset itself, because a registered ready would stay high for the
+  // first cycle of a reset.
+  assign s_axil_awready = awready_reg && rst_n;
+  assign s_axil_wready  = wready_reg && rst_n;
+  assign s_axil_bresp   = RESP_OKAY;
+  assign s_axil_bvalid  = bvalid_reg;
+  assign s_axil_arready = arready_reg && rst_n;
+  assign s_axil_rdata   = rdata_reg;
+  assign s_axil_rresp   = RESP_OKAY;
+  assign s_axil_rvalid  = rvalid_reg;
 
 endmodule

@@ -1,0 +1,206 @@
+// Ring scheduler checker
+`include "isk_defs.vh"
+
+module isk_ring_chk #(
+    parameter int RINGS  = `ISK_RINGS,
+    parameter int SLOTS  = `ISK_SLOTS,
+    parameter int RING_W = `ISK_RING_W,
+    parameter int SLOT_W = `ISK_SLOT_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [RINGS*`ISK_RING_IDX_W-1:0] cfg_size,
+    input logic [RINGS-1:0] ctl_idx_clear,
+    input logic [RINGS*`ISK_RING_IDX_W-1:0] sts_fetch,
+    input logic [RINGS*`ISK_RING_IDX_W-1:0] sts_comp,
+    input logic [RINGS*2-1:0] sts_state,
+    input logic [RINGS*5-1:0] sts_inflight,
+    input logic m_fetch_valid,
+    input logic m_fetch_ready,
+    input logic [SLOT_W-1:0] m_fetch_slot,
+    input logic [`ISK_AXI_ADDR_W-1:0] m_fetch_addr,
+    input logic s_desc_done_valid,
+    input logic [SLOT_W-1:0] s_desc_done_slot,
+    input logic s_desc_done_error,
+    input logic m_start_valid,
+    input logic m_start_ready,
+    input logic [SLOT_W-1:0] m_start_slot,
+    input logic [RING_W-1:0] m_start_ring,
+    input logic [`ISK_OPC_W-1:0] m_start_opcode,
+    input logic s_job_done_valid,
+    input logic [SLOT_W-1:0] s_job_done_slot,
+    input logic m_kill_valid,
+    input logic [SLOTS-1:0] m_kill_mask,
+    input logic m_cpl_valid,
+    input logic m_cpl_ready,
+    input logic [RING_W-1:0] m_cpl_ring,
+    input logic [`ISK_AXI_ADDR_W-1:0] m_cpl_addr,
+    input logic [`ISK_CPL_W-1:0] m_cpl_data,
+    input logic s_cpl_done_valid,
+    input logic [RING_W-1:0] s_cpl_done_ring
+);
+
+  localparam int IDX_W = `ISK_RING_IDX_W;
+
+  wire fetch_fire = m_fetch_valid && m_fetch_ready;
+  wire start_fire = m_start_valid && m_start_ready;
+  wire cpl_fire = m_cpl_valid && m_cpl_ready;
+
+  // Track slots and records
+  logic [SLOTS-1:0] reading;
+  logic [SLOTS-1:0] readable;
+  logic [SLOTS-1:0] running;
+  logic [RINGS-1:0] writing;
+  logic [IDX_W-1:0] expect_index[RINGS];
+  logic [IDX_W-1:0] fetch_last[RINGS];
+  int unsigned accepted[RINGS];
+  int unsigned recorded[RINGS];
+
+  function automatic logic [IDX_W-1:0] advance(logic [IDX_W-1:0] index, logic [IDX_W-1:0] size);
+    if ({1'b0, index[IDX_W-2:0]} == size - 1'b1) return {~index[IDX_W-1], {(IDX_W - 1) {1'b0}}};
+    return index + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reading  <= '0;
+      readable <= '0;
+      running  <= '0;
+      writing  <= '0;
+      for (int r = 0; r < RINGS; r++) begin
+        expect_index[r] <= '0;
+        fetch_last[r]   <= '0;
+        accepted[r]     <= 0;
+        recorded[r]     <= 0;
+      end
+    end else begin
+      if (s_desc_done_valid) begin
+        reading[s_desc_done_slot]  <= 1'b0;
+        readable[s_desc_done_slot] <= !s_desc_done_error;
+      end
+      if (fetch_fire) begin
+        reading[m_fetch_slot]  <= 1'b1;
+        readable[m_fetch_slot] <= 1'b0;
+      end
+      if (s_job_done_valid) running[s_job_done_slot] <= 1'b0;
+      if (start_fire) running[m_start_slot] <= 1'b1;
+      for (int r = 0; r < RINGS; r++) begin
+        fetch_last[r] <= sts_fetch[r*IDX_W+:IDX_W];
+        if (ctl_idx_clear[r]) begin
+          expect_index[r] <= '0;
+        end else if (cpl_fire && m_cpl_ring == RING_W'(r)) begin
+          expect_index[r] <= advance(expect_index[r], cfg_size[r*IDX_W+:IDX_W]);
+        end
+        if (!$past(ctl_idx_clear[r]) && sts_fetch[r*IDX_W+:IDX_W] != fetch_last[r]) begin
+          accepted[r] <= accepted[r] + 1;
+        end
+        if (cpl_fire && m_cpl_ring == RING_W'(r)) begin
+          recorded[r] <= recorded[r] + 1;
+          writing[r]  <= 1'b1;
+        end else if (s_cpl_done_valid && s_cpl_done_ring == RING_W'(r)) begin
+          writing[r] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Hold requests until taken
+  a_fetch_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) m_fetch_valid && !m_fetch_ready |=>
+      m_fetch_valid && $stable(
+      m_fetch_slot
+  ) && $stable(
+      m_fetch_addr
+  ));
+  a_start_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) m_start_valid && !m_start_ready |=>
+      m_start_valid && $stable(
+      m_start_slot
+  ) && $stable(
+      m_start_ring
+  ) && $stable(
+      m_start_opcode
+  ));
+  a_cpl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) m_cpl_valid && !m_cpl_ready |=>
+      m_cpl_valid && $stable(
+      m_cpl_ring
+  ) && $stable(
+      m_cpl_addr
+  ) && $stable(
+      m_cpl_data
+  ));
+
+  // Keep slots exclusive
+  a_fetch_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_fire |->
+      !reading[m_fetch_slot] && !running[m_fetch_slot]);
+  a_start_slot_read :
+  assert property (@(posedge clk) disable iff (!rst_n) start_fire |->
+      readable[m_start_slot] && !running[m_start_slot] && !reading[m_start_slot]);
+  a_kill_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) m_kill_valid == (m_kill_mask != '0));
+
+  // Write records in order, once each
+  for (genvar gr = 0; gr < RINGS; gr++) begin : g_ring
+    a_record_order :
+    assert property (@(posedge clk) disable iff (!rst_n) cpl_fire && m_cpl_ring == RING_W'(gr) |->
+        m_cpl_data[`ISK_CPL_INDEX] == 16'(expect_index[gr]));
+    a_record_accepted :
+    assert property (@(posedge clk) disable iff (!rst_n) cpl_fire && m_cpl_ring == RING_W'(gr) |->
+        recorded[gr] < accepted[gr]);
+    a_record_single :
+    assert property (@(posedge clk) disable iff (!rst_n) cpl_fire && m_cpl_ring == RING_W'(gr) |->
+        !writing[gr]);
+    a_comp_follows :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !writing[gr] && !m_cpl_valid |-> sts_comp[gr*IDX_W+:IDX_W] == expect_index[gr] ||
+        $past(
+        ctl_idx_clear[gr]
+    ));
+    a_state_legal :
+    assert property (@(posedge clk) disable iff (!rst_n) sts_state[gr*2+:2] != 2'd3);
+    a_inflight_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) sts_inflight[gr*5+:5] <= 5'(SLOTS));
+  end
+
+endmodule
+
+bind isk_ring isk_ring_chk #(
+    .RINGS (RINGS),
+    .SLOTS (SLOTS),
+    .RING_W(RING_W),
+    .SLOT_W(SLOT_W)
+) u_isk_ring_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cfg_size         (cfg_size),
+    .ctl_idx_clear    (ctl_idx_clear),
+    .sts_fetch        (sts_fetch),
+    .sts_comp         (sts_comp),
+    .sts_state        (sts_state),
+    .sts_inflight     (sts_inflight),
+    .m_fetch_valid    (m_fetch_valid),
+    .m_fetch_ready    (m_fetch_ready),
+    .m_fetch_slot     (m_fetch_slot),
+    .m_fetch_addr     (m_fetch_addr),
+    .s_desc_done_valid(s_desc_done_valid),
+    .s_desc_done_slot (s_desc_done_slot),
+    .s_desc_done_error(s_desc_done_error),
+    .m_start_valid    (m_start_valid),
+    .m_start_ready    (m_start_ready),
+    .m_start_slot     (m_start_slot),
+    .m_start_ring     (m_start_ring),
+    .m_start_opcode   (m_start_opcode),
+    .s_job_done_valid (s_job_done_valid),
+    .s_job_done_slot  (s_job_done_slot),
+    .m_kill_valid     (m_kill_valid),
+    .m_kill_mask      (m_kill_mask),
+    .m_cpl_valid      (m_cpl_valid),
+    .m_cpl_ready      (m_cpl_ready),
+    .m_cpl_ring       (m_cpl_ring),
+    .m_cpl_addr       (m_cpl_addr),
+    .m_cpl_data       (m_cpl_data),
+    .s_cpl_done_valid (s_cpl_done_valid),
+    .s_cpl_done_ring  (s_cpl_done_ring)
+);

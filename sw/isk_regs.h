@@ -1,0 +1,139 @@
+/* Ishikawa-PKA register map */
+#ifndef ISK_REGS_H
+#define ISK_REGS_H
+
+#include <stdint.h>
+
+/* Global registers */
+#define ISK_ID 0x000u
+#define ISK_VERSION 0x004u
+#define ISK_BUILD 0x008u
+#define ISK_CTX_STATE 0x010u
+#define ISK_CTX_BUSY 0x014u
+#define ISK_CTX_INVAL 0x018u
+#define ISK_CTX_REFUSED 0x01Cu
+#define ISK_IRQ_STATUS 0x020u
+
+#define ISK_ID_VALUE 0x49534B50u
+#define ISK_VERSION_VALUE 0x00010000u
+
+/* BUILD fields */
+#define ISK_BUILD_FULL (1u << 0)
+#define ISK_BUILD_RINGS(v) (((v) >> 8) & 0xFu)
+#define ISK_BUILD_SLOTS(v) (((v) >> 16) & 0x1Fu)
+#define ISK_BUILD_CTXS(v) (((v) >> 24) & 0x1Fu)
+
+/* Context states in CTX_STATE, two bits per context */
+#define ISK_CTX_STATE_OF(v, k) (((v) >> (2u * (k))) & 0x3u)
+#define ISK_CTX_INVALID 0u
+#define ISK_CTX_LOADING 1u
+#define ISK_CTX_VALID 2u
+
+/* Ring registers */
+#define ISK_RINGS 8u
+#define ISK_RING_BASE(r) (0x100u + 0x40u * (r))
+#define ISK_SQ_BASE_LO 0x00u
+#define ISK_SQ_BASE_HI 0x04u
+#define ISK_CQ_BASE_LO 0x08u
+#define ISK_CQ_BASE_HI 0x0Cu
+#define ISK_SIZE 0x10u
+#define ISK_CTRL 0x14u
+#define ISK_PROD 0x18u
+#define ISK_FETCH 0x1Cu
+#define ISK_COMP 0x20u
+#define ISK_STATUS 0x24u
+#define ISK_IRQ 0x28u
+#define ISK_IRQ_EN 0x2Cu
+
+/* SIZE limits */
+#define ISK_SIZE_MIN 2u
+#define ISK_SIZE_MAX 4096u
+
+/* CTRL fields */
+#define ISK_CTRL_ENABLE (1u << 0)
+#define ISK_CTRL_ABORT (1u << 1)
+#define ISK_CTRL_LEVEL_HIGH (1u << 4)
+#define ISK_CTRL_WEIGHT(w) ((((w) - 1u) & 0xFu) << 8)
+#define ISK_CTRL_LIMIT(n) ((((n) - 1u) & 0xFu) << 12)
+
+/* PROD, FETCH and COMP fields */
+#define ISK_IDX_INDEX(v) ((v) & 0xFFFu)
+#define ISK_IDX_WRAP (1u << 12)
+
+/* STATUS fields */
+#define ISK_STATUS_STATE(v) ((v) & 0x3u)
+#define ISK_STATUS_INFLIGHT(v) (((v) >> 8) & 0x1Fu)
+#define ISK_RING_STOPPED 0u
+#define ISK_RING_RUNNING 1u
+#define ISK_RING_ABORTING 2u
+
+/* IRQ and IRQ_EN bits */
+#define ISK_IRQ_CPL (1u << 0)
+#define ISK_IRQ_CPL_ERR (1u << 1)
+
+/* Opcodes */
+#define ISK_OP_CTX_LOAD 0x01u
+#define ISK_OP_VERIFY 0x02u
+#define ISK_OP_KEY_CHECK 0x03u
+#define ISK_OP_DECOMPRESS 0x04u
+#define ISK_OP_FADD 0x10u
+#define ISK_OP_FSUB 0x11u
+#define ISK_OP_FMUL 0x12u
+#define ISK_OP_FSQR 0x13u
+#define ISK_OP_FINV 0x14u
+#define ISK_OP_FEXP 0x15u
+#define ISK_OP_PADD 0x20u
+#define ISK_OP_PDBL 0x21u
+#define ISK_OP_PCHECK 0x22u
+#define ISK_OP_PMUL 0x23u
+#define ISK_OP_PMUL2 0x24u
+#define ISK_OP_SIGN 0x30u
+#define ISK_OP_ECDH 0x31u
+#define ISK_OP_KEYGEN 0x32u
+
+/* Descriptor flags */
+#define ISK_DFLAG_MOD_N (1u << 0)
+#define ISK_DFLAG_Y_ODD (1u << 1)
+
+/* Status codes */
+#define ISK_ST_OK 0u
+#define ISK_ST_SIG_INVALID 1u
+#define ISK_ST_RANGE 2u
+#define ISK_ST_NOT_ON_CURVE 3u
+#define ISK_ST_NOT_SQUARE 4u
+#define ISK_ST_INFINITY 5u
+#define ISK_ST_CTX_INVALID 6u
+#define ISK_ST_CTX_BUSY 7u
+#define ISK_ST_CTX_PARAM 8u
+#define ISK_ST_KEY_EMPTY 9u
+#define ISK_ST_BAD_OPCODE 10u
+#define ISK_ST_DESC_ERROR 11u
+#define ISK_ST_BUS_ERROR 12u
+#define ISK_ST_ABORTED 13u
+
+/* Descriptor, 64 bytes, little-endian fields */
+struct isk_desc {
+  uint8_t opcode;
+  uint8_t ctx;
+  uint8_t key;
+  uint8_t flags;
+  uint16_t len[4];
+  uint32_t reserved;
+  uint64_t tag;
+  uint64_t addr[4];
+  uint64_t result;
+};
+
+/* Completion record, 16 bytes */
+struct isk_cpl {
+  uint64_t tag;
+  uint8_t status;
+  uint8_t opcode;
+  uint16_t index;
+  uint32_t reserved;
+};
+
+#define ISK_DESC_BYTES 64u
+#define ISK_CPL_BYTES 16u
+
+#endif
