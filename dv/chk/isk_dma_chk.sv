@@ -1,0 +1,199 @@
+// DMA protocol checker
+`include "isk_defs.vh"
+
+module isk_dma_chk (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [  `ISK_AXI_ID_W-1:0] m_axi_awid,
+    input wire [`ISK_AXI_ADDR_W-1:0] m_axi_awaddr,
+    input wire [                7:0] m_axi_awlen,
+    input wire [                2:0] m_axi_awsize,
+    input wire [                1:0] m_axi_awburst,
+    input wire                       m_axi_awvalid,
+    input wire                       m_axi_awready,
+    input wire [`ISK_AXI_DATA_W-1:0] m_axi_wdata,
+    input wire [`ISK_AXI_STRB_W-1:0] m_axi_wstrb,
+    input wire                       m_axi_wlast,
+    input wire                       m_axi_wvalid,
+    input wire                       m_axi_wready,
+    input wire                       m_axi_bvalid,
+    input wire                       m_axi_bready,
+    input wire [  `ISK_AXI_ID_W-1:0] m_axi_arid,
+    input wire [`ISK_AXI_ADDR_W-1:0] m_axi_araddr,
+    input wire [                7:0] m_axi_arlen,
+    input wire [                2:0] m_axi_arsize,
+    input wire [                1:0] m_axi_arburst,
+    input wire                       m_axi_arvalid,
+    input wire                       m_axi_arready,
+    input wire                       m_axi_rlast,
+    input wire                       m_axi_rvalid,
+    input wire                       m_axi_rready,
+
+    input wire                       s_uop_valid,
+    input wire                       s_uop_ready,
+    input wire                       m_rd_valid,
+    input wire                       m_rd_ready,
+    input wire [    `ISK_SLOT_W-1:0] m_rd_slot,
+    input wire [ `ISK_REG_IDX_W-1:0] m_rd_reg,
+    input wire [`ISK_BEAT_IDX_W-1:0] m_rd_beat,
+    input wire                       m_rd_final,
+    input wire                       m_wr_valid,
+    input wire                       m_wr_ready,
+    input wire [    `ISK_SLOT_W-1:0] m_wr_slot,
+    input wire [ `ISK_REG_IDX_W-1:0] m_wr_reg,
+    input wire [`ISK_BEAT_IDX_W-1:0] m_wr_beat,
+    input wire [    `ISK_BEAT_W-1:0] m_wr_data,
+    input wire                       m_wr_final,
+    input wire                       m_done_valid,
+    input wire                       s_fetch_valid,
+    input wire                       s_fetch_ready,
+    input wire                       m_desc_done_valid,
+    input wire                       s_cpl_valid,
+    input wire                       s_cpl_ready,
+    input wire                       m_cpl_done_valid
+);
+
+  localparam int MAX_READS = 8;
+  localparam int MAX_WRITES = 4;
+  localparam int PAGE = 4096;
+  localparam int BEAT_BYTES = `ISK_AXI_DATA_W / 8;
+
+  // count bursts in flight
+  int reads;
+  int writes;
+  int uops;
+  int fetches;
+  int cpls;
+  int aw_lens[$];
+  int w_beat;
+  bit in_reset;
+
+  wire ar_hs = m_axi_arvalid && m_axi_arready;
+  wire r_last_hs = m_axi_rvalid && m_axi_rready && m_axi_rlast;
+  wire aw_hs = m_axi_awvalid && m_axi_awready;
+  wire w_hs = m_axi_wvalid && m_axi_wready;
+  wire b_hs = m_axi_bvalid && m_axi_bready;
+
+  always @(posedge clk) begin
+    in_reset <= !rst_n;
+    if (!rst_n) begin
+      reads <= 0;
+      writes <= 0;
+      uops <= 0;
+      fetches <= 0;
+      cpls <= 0;
+      aw_lens.delete();
+      w_beat <= 0;
+    end else begin
+      reads <= reads + int'(ar_hs) - int'(r_last_hs);
+      writes <= writes + int'(aw_hs) - int'(b_hs);
+      uops <= uops + int'(s_uop_valid && s_uop_ready) - int'(m_done_valid);
+      fetches <= fetches + int'(s_fetch_valid && s_fetch_ready) - int'(m_desc_done_valid);
+      cpls <= cpls + int'(s_cpl_valid && s_cpl_ready) - int'(m_cpl_done_valid);
+      if (aw_hs) aw_lens.push_back(int'(m_axi_awlen));
+      if (w_hs) begin
+        if (aw_lens.size() == 0) begin
+          $error("isk_dma_chk: W beat before its AW");
+        end else if (m_axi_wlast != (w_beat == aw_lens[0])) begin
+          $error("isk_dma_chk: WLAST %0d on beat %0d of a %0d-beat burst", m_axi_wlast, w_beat,
+                 aw_lens[0] + 1);
+        end
+        if (m_axi_wlast) begin
+          w_beat <= 0;
+          if (aw_lens.size() != 0) aw_lens.pop_front();
+        end else begin
+          w_beat <= w_beat + 1;
+        end
+      end
+    end
+  end
+
+  // check outstanding limits
+  a_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) reads <= MAX_READS);
+  a_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) writes <= MAX_WRITES);
+  a_uops :
+  assert property (@(posedge clk) disable iff (!rst_n) uops >= 0);
+  a_fetches :
+  assert property (@(posedge clk) disable iff (!rst_n) fetches >= 0);
+  a_cpls :
+  assert property (@(posedge clk) disable iff (!rst_n) cpls >= 0);
+
+  // hold AXI requests until accepted
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_arid
+  ) && $stable(
+      m_axi_araddr
+  ) && $stable(
+      m_axi_arlen
+  ));
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awid
+  ) && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ));
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wstrb
+  ) && $stable(
+      m_axi_wlast
+  ));
+
+  // keep bursts inside a 4 KB page
+  a_ar_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> (int'(m_axi_araddr[11:0]) + (int'(m_axi_arlen) + 1) * BEAT_BYTES <= PAGE));
+  a_aw_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> (int'(m_axi_awaddr[11:0]) + (int'(m_axi_awlen) + 1) * BEAT_BYTES <= PAGE));
+  a_ar_form :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> m_axi_arsize == 3'd4 && m_axi_arburst == 2'b01 && m_axi_araddr[3:0] == 0);
+  a_aw_form :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> m_axi_awsize == 3'd4 && m_axi_awburst == 2'b01 && m_axi_awaddr[3:0] == 0);
+
+  // keep every valid low in reset
+  a_reset_quiet :
+  assert property (@(posedge clk)
+      !rst_n && in_reset |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid &&
+      !m_rd_valid && !m_wr_valid && !m_done_valid);
+
+  // hold operand memory requests until granted
+  a_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rd_valid && !m_rd_ready |=> m_rd_valid && $stable(
+      m_rd_slot
+  ) && $stable(
+      m_rd_reg
+  ) && $stable(
+      m_rd_beat
+  ) && $stable(
+      m_rd_final
+  ));
+  a_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_wr_valid && !m_wr_ready |=> m_wr_valid && $stable(
+      m_wr_slot
+  ) && $stable(
+      m_wr_reg
+  ) && $stable(
+      m_wr_beat
+  ) && $stable(
+      m_wr_data
+  ) && $stable(
+      m_wr_final
+  ));
+
+endmodule

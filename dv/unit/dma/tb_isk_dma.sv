@@ -1,0 +1,1057 @@
+// DMA unit test
+`include "isk_defs.vh"
+
+module tb_isk_dma;
+
+  localparam int SLOTS = `ISK_SLOTS;
+  localparam int RD_LAT = `ISK_OPM_RD_LAT;
+  localparam longint unsigned SLV_LO = 64'h0000_0000_5000_0000;
+  localparam longint unsigned SLV_HI = 64'h0000_0000_5100_0000;
+  localparam longint unsigned DEC_LO = 64'h0000_0000_6000_0000;
+  localparam longint unsigned DEC_HI = 64'h0000_0000_6100_0000;
+  localparam int TIMEOUT = 4_000_000;
+
+  bit clk = 0;
+  bit rst_n = 0;
+  always #1 clk = !clk;
+
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  int passed = 0;
+  int failed = 0;
+  int fail_show = 40;
+
+  function automatic void fail(string msg);
+    failed++;
+    if (failed <= fail_show) $display("FAIL @%0d: %s", cycle, msg);
+  endfunction
+
+  // DUT ports
+  logic [3:0] awid, arid, bid, rid;
+  logic [63:0] awaddr, araddr;
+  logic [7:0] awlen, arlen;
+  logic [2:0] awsize, arsize;
+  logic [1:0] awburst, arburst, bresp, rresp;
+  logic awvalid, awready, wlast, wvalid, wready, bvalid, bready;
+  logic arvalid, arready, rlast, rvalid, rready;
+  logic [127:0] wdata, rdata;
+  logic [15:0] wstrb;
+
+  logic fetch_valid, fetch_ready;
+  logic [3:0] fetch_slot;
+  logic [63:0] fetch_addr;
+  logic desc_wr_valid;
+  logic [3:0] desc_wr_slot;
+  logic [1:0] desc_wr_beat;
+  logic [127:0] desc_wr_data;
+  logic desc_done_valid;
+  logic [3:0] desc_done_slot;
+  logic desc_done_error;
+  logic [3:0] desc_rd_slot;
+  logic [511:0] desc_rd_data;
+
+  logic cpl_valid, cpl_ready;
+  logic [2:0] cpl_ring;
+  logic [63:0] cpl_addr;
+  logic [127:0] cpl_data;
+  logic cpl_done_valid;
+  logic [2:0] cpl_done_ring;
+  logic cpl_done_error;
+
+  logic [`ISK_CTXS*`ISK_BITLEN_W-1:0] bitlen_p, bitlen_n;
+
+  logic uop_valid, uop_ready;
+  logic [3:0] uop_slot, uop_ctx, uop_nw;
+  logic [5:0] uop_op;
+  logic [4:0] uop_dst, uop_srca;
+  logic uop_msel;
+  logic [23:0] uop_imm;
+
+  logic rd_valid, rd_ready, rd_final, rd_rsp_valid;
+  logic [  3:0] rd_slot;
+  logic [  4:0] rd_reg;
+  logic [  1:0] rd_beat;
+  logic [255:0] rd_rsp_data;
+  logic wr_valid, wr_ready, wr_final;
+  logic [3:0] wr_slot;
+  logic [4:0] wr_reg;
+  logic [1:0] wr_beat;
+  logic [255:0] wr_data;
+  logic dig_valid;
+  logic [3:0] dig_slot;
+  logic [15:0] dig_len;
+  logic done_valid;
+  logic [3:0] done_slot, done_status;
+
+  isk_dma u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .m_axi_awid       (awid),
+      .m_axi_awaddr     (awaddr),
+      .m_axi_awlen      (awlen),
+      .m_axi_awsize     (awsize),
+      .m_axi_awburst    (awburst),
+      .m_axi_awvalid    (awvalid),
+      .m_axi_awready    (awready),
+      .m_axi_wdata      (wdata),
+      .m_axi_wstrb      (wstrb),
+      .m_axi_wlast      (wlast),
+      .m_axi_wvalid     (wvalid),
+      .m_axi_wready     (wready),
+      .m_axi_bid        (bid),
+      .m_axi_bresp      (bresp),
+      .m_axi_bvalid     (bvalid),
+      .m_axi_bready     (bready),
+      .m_axi_arid       (arid),
+      .m_axi_araddr     (araddr),
+      .m_axi_arlen      (arlen),
+      .m_axi_arsize     (arsize),
+      .m_axi_arburst    (arburst),
+      .m_axi_arvalid    (arvalid),
+      .m_axi_arready    (arready),
+      .m_axi_rid        (rid),
+      .m_axi_rdata      (rdata),
+      .m_axi_rresp      (rresp),
+      .m_axi_rlast      (rlast),
+      .m_axi_rvalid     (rvalid),
+      .m_axi_rready     (rready),
+      .s_fetch_valid    (fetch_valid),
+      .s_fetch_ready    (fetch_ready),
+      .s_fetch_slot     (fetch_slot),
+      .s_fetch_addr     (fetch_addr),
+      .m_desc_wr_valid  (desc_wr_valid),
+      .m_desc_wr_slot   (desc_wr_slot),
+      .m_desc_wr_beat   (desc_wr_beat),
+      .m_desc_wr_data   (desc_wr_data),
+      .m_desc_done_valid(desc_done_valid),
+      .m_desc_done_slot (desc_done_slot),
+      .m_desc_done_error(desc_done_error),
+      .m_desc_rd_slot   (desc_rd_slot),
+      .m_desc_rd_data   (desc_rd_data),
+      .s_cpl_valid      (cpl_valid),
+      .s_cpl_ready      (cpl_ready),
+      .s_cpl_ring       (cpl_ring),
+      .s_cpl_addr       (cpl_addr),
+      .s_cpl_data       (cpl_data),
+      .m_cpl_done_valid (cpl_done_valid),
+      .m_cpl_done_ring  (cpl_done_ring),
+      .m_cpl_done_error (cpl_done_error),
+      .ctx_bitlen_p     (bitlen_p),
+      .ctx_bitlen_n     (bitlen_n),
+      .s_uop_valid      (uop_valid),
+      .s_uop_ready      (uop_ready),
+      .s_uop_slot       (uop_slot),
+      .s_uop_ctx        (uop_ctx),
+      .s_uop_nw         (uop_nw),
+      .s_uop_op         (uop_op),
+      .s_uop_dst        (uop_dst),
+      .s_uop_srca       (uop_srca),
+      .s_uop_msel       (uop_msel),
+      .s_uop_imm        (uop_imm),
+      .m_rd_valid       (rd_valid),
+      .m_rd_ready       (rd_ready),
+      .m_rd_slot        (rd_slot),
+      .m_rd_reg         (rd_reg),
+      .m_rd_beat        (rd_beat),
+      .m_rd_final       (rd_final),
+      .m_rd_rsp_valid   (rd_rsp_valid),
+      .m_rd_rsp_data    (rd_rsp_data),
+      .m_wr_valid       (wr_valid),
+      .m_wr_ready       (wr_ready),
+      .m_wr_slot        (wr_slot),
+      .m_wr_reg         (wr_reg),
+      .m_wr_beat        (wr_beat),
+      .m_wr_data        (wr_data),
+      .m_wr_final       (wr_final),
+      .m_dig_valid      (dig_valid),
+      .m_dig_slot       (dig_slot),
+      .m_dig_len        (dig_len),
+      .m_done_valid     (done_valid),
+      .m_done_slot      (done_slot),
+      .m_done_status    (done_status)
+  );
+
+  // backpressure settings, percent ready
+  int ready_pct = 70;
+  int lat_max = 24;
+
+  function automatic bit coin(int pct);
+    return ($urandom_range(99) < pct);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // sparse memory with error ranges
+  byte unsigned mem[longint unsigned];
+  byte unsigned allowed[longint unsigned];
+
+  function automatic byte unsigned mem_rd(longint unsigned a);
+    if (mem.exists(a)) return mem[a];
+    return byte'((a * 64'h9E37_79B9_7F4A_7C15) >> 56);
+  endfunction
+
+  function automatic bit [1:0] beat_resp(longint unsigned a);
+    longint unsigned b = a & ~64'hf;
+    if (b >= SLV_LO && b < SLV_HI) return 2'b10;
+    if (b >= DEC_LO && b < DEC_HI) return 2'b11;
+    return 2'b00;
+  endfunction
+
+  // any 16-byte beat of [a, a+len) in an error range
+  function automatic bit span_err(longint unsigned a, int len);
+    longint unsigned b;
+    if (len == 0) return 0;
+    for (b = a & ~64'hf; b <= ((a + len - 1) & ~64'hf); b += 16) begin
+      if (beat_resp(b) != 0) return 1;
+    end
+    return 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // AXI read slave: per-id queues, random interleave and latency
+  typedef struct {
+    longint unsigned addr;
+    int len;
+    int beat;
+    int due;
+  } burst_t;
+
+  burst_t rq[16][$];
+  int reads_open = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arready <= 0;
+      rvalid  <= 0;
+      for (int i = 0; i < 16; i++) rq[i].delete();
+    end else begin
+      automatic bit take;
+      automatic burst_t bt;
+      automatic int cand[$];
+      arready <= coin(ready_pct);
+      if (arvalid && arready) begin
+        bt.addr = araddr;
+        bt.len  = arlen + 1;
+        bt.beat = 0;
+        bt.due  = cycle + $urandom_range(lat_max);
+        rq[arid].push_back(bt);
+        if ((araddr & 64'hfff) + 16 * bt.len > 4096)
+          fail($sformatf("read burst at %h crosses 4 KB", araddr));
+      end
+      take = !rvalid || rready;
+      if (rvalid && rready) begin
+        rq[rid][0].beat++;
+        if (rq[rid][0].beat == rq[rid][0].len) void'(rq[rid].pop_front());
+      end
+      if (take) begin
+        rvalid <= 0;
+        for (int i = 0; i < 16; i++) begin
+          if (rq[i].size() != 0 && rq[i][0].due <= cycle) cand.push_back(i);
+        end
+        if (cand.size() != 0 && coin(ready_pct)) begin
+          automatic int id = cand[$urandom_range(cand.size()-1)];
+          automatic longint unsigned a = rq[id][0].addr + 16 * rq[id][0].beat;
+          automatic logic [127:0] d;
+          for (int k = 0; k < 16; k++) d[8*k+:8] = mem_rd(a + k);
+          rvalid <= 1;
+          rid <= id[3:0];
+          rdata <= d;
+          rresp <= beat_resp(a);
+          rlast <= (rq[id][0].beat == rq[id][0].len - 1);
+        end
+      end
+    end
+  end
+
+  // AXI write slave: in-order W, per-id B with random delay
+  burst_t awq[$];
+  typedef struct {
+    int id;
+    bit [1:0] resp;
+    int due;
+  } bresp_t;
+  bresp_t bq[16][$];
+  bit [1:0] w_resp;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      awready <= 0;
+      wready  <= 0;
+      bvalid  <= 0;
+      awq.delete();
+      w_resp = 0;
+      for (int i = 0; i < 16; i++) bq[i].delete();
+    end else begin
+      automatic burst_t bt;
+      automatic int cand[$];
+      awready <= coin(ready_pct);
+      wready  <= coin(ready_pct);
+      if (awvalid && awready) begin
+        bt.addr = awaddr;
+        bt.len  = awlen + 1;
+        bt.beat = awid;
+        bt.due  = 0;
+        awq.push_back(bt);
+        if ((awaddr & 64'hfff) + 16 * bt.len > 4096)
+          fail($sformatf("write burst at %h crosses 4 KB", awaddr));
+      end
+      if (wvalid && wready) begin
+        if (awq.size() == 0) begin
+          fail("W beat without AW");
+        end else begin
+          automatic longint unsigned a = awq[0].addr + 16 * awq[0].due;
+          automatic bit [1:0] r = beat_resp(a);
+          if (r > w_resp) w_resp = r;
+          for (int k = 0; k < 16; k++) begin
+            if (wstrb[k]) begin
+              if (!allowed.exists(a + k)) fail($sformatf("stray write strobe at %h", a + k));
+              else if (r == 0) mem[a+k] = wdata[8*k+:8];
+            end
+          end
+          awq[0].due++;
+          if (wlast != (awq[0].due == awq[0].len)) fail("WLAST mismatch");
+          if (awq[0].due == awq[0].len) begin
+            automatic bresp_t b;
+            b.id   = awq[0].beat;
+            b.resp = w_resp;
+            b.due  = cycle + $urandom_range(lat_max);
+            bq[b.id].push_back(b);
+            w_resp = 0;
+            void'(awq.pop_front());
+          end
+        end
+      end
+      if (bvalid && bready) void'(bq[bid].pop_front());
+      if (!bvalid || bready) begin
+        bvalid <= 0;
+        for (int i = 0; i < 16; i++) begin
+          if (bq[i].size() != 0 && bq[i][0].due <= cycle) cand.push_back(i);
+        end
+        if (cand.size() != 0 && coin(ready_pct)) begin
+          automatic int id = cand[$urandom_range(cand.size()-1)];
+          bvalid <= 1;
+          bid <= id[3:0];
+          bresp <= bq[id][0].resp;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // operand memory and descriptor buffer
+  bit [575:0] opm[SLOTS][32];
+  logic [RD_LAT-1:0] rsp_pipe;
+  logic [255:0] rsp_data_pipe[RD_LAT];
+  bit [511:0] desc[SLOTS];
+
+  assign rd_rsp_valid = rsp_pipe[RD_LAT-1];
+  assign rd_rsp_data  = rsp_data_pipe[RD_LAT-1];
+
+  // descriptor fetch and completion record expectations
+  int fetch_open = 0;
+  bit fetch_busy[SLOTS];
+  longint unsigned fetch_at[SLOTS];
+  int fetch_beats[SLOTS];
+  bit fetch_bad[SLOTS];
+  int cpl_open = 0;
+  bit cpl_busy[8];
+  longint unsigned cpl_at[8];
+  bit [127:0] cpl_rec[8];
+  int fq[$];
+  int cq[$];
+
+  // per-slot job expectations
+  bit job_busy[SLOTS];
+  bit job_store[SLOTS];
+  int job_nb[SLOTS];
+  int job_reg[SLOTS];
+  bit [3:0] job_status[SLOTS];
+  bit [575:0] job_value[SLOTS];
+  bit job_dig[SLOTS];
+  int job_dig_len[SLOTS];
+  bit job_dig_seen[SLOTS];
+  int job_beats[SLOTS];
+  int job_finals[SLOTS];
+  longint unsigned job_addr[SLOTS];
+  int job_len[SLOTS];
+  string job_name[SLOTS];
+
+  always @(posedge clk) begin
+    desc_rd_data <= desc[desc_rd_slot];
+    if (!rst_n) begin
+      rd_ready <= 0;
+      wr_ready <= 0;
+      rsp_pipe <= 0;
+    end else begin
+      rd_ready <= coin(ready_pct);
+      wr_ready <= coin(ready_pct);
+      rsp_pipe <= {rsp_pipe[RD_LAT-2:0], rd_valid && rd_ready};
+      for (int i = RD_LAT - 1; i > 0; i--) rsp_data_pipe[i] <= rsp_data_pipe[i-1];
+      rsp_data_pipe[0] <= {
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      };
+      if (rd_valid && rd_ready) begin
+        automatic logic [767:0] v = {192'b0, opm[rd_slot][rd_reg]};
+        rsp_data_pipe[0] <= v[256*rd_beat+:256];
+        if (!job_busy[rd_slot] || !job_store[rd_slot] || rd_reg != job_reg[rd_slot])
+          fail($sformatf("unexpected register read slot %0d reg %0d", rd_slot, rd_reg));
+        else begin
+          if (rd_beat != job_beats[rd_slot]) fail("store read beat out of order");
+          job_beats[rd_slot]++;
+          if (rd_final != (job_beats[rd_slot] == job_nb[rd_slot])) fail("store read final flag");
+          if (rd_final) job_finals[rd_slot]++;
+        end
+      end
+      if (wr_valid && wr_ready) begin
+        automatic logic [767:0] v = {192'b0, opm[wr_slot][wr_reg]};
+        v[256*wr_beat+:256]  = wr_data;
+        opm[wr_slot][wr_reg] = v[575:0];
+        if (!job_busy[wr_slot] || job_store[wr_slot] || wr_reg != job_reg[wr_slot])
+          fail($sformatf("unexpected register write slot %0d reg %0d", wr_slot, wr_reg));
+        else begin
+          if (wr_beat != job_beats[wr_slot]) fail("load write beat out of order");
+          job_beats[wr_slot]++;
+          if (wr_final != (job_beats[wr_slot] == job_nb[wr_slot])) fail("load write final flag");
+          if (wr_final) job_finals[wr_slot]++;
+          if (wr_beat == 2 && wr_data[255:64] != 0) fail("load beat 2 above word 8 not zero");
+        end
+      end
+      if (dig_valid) begin
+        if (!job_busy[dig_slot] || !job_dig[dig_slot] || job_dig_seen[dig_slot])
+          fail($sformatf("unexpected digest length on slot %0d", dig_slot));
+        else if (dig_len != job_dig_len[dig_slot])
+          fail($sformatf("digest length %0d, expected %0d", dig_len, job_dig_len[dig_slot]));
+        job_dig_seen[dig_slot] = 1;
+      end
+    end
+  end
+
+  // check each done against the byte-level model
+  always @(posedge clk) begin
+    if (rst_n && done_valid) begin
+      automatic int s = done_slot;
+      automatic bit ok = 1;
+      if (!job_busy[s]) begin
+        fail($sformatf("done for idle slot %0d", s));
+      end else begin
+        if (done_status != job_status[s]) begin
+          fail($sformatf("%s: status %0d, expected %0d", job_name[s], done_status, job_status[s]));
+          ok = 0;
+        end
+        if (job_finals[s] != 1 || job_beats[s] != job_nb[s]) begin
+          fail($sformatf(
+               "%s: %0d beats %0d finals, expected %0d beats",
+               job_name[s],
+               job_beats[s],
+               job_finals[s],
+               job_nb[s]
+               ));
+          ok = 0;
+        end
+        if (job_store[s]) begin
+          for (int k = 0; k < job_len[s]; k++) begin
+            automatic longint unsigned a = job_addr[s] + k;
+            if (job_status[s] == `ISK_ST_OK && mem_rd(a) != allowed[a]) begin
+              if (ok)
+                fail($sformatf(
+                     "%s: byte %0d is %h, expected %h", job_name[s], k, mem_rd(a), allowed[a]));
+              ok = 0;
+            end
+            allowed.delete(a);
+          end
+        end else begin
+          automatic int nw = job_nb[s] * 4;
+          if (job_dig[s] && !job_dig_seen[s]) begin
+            fail($sformatf("%s: no digest length before done", job_name[s]));
+            ok = 0;
+          end
+          if (job_status[s] == `ISK_ST_OK &&
+              ((opm[s][job_reg[s]] ^ job_value[s]) & ((576'(1) << (64 * nw)) - 1)) != 0) begin
+            fail($sformatf(
+                 "%s: value %h, expected %h", job_name[s], opm[s][job_reg[s]], job_value[s]));
+            ok = 0;
+          end
+        end
+        if (ok) passed++;
+        job_busy[s] = 0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // micro-op issue
+  typedef struct {
+    int slot;
+    int op;
+    int nw;
+    int reg_idx;
+    bit msel;
+    int imm;
+  } uop_t;
+  uop_t uq[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      uop_valid <= 0;
+    end else begin
+      if (uop_valid && uop_ready) void'(uq.pop_front());
+      if (!uop_valid || uop_ready) begin
+        uop_valid <= 0;
+        if (uq.size() != 0 && coin(80)) begin
+          automatic uop_t u = uq[0];
+          uop_valid <= 1;
+          uop_slot <= u.slot[3:0];
+          uop_ctx <= u.slot[3:0];
+          uop_nw <= u.nw[3:0];
+          uop_op <= u.op[5:0];
+          uop_dst <= u.reg_idx[4:0];
+          uop_srca <= u.reg_idx[4:0];
+          uop_msel <= u.msel;
+          uop_imm <= 24'(u.imm) | 24'hABC000;
+        end
+      end
+    end
+  end
+
+  task automatic get_slot(output int s);
+    forever begin
+      for (int i = 0; i < SLOTS; i++) begin
+        int k = (i + $urandom_range(SLOTS - 1)) % SLOTS;
+        if (!job_busy[k]) begin
+          s = k;
+          job_busy[k] = 1;
+          return;
+        end
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic wait_idle();
+    int t = 0;
+    forever begin
+      bit busy = 0;
+      for (int i = 0; i < SLOTS; i++) busy |= job_busy[i];
+      if (!busy && uq.size() == 0 && fetch_open == 0 && cpl_open == 0) return;
+      @(posedge clk);
+      if (++t > TIMEOUT) begin
+        fail("time-out waiting for outstanding work");
+        finish();
+      end
+    end
+  endtask
+
+  // place a big-endian string and return its length
+  function automatic void put_bytes(longint unsigned a, byte unsigned b[$]);
+    foreach (b[k]) mem[a+k] = b[k];
+  endfunction
+
+  // LOAD: expected value and status from the string bytes
+  task automatic issue_load(longint unsigned a, int len, int opnd, int part, int kind, int nw,
+                            int bits_n, string tag);
+    int s;
+    int hl, off, keep, limit, st;
+    bit [575:0] val = 0;
+    bit range = 0;
+    get_slot(s);
+    desc[s] = {
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom
+    };
+    desc[s][192+64*opnd+:64] = a;
+    desc[s][32+16*opnd+:16] = len[15:0];
+    bitlen_n[10*s+:10] = bits_n[9:0];
+    bitlen_p[10*s+:10] = 10'($urandom_range(160, 521));
+    hl = (part != 0) ? len / 2 : len;
+    off = (part == 2) ? len / 2 : 0;
+    keep = (kind == 1 && hl > (bits_n + 7) / 8) ? (bits_n + 7) / 8 : hl;
+    limit = (kind == 2) ? 72 : (kind == 1) ? 1 << 20 : nw * 8;
+    for (int k = 0; k < keep; k++) begin
+      int j = keep - 1 - k;
+      byte unsigned b = mem_rd(a + off + k);
+      if (j < limit && j < 72) val[8*j+:8] = b;
+      else if (b != 0) range = 1;
+    end
+    if (kind != 2) for (int w = nw; w < 9; w++) val[64*w+:64] = 0;
+    st = `ISK_ST_OK;
+    if (part != 0 && len[0]) st = `ISK_ST_RANGE;
+    else if (span_err(a + off, keep)) st = `ISK_ST_BUS_ERROR;
+    else if (range) st = (kind == 3) ? `ISK_ST_SIG_INVALID : `ISK_ST_RANGE;
+    for (int r = 0; r < 32; r++)
+      opm[s][r] = {$urandom, $urandom, $urandom, $urandom, 448'b0} ^ 576'(r);
+    job_store[s] = 0;
+    job_nb[s] = (kind == 2) ? 3 : (nw + 3) / 4;
+    job_reg[s] = $urandom_range(31);
+    job_status[s] = st[3:0];
+    job_value[s] = val;
+    job_dig[s] = (kind == 1);
+    job_dig_len[s] = hl;
+    job_dig_seen[s] = 0;
+    job_beats[s] = 0;
+    job_finals[s] = 0;
+    job_name[s] = $sformatf(
+        "%s load a=%h len=%0d part=%0d kind=%0d nw=%0d bits=%0d",
+        tag,
+        a,
+        len,
+        part,
+        kind,
+        nw,
+        bits_n
+    );
+    uq.push_back('{s, `ISK_UOP_LOAD, nw, job_reg[s], 1'b1, opnd | (part << 2) | (kind << 4)});
+  endtask
+
+  // STORE: expected bytes of the big-endian string
+  task automatic issue_store(longint unsigned result, int elem, int bits, bit msel, string tag);
+    int s, len, nw;
+    longint unsigned d;
+    bit [575:0] v;
+    get_slot(s);
+    len = (bits + 7) / 8;
+    nw = (bits + 63) / 64;
+    d = result + elem * len;
+    desc[s] = {
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom
+    };
+    desc[s][`ISK_DESC_RESULT] = result;
+    if (msel) begin
+      bitlen_n[10*s+:10] = bits[9:0];
+      bitlen_p[10*s+:10] = 10'($urandom_range(160, 521));
+    end else begin
+      bitlen_p[10*s+:10] = bits[9:0];
+      bitlen_n[10*s+:10] = 10'($urandom_range(160, 521));
+    end
+    for (int w = 0; w < 18; w++) v[32*w+:32] = $urandom;
+    job_reg[s] = $urandom_range(31);
+    opm[s][job_reg[s]] = v;
+    for (int k = 0; k < len; k++) begin
+      int j = len - 1 - k;
+      allowed[d+k] = (j < 8 * nw) ? v[8*j+:8] : 8'h00;
+    end
+    job_store[s] = 1;
+    job_nb[s] = (nw + 3) / 4;
+    job_status[s] = span_err(d, len) ? `ISK_ST_BUS_ERROR : `ISK_ST_OK;
+    job_dig[s] = 0;
+    job_beats[s] = 0;
+    job_finals[s] = 0;
+    job_addr[s] = d;
+    job_len[s] = len;
+    job_name[s] = $sformatf("%s store d=%h bits=%0d elem=%0d", tag, d, bits, elem);
+    uq.push_back('{s, `ISK_UOP_STORE, nw, job_reg[s], msel, elem | ($urandom_range(15) << 8)});
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // descriptor fetches
+
+  always @(posedge clk) begin
+    if (rst_n && desc_wr_valid) begin
+      automatic int s = desc_wr_slot;
+      if (!fetch_busy[s]) fail("descriptor beat for an idle fetch");
+      else begin
+        if (desc_wr_beat != fetch_beats[s]) fail("descriptor beat out of order");
+        if (beat_resp(fetch_at[s] + 16 * desc_wr_beat) == 0)
+          for (int k = 0; k < 16; k++)
+          if (desc_wr_data[8*k+:8] != mem_rd(fetch_at[s] + 16 * desc_wr_beat + k)) fetch_bad[s] = 1;
+        fetch_beats[s]++;
+      end
+    end
+    if (rst_n && desc_done_valid) begin
+      automatic int s = desc_done_slot;
+      if (!fetch_busy[s]) fail("descriptor done for an idle fetch");
+      else begin
+        automatic bit err = span_err(fetch_at[s], 64);
+        if (fetch_beats[s] != 4) fail($sformatf("descriptor done after %0d beats", fetch_beats[s]));
+        else if (desc_done_error != err)
+          fail($sformatf("descriptor error %0d at %h", desc_done_error, fetch_at[s]));
+        else if (fetch_bad[s]) fail($sformatf("descriptor data at %h", fetch_at[s]));
+        else passed++;
+        fetch_busy[s] = 0;
+        fetch_open--;
+      end
+    end
+  end
+
+  task automatic do_fetch(longint unsigned a);
+    int s = -1;
+    while (s < 0) begin
+      for (int i = 0; i < SLOTS; i++) if (!fetch_busy[i] && s < 0) s = i;
+      if (s < 0) @(posedge clk);
+    end
+    fetch_busy[s] = 1;
+    fetch_open++;
+    fetch_at[s] = a;
+    fetch_beats[s] = 0;
+    fetch_bad[s] = 0;
+    fq.push_back(s);
+  endtask
+
+  // drive queued fetches and records
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_valid <= 0;
+      cpl_valid   <= 0;
+    end else begin
+      if (fetch_valid && fetch_ready) void'(fq.pop_front());
+      if (!fetch_valid || fetch_ready) begin
+        fetch_valid <= 0;
+        if (fq.size() != 0 && coin(ready_pct)) begin
+          fetch_valid <= 1;
+          fetch_slot  <= fq[0][3:0];
+          fetch_addr  <= fetch_at[fq[0]];
+        end
+      end
+      if (cpl_valid && cpl_ready) void'(cq.pop_front());
+      if (!cpl_valid || cpl_ready) begin
+        cpl_valid <= 0;
+        if (cq.size() != 0 && coin(ready_pct)) begin
+          cpl_valid <= 1;
+          cpl_ring  <= cq[0][2:0];
+          cpl_addr  <= cpl_at[cq[0]];
+          cpl_data  <= cpl_rec[cq[0]];
+        end
+      end
+    end
+  end
+
+  // completion records
+
+  always @(posedge clk) begin
+    if (rst_n && cpl_done_valid) begin
+      automatic int r = cpl_done_ring;
+      if (!cpl_busy[r]) fail("completion done for an idle ring");
+      else begin
+        automatic bit err = span_err(cpl_at[r], 16);
+        automatic bit bad = 0;
+        if (!err)
+          for (int k = 0; k < 16; k++) if (mem_rd(cpl_at[r] + k) != cpl_rec[r][8*k+:8]) bad = 1;
+        for (int k = 0; k < 16; k++) allowed.delete(cpl_at[r] + k);
+        if (cpl_done_error != err)
+          fail($sformatf("completion error %0d at %h", cpl_done_error, cpl_at[r]));
+        else if (bad) fail($sformatf("completion record at %h", cpl_at[r]));
+        else passed++;
+        cpl_busy[r] = 0;
+        cpl_open--;
+      end
+    end
+  end
+
+  task automatic do_cpl(longint unsigned a);
+    int r = -1;
+    bit [127:0] rec = {$urandom, $urandom, $urandom, $urandom};
+    while (r < 0) begin
+      for (int i = 0; i < 8; i++) if (!cpl_busy[i] && r < 0) r = i;
+      if (r < 0) @(posedge clk);
+    end
+    cpl_busy[r] = 1;
+    cpl_open++;
+    cpl_at[r]  = a;
+    cpl_rec[r] = rec;
+    for (int k = 0; k < 16; k++) allowed[a+k] = rec[8*k+:8];
+    cq.push_back(r);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // address regions, one per operation
+  longint unsigned region = 64'h0000_0012_0000_0000;
+
+  function automatic longint unsigned next_region();
+    region += 64'h4000;
+    return region;
+  endfunction
+
+  function automatic void fill(longint unsigned a, int len, int zeros, int nonzero_pct);
+    byte unsigned b[$];
+    for (int k = 0; k < len; k++) begin
+      byte unsigned x = byte'($urandom);
+      if (k < zeros && !coin(nonzero_pct)) x = 0;
+      b.push_back(x);
+    end
+    put_bytes(a, b);
+  endfunction
+
+  // random backpressure profile
+  task automatic set_profile(int p);
+    case (p % 4)
+      0: begin
+        ready_pct = 100;
+        lat_max   = 0;
+      end
+      1: begin
+        ready_pct = 70;
+        lat_max   = 24;
+      end
+      2: begin
+        ready_pct = 30;
+        lat_max   = 60;
+      end
+      default: begin
+        ready_pct = 90;
+        lat_max   = 8;
+      end
+    endcase
+  endtask
+
+  // a fresh window inside an error range
+  function automatic longint unsigned err_region(bit dec);
+    return (dec ? DEC_LO : SLV_LO) + (next_region() & 64'h00ff_c000) + 64'h4000;
+  endfunction
+
+  function automatic int nw_of(int bits);
+    return (bits + 63) / 64;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // tests
+  task automatic test_load_sweep();
+    int idx = 0;
+    $display("[%0d] load sweep: lengths 0..80, every alignment, each kind and part", cycle);
+    for (int len = 0; len <= 80; len++) begin
+      for (int al = 0; al < 16; al++) begin
+        int kind = idx % 4;
+        int part = (idx / 4) % 3;
+        int bits = (kind == 1) ? 160 + $urandom_range(
+            361
+        ) : 64 * $urandom_range(
+            1, 9
+        ) - $urandom_range(
+            63
+        );
+        int nw = nw_of(bits);
+        longint unsigned a = next_region() + ((idx % 2) ? 64'h1000 - 40 + al : 64'h100 + al);
+        int hl = (part != 0) ? len / 2 : len;
+        int width = (kind == 2) ? 72 : 8 * nw;
+        fill(a, len, (part == 0) ? len - width : len - width, 5);
+        if (part != 0) begin
+          fill(a, hl, hl - width, 5);
+          fill(a + hl, hl + 1, hl - width, 5);
+        end
+        issue_load(a, len, idx % 4, part, kind, nw, bits, "sweep");
+        idx++;
+      end
+    end
+    wait_idle();
+  endtask
+
+  task automatic test_digest();
+    int bl  [ 5] = '{160, 161, 256, 384, 521};
+    int lens[14] = '{0, 1, 19, 20, 21, 28, 32, 33, 48, 64, 65, 66, 67, 80};
+    $display("[%0d] digest truncation for bit lengths 160, 161, 256, 384, 521", cycle);
+    foreach (bl[b]) begin
+      foreach (lens[l]) begin
+        for (int part = 0; part < 3; part++) begin
+          int len = (part == 0) ? lens[l] : 2 * lens[l];
+          longint unsigned a = next_region() + $urandom_range(4095);
+          fill(a, len, 0, 0);
+          issue_load(a, len, $urandom_range(3), part, 1, nw_of(bl[b]), bl[b], "digest");
+        end
+      end
+    end
+    // one long digest, only the kept bytes are read
+    issue_load(next_region() + 7, 4000, 0, 0, 1, 9, 521, "digest-long");
+    wait_idle();
+  endtask
+
+  task automatic test_range();
+    $display("[%0d] range errors and long strings", cycle);
+    for (int i = 0; i < 120; i++) begin
+      int kind = (i % 3 == 2) ? 2 : (i % 2) ? 3 : 0;
+      int bits = 160 + $urandom_range(361);
+      int nw = nw_of(bits);
+      int width = (kind == 2) ? 72 : 8 * nw;
+      int len = width + 1 + $urandom_range((i % 10 == 0) ? 5000 : 40);
+      longint unsigned a = next_region() + $urandom_range(4095);
+      fill(a, len, len - width, 0);
+      if (i % 4 != 3) mem[a+$urandom_range(len-width-1)] = 8'($urandom_range(1, 255));
+      issue_load(a, len, $urandom_range(3), 0, kind, nw, bits, "range");
+    end
+    for (int i = 0; i < 20; i++) begin
+      int len = 2 * $urandom_range(40) + 1;
+      longint unsigned a = next_region() + $urandom_range(4095);
+      fill(a, len, 0, 0);
+      issue_load(a, len, $urandom_range(3), 1 + (i % 2), i % 4, 9, 521, "odd-half");
+    end
+    wait_idle();
+  endtask
+
+  task automatic test_store_sweep();
+    $display("[%0d] store sweep: every width 20..66 bytes at every alignment", cycle);
+    for (int len = 20; len <= 66; len++) begin
+      for (int al = 0; al < 16; al++) begin
+        int bits = 8 * len - $urandom_range(7);
+        int elem = $urandom_range(15);
+        longint unsigned base = next_region();
+        longint unsigned result;
+        if (bits < 160) bits = 160;
+        if (bits > 521) bits = 521;
+        // aim the element at a 4 KB boundary on odd alignments
+        if (al % 2) result = base + 64'h1000 - elem * ((bits + 7) / 8) - $urandom_range(70) + al;
+        else result = base + 64'h200 + al;
+        issue_store(result, elem, bits, $urandom_range(1), "sweep");
+      end
+    end
+    wait_idle();
+  endtask
+
+  task automatic test_fetch_cpl();
+    $display("[%0d] descriptor fetches and completion records", cycle);
+    fork
+      for (int i = 0; i < 100; i++) begin
+        longint unsigned a = (i % 10 == 3) ? err_region(
+            0
+        ) + 64 * $urandom_range(
+            100
+        ) : (i % 10 == 7) ? err_region(
+            1
+        ) + 64 * $urandom_range(
+            100
+        ) : next_region() + 64 * $urandom_range(
+            63
+        );
+        do_fetch(a);
+      end
+      for (int i = 0; i < 100; i++) begin
+        longint unsigned a = (i % 10 == 4) ? err_region(
+            0
+        ) + 16 * $urandom_range(
+            100
+        ) : (i % 10 == 8) ? err_region(
+            1
+        ) + 16 * $urandom_range(
+            100
+        ) : next_region() + 16 * $urandom_range(
+            255
+        );
+        do_cpl(a);
+      end
+    join
+    wait_idle();
+  endtask
+
+  task automatic test_bus_errors();
+    $display("[%0d] bus errors on loads and stores", cycle);
+    for (int i = 0; i < 80; i++) begin
+      longint unsigned lo = (i % 2) ? SLV_LO : DEC_LO;
+      longint unsigned hi = (i % 2) ? SLV_HI : DEC_HI;
+      longint unsigned a;
+      int len = 1 + $urandom_range(79);
+      case (i % 4)
+        0: a = err_region(i % 2 == 0) + $urandom_range(4000);
+        1: a = lo - len + 1 + $urandom_range(len - 1);
+        2: a = hi - $urandom_range(len);
+        default: a = err_region(i % 2 == 0) + 64'h1000 - $urandom_range(len);
+      endcase
+      if ((i / 4) % 2) begin
+        fill(a, len, len, 0);
+        issue_load(a, len, $urandom_range(3), 0, 2, 9, 521, "error");
+      end else begin
+        int bits = 160 + $urandom_range(361);
+        issue_store(a - 64'h40000, 0, bits, 0, "ok-store");
+        issue_store(a, 0, bits, 1, "error");
+      end
+      // serialize the groups that share a range boundary
+      if (i % 4 == 3) wait_idle();
+    end
+    wait_idle();
+  endtask
+
+  task automatic test_random(int n);
+    $display("[%0d] random mix of %0d operations", cycle, n);
+    fork
+      for (int i = 0; i < n; i++) begin
+        int what = $urandom_range(9);
+        longint unsigned a = next_region() + $urandom_range(8191);
+        if ($urandom_range(30) == 0) a = err_region($urandom_range(1)) + $urandom_range(4095);
+        if (what < 5) begin
+          int kind = $urandom_range(3);
+          int part = $urandom_range(2);
+          int bits = 160 + $urandom_range(361);
+          int nw = nw_of(bits);
+          int len = $urandom_range(90);
+          int width = (kind == 2) ? 72 : 8 * nw;
+          fill(a, len, len - width, 3);
+          issue_load(a, len, $urandom_range(3), part, kind, nw, bits, "random");
+        end else begin
+          issue_store(a, $urandom_range(15), 160 + $urandom_range(361), $urandom_range(1),
+                      "random");
+        end
+      end
+      for (int i = 0; i < n / 8; i++) do_fetch(next_region() + 64 * $urandom_range(63));
+      for (int i = 0; i < n / 8; i++) do_cpl(next_region() + 16 * $urandom_range(255));
+    join
+    wait_idle();
+  endtask
+
+  task automatic finish();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0 || passed == 0) $fatal(1, "isk_dma unit test failed");
+    $finish;
+  endtask
+
+  // watchdog
+  always @(posedge clk) begin
+    if (cycle > 40 * TIMEOUT) begin
+      fail("global time-out");
+      finish();
+    end
+  end
+
+  initial begin
+    int seed = 1;
+    if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
+    void'($value$plusargs("show=%d", fail_show));
+    void'($urandom(seed));
+    bitlen_p = '0;
+    bitlen_n = '0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1;
+    @(posedge clk);
+    for (int p = 0; p < 4; p++) begin
+      set_profile(p);
+      $display("[%0d] profile %0d: ready %0d%%, latency up to %0d", cycle, p, ready_pct, lat_max);
+      if (p == 1 || p == 2) begin
+        test_load_sweep();
+        test_store_sweep();
+      end
+      test_digest();
+      test_range();
+      test_fetch_cpl();
+      test_bus_errors();
+      test_random(400);
+      $display("[%0d] profile %0d: %0d passed, %0d failed", cycle, p, passed, failed);
+    end
+    finish();
+  end
+
+endmodule
+
+bind isk_dma isk_dma_chk u_chk (.*);

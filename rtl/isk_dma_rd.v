@@ -1,0 +1,657 @@
+// DMA read engine
+`include "isk_defs.vh"
+
+module isk_dma_rd (
+    input wire clk,
+    input wire rst_n,
+
+    // AXI4 read channels
+    output wire [  `ISK_AXI_ID_W-1:0] m_axi_arid,
+    output wire [`ISK_AXI_ADDR_W-1:0] m_axi_araddr,
+    output wire [                7:0] m_axi_arlen,
+    output wire                       m_axi_arvalid,
+    input  wire                       m_axi_arready,
+    input  wire [  `ISK_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [`ISK_AXI_DATA_W-1:0] m_axi_rdata,
+    input  wire [                1:0] m_axi_rresp,
+    input  wire                       m_axi_rlast,
+    input  wire                       m_axi_rvalid,
+    output wire                       m_axi_rready,
+
+    // descriptor fetch
+    input  wire                       s_fetch_valid,
+    output wire                       s_fetch_ready,
+    input  wire [    `ISK_SLOT_W-1:0] s_fetch_slot,
+    input  wire [`ISK_AXI_ADDR_W-1:0] s_fetch_addr,
+    output wire                       m_desc_wr_valid,
+    output wire [    `ISK_SLOT_W-1:0] m_desc_wr_slot,
+    output wire [                1:0] m_desc_wr_beat,
+    output wire [`ISK_AXI_DATA_W-1:0] m_desc_wr_data,
+    output wire                       m_desc_done_valid,
+    output wire [    `ISK_SLOT_W-1:0] m_desc_done_slot,
+    output wire                       m_desc_done_error,
+
+    // decoded loads, one free context guaranteed by the caller
+    input  wire                       s_ld_valid,
+    input  wire [    `ISK_SLOT_W-1:0] s_ld_slot,
+    input  wire [ `ISK_REG_IDX_W-1:0] s_ld_dst,
+    input  wire [                1:0] s_ld_kind,
+    input  wire [      `ISK_NW_W-1:0] s_ld_nw,
+    input  wire [`ISK_AXI_ADDR_W-1:0] s_ld_addr,
+    input  wire [`ISK_DESC_LEN_W-1:0] s_ld_len,
+    input  wire [  `ISK_STATUS_W-1:0] s_ld_status,
+    input  wire [`ISK_DESC_LEN_W-1:0] s_ld_dig_len,
+    output wire                       m_ld_free,
+
+    // operand memory write port
+    output wire                       m_wr_valid,
+    input  wire                       m_wr_ready,
+    output wire [    `ISK_SLOT_W-1:0] m_wr_slot,
+    output wire [ `ISK_REG_IDX_W-1:0] m_wr_reg,
+    output wire [`ISK_BEAT_IDX_W-1:0] m_wr_beat,
+    output wire [    `ISK_BEAT_W-1:0] m_wr_data,
+    output wire                       m_wr_final,
+
+    // digest length
+    output wire                       m_dig_valid,
+    output wire [    `ISK_SLOT_W-1:0] m_dig_slot,
+    output wire [`ISK_DESC_LEN_W-1:0] m_dig_len,
+
+    // load completion
+    output wire                     m_done_valid,
+    input  wire                     m_done_ready,
+    output wire [  `ISK_SLOT_W-1:0] m_done_slot,
+    output wire [`ISK_STATUS_W-1:0] m_done_status
+);
+
+  localparam integer LD_CTXS = 4;
+  localparam integer FETCHES = 4;
+  localparam integer REQS = LD_CTXS + 1;
+  localparam integer REQ_FETCH = LD_CTXS;
+  localparam [3:0] MAX_READS = 4'd8;
+  localparam integer MAX_BURST = 16;
+  localparam integer BEATS_W = 13;
+  localparam integer TOP_W = 18;
+  localparam integer RTOP_W = 19;
+  localparam integer BYTES = `ISK_REG_W / 8;
+  localparam integer LANES = `ISK_AXI_DATA_W / 8;
+  localparam integer SHIFT_W = 7;
+  localparam integer LAND_MAX = BYTES + LANES - 2;
+  localparam integer WIDE_W = `ISK_AXI_DATA_W + 8 * (LAND_MAX + 1);
+  localparam signed [RTOP_W-1:0] LAND_TOP = LAND_MAX[RTOP_W-1:0];
+  localparam signed [RTOP_W-1:0] TOP_STEP = LANES[RTOP_W-1:0];
+  localparam integer ADDR_HI_W = `ISK_AXI_ADDR_W - 4;
+  localparam integer FETCH_ID_BIT = 3;
+
+  localparam [1:0] CTX_FREE = 2'd0;
+  localparam [1:0] CTX_BUSY = 2'd1;
+  localparam [1:0] CTX_DONE = 2'd2;
+
+  localparam [1:0] OUT_IDLE = 2'd0;
+  localparam [1:0] OUT_WRITE = 2'd1;
+  localparam [1:0] OUT_DONE = 2'd2;
+
+  integer i;
+
+  // lane mask of a beat: lanes at or below top, and from lo on in the first beat
+  function [LANES-1:0] lane_mask;
+    input signed [RTOP_W-1:0] top;
+    input first;
+    input [3:0] lo;
+    integer l;
+    begin
+      for (l = 0; l < LANES; l = l + 1) begin
+        lane_mask[l] = (top >= $signed({{(RTOP_W - 5) {1'b0}}, l[4:0]})) &&
+            (!first || (lo <= l[3:0]));
+      end
+    end
+  endfunction
+
+  // round-robin pick after the previous grant
+  function [REQS-1:0] rr_pick;
+    input [REQS-1:0] req;
+    input [REQS-1:0] last;
+    reg [REQS-1:0] above;
+    reg [REQS-1:0] masked;
+    reg found;
+    integer k;
+    begin
+      above[0] = 1'b0;
+      for (k = 1; k < REQS; k = k + 1) begin
+        above[k] = above[k-1] | last[k-1];
+      end
+      masked = req & above;
+      if (masked == 0) masked = req;
+      rr_pick = 0;
+      found   = 1'b0;
+      for (k = 0; k < REQS; k = k + 1) begin
+        if (masked[k] && !found) begin
+          rr_pick[k] = 1'b1;
+          found = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // load contexts
+  reg [1:0] ctx_state_reg[0:LD_CTXS-1];
+  reg [`ISK_SLOT_W-1:0] ctx_slot_reg[0:LD_CTXS-1];
+  reg [`ISK_REG_IDX_W-1:0] ctx_dst_reg[0:LD_CTXS-1];
+  reg [1:0] ctx_kind_reg[0:LD_CTXS-1];
+  reg [`ISK_NW_W-1:0] ctx_nw_reg[0:LD_CTXS-1];
+  reg [ADDR_HI_W-1:0] ctx_addr_reg[0:LD_CTXS-1];
+  reg [BEATS_W-1:0] ctx_ar_left_reg[0:LD_CTXS-1];
+  reg [4:0] ctx_ar_len_reg[0:LD_CTXS-1];
+  reg ctx_ar_fresh_reg[0:LD_CTXS-1];
+  reg [BEATS_W-1:0] ctx_rx_left_reg[0:LD_CTXS-1];
+  reg signed [RTOP_W-1:0] ctx_top_reg[0:LD_CTXS-1];
+  reg signed [RTOP_W-1:0] ctx_rtop_reg[0:LD_CTXS-1];
+  reg ctx_first_reg[0:LD_CTXS-1];
+  reg [3:0] ctx_lo_reg[0:LD_CTXS-1];
+  reg ctx_err_reg[0:LD_CTXS-1];
+  reg ctx_range_reg[0:LD_CTXS-1];
+  reg [`ISK_STATUS_W-1:0] ctx_status_reg[0:LD_CTXS-1];
+  reg [`ISK_DESC_LEN_W-1:0] ctx_dig_len_reg[0:LD_CTXS-1];
+  reg [`ISK_REG_W-1:0] ctx_acc_reg[0:LD_CTXS-1];
+
+  // descriptor fetches
+  reg [FETCHES-1:0] fetch_busy_reg;
+  reg [`ISK_SLOT_W-1:0] fetch_slot_reg[0:FETCHES-1];
+  reg [1:0] fetch_beat_reg[0:FETCHES-1];
+  reg fetch_err_reg[0:FETCHES-1];
+  reg fetch_pend_reg;
+  reg [1:0] fetch_pend_id_reg;
+  reg [ADDR_HI_W-1:0] fetch_pend_addr_reg;
+
+  // AR channel
+  reg ar_valid_reg;
+  reg [`ISK_AXI_ID_W-1:0] ar_id_reg;
+  reg [ADDR_HI_W-1:0] ar_addr_reg;
+  reg [7:0] ar_len_reg;
+  reg [3:0] reads_reg;
+  reg [REQS-1:0] ar_last_reg;
+
+  // R pipeline
+  reg rready_reg;
+  reg r0_valid_reg;
+  reg [`ISK_AXI_ID_W-1:0] r0_id_reg;
+  reg [`ISK_AXI_DATA_W-1:0] r0_data_reg;
+  reg r0_err_reg;
+  reg r1_valid_reg;
+  reg [1:0] r1_ctx_reg;
+  reg [`ISK_AXI_DATA_W-1:0] r1_rev_reg;
+  reg [SHIFT_W-1:0] r1_shift_reg;
+  reg r1_land_reg;
+  reg r1_final_reg;
+
+  // descriptor outputs
+  reg desc_wr_valid_reg;
+  reg [`ISK_SLOT_W-1:0] desc_wr_slot_reg;
+  reg [1:0] desc_wr_beat_reg;
+  reg [`ISK_AXI_DATA_W-1:0] desc_wr_data_reg;
+  reg desc_done_valid_reg;
+  reg [`ISK_SLOT_W-1:0] desc_done_slot_reg;
+  reg desc_done_error_reg;
+
+  // register write-back
+  reg [1:0] out_state_reg;
+  reg [LD_CTXS-1:0] out_last_reg;
+  reg [`ISK_REG_W-1:0] out_data_reg;
+  reg [`ISK_SLOT_W-1:0] out_slot_reg;
+  reg [`ISK_REG_IDX_W-1:0] out_dst_reg;
+  reg [`ISK_BEAT_IDX_W-1:0] out_beat_reg;
+  reg [`ISK_BEAT_IDX_W-1:0] out_last_beat_reg;
+  reg [`ISK_STATUS_W-1:0] out_status_reg;
+  reg dig_valid_reg;
+  reg [`ISK_SLOT_W-1:0] dig_slot_reg;
+  reg [`ISK_DESC_LEN_W-1:0] dig_len_reg;
+  reg ld_free_reg;
+
+  // pick a context for a new load
+  reg [1:0] free_ctx;
+  always @(*) begin
+    free_ctx = 2'd0;
+    for (i = LD_CTXS - 1; i >= 0; i = i - 1) begin
+      if (ctx_state_reg[i] == CTX_FREE) free_ctx = i[1:0];
+    end
+  end
+
+  // size a new load
+  wire [TOP_W-1:0] ld_top = {{(TOP_W - `ISK_DESC_LEN_W) {1'b0}}, s_ld_len} - 1'b1 +
+      {{(TOP_W - 4) {1'b0}}, s_ld_addr[3:0]};
+  wire [8:0] ld_limit = (s_ld_kind == `ISK_LD_KIND_RAW) ? BYTES[8:0] :
+      (s_ld_kind == `ISK_LD_KIND_DIGEST) ? 9'h1ff : {2'b00, s_ld_nw, 3'b000};
+  wire ld_empty = (s_ld_len == 0) || (s_ld_status != `ISK_ST_OK);
+  wire [BEATS_W-1:0] ld_beats = ld_top[TOP_W-2:4] + 1'b1;
+
+  // pick a fetch id
+  reg [1:0] free_fetch;
+  always @(*) begin
+    free_fetch = 2'd0;
+    for (i = FETCHES - 1; i >= 0; i = i - 1) begin
+      if (!fetch_busy_reg[i]) free_fetch = i[1:0];
+    end
+  end
+
+  wire fetch_accept = s_fetch_valid && s_fetch_ready;
+  assign s_fetch_ready = rready_reg && !fetch_pend_reg && !(&fetch_busy_reg);
+
+  // cap a burst at 16 beats and at the 4 KB page end
+  reg [8:0] burst_cap[0:LD_CTXS-1];
+  always @(*) begin
+    for (i = 0; i < LD_CTXS; i = i + 1) begin
+      if (ctx_addr_reg[i][7:4] == 4'hf) burst_cap[i] = 9'd16 - {5'd0, ctx_addr_reg[i][3:0]};
+      else burst_cap[i] = MAX_BURST[8:0];
+    end
+  end
+
+  // arbitrate AR between fetches and load contexts
+  reg [REQS-1:0] ar_req;
+  always @(*) begin
+    for (i = 0; i < LD_CTXS; i = i + 1) begin
+      ar_req[i] = (ctx_state_reg[i] == CTX_BUSY) && (ctx_ar_left_reg[i] != 0) && ctx_ar_fresh_reg[i];
+    end
+    ar_req[REQ_FETCH] = fetch_pend_reg;
+  end
+
+  wire r_hs = m_axi_rvalid && rready_reg;
+  wire r_last_hs = r_hs && m_axi_rlast;
+  wire ar_hs = ar_valid_reg && m_axi_arready;
+  wire ar_free = !ar_valid_reg || m_axi_arready;
+  wire ar_room = (reads_reg < MAX_READS);
+  wire ar_load = ar_free && ar_room && (ar_req != 0);
+  wire [REQS-1:0] ar_grant = ar_load ? rr_pick(ar_req, ar_last_reg) : {REQS{1'b0}};
+
+  reg [1:0] ar_ctx;
+  always @(*) begin
+    ar_ctx = 2'd0;
+    for (i = 0; i < LD_CTXS; i = i + 1) begin
+      if (ar_grant[i]) ar_ctx = i[1:0];
+    end
+  end
+
+  // issue AR
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_valid_reg <= 1'b0;
+      ar_id_reg <= 0;
+      ar_addr_reg <= 0;
+      ar_len_reg <= 0;
+      ar_last_reg <= 0;
+      reads_reg <= 0;
+    end else begin
+      if (ar_load) begin
+        ar_valid_reg <= 1'b1;
+        ar_last_reg  <= ar_grant;
+        if (ar_grant[REQ_FETCH]) begin
+          ar_id_reg   <= {1'b1, 1'b0, fetch_pend_id_reg};
+          ar_addr_reg <= fetch_pend_addr_reg;
+          ar_len_reg  <= `ISK_DESC_BEATS - 1;
+        end else begin
+          ar_id_reg   <= {2'b00, ar_ctx};
+          ar_addr_reg <= ctx_addr_reg[ar_ctx];
+          ar_len_reg  <= {3'b000, ctx_ar_len_reg[ar_ctx]} - 1'b1;
+        end
+      end else if (ar_hs) begin
+        ar_valid_reg <= 1'b0;
+      end
+      reads_reg <= reads_reg + (ar_load ? 4'd1 : 4'd0) - (r_last_hs ? 4'd1 : 4'd0);
+    end
+  end
+
+  assign m_axi_arvalid = ar_valid_reg;
+  assign m_axi_arid = ar_id_reg;
+  assign m_axi_araddr = {ar_addr_reg, 4'b0000};
+  assign m_axi_arlen = ar_len_reg;
+  assign m_axi_rready = rready_reg;
+
+  // capture R beats
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rready_reg <= 1'b0;
+      r0_valid_reg <= 1'b0;
+      r0_id_reg <= 0;
+      r0_err_reg <= 1'b0;
+    end else begin
+      rready_reg <= 1'b1;
+      r0_valid_reg <= r_hs;
+      r0_id_reg <= m_axi_rid;
+      r0_err_reg <= m_axi_rresp[1];
+    end
+  end
+
+  always @(posedge clk) begin
+    r0_data_reg <= m_axi_rdata;
+  end
+
+  // mask, reverse and range-check the beat of a load
+  wire r0_fetch = r0_id_reg[FETCH_ID_BIT];
+  wire [1:0] r0_ctx = r0_id_reg[1:0];
+  wire signed [RTOP_W-1:0] r0_top = ctx_top_reg[r0_ctx];
+  wire signed [RTOP_W-1:0] r0_rtop = ctx_rtop_reg[r0_ctx];
+  wire [LANES-1:0] r0_mask = lane_mask(r0_top, ctx_first_reg[r0_ctx], ctx_lo_reg[r0_ctx]);
+  wire [LANES-1:0] r0_high = lane_mask(r0_rtop, 1'b0, 4'd0);
+
+  reg [`ISK_AXI_DATA_W-1:0] r0_rev;
+  reg r0_range;
+  always @(*) begin
+    r0_range = 1'b0;
+    for (i = 0; i < LANES; i = i + 1) begin
+      r0_rev[8*(LANES-1-i)+:8] = r0_mask[i] ? r0_data_reg[8*i+:8] : 8'h00;
+      if (r0_mask[i] && r0_high[i] && (r0_data_reg[8*i+:8] != 8'h00)) r0_range = 1'b1;
+    end
+  end
+
+  wire r0_land = (r0_top <= LAND_TOP);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r1_valid_reg <= 1'b0;
+      r1_ctx_reg   <= 0;
+      r1_shift_reg <= 0;
+      r1_land_reg  <= 1'b0;
+      r1_final_reg <= 1'b0;
+    end else begin
+      r1_valid_reg <= r0_valid_reg && !r0_fetch;
+      r1_ctx_reg   <= r0_ctx;
+      r1_shift_reg <= r0_top[SHIFT_W-1:0];
+      r1_land_reg  <= r0_land;
+      r1_final_reg <= (ctx_rx_left_reg[r0_ctx] == 1);
+    end
+  end
+
+  always @(posedge clk) begin
+    r1_rev_reg <= r0_rev;
+  end
+
+  // place the reversed beat under the accumulator
+  wire [WIDE_W-1:0] r1_wide = {{(8 * (LAND_MAX + 1)) {1'b0}}, r1_rev_reg} << {r1_shift_reg, 3'b000};
+  wire [`ISK_REG_W-1:0] r1_part = r1_land_reg ? r1_wide[8*(LANES-1)+:`ISK_REG_W] : {`ISK_REG_W{1'b0}};
+
+  // forward descriptor beats
+  wire [1:0] r0_fetch_id = r0_id_reg[1:0];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_wr_valid_reg <= 1'b0;
+      desc_wr_slot_reg <= 0;
+      desc_wr_beat_reg <= 0;
+      desc_done_valid_reg <= 1'b0;
+      desc_done_slot_reg <= 0;
+      desc_done_error_reg <= 1'b0;
+    end else begin
+      desc_wr_valid_reg <= r0_valid_reg && r0_fetch;
+      desc_wr_slot_reg <= fetch_slot_reg[r0_fetch_id];
+      desc_wr_beat_reg <= fetch_beat_reg[r0_fetch_id];
+      desc_done_valid_reg <= r0_valid_reg && r0_fetch && (fetch_beat_reg[r0_fetch_id] == 2'd3);
+      desc_done_slot_reg <= fetch_slot_reg[r0_fetch_id];
+      desc_done_error_reg <= fetch_err_reg[r0_fetch_id] || r0_err_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    desc_wr_data_reg <= r0_data_reg;
+  end
+
+  assign m_desc_wr_valid = desc_wr_valid_reg;
+  assign m_desc_wr_slot  = desc_wr_slot_reg;
+  assign m_desc_wr_beat  = desc_wr_beat_reg;
+  assign m_desc_wr_data  = desc_wr_data_reg;
+
+  // delay the fetch completion one cycle behind its last beat
+  reg desc_done_out_reg;
+  reg [`ISK_SLOT_W-1:0] desc_done_out_slot_reg;
+  reg desc_done_out_error_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_done_out_reg <= 1'b0;
+      desc_done_out_slot_reg <= 0;
+      desc_done_out_error_reg <= 1'b0;
+    end else begin
+      desc_done_out_reg <= desc_done_valid_reg;
+      desc_done_out_slot_reg <= desc_done_slot_reg;
+      desc_done_out_error_reg <= desc_done_error_reg;
+    end
+  end
+
+  assign m_desc_done_valid = desc_done_out_reg;
+  assign m_desc_done_slot  = desc_done_out_slot_reg;
+  assign m_desc_done_error = desc_done_out_error_reg;
+
+  // track descriptor fetches
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_busy_reg <= 0;
+      fetch_pend_reg <= 1'b0;
+      fetch_pend_id_reg <= 0;
+      fetch_pend_addr_reg <= 0;
+      for (i = 0; i < FETCHES; i = i + 1) begin
+        fetch_slot_reg[i] <= 0;
+        fetch_beat_reg[i] <= 0;
+        fetch_err_reg[i]  <= 1'b0;
+      end
+    end else begin
+      if (ar_grant[REQ_FETCH]) fetch_pend_reg <= 1'b0;
+      if (r0_valid_reg && r0_fetch) begin
+        fetch_beat_reg[r0_fetch_id] <= fetch_beat_reg[r0_fetch_id] + 1'b1;
+        fetch_err_reg[r0_fetch_id]  <= fetch_err_reg[r0_fetch_id] || r0_err_reg;
+        if (fetch_beat_reg[r0_fetch_id] == 2'd3) fetch_busy_reg[r0_fetch_id] <= 1'b0;
+      end
+      if (fetch_accept) begin
+        fetch_pend_reg <= 1'b1;
+        fetch_pend_id_reg <= free_fetch;
+        fetch_pend_addr_reg <= s_fetch_addr[`ISK_AXI_ADDR_W-1:4];
+        fetch_busy_reg[free_fetch] <= 1'b1;
+        fetch_slot_reg[free_fetch] <= s_fetch_slot;
+        fetch_beat_reg[free_fetch] <= 2'd0;
+        fetch_err_reg[free_fetch] <= 1'b0;
+      end
+    end
+  end
+
+  // pick a finished context for write-back
+  reg [LD_CTXS-1:0] done_req;
+  reg [LD_CTXS-1:0] done_above;
+  reg [LD_CTXS-1:0] done_masked;
+  reg [1:0] out_ctx;
+  always @(*) begin
+    for (i = 0; i < LD_CTXS; i = i + 1) begin
+      done_req[i] = (ctx_state_reg[i] == CTX_DONE);
+    end
+    done_above[0] = 1'b0;
+    for (i = 1; i < LD_CTXS; i = i + 1) begin
+      done_above[i] = done_above[i-1] | out_last_reg[i-1];
+    end
+    done_masked = done_req & done_above;
+    if (done_masked == 0) done_masked = done_req;
+    out_ctx = 2'd0;
+    for (i = LD_CTXS - 1; i >= 0; i = i - 1) begin
+      if (done_masked[i]) out_ctx = i[1:0];
+    end
+  end
+
+  wire out_pick = (out_state_reg == OUT_IDLE) && (done_req != 0);
+
+  // mask words from nw up, keep all nine for raw
+  wire [1:0] pick_kind = ctx_kind_reg[out_ctx];
+  wire [`ISK_NW_W-1:0] pick_nw = (pick_kind == `ISK_LD_KIND_RAW) ? `ISK_WORDS :
+      (ctx_nw_reg[out_ctx] == 0) ? 4'd1 : ctx_nw_reg[out_ctx];
+  reg [`ISK_REG_W-1:0] pick_data;
+  always @(*) begin
+    for (i = 0; i < `ISK_WORDS; i = i + 1) begin
+      pick_data[`ISK_WORD_W*i+:`ISK_WORD_W] = (i < pick_nw) ?
+          ctx_acc_reg[out_ctx][`ISK_WORD_W*i+:`ISK_WORD_W] : {`ISK_WORD_W{1'b0}};
+    end
+  end
+
+  wire [`ISK_NW_W-1:0] pick_nw_up = pick_nw + 4'd3;
+  wire [`ISK_BEAT_IDX_W-1:0] pick_last_beat = pick_nw_up[3:2] - 1'b1;
+
+  reg [`ISK_STATUS_W-1:0] pick_status;
+  always @(*) begin
+    if (ctx_err_reg[out_ctx]) pick_status = `ISK_ST_BUS_ERROR;
+    else if (ctx_status_reg[out_ctx] != `ISK_ST_OK) pick_status = ctx_status_reg[out_ctx];
+    else if (ctx_range_reg[out_ctx])
+      pick_status = (pick_kind == `ISK_LD_KIND_SIG) ? `ISK_ST_SIG_INVALID : `ISK_ST_RANGE;
+    else pick_status = `ISK_ST_OK;
+  end
+
+  // update load contexts
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < LD_CTXS; i = i + 1) begin
+        ctx_state_reg[i] <= CTX_FREE;
+        ctx_slot_reg[i] <= 0;
+        ctx_dst_reg[i] <= 0;
+        ctx_kind_reg[i] <= 0;
+        ctx_nw_reg[i] <= 0;
+        ctx_addr_reg[i] <= 0;
+        ctx_ar_left_reg[i] <= 0;
+        ctx_ar_len_reg[i] <= 0;
+        ctx_ar_fresh_reg[i] <= 1'b0;
+        ctx_rx_left_reg[i] <= 0;
+        ctx_top_reg[i] <= 0;
+        ctx_rtop_reg[i] <= 0;
+        ctx_first_reg[i] <= 1'b0;
+        ctx_lo_reg[i] <= 0;
+        ctx_err_reg[i] <= 1'b0;
+        ctx_range_reg[i] <= 1'b0;
+        ctx_status_reg[i] <= 0;
+        ctx_dig_len_reg[i] <= 0;
+      end
+    end else begin
+      for (i = 0; i < LD_CTXS; i = i + 1) begin
+        // size the next burst: up to 16 beats, never past the 4 KB page
+        ctx_ar_fresh_reg[i] <= !ar_grant[i];
+        if (ctx_ar_left_reg[i] < {{(BEATS_W - 9) {1'b0}}, burst_cap[i]}) begin
+          ctx_ar_len_reg[i] <= ctx_ar_left_reg[i][4:0];
+        end else begin
+          ctx_ar_len_reg[i] <= burst_cap[i][4:0];
+        end
+      end
+
+      if (ar_load && !ar_grant[REQ_FETCH]) begin
+        ctx_addr_reg[ar_ctx] <= ctx_addr_reg[ar_ctx] + {{(ADDR_HI_W - 5) {1'b0}}, ctx_ar_len_reg[ar_ctx]};
+        ctx_ar_left_reg[ar_ctx] <= ctx_ar_left_reg[ar_ctx] - {{(BEATS_W - 5) {1'b0}}, ctx_ar_len_reg[ar_ctx]};
+      end
+
+      if (r0_valid_reg && !r0_fetch) begin
+        ctx_top_reg[r0_ctx] <= r0_top - TOP_STEP;
+        ctx_rtop_reg[r0_ctx] <= r0_rtop - TOP_STEP;
+        ctx_first_reg[r0_ctx] <= 1'b0;
+        ctx_rx_left_reg[r0_ctx] <= ctx_rx_left_reg[r0_ctx] - 1'b1;
+        ctx_err_reg[r0_ctx] <= ctx_err_reg[r0_ctx] || r0_err_reg;
+        ctx_range_reg[r0_ctx] <= ctx_range_reg[r0_ctx] || r0_range;
+      end
+
+      if (r1_valid_reg && r1_final_reg) ctx_state_reg[r1_ctx_reg] <= CTX_DONE;
+
+      if (out_pick) ctx_state_reg[out_ctx] <= CTX_FREE;
+
+      if (s_ld_valid) begin
+        ctx_state_reg[free_ctx] <= ld_empty ? CTX_DONE : CTX_BUSY;
+        ctx_slot_reg[free_ctx] <= s_ld_slot;
+        ctx_dst_reg[free_ctx] <= s_ld_dst;
+        ctx_kind_reg[free_ctx] <= s_ld_kind;
+        ctx_nw_reg[free_ctx] <= s_ld_nw;
+        ctx_addr_reg[free_ctx] <= s_ld_addr[`ISK_AXI_ADDR_W-1:4];
+        ctx_ar_left_reg[free_ctx] <= ld_empty ? {BEATS_W{1'b0}} : ld_beats;
+        ctx_ar_fresh_reg[free_ctx] <= 1'b0;
+        ctx_rx_left_reg[free_ctx] <= ld_beats;
+        ctx_top_reg[free_ctx] <= {1'b0, ld_top};
+        ctx_rtop_reg[free_ctx] <= {1'b0, ld_top} - {{(RTOP_W - 9) {1'b0}}, ld_limit};
+        ctx_first_reg[free_ctx] <= 1'b1;
+        ctx_lo_reg[free_ctx] <= s_ld_addr[3:0];
+        ctx_err_reg[free_ctx] <= 1'b0;
+        ctx_range_reg[free_ctx] <= 1'b0;
+        ctx_status_reg[free_ctx] <= s_ld_status;
+        ctx_dig_len_reg[free_ctx] <= s_ld_dig_len;
+      end
+    end
+  end
+
+  // accumulate load bytes
+  always @(posedge clk) begin
+    if (r1_valid_reg) ctx_acc_reg[r1_ctx_reg] <= ctx_acc_reg[r1_ctx_reg] | r1_part;
+    if (s_ld_valid) ctx_acc_reg[free_ctx] <= {`ISK_REG_W{1'b0}};
+  end
+
+  // write the register back and report done
+  wire wr_hs = m_wr_valid && m_wr_ready;
+  wire wr_final = (out_beat_reg == out_last_beat_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_state_reg <= OUT_IDLE;
+      out_last_reg <= 0;
+      out_slot_reg <= 0;
+      out_dst_reg <= 0;
+      out_beat_reg <= 0;
+      out_last_beat_reg <= 0;
+      out_status_reg <= 0;
+      dig_valid_reg <= 1'b0;
+      dig_slot_reg <= 0;
+      dig_len_reg <= 0;
+      ld_free_reg <= 1'b0;
+    end else begin
+      dig_valid_reg <= 1'b0;
+      ld_free_reg   <= 1'b0;
+      case (out_state_reg)
+        OUT_IDLE: begin
+          if (out_pick) begin
+            out_state_reg <= OUT_WRITE;
+            out_last_reg <= 0;
+            out_last_reg[out_ctx] <= 1'b1;
+            out_slot_reg <= ctx_slot_reg[out_ctx];
+            out_dst_reg <= ctx_dst_reg[out_ctx];
+            out_beat_reg <= 0;
+            out_last_beat_reg <= pick_last_beat;
+            out_status_reg <= pick_status;
+            dig_valid_reg <= (pick_kind == `ISK_LD_KIND_DIGEST);
+            dig_slot_reg <= ctx_slot_reg[out_ctx];
+            dig_len_reg <= ctx_dig_len_reg[out_ctx];
+            ld_free_reg <= 1'b1;
+          end
+        end
+        OUT_WRITE: begin
+          if (wr_hs) begin
+            out_beat_reg <= out_beat_reg + 1'b1;
+            if (wr_final) out_state_reg <= OUT_DONE;
+          end
+        end
+        default: begin
+          if (m_done_ready) out_state_reg <= OUT_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (out_pick) out_data_reg <= pick_data;
+  end
+
+  assign m_wr_valid = (out_state_reg == OUT_WRITE);
+  assign m_wr_slot = out_slot_reg;
+  assign m_wr_reg = out_dst_reg;
+  assign m_wr_beat = out_beat_reg;
+  assign m_wr_data = (out_beat_reg == 2'd0) ? out_data_reg[0+:`ISK_BEAT_W] :
+      (out_beat_reg == 2'd1) ? out_data_reg[`ISK_BEAT_W+:`ISK_BEAT_W] :
+      {{(3 * `ISK_BEAT_W - `ISK_REG_W) {1'b0}}, out_data_reg[`ISK_REG_W-1:2*`ISK_BEAT_W]};
+  assign m_wr_final = wr_final;
+
+  assign m_dig_valid = dig_valid_reg;
+  assign m_dig_slot = dig_slot_reg;
+  assign m_dig_len = dig_len_reg;
+
+  assign m_ld_free = ld_free_reg;
+
+  assign m_done_valid = (out_state_reg == OUT_DONE);
+  assign m_done_slot = out_slot_reg;
+  assign m_done_status = out_status_reg;
+
+  // tie off bits that carry no information here
+  wire unused_bits = &{1'b0, m_axi_rresp[0], s_fetch_addr[3:0], r1_wide[8*(LANES-1)-1:0],
+      r1_wide[$bits(
+      r1_wide
+  )-1:8*(LANES-1)+`ISK_REG_W], pick_nw_up[1:0]};
+
+endmodule
