@@ -8,94 +8,605 @@ module isk_seq #(
     input wire rst_n,
 
     // job start from isk_ring
-    input  wire                        s_start_valid,
-    output wire                        s_start_ready,
-    input  wire [    `ISK_SLOT_W-1:0]  s_start_slot,
-    input  wire [    `ISK_RING_W-1:0]  s_start_ring,
-    input  wire [     `ISK_OPC_W-1:0]  s_start_opcode,
-    input  wire [     `ISK_CTX_W-1:0]  s_start_ctx,
-    input  wire [`ISK_KEY_SLOT_W-1:0]  s_start_key,
-    input  wire [                7:0]  s_start_flags,
+    input  wire                       s_start_valid,
+    output wire                       s_start_ready,
+    input  wire [    `ISK_SLOT_W-1:0] s_start_slot,
+    input  wire [    `ISK_RING_W-1:0] s_start_ring,
+    input  wire [     `ISK_OPC_W-1:0] s_start_opcode,
+    input  wire [     `ISK_CTX_W-1:0] s_start_ctx,
+    input  wire [`ISK_KEY_SLOT_W-1:0] s_start_key,
+    input  wire [                7:0] s_start_flags,
 
     // job done to isk_ring
-    output wire                       m_job_done_valid,
-    output wire [   `ISK_SLOT_W-1:0]  m_job_done_slot,
-    output wire [ `ISK_STATUS_W-1:0]  m_job_done_status,
+    output wire                     m_job_done_valid,
+    output wire [  `ISK_SLOT_W-1:0] m_job_done_slot,
+    output wire [`ISK_STATUS_W-1:0] m_job_done_status,
 
     // ring abort
-    input wire                    kill_valid,
-    input wire [`ISK_SLOTS-1:0]   kill_mask,
+    input wire                  kill_valid,
+    input wire [`ISK_SLOTS-1:0] kill_mask,
 
     // context state and reference counting
-    input  wire [`ISK_CTXS*`ISK_CTX_ST_W-1:0]  ctx_state,
-    input  wire [             `ISK_CTXS-1:0]   ctx_busy,
-    input  wire [  `ISK_CTXS*`ISK_NW_W-1:0]    ctx_nw_p,
-    input  wire [  `ISK_CTXS*`ISK_NW_W-1:0]    ctx_nw_n,
-    input  wire [`ISK_CTXS*`ISK_BITLEN_W-1:0]  ctx_bitlen_p,
-    input  wire [`ISK_CTXS*`ISK_BITLEN_W-1:0]  ctx_bitlen_n,
-    input  wire [`ISK_CTXS*`ISK_ACLASS_W-1:0]  ctx_aclass,
-    output wire                                m_ref_inc_valid,
-    output wire [            `ISK_CTX_W-1:0]   m_ref_inc_ctx,
-    output wire                                m_ref_dec_valid,
-    output wire [            `ISK_CTX_W-1:0]   m_ref_dec_ctx,
-    output wire                                m_load_begin_valid,
-    output wire [            `ISK_CTX_W-1:0]   m_load_begin_ctx,
-    output wire                                m_load_end_valid,
-    output wire [            `ISK_CTX_W-1:0]   m_load_end_ctx,
-    output wire                                m_load_end_ok,
+    input  wire [`ISK_CTXS*`ISK_CTX_ST_W-1:0] ctx_state,
+    input  wire [              `ISK_CTXS-1:0] ctx_busy,
+    input  wire [    `ISK_CTXS*`ISK_NW_W-1:0] ctx_nw_p,
+    input  wire [    `ISK_CTXS*`ISK_NW_W-1:0] ctx_nw_n,
+    input  wire [`ISK_CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_p,
+    input  wire [`ISK_CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_n,
+    input  wire [`ISK_CTXS*`ISK_ACLASS_W-1:0] ctx_aclass,
+    output wire                               m_ref_inc_valid,
+    output wire [             `ISK_CTX_W-1:0] m_ref_inc_ctx,
+    output wire                               m_ref_dec_valid,
+    output wire [             `ISK_CTX_W-1:0] m_ref_dec_ctx,
+    output wire                               m_load_begin_valid,
+    output wire [             `ISK_CTX_W-1:0] m_load_begin_ctx,
+    output wire                               m_load_end_valid,
+    output wire [             `ISK_CTX_W-1:0] m_load_end_ctx,
+    output wire                               m_load_end_ok,
 
     // MUL issue port
-    output wire                        m_mul_valid,
-    input  wire                        m_mul_ready,
-    output wire [    `ISK_SLOT_W-1:0]  m_mul_slot,
-    output wire [     `ISK_CTX_W-1:0]  m_mul_ctx,
-    output wire [      `ISK_NW_W-1:0]  m_mul_nw,
-    output wire [`ISK_REG_IDX_W-1:0]   m_mul_dst,
-    output wire [`ISK_REG_IDX_W-1:0]   m_mul_srca,
-    output wire [`ISK_REG_IDX_W-1:0]   m_mul_srcb,
-    output wire                        m_mul_msel,
+    output wire                      m_mul_valid,
+    input  wire                      m_mul_ready,
+    output wire [   `ISK_SLOT_W-1:0] m_mul_slot,
+    output wire [    `ISK_CTX_W-1:0] m_mul_ctx,
+    output wire [     `ISK_NW_W-1:0] m_mul_nw,
+    output wire [`ISK_REG_IDX_W-1:0] m_mul_dst,
+    output wire [`ISK_REG_IDX_W-1:0] m_mul_srca,
+    output wire [`ISK_REG_IDX_W-1:0] m_mul_srcb,
+    output wire                      m_mul_msel,
 
     // ALU issue port
-    output wire                        m_alu_valid,
-    input  wire                        m_alu_ready,
-    output wire [    `ISK_SLOT_W-1:0]  m_alu_slot,
-    output wire [     `ISK_CTX_W-1:0]  m_alu_ctx,
-    output wire [      `ISK_NW_W-1:0]  m_alu_nw,
-    output wire [ `ISK_UOP_OP_W-1:0]   m_alu_op,
-    output wire [`ISK_REG_IDX_W-1:0]   m_alu_dst,
-    output wire [`ISK_REG_IDX_W-1:0]   m_alu_srca,
-    output wire [`ISK_REG_IDX_W-1:0]   m_alu_srcb,
-    output wire                        m_alu_msel,
-    output wire [`ISK_UOP_IMM_W-1:0]   m_alu_imm,
+    output wire                      m_alu_valid,
+    input  wire                      m_alu_ready,
+    output wire [   `ISK_SLOT_W-1:0] m_alu_slot,
+    output wire [    `ISK_CTX_W-1:0] m_alu_ctx,
+    output wire [     `ISK_NW_W-1:0] m_alu_nw,
+    output wire [ `ISK_UOP_OP_W-1:0] m_alu_op,
+    output wire [`ISK_REG_IDX_W-1:0] m_alu_dst,
+    output wire [`ISK_REG_IDX_W-1:0] m_alu_srca,
+    output wire [`ISK_REG_IDX_W-1:0] m_alu_srcb,
+    output wire                      m_alu_msel,
+    output wire [`ISK_UOP_IMM_W-1:0] m_alu_imm,
 
     // AUX issue port, one valid per target unit
-    output wire [ `ISK_AUX_UNITS-1:0]  m_aux_valid,
-    input  wire [ `ISK_AUX_UNITS-1:0]  m_aux_ready,
-    output wire [    `ISK_SLOT_W-1:0]  m_aux_slot,
-    output wire [     `ISK_CTX_W-1:0]  m_aux_ctx,
-    output wire [      `ISK_NW_W-1:0]  m_aux_nw,
-    output wire [ `ISK_UOP_OP_W-1:0]   m_aux_op,
-    output wire [`ISK_REG_IDX_W-1:0]   m_aux_dst,
-    output wire [`ISK_REG_IDX_W-1:0]   m_aux_srca,
-    output wire [`ISK_REG_IDX_W-1:0]   m_aux_srcb,
-    output wire                        m_aux_msel,
-    output wire [`ISK_UOP_IMM_W-1:0]   m_aux_imm,
+    output wire [`ISK_AUX_UNITS-1:0] m_aux_valid,
+    input  wire [`ISK_AUX_UNITS-1:0] m_aux_ready,
+    output wire [   `ISK_SLOT_W-1:0] m_aux_slot,
+    output wire [    `ISK_CTX_W-1:0] m_aux_ctx,
+    output wire [     `ISK_NW_W-1:0] m_aux_nw,
+    output wire [ `ISK_UOP_OP_W-1:0] m_aux_op,
+    output wire [`ISK_REG_IDX_W-1:0] m_aux_dst,
+    output wire [`ISK_REG_IDX_W-1:0] m_aux_srca,
+    output wire [`ISK_REG_IDX_W-1:0] m_aux_srcb,
+    output wire                      m_aux_msel,
+    output wire [`ISK_UOP_IMM_W-1:0] m_aux_imm,
 
     // operand memory scoreboard events
-    input wire [`ISK_BANKS-1:0]                 s_ev_valid,
-    input wire [`ISK_BANKS-1:0]                 s_ev_we,
-    input wire [`ISK_BANKS*`ISK_SLOT_W-1:0]     s_ev_slot,
-    input wire [`ISK_BANKS*`ISK_REG_IDX_W-1:0]  s_ev_reg,
+    input wire [               `ISK_BANKS-1:0] s_ev_valid,
+    input wire [               `ISK_BANKS-1:0] s_ev_we,
+    input wire [   `ISK_BANKS*`ISK_SLOT_W-1:0] s_ev_slot,
+    input wire [`ISK_BANKS*`ISK_REG_IDX_W-1:0] s_ev_reg,
 
     // unit completions
-    input wire [`ISK_DONE_PORTS-1:0]                s_done_valid,
-    input wire [`ISK_DONE_PORTS*`ISK_SLOT_W-1:0]    s_done_slot,
-    input wire [`ISK_DONE_PORTS*`ISK_STATUS_W-1:0]  s_done_status,
-    input wire [`ISK_DONE_PORTS*`ISK_FLAGS_W-1:0]   s_done_fmask,
-    input wire [`ISK_DONE_PORTS*`ISK_FLAGS_W-1:0]   s_done_fval,
-    input wire [`ISK_DONE_PORTS-1:0]                s_done_idx_we,
-    input wire [`ISK_DONE_PORTS-1:0]                s_done_idx_stream,
-    input wire [`ISK_DONE_PORTS*`ISK_IDX_W-1:0]     s_done_idx
+    input wire [              `ISK_DONE_PORTS-1:0] s_done_valid,
+    input wire [  `ISK_DONE_PORTS*`ISK_SLOT_W-1:0] s_done_slot,
+    input wire [`ISK_DONE_PORTS*`ISK_STATUS_W-1:0] s_done_status,
+    input wire [ `ISK_DONE_PORTS*`ISK_FLAGS_W-1:0] s_done_fmask,
+    input wire [ `ISK_DONE_PORTS*`ISK_FLAGS_W-1:0] s_done_fval,
+    input wire [              `ISK_DONE_PORTS-1:0] s_done_idx_we,
+    input wire [              `ISK_DONE_PORTS-1:0] s_done_idx_stream,
+    input wire [   `ISK_DONE_PORTS*`ISK_IDX_W-1:0] s_done_idx
 );
+
+  localparam integer SLOTS = `ISK_SLOTS;
+  localparam integer FETCH_PORTS = 4;
+  localparam integer FETCH_JOBS = SLOTS / FETCH_PORTS;
+  localparam integer UNITS = `ISK_AUX_UNITS;
+
+  // The ring and key slot of a job are not needed here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_start = ^{s_start_ring, s_start_key};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Look up the entry point
+  wire [`ISK_UADDR_W-1:0] entry_addr;
+  wire entry_valid;
+  wire entry_full_only;
+
+  isk_ucode_entry u_entry (
+      .opcode   (s_start_opcode),
+      .entry    (entry_addr),
+      .valid    (entry_valid),
+      .full_only(entry_full_only)
+  );
+
+  // Check the start against the build and the context
+  reg ref_inc_valid_reg;
+  reg [`ISK_CTX_W-1:0] ref_inc_ctx_reg;
+  reg load_begin_valid_reg;
+
+  wire start_fire = s_start_valid && s_start_ready;
+  wire start_is_load = (s_start_opcode == `ISK_OPC_CTX_LOAD);
+  wire [`ISK_CTX_ST_W-1:0] ctx_state_raw = ctx_state[s_start_ctx*`ISK_CTX_ST_W+:`ISK_CTX_ST_W];
+  wire recent_ref = ref_inc_valid_reg && ref_inc_ctx_reg == s_start_ctx;
+  wire recent_load = recent_ref && load_begin_valid_reg;
+
+  // The context store sees last cycle's ref_inc and load_begin one cycle late, so overlay them.
+  wire [`ISK_CTX_ST_W-1:0] ctx_state_now = recent_load ? `ISK_CTX_LOADING : ctx_state_raw;
+  wire ctx_busy_now = ctx_busy[s_start_ctx] || recent_ref;
+  wire bad_opcode = !entry_valid || (entry_full_only && FULL_BUILD == 0);
+
+  reg [`ISK_STATUS_W-1:0] start_status;
+  always @* begin
+    if (bad_opcode) begin
+      start_status = `ISK_ST_BAD_OPCODE;
+    end else if (start_is_load) begin
+      start_status = (ctx_state_now == `ISK_CTX_LOADING || ctx_busy_now) ?
+          `ISK_ST_CTX_BUSY : `ISK_ST_OK;
+    end else begin
+      start_status = (ctx_state_now == `ISK_CTX_VALID) ? `ISK_ST_OK : `ISK_ST_CTX_INVALID;
+    end
+  end
+  wire start_accept = (start_status == `ISK_ST_OK);
+
+  reg  start_ready_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_ready_reg <= 1'b0;
+      ref_inc_valid_reg <= 1'b0;
+      ref_inc_ctx_reg <= {`ISK_CTX_W{1'b0}};
+      load_begin_valid_reg <= 1'b0;
+    end else begin
+      start_ready_reg <= 1'b1;
+      ref_inc_valid_reg <= start_fire && start_accept;
+      ref_inc_ctx_reg <= s_start_ctx;
+      load_begin_valid_reg <= start_fire && start_accept && start_is_load;
+    end
+  end
+
+  assign s_start_ready = start_ready_reg;
+  assign m_ref_inc_valid = ref_inc_valid_reg;
+  assign m_ref_inc_ctx = ref_inc_ctx_reg;
+  assign m_load_begin_valid = load_begin_valid_reg;
+  assign m_load_begin_ctx = ref_inc_ctx_reg;
+
+  // Issue port state
+  reg mul_valid_reg;
+  reg alu_valid_reg;
+  reg [UNITS-1:0] aux_valid_reg;
+  wire mul_free = !mul_valid_reg || m_mul_ready;
+  wire alu_free = !alu_valid_reg || m_alu_ready;
+  wire aux_free = !(|aux_valid_reg) || (|(aux_valid_reg & m_aux_ready));
+
+  // Job arrays
+  wire [SLOTS-1:0] fetch_request;
+  wire [SLOTS*`ISK_UADDR_W-1:0] fetch_addr;
+  wire [SLOTS-1:0] fetch_grant;
+  wire [FETCH_PORTS*`ISK_UOP_W-1:0] rom_data;
+  wire [SLOTS-1:0] mul_arb_req;
+  wire [SLOTS-1:0] alu_arb_req;
+  wire [SLOTS-1:0] aux_arb_req;
+  wire [SLOTS-1:0] mul_arb_grant;
+  wire [SLOTS-1:0] alu_arb_grant;
+  wire [SLOTS-1:0] aux_arb_grant;
+  wire [SLOTS*UNITS-1:0] job_unit;
+  wire [SLOTS*`ISK_UOP_OP_W-1:0] job_op;
+  wire [SLOTS*`ISK_REG_IDX_W-1:0] job_dst;
+  wire [SLOTS*`ISK_REG_IDX_W-1:0] job_srca;
+  wire [SLOTS*`ISK_REG_IDX_W-1:0] job_srcb;
+  wire [SLOTS-1:0] job_msel;
+  wire [SLOTS*`ISK_UOP_IMM_W-1:0] job_imm;
+  wire [SLOTS*`ISK_NW_W-1:0] job_nw;
+  // Scoreboard views for the bound checker and the formal harness
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SLOTS-1:0] job_writes;
+  wire [SLOTS-1:0] finish_request;
+  wire [SLOTS-1:0] finish_grant;
+  wire [SLOTS*`ISK_STATUS_W-1:0] job_status;
+  wire [SLOTS-1:0] job_took_ref;
+  wire [SLOTS-1:0] job_is_load;
+  wire [SLOTS*`ISK_CTX_W-1:0] job_ctx;
+  wire [SLOTS-1:0] job_active;
+  wire [SLOTS*`ISK_NREGS-1:0] job_pending_write;
+  wire [SLOTS*`ISK_NREGS-1:0] job_pending_read_lo;
+  wire [SLOTS*`ISK_NREGS-1:0] job_pending_read_hi;
+  wire [SLOTS-1:0] job_flag_pending;
+  wire [SLOTS*6-1:0] job_inflight;
+  wire [SLOTS-1:0] job_branch_resolve;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar j;
+  genvar b;
+  generate
+    for (j = 0; j < SLOTS; j = j + 1) begin : g_job
+
+      // Decode operand memory events of this slot
+      wire [`ISK_NREGS-1:0] write_hits;
+      wire [`ISK_NREGS-1:0] read_hits;
+      for (b = 0; b < `ISK_NREGS; b = b + 1) begin : g_reg
+        localparam integer BANK = b % `ISK_BANKS;
+        wire hit = s_ev_valid[BANK] &&
+            s_ev_slot[BANK*`ISK_SLOT_W+:`ISK_SLOT_W] == j &&
+            s_ev_reg[BANK*`ISK_REG_IDX_W+:`ISK_REG_IDX_W] == b;
+        assign write_hits[b] = hit && s_ev_we[BANK];
+        assign read_hits[b]  = hit && !s_ev_we[BANK];
+      end
+
+      // Gather unit completions of this slot
+      reg [3:0] done_count;
+      reg done_kill;
+      reg [`ISK_STATUS_W-1:0] done_status;
+      reg [`ISK_FLAGS_W-1:0] done_fmask;
+      reg [`ISK_FLAGS_W-1:0] done_fval;
+      reg [1:0] done_idx_we;
+      reg [`ISK_IDX_W-1:0] done_idx0;
+      reg [`ISK_IDX_W-1:0] done_idx1;
+      reg match;
+      integer d;
+      always @* begin
+        done_count  = 4'd0;
+        done_kill   = 1'b0;
+        done_status = `ISK_ST_OK;
+        done_fmask  = {`ISK_FLAGS_W{1'b0}};
+        done_fval   = {`ISK_FLAGS_W{1'b0}};
+        done_idx_we = 2'b00;
+        done_idx0   = {`ISK_IDX_W{1'b0}};
+        done_idx1   = {`ISK_IDX_W{1'b0}};
+        for (d = `ISK_DONE_PORTS - 1; d >= 0; d = d - 1) begin
+          match = s_done_valid[d] && s_done_slot[d*`ISK_SLOT_W+:`ISK_SLOT_W] == j;
+          if (match) begin
+            done_count = done_count + 4'd1;
+            done_fmask = done_fmask | s_done_fmask[d*`ISK_FLAGS_W+:`ISK_FLAGS_W];
+            done_fval  = done_fval | s_done_fval[d*`ISK_FLAGS_W+:`ISK_FLAGS_W];
+            if (s_done_status[d*`ISK_STATUS_W+:`ISK_STATUS_W] != `ISK_ST_OK) begin
+              done_kill   = 1'b1;
+              done_status = s_done_status[d*`ISK_STATUS_W+:`ISK_STATUS_W];
+            end
+            if (s_done_idx_we[d] && !s_done_idx_stream[d]) begin
+              done_idx_we[0] = 1'b1;
+              done_idx0 = s_done_idx[d*`ISK_IDX_W+:`ISK_IDX_W];
+            end
+            if (s_done_idx_we[d] && s_done_idx_stream[d]) begin
+              done_idx_we[1] = 1'b1;
+              done_idx1 = s_done_idx[d*`ISK_IDX_W+:`ISK_IDX_W];
+            end
+          end
+        end
+      end
+      wire scal_done = s_done_valid[`ISK_DONE_SCAL] &&
+          s_done_slot[`ISK_DONE_SCAL*`ISK_SLOT_W+:`ISK_SLOT_W] == j;
+
+      wire request_mul;
+      wire request_alu;
+      wire request_aux;
+      wire [UNITS-1:0] issue_unit;
+
+      isk_seq_job #(
+          .FULL_BUILD(FULL_BUILD)
+      ) u_job (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .start_valid    (start_fire && s_start_slot == j),
+          .start_accept   (start_accept),
+          .start_status   (start_status),
+          .start_entry    (entry_addr),
+          .start_is_load  (start_is_load),
+          .start_ctx      (s_start_ctx),
+          .start_flags    (s_start_flags),
+          .kill           (kill_valid && kill_mask[j]),
+          .ctx_nw_p       (ctx_nw_p),
+          .ctx_nw_n       (ctx_nw_n),
+          .ctx_bitlen_p   (ctx_bitlen_p),
+          .ctx_bitlen_n   (ctx_bitlen_n),
+          .ctx_aclass     (ctx_aclass),
+          .fetch_request  (fetch_request[j]),
+          .fetch_addr     (fetch_addr[j*`ISK_UADDR_W+:`ISK_UADDR_W]),
+          .fetch_grant    (fetch_grant[j]),
+          .rom_data       (rom_data[(j%FETCH_PORTS)*`ISK_UOP_W+:`ISK_UOP_W]),
+          .event_write    (write_hits),
+          .event_read     (read_hits),
+          .done_count     (done_count),
+          .done_kill      (done_kill),
+          .done_status    (done_status),
+          .done_fmask     (done_fmask),
+          .done_fval      (done_fval),
+          .done_idx_we    (done_idx_we),
+          .done_idx0      (done_idx0),
+          .done_idx1      (done_idx1),
+          .scal_done      (scal_done),
+          .mul_free       (mul_free),
+          .alu_free       (alu_free),
+          .aux_free       (aux_free),
+          .aux_ready      (m_aux_ready),
+          .request_mul    (request_mul),
+          .request_alu    (request_alu),
+          .request_aux    (request_aux),
+          .issue_unit     (issue_unit),
+          .issue_op       (job_op[j*`ISK_UOP_OP_W+:`ISK_UOP_OP_W]),
+          .issue_dst      (job_dst[j*`ISK_REG_IDX_W+:`ISK_REG_IDX_W]),
+          .issue_srca     (job_srca[j*`ISK_REG_IDX_W+:`ISK_REG_IDX_W]),
+          .issue_srcb     (job_srcb[j*`ISK_REG_IDX_W+:`ISK_REG_IDX_W]),
+          .issue_msel     (job_msel[j]),
+          .issue_imm      (job_imm[j*`ISK_UOP_IMM_W+:`ISK_UOP_IMM_W]),
+          .issue_nw       (job_nw[j*`ISK_NW_W+:`ISK_NW_W]),
+          .issue_writes   (job_writes[j]),
+          .grant          (mul_arb_grant[j] || alu_arb_grant[j] || aux_arb_grant[j]),
+          .finish_request (finish_request[j]),
+          .finish_ack     (finish_grant[j]),
+          .job_status     (job_status[j*`ISK_STATUS_W+:`ISK_STATUS_W]),
+          .job_took_ref   (job_took_ref[j]),
+          .job_is_load    (job_is_load[j]),
+          .job_ctx        (job_ctx[j*`ISK_CTX_W+:`ISK_CTX_W]),
+          .job_active     (job_active[j]),
+          .pending_write  (job_pending_write[j*`ISK_NREGS+:`ISK_NREGS]),
+          .pending_read_lo(job_pending_read_lo[j*`ISK_NREGS+:`ISK_NREGS]),
+          .pending_read_hi(job_pending_read_hi[j*`ISK_NREGS+:`ISK_NREGS]),
+          .flag_pending   (job_flag_pending[j]),
+          .inflight       (job_inflight[j*6+:6]),
+          .branch_resolve (job_branch_resolve[j])
+      );
+
+      assign mul_arb_req[j] = request_mul;
+      assign alu_arb_req[j] = request_alu;
+      assign aux_arb_req[j] = request_aux;
+      assign job_unit[j*UNITS+:UNITS] = issue_unit;
+    end
+  endgenerate
+
+  // Fetch ports, each serving the slots with the same low index bits
+  genvar f;
+  genvar n;
+  generate
+    for (f = 0; f < FETCH_PORTS; f = f + 1) begin : g_fetch
+      wire [FETCH_JOBS-1:0] request;
+      wire [FETCH_JOBS-1:0] grant;
+      reg [`ISK_UADDR_W-1:0] addr;
+      integer m;
+
+      for (n = 0; n < FETCH_JOBS; n = n + 1) begin : g_member
+        assign request[n] = fetch_request[n*FETCH_PORTS+f];
+        assign fetch_grant[n*FETCH_PORTS+f] = grant[n];
+      end
+
+      isk_rr_arb #(
+          .WIDTH(FETCH_JOBS)
+      ) u_arb (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .request(request),
+          .grant  (grant)
+      );
+
+      // Select the granted fetch address
+      always @* begin
+        addr = {`ISK_UADDR_W{1'b0}};
+        for (m = 0; m < FETCH_JOBS; m = m + 1) begin
+          if (grant[m]) begin
+            addr = addr | fetch_addr[(m*FETCH_PORTS+f)*`ISK_UADDR_W+:`ISK_UADDR_W];
+          end
+        end
+      end
+
+      isk_ucode_rom u_rom (
+          .clk (clk),
+          .addr(addr),
+          .data(rom_data[f*`ISK_UOP_W+:`ISK_UOP_W])
+      );
+    end
+  endgenerate
+
+  // Issue arbiters
+  isk_rr_arb #(
+      .WIDTH(SLOTS)
+  ) u_mul_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(mul_arb_req),
+      .grant  (mul_arb_grant)
+  );
+
+  isk_rr_arb #(
+      .WIDTH(SLOTS)
+  ) u_alu_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(alu_arb_req),
+      .grant  (alu_arb_grant)
+  );
+
+  isk_rr_arb #(
+      .WIDTH(SLOTS)
+  ) u_aux_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(aux_arb_req),
+      .grant  (aux_arb_grant)
+  );
+
+  // Select the payload of each port's winner
+  reg [`ISK_SLOT_W-1:0] mul_slot_sel;
+  reg [`ISK_SLOT_W-1:0] alu_slot_sel;
+  reg [`ISK_SLOT_W-1:0] aux_slot_sel;
+  integer s;
+  always @* begin
+    mul_slot_sel = {`ISK_SLOT_W{1'b0}};
+    alu_slot_sel = {`ISK_SLOT_W{1'b0}};
+    aux_slot_sel = {`ISK_SLOT_W{1'b0}};
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (mul_arb_grant[s]) mul_slot_sel = mul_slot_sel | s[`ISK_SLOT_W-1:0];
+      if (alu_arb_grant[s]) alu_slot_sel = alu_slot_sel | s[`ISK_SLOT_W-1:0];
+      if (aux_arb_grant[s]) aux_slot_sel = aux_slot_sel | s[`ISK_SLOT_W-1:0];
+    end
+  end
+
+  // Register the MUL port
+  reg [`ISK_SLOT_W-1:0] mul_slot_reg;
+  reg [`ISK_CTX_W-1:0] mul_ctx_reg;
+  reg [`ISK_NW_W-1:0] mul_nw_reg;
+  reg [`ISK_REG_IDX_W-1:0] mul_dst_reg;
+  reg [`ISK_REG_IDX_W-1:0] mul_srca_reg;
+  reg [`ISK_REG_IDX_W-1:0] mul_srcb_reg;
+  reg mul_msel_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mul_valid_reg <= 1'b0;
+    end else if (|mul_arb_grant) begin
+      mul_valid_reg <= 1'b1;
+    end else if (m_mul_ready) begin
+      mul_valid_reg <= 1'b0;
+    end
+    if (|mul_arb_grant) begin
+      mul_slot_reg <= mul_slot_sel;
+      mul_ctx_reg  <= job_ctx[mul_slot_sel*`ISK_CTX_W+:`ISK_CTX_W];
+      mul_nw_reg   <= job_nw[mul_slot_sel*`ISK_NW_W+:`ISK_NW_W];
+      mul_dst_reg  <= job_dst[mul_slot_sel*`ISK_REG_IDX_W+:`ISK_REG_IDX_W];
+      mul_srca_reg <= job_srca[mul_slot_sel*`ISK_REG_IDX_W+:`ISK_REG_IDX_W];
+      mul_srcb_reg <= job_srcb[mul_slot_sel*`ISK_REG_IDX_W+:`ISK_REG_IDX_W];
+      mul_msel_reg <= job_msel[mul_slot_sel];
+    end
+  end
+
+  assign m_mul_valid = mul_valid_reg;
+  assign m_mul_slot = mul_slot_reg;
+  assign m_mul_ctx = mul_ctx_reg;
+  assign m_mul_nw = mul_nw_reg;
+  assign m_mul_dst = mul_dst_reg;
+  assign m_mul_srca = mul_srca_reg;
+  assign m_mul_srcb = mul_srcb_reg;
+  assign m_mul_msel = mul_msel_reg;
+
+  // Register the ALU port
+  reg [`ISK_SLOT_W-1:0] alu_slot_reg;
+  reg [`ISK_CTX_W-1:0] alu_ctx_reg;
+  reg [`ISK_NW_W-1:0] alu_nw_reg;
+  reg [`ISK_UOP_OP_W-1:0] alu_op_reg;
+  reg [`ISK_REG_IDX_W-1:0] alu_dst_reg;
+  reg [`ISK_REG_IDX_W-1:0] alu_srca_reg;
+  reg [`ISK_REG_IDX_W-1:0] alu_srcb_reg;
+  reg alu_msel_reg;
+  reg [`ISK_UOP_IMM_W-1:0] alu_imm_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alu_valid_reg <= 1'b0;
+    end else if (|alu_arb_grant) begin
+      alu_valid_reg <= 1'b1;
+    end else if (m_alu_ready) begin
+      alu_valid_reg <= 1'b0;
+    end
+    if (|alu_arb_grant) begin
+      alu_slot_reg <= alu_slot_sel;
+      alu_ctx_reg  <= job_ctx[alu_slot_sel*`ISK_CTX_W+:`ISK_CTX_W];
+      alu_nw_reg   <= job_nw[alu_slot_sel*`ISK_NW_W+:`ISK_NW_W];
+      alu_op_reg   <= job_op[alu_slot_sel*`ISK_UOP_OP_W+:`ISK_UOP_OP_W];
+      alu_dst_reg  <= job_dst[alu_slot_sel*`ISK_REG_IDX_W+:`ISK_REG_IDX_W];
+      alu_srca_reg <= job_srca[alu_slot_sel*`ISK_REG_IDX_W+:`ISK_REG_IDX_W];
+      alu_srcb_reg <= job_srcb[alu_slot_sel*`ISK_REG_IDX_W+:`ISK_REG_IDX_W];
+      alu_msel_reg <= job_msel[alu_slot_sel];
+      alu_imm_reg  <= job_imm[alu_slot_sel*`ISK_UOP_IMM_W+:`ISK_UOP_IMM_W];
+    end
+  end
+
+  assign m_alu_valid = alu_valid_reg;
+  assign m_alu_slot = alu_slot_reg;
+  assign m_alu_ctx = alu_ctx_reg;
+  assign m_alu_nw = alu_nw_reg;
+  assign m_alu_op = alu_op_reg;
+  assign m_alu_dst = alu_dst_reg;
+  assign m_alu_srca = alu_srca_reg;
+  assign m_alu_srcb = alu_srcb_reg;
+  assign m_alu_msel = alu_msel_reg;
+  assign m_alu_imm = alu_imm_reg;
+
+  // Register the AUX port
+  reg [`ISK_SLOT_W-1:0] aux_slot_reg;
+  reg [`ISK_CTX_W-1:0] aux_ctx_reg;
+  reg [`ISK_NW_W-1:0] aux_nw_reg;
+  reg [`ISK_UOP_OP_W-1:0] aux_op_reg;
+  reg [`ISK_REG_IDX_W-1:0] aux_dst_reg;
+  reg [`ISK_REG_IDX_W-1:0] aux_srca_reg;
+  reg [`ISK_REG_IDX_W-1:0] aux_srcb_reg;
+  reg aux_msel_reg;
+  reg [`ISK_UOP_IMM_W-1:0] aux_imm_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aux_valid_reg <= {UNITS{1'b0}};
+    end else if (|aux_arb_grant) begin
+      aux_valid_reg <= job_unit[aux_slot_sel*UNITS+:UNITS];
+    end else if (|(aux_valid_reg & m_aux_ready)) begin
+      aux_valid_reg <= {UNITS{1'b0}};
+    end
+    if (|aux_arb_grant) begin
+      aux_slot_reg <= aux_slot_sel;
+      aux_ctx_reg  <= job_ctx[aux_slot_sel*`ISK_CTX_W+:`ISK_CTX_W];
+      aux_nw_reg   <= job_nw[aux_slot_sel*`ISK_NW_W+:`ISK_NW_W];
+      aux_op_reg   <= job_op[aux_slot_sel*`ISK_UOP_OP_W+:`ISK_UOP_OP_W];
+      aux_dst_reg  <= job_dst[aux_slot_sel*`ISK_REG_IDX_W+:`ISK_REG_IDX_W];
+      aux_srca_reg <= job_srca[aux_slot_sel*`ISK_REG_IDX_W+:`ISK_REG_IDX_W];
+      aux_srcb_reg <= job_srcb[aux_slot_sel*`ISK_REG_IDX_W+:`ISK_REG_IDX_W];
+      aux_msel_reg <= job_msel[aux_slot_sel];
+      aux_imm_reg  <= job_imm[aux_slot_sel*`ISK_UOP_IMM_W+:`ISK_UOP_IMM_W];
+    end
+  end
+
+  assign m_aux_valid = aux_valid_reg;
+  assign m_aux_slot = aux_slot_reg;
+  assign m_aux_ctx = aux_ctx_reg;
+  assign m_aux_nw = aux_nw_reg;
+  assign m_aux_op = aux_op_reg;
+  assign m_aux_dst = aux_dst_reg;
+  assign m_aux_srca = aux_srca_reg;
+  assign m_aux_srcb = aux_srcb_reg;
+  assign m_aux_msel = aux_msel_reg;
+  assign m_aux_imm = aux_imm_reg;
+
+  // Report one finished job per cycle
+  isk_rr_arb #(
+      .WIDTH(SLOTS)
+  ) u_finish_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(finish_request),
+      .grant  (finish_grant)
+  );
+
+  reg [`ISK_SLOT_W-1:0] finish_slot;
+  integer t;
+  always @* begin
+    finish_slot = {`ISK_SLOT_W{1'b0}};
+    for (t = 0; t < SLOTS; t = t + 1) begin
+      if (finish_grant[t]) finish_slot = finish_slot | t[`ISK_SLOT_W-1:0];
+    end
+  end
+
+  reg job_done_valid_reg;
+  reg [`ISK_SLOT_W-1:0] job_done_slot_reg;
+  reg [`ISK_STATUS_W-1:0] job_done_status_reg;
+  reg ref_dec_valid_reg;
+  reg load_end_valid_reg;
+  reg [`ISK_CTX_W-1:0] done_ctx_reg;
+  wire finish_any = |finish_grant;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_done_valid_reg <= 1'b0;
+      ref_dec_valid_reg  <= 1'b0;
+      load_end_valid_reg <= 1'b0;
+    end else begin
+      job_done_valid_reg <= finish_any;
+      ref_dec_valid_reg  <= finish_any && job_took_ref[finish_slot];
+      load_end_valid_reg <= finish_any && job_took_ref[finish_slot] && job_is_load[finish_slot];
+    end
+    job_done_slot_reg   <= finish_slot;
+    job_done_status_reg <= job_status[finish_slot*`ISK_STATUS_W+:`ISK_STATUS_W];
+    done_ctx_reg        <= job_ctx[finish_slot*`ISK_CTX_W+:`ISK_CTX_W];
+  end
+
+  assign m_job_done_valid = job_done_valid_reg;
+  assign m_job_done_slot = job_done_slot_reg;
+  assign m_job_done_status = job_done_status_reg;
+  assign m_ref_dec_valid = ref_dec_valid_reg;
+  assign m_ref_dec_ctx = done_ctx_reg;
+  assign m_load_end_valid = load_end_valid_reg;
+  assign m_load_end_ctx = done_ctx_reg;
+  assign m_load_end_ok = (job_done_status_reg == `ISK_ST_OK);
 
 endmodule

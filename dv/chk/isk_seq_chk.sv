@@ -1,0 +1,142 @@
+// Sequencer checker
+`include "isk_defs.vh"
+
+module isk_seq_chk (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [`ISK_SLOTS-1:0] mul_arb_req,
+    input wire [`ISK_SLOTS-1:0] mul_arb_grant,
+    input wire [`ISK_SLOTS-1:0] alu_arb_req,
+    input wire [`ISK_SLOTS-1:0] alu_arb_grant,
+    input wire [`ISK_SLOTS-1:0] aux_arb_req,
+    input wire [`ISK_SLOTS-1:0] aux_arb_grant,
+
+    input wire [    `ISK_SLOTS*`ISK_NREGS-1:0] job_pending_write,
+    input wire [    `ISK_SLOTS*`ISK_NREGS-1:0] job_pending_read_lo,
+    input wire [    `ISK_SLOTS*`ISK_NREGS-1:0] job_pending_read_hi,
+    input wire [               `ISK_SLOTS-1:0] job_flag_pending,
+    input wire [               `ISK_SLOTS-1:0] job_branch_resolve,
+    input wire [               `ISK_SLOTS-1:0] job_writes,
+    input wire [`ISK_SLOTS*`ISK_REG_IDX_W-1:0] job_dst,
+    input wire [             `ISK_SLOTS*6-1:0] job_inflight,
+    input wire [               `ISK_SLOTS-1:0] finish_grant,
+
+    input wire                      m_mul_valid,
+    input wire                      m_mul_ready,
+    input wire [   `ISK_SLOT_W-1:0] m_mul_slot,
+    input wire [`ISK_REG_IDX_W-1:0] m_mul_dst,
+    input wire [`ISK_REG_IDX_W-1:0] m_mul_srca,
+    input wire [`ISK_REG_IDX_W-1:0] m_mul_srcb,
+    input wire [     `ISK_NW_W-1:0] m_mul_nw,
+    input wire                      m_alu_valid,
+    input wire                      m_alu_ready,
+    input wire [   `ISK_SLOT_W-1:0] m_alu_slot,
+    input wire [ `ISK_UOP_OP_W-1:0] m_alu_op,
+    input wire [`ISK_REG_IDX_W-1:0] m_alu_dst,
+    input wire [`ISK_REG_IDX_W-1:0] m_alu_srca,
+    input wire [`ISK_REG_IDX_W-1:0] m_alu_srcb,
+    input wire [`ISK_UOP_IMM_W-1:0] m_alu_imm,
+    input wire [`ISK_AUX_UNITS-1:0] m_aux_valid,
+    input wire [`ISK_AUX_UNITS-1:0] m_aux_ready,
+    input wire [   `ISK_SLOT_W-1:0] m_aux_slot,
+    input wire [ `ISK_UOP_OP_W-1:0] m_aux_op,
+    input wire [`ISK_REG_IDX_W-1:0] m_aux_dst,
+    input wire [`ISK_REG_IDX_W-1:0] m_aux_srca,
+    input wire [`ISK_UOP_IMM_W-1:0] m_aux_imm,
+    input wire                      m_job_done_valid
+);
+
+  // Port payloads
+  wire [35:0] mul_payload = {m_mul_slot, m_mul_dst, m_mul_srca, m_mul_srcb, m_mul_nw, 13'd0};
+  wire [62:0] alu_payload = {
+    m_alu_slot, m_alu_op, m_alu_dst, m_alu_srca, m_alu_srcb, m_alu_imm, 14'd0
+  };
+  wire [62:0] aux_payload = {m_aux_slot, m_aux_op, m_aux_dst, m_aux_srca, m_aux_imm, 19'd0};
+  wire aux_fire = |(m_aux_valid & m_aux_ready);
+
+  // Hold valid and payload until ready
+  mul_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_mul_valid && !m_mul_ready |=> m_mul_valid && $stable(
+      mul_payload
+  ));
+  alu_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_alu_valid && !m_alu_ready |=> m_alu_valid && $stable(
+      alu_payload
+  ));
+  aux_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (|m_aux_valid) && !aux_fire |=> $stable(
+      m_aux_valid
+  ) && $stable(
+      aux_payload
+  ));
+  aux_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(m_aux_valid));
+
+  // Grant only requesters, at most one per port
+  mul_grant_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      mul_arb_grant
+  ) && (mul_arb_grant & ~mul_arb_req) == 0);
+  alu_grant_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      alu_arb_grant
+  ) && (alu_arb_grant & ~alu_arb_req) == 0);
+  aux_grant_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      aux_arb_grant
+  ) && (aux_arb_grant & ~aux_arb_req) == 0);
+  one_issue_per_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mul_arb_grant & alu_arb_grant) == 0 && (mul_arb_grant & aux_arb_grant) == 0 &&
+      (alu_arb_grant & aux_arb_grant) == 0);
+
+  // Count grants a waiting job sees on each port
+  reg [4:0] mul_wait[`ISK_SLOTS];
+  reg [4:0] alu_wait[`ISK_SLOTS];
+  reg [4:0] aux_wait[`ISK_SLOTS];
+
+  genvar j;
+  generate
+    for (j = 0; j < `ISK_SLOTS; j = j + 1) begin : g_job
+      wire [`ISK_REG_IDX_W-1:0] dst = job_dst[j*`ISK_REG_IDX_W+:`ISK_REG_IDX_W];
+      wire granted = mul_arb_grant[j] || alu_arb_grant[j] || aux_arb_grant[j];
+      wire dst_busy = job_pending_write[j*`ISK_NREGS+dst] ||
+          job_pending_read_lo[j*`ISK_NREGS+dst] || job_pending_read_hi[j*`ISK_NREGS+dst];
+
+      always @(posedge clk) begin
+        if (!rst_n || !mul_arb_req[j] || mul_arb_grant[j]) mul_wait[j] <= 5'd0;
+        else if (|mul_arb_grant) mul_wait[j] <= mul_wait[j] + 5'd1;
+        if (!rst_n || !alu_arb_req[j] || alu_arb_grant[j]) alu_wait[j] <= 5'd0;
+        else if (|alu_arb_grant) alu_wait[j] <= alu_wait[j] + 5'd1;
+        if (!rst_n || !aux_arb_req[j] || aux_arb_grant[j]) aux_wait[j] <= 5'd0;
+        else if (|aux_arb_grant) aux_wait[j] <= aux_wait[j] + 5'd1;
+      end
+
+      mul_bounded :
+      assert property (@(posedge clk) disable iff (!rst_n) mul_wait[j] < 5'd16);
+      alu_bounded :
+      assert property (@(posedge clk) disable iff (!rst_n) alu_wait[j] < 5'd16);
+      aux_bounded :
+      assert property (@(posedge clk) disable iff (!rst_n) aux_wait[j] < 5'd16);
+
+      write_after_clear :
+      assert property (@(posedge clk) disable iff (!rst_n) granted && job_writes[j] |-> !dst_busy);
+      branch_after_flags :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          job_branch_resolve[j] |-> !job_flag_pending[j]);
+      done_when_drained :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          finish_grant[j] |-> job_inflight[j*6+:6] == 6'd0);
+    end
+  endgenerate
+
+  // Cover a wait of many grants
+  cover_long_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) mul_wait[0] >= 5'd8);
+
+endmodule
+
+bind isk_seq isk_seq_chk u_isk_seq_chk (.*);

@@ -1,0 +1,435 @@
+// Sequencer test programs and reference interpreter
+package isk_seq_tb_pkg;
+
+  typedef bit [47:0] uop_t;
+
+  function automatic uop_t uop(int op, int dst = 0, int srca = 0, int srcb = 0, int msel = 0,
+                               int xmode = 0, int imm = 0);
+    uop_t w;
+    w[47:42] = op[5:0];
+    w[41:37] = dst[4:0];
+    w[36:32] = srca[4:0];
+    w[31:27] = srcb[4:0];
+    w[26] = msel[0];
+    w[25:24] = xmode[1:0];
+    w[23:0] = imm[23:0];
+    return w;
+  endfunction
+
+  // Operation codes
+  localparam int NOP = 'h00, END = 'h01, JMP = 'h02, BR = 'h03, CALL = 'h04, RET = 'h05;
+  localparam int LDCNT = 'h06, LOOP = 'h07, FAIL = 'h08, SETF = 'h09, SYNC = 'h0A, BRX = 'h0B;
+  localparam int MADD = 'h10, MSUB = 'h11, MHALF = 'h12, CMP = 'h13, MSML = 'h14, ADD = 'h15;
+  localparam int SUB = 'h16, SHR = 'h17, COPY = 'h18, SEL = 'h19, MNEG = 'h1A, SETI = 'h1B;
+  localparam int CMPM = 'h1C, MMUL = 'h20, LOAD = 'h28, STORE = 'h29, CLD = 'h2A, CST = 'h2B;
+  localparam int PRE = 'h2C, SCAL = 'h2D;
+
+  // Flags
+  localparam int F_EQ = 0, F_LT = 1, F_ZERO = 2, F_INF = 3, F_DSIGN = 4, F_DZERO = 5;
+  localparam int F_DEND = 6, F_CARRY = 7;
+
+  // Marker for a LOAD that returns a bus error
+  localparam int LOAD_FAULT = 'h80;
+
+  function automatic int br_imm(int flag, int neg, int target);
+    return target | (flag << 12) | (neg << 15);
+  endfunction
+  function automatic int brx_imm(int cond, int neg, int target);
+    return target | (cond << 16) | (neg << 15);
+  endfunction
+  function automatic int ldcnt_imm(int cnt, int src, int value);
+    return value | (cnt << 12) | (src << 13);
+  endfunction
+  function automatic int loop_imm(int cnt, int target);
+    return target | (cnt << 12);
+  endfunction
+
+  // Entry points
+  localparam int P_HAZARD = 0, P_LOOP = 32, P_STREAM = 64, P_CTRL = 96, P_RATE = 128;
+  localparam int P_FAULT = 160, P_LOAD = 192, P_MULRATE = 224;
+
+  function automatic uop_t prog_word(int addr);
+    case (addr)
+      // Register hazards
+      0:  return uop(LOAD, 1, 0, 0, 0, 0, 0);
+      1:  return uop(LOAD, 2, 0, 0, 0, 0, 1);
+      2:  return uop(MMUL, 3, 1, 2);
+      3:  return uop(MADD, 1, 4, 5);
+      4:  return uop(STORE, 0, 3, 0, 0, 0, 0);
+      5:  return uop(STORE, 0, 1, 0, 0, 0, 1);
+      6:  return uop(MMUL, 6, 3, 3);
+      7:  return uop(COPY, 3, 7);
+      8:  return uop(MMUL, 8, 6, 1);
+      9:  return uop(STORE, 0, 8, 0, 0, 0, 2);
+      10: return uop(STORE, 0, 3, 0, 0, 0, 3);
+      11: return uop(CMP, 0, 8, 6);
+      12: return uop(BR, 0, 0, 0, 0, 0, br_imm(F_EQ, 0, 14));
+      13: return uop(MADD, 9, 8, 8);
+      14: return uop(STORE, 0, 9, 0, 0, 0, 4);
+      15: return uop(MSUB, 10, 9, 1);
+      16: return uop(MHALF, 10, 10);
+      17: return uop(STORE, 0, 10, 0, 0, 0, 5);
+      18: return uop(END);
+
+      // Loops, calls and flag writers
+      32: return uop(LDCNT, 0, 0, 0, 0, 0, ldcnt_imm(0, 0, 5));
+      33: return uop(MMUL, 10, 10, 11);
+      34: return uop(MADD, 11, 11, 10);
+      35: return uop(CMP, 0, 10, 11);
+      36: return uop(BR, 0, 0, 0, 0, 0, br_imm(F_LT, 0, 38));
+      37: return uop(SUB, 12, 12, 11);
+      38: return uop(LOOP, 0, 0, 0, 0, 0, loop_imm(0, 33));
+      39: return uop(CALL, 0, 0, 0, 0, 0, 48);
+      40: return uop(STORE, 0, 10, 0, 0, 0, 0);
+      41: return uop(STORE, 0, 11, 0, 0, 0, 1);
+      42: return uop(STORE, 0, 12, 0, 0, 0, 2);
+      43: return uop(LDCNT, 0, 0, 0, 1, 0, ldcnt_imm(1, 1, 0));
+      44: return uop(MADD, 15, 15, 10);
+      45: return uop(LOOP, 0, 0, 0, 0, 0, loop_imm(1, 44));
+      46: return uop(STORE, 0, 15, 0, 0, 0, 5);
+      47: return uop(END);
+      48: return uop(MSML, 13, 10, 0, 0, 0, 2);
+      49: return uop(STORE, 0, 13, 0, 0, 0, 3);
+      50: return uop(ADD, 14, 13, 10);
+      51: return uop(BR, 0, 0, 0, 0, 0, br_imm(F_CARRY, 0, 53));
+      52: return uop(SHR, 14, 14);
+      53: return uop(STORE, 0, 14, 0, 0, 0, 4);
+      54: return uop(RET);
+
+      // Digit streams and index modes
+      64: return uop(LOAD, 1, 0, 0, 0, 0, 0);
+      65: return uop(SCAL, 0, 1, 0, 0, 0, 2);
+      66: return uop(SCAL, 0, 1, 0, 0, 0, 3 | 16);
+      67: return uop(LDCNT, 0, 0, 0, 0, 0, ldcnt_imm(1, 0, 4));
+      68: return uop(SCAL, 0, 0, 0, 0, 0, 4);
+      69: return uop(CLD, 4, 0, 0, 0, 1, 32);
+      70: return uop(MMUL, 5, 16, 4, 0, 1);
+      71: return uop(SCAL, 0, 0, 0, 0, 0, 4 | 16);
+      72: return uop(MMUL, 6, 16, 5, 0, 2);
+      73: return uop(BR, 0, 0, 0, 0, 0, br_imm(F_DZERO, 0, 75));
+      74: return uop(MADD, 7, 7, 6);
+      75: return uop(LOOP, 0, 0, 0, 0, 0, loop_imm(1, 68));
+      76: return uop(STORE, 0, 7, 0, 0, 0, 0);
+      77: return uop(STORE, 0, 5, 0, 0, 0, 1);
+      78: return uop(STORE, 0, 6, 0, 0, 0, 2);
+      79: return uop(SCAL, 0, 7, 0, 0, 0, 1);
+      80: return uop(END);
+
+      // Extended branches, SETF, SYNC and FAIL
+      96:  return uop(SETF, 0, 0, 0, 0, 0, ((1 << F_INF) | (1 << F_ZERO)) | ((1 << F_INF) << 8));
+      97:  return uop(BR, 0, 0, 0, 0, 0, br_imm(F_INF, 0, 99));
+      98:  return uop(FAIL, 0, 0, 0, 0, 0, 3);
+      99:  return uop(BRX, 0, 0, 0, 0, 0, brx_imm(4, 0, 102));
+      100: return uop(SETI, 2, 0, 0, 0, 0, 'h55);
+      101: return uop(JMP, 0, 0, 0, 0, 0, 103);
+      102: return uop(SETI, 2, 0, 0, 0, 0, 'hAA);
+      103: return uop(MMUL, 3, 2, 2);
+      104: return uop(SYNC);
+      105: return uop(STORE, 0, 3, 0, 0, 0, 0);
+      106: return uop(BRX, 0, 0, 0, 0, 0, brx_imm(5, 0, 108));
+      107: return uop(FAIL, 0, 0, 0, 0, 0, 1);
+      108: return uop(CMPM, 0, 3);
+      109: return uop(STORE, 0, 2, 0, 0, 0, 1);
+      110: return uop(NOP);
+      111: return uop(END);
+
+      // Independent MUL and ALU stream
+      128: return uop(MMUL, 0, 16, 24);
+      129: return uop(MADD, 8, 16, 24);
+      130: return uop(MMUL, 1, 17, 25);
+      131: return uop(MADD, 9, 17, 25);
+      132: return uop(MMUL, 2, 18, 26);
+      133: return uop(MADD, 10, 18, 26);
+      134: return uop(MMUL, 3, 19, 27);
+      135: return uop(MADD, 11, 19, 27);
+      136: return uop(MMUL, 4, 20, 28);
+      137: return uop(MADD, 12, 20, 28);
+      138: return uop(MMUL, 5, 21, 29);
+      139: return uop(MADD, 13, 21, 29);
+      140: return uop(MMUL, 6, 22, 30);
+      141: return uop(MADD, 14, 22, 30);
+      142: return uop(MMUL, 7, 23, 31);
+      143: return uop(MADD, 15, 23, 31);
+      144: return uop(END);
+
+      // Unit fault
+      160: return uop(MMUL, 1, 2, 3);
+      161: return uop(LOAD, 4, 0, 0, 0, 0, LOAD_FAULT);
+      162: return uop(MMUL, 5, 4, 4);
+      163: return uop(MMUL, 6, 1, 1);
+      164: return uop(STORE, 0, 6, 0, 0, 0, 0);
+      165: return uop(END);
+
+      // Context load
+      192: return uop(LOAD, 1, 0, 0, 0, 0, 0);
+      193: return uop(PRE, 2, 1, 0, 0, 0, 0);
+      194: return uop(SYNC);
+      195: return uop(CST, 0, 2, 0, 0, 0, 5);
+      196: return uop(CLD, 3, 0, 0, 0, 0, 5);
+      197: return uop(STORE, 0, 3, 0, 0, 0, 0);
+      198: return uop(END);
+
+      // Independent MUL stream
+      224: return uop(MMUL, 0, 16, 24);
+      225: return uop(MMUL, 1, 17, 25);
+      226: return uop(MMUL, 2, 18, 26);
+      227: return uop(MMUL, 3, 19, 27);
+      228: return uop(MMUL, 4, 20, 28);
+      229: return uop(MMUL, 5, 21, 29);
+      230: return uop(MMUL, 6, 22, 30);
+      231: return uop(MMUL, 7, 23, 31);
+      232: return uop(MMUL, 8, 16, 25);
+      233: return uop(MMUL, 9, 17, 26);
+      234: return uop(MMUL, 10, 18, 27);
+      235: return uop(MMUL, 11, 19, 28);
+      236: return uop(END);
+      default: return uop(END);
+    endcase
+  endfunction
+
+  // Opcode table of the test build
+  function automatic void entry_of(input bit [7:0] opcode, output int entry, output bit valid,
+                                   output bit full_only);
+    valid = 1;
+    full_only = 0;
+    case (opcode)
+      8'h01: entry = P_LOAD;
+      8'h02: entry = P_CTRL;
+      8'h04: entry = P_RATE;
+      8'h10: entry = P_HAZARD;
+      8'h11: entry = P_FAULT;
+      8'h12: entry = P_LOOP;
+      8'h13: entry = P_MULRATE;
+      8'h20: entry = P_HAZARD;
+      8'h23: entry = P_STREAM;
+      8'h30: begin
+        entry = P_HAZARD;
+        full_only = 1;
+      end
+      default: begin
+        entry = 0;
+        valid = 0;
+      end
+    endcase
+  endfunction
+
+  // Value and flag models shared by the unit stubs and the interpreter
+  function automatic bit [31:0] mix(int op, bit [31:0] va, bit [31:0] vb, int imm);
+    return va * 32'd31 + vb * 32'd17 + imm * 7 + op + 1;
+  endfunction
+
+  function automatic void alu_flags(int op, bit [31:0] va, bit [31:0] vb, output bit [7:0] fmask,
+                                    output bit [7:0] fval);
+    fmask = 0;
+    fval  = 0;
+    case (op)
+      CMP: begin
+        fmask = (1 << F_EQ) | (1 << F_LT) | (1 << F_ZERO);
+        fval[F_EQ] = (va[1:0] == vb[1:0]);
+        fval[F_LT] = (va[1:0] < vb[1:0]);
+        fval[F_ZERO] = (va[2:0] == 0);
+      end
+      CMPM: begin
+        fmask = (1 << F_EQ) | (1 << F_LT) | (1 << F_ZERO);
+        fval[F_EQ] = (va[1:0] == 3);
+        fval[F_LT] = (va[1:0] < 3);
+        fval[F_ZERO] = (va[2:0] == 0);
+      end
+      ADD: begin
+        fmask = (1 << F_CARRY);
+        fval[F_CARRY] = va[0] ^ vb[0];
+      end
+      SUB: begin
+        fmask = (1 << F_LT) | (1 << F_ZERO);
+        fval[F_LT] = (va[1:0] < vb[1:0]);
+        fval[F_ZERO] = (va == vb);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void next_digit(int slot, int stream, int k, output bit [3:0] idx,
+                                     output bit [7:0] fval);
+    idx = 4'((k * 5 + slot * 3 + stream * 7) & 15);
+    fval = 0;
+    fval[F_DZERO] = (idx % 3 == 0);
+    fval[F_DSIGN] = idx[0];
+    fval[F_DEND] = 0;
+  endfunction
+
+  localparam bit [7:0] DIGIT_FMASK = (1 << F_DZERO) | (1 << F_DSIGN) | (1 << F_DEND);
+
+  function automatic bit [31:0] init_value(int slot, int r);
+    return (r * 32'h01010101) ^ (slot << 20) ^ 32'h5a5a0000;
+  endfunction
+
+  function automatic bit [31:0] op_value(int op, int slot, int ctx, bit [31:0] va, bit [31:0] vb,
+                                         int imm);
+    case (op)
+      SETI: return 32'(imm);
+      LOAD: return mix(op, 32'(slot), 0, imm);
+      CLD: return mix(op, 32'(ctx), 0, imm & 63);
+      default: return mix(op, va, vb, imm);
+    endcase
+  endfunction
+
+  // Register use of a micro-op
+  function automatic void uses(int op, int sub, output bit wr, output bit rda, output bit rdb);
+    wr  = 0;
+    rda = 0;
+    rdb = 0;
+    case (op)
+      MMUL, MADD, MSUB, SEL, ADD, SUB: begin
+        wr  = 1;
+        rda = 1;
+        rdb = 1;
+      end
+      MHALF, MSML, SHR, COPY, MNEG: begin
+        wr  = 1;
+        rda = 1;
+      end
+      CMP: begin
+        rda = 1;
+        rdb = 1;
+      end
+      CMPM, STORE, CST: rda = 1;
+      SETI, LOAD, CLD: wr = 1;
+      PRE: begin
+        rda = 1;
+        wr  = (sub == 0);
+      end
+      SCAL: begin
+        rda = (sub != 4);
+        wr  = (sub == 0);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // In-order reference run of one job
+  typedef struct {
+    bit [31:0] regs[32];
+    bit [31:0] stores[int];
+    bit [3:0]  status;
+  } iss_result_t;
+
+  function automatic void run_iss(int entry, int slot, int ctx, bit [7:0] dflags, int aclass,
+                                  int nw_p, int nw_n, int bitlen_p, int bitlen_n,
+                                  output iss_result_t res);
+    bit [31:0] regs  [32];
+    bit [ 7:0] flags;
+    int pc, steps, sp;
+    int stack[4];
+    int count[2];
+    int digit_k[2];
+    bit [3:0] idx[2];
+    for (int r = 0; r < 32; r++) regs[r] = init_value(slot, r);
+    flags = 0;
+    pc = entry;
+    sp = 0;
+    count[0] = 0;
+    count[1] = 0;
+    digit_k[0] = 0;
+    digit_k[1] = 0;
+    idx[0] = 0;
+    idx[1] = 0;
+    res.status = 0;
+    res.stores.delete();
+    for (steps = 0; steps < 10000; steps++) begin
+      uop_t w;
+      int op, dst, a, b, msel, xm, imm, field, sub;
+      bit wr, rda, rdb;
+      bit [31:0] va, vb;
+      w = prog_word(pc);
+      op = w[47:42];
+      dst = w[41:37];
+      a = w[36:32];
+      b = w[31:27];
+      msel = w[26];
+      xm = w[25:24];
+      imm = w[23:0];
+      sub = imm & 15;
+      pc = pc + 1;
+      if (xm != 0) begin
+        if (op == CLD) imm = (imm & ~63) | (((imm & 63) + 2 * idx[xm-1]) & 63);
+        else a = (a + idx[xm-1]) & 31;
+      end
+      uses(op, sub, wr, rda, rdb);
+      va = rda ? regs[a] : 0;
+      vb = rdb ? regs[b] : 0;
+      case (op)
+        NOP, SYNC: ;
+        END: break;
+        JMP: pc = imm & 'h7ff;
+        BR: if (flags[(imm>>12)&7] ^ ((imm >> 15) & 1)) pc = imm & 'h7ff;
+        BRX: begin
+          bit c;
+          case ((imm >> 16) & 15)
+            0: c = (aclass == 0);
+            1: c = (aclass == 1);
+            2: c = (aclass == 2);
+            3: c = 0;
+            4: c = dflags[0];
+            5: c = dflags[1];
+            default: c = 0;
+          endcase
+          if (c ^ ((imm >> 15) & 1)) pc = imm & 'h7ff;
+        end
+        CALL: begin
+          stack[sp&3] = pc;
+          sp = sp + 1;
+          pc = imm & 'h7ff;
+        end
+        RET: begin
+          sp = sp - 1;
+          pc = stack[sp&3];
+        end
+        LDCNT: begin
+          int src;
+          int v;
+          src = (imm >> 13) & 7;
+          if (src == 1) v = msel ? nw_n : nw_p;
+          else if (src == 2) v = msel ? bitlen_n : bitlen_p;
+          else v = imm & 'hfff;
+          count[(imm>>12)&1] = v;
+        end
+        LOOP: begin
+          int c;
+          c = (imm >> 12) & 1;
+          count[c] = (count[c] - 1) & 'hfff;
+          if (count[c] != 0) pc = imm & 'h7ff;
+        end
+        FAIL: begin
+          res.status = imm & 15;
+          break;
+        end
+        SETF: flags = (flags & ~imm[7:0]) | (imm[15:8] & imm[7:0]);
+        STORE: res.stores[imm&15] = va;
+        SCAL: begin
+          if (sub == 4) begin
+            int s;
+            bit [7:0] fv;
+            bit [3:0] ix;
+            s = (imm >> 4) & 1;
+            next_digit(slot, s, digit_k[s], ix, fv);
+            digit_k[s]++;
+            idx[s] = ix;
+            flags  = (flags & ~DIGIT_FMASK) | (fv & DIGIT_FMASK);
+          end else if (sub == 2 || sub == 3) begin
+            digit_k[(imm>>4)&1] = 0;
+          end else if (wr) begin
+            regs[dst] = op_value(op, slot, ctx, va, vb, imm);
+          end
+        end
+        default: begin
+          bit [7:0] fm, fv;
+          alu_flags(op, va, vb, fm, fv);
+          flags = (flags & ~fm) | (fv & fm);
+          if (wr) regs[dst] = op_value(op, slot, ctx, va, vb, imm);
+        end
+      endcase
+    end
+    res.regs = regs;
+  endfunction
+
+endpackage

@@ -1,0 +1,20 @@
+// Test microcode entry table
+module isk_ucode_entry (
+    input  wire [ 7:0] opcode,
+    output reg  [10:0] entry,
+    output reg         valid,
+    output reg         full_only
+);
+
+  // Look up the test opcode
+  always @* begin
+    int e;
+    bit v;
+    bit f;
+    isk_seq_tb_pkg::entry_of(opcode, e, v, f);
+    entry = 11'(e);
+    valid = v;
+    full_only = f;
+  end
+
+endmodule

@@ -1,0 +1,13 @@
+// Test microcode ROM
+module isk_ucode_rom (
+    input  wire        clk,
+    input  wire [10:0] addr,
+    output reg  [47:0] data
+);
+
+  // Read the test programs
+  always @(posedge clk) begin
+    data <= isk_seq_tb_pkg::prog_word(int'(addr));
+  end
+
+endmodule

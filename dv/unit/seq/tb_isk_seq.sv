@@ -1,0 +1,837 @@
+// Sequencer unit testbench
+`include "isk_defs.vh"
+
+module tb_isk_seq;
+  import isk_seq_tb_pkg::*;
+
+  localparam int SLOTS = 16;
+  localparam int CTXS = 16;
+  localparam int UNITS = `ISK_AUX_UNITS;
+
+  // Clock and reset
+  logic clk = 0;
+  logic rst_n = 0;
+  always #5 clk = ~clk;
+
+  // Device ports
+  logic s_start_valid = 0;
+  wire s_start_ready;
+  logic [3:0] s_start_slot = 0;
+  logic [2:0] s_start_ring = 0;
+  logic [7:0] s_start_opcode = 0;
+  logic [3:0] s_start_ctx = 0;
+  logic [4:0] s_start_key = 0;
+  logic [7:0] s_start_flags = 0;
+  wire m_job_done_valid;
+  wire [3:0] m_job_done_slot;
+  wire [3:0] m_job_done_status;
+  logic kill_valid = 0;
+  logic [SLOTS-1:0] kill_mask = 0;
+  logic [CTXS*2-1:0] ctx_state;
+  logic [CTXS-1:0] ctx_busy;
+  logic [CTXS*4-1:0] ctx_nw_p;
+  logic [CTXS*4-1:0] ctx_nw_n;
+  logic [CTXS*10-1:0] ctx_bitlen_p;
+  logic [CTXS*10-1:0] ctx_bitlen_n;
+  logic [CTXS*2-1:0] ctx_aclass;
+  wire m_ref_inc_valid;
+  wire [3:0] m_ref_inc_ctx;
+  wire m_ref_dec_valid;
+  wire [3:0] m_ref_dec_ctx;
+  wire m_load_begin_valid;
+  wire [3:0] m_load_begin_ctx;
+  wire m_load_end_valid;
+  wire [3:0] m_load_end_ctx;
+  wire m_load_end_ok;
+  wire m_mul_valid;
+  logic m_mul_ready = 0;
+  wire [3:0] m_mul_slot;
+  wire [3:0] m_mul_ctx;
+  wire [3:0] m_mul_nw;
+  wire [4:0] m_mul_dst;
+  wire [4:0] m_mul_srca;
+  wire [4:0] m_mul_srcb;
+  wire m_mul_msel;
+  wire m_alu_valid;
+  logic m_alu_ready = 0;
+  wire [3:0] m_alu_slot;
+  wire [3:0] m_alu_ctx;
+  wire [3:0] m_alu_nw;
+  wire [5:0] m_alu_op;
+  wire [4:0] m_alu_dst;
+  wire [4:0] m_alu_srca;
+  wire [4:0] m_alu_srcb;
+  wire m_alu_msel;
+  wire [23:0] m_alu_imm;
+  wire [UNITS-1:0] m_aux_valid;
+  logic [UNITS-1:0] m_aux_ready = 0;
+  wire [3:0] m_aux_slot;
+  wire [3:0] m_aux_ctx;
+  wire [3:0] m_aux_nw;
+  wire [5:0] m_aux_op;
+  wire [4:0] m_aux_dst;
+  wire [4:0] m_aux_srca;
+  wire [4:0] m_aux_srcb;
+  wire m_aux_msel;
+  wire [23:0] m_aux_imm;
+  logic [3:0] s_ev_valid = 0;
+  logic [3:0] s_ev_we = 0;
+  logic [15:0] s_ev_slot = 0;
+  logic [19:0] s_ev_reg = 0;
+  logic [8:0] s_done_valid = 0;
+  logic [35:0] s_done_slot = 0;
+  logic [35:0] s_done_status = 0;
+  logic [71:0] s_done_fmask = 0;
+  logic [71:0] s_done_fval = 0;
+  logic [8:0] s_done_idx_we = 0;
+  logic [8:0] s_done_idx_stream = 0;
+  logic [35:0] s_done_idx = 0;
+
+  isk_seq #(
+      .FULL_BUILD(0)
+  ) dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_start_valid     (s_start_valid),
+      .s_start_ready     (s_start_ready),
+      .s_start_slot      (s_start_slot),
+      .s_start_ring      (s_start_ring),
+      .s_start_opcode    (s_start_opcode),
+      .s_start_ctx       (s_start_ctx),
+      .s_start_key       (s_start_key),
+      .s_start_flags     (s_start_flags),
+      .m_job_done_valid  (m_job_done_valid),
+      .m_job_done_slot   (m_job_done_slot),
+      .m_job_done_status (m_job_done_status),
+      .kill_valid        (kill_valid),
+      .kill_mask         (kill_mask),
+      .ctx_state         (ctx_state),
+      .ctx_busy          (ctx_busy),
+      .ctx_nw_p          (ctx_nw_p),
+      .ctx_nw_n          (ctx_nw_n),
+      .ctx_bitlen_p      (ctx_bitlen_p),
+      .ctx_bitlen_n      (ctx_bitlen_n),
+      .ctx_aclass        (ctx_aclass),
+      .m_ref_inc_valid   (m_ref_inc_valid),
+      .m_ref_inc_ctx     (m_ref_inc_ctx),
+      .m_ref_dec_valid   (m_ref_dec_valid),
+      .m_ref_dec_ctx     (m_ref_dec_ctx),
+      .m_load_begin_valid(m_load_begin_valid),
+      .m_load_begin_ctx  (m_load_begin_ctx),
+      .m_load_end_valid  (m_load_end_valid),
+      .m_load_end_ctx    (m_load_end_ctx),
+      .m_load_end_ok     (m_load_end_ok),
+      .m_mul_valid       (m_mul_valid),
+      .m_mul_ready       (m_mul_ready),
+      .m_mul_slot        (m_mul_slot),
+      .m_mul_ctx         (m_mul_ctx),
+      .m_mul_nw          (m_mul_nw),
+      .m_mul_dst         (m_mul_dst),
+      .m_mul_srca        (m_mul_srca),
+      .m_mul_srcb        (m_mul_srcb),
+      .m_mul_msel        (m_mul_msel),
+      .m_alu_valid       (m_alu_valid),
+      .m_alu_ready       (m_alu_ready),
+      .m_alu_slot        (m_alu_slot),
+      .m_alu_ctx         (m_alu_ctx),
+      .m_alu_nw          (m_alu_nw),
+      .m_alu_op          (m_alu_op),
+      .m_alu_dst         (m_alu_dst),
+      .m_alu_srca        (m_alu_srca),
+      .m_alu_srcb        (m_alu_srcb),
+      .m_alu_msel        (m_alu_msel),
+      .m_alu_imm         (m_alu_imm),
+      .m_aux_valid       (m_aux_valid),
+      .m_aux_ready       (m_aux_ready),
+      .m_aux_slot        (m_aux_slot),
+      .m_aux_ctx         (m_aux_ctx),
+      .m_aux_nw          (m_aux_nw),
+      .m_aux_op          (m_aux_op),
+      .m_aux_dst         (m_aux_dst),
+      .m_aux_srca        (m_aux_srca),
+      .m_aux_srcb        (m_aux_srcb),
+      .m_aux_msel        (m_aux_msel),
+      .m_aux_imm         (m_aux_imm),
+      .s_ev_valid        (s_ev_valid),
+      .s_ev_we           (s_ev_we),
+      .s_ev_slot         (s_ev_slot),
+      .s_ev_reg          (s_ev_reg),
+      .s_done_valid      (s_done_valid),
+      .s_done_slot       (s_done_slot),
+      .s_done_status     (s_done_status),
+      .s_done_fmask      (s_done_fmask),
+      .s_done_fval       (s_done_fval),
+      .s_done_idx_we     (s_done_idx_we),
+      .s_done_idx_stream (s_done_idx_stream),
+      .s_done_idx        (s_done_idx)
+  );
+
+  // Results
+  int passed = 0;
+  int failed = 0;
+  int cyc = 0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 40) $display("FAIL [%0d] %s", cyc, what);
+    end
+  endfunction
+
+  // Stub context store
+  int ctx_st  [CTXS];
+  int ctx_ref [CTXS];
+  int true_st [CTXS];
+  int true_ref[CTXS];
+  bit pend_inc_v, pend_dec_v, pend_begin_v, pend_end_v, pend_end_ok;
+  int pend_inc_c, pend_dec_c, pend_begin_c, pend_end_c;
+
+  function automatic int nw_p_of(int c);
+    return 3 + (c % 7);
+  endfunction
+  function automatic int nw_n_of(int c);
+    return 3 + ((c + 2) % 7);
+  endfunction
+
+  always_comb begin
+    for (int c = 0; c < CTXS; c++) begin
+      ctx_state[c*2+:2] = 2'(ctx_st[c]);
+      ctx_busy[c] = (ctx_ref[c] != 0);
+      ctx_nw_p[c*4+:4] = 4'(nw_p_of(c));
+      ctx_nw_n[c*4+:4] = 4'(nw_n_of(c));
+      ctx_bitlen_p[c*10+:10] = 10'(nw_p_of(c) * 64 - 3);
+      ctx_bitlen_n[c*10+:10] = 10'(nw_n_of(c) * 64 - 5);
+      ctx_aclass[c*2+:2] = 2'(c % 3);
+    end
+  end
+
+  // Job bookkeeping
+  bit active[SLOTS];
+  bit accepted[SLOTS];
+  bit aborted[SLOTS];
+  bit is_load[SLOTS];
+  int exp_status[SLOTS];
+  int job_entry[SLOTS];
+  int job_ctx[SLOTS];
+  int outstanding[SLOTS];
+  int kill_seen[SLOTS];
+  iss_result_t expect_res[SLOTS];
+  bit [31:0] regs[SLOTS][32];
+  bit [31:0] stores[SLOTS][int];
+  int digit_k[SLOTS][2];
+  int tb_pw[SLOTS][32];
+  int tb_rc[SLOTS][32];
+  int starts = 0;
+  int dones = 0;
+  int done_checked = 0;
+
+  // Unit model
+  typedef struct {
+    int slot, op, sub, dst, a, b, imm, ctx, port, lane;
+    bit wr, rda, rdb;
+    bit read_a, read_b, wrote;
+    bit [31:0] va, vb;
+    int t_a, t_b, t_w, t_done;
+  } op_rec_t;
+  op_rec_t ops[$];
+  int lane_next = 0;
+
+  // Stimulus controls
+  int ready_pct = 70;
+  int hold_pct = 15;
+  int max_delay = 6;
+  bit fast_units = 0;
+
+  // Drive events and completions for this cycle
+  task automatic step_units();
+    bit [3:0] bank_used;
+    bit [8:0] port_used;
+    bank_used = 0;
+    port_used = 0;
+    s_ev_valid = 0;
+    s_ev_we = 0;
+    s_done_valid = 0;
+    s_done_idx_we = 0;
+    s_done_fmask = 0;
+    s_done_fval = 0;
+    s_done_status = 0;
+    for (int i = 0; i < ops.size(); i++) begin
+      int bk;
+      // Writes first
+      if (ops[i].wr && !ops[i].wrote && ops[i].read_a && ops[i].read_b && cyc >= ops[i].t_w &&
+          !(ops[i].op == LOAD && ops[i].imm == LOAD_FAULT)) begin
+        bk = ops[i].dst % 4;
+        if (!bank_used[bk]) begin
+          bank_used[bk] = 1;
+          s_ev_valid[bk] = 1;
+          s_ev_we[bk] = 1;
+          s_ev_slot[bk*4+:4] = 4'(ops[i].slot);
+          s_ev_reg[bk*5+:5] = 5'(ops[i].dst);
+          regs[ops[i].slot][ops[i].dst] =
+              op_value(ops[i].op, ops[i].slot, ops[i].ctx, ops[i].va, ops[i].vb, ops[i].imm);
+          tb_event(ops[i].slot, ops[i].dst, 1);
+          ops[i].wrote  = 1;
+          ops[i].t_done = cyc + (($urandom % 3 == 0) ? int'($urandom % 3) : 0);
+        end
+      end
+    end
+    for (int i = 0; i < ops.size(); i++) begin
+      int bk;
+      if (!ops[i].read_a && cyc >= ops[i].t_a) begin
+        bk = ops[i].a % 4;
+        if (!bank_used[bk]) begin
+          bank_used[bk] = 1;
+          s_ev_valid[bk] = 1;
+          s_ev_we[bk] = 0;
+          s_ev_slot[bk*4+:4] = 4'(ops[i].slot);
+          s_ev_reg[bk*5+:5] = 5'(ops[i].a);
+          ops[i].va = regs[ops[i].slot][ops[i].a];
+          if (ops[i].rdb && ops[i].b == ops[i].a) ops[i].vb = ops[i].va;
+          tb_event(ops[i].slot, ops[i].a, 0);
+          ops[i].read_a = 1;
+          if (ops[i].read_b) ops[i].t_w = cyc + 1 + int'($urandom % max_delay);
+        end
+      end
+      if (!ops[i].read_b && cyc >= ops[i].t_b) begin
+        bk = ops[i].b % 4;
+        if (!bank_used[bk]) begin
+          bank_used[bk] = 1;
+          s_ev_valid[bk] = 1;
+          s_ev_we[bk] = 0;
+          s_ev_slot[bk*4+:4] = 4'(ops[i].slot);
+          s_ev_reg[bk*5+:5] = 5'(ops[i].b);
+          ops[i].vb = regs[ops[i].slot][ops[i].b];
+          tb_event(ops[i].slot, ops[i].b, 0);
+          ops[i].read_b = 1;
+          if (ops[i].read_a) ops[i].t_w = cyc + 1 + int'($urandom % max_delay);
+        end
+      end
+      if (ops[i].read_a && ops[i].read_b && ops[i].op == STORE && ops[i].t_done < 0) begin
+        stores[ops[i].slot][ops[i].imm&15] = ops[i].va;
+        ops[i].t_done = cyc + int'($urandom % max_delay);
+      end
+      if (ops[i].read_a && ops[i].read_b && !ops[i].wr && ops[i].t_done < 0) begin
+        ops[i].t_done = ops[i].t_w;
+      end
+      if (ops[i].read_a && ops[i].read_b && ops[i].op == LOAD && ops[i].imm == LOAD_FAULT &&
+          ops[i].t_done < 0) begin
+        ops[i].t_done = ops[i].t_w;
+      end
+    end
+
+    // Completions, one per port
+    for (int i = 0; i < ops.size(); i++) begin
+      int p;
+      p = ops[i].port;
+      if (ops[i].t_done >= 0 && cyc >= ops[i].t_done && !port_used[p]) begin
+        bit [7:0] fm, fv;
+        port_used[p] = 1;
+        s_done_valid[p] = 1;
+        s_done_slot[p*4+:4] = 4'(ops[i].slot);
+        alu_flags(ops[i].op, ops[i].va, ops[i].vb, fm, fv);
+        if (ops[i].op == LOAD && ops[i].imm == LOAD_FAULT)
+          s_done_status[p*4+:4] = `ISK_ST_BUS_ERROR;
+        if (ops[i].op == SCAL && ops[i].sub == 4) begin
+          bit [3:0] ix;
+          int s;
+          s = (ops[i].imm >> 4) & 1;
+          next_digit(ops[i].slot, s, digit_k[ops[i].slot][s], ix, fv);
+          digit_k[ops[i].slot][s]++;
+          fm = DIGIT_FMASK;
+          s_done_idx_we[p] = 1;
+          s_done_idx_stream[p] = s[0];
+          s_done_idx[p*4+:4] = ix;
+        end
+        if (ops[i].op == SCAL && (ops[i].sub == 2 || ops[i].sub == 3)) begin
+          digit_k[ops[i].slot][(ops[i].imm>>4)&1] = 0;
+        end
+        s_done_fmask[p*8+:8] = fm;
+        s_done_fval[p*8+:8]  = fv;
+        outstanding[ops[i].slot]--;
+        ops.delete(i);
+        i--;
+      end
+    end
+  endtask
+
+  // Apply an operand memory event to the reference scoreboard a cycle late
+  typedef struct {
+    int slot, r;
+    bit we;
+  } ev_rec_t;
+  ev_rec_t ev_late[$];
+  ev_rec_t ev_now [$];
+  function automatic void tb_event(int slot, int r, bit we);
+    ev_rec_t e;
+    e.slot = slot;
+    e.r = r;
+    e.we = we;
+    ev_now.push_back(e);
+  endfunction
+
+  // Accept a micro-op from an issue port
+  function automatic void accept_op(int port, int slot, int op, int dst, int a, int b, int imm,
+                                    int ctx);
+    op_rec_t r;
+    int hold;
+    r.slot = slot;
+    r.op = op;
+    r.sub = imm & 15;
+    r.dst = dst;
+    r.a = a;
+    r.b = b;
+    r.imm = imm;
+    r.ctx = ctx;
+    uses(op, r.sub, r.wr, r.rda, r.rdb);
+    if (port < 0) begin
+      r.port = lane_next;
+      lane_next = (lane_next + 1) % 4;
+    end else begin
+      r.port = port;
+    end
+    hold = ($urandom % 100 < hold_pct) ? 20 + int'($urandom % 20) : 0;
+    r.read_a = !r.rda;
+    r.read_b = !r.rdb || (r.b == r.a && r.rda);
+    r.t_a = cyc + 1 + (fast_units ? 0 : int'($urandom % max_delay)) + hold;
+    r.t_b = cyc + 1 + (fast_units ? 0 : int'($urandom % max_delay)) + hold;
+    r.t_w = cyc + 1 + (fast_units ? 0 : int'($urandom % max_delay));
+    r.t_done = -1;
+    r.wrote = 0;
+    r.va = 0;
+    r.vb = 0;
+    if (r.read_a && r.read_b) begin
+      if (!r.wr) r.t_done = r.t_w;
+      if (op == LOAD && imm == LOAD_FAULT) r.t_done = r.t_w;
+    end
+    ops.push_back(r);
+  endfunction
+
+  // Check a newly visible micro-op against the reference scoreboard
+  function automatic void check_issue(string port, int slot, int op, int dst, int a, int b,
+                                      int imm);
+    bit wr, rda, rdb;
+    uses(op, imm & 15, wr, rda, rdb);
+    check(active[slot] && accepted[slot], $sformatf("%s issue from idle slot %0d", port, slot));
+    check(kill_seen[slot] < 0 || cyc <= kill_seen[slot] + 2, $sformatf(
+          "%s issue from killed slot %0d", port, slot));
+    if (wr) begin
+      check(tb_pw[slot][dst] == 0 && tb_rc[slot][dst] == 0, $sformatf(
+            "%s slot %0d writes r%0d with pending write %0d reads %0d",
+            port,
+            slot,
+            dst,
+            tb_pw[slot][dst],
+            tb_rc[slot][dst]
+            ));
+    end
+    if (rda)
+      check(tb_pw[slot][a] == 0, $sformatf("%s slot %0d reads r%0d before its write", port, slot, a
+            ));
+    if (rdb)
+      check(tb_pw[slot][b] == 0, $sformatf("%s slot %0d reads r%0d before its write", port, slot, b
+            ));
+    if (wr) tb_pw[slot][dst]++;
+    if (rda) tb_rc[slot][a]++;
+    if (rdb && !(rda && a == b)) tb_rc[slot][b]++;
+    outstanding[slot]++;
+  endfunction
+
+  // Port monitors
+  bit mul_prev_fire = 1, alu_prev_fire = 1, aux_prev_fire = 1;
+  bit mul_prev_valid = 0, alu_prev_valid = 0, aux_prev_valid = 0;
+  int issue_count = 0;
+  int first_issue = -1;
+  int last_issue = -1;
+
+  task automatic monitor_ports();
+    bit fire;
+    if (m_mul_valid && (!mul_prev_valid || mul_prev_fire)) begin
+      check_issue("MUL", m_mul_slot, MMUL, m_mul_dst, m_mul_srca, m_mul_srcb, 0);
+      check(m_mul_nw == 4'(m_mul_msel ? nw_n_of(job_ctx[m_mul_slot]) : nw_p_of(job_ctx[m_mul_slot]
+            )), "MUL nw of the job's context");
+      note_issue();
+    end
+    if (m_alu_valid && (!alu_prev_valid || alu_prev_fire)) begin
+      check_issue("ALU", m_alu_slot, m_alu_op, m_alu_dst, m_alu_srca, m_alu_srcb, m_alu_imm);
+      note_issue();
+    end
+    if (|m_aux_valid && (!aux_prev_valid || aux_prev_fire)) begin
+      check_issue("AUX", m_aux_slot, m_aux_op, m_aux_dst, m_aux_srca, m_aux_srcb, m_aux_imm);
+      check($onehot(m_aux_valid), "AUX valid one-hot");
+      note_issue();
+    end
+  endtask
+
+  function automatic void note_issue();
+    issue_count++;
+    if (first_issue < 0) first_issue = cyc;
+    last_issue = cyc;
+  endfunction
+
+  task automatic drive_ready_and_accept();
+    // Accept transfers at the coming edge
+    if (m_mul_valid && m_mul_ready)
+      accept_op(-1, m_mul_slot, MMUL, m_mul_dst, m_mul_srca, m_mul_srcb, 0, m_mul_ctx);
+    if (m_alu_valid && m_alu_ready)
+      accept_op(4, m_alu_slot, m_alu_op, m_alu_dst, m_alu_srca, m_alu_srcb, m_alu_imm, m_alu_ctx);
+    if (|(m_aux_valid & m_aux_ready)) begin
+      int p;
+      p = m_aux_valid[`ISK_AUX_DMA] ? 5 : m_aux_valid[`ISK_AUX_CTX] ? 6 : m_aux_valid[`ISK_AUX_PRE] ? 7 : 8;
+      accept_op(p, m_aux_slot, m_aux_op, m_aux_dst, m_aux_srca, m_aux_srcb, m_aux_imm, m_aux_ctx);
+    end
+    mul_prev_fire  = m_mul_valid && m_mul_ready;
+    alu_prev_fire  = m_alu_valid && m_alu_ready;
+    aux_prev_fire  = |(m_aux_valid & m_aux_ready);
+    mul_prev_valid = m_mul_valid;
+    alu_prev_valid = m_alu_valid;
+    aux_prev_valid = |m_aux_valid;
+  endtask
+
+  task automatic randomize_ready();
+    m_mul_ready = ($urandom % 100) < ready_pct;
+    m_alu_ready = ($urandom % 100) < ready_pct;
+    for (int u = 0; u < UNITS; u++) m_aux_ready[u] = ($urandom % 100) < ready_pct;
+  endtask
+
+  // Apply context updates seen last cycle
+  task automatic step_ctx();
+    if (pend_inc_v) ctx_ref[pend_inc_c]++;
+    if (pend_dec_v) ctx_ref[pend_dec_c]--;
+    if (pend_begin_v) ctx_st[pend_begin_c] = `ISK_CTX_LOADING;
+    if (pend_end_v) ctx_st[pend_end_c] = pend_end_ok ? `ISK_CTX_VALID : `ISK_CTX_INVALID;
+    pend_inc_v   = m_ref_inc_valid;
+    pend_inc_c   = m_ref_inc_ctx;
+    pend_dec_v   = m_ref_dec_valid;
+    pend_dec_c   = m_ref_dec_ctx;
+    pend_begin_v = m_load_begin_valid;
+    pend_begin_c = m_load_begin_ctx;
+    pend_end_v   = m_load_end_valid;
+    pend_end_c   = m_load_end_ctx;
+    pend_end_ok  = m_load_end_ok;
+  endtask
+
+  // Check a finished job
+  task automatic monitor_done();
+    int s;
+    if (!m_job_done_valid) return;
+    s = m_job_done_slot;
+    dones++;
+    check(active[s], $sformatf("done for idle slot %0d", s));
+    check(outstanding[s] == 0, $sformatf(
+          "slot %0d done with %0d micro-ops in flight", s, outstanding[s]));
+    check(m_ref_dec_valid == accepted[s], $sformatf("slot %0d ref_dec %0b", s, m_ref_dec_valid));
+    if (accepted[s]) check(m_ref_dec_ctx == 4'(job_ctx[s]), "ref_dec context");
+    check(m_load_end_valid == (accepted[s] && is_load[s]), $sformatf("slot %0d load_end", s));
+    if (aborted[s] && m_job_done_status == `ISK_ST_ABORTED) begin
+      check(1, "aborted");
+    end else if (aborted[s] && exp_status[s] < 0) begin
+      check(1, "aborted late");
+    end else begin
+      check(m_job_done_status == 4'(exp_status[s]), $sformatf(
+            "slot %0d status %0d expected %0d (entry %0d)",
+            s,
+            m_job_done_status,
+            exp_status[s],
+            job_entry[s]
+            ));
+      if (accepted[s] && exp_status[s] >= 0 && job_entry[s] != P_FAULT) begin
+        for (int r = 0; r < 32; r++) begin
+          check(regs[s][r] == expect_res[s].regs[r], $sformatf(
+                "slot %0d entry %0d r%0d = %h expected %h",
+                s,
+                job_entry[s],
+                r,
+                regs[s][r],
+                expect_res[s].regs[r]
+                ));
+        end
+        check(stores[s].size() == expect_res[s].stores.size(), $sformatf(
+              "slot %0d store count %0d expected %0d",
+              s,
+              stores[s].size(),
+              expect_res[s].stores.size()
+              ));
+        foreach (expect_res[s].stores[k]) begin
+          check(stores[s].exists(k) && stores[s][k] == expect_res[s].stores[k], $sformatf(
+                "slot %0d store %0d", s, k));
+        end
+        done_checked++;
+      end
+    end
+    if (m_load_end_valid) check(m_load_end_ok == (m_job_done_status == `ISK_ST_OK), "load_end ok");
+    if (accepted[s]) begin
+      true_ref[job_ctx[s]]--;
+      if (is_load[s])
+        true_st[job_ctx[s]] = (m_job_done_status == `ISK_ST_OK) ? `ISK_CTX_VALID : `ISK_CTX_INVALID;
+    end
+    active[s] = 0;
+  endtask
+
+  // Start a job and predict its start status
+  task automatic start_job(int slot, bit [7:0] opcode, int ctx, bit [7:0] flags);
+    int entry;
+    bit valid, full_only, load;
+    int st;
+    entry_of(opcode, entry, valid, full_only);
+    load = (opcode == 8'h01);
+    if (!valid || full_only) st = `ISK_ST_BAD_OPCODE;
+    else if (load)
+      st = (true_st[ctx] == `ISK_CTX_LOADING || true_ref[ctx] != 0) ? `ISK_ST_CTX_BUSY : 0;
+    else st = (true_st[ctx] == `ISK_CTX_VALID) ? 0 : `ISK_ST_CTX_INVALID;
+    s_start_valid = 1;
+    s_start_slot = 4'(slot);
+    s_start_opcode = opcode;
+    s_start_ctx = 4'(ctx);
+    s_start_flags = flags;
+    s_start_ring = 3'($urandom % 8);
+    active[slot] = 1;
+    accepted[slot] = (st == 0);
+    aborted[slot] = 0;
+    is_load[slot] = load;
+    job_entry[slot] = entry;
+    job_ctx[slot] = ctx;
+    kill_seen[slot] = -1;
+    digit_k[slot][0] = 0;
+    digit_k[slot][1] = 0;
+    stores[slot].delete();
+    for (int r = 0; r < 32; r++) begin
+      regs[slot][r]  = init_value(slot, r);
+      tb_pw[slot][r] = 0;
+      tb_rc[slot][r] = 0;
+    end
+    starts++;
+    if (st != 0) begin
+      exp_status[slot] = st;
+    end else begin
+      true_ref[ctx]++;
+      if (load) true_st[ctx] = `ISK_CTX_LOADING;
+      run_iss(entry, slot, ctx, flags, ctx % 3, nw_p_of(ctx), nw_n_of(ctx), nw_p_of(ctx) * 64 - 3,
+              nw_n_of(ctx) * 64 - 5, expect_res[slot]);
+      exp_status[slot] = (entry == P_FAULT) ? `ISK_ST_BUS_ERROR : expect_res[slot].status;
+    end
+  endtask
+
+  // One testbench cycle, between two rising edges
+  task automatic tick();
+    @(negedge clk);
+    cyc++;
+    s_start_valid = 0;
+    kill_valid = 0;
+    foreach (ev_late[i]) begin
+      if (ev_late[i].we) tb_pw[ev_late[i].slot][ev_late[i].r]--;
+      else tb_rc[ev_late[i].slot][ev_late[i].r]--;
+    end
+    monitor_ports();
+    ev_late = ev_now;
+    ev_now.delete();
+    randomize_ready();
+    drive_ready_and_accept();
+    step_units();
+    step_ctx();
+  endtask
+
+  task automatic finish_cycle_checks();
+    monitor_done();
+  endtask
+
+  task automatic run_cycles(int n);
+    repeat (n) begin
+      tick();
+      finish_cycle_checks();
+    end
+  endtask
+
+  function automatic int free_slot();
+    int c[$];
+    for (int s = 0; s < SLOTS; s++) if (!active[s]) c.push_back(s);
+    if (c.size() == 0) return -1;
+    return c[$urandom%c.size()];
+  endfunction
+
+  task automatic drain(int limit);
+    int n;
+    n = 0;
+    while (n < limit) begin
+      bit any;
+      any = 0;
+      for (int s = 0; s < SLOTS; s++) any |= active[s];
+      if (!any) break;
+      run_cycles(1);
+      n++;
+    end
+    check(n < limit, "drain finished");
+  endtask
+
+  // Start one job, wait for it and report
+  task automatic single(string name, bit [7:0] opcode, int ctx, bit [7:0] flags);
+    int s;
+    s = free_slot();
+    tick();
+    start_job(s, opcode, ctx, flags);
+    finish_cycle_checks();
+    drain(3000);
+    $display("  %-28s status %0d", name, exp_status[s]);
+  endtask
+
+  initial begin
+    int s0, s1;
+    int started;
+    for (int c = 0; c < CTXS; c++) begin
+      ctx_st[c]   = (c >= 10 && c <= 12) ? `ISK_CTX_INVALID : `ISK_CTX_VALID;
+      true_st[c]  = ctx_st[c];
+      ctx_ref[c]  = 0;
+      true_ref[c] = 0;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      active[s] = 0;
+      outstanding[s] = 0;
+      kill_seen[s] = -1;
+    end
+    $display("tb_isk_seq: reset");
+    repeat (4) @(negedge clk);
+    rst_n = 1;
+    repeat (2) @(negedge clk);
+    check(s_start_ready, "start ready after reset");
+
+    $display("tb_isk_seq: directed programs");
+    for (int rep = 0; rep < 6; rep++) begin
+      single("register hazards", 8'h10, 1, 8'h00);
+      single("loops and calls", 8'h12, 2, 8'h00);
+      single("digit streams", 8'h23, 3, 8'h00);
+      single("control, MOD_N", 8'h02, 4, 8'h01);
+      single("control, Y_ODD", 8'h02, 5, 8'h02);
+      single("unit fault", 8'h11, 6, 8'h00);
+      single("context load", 8'h01, 7, 8'h00);
+    end
+
+    $display("tb_isk_seq: start rejects");
+    single("bad opcode", 8'h77, 1, 0);
+    single("full-only opcode", 8'h30, 1, 0);
+    single("invalid context", 8'h10, 11, 0);
+    // Start a job and a load of its context back to back
+    s0 = free_slot();
+    tick();
+    start_job(s0, 8'h12, 3, 0);
+    finish_cycle_checks();
+    s1 = free_slot();
+    tick();
+    start_job(s1, 8'h01, 3, 0);
+    finish_cycle_checks();
+    check(exp_status[s1] == `ISK_ST_CTX_BUSY, "load behind a running job is busy");
+    drain(3000);
+    // Start a load and a job on the loading context back to back
+    s0 = free_slot();
+    tick();
+    start_job(s0, 8'h01, 4, 0);
+    finish_cycle_checks();
+    s1 = free_slot();
+    tick();
+    start_job(s1, 8'h10, 4, 0);
+    finish_cycle_checks();
+    check(exp_status[s1] == `ISK_ST_CTX_INVALID, "job behind a load is invalid");
+    drain(3000);
+
+    $display("tb_isk_seq: issue rate");
+    ready_pct  = 100;
+    hold_pct   = 0;
+    fast_units = 1;
+    for (int t = 0; t < 2; t++) begin
+      bit [7:0] opc;
+      int expect_ops;
+      opc = (t == 0) ? 8'h04 : 8'h13;
+      expect_ops = (t == 0) ? 16 : 12;
+      issue_count = 0;
+      first_issue = -1;
+      s0 = free_slot();
+      tick();
+      start_job(s0, opc, 1, 0);
+      finish_cycle_checks();
+      drain(500);
+      $display("  %0d micro-ops issued in %0d cycles", issue_count, last_issue - first_issue + 1);
+      check(issue_count == expect_ops, "issue count");
+      check(last_issue - first_issue + 1 <= expect_ops + 1, "one micro-op per cycle");
+    end
+    fast_units = 0;
+    ready_pct  = 70;
+    hold_pct   = 15;
+
+    $display("tb_isk_seq: abort and drain");
+    for (int rep = 0; rep < 20; rep++) begin
+      s0 = free_slot();
+      tick();
+      start_job(s0, (rep % 2) ? 8'h12 : 8'h23, 1 + rep % 5, 0);
+      finish_cycle_checks();
+      run_cycles(5 + int'($urandom % 40));
+      if (active[s0]) begin
+        tick();
+        kill_valid = 1;
+        kill_mask = 16'(1 << s0);
+        aborted[s0] = 1;
+        kill_seen[s0] = cyc;
+        finish_cycle_checks();
+      end
+      drain(3000);
+    end
+
+    $display("tb_isk_seq: random traffic");
+    for (int c = 0; c < 20000; c++) begin
+      tick();
+      started = -1;
+      if ($urandom % 100 < 40) begin
+        int s;
+        s = free_slot();
+        if (s >= 0) begin
+          bit [7:0] opcs[12] = '{
+              8'h10,
+              8'h12,
+              8'h23,
+              8'h02,
+              8'h02,
+              8'h11,
+              8'h04,
+              8'h13,
+              8'h20,
+              8'h01,
+              8'h77,
+              8'h30
+          };
+          started = s;
+          start_job(s, opcs[$urandom%12],
+                    ($urandom % 4 == 0) ? int'($urandom % 16) : int'($urandom % 3),
+                    8'($urandom % 4));
+        end
+      end
+      if ($urandom % 1000 < 3) begin
+        kill_valid = 1;
+        kill_mask  = 16'($urandom);
+        for (int s = 0; s < SLOTS; s++) begin
+          // A job starting in the kill cycle is not killed
+          if (kill_mask[s] && active[s] && s != started) begin
+            aborted[s]   = 1;
+            kill_seen[s] = cyc;
+          end
+        end
+      end
+      finish_cycle_checks();
+    end
+    drain(5000);
+
+    $display("tb_isk_seq: %0d jobs started, %0d done, %0d checked against the interpreter", starts,
+             dones, done_checked);
+    check(starts == dones, "every start reported done");
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_isk_seq failed");
+    $finish;
+  end
+
+  // Stop a hung run
+  initial begin
+    #20000000;
+    $display("tb_isk_seq: timeout");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "timeout");
+  end
+
+endmodule

@@ -1,0 +1,15 @@
+# Sequencer unit test
+
+SEQ_BUILD := $(BUILD)/seq
+SEQ_TB := dv/unit/seq/isk_seq_tb_pkg.sv dv/unit/seq/isk_ucode_rom.sv dv/unit/seq/isk_ucode_entry.sv \
+	rtl/isk_rr_arb.v rtl/isk_seq_job.v rtl/isk_seq.v dv/chk/isk_seq_chk.sv dv/unit/seq/tb_isk_seq.sv
+
+.PHONY: test-seq
+
+test: test-seq
+
+test-seq:
+	mkdir -p $(SEQ_BUILD)
+	$(VERILATOR) $(VL_SIM_FLAGS) -j 2 --top-module tb_isk_seq -Mdir $(SEQ_BUILD)/obj -o tb_isk_seq \
+		$(SEQ_TB)
+	$(SEQ_BUILD)/obj/tb_isk_seq +verilator+seed+7
