@@ -1,0 +1,212 @@
+Microcode
+=========
+
+Every job runs a microprogram from the sequencer's ROM. You write the programs
+in ``rtl/ucode/*.uc``, and ``tools/isk_ucasm.py`` assembles them into the two
+generated files that the sequencer instantiates, ``rtl/isk_ucode_rom.v`` and
+``rtl/isk_ucode_entry.v``. Both are committed, and neither may be edited by
+hand. The micro-op word and the meaning of each operation are in the
+micro-architecture guide, and all codes come from ``rtl/isk_defs.vh``, which
+the assembler reads.
+
+Building and checking
+---------------------
+
+===================  ==========================================================
+Command              Effect
+===================  ==========================================================
+``make ucode``       assembles the sources into ``rtl/``
+``make test-ucode``  assembles into ``build/ucode``, fails when the committed
+                     files differ from the fresh ones, and runs the program
+                     checks on the instruction-level simulator
+===================  ==========================================================
+
+The assembler formats its output with ``verible-verilog-format`` and fails
+when the tool is missing. ``--listing FILE`` writes one line per ROM word with
+its address, encoding, text and source line.
+
+``tools/isk_ucsim.py`` executes the ROM words of the generated files one at a
+time with Python integers. It models LOAD, STORE, CLD, CST, PRE and SCAL as
+the micro-architecture guide describes them, and it stops with an error when a
+program breaks a rule of the machine: a modular operand that is not fully
+reduced, a register read over more beats than its writer wrote, a modulus
+used before its MODCHK, a return stack deeper than four, or a CLD of a field
+never stored. The checks in ``dv/unit/ucode/test_ucode.py`` take curve
+parameters from ``openssl ecparam`` at run time and compare every result with
+plain Python arithmetic and a Python ECDSA signer.
+
+Source syntax
+-------------
+
+A line holds at most one label and one micro-op. ``#`` starts a comment.
+Files are assembled in name order, so ``10_point.uc`` comes first.
+
+====================================  ========================================
+Form                                  Meaning
+====================================  ========================================
+``name:``                             label
+``.reg t0 = r6``                      register alias, valid from this line on
+``.entry VERIFY, verify [, full]``    entry point of an opcode; ``full``
+                                      marks an opcode that only build F
+                                      accepts
+``.macro name a, b`` ... ``.endm``    macro; ``{a}`` is replaced by the
+                                      argument and ``{@}`` by a number unique
+                                      to each expansion
+``.if expr`` ``.else`` ``.endif``     conditional lines inside a macro body,
+                                      evaluated after substitution
+====================================  ========================================
+
+A mnemonic takes ``.p`` or ``.n`` to select the modulus. Without a suffix it
+selects p. Register operands come first, then ``key=value`` immediates. The
+first source may be written ``base+idx0`` or ``base+idx1`` for the index modes.
+
+=====================================  ========================================
+Micro-op                               Example
+=====================================  ========================================
+MADD, MSUB, ADD, SUB, MMUL             ``mmul.p t0, ax, ax``
+MHALF, SHR, COPY, MNEG                 ``copy.p bx, r16+idx1``
+MSML                                   ``msml.p t3, t3, k=8``
+CMP, CMPM                              ``cmp.p t0, t1``, ``cmpm.p qx``
+SEL                                    ``sel.p t0, t1, t2, pick=a``
+SETI                                   ``seti.n r7, value=2``
+LOAD                                   ``load.p qx, opnd=0, part=hi,
+                                       kind=elem`` (part whole, hi, lo; kind
+                                       elem, digest, raw, sig)
+STORE                                  ``store.p ax, elem=1``
+CLD, CST                               ``cld.p bx, field=TAB_X+idx0``,
+                                       ``cst.n r29, field=R2_N``
+PRE                                    ``modchk.p r22, r20``, ``aclass r24``
+SCAL                                   ``digest.n e, r8``, ``range.n r11``,
+                                       ``wnaf.n e, stream=0, win=6``,
+                                       ``fixed.n r5, stream=0, win=4``,
+                                       ``nextd stream=1``
+BR, BRX                                ``br !zero, label``,
+                                       ``brx aclass_m3, label``
+JMP, CALL, RET, END, NOP, SYNC         ``call dbl_m3``
+LDCNT, LOOP                            ``ldcnt c0, nw.p``, ``ldcnt c1, 12``,
+                                       ``loop c0, label``
+FAIL, SETF                             ``fail SIG_INVALID``, ``setf inf=1``
+=====================================  ========================================
+
+Field names are the ``ISK_CF_`` names, plus ``TAB_X`` (32) and ``TAB_Y``
+(33). A field may add a number (``TAB_X+6`` is the x of 7G). Flag names for
+BR and SETF are the ``ISK_FLAG_`` names in lower case, and BRX conditions are
+the ``ISK_XCOND_`` names in lower case. A ``!`` before a condition inverts it.
+
+Programs
+--------
+
+==========  ================  ==================================================
+Opcode      Entry             Program
+==========  ================  ==================================================
+CTX_LOAD    ctx_load          checks, R^2 for both moduli, constants, table
+VERIFY      verify            ECDSA verification
+KEY_CHECK   point_check       range and curve check of a public key
+DECOMPRESS  decompress        square root by exponent (p + 1) / 4
+FADD..FEXP  fadd..fexp        raw field commands, mod n when MOD_N is set
+PADD        point_add         affine sum, INFINITY when the sum is at infinity
+PDBL        point_double      affine double
+PCHECK      point_check       same program as KEY_CHECK
+PMUL        point_multiply    k P by width-4 wNAF
+PMUL2       point_multiply2   s P + t Q, as two ladders and one addition
+==========  ================  ==================================================
+
+The build-F opcodes have no programs and no entries, so the sequencer rejects
+them as BAD_OPCODE.
+
+Register use
+~~~~~~~~~~~~
+
+The point routines share one register map. The accumulator is (r0, r1, r2) in
+Jacobian Montgomery form, the second operand is (r3, r4, r5), and r6 to r13
+are scratch. The exponent routines use r14 as the accumulator and r15 as the
+base. The wNAF table of the variable point holds X in r16..r19, Y in
+r20..r23 and Z in r24..r27, so ``r16+idx1`` selects X of (2 idx + 1) Q.
+r28..r30 hold 2Q while the table is built.
+
+Routines
+~~~~~~~~
+
+============  ================================================================
+Routine       Effect
+============  ================================================================
+dbl_CLASS     doubles the accumulator in place; the a = 0 form takes 2M + 5S,
+              a = -3 takes 3M + 5S and the generic form takes 10 products
+madd_CLASS    adds the affine operand (r3, r4); P = Q continues as a doubling
+              and P = -Q sets INF
+jadd_CLASS    adds the Jacobian operand (r3, r4, r5) with the same cases
+qtab_CLASS    builds Q, 3Q, 5Q, 7Q from affine (r3, r4)
+ladder_CLASS  runs the digits of stream 0 against the G table and of stream 1
+              against the Q table, starting from INF
+exp_p/exp_n   square and multiply over the digits of stream 0
+inv_p/inv_n   Fermat inversion of r15 into r14 with one-bit windows
+to_affine     converts the accumulator to plain affine, or fails INFINITY
+on_curve      checks Montgomery (r3, r4) against the curve, or fails
+              NOT_ON_CURVE
+============  ================================================================
+
+CLASS is ``zero``, ``m3`` or ``gen``, and the ``_any`` forms pick one by the
+context's a-class.
+
+CTX_LOAD
+~~~~~~~~
+
+The program loads p and n raw and runs MODCHK on p, then a SYNC, because the
+MODCHK of n and every micro-op with msel p need p's modulus table entry. A
+second SYNC follows the MODCHK of n. a, b and G must be below p (CTX_PARAM).
+R^2 is R mod m doubled ``nw`` times and then squared six times in Montgomery
+form. P_MINUS_N is p - n only when p > n. The program compares the word counts
+of p and n with the two loop counters before it subtracts, because a plain
+subtraction over p's words would truncate an n that has one word more.
+
+The table is built four points at a time. Each batch starts from the previous
+batch's last point plus 2G, adds 2G three times by mixed additions, inverts the
+product of the four Z by one Fermat inversion, and leaves the affine points in
+r16..r23 for eight CSTs. A SYNC separates the CSTs of the constants from the
+CLDs that read them back, because the scoreboard does not track the context
+store.
+
+VERIFY
+~~~~~~
+
+The program checks r and s with SCAL RANGE, reduces the digest, checks Q and
+converts it, and builds s, s^2, ..., s^15 in r17..r31 in Montgomery form. The
+table products are interleaved with Q's conversion and curve check. The
+inverse is then taken by fixed 4-bit windows of n - 2. Because w is in
+Montgomery form, ``mmul.n e, e, w`` gives u1 = e w in plain form, ready for
+recoding. The ladder then runs once over both streams.
+
+For the final check, r is loaded again with msel p. An r wider than p's words
+is then killed with SIG_INVALID by the LOAD, which is correct because such an
+r can only occur when n > p and r > p. A CMPM then rejects any r not below p.
+The second compare with (r + n) Z^2 runs only when r < P_MINUS_N by a plain
+subtraction, so r + n < p.
+
+Multiplications
+~~~~~~~~~~~~~~~
+
+The simulator counts the micro-ops of each program. ``make test-ucode`` prints
+the counts of one valid verification per curve. One run of a valid
+verification with a 32-byte digest gave these counts.
+
+==========  =====  =====  ===  =======
+Curve       MMUL   ALU    AUX  Control
+==========  =====  =====  ===  =======
+secp256k1   3,388  3,768  677  2,245
+P-256       3,602  3,979  676  2,232
+==========  =====  =====  ===  =======
+
+The counts vary by a few percent with the density of the wNAF digits. The
+inversion of s takes 330 products, and the curve check of Q multiplies by a,
+even when a = 0.
+
+Limits
+------
+
+The point routines assume that n is prime and that no point of small order
+occurs. A doubling of a point with y = 0 gives Z = 0 without setting INF, which
+only ``to_affine`` catches. The CTX_LOAD table build assumes that no sum in the
+batch meets P = -Q, which holds for a prime n above 32. PADD, PDBL, PMUL and
+PMUL2 check their coordinates against p but not against the curve. FEXP loads
+e with kind elem, so an e wider than ``nw`` words of m is RANGE. PMUL and
+PMUL2 need scalars below n (RANGE otherwise).

@@ -1,0 +1,433 @@
+#!/usr/bin/env python3
+# Microcode checks on the instruction-level simulator
+
+import argparse
+import hashlib
+import multiprocessing
+import os
+import random
+import re
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+sys.path.insert(0, os.path.join(ROOT, "tools"))
+import isk_ucsim  # noqa: E402
+
+CURVES = ["secp256k1", "prime256v1", "secp160r1", "secp384r1", "secp521r1", "brainpoolP256r1",
+          "secp224r1"]
+
+
+# Curve parameters from OpenSSL
+def openssl_curve(name):
+    text = subprocess.run(["openssl", "ecparam", "-name", name, "-param_enc", "explicit",
+                           "-text", "-noout"], capture_output=True, text=True, check=True).stdout
+    values = {}
+    key = None
+    for line in text.splitlines():
+        match = re.match(r"^(\w[\w ()]*):\s*(\S*)", line)
+        if match and not line.startswith(" "):
+            key = match.group(1).split()[0].lower()
+            values[key] = match.group(2)
+        elif key and line.startswith(" "):
+            values[key] += line.strip()
+    numbers = {}
+    for key, text_value in values.items():
+        clean = text_value.split("(")[0].replace(":", "")
+        if re.fullmatch(r"[0-9a-fA-F]+", clean):
+            numbers[key] = int(clean, 16)
+        elif re.fullmatch(r"\d+", text_value.strip()):
+            numbers[key] = int(text_value)
+    generator = numbers["generator"]
+    size = (numbers["prime"].bit_length() + 7) // 8
+    gx, gy = divmod(generator - (4 << (16 * size)), 1 << (8 * size))
+    return Curve(name, numbers["prime"], numbers["a"], numbers["b"], gx, gy, numbers["order"])
+
+
+class Curve:
+    def __init__(self, name, p, a, b, gx, gy, n):
+        self.name, self.p, self.a, self.b, self.n = name, p, a, b, n
+        self.g = (gx, gy)
+        self.size = (p.bit_length() + 7) // 8
+        self.nsize = (n.bit_length() + 7) // 8
+
+    def on_curve(self, point):
+        x, y = point
+        return (y * y - x * x * x - self.a * x - self.b) % self.p == 0
+
+    def add(self, one, two):
+        if one is None:
+            return two
+        if two is None:
+            return one
+        p = self.p
+        if one[0] == two[0]:
+            if (one[1] + two[1]) % p == 0:
+                return None
+            slope = (3 * one[0] * one[0] + self.a) * pow(2 * one[1], -1, p) % p
+        else:
+            slope = (two[1] - one[1]) * pow(two[0] - one[0], -1, p) % p
+        x = (slope * slope - one[0] - two[0]) % p
+        return (x, (slope * (one[0] - x) - one[1]) % p)
+
+    def mul(self, k, point):
+        result = None
+        addend = point
+        while k:
+            if k & 1:
+                result = self.add(result, addend)
+            addend = self.add(addend, addend)
+            k >>= 1
+        return result
+
+    def elem(self, value, size=None):
+        return value.to_bytes(size or self.size, "big")
+
+
+# Reference ECDSA
+def digest_value(curve, digest):
+    return int.from_bytes(digest, "big") >> max(0, 8 * len(digest) - curve.n.bit_length())
+
+
+def sign(curve, d, digest, k):
+    e = digest_value(curve, digest)
+    point = curve.mul(k, curve.g)
+    r = point[0] % curve.n
+    s = pow(k, -1, curve.n) * (e + r * d) % curve.n
+    return r, s
+
+
+def reference_verify(curve, q, r, s, digest):
+    if not (0 < r < curve.n and 0 < s < curve.n):
+        return "SIG_INVALID"
+    if q[0] >= curve.p or q[1] >= curve.p:
+        return "RANGE"
+    if not curve.on_curve(q):
+        return "NOT_ON_CURVE"
+    w = pow(s, -1, curve.n)
+    e = digest_value(curve, digest)
+    point = curve.add(curve.mul(e * w % curve.n, curve.g), curve.mul(r * w % curve.n, q))
+    if point is None:
+        return "SIG_INVALID"
+    return "OK" if point[0] % curve.n == r else "SIG_INVALID"
+
+
+class Runner:
+    def __init__(self, machine, quick):
+        self.machine = machine
+        self.quick = quick
+        self.passed = 0
+        self.failed = 0
+        self.d = machine.defs
+        self.log = []
+
+    def check(self, name, good, detail=""):
+        if good:
+            self.passed += 1
+        else:
+            self.failed += 1
+            self.log.append("FAIL %s %s" % (name, detail))
+
+    def status_name(self, status):
+        return self.machine.status_names.get(status, str(status))
+
+    def run(self, name, opcode, context, operands, flags=0):
+        try:
+            status, job = self.machine.run(self.d["ISK_OPC_" + opcode], context, operands, flags)
+        except isk_ucsim.MicrocodeError as error:
+            self.check(name, False, "microcode error: %s" % error)
+            return None, None
+        return self.status_name(status), job
+
+    def expect(self, name, opcode, context, operands, status, result=None, count=1, flags=0,
+               length=None):
+        got, job = self.run(name, opcode, context, operands, flags)
+        if got is None:
+            return None
+        if got != status:
+            self.check(name, False, "status %s, expected %s" % (got, status))
+            return job
+        if result is not None:
+            try:
+                data = isk_ucsim.result_bytes(job, count, length)
+            except isk_ucsim.MicrocodeError as error:
+                self.check(name, False, str(error))
+                return job
+            self.check(name, data == result, "result %s, expected %s" % (data.hex(), result.hex()))
+        else:
+            self.check(name, True)
+        return job
+
+    # Context load
+    def context_load(self, curve):
+        context = isk_ucsim.Context()
+        operands = [curve.elem(curve.p), curve.elem(curve.a) + curve.elem(curve.b),
+                    curve.elem(curve.g[0]) + curve.elem(curve.g[1]),
+                    curve.n.to_bytes(curve.nsize, "big")]
+        got, job = self.run("CTX_LOAD %s" % curve.name, "CTX_LOAD", context, operands)
+        if got != "OK":
+            self.check("CTX_LOAD %s" % curve.name, False, "status %s" % got)
+            return None
+        p, n = curve.p, curve.n
+        rp = 1 << (64 * ((p.bit_length() + 63) // 64))
+        rn = 1 << (64 * ((n.bit_length() + 63) // 64))
+        expected = {"P": p, "N": n, "A_M": curve.a * rp % p, "B_M": curve.b * rp % p,
+                    "B3_M": 3 * curve.b * rp % p, "R2_P": rp * rp % p, "R2_N": rn * rn % n,
+                    "ONE_P": rp % p, "ONE_N": rn % n, "A": curve.a, "B": curve.b,
+                    "GX_M": curve.g[0] * rp % p, "GY_M": curve.g[1] * rp % p,
+                    "P_MINUS_N": p - n if p > n else 0}
+        for field, value in expected.items():
+            got_value = context.fields.get(self.d["ISK_CF_" + field])
+            self.check("CTX_LOAD %s %s" % (curve.name, field), got_value == value,
+                       "got %s" % got_value)
+        point = curve.g
+        twice = curve.add(point, point)
+        good = True
+        for k in range(16):
+            base = self.d["ISK_CF_TAB"] + 2 * k
+            if context.fields.get(base) != point[0] * rp % p or \
+                    context.fields.get(base + 1) != point[1] * rp % p:
+                good = False
+            point = curve.add(point, twice)
+        self.check("CTX_LOAD %s table" % curve.name, good)
+        self.log.append("  CTX_LOAD %s: MMUL %d, ALU %d, AUX %d" % (
+            curve.name, job.counts["MMUL"], job.counts["ALU"], job.counts["AUX"]))
+        return context
+
+    def context_rejects(self, curve):
+        context = isk_ucsim.Context()
+        good = [curve.elem(curve.p), curve.elem(curve.a) + curve.elem(curve.b),
+                curve.elem(curve.g[0]) + curve.elem(curve.g[1]), curve.n.to_bytes(curve.nsize, "big")]
+        cases = {
+            "G off the curve": [good[0], good[1], curve.elem(curve.g[0]) + curve.elem(curve.g[1] ^ 1),
+                                good[3]],
+            "b not below p": [good[0], curve.elem(curve.a) + curve.elem(curve.p), good[2], good[3]],
+            "even p": [curve.elem(curve.p - 1), good[1], good[2], good[3]],
+            "singular curve": [good[0], curve.elem(0) + curve.elem(0), good[2], good[3]],
+        }
+        for name, operands in cases.items():
+            self.expect("CTX_LOAD %s %s" % (curve.name, name), "CTX_LOAD", context, operands,
+                        "CTX_PARAM")
+
+    # Verification
+    def verify(self, curve, context, name, q, r, s, digest, expected=None, rlen=None):
+        expected = expected or reference_verify(curve, q, r, s, digest)
+        rlen = rlen or curve.nsize
+        operands = [curve.elem(q[0]) + curve.elem(q[1]),
+                    r.to_bytes(rlen, "big") + s.to_bytes(rlen, "big"), digest]
+        return self.expect("VERIFY %s %s" % (curve.name, name), "VERIFY", context, operands,
+                           expected)
+
+    def verify_suite(self, curve, context, rng):
+        n = curve.n
+        d = rng.randrange(1, n)
+        q = curve.mul(d, curve.g)
+        lengths = [20, 32, 48, 64, 66, 80] if not self.quick else [32, 66]
+        job = None
+        for length in lengths:
+            digest = hashlib.shake_256(bytes([length]) + curve.name.encode()).digest(length)
+            r, s = sign(curve, d, digest, rng.randrange(1, n))
+            job = self.verify(curve, context, "valid %d-byte digest" % length, q, r, s, digest,
+                              "OK") or job
+            if length in (32, 66):
+                self.verify(curve, context, "bad s %d-byte digest" % length, q, r, s ^ 2, digest,
+                            "SIG_INVALID")
+        digest = hashlib.sha256(curve.name.encode()).digest()
+        r, s = sign(curve, d, digest, rng.randrange(1, n))
+        self.verify(curve, context, "wrong digest", q, r, s, hashlib.sha256(b"x").digest(),
+                    "SIG_INVALID")
+        self.verify(curve, context, "r = 0", q, 0, s, digest, "SIG_INVALID")
+        self.verify(curve, context, "s = 0", q, r, 0, digest, "SIG_INVALID")
+        self.verify(curve, context, "r = n", q, n, s, digest, "SIG_INVALID")
+        self.verify(curve, context, "s = n", q, r, n, digest, "SIG_INVALID")
+        self.verify(curve, context, "s > n", q, r, n + 5, digest, "SIG_INVALID")
+        self.verify(curve, context, "r wider than n", q, r + (1 << (8 * curve.nsize + 8)), s,
+                    digest, "SIG_INVALID", rlen=curve.nsize + 2)
+        self.verify(curve, context, "Q off the curve", (q[0], (q[1] + 1) % curve.p), r, s, digest,
+                    "NOT_ON_CURVE")
+        self.verify(curve, context, "Qx = p", (curve.p, q[1]), r, s, digest, "RANGE")
+
+        # Sum at infinity: e = -r d mod n
+        r_inf = rng.randrange(1, n)
+        e_inf = (-r_inf * d) % n
+        digest_inf = e_inf.to_bytes(curve.nsize, "big")
+        if digest_value(curve, digest_inf) == e_inf:
+            self.verify(curve, context, "sum at infinity", q, r_inf, rng.randrange(1, n),
+                        digest_inf, "SIG_INVALID")
+
+        # P = Q inside the ladder: Q = G and u1 = u2
+        k = rng.randrange(1, n)
+        r_eq = curve.mul(k, curve.g)[0] % n
+        s_eq = pow(k, -1, n) * 2 * r_eq % n
+        digest_eq = r_eq.to_bytes(curve.nsize, "big")
+        if digest_value(curve, digest_eq) == r_eq:
+            self.verify(curve, context, "P = Q in the ladder", curve.g, r_eq, s_eq, digest_eq,
+                        "OK")
+
+        # r + n wrap forgeries
+        for label, offset in (("r = x + p - n", curve.p - n),
+                              ("r = x + 2^bits - n", (1 << (8 * curve.nsize)) - n)):
+            for _ in range(20):
+                k = rng.randrange(1, n)
+                x = curve.mul(k, curve.g)[0]
+                forged = x + offset
+                if 0 < forged < n:
+                    break
+            else:
+                continue
+            e = digest_value(curve, digest)
+            s_forged = pow(k, -1, n) * (e + forged * d) % n
+            self.verify(curve, context, label, q, forged, s_forged, digest, "SIG_INVALID")
+        return job
+
+    def verify_wrap_valid(self, curve, context, rng):
+        # Valid signature whose x lies in [n, p), found by search
+        n = curve.n
+        if curve.p <= n:
+            return
+        d = rng.randrange(1, n)
+        q = curve.mul(d, curve.g)
+        for _ in range(4000):
+            k = rng.randrange(1, n)
+            x = curve.mul(k, curve.g)[0]
+            if x >= n:
+                digest = hashlib.sha256(b"wrap").digest()
+                r, s = sign(curve, d, digest, k)
+                self.verify(curve, context, "x above n", q, r, s, digest, "OK")
+                return
+
+    # Field commands
+    def field_suite(self, curve, context, rng):
+        for msel, flags in (("p", 0), ("n", 1)):
+            m = curve.p if msel == "p" else curve.n
+            size = (m.bit_length() + 7) // 8
+            a, b = rng.randrange(m), rng.randrange(1, m)
+            e = rng.randrange(1 << (64 * ((m.bit_length() + 63) // 64)))
+            cases = [("FADD", [a, b], (a + b) % m), ("FSUB", [a, b], (a - b) % m),
+                     ("FMUL", [a, b], a * b % m), ("FSQR", [a], a * a % m),
+                     ("FINV", [b], pow(b, -1, m)), ("FEXP", [a, e], pow(a, e, m)),
+                     ("FEXP", [a, 0], 1), ("FADD", [m - 1, m - 1], (2 * m - 2) % m)]
+            for opcode, values, result in cases:
+                operands = [v.to_bytes(size, "big") for v in values[:1]]
+                if len(values) > 1:
+                    width = size if opcode != "FEXP" else 8 * ((m.bit_length() + 63) // 64)
+                    operands.append(values[1].to_bytes(width, "big"))
+                self.expect("%s.%s %s" % (opcode, msel, curve.name), opcode, context, operands,
+                            "OK", result.to_bytes(size, "big"), flags=flags, length=size)
+            self.expect("FINV.%s %s zero" % (msel, curve.name), "FINV", context,
+                        [bytes(size)], "RANGE", flags=flags)
+            self.expect("FMUL.%s %s a = m" % (msel, curve.name), "FMUL", context,
+                        [m.to_bytes(size, "big"), b.to_bytes(size, "big")], "RANGE", flags=flags)
+
+    # Point commands
+    def point_suite(self, curve, context, rng):
+        n, size = curve.n, curve.size
+        q = curve.mul(rng.randrange(1, n), curve.g)
+        other = curve.mul(rng.randrange(1, n), curve.g)
+
+        def pbytes(point):
+            return curve.elem(point[0]) + curve.elem(point[1])
+
+        for opcode in ("PCHECK", "KEY_CHECK"):
+            self.expect("%s %s on curve" % (opcode, curve.name), opcode, context, [pbytes(q)], "OK")
+            self.expect("%s %s off curve" % (opcode, curve.name), opcode, context,
+                        [pbytes((q[0], q[1] ^ 1))], "NOT_ON_CURVE")
+            self.expect("%s %s y = p" % (opcode, curve.name), opcode, context,
+                        [pbytes((q[0], curve.p))], "RANGE")
+        self.expect("PDBL %s" % curve.name, "PDBL", context, [pbytes(q)], "OK",
+                    pbytes(curve.add(q, q)), 2, length=size)
+        self.expect("PADD %s" % curve.name, "PADD", context, [pbytes(q), pbytes(other)], "OK",
+                    pbytes(curve.add(q, other)), 2, length=size)
+        self.expect("PADD %s P = Q" % curve.name, "PADD", context, [pbytes(q), pbytes(q)], "OK",
+                    pbytes(curve.add(q, q)), 2, length=size)
+        self.expect("PADD %s P = -Q" % curve.name, "PADD", context,
+                    [pbytes(q), pbytes((q[0], curve.p - q[1]))], "INFINITY")
+        k = rng.randrange(1, n)
+        self.expect("PMUL %s" % curve.name, "PMUL", context,
+                    [pbytes(q), k.to_bytes(curve.nsize, "big")], "OK", pbytes(curve.mul(k, q)), 2,
+                    length=size)
+        self.expect("PMUL %s k = 0" % curve.name, "PMUL", context,
+                    [pbytes(q), bytes(curve.nsize)], "INFINITY")
+        s, t = rng.randrange(1, n), rng.randrange(1, n)
+        self.expect("PMUL2 %s" % curve.name, "PMUL2", context,
+                    [pbytes(q), s.to_bytes(curve.nsize, "big"), pbytes(other),
+                     t.to_bytes(curve.nsize, "big")], "OK",
+                    pbytes(curve.add(curve.mul(s, q), curve.mul(t, other))), 2, length=size)
+        if curve.p % 4 == 3:
+            for parity in (0, 1):
+                y = q[1] if q[1] % 2 == parity else curve.p - q[1]
+                self.expect("DECOMPRESS %s odd=%d" % (curve.name, parity), "DECOMPRESS", context,
+                            [curve.elem(q[0])], "OK", pbytes((q[0], y)), 2, flags=parity << 1,
+                            length=size)
+            for _ in range(100):
+                x = rng.randrange(curve.p)
+                rhs = (x ** 3 + curve.a * x + curve.b) % curve.p
+                if pow(rhs, (curve.p - 1) // 2, curve.p) == curve.p - 1:
+                    self.expect("DECOMPRESS %s no root" % curve.name, "DECOMPRESS", context,
+                                [curve.elem(x)], "NOT_SQUARE")
+                    break
+        else:
+            self.expect("DECOMPRESS %s p = 1 mod 4" % curve.name, "DECOMPRESS", context,
+                        [curve.elem(q[0])], "CTX_PARAM")
+
+
+def run_curve(job):
+    name, rom, entry, quick, seed = job
+    machine = isk_ucsim.Machine(rom, entry)
+    runner = Runner(machine, quick)
+    rng = random.Random("%d %s" % (seed, name))
+    counts = None
+    try:
+        curve = openssl_curve(name)
+    except (subprocess.CalledProcessError, KeyError, FileNotFoundError) as error:
+        runner.check("curve %s from openssl" % name, False, str(error))
+        return name, runner.passed, runner.failed, runner.log, counts
+    context = runner.context_load(curve)
+    if context is not None:
+        runner.context_rejects(curve)
+        job_done = runner.verify_suite(curve, context, rng)
+        if job_done is not None:
+            counts = job_done.counts
+        runner.verify_wrap_valid(curve, context, rng)
+        runner.field_suite(curve, context, rng)
+        runner.point_suite(curve, context, rng)
+    return name, runner.passed, runner.failed, runner.log, counts
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--rom", default=os.path.join(ROOT, "rtl", "isk_ucode_rom.v"))
+    parser.add_argument("--entry", default=os.path.join(ROOT, "rtl", "isk_ucode_entry.v"))
+    parser.add_argument("--quick", action="store_true")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1))
+    args = parser.parse_args()
+    machine = isk_ucsim.Machine(args.rom, args.entry)
+    passed = failed = 0
+    counts = {}
+    jobs = [(name, args.rom, args.entry, args.quick, args.seed) for name in CURVES]
+    with multiprocessing.Pool(args.jobs) as pool:
+        for name, good, bad, log, count in pool.imap_unordered(run_curve, jobs):
+            print("curve %s: %d passed, %d failed" % (name, good, bad))
+            for line in log:
+                print(line)
+            sys.stdout.flush()
+            passed += good
+            failed += bad
+            if count:
+                counts[name] = count
+    for name, count in counts.items():
+        print("VERIFY %s: MMUL %d, ALU %d, AUX %d, control %d" % (
+            name, count["MMUL"], count["ALU"], count["AUX"], count["CONTROL"]))
+    status = machine.run(machine.defs["ISK_OPC_SIGN"], isk_ucsim.Context(), [])[0]
+    if status == machine.defs["ISK_ST_BAD_OPCODE"]:
+        passed += 1
+    else:
+        failed += 1
+        print("FAIL SIGN is not BAD_OPCODE in build V")
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

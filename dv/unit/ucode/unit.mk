@@ -1,0 +1,19 @@
+# Microcode assembly and program checks
+
+UCODE_BUILD := $(BUILD)/ucode
+UCODE_SRC := $(wildcard rtl/ucode/*.uc)
+
+.PHONY: test-ucode ucode
+
+test: test-ucode
+
+# Regenerate the committed ROM and entry table
+ucode:
+	python3 tools/isk_ucasm.py --out rtl
+
+test-ucode:
+	mkdir -p $(UCODE_BUILD)
+	python3 tools/isk_ucasm.py --out $(UCODE_BUILD) --listing $(UCODE_BUILD)/listing.txt
+	diff -u rtl/isk_ucode_rom.v $(UCODE_BUILD)/isk_ucode_rom.v
+	diff -u rtl/isk_ucode_entry.v $(UCODE_BUILD)/isk_ucode_entry.v
+	python3 dv/unit/ucode/test_ucode.py --rom rtl/isk_ucode_rom.v --entry rtl/isk_ucode_entry.v

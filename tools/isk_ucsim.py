@@ -1,0 +1,460 @@
+#!/usr/bin/env python3
+# Ishikawa-PKA microcode simulator
+
+import os
+import re
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from isk_ucasm import read_defs  # noqa: E402
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+STEP_LIMIT = 20000000
+
+
+class MicrocodeError(Exception):
+    """A program broke a rule of the machine (not a job status)."""
+
+
+class JobKilled(Exception):
+    def __init__(self, status):
+        Exception.__init__(self, status)
+        self.status = status
+
+
+def bits(word, field):
+    high, low = field
+    return (word >> low) & ((1 << (high - low + 1)) - 1)
+
+
+def words_of(value):
+    return max(1, (value.bit_length() + 63) // 64)
+
+
+def load_rom(path):
+    rom = {}
+    for match in re.finditer(r"(\d+)'d(\d+)\s*:\s*data\s*<=\s*(\d+)'h([0-9a-fA-F]+)",
+                             open(path).read()):
+        rom[int(match.group(2))] = int(match.group(4), 16)
+    if not rom:
+        raise MicrocodeError("no ROM words in %s" % path)
+    return rom
+
+
+def load_entries(path, defs):
+    entries = {}
+    text = open(path).read()
+    for match in re.finditer(r"`ISK_OPC_(\w+)\s*:\s*begin(.*?)end", text, re.S):
+        address = re.search(r"entry_value\s*=\s*\d+'d(\d+)", match.group(2))
+        valid = re.search(r"valid_value\s*=\s*1'b1", match.group(2))
+        if address and valid:
+            entries[defs["ISK_OPC_" + match.group(1)]] = int(address.group(1))
+    return entries
+
+
+class Modulus:
+    def __init__(self, value):
+        self.m = value
+        self.bitlen = value.bit_length()
+        self.nw = words_of(value)
+        self.rinv = pow(1 << (64 * self.nw), -1, value)
+
+
+class Context:
+    def __init__(self):
+        self.fields = {}
+        self.moduli = {}
+        self.aclass = None
+
+
+class Machine:
+    def __init__(self, rom_path=None, entry_path=None, defs_path=None):
+        self.defs = read_defs(defs_path or os.path.join(ROOT, "rtl", "isk_defs.vh"))
+        self.rom = load_rom(rom_path or os.path.join(ROOT, "rtl", "isk_ucode_rom.v"))
+        self.entries = load_entries(entry_path or os.path.join(ROOT, "rtl", "isk_ucode_entry.v"),
+                                    self.defs)
+        d = self.defs
+        self.op_names = {}
+        for name, value in d.items():
+            if name.startswith("ISK_UOP_") and isinstance(value, int) and \
+                    not name.endswith("_W") and name[8:] not in ("W",):
+                self.op_names[value] = name[8:]
+        self.status_names = {v: k[7:] for k, v in d.items()
+                             if k.startswith("ISK_ST_") and isinstance(v, int) and k != "ISK_ST_ELEM"}
+
+    def run(self, opcode, context, operands, flags=0):
+        job = Job(self, context, operands, flags)
+        if opcode not in self.entries:
+            return self.defs["ISK_ST_BAD_OPCODE"], job
+        job.execute(self.entries[opcode])
+        return job.status, job
+
+
+class Job:
+    def __init__(self, machine, context, operands, flags):
+        self.machine = machine
+        self.d = machine.defs
+        self.ctx = context
+        self.operands = list(operands) + [b""] * (4 - len(operands))
+        self.desc_flags = flags
+        self.regs = [None] * self.d["ISK_NREGS"]
+        self.flags = 0
+        self.counters = [0, 0]
+        self.stack = []
+        self.streams = [None, None]
+        self.index = [0, 0]
+        self.digest_len = None
+        self.status = 0
+        self.result = {}
+        self.counts = {"MMUL": 0, "ALU": 0, "AUX": 0, "CONTROL": 0}
+        self.steps = 0
+
+    # Registers
+    def modulus(self, msel):
+        if msel not in self.ctx.moduli:
+            raise MicrocodeError("modulus %s used before MODCHK" % "pn"[msel])
+        return self.ctx.moduli[msel]
+
+    def read(self, reg, nw):
+        entry = self.regs[reg]
+        if entry is None:
+            raise MicrocodeError("r%d read before written" % reg)
+        value, valid = entry
+        if nw > valid:
+            raise MicrocodeError("r%d read over %d words, written over %d" % (reg, nw, valid))
+        return value & ((1 << (64 * nw)) - 1)
+
+    def write(self, reg, value, nw):
+        if value < 0 or value >= 1 << (64 * nw):
+            raise MicrocodeError("r%d write of %d words does not fit" % (reg, nw))
+        self.regs[reg] = (value, -(-nw // 4) * 4)
+
+    def reduced(self, value, mod, what):
+        if value >= mod.m:
+            raise MicrocodeError("%s operand not reduced" % what)
+        return value
+
+    def set_flags(self, **values):
+        for name, value in values.items():
+            bit = self.d["ISK_FLAG_" + name.upper()]
+            self.flags = (self.flags & ~(1 << bit)) | (int(bool(value)) << bit)
+
+    def flag(self, bit):
+        return (self.flags >> bit) & 1
+
+    def kill(self, name):
+        raise JobKilled(self.d["ISK_ST_" + name])
+
+    # Main loop
+    def execute(self, pc):
+        d = self.d
+        try:
+            while True:
+                self.steps += 1
+                if self.steps > STEP_LIMIT:
+                    raise MicrocodeError("step limit")
+                if pc not in self.machine.rom:
+                    raise MicrocodeError("execution left the ROM at %d" % pc)
+                word = self.machine.rom[pc]
+                op = bits(word, d["ISK_UOP_OP"])
+                name = self.machine.op_names.get(op)
+                if name is None:
+                    raise MicrocodeError("unknown op %#x at %d" % (op, pc))
+                next_pc = self.step(pc, word, name)
+                if next_pc is None:
+                    return
+                pc = next_pc
+        except JobKilled as killed:
+            self.status = killed.status
+        except MicrocodeError as error:
+            raise MicrocodeError("%s (at %d)" % (error, pc))
+
+    def step(self, pc, word, name):
+        d = self.d
+        imm = bits(word, d["ISK_UOP_IMM"])
+        dst = bits(word, d["ISK_UOP_DST"])
+        srca = bits(word, d["ISK_UOP_SRCA"])
+        srcb = bits(word, d["ISK_UOP_SRCB"])
+        msel = (word >> d["ISK_UOP_MSEL"]) & 1
+        xmode = bits(word, d["ISK_UOP_XMODE"])
+        index = 0 if xmode == 0 else self.index[xmode - 1]
+        if name != "CLD":
+            srca += index
+            if srca >= d["ISK_NREGS"]:
+                raise MicrocodeError("indexed register out of range")
+        target = imm & 0x7FF
+        op = d["ISK_UOP_" + name]
+        if op < 0x10:
+            self.counts["CONTROL"] += 1
+            return self.control(pc, name, imm, msel, target)
+        if op == d["ISK_UOP_MMUL"]:
+            self.counts["MMUL"] += 1
+            mod = self.modulus(msel)
+            a = self.reduced(self.read(srca, mod.nw), mod, "MMUL")
+            b = self.reduced(self.read(srcb, mod.nw), mod, "MMUL")
+            self.write(dst, a * b * mod.rinv % mod.m, mod.nw)
+            return pc + 1
+        if op < 0x20:
+            self.counts["ALU"] += 1
+            self.alu(name, dst, srca, srcb, msel, imm)
+            return pc + 1
+        self.counts["AUX"] += 1
+        self.aux(name, dst, srca, msel, imm, index, xmode)
+        return pc + 1
+
+    def control(self, pc, name, imm, msel, target):
+        d = self.d
+        if name == "NOP" or name == "SYNC":
+            return pc + 1
+        if name == "END":
+            return None
+        if name == "JMP":
+            return target
+        if name == "BR":
+            taken = self.flag(bits(imm, d["ISK_CI_FLAG"])) != (imm >> 15 & 1)
+            return target if taken else pc + 1
+        if name == "BRX":
+            cond = bits(imm, d["ISK_CI_XCOND"])
+            value = {
+                d["ISK_XCOND_ACLASS_ZERO"]: self.ctx.aclass == d["ISK_ACLASS_ZERO"],
+                d["ISK_XCOND_ACLASS_M3"]: self.ctx.aclass == d["ISK_ACLASS_M3"],
+                d["ISK_XCOND_ACLASS_GEN"]: self.ctx.aclass == d["ISK_ACLASS_GEN"],
+                d["ISK_XCOND_FULL_BUILD"]: False,
+                d["ISK_XCOND_MOD_N"]: bool(self.desc_flags >> d["ISK_DFLAG_MOD_N"] & 1),
+                d["ISK_XCOND_Y_ODD"]: bool(self.desc_flags >> d["ISK_DFLAG_Y_ODD"] & 1),
+            }.get(cond)
+            if value is None:
+                raise MicrocodeError("unknown BRX condition")
+            if cond <= 2 and self.ctx.aclass is None:
+                raise MicrocodeError("a-class read before ACLASS")
+            return target if value != bool(imm >> 15 & 1) else pc + 1
+        if name == "CALL":
+            if len(self.stack) == 4:
+                raise MicrocodeError("return stack overflow")
+            self.stack.append(pc + 1)
+            return target
+        if name == "RET":
+            if not self.stack:
+                raise MicrocodeError("return stack underflow")
+            return self.stack.pop()
+        if name == "LDCNT":
+            source = bits(imm, d["ISK_CI_CSRC"])
+            if source == d["ISK_CSRC_IMM"]:
+                value = bits(imm, d["ISK_CI_COUNT"])
+            elif source == d["ISK_CSRC_NW"]:
+                value = self.modulus(msel).nw
+            elif source == d["ISK_CSRC_BITLEN"]:
+                value = self.modulus(msel).bitlen
+            else:
+                raise MicrocodeError("bad counter source")
+            self.counters[imm >> d["ISK_CI_CNT"] & 1] = value
+            return pc + 1
+        if name == "LOOP":
+            counter = imm >> d["ISK_CI_CNT"] & 1
+            self.counters[counter] = (self.counters[counter] - 1) & 0xFFF
+            return target if self.counters[counter] != 0 else pc + 1
+        if name == "FAIL":
+            self.status = imm & 0xF
+            return None
+        if name == "SETF":
+            mask = imm & 0xFF
+            self.flags = (self.flags & ~mask) | ((imm >> 8) & mask)
+            return pc + 1
+        raise MicrocodeError("unhandled control op %s" % name)
+
+    def alu(self, name, dst, srca, srcb, msel, imm):
+        mod = self.modulus(msel)
+        nw, m = mod.nw, mod.m
+        full = 1 << (64 * nw)
+
+        def a():
+            return self.read(srca, nw)
+
+        def b():
+            return self.read(srcb, nw)
+
+        def ra():
+            return self.reduced(a(), mod, name)
+
+        def rb():
+            return self.reduced(b(), mod, name)
+
+        if name == "MADD":
+            self.write(dst, (ra() + rb()) % m, nw)
+        elif name == "MSUB":
+            self.write(dst, (ra() - rb()) % m, nw)
+        elif name == "MHALF":
+            self.write(dst, ra() * pow(2, -1, m) % m, nw)
+        elif name == "CMP":
+            x, y = a(), b()
+            self.set_flags(eq=x == y, lt=x < y, zero=x == 0)
+        elif name == "MSML":
+            self.write(dst, ra() * (2, 3, 4, 8)[imm & 3] % m, nw)
+        elif name == "ADD":
+            total = a() + b()
+            self.set_flags(carry=total >= full)
+            self.write(dst, total % full, nw)
+        elif name == "SUB":
+            x, y = a(), b()
+            self.set_flags(lt=x < y, zero=x == y)
+            self.write(dst, (x - y) % full, nw)
+        elif name == "SHR":
+            self.write(dst, a() >> 1, nw)
+        elif name == "COPY":
+            self.write(dst, a(), nw)
+        elif name == "SEL":
+            self.write(dst, a() if imm >> 8 & 1 else b(), nw)
+        elif name == "MNEG":
+            self.write(dst, (m - ra()) % m, nw)
+        elif name == "SETI":
+            self.write(dst, imm, nw)
+        elif name == "CMPM":
+            x = a()
+            self.set_flags(eq=x == m, lt=x < m, zero=x == 0)
+        else:
+            raise MicrocodeError("unhandled ALU op %s" % name)
+
+    def aux(self, name, dst, srca, msel, imm, index, xmode):
+        d = self.d
+        if name == "LOAD":
+            self.load(dst, msel, imm)
+        elif name == "STORE":
+            mod = self.modulus(msel)
+            length = (mod.bitlen + 7) // 8
+            value = self.read(srca, mod.nw)
+            if value >= 1 << (8 * length):
+                raise MicrocodeError("STORE value wider than the modulus")
+            offset = (imm & 0xF) * length
+            for position, byte in enumerate(value.to_bytes(length, "big")):
+                self.result[offset + position] = byte
+        elif name == "CLD":
+            field = (imm & 0x3F) + 2 * index
+            if field not in self.ctx.fields:
+                raise MicrocodeError("CLD of unwritten field %d" % field)
+            nw = self.modulus(msel).nw
+            self.write(dst, self.ctx.fields[field], nw)
+        elif name == "CST":
+            nw = self.modulus(msel).nw
+            self.ctx.fields[imm & 0x3F] = self.read(srca, nw)
+        elif name == "PRE":
+            self.pre(dst, srca, msel, imm)
+        elif name == "SCAL":
+            self.scal(dst, srca, msel, imm)
+        else:
+            raise MicrocodeError("unhandled AUX op %s" % name)
+
+    def load(self, dst, msel, imm):
+        d = self.d
+        data = self.operands[bits(imm, d["ISK_LD_OPND"])]
+        part = bits(imm, d["ISK_LD_PART"])
+        kind = bits(imm, d["ISK_LD_KIND"])
+        if part != d["ISK_LD_PART_WHOLE"]:
+            if len(data) % 2:
+                self.kill("RANGE")
+            half = len(data) // 2
+            data = data[:half] if part == d["ISK_LD_PART_HI"] else data[half:]
+        if kind == d["ISK_LD_KIND_RAW"]:
+            value = int.from_bytes(data, "big")
+            if value >= 1 << (64 * d["ISK_WORDS"]):
+                self.kill("RANGE")
+            self.write(dst, value, d["ISK_WORDS"])
+            return
+        mod = self.modulus(msel)
+        if kind == d["ISK_LD_KIND_DIGEST"]:
+            keep = min(len(data), (self.modulus(1).bitlen + 7) // 8)
+            self.digest_len = len(data)
+            self.write(dst, int.from_bytes(data[:keep], "big"), mod.nw)
+            return
+        value = int.from_bytes(data, "big")
+        if value >= 1 << (64 * mod.nw):
+            self.kill("SIG_INVALID" if kind == d["ISK_LD_KIND_SIG"] else "RANGE")
+        self.write(dst, value, mod.nw)
+
+    def pre(self, dst, srca, msel, imm):
+        d = self.d
+        sub = bits(imm, d["ISK_PR_SUB"])
+        if sub == d["ISK_PR_MODCHK"]:
+            value = self.read(srca, d["ISK_WORDS"])
+            length = value.bit_length()
+            if msel == 0:
+                fine = 160 <= length <= 521
+            else:
+                fine = 160 <= length <= self.modulus(0).bitlen + 1
+            if not fine or value % 2 == 0:
+                self.kill("CTX_PARAM")
+            mod = Modulus(value)
+            self.ctx.moduli[msel] = mod
+            self.write(dst, (1 << (64 * mod.nw)) % value, mod.nw)
+        elif sub == d["ISK_PR_ACLASS"]:
+            p = self.modulus(0)
+            a = self.read(srca, p.nw)
+            self.ctx.aclass = (d["ISK_ACLASS_ZERO"] if a == 0 else
+                               d["ISK_ACLASS_M3"] if a == p.m - 3 else d["ISK_ACLASS_GEN"])
+        else:
+            raise MicrocodeError("bad PRE sub-operation")
+
+    def scal(self, dst, srca, msel, imm):
+        d = self.d
+        sub = bits(imm, d["ISK_SC_SUB"])
+        stream = imm >> d["ISK_SC_STREAM"] & 1
+        window = bits(imm, d["ISK_SC_WIN"])
+        n = self.modulus(1)
+        if sub == d["ISK_SC_DIGEST"]:
+            if self.digest_len is None:
+                raise MicrocodeError("DIGEST without a digest LOAD")
+            keep = min(self.digest_len, (n.bitlen + 7) // 8)
+            value = self.read(srca, n.nw) >> max(0, 8 * keep - n.bitlen)
+            if value >= n.m:
+                value -= n.m
+            self.write(dst, value, n.nw)
+        elif sub == d["ISK_SC_RANGE"]:
+            value = self.read(srca, n.nw)
+            if not 1 <= value < n.m:
+                self.kill("SIG_INVALID")
+        elif sub == d["ISK_SC_WNAF"]:
+            value = self.read(srca, n.nw)
+            if value >= n.m:
+                raise MicrocodeError("WNAF of a scalar not below n")
+            digits = []
+            while value:
+                if value & 1:
+                    digit = value % (1 << window)
+                    if digit >= 1 << (window - 1):
+                        digit -= 1 << window
+                    value -= digit
+                else:
+                    digit = 0
+                digits.append(digit)
+                value >>= 1
+            digits += [0] * (n.bitlen + 1 - len(digits))
+            self.streams[stream] = ("wnaf", digits[::-1])
+        elif sub == d["ISK_SC_FIXED"]:
+            mod = self.modulus(msel)
+            value = self.read(srca, mod.nw)
+            count = -(-mod.bitlen // window)
+            digits = [(value >> (window * k)) & ((1 << window) - 1) for k in range(count)]
+            self.streams[stream] = ("fixed", digits[::-1])
+        elif sub == d["ISK_SC_NEXTD"]:
+            if self.streams[stream] is None:
+                raise MicrocodeError("NEXTD on an empty stream")
+            kind, digits = self.streams[stream]
+            if not digits:
+                self.set_flags(dend=1, dzero=1, dsign=0)
+                return
+            digit = digits.pop(0)
+            self.set_flags(dend=0, dzero=digit == 0, dsign=digit < 0)
+            if kind == "wnaf":
+                self.index[stream] = (abs(digit) - 1) // 2 if digit else 0
+            else:
+                self.index[stream] = digit
+        else:
+            raise MicrocodeError("bad SCAL sub-operation")
+
+
+def result_bytes(job, count, length):
+    out = bytearray()
+    for position in range(count * length):
+        if position not in job.result:
+            raise MicrocodeError("result byte %d not written" % position)
+        out.append(job.result[position])
+    return bytes(out)
