@@ -5,7 +5,7 @@ CTX_SRC := rtl/isk_ctx.v rtl/isk_ctx_move.v rtl/isk_ctx_store.v $(RAM_SP) \
 	dv/chk/isk_ctx_chk.sv dv/unit/ctx/tb_ctx.sv
 
 .PHONY: test-ctx
-test: test-ctx
+TESTS += test-ctx
 
 test-ctx:
 	@echo "test-ctx: building"

@@ -7,7 +7,7 @@ DMA_SRC := rtl/isk_dma_rd.v rtl/isk_dma_wr.v rtl/isk_dma.v dv/chk/isk_dma_chk.sv
 
 .PHONY: test-dma
 
-test: test-dma
+TESTS += test-dma
 
 $(DMA_BUILD)/tb_isk_dma: $(DMA_SRC) rtl/isk_defs.vh
 	mkdir -p $(DMA_BUILD)

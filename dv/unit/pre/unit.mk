@@ -3,7 +3,7 @@ PRE_DIR := $(BUILD)/pre
 PRE_SRC := rtl/isk_pre.v dv/chk/isk_pre_chk.sv dv/unit/pre/isk_pre_ref.c dv/unit/pre/tb_pre.sv
 
 .PHONY: test-pre
-test: test-pre
+TESTS += test-pre
 
 test-pre:
 	@echo "test-pre: building"

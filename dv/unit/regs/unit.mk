@@ -4,7 +4,7 @@ REGS_BUILD := $(BUILD)/regs
 REGS_SRC := rtl/isk_regs.v dv/chk/isk_regs_chk.sv dv/unit/regs/isk_regs_tb.sv
 
 .PHONY: test-regs
-test: test-regs
+TESTS += test-regs
 
 test-regs: $(REGS_BUILD)/Visk_regs_tb
 	@echo "isk_regs: running seeds 1 and 2"

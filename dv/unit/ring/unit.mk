@@ -4,7 +4,7 @@ RING_BUILD := $(BUILD)/ring
 RING_SRC := rtl/isk_ring.v dv/chk/isk_ring_chk.sv dv/unit/ring/isk_ring_tb.sv
 
 .PHONY: test-ring
-test: test-ring
+TESTS += test-ring
 
 test-ring: $(RING_BUILD)/Visk_ring_tb
 	@echo "isk_ring: running seeds 1 and 2"

@@ -5,7 +5,7 @@ SCAL_SRC := rtl/isk_scal.v rtl/isk_scal_recode.v rtl/isk_scal_nextd.v rtl/isk_sc
 	$(RAM_SP) dv/chk/isk_scal_chk.sv dv/unit/scal/tb_scal.sv
 
 .PHONY: test-scal
-test: test-scal
+TESTS += test-scal
 
 test-scal:
 	@mkdir -p $(SCAL_DIR)

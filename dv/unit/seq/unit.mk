@@ -6,7 +6,7 @@ SEQ_TB := dv/unit/seq/isk_seq_tb_pkg.sv dv/unit/seq/isk_ucode_rom.sv dv/unit/seq
 
 .PHONY: test-seq
 
-test: test-seq
+TESTS += test-seq
 
 test-seq:
 	mkdir -p $(SEQ_BUILD)

@@ -5,7 +5,7 @@ UCODE_SRC := $(wildcard rtl/ucode/*.uc)
 
 .PHONY: test-ucode ucode
 
-test: test-ucode
+TESTS += test-ucode
 
 # Regenerate the committed ROM and entry table
 ucode:
