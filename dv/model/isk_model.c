@@ -1,0 +1,1066 @@
+// Transaction-level reference model
+#include <openssl/bn.h>
+#include <openssl/ec.h>
+#include <openssl/ecdsa.h>
+#include <openssl/obj_mac.h>
+#include <openssl/objects.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// Opcodes and status codes
+enum {
+  OPC_CTX_LOAD = 0x01,
+  OPC_VERIFY = 0x02,
+  OPC_KEY_CHECK = 0x03,
+  OPC_DECOMPRESS = 0x04,
+  OPC_FADD = 0x10,
+  OPC_FSUB = 0x11,
+  OPC_FMUL = 0x12,
+  OPC_FSQR = 0x13,
+  OPC_FINV = 0x14,
+  OPC_FEXP = 0x15,
+  OPC_PADD = 0x20,
+  OPC_PDBL = 0x21,
+  OPC_PCHECK = 0x22,
+  OPC_PMUL = 0x23,
+  OPC_PMUL2 = 0x24
+};
+
+enum {
+  ST_OK = 0,
+  ST_SIG_INVALID = 1,
+  ST_RANGE = 2,
+  ST_NOT_ON_CURVE = 3,
+  ST_NOT_SQUARE = 4,
+  ST_INFINITY = 5,
+  ST_CTX_INVALID = 6,
+  ST_CTX_PARAM = 8,
+  ST_BAD_OPCODE = 10
+};
+
+enum { FLAG_MOD_N = 1, FLAG_Y_ODD = 2 };
+
+// Generator variants, shared with the testbench package
+enum {
+  GEN_VALID = 0,
+  GEN_R_ZERO = 1,
+  GEN_S_ZERO = 2,
+  GEN_R_EQ_N = 3,
+  GEN_S_GE_N = 4,
+  GEN_FLIP_SIG = 5,
+  GEN_FLIP_DIGEST = 6,
+  GEN_OFF_CURVE = 7,
+  GEN_Q_RANGE = 8,
+  GEN_FORGED_R = 9,
+  GEN_INFINITY = 10,
+  GEN_P_EQ_Q = 11,
+  GEN_Q_EQ_G = 12,
+  GEN_Q_NEG_G = 13,
+  GEN_X_GE_N = 14,
+  GEN_FORGED_PN = 15,
+  GEN_PADDED = 16,
+  GEN_ZERO = 17,
+  GEN_MAX = 18,
+  GEN_SAME = 19,
+  GEN_NEGATED = 20,
+  GEN_KINDS = 21
+};
+
+#define MAX_CURVES 512
+#define MAX_OPERANDS 4
+#define CURVE_FIELDS 6
+
+typedef struct {
+  EC_GROUP *group;
+  BIGNUM *p, *a, *b, *gx, *gy, *n;
+  int nid;
+} curve_t;
+
+static curve_t curves[MAX_CURVES];
+static int curve_total;
+static BN_CTX *bn_ctx;
+static uint64_t rng_state = 0x1234567887654321ull;
+
+static char *gen_operand[MAX_OPERANDS];
+static char *result_hex;
+static char *field_hex;
+static int load_handle = -1;
+static int gen_hit;
+
+static BN_CTX *ctx(void) {
+  if (!bn_ctx) bn_ctx = BN_CTX_new();
+  return bn_ctx;
+}
+
+// Deterministic random source
+static uint64_t rng_next(void) {
+  uint64_t z = (rng_state += 0x9e3779b97f4a7c15ull);
+  z = (z ^ (z >> 30)) * 0xbf58476d1ce4e5b9ull;
+  z = (z ^ (z >> 27)) * 0x94d049bb133111ebull;
+  return z ^ (z >> 31);
+}
+
+void isk_model_seed(long long seed) { rng_state = (uint64_t)seed * 0x2545f4914f6cdd1dull + 1; }
+
+int isk_model_urandom(int range) { return range <= 0 ? 0 : (int)(rng_next() % (uint64_t)range); }
+
+static void rng_bytes(unsigned char *buf, int len) {
+  for (int i = 0; i < len; i++) buf[i] = (unsigned char)rng_next();
+}
+
+static BIGNUM *rand_below(const BIGNUM *m) {
+  int len = (BN_num_bits(m) + 64 + 7) / 8;
+  unsigned char *buf = (unsigned char *)malloc(len);
+  rng_bytes(buf, len);
+  BIGNUM *t = BN_bin2bn(buf, len, NULL);
+  BN_mod(t, t, m, ctx());
+  free(buf);
+  return t;
+}
+
+static BIGNUM *rand_nonzero_below(const BIGNUM *m) {
+  BIGNUM *t;
+  do {
+    t = rand_below(m);
+    if (!BN_is_zero(t)) break;
+    BN_free(t);
+  } while (1);
+  return t;
+}
+
+// Hex conversion
+static int hex_nibble(char c) {
+  if (c >= '0' && c <= '9') return c - '0';
+  if (c >= 'a' && c <= 'f') return c - 'a' + 10;
+  if (c >= 'A' && c <= 'F') return c - 'A' + 10;
+  return 0;
+}
+
+static unsigned char *hex_to_bytes(const char *hex, int *len) {
+  int n = hex ? (int)strlen(hex) / 2 : 0;
+  unsigned char *b = (unsigned char *)malloc(n + 1);
+  for (int i = 0; i < n; i++) b[i] = (unsigned char)(hex_nibble(hex[2 * i]) << 4 | hex_nibble(hex[2 * i + 1]));
+  *len = n;
+  return b;
+}
+
+static char *bytes_to_hex(const unsigned char *b, int len) {
+  static const char digits[] = "0123456789abcdef";
+  char *h = (char *)malloc(2 * len + 1);
+  for (int i = 0; i < len; i++) {
+    h[2 * i] = digits[b[i] >> 4];
+    h[2 * i + 1] = digits[b[i] & 15];
+  }
+  h[2 * len] = 0;
+  return h;
+}
+
+static char *bn_to_hex(const BIGNUM *x, int width) {
+  unsigned char *b = (unsigned char *)calloc(width + 1, 1);
+  BN_bn2binpad(x, b, width);
+  char *h = bytes_to_hex(b, width);
+  free(b);
+  return h;
+}
+
+static char *concat_hex(char *first, char *second) {
+  char *h = (char *)malloc(strlen(first) + strlen(second) + 1);
+  strcpy(h, first);
+  strcat(h, second);
+  free(first);
+  free(second);
+  return h;
+}
+
+static void set_string(char **slot, char *value) {
+  free(*slot);
+  *slot = value;
+}
+
+static int bytes_of(const BIGNUM *m) { return (BN_num_bits(m) + 7) / 8; }
+static int words_of(const BIGNUM *m) { return (BN_num_bits(m) + 63) / 64; }
+
+// Operand as a big-endian string split into parts
+typedef struct {
+  BIGNUM *value[2];
+  int parts;
+  int ok;
+} operand_t;
+
+static operand_t parse_operand(const char *hex, int parts) {
+  operand_t o = {{NULL, NULL}, parts, 1};
+  int len;
+  unsigned char *b = hex_to_bytes(hex, &len);
+  if (parts == 2 && (len & 1)) o.ok = 0;
+  int half = parts == 2 ? len / 2 : len;
+  o.value[0] = BN_bin2bn(b, half, NULL);
+  if (parts == 2) o.value[1] = BN_bin2bn(b + half, half, NULL);
+  free(b);
+  return o;
+}
+
+static void free_operand(operand_t *o) {
+  BN_free(o->value[0]);
+  BN_free(o->value[1]);
+}
+
+static int fits_words(const BIGNUM *v, const BIGNUM *m) { return BN_num_bits(v) <= 64 * words_of(m); }
+
+// Curve table
+static int curve_add(BIGNUM *p, BIGNUM *a, BIGNUM *b, BIGNUM *gx, BIGNUM *gy, BIGNUM *n, int nid) {
+  if (curve_total >= MAX_CURVES) {
+    fprintf(stderr, "isk_model: curve table full\n");
+    exit(2);
+  }
+  curve_t *c = &curves[curve_total];
+  c->p = p;
+  c->a = a;
+  c->b = b;
+  c->gx = gx;
+  c->gy = gy;
+  c->n = n;
+  c->nid = nid;
+  c->group = EC_GROUP_new_curve_GFp(p, a, b, ctx());
+  return curve_total++;
+}
+
+static int named_nids(int *out, int max) {
+  size_t total = EC_get_builtin_curves(NULL, 0);
+  EC_builtin_curve *all = (EC_builtin_curve *)malloc(total * sizeof *all);
+  EC_get_builtin_curves(all, total);
+  int k = 0;
+  BIGNUM *p = BN_new();
+  for (size_t i = 0; i < total && k < max; i++) {
+    EC_GROUP *g = EC_GROUP_new_by_curve_name(all[i].nid);
+    if (!g) continue;
+    if (EC_GROUP_get_field_type(g) == NID_X9_62_prime_field && EC_GROUP_get_curve(g, p, NULL, NULL, NULL)) {
+      int bits = BN_num_bits(p);
+      if (bits >= 160 && bits <= 521) out[k++] = all[i].nid;
+    }
+    EC_GROUP_free(g);
+  }
+  BN_free(p);
+  free(all);
+  return k;
+}
+
+int isk_model_curve_count(void) {
+  int nids[256];
+  return named_nids(nids, 256);
+}
+
+int isk_model_curve_nid(int idx) {
+  int nids[256];
+  int k = named_nids(nids, 256);
+  return idx >= 0 && idx < k ? nids[idx] : 0;
+}
+
+int isk_model_curve_index(const char *name) {
+  int nids[256];
+  int k = named_nids(nids, 256);
+  for (int i = 0; i < k; i++)
+    if (!strcmp(OBJ_nid2sn(nids[i]), name)) return i;
+  return -1;
+}
+
+const char *isk_model_curve_name(int idx) {
+  int nid = isk_model_curve_nid(idx);
+  return nid ? OBJ_nid2sn(nid) : "";
+}
+
+// Load named curve idx into the table and return its handle
+int isk_model_curve_named(int idx) {
+  int nid = isk_model_curve_nid(idx);
+  if (!nid) return -1;
+  EC_GROUP *g = EC_GROUP_new_by_curve_name(nid);
+  BIGNUM *p = BN_new(), *a = BN_new(), *b = BN_new(), *gx = BN_new(), *gy = BN_new();
+  EC_GROUP_get_curve(g, p, a, b, ctx());
+  EC_POINT_get_affine_coordinates(g, EC_GROUP_get0_generator(g), gx, gy, ctx());
+  BIGNUM *n = BN_dup(EC_GROUP_get0_order(g));
+  EC_GROUP_free(g);
+  return curve_add(p, a, b, gx, gy, n, nid);
+}
+
+// Random a and b over the prime of named curve idx, G random, n an odd number of p's length
+int isk_model_curve_random(int idx) {
+  int base = isk_model_curve_named(idx);
+  if (base < 0) return -1;
+  curve_t *c = &curves[base];
+  BIGNUM *p = BN_dup(c->p), *a = rand_below(p), *gx = rand_below(p), *gy = rand_below(p);
+  BIGNUM *b = BN_new(), *t = BN_new();
+
+  // Solve b from G
+  BN_mod_sqr(b, gy, p, ctx());
+  BN_mod_sqr(t, gx, p, ctx());
+  BN_mod_mul(t, t, gx, p, ctx());
+  BN_mod_sub(b, b, t, p, ctx());
+  BN_mod_mul(t, a, gx, p, ctx());
+  BN_mod_sub(b, b, t, p, ctx());
+
+  // Pick an odd n of p's length
+  BIGNUM *n = rand_below(p);
+  BN_set_bit(n, BN_num_bits(p) - 1);
+  BN_set_bit(n, 0);
+  BN_free(t);
+  return curve_add(p, a, b, gx, gy, n, 0);
+}
+
+// Field k of a curve as a hex string: p, a, b, Gx, Gy, n
+const char *isk_model_curve_field(int handle, int field) {
+  curve_t *c = &curves[handle];
+  const BIGNUM *v[CURVE_FIELDS] = {c->p, c->a, c->b, c->gx, c->gy, c->n};
+  set_string(&field_hex, bn_to_hex(v[field], field == 5 ? bytes_of(c->n) : bytes_of(c->p)));
+  return field_hex;
+}
+
+int isk_model_curve_bits(int handle, int of_n) { return BN_num_bits(of_n ? curves[handle].n : curves[handle].p); }
+
+int isk_model_curve_same(int first, int second) {
+  if (first < 0 || second < 0) return first == second;
+  curve_t *x = &curves[first], *y = &curves[second];
+  return !BN_cmp(x->p, y->p) && !BN_cmp(x->a, y->a) && !BN_cmp(x->b, y->b) && !BN_cmp(x->gx, y->gx) &&
+         !BN_cmp(x->gy, y->gy) && !BN_cmp(x->n, y->n);
+}
+
+// Point helpers
+static int on_curve(const curve_t *c, const BIGNUM *x, const BIGNUM *y) {
+  BIGNUM *l = BN_new(), *r = BN_new(), *t = BN_new();
+  BN_mod_sqr(l, y, c->p, ctx());
+  BN_mod_sqr(r, x, c->p, ctx());
+  BN_mod_add(r, r, c->a, c->p, ctx());
+  BN_mod_mul(r, r, x, c->p, ctx());
+  BN_mod_add(r, r, c->b, c->p, ctx());
+  int ok = !BN_cmp(l, r);
+  BN_free(l);
+  BN_free(r);
+  BN_free(t);
+  return ok;
+}
+
+static EC_POINT *point_of(const curve_t *c, const BIGNUM *x, const BIGNUM *y) {
+  EC_POINT *q = EC_POINT_new(c->group);
+  EC_POINT_set_affine_coordinates(c->group, q, x, y, ctx());
+  return q;
+}
+
+// k P on a group with no order set, so that EC_POINT_mul uses k as an integer with no reduction
+static EC_POINT *point_mul(const curve_t *c, const EC_POINT *pt, const BIGNUM *k) {
+  EC_POINT *acc = EC_POINT_new(c->group);
+  if (BN_is_zero(k))
+    EC_POINT_set_to_infinity(c->group, acc);
+  else
+    EC_POINT_mul(c->group, acc, NULL, pt, k, ctx());
+  return acc;
+}
+
+static EC_POINT *point_mul2(const curve_t *c, const EC_POINT *p1, const BIGNUM *k1, const EC_POINT *p2,
+                            const BIGNUM *k2) {
+  EC_POINT *a = point_mul(c, p1, k1), *b = point_mul(c, p2, k2);
+  EC_POINT_add(c->group, a, a, b, ctx());
+  EC_POINT_free(b);
+  return a;
+}
+
+static EC_POINT *generator(const curve_t *c) { return point_of(c, c->gx, c->gy); }
+
+static char *point_hex(const curve_t *c, const EC_POINT *pt) {
+  BIGNUM *x = BN_new(), *y = BN_new();
+  EC_POINT_get_affine_coordinates(c->group, pt, x, y, ctx());
+  char *h = concat_hex(bn_to_hex(x, bytes_of(c->p)), bn_to_hex(y, bytes_of(c->p)));
+  BN_free(x);
+  BN_free(y);
+  return h;
+}
+
+// Digest value: leftmost min(8 L, bitlen(n)) bits, reduced once mod n
+static BIGNUM *digest_value(const curve_t *c, const char *hex) {
+  int len;
+  unsigned char *b = hex_to_bytes(hex, &len);
+  int nbits = BN_num_bits(c->n);
+  BIGNUM *e = BN_bin2bn(b, len, NULL);
+  if (8 * len > nbits) BN_rshift(e, e, 8 * len - nbits);
+  if (BN_cmp(e, c->n) >= 0) BN_sub(e, e, c->n);
+  free(b);
+  return e;
+}
+
+// Point operand check: length, range, curve equation
+static int check_point(const curve_t *c, operand_t *o) {
+  if (!o->ok) return ST_RANGE;
+  if (BN_cmp(o->value[0], c->p) >= 0 || BN_cmp(o->value[1], c->p) >= 0) return ST_RANGE;
+  if (!on_curve(c, o->value[0], o->value[1])) return ST_NOT_ON_CURVE;
+  return ST_OK;
+}
+
+static int predict_verify(const curve_t *c, const char *key, const char *sig, const char *digest) {
+  operand_t q = parse_operand(key, 2), rs = parse_operand(sig, 2);
+  int st = ST_OK;
+  if (!q.ok || !rs.ok)
+    st = ST_RANGE;
+  else if (!fits_words(rs.value[0], c->n) || !fits_words(rs.value[1], c->n))
+    st = ST_RANGE;
+  else
+    st = check_point(c, &q);
+  if (st == ST_OK) {
+    const BIGNUM *r = rs.value[0], *s = rs.value[1];
+    if (BN_is_zero(r) || BN_is_zero(s) || BN_cmp(r, c->n) >= 0 || BN_cmp(s, c->n) >= 0) st = ST_SIG_INVALID;
+  }
+  if (st == ST_OK) {
+    BIGNUM *e = digest_value(c, digest), *w = BN_new(), *u1 = BN_new(), *u2 = BN_new();
+    BIGNUM *x = BN_new();
+    BN_mod_inverse(w, rs.value[1], c->n, ctx());
+    BN_mod_mul(u1, e, w, c->n, ctx());
+    BN_mod_mul(u2, rs.value[0], w, c->n, ctx());
+    EC_POINT *g = generator(c), *pq = point_of(c, q.value[0], q.value[1]);
+    EC_POINT *sum = point_mul2(c, g, u1, pq, u2);
+    if (EC_POINT_is_at_infinity(c->group, sum))
+      st = ST_SIG_INVALID;
+    else {
+      EC_POINT_get_affine_coordinates(c->group, sum, x, NULL, ctx());
+      BN_mod(x, x, c->n, ctx());
+      st = BN_cmp(x, rs.value[0]) ? ST_SIG_INVALID : ST_OK;
+    }
+    EC_POINT_free(g);
+    EC_POINT_free(pq);
+    EC_POINT_free(sum);
+    BN_free(e);
+    BN_free(w);
+    BN_free(u1);
+    BN_free(u2);
+    BN_free(x);
+  }
+  free_operand(&q);
+  free_operand(&rs);
+  return st;
+}
+
+static int predict_load(const char *hp, const char *hab, const char *hg, const char *hn) {
+  operand_t p = parse_operand(hp, 1), ab = parse_operand(hab, 2), g = parse_operand(hg, 2), n = parse_operand(hn, 1);
+  int st = ST_OK;
+  if (!ab.ok || !g.ok) st = ST_RANGE;
+  BIGNUM *P = p.value[0], *N = n.value[0];
+  int pbits = BN_num_bits(P), nbits = BN_num_bits(N);
+  if (st == ST_OK) {
+    if (!BN_is_odd(P) || !BN_is_odd(N) || pbits < 160 || pbits > 521 || nbits < 160 || nbits > pbits + 1)
+      st = ST_CTX_PARAM;
+    else if (BN_cmp(ab.value[0], P) >= 0 || BN_cmp(ab.value[1], P) >= 0 || BN_cmp(g.value[0], P) >= 0 ||
+             BN_cmp(g.value[1], P) >= 0)
+      st = ST_CTX_PARAM;
+  }
+  if (st == ST_OK) {
+    BIGNUM *t = BN_new(), *u = BN_new(), *k = BN_new();
+    BN_mod_sqr(t, ab.value[0], P, ctx());
+    BN_mod_mul(t, t, ab.value[0], P, ctx());
+    BN_set_word(k, 4);
+    BN_mod_mul(t, t, k, P, ctx());
+    BN_mod_sqr(u, ab.value[1], P, ctx());
+    BN_set_word(k, 27);
+    BN_mod_mul(u, u, k, P, ctx());
+    BN_mod_add(t, t, u, P, ctx());
+    if (BN_is_zero(t)) st = ST_CTX_PARAM;
+    BN_free(t);
+    BN_free(u);
+    BN_free(k);
+  }
+  if (st == ST_OK) {
+    curve_t probe = {NULL, P, ab.value[0], ab.value[1], NULL, NULL, N, 0};
+    if (!on_curve(&probe, g.value[0], g.value[1])) st = ST_CTX_PARAM;
+  }
+  load_handle = -1;
+  if (st == ST_OK)
+    load_handle = curve_add(BN_dup(P), BN_dup(ab.value[0]), BN_dup(ab.value[1]), BN_dup(g.value[0]),
+                            BN_dup(g.value[1]), BN_dup(N), 0);
+  free_operand(&p);
+  free_operand(&ab);
+  free_operand(&g);
+  free_operand(&n);
+  return st;
+}
+
+static int predict_field(const curve_t *c, int opcode, int flags, const char *h0, const char *h1) {
+  const BIGNUM *m = (flags & FLAG_MOD_N) ? c->n : c->p;
+  operand_t a = parse_operand(h0, 1), b = parse_operand(h1, 1);
+  int two = opcode == OPC_FADD || opcode == OPC_FSUB || opcode == OPC_FMUL;
+  int st = ST_OK;
+  if (BN_cmp(a.value[0], m) >= 0) st = ST_RANGE;
+  if (two && BN_cmp(b.value[0], m) >= 0) st = ST_RANGE;
+  if (opcode == OPC_FEXP && !fits_words(b.value[0], m)) st = ST_RANGE;
+  if (opcode == OPC_FINV && BN_is_zero(a.value[0])) st = ST_RANGE;
+  if (st == ST_OK) {
+    BIGNUM *r = BN_new();
+    switch (opcode) {
+      case OPC_FADD: BN_mod_add(r, a.value[0], b.value[0], m, ctx()); break;
+      case OPC_FSUB: BN_mod_sub(r, a.value[0], b.value[0], m, ctx()); break;
+      case OPC_FMUL: BN_mod_mul(r, a.value[0], b.value[0], m, ctx()); break;
+      case OPC_FSQR: BN_mod_sqr(r, a.value[0], m, ctx()); break;
+      case OPC_FINV: {
+        // Fermat inverse, which is what the engine computes for any modulus
+        BIGNUM *e = BN_dup(m);
+        BN_sub_word(e, 2);
+        BN_mod_exp(r, a.value[0], e, m, ctx());
+        BN_free(e);
+        break;
+      }
+      default: BN_mod_exp(r, a.value[0], b.value[0], m, ctx()); break;
+    }
+    set_string(&result_hex, bn_to_hex(r, bytes_of(m)));
+    BN_free(r);
+  }
+  free_operand(&a);
+  free_operand(&b);
+  return st;
+}
+
+static int predict_point(const curve_t *c, int opcode, const char *h0, const char *h1, const char *h2,
+                         const char *h3) {
+  operand_t p = parse_operand(h0, 2), k = parse_operand(h1, opcode == OPC_PADD ? 2 : 1);
+  operand_t q = parse_operand(h2, 2), t = parse_operand(h3, 1);
+  int st = check_point(c, &p);
+  if (st == ST_OK && opcode == OPC_PADD) st = check_point(c, &k);
+  if (st == ST_OK && opcode == OPC_PMUL2) st = check_point(c, &q);
+  if (st == ST_OK && (opcode == OPC_PMUL || opcode == OPC_PMUL2) && !fits_words(k.value[0], c->n)) st = ST_RANGE;
+  if (st == ST_OK && opcode == OPC_PMUL2 && !fits_words(t.value[0], c->n)) st = ST_RANGE;
+  if (st == ST_OK && opcode != OPC_PCHECK) {
+    EC_POINT *pp = point_of(c, p.value[0], p.value[1]), *r = EC_POINT_new(c->group);
+    if (opcode == OPC_PADD) {
+      EC_POINT *pk = point_of(c, k.value[0], k.value[1]);
+      EC_POINT_add(c->group, r, pp, pk, ctx());
+      EC_POINT_free(pk);
+    } else if (opcode == OPC_PDBL) {
+      EC_POINT_dbl(c->group, r, pp, ctx());
+    } else if (opcode == OPC_PMUL) {
+      EC_POINT_free(r);
+      r = point_mul(c, pp, k.value[0]);
+    } else {
+      EC_POINT *pq = point_of(c, q.value[0], q.value[1]);
+      EC_POINT_free(r);
+      r = point_mul2(c, pp, k.value[0], pq, t.value[0]);
+      EC_POINT_free(pq);
+    }
+    if (EC_POINT_is_at_infinity(c->group, r))
+      st = ST_INFINITY;
+    else
+      set_string(&result_hex, point_hex(c, r));
+    EC_POINT_free(pp);
+    EC_POINT_free(r);
+  }
+  free_operand(&p);
+  free_operand(&k);
+  free_operand(&q);
+  free_operand(&t);
+  return st;
+}
+
+static int predict_decompress(const curve_t *c, int flags, const char *h0) {
+  if (BN_mod_word(c->p, 4) != 3) return ST_CTX_PARAM;
+  operand_t x = parse_operand(h0, 1);
+  int st = BN_cmp(x.value[0], c->p) >= 0 ? ST_RANGE : ST_OK;
+  if (st == ST_OK) {
+    BIGNUM *rhs = BN_new(), *y = BN_new(), *e = BN_new(), *chk = BN_new();
+    BN_mod_sqr(rhs, x.value[0], c->p, ctx());
+    BN_mod_add(rhs, rhs, c->a, c->p, ctx());
+    BN_mod_mul(rhs, rhs, x.value[0], c->p, ctx());
+    BN_mod_add(rhs, rhs, c->b, c->p, ctx());
+    BN_copy(e, c->p);
+    BN_add_word(e, 1);
+    BN_rshift(e, e, 2);
+    BN_mod_exp(y, rhs, e, c->p, ctx());
+    BN_mod_sqr(chk, y, c->p, ctx());
+    if (BN_cmp(chk, rhs))
+      st = ST_NOT_SQUARE;
+    else {
+      if (!BN_is_zero(y) && (BN_is_odd(y) != !!(flags & FLAG_Y_ODD))) BN_sub(y, c->p, y);
+      set_string(&result_hex, concat_hex(bn_to_hex(x.value[0], bytes_of(c->p)), bn_to_hex(y, bytes_of(c->p))));
+    }
+    BN_free(rhs);
+    BN_free(y);
+    BN_free(e);
+    BN_free(chk);
+  }
+  free_operand(&x);
+  return st;
+}
+
+// Predict status and result of one descriptor; handle is the context's curve or -1 when not VALID
+int isk_model_predict(int handle, int opcode, int flags, const char *h0, const char *h1, const char *h2,
+                      const char *h3) {
+  set_string(&result_hex, strdup(""));
+  load_handle = -1;
+  switch (opcode) {
+    case OPC_CTX_LOAD: return predict_load(h0, h1, h2, h3);
+    case OPC_VERIFY:
+    case OPC_KEY_CHECK:
+    case OPC_DECOMPRESS:
+    case OPC_FADD:
+    case OPC_FSUB:
+    case OPC_FMUL:
+    case OPC_FSQR:
+    case OPC_FINV:
+    case OPC_FEXP:
+    case OPC_PADD:
+    case OPC_PDBL:
+    case OPC_PCHECK:
+    case OPC_PMUL:
+    case OPC_PMUL2: break;
+    default: return ST_BAD_OPCODE;
+  }
+  if (handle < 0 || handle >= curve_total) return ST_CTX_INVALID;
+  const curve_t *c = &curves[handle];
+  switch (opcode) {
+    case OPC_VERIFY: return predict_verify(c, h0, h1, h2);
+    case OPC_KEY_CHECK: {
+      operand_t q = parse_operand(h0, 2);
+      int st = check_point(c, &q);
+      free_operand(&q);
+      return st;
+    }
+    case OPC_DECOMPRESS: return predict_decompress(c, flags, h0);
+    case OPC_PADD:
+    case OPC_PDBL:
+    case OPC_PCHECK:
+    case OPC_PMUL:
+    case OPC_PMUL2: return predict_point(c, opcode, h0, h1, h2, h3);
+    default: return predict_field(c, opcode, flags, h0, h1);
+  }
+}
+
+const char *isk_model_result(void) { return result_hex ? result_hex : ""; }
+
+int isk_model_load_handle(void) { return load_handle; }
+
+// Test data generation
+static void set_operand(int k, char *hex) { set_string(&gen_operand[k], hex); }
+
+const char *isk_model_operand(int k) { return gen_operand[k] ? gen_operand[k] : ""; }
+
+// 1 when the last generator call produced the case it was asked for
+int isk_model_gen_hit(void) { return gen_hit; }
+
+static char *pad_hex(char *hex, int extra) {
+  char *zeros = (char *)calloc(2 * extra + 1, 1);
+  memset(zeros, '0', 2 * extra);
+  return concat_hex(zeros, hex);
+}
+
+static char *pair_hex(const BIGNUM *x, const BIGNUM *y, int width) {
+  return concat_hex(bn_to_hex(x, width), bn_to_hex(y, width));
+}
+
+static void gen_verify(const curve_t *c, int kind, int digest_len) {
+  int pw = bytes_of(c->p), nw = bytes_of(c->n);
+  unsigned char *digest = (unsigned char *)malloc(digest_len + 1);
+  BIGNUM *d = NULL, *k = NULL, *r = BN_new(), *s = BN_new(), *w = BN_new(), *t = BN_new();
+  BIGNUM *qx = BN_new(), *qy = BN_new(), *x = BN_new();
+  EC_POINT *g = generator(c), *q = NULL, *kg = NULL;
+  gen_hit = 1;
+
+  // Draw digest and nonce point
+  rng_bytes(digest, digest_len);
+  set_operand(2, bytes_to_hex(digest, digest_len));
+  BIGNUM *e = digest_value(c, gen_operand[2]);
+  for (int tries = 0;; tries++) {
+    BN_free(k);
+    EC_POINT_free(kg);
+    k = rand_nonzero_below(c->n);
+    kg = point_mul(c, g, k);
+    EC_POINT_get_affine_coordinates(c->group, kg, x, NULL, ctx());
+    if (kind != GEN_X_GE_N || BN_cmp(x, c->n) >= 0) break;
+    if (tries == 256 || BN_cmp(c->p, c->n) <= 0) {
+      gen_hit = 0;
+      break;
+    }
+  }
+  BN_nnmod(r, x, c->n, ctx());
+
+  // Choose the key
+  if (kind == GEN_INFINITY) {
+    // e + r d = 0 mod n puts u1 G + u2 Q at infinity
+    d = BN_new();
+    BN_mod_inverse(w, r, c->n, ctx());
+    BN_mod_mul(d, e, w, c->n, ctx());
+    BN_mod_sub(d, c->n, d, c->n, ctx());
+  } else if (kind == GEN_P_EQ_Q) {
+    // d = e / r makes u1 G equal u2 Q, so the final addition is a doubling
+    d = BN_new();
+    BN_mod_inverse(w, r, c->n, ctx());
+    BN_mod_mul(d, e, w, c->n, ctx());
+  } else if (kind == GEN_Q_EQ_G) {
+    d = BN_new();
+    BN_one(d);
+  } else if (kind == GEN_Q_NEG_G) {
+    d = BN_dup(c->n);
+    BN_sub_word(d, 1);
+  } else {
+    d = rand_nonzero_below(c->n);
+  }
+  if (BN_is_zero(d)) BN_one(d);
+  q = point_mul(c, g, d);
+  EC_POINT_get_affine_coordinates(c->group, q, qx, qy, ctx());
+
+  // Sign: s = (e + r d) / k, or s = 2 e / k for the doubling case
+  if (kind == GEN_P_EQ_Q) {
+    BN_mod_add(t, e, e, c->n, ctx());
+  } else {
+    BN_mod_mul(t, r, d, c->n, ctx());
+    BN_mod_add(t, t, e, c->n, ctx());
+  }
+  BN_mod_inverse(w, k, c->n, ctx());
+  BN_mod_mul(s, t, w, c->n, ctx());
+  if (kind == GEN_INFINITY) {
+    BN_free(s);
+    s = rand_nonzero_below(c->n);
+  }
+  if (BN_is_zero(s)) BN_one(s);
+
+  // Apply the fault
+  switch (kind) {
+    case GEN_R_ZERO: BN_zero(r); break;
+    case GEN_S_ZERO: BN_zero(s); break;
+    case GEN_R_EQ_N: BN_copy(r, c->n); break;
+    case GEN_S_GE_N: BN_add_word(BN_copy(s, c->n), (BN_ULONG)isk_model_urandom(3)); break;
+    case GEN_FLIP_SIG: BN_is_bit_set(r, 1) ? BN_clear_bit(r, 1) : BN_set_bit(r, 1); break;
+    case GEN_FLIP_DIGEST: {
+      int bit = isk_model_urandom(8 * digest_len < BN_num_bits(c->n) ? 8 * digest_len : BN_num_bits(c->n));
+      digest[bit / 8] ^= (unsigned char)(0x80 >> (bit % 8));
+      set_operand(2, bytes_to_hex(digest, digest_len));
+      break;
+    }
+    case GEN_OFF_CURVE: BN_mod_add(qy, qy, BN_value_one(), c->p, ctx()); break;
+    case GEN_Q_RANGE:
+      BN_add(qx, qx, c->p);
+      pw = 8 * words_of(c->p);
+      if (BN_num_bits(qx) > 8 * pw) BN_copy(qx, c->p);
+      break;
+    case GEN_FORGED_R: {
+      // r + 2^(64 words) mod n: a Montgomery-domain value of x in place of x itself
+      BN_zero(t);
+      BN_set_bit(t, 64 * words_of(c->n));
+      BN_mod_add(r, r, t, c->n, ctx());
+      break;
+    }
+    case GEN_FORGED_PN: {
+      // r + |p - n| mod n: x reduced by the wrong modulus
+      BN_sub(t, c->p, c->n);
+      BN_set_negative(t, 0);
+      if (BN_is_zero(t)) BN_one(t);
+      BN_mod_add(r, r, t, c->n, ctx());
+      break;
+    }
+    default: break;
+  }
+  if (BN_num_bits(r) > 8 * nw || BN_num_bits(s) > 8 * nw) nw = 8 * words_of(c->n);
+  set_operand(0, pair_hex(qx, qy, pw));
+  set_operand(1, pair_hex(r, s, nw));
+  if (kind == GEN_PADDED) {
+    int extra = isk_model_urandom(4);
+    int limit = 8 * words_of(c->p) - bytes_of(c->p);
+    if (extra > limit) extra = limit;
+    set_operand(0, concat_hex(pad_hex(bn_to_hex(qx, pw), extra), pad_hex(bn_to_hex(qy, pw), extra)));
+  }
+  set_operand(3, strdup(""));
+  free(digest);
+  BN_free(d);
+  BN_free(k);
+  BN_free(r);
+  BN_free(s);
+  BN_free(w);
+  BN_free(t);
+  BN_free(qx);
+  BN_free(qy);
+  BN_free(x);
+  BN_free(e);
+  EC_POINT_free(g);
+  EC_POINT_free(q);
+  EC_POINT_free(kg);
+}
+
+static char *field_value(const BIGNUM *m, int kind) {
+  BIGNUM *v;
+  if (kind == GEN_ZERO)
+    v = BN_new();
+  else if (kind == GEN_MAX) {
+    v = BN_dup(m);
+    BN_sub_word(v, 1);
+  } else if (kind == GEN_Q_RANGE)
+    v = BN_dup(m);
+  else
+    v = rand_nonzero_below(m);
+  int width = bytes_of(m);
+  if (kind == GEN_PADDED) width += isk_model_urandom(9);
+  if (kind == GEN_S_ZERO) width = (BN_num_bytes(v) > 0 ? BN_num_bytes(v) : 1);
+  char *h = bn_to_hex(v, width);
+  BN_free(v);
+  return h;
+}
+
+static void gen_point_operands(const curve_t *c, int opcode, int kind) {
+  EC_POINT *g = generator(c);
+  BIGNUM *k1 = rand_nonzero_below(c->n), *k2 = rand_nonzero_below(c->n);
+  BIGNUM *x = BN_new(), *y = BN_new();
+  int pw = bytes_of(c->p);
+
+  // Draw P and Q as multiples of G
+  EC_POINT *p = point_mul(c, g, k1), *q = point_mul(c, g, k2);
+  if (kind == GEN_SAME) EC_POINT_copy(q, p);
+  if (kind == GEN_NEGATED) {
+    EC_POINT_copy(q, p);
+    EC_POINT_invert(c->group, q, ctx());
+  }
+  if (EC_POINT_is_at_infinity(c->group, p)) EC_POINT_copy(p, g);
+  if (EC_POINT_is_at_infinity(c->group, q)) EC_POINT_copy(q, g);
+  EC_POINT_get_affine_coordinates(c->group, p, x, y, ctx());
+  if (kind == GEN_OFF_CURVE) BN_mod_add(y, y, BN_value_one(), c->p, ctx());
+  if (kind == GEN_Q_RANGE) BN_add(x, x, c->p);
+  int width = kind == GEN_Q_RANGE ? 8 * words_of(c->p) : pw;
+  if (kind == GEN_PADDED) width = pw + isk_model_urandom(8 * words_of(c->p) - pw + 1);
+  set_operand(0, pair_hex(x, y, width));
+  EC_POINT_get_affine_coordinates(c->group, q, x, y, ctx());
+  char *qhex = pair_hex(x, y, pw);
+
+  // Scalars
+  BIGNUM *s = rand_below(c->n), *t = rand_below(c->n);
+  if (kind == GEN_ZERO) BN_zero(s);
+  if (kind == GEN_MAX) BN_copy(s, c->n);
+  if (kind == GEN_INFINITY) {
+    // s P + t Q with Q = P and t = n - s
+    BN_sub(t, c->n, s);
+    free(qhex);
+    qhex = strdup(gen_operand[0]);
+  }
+  int nw = bytes_of(c->n);
+  if (opcode == OPC_PADD) {
+    set_operand(1, qhex);
+    set_operand(2, strdup(""));
+    set_operand(3, strdup(""));
+  } else if (opcode == OPC_PMUL || opcode == OPC_PMUL2) {
+    set_operand(1, bn_to_hex(s, nw));
+    set_operand(2, opcode == OPC_PMUL2 ? qhex : strdup(""));
+    set_operand(3, opcode == OPC_PMUL2 ? bn_to_hex(t, nw) : strdup(""));
+    if (opcode == OPC_PMUL) free(qhex);
+  } else {
+    free(qhex);
+    for (int i = 1; i < MAX_OPERANDS; i++) set_operand(i, strdup(""));
+  }
+  EC_POINT_free(g);
+  EC_POINT_free(p);
+  EC_POINT_free(q);
+  BN_free(k1);
+  BN_free(k2);
+  BN_free(x);
+  BN_free(y);
+  BN_free(s);
+  BN_free(t);
+}
+
+// Operands for one descriptor on curve handle; read them back with isk_model_operand
+void isk_model_gen(int handle, int opcode, int flags, int kind, int digest_len) {
+  const curve_t *c = &curves[handle];
+  const BIGNUM *m = (flags & FLAG_MOD_N) ? c->n : c->p;
+  gen_hit = 1;
+  for (int i = 0; i < MAX_OPERANDS; i++) set_operand(i, strdup(""));
+  switch (opcode) {
+    case OPC_CTX_LOAD:
+      set_operand(0, bn_to_hex(c->p, bytes_of(c->p)));
+      set_operand(1, pair_hex(c->a, c->b, bytes_of(c->p)));
+      set_operand(2, pair_hex(c->gx, c->gy, bytes_of(c->p)));
+      set_operand(3, bn_to_hex(c->n, bytes_of(c->n)));
+      break;
+    case OPC_VERIFY: gen_verify(c, kind, digest_len); break;
+    case OPC_KEY_CHECK:
+    case OPC_PADD:
+    case OPC_PDBL:
+    case OPC_PCHECK:
+    case OPC_PMUL:
+    case OPC_PMUL2: gen_point_operands(c, opcode, kind); break;
+    case OPC_DECOMPRESS: {
+      BIGNUM *x = kind == GEN_Q_RANGE ? BN_dup(c->p) : rand_below(c->p);
+      set_operand(0, bn_to_hex(x, bytes_of(c->p)));
+      BN_free(x);
+      break;
+    }
+    case OPC_FEXP: {
+      set_operand(0, field_value(m, kind));
+      BIGNUM *e = rand_below(m);
+      set_operand(1, bn_to_hex(e, bytes_of(m)));
+      BN_free(e);
+      break;
+    }
+    default:
+      set_operand(0, field_value(m, kind));
+      set_operand(1, field_value(m, kind == GEN_Q_RANGE ? GEN_VALID : kind));
+      break;
+  }
+}
+
+// Self-check against OpenSSL's own ECDSA and point functions
+#ifdef ISK_MODEL_SELFTEST
+static int failures, checks;
+
+static void expect(int cond, const char *what, const char *curve, int detail) {
+  checks++;
+  if (!cond) {
+    failures++;
+    printf("FAIL %s on %s (%d)\n", what, curve, detail);
+  }
+}
+
+static int openssl_verify(int nid, const char *key, const char *sig, const char *digest) {
+  EC_KEY *ek = EC_KEY_new_by_curve_name(nid);
+  const EC_GROUP *g = EC_KEY_get0_group(ek);
+  operand_t q = parse_operand(key, 2), rs = parse_operand(sig, 2);
+  EC_POINT *pt = EC_POINT_new(g);
+  int ok = -1;
+  if (EC_POINT_set_affine_coordinates(g, pt, q.value[0], q.value[1], ctx()) && EC_KEY_set_public_key(ek, pt)) {
+    ECDSA_SIG *es = ECDSA_SIG_new();
+    ECDSA_SIG_set0(es, BN_dup(rs.value[0]), BN_dup(rs.value[1]));
+    int len;
+    unsigned char *d = hex_to_bytes(digest, &len);
+    ok = ECDSA_do_verify(d, len, es, ek);
+    free(d);
+    ECDSA_SIG_free(es);
+  }
+  EC_POINT_free(pt);
+  EC_KEY_free(ek);
+  free_operand(&q);
+  free_operand(&rs);
+  return ok;
+}
+
+static void check_curve(int idx) {
+  int h = isk_model_curve_named(idx);
+  const char *name = isk_model_curve_name(idx);
+  curve_t *c = &curves[h];
+  static const int kinds[] = {GEN_VALID,     GEN_R_ZERO,    GEN_S_ZERO, GEN_R_EQ_N,   GEN_S_GE_N,
+                              GEN_FLIP_SIG,  GEN_FLIP_DIGEST, GEN_FORGED_R, GEN_FORGED_PN, GEN_INFINITY,
+                              GEN_P_EQ_Q,    GEN_Q_EQ_G,    GEN_Q_NEG_G, GEN_PADDED,   GEN_X_GE_N};
+  static const int digest_lengths[] = {20, 28, 32, 48, 64, 66, 80};
+
+  // Load the parameters through CTX_LOAD
+  isk_model_gen(h, OPC_CTX_LOAD, 0, 0, 0);
+  expect(isk_model_predict(-1, OPC_CTX_LOAD, 0, gen_operand[0], gen_operand[1], gen_operand[2], gen_operand[3]) ==
+             ST_OK,
+         "ctx_load", name, 0);
+  expect(isk_model_curve_same(load_handle, h), "ctx_load handle", name, 0);
+
+  // Verify against ECDSA_do_verify
+  for (unsigned i = 0; i < sizeof kinds / sizeof kinds[0]; i++) {
+    for (unsigned j = 0; j < sizeof digest_lengths / sizeof digest_lengths[0]; j++) {
+      int kind = kinds[i];
+      if (kind == GEN_X_GE_N && j > 0) continue;
+      isk_model_gen(h, OPC_VERIFY, 0, kind, digest_lengths[j]);
+      int st = isk_model_predict(h, OPC_VERIFY, 0, gen_operand[0], gen_operand[1], gen_operand[2], "");
+      int want_ok = kind == GEN_VALID || kind == GEN_P_EQ_Q || kind == GEN_Q_EQ_G || kind == GEN_Q_NEG_G ||
+                    kind == GEN_PADDED || kind == GEN_X_GE_N;
+      expect(st == (want_ok ? ST_OK : ST_SIG_INVALID), "verify status", name, kind);
+      if (kind == GEN_PADDED) continue;
+      int os = openssl_verify(c->nid, gen_operand[0], gen_operand[1], gen_operand[2]);
+      expect((os == 1) == (st == ST_OK), "ECDSA_do_verify agreement", name, kind);
+    }
+  }
+
+  // Key checks
+  isk_model_gen(h, OPC_VERIFY, 0, GEN_OFF_CURVE, 32);
+  expect(isk_model_predict(h, OPC_VERIFY, 0, gen_operand[0], gen_operand[1], gen_operand[2], "") == ST_NOT_ON_CURVE,
+         "off-curve key", name, 0);
+  isk_model_gen(h, OPC_VERIFY, 0, GEN_Q_RANGE, 32);
+  expect(isk_model_predict(h, OPC_VERIFY, 0, gen_operand[0], gen_operand[1], gen_operand[2], "") == ST_RANGE,
+         "key range", name, 0);
+
+  // Point multiplication against EC_POINT_mul
+  for (int i = 0; i < 4; i++) {
+    isk_model_gen(h, OPC_PMUL2, 0, GEN_VALID, 0);
+    int st = isk_model_predict(h, OPC_PMUL2, 0, gen_operand[0], gen_operand[1], gen_operand[2], gen_operand[3]);
+    EC_GROUP *ng = EC_GROUP_new_by_curve_name(c->nid);
+    operand_t p = parse_operand(gen_operand[0], 2), s = parse_operand(gen_operand[1], 1);
+    operand_t q = parse_operand(gen_operand[2], 2), t = parse_operand(gen_operand[3], 1);
+    EC_POINT *pts[2] = {EC_POINT_new(ng), EC_POINT_new(ng)}, *r = EC_POINT_new(ng);
+    EC_POINT_set_affine_coordinates(ng, pts[0], p.value[0], p.value[1], ctx());
+    EC_POINT_set_affine_coordinates(ng, pts[1], q.value[0], q.value[1], ctx());
+    EC_POINT_mul(ng, r, NULL, pts[0], s.value[0], ctx());
+    EC_POINT *r2 = EC_POINT_new(ng);
+    EC_POINT_mul(ng, r2, NULL, pts[1], t.value[0], ctx());
+    EC_POINT_add(ng, r, r, r2, ctx());
+    BIGNUM *x = BN_new(), *y = BN_new();
+    EC_POINT_get_affine_coordinates(ng, r, x, y, ctx());
+    char *want = pair_hex(x, y, bytes_of(c->p));
+    expect(st == ST_OK && !strcmp(want, result_hex), "pmul2 against EC_POINT_mul", name, i);
+    free(want);
+    BN_free(x);
+    BN_free(y);
+    EC_POINT_free(pts[0]);
+    EC_POINT_free(pts[1]);
+    EC_POINT_free(r);
+    EC_POINT_free(r2);
+    EC_GROUP_free(ng);
+    free_operand(&p);
+    free_operand(&s);
+    free_operand(&q);
+    free_operand(&t);
+  }
+  isk_model_gen(h, OPC_PADD, 0, GEN_NEGATED, 0);
+  expect(isk_model_predict(h, OPC_PADD, 0, gen_operand[0], gen_operand[1], "", "") == ST_INFINITY, "P + -P", name, 0);
+  isk_model_gen(h, OPC_PMUL2, 0, GEN_INFINITY, 0);
+  expect(isk_model_predict(h, OPC_PMUL2, 0, gen_operand[0], gen_operand[1], gen_operand[2], gen_operand[3]) ==
+             ST_INFINITY,
+         "s P + (n - s) P", name, 0);
+
+  // Field inverse and square root
+  for (int f = 0; f < 2; f++) {
+    const BIGNUM *m = f ? c->n : c->p;
+    isk_model_gen(h, OPC_FINV, f, GEN_VALID, 0);
+    int st = isk_model_predict(h, OPC_FINV, f, gen_operand[0], "", "", "");
+    operand_t a = parse_operand(gen_operand[0], 1), r = parse_operand(result_hex, 1);
+    BN_mod_mul(r.value[0], r.value[0], a.value[0], m, ctx());
+    expect(st == ST_OK && BN_is_one(r.value[0]), "finv", name, f);
+    free_operand(&a);
+    free_operand(&r);
+  }
+  if (BN_mod_word(c->p, 4) == 3) {
+    EC_POINT *g = generator(c);
+    char *gh = point_hex(c, g);
+    gh[2 * bytes_of(c->p)] = 0;
+    int st = isk_model_predict(h, OPC_DECOMPRESS, BN_is_odd(c->gy) ? FLAG_Y_ODD : 0, gh, "", "", "");
+    char *full = point_hex(c, g);
+    expect(st == ST_OK && !strcmp(result_hex, full), "decompress G", name, 0);
+    free(gh);
+    free(full);
+    EC_POINT_free(g);
+  }
+  printf("model self-check %-24s p %3d bits, n %3d bits\n", name, BN_num_bits(c->p), BN_num_bits(c->n));
+}
+
+int main(void) {
+  isk_model_seed(1);
+  int count = isk_model_curve_count();
+  for (int i = 0; i < count; i++) check_curve(i);
+
+  // Parameter checks of CTX_LOAD
+  int h = isk_model_curve_named(isk_model_curve_index("prime256v1"));
+  isk_model_gen(h, OPC_CTX_LOAD, 0, 0, 0);
+  char *even_p = strdup(gen_operand[0]);
+  even_p[strlen(even_p) - 1] = 'e';
+  expect(isk_model_predict(-1, OPC_CTX_LOAD, 0, even_p, gen_operand[1], gen_operand[2], gen_operand[3]) ==
+             ST_CTX_PARAM,
+         "even p", "prime256v1", 0);
+  free(even_p);
+  char *bad_g = strdup(gen_operand[2]);
+  bad_g[strlen(bad_g) - 1] ^= 1;
+  expect(isk_model_predict(-1, OPC_CTX_LOAD, 0, gen_operand[0], gen_operand[1], bad_g, gen_operand[3]) ==
+             ST_CTX_PARAM,
+         "G off curve", "prime256v1", 0);
+  free(bad_g);
+  expect(isk_model_predict(h, 0x30, 0, "", "", "", "") == ST_BAD_OPCODE, "bad opcode", "prime256v1", 0);
+  printf("%d passed, %d failed\n", checks - failures, failures);
+  return failures ? 1 : 0;
+}
+#endif
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,66 @@
+// Reference model imports
+package isk_model_pkg;
+  import "DPI-C" function void isk_model_seed(input longint seed);
+  import "DPI-C" function int isk_model_urandom(input int range);
+  import "DPI-C" function int isk_model_curve_count();
+  import "DPI-C" function int isk_model_curve_index(input string name);
+  import "DPI-C" function string isk_model_curve_name(input int idx);
+  import "DPI-C" function int isk_model_curve_named(input int idx);
+  import "DPI-C" function int isk_model_curve_random(input int idx);
+  import "DPI-C" function string isk_model_curve_field(
+    input int handle,
+    input int field
+  );
+  import "DPI-C" function int isk_model_curve_bits(
+    input int handle,
+    input int of_n
+  );
+  import "DPI-C" function int isk_model_curve_same(
+    input int first,
+    input int second
+  );
+  import "DPI-C" function int isk_model_predict(
+    input int handle,
+    input int opcode,
+    input int flags,
+    input string op0,
+    input string op1,
+    input string op2,
+    input string op3
+  );
+  import "DPI-C" function string isk_model_result();
+  import "DPI-C" function int isk_model_load_handle();
+  import "DPI-C" function void isk_model_gen(
+    input int handle,
+    input int opcode,
+    input int flags,
+    input int kind,
+    input int digest_len
+  );
+  import "DPI-C" function string isk_model_operand(input int k);
+  import "DPI-C" function int isk_model_gen_hit();
+
+  // Generator variants
+  localparam int GenValid = 0;
+  localparam int GenRZero = 1;
+  localparam int GenSZero = 2;
+  localparam int GenREqN = 3;
+  localparam int GenSGeN = 4;
+  localparam int GenFlipSig = 5;
+  localparam int GenFlipDigest = 6;
+  localparam int GenOffCurve = 7;
+  localparam int GenQRange = 8;
+  localparam int GenForgedR = 9;
+  localparam int GenInfinity = 10;
+  localparam int GenPEqQ = 11;
+  localparam int GenQEqG = 12;
+  localparam int GenQNegG = 13;
+  localparam int GenXGeN = 14;
+  localparam int GenForgedPN = 15;
+  localparam int GenPadded = 16;
+  localparam int GenZero = 17;
+  localparam int GenMax = 18;
+  localparam int GenSame = 19;
+  localparam int GenNegated = 20;
+  localparam int GenKinds = 21;
+endpackage

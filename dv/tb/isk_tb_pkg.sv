@@ -1,0 +1,944 @@
+// Top-level testbench classes
+package isk_tb_pkg;
+  import isk_model_pkg::*;
+
+  // Register map
+  localparam bit [11:0] RegId = 12'h000;
+  localparam bit [11:0] RegVersion = 12'h004;
+  localparam bit [11:0] RegBuild = 12'h008;
+  localparam bit [11:0] RegCtxState = 12'h010;
+  localparam bit [11:0] RegCtxBusy = 12'h014;
+  localparam bit [11:0] RegCtxInval = 12'h018;
+  localparam bit [11:0] RegCtxRefused = 12'h01C;
+  localparam bit [11:0] RegIrqStatus = 12'h020;
+  localparam bit [11:0] RingBase = 12'h100;
+  localparam bit [11:0] RingStride = 12'h040;
+  localparam bit [11:0] RingSqBaseLo = 12'h00;
+  localparam bit [11:0] RingSqBaseHi = 12'h04;
+  localparam bit [11:0] RingCqBaseLo = 12'h08;
+  localparam bit [11:0] RingCqBaseHi = 12'h0C;
+  localparam bit [11:0] RingSize = 12'h10;
+  localparam bit [11:0] RingCtrl = 12'h14;
+  localparam bit [11:0] RingProd = 12'h18;
+  localparam bit [11:0] RingFetch = 12'h1C;
+  localparam bit [11:0] RingComp = 12'h20;
+  localparam bit [11:0] RingStatus = 12'h24;
+  localparam bit [11:0] RingIrq = 12'h28;
+  localparam bit [11:0] RingIrqEn = 12'h2C;
+
+  localparam bit [31:0] IdValue = 32'h49534B50;
+  localparam bit [31:0] VersionValue = 32'h00010000;
+  localparam bit [31:0] BuildValue = 32'h10100800;
+  localparam int Rings = 8;
+  localparam int Contexts = 16;
+
+  // Opcodes
+  localparam int OpCtxLoad = 8'h01;
+  localparam int OpVerify = 8'h02;
+  localparam int OpKeyCheck = 8'h03;
+  localparam int OpDecompress = 8'h04;
+  localparam int OpFadd = 8'h10;
+  localparam int OpFsub = 8'h11;
+  localparam int OpFmul = 8'h12;
+  localparam int OpFsqr = 8'h13;
+  localparam int OpFinv = 8'h14;
+  localparam int OpFexp = 8'h15;
+  localparam int OpPadd = 8'h20;
+  localparam int OpPdbl = 8'h21;
+  localparam int OpPcheck = 8'h22;
+  localparam int OpPmul = 8'h23;
+  localparam int OpPmul2 = 8'h24;
+  localparam int OpSign = 8'h30;
+
+  // Status codes
+  localparam int StOk = 0;
+  localparam int StSigInvalid = 1;
+  localparam int StRange = 2;
+  localparam int StNotOnCurve = 3;
+  localparam int StNotSquare = 4;
+  localparam int StInfinity = 5;
+  localparam int StCtxInvalid = 6;
+  localparam int StCtxBusy = 7;
+  localparam int StCtxParam = 8;
+  localparam int StBadOpcode = 10;
+  localparam int StDescError = 11;
+  localparam int StBusError = 12;
+  localparam int StAborted = 13;
+
+  localparam int FlagModN = 1;
+  localparam int FlagYOdd = 2;
+
+  localparam bit [1:0] RespOkay = 2'b00;
+  localparam bit [1:0] RespSlverr = 2'b10;
+  localparam bit [1:0] RespDecerr = 2'b11;
+
+  localparam int ReadLimit = 8;
+  localparam int WriteLimit = 4;
+
+  typedef byte unsigned bytes_t[$];
+
+  // Test failure count, shared by every component
+  int errors = 0;
+
+  // Multiplier lane use, summed by the top module when the probe is built in
+  longint lane_busy_total = 0;
+  bit lane_probe = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("[%0t] ERROR %s", $time, msg);
+  endfunction
+
+  function automatic bytes_t hex_to_bytes(string hex);
+    bytes_t q;
+    for (int i = 0; i + 1 < hex.len(); i += 2) q.push_back(8'(hex.substr(i, i + 1).atohex()));
+    return q;
+  endfunction
+
+  function automatic string bytes_to_hex(bytes_t q);
+    string s = "";
+    foreach (q[i]) s = {s, $sformatf("%02x", q[i])};
+    return s;
+  endfunction
+
+  // Sparse host memory with error and hold windows
+  class isk_mem;
+    bit [7:0] bytes[bit [63:0]];
+    int unsigned beat_writes[bit [63:0]];
+
+    typedef struct {
+      bit [63:0] lo;
+      bit [63:0] hi;
+      bit [1:0]  resp;
+      bit        on_read;
+      bit        on_write;
+    } window_t;
+    window_t errors_at[$];
+    window_t holds[$];
+
+    function void write(bit [63:0] addr, bytes_t data);
+      foreach (data[i]) bytes[addr+i] = data[i];
+    endfunction
+
+    function bytes_t read(bit [63:0] addr, int len);
+      bytes_t q;
+      for (int i = 0; i < len; i++) q.push_back(bytes.exists(addr + i) ? bytes[addr+i] : 8'h00);
+      return q;
+    endfunction
+
+    function void fill(bit [63:0] addr, int len, byte unsigned value);
+      for (int i = 0; i < len; i++) bytes[addr+i] = value;
+    endfunction
+
+    function void add_error(bit [63:0] lo, int len, bit [1:0] resp, bit on_read, bit on_write);
+      errors_at.push_back('{lo, lo + len, resp, on_read, on_write});
+    endfunction
+
+    function void clear_errors();
+      errors_at.delete();
+    endfunction
+
+    function void add_hold(bit [63:0] lo, int len);
+      holds.push_back('{lo, lo + len, RespOkay, 1'b1, 1'b0});
+    endfunction
+
+    function void release_holds();
+      holds.delete();
+    endfunction
+
+    function bit [1:0] response(bit [63:0] lo, bit [63:0] hi, bit is_read);
+      foreach (errors_at[i])
+      if ((is_read ? errors_at[i].on_read : errors_at[i].on_write) && lo < errors_at[i].hi && errors_at[i].lo < hi)
+        return errors_at[i].resp;
+      return RespOkay;
+    endfunction
+
+    function bit held(bit [63:0] lo, bit [63:0] hi);
+      foreach (holds[i]) if (lo < holds[i].hi && holds[i].lo < hi) return 1;
+      return 0;
+    endfunction
+  endclass
+
+  // AXI4 slave over the host memory
+  class isk_axi_slave;
+    virtual isk_axi_if vif;
+    isk_mem mem;
+    int ready_percent = 70;
+    int valid_percent = 80;
+    int max_latency = 30;
+    longint cycle = 0;
+    int reads_out = 0;
+    int writes_out = 0;
+    int peak_reads = 0;
+    int peak_writes = 0;
+    bit trace = 0;
+
+    typedef struct {
+      bit [3:0]  id;
+      bit [63:0] addr;
+      int        len;
+      int        beat;
+      bit [1:0]  resp;
+      longint    ready_at;
+    } burst_t;
+    burst_t reads[$];
+    burst_t writes[$];
+    burst_t responses[$];
+    bit [127:0] wbeats_data[$];
+    bit [15:0] wbeats_strb[$];
+    bit wbeats_last[$];
+
+    function new(virtual isk_axi_if vif, isk_mem mem);
+      this.vif = vif;
+      this.mem = mem;
+    endfunction
+
+    function void set_speed(int ready_percent, int valid_percent, int max_latency);
+      this.ready_percent = ready_percent;
+      this.valid_percent = valid_percent;
+      this.max_latency   = max_latency;
+    endfunction
+
+    function bit chance(int percent);
+      return $urandom_range(99) < percent;
+    endfunction
+
+    function void check_burst(string kind, bit [63:0] addr, int len, bit [2:0] size,
+                              bit [1:0] burst);
+      bit [63:0] first = addr & ~64'hF;
+      bit [63:0] last = first + 16 * (len + 1) - 1;
+      if (size != 3'd4) fail($sformatf("%s size %0d at %h", kind, size, addr));
+      if (burst != 2'b01) fail($sformatf("%s burst type %0d at %h", kind, burst, addr));
+      if (first[63:12] != last[63:12])
+        fail($sformatf("%s burst at %h, %0d beats, crosses 4 KB", kind, addr, len + 1));
+    endfunction
+
+    function void reset_state();
+      reads.delete();
+      writes.delete();
+      responses.delete();
+      wbeats_data.delete();
+      wbeats_strb.delete();
+      wbeats_last.delete();
+      reads_out  = 0;
+      writes_out = 0;
+    endfunction
+
+    task run();
+      vif.arready <= 0;
+      vif.awready <= 0;
+      vif.wready  <= 0;
+      vif.rvalid  <= 0;
+      vif.bvalid  <= 0;
+      fork
+        clock_loop();
+        ar_loop();
+        r_loop();
+        aw_loop();
+        w_loop();
+        b_loop();
+      join_none
+    endtask
+
+    task clock_loop();
+      forever begin
+        @(posedge vif.clk);
+        cycle++;
+        if (!vif.rst_n) reset_state();
+      end
+    endtask
+
+    task ar_loop();
+      forever begin
+        @(posedge vif.clk);
+        if (vif.rst_n && vif.arvalid && vif.arready) begin
+          burst_t b;
+          check_burst("read", vif.araddr, vif.arlen, vif.arsize, vif.arburst);
+          b.id = vif.arid;
+          b.addr = vif.araddr;
+          b.len = vif.arlen;
+          b.beat = 0;
+          b.resp = RespOkay;
+          b.ready_at = cycle + $urandom_range(max_latency);
+          if (trace) $display("[%0d] AR id %0d addr %h len %0d", cycle, b.id, b.addr, b.len);
+          reads.push_back(b);
+          reads_out++;
+          if (reads_out > peak_reads) peak_reads = reads_out;
+          if (reads_out > ReadLimit) fail($sformatf("%0d reads outstanding", reads_out));
+        end
+        vif.arready <= vif.rst_n && chance(ready_percent);
+      end
+    endtask
+
+    // Pick a read whose latency has passed and which is the oldest of its ID
+    function int pick_read();
+      int candidates[$];
+      bit [15:0] seen = 0;
+      foreach (reads[i]) begin
+        if (!seen[reads[i].id] && reads[i].ready_at <= cycle && !mem.held(
+                reads[i].addr & ~64'hF, (reads[i].addr & ~64'hF) + 16 * (reads[i].len + 1)
+            ))
+          candidates.push_back(i);
+        seen[reads[i].id] = 1;
+      end
+      if (candidates.size() == 0) return -1;
+      return candidates[$urandom_range(candidates.size()-1)];
+    endfunction
+
+    task r_loop();
+      int current = -1;
+      forever begin
+        @(posedge vif.clk);
+        if (!vif.rst_n) begin
+          current = -1;
+          vif.rvalid <= 0;
+          continue;
+        end
+        if (vif.rvalid && vif.rready) begin
+          reads[current].beat++;
+          if (reads[current].beat > reads[current].len) begin
+            reads.delete(current);
+            reads_out--;
+          end
+          current = -1;
+        end
+        if (!(vif.rvalid && !vif.rready)) begin
+          vif.rvalid <= 0;
+          if (chance(valid_percent)) current = pick_read();
+          if (current >= 0) begin
+            bit [63:0] base = (reads[current].addr & ~64'hF) + 16 * reads[current].beat;
+            bytes_t data = mem.read(base, 16);
+            bit [127:0] word = 0;
+            foreach (data[i]) word[8*i+:8] = data[i];
+            vif.rid <= reads[current].id;
+            vif.rdata <= word;
+            vif.rresp <= reads[current].resp | mem.response(base, base + 16, 1);
+            vif.rlast <= reads[current].beat == reads[current].len;
+            vif.rvalid <= 1;
+          end
+        end
+      end
+    endtask
+
+    task aw_loop();
+      forever begin
+        @(posedge vif.clk);
+        if (vif.rst_n && vif.awvalid && vif.awready) begin
+          burst_t b;
+          check_burst("write", vif.awaddr, vif.awlen, vif.awsize, vif.awburst);
+          b.id = vif.awid;
+          b.addr = vif.awaddr;
+          b.len = vif.awlen;
+          b.beat = 0;
+          b.resp =
+              mem.response(vif.awaddr & ~64'hF, (vif.awaddr & ~64'hF) + 16 * (vif.awlen + 1), 0);
+          if (trace) $display("[%0d] AW id %0d addr %h len %0d", cycle, b.id, b.addr, b.len);
+          writes.push_back(b);
+          writes_out++;
+          if (writes_out > peak_writes) peak_writes = writes_out;
+          if (writes_out > WriteLimit) fail($sformatf("%0d writes outstanding", writes_out));
+        end
+        vif.awready <= vif.rst_n && chance(ready_percent);
+      end
+    endtask
+
+    // Apply W beats to the oldest address burst
+    function void apply_beats();
+      while (writes.size() > 0 && wbeats_data.size() > 0) begin
+        burst_t b = writes[0];
+        bit [63:0] base = (b.addr & ~64'hF) + 16 * b.beat;
+        bit last = wbeats_last.pop_front();
+        bit [127:0] data = wbeats_data.pop_front();
+        bit [15:0] strb = wbeats_strb.pop_front();
+        if (b.resp == RespOkay) begin
+          for (int i = 0; i < 16; i++) if (strb[i]) mem.bytes[base+i] = data[8*i+:8];
+          if (strb != 0)
+            mem.beat_writes[base] = mem.beat_writes.exists(base) ? mem.beat_writes[base] + 1 : 1;
+        end
+        if (last != (b.beat == b.len))
+          fail($sformatf(
+               "wlast %0d on beat %0d of a %0d-beat burst at %h", last, b.beat, b.len + 1, b.addr));
+        writes[0].beat++;
+        if (last) begin
+          b.ready_at = cycle + $urandom_range(max_latency / 2);
+          responses.push_back(b);
+          void'(writes.pop_front());
+        end
+      end
+    endfunction
+
+    task w_loop();
+      forever begin
+        @(posedge vif.clk);
+        if (vif.rst_n && vif.wvalid && vif.wready) begin
+          wbeats_data.push_back(vif.wdata);
+          wbeats_strb.push_back(vif.wstrb);
+          wbeats_last.push_back(vif.wlast);
+        end
+        apply_beats();
+        vif.wready <= vif.rst_n && chance(ready_percent);
+      end
+    endtask
+
+    task b_loop();
+      int current = -1;
+      forever begin
+        @(posedge vif.clk);
+        if (!vif.rst_n) begin
+          current = -1;
+          vif.bvalid <= 0;
+          continue;
+        end
+        if (vif.bvalid && vif.bready) begin
+          responses.delete(current);
+          writes_out--;
+          current = -1;
+        end
+        if (!(vif.bvalid && !vif.bready)) begin
+          int candidates[$];
+          bit [15:0] seen = 0;
+          vif.bvalid <= 0;
+          foreach (responses[i]) begin
+            if (!seen[responses[i].id] && responses[i].ready_at <= cycle) candidates.push_back(i);
+            seen[responses[i].id] = 1;
+          end
+          if (candidates.size() > 0 && chance(valid_percent)) begin
+            current = candidates[$urandom_range(candidates.size()-1)];
+            vif.bid <= responses[current].id;
+            vif.bresp <= responses[current].resp;
+            vif.bvalid <= 1;
+          end
+        end
+      end
+    endtask
+  endclass
+
+  // AXI4-Lite master
+  class isk_axil_driver;
+    virtual isk_axil_if vif;
+    semaphore lock;
+    int max_gap = 3;
+
+    function new(virtual isk_axil_if vif);
+      this.vif = vif;
+      lock = new(1);
+    endfunction
+
+    task idle();
+      vif.awvalid <= 0;
+      vif.wvalid  <= 0;
+      vif.arvalid <= 0;
+      vif.bready  <= 0;
+      vif.rready  <= 0;
+    endtask
+
+    task write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+      lock.get();
+      fork
+        begin
+          repeat ($urandom_range(max_gap)) @(posedge vif.clk);
+          vif.awaddr  <= addr;
+          vif.awvalid <= 1;
+          do @(posedge vif.clk); while (!vif.awready);
+          vif.awvalid <= 0;
+        end
+        begin
+          repeat ($urandom_range(max_gap)) @(posedge vif.clk);
+          vif.wdata  <= data;
+          vif.wstrb  <= strb;
+          vif.wvalid <= 1;
+          do @(posedge vif.clk); while (!vif.wready);
+          vif.wvalid <= 0;
+        end
+      join
+      vif.bready <= 1;
+      do @(posedge vif.clk); while (!vif.bvalid);
+      if (vif.bresp != RespOkay) fail($sformatf("s_axil write %h response %0d", addr, vif.bresp));
+      vif.bready <= 0;
+      lock.put();
+    endtask
+
+    task read(bit [11:0] addr, output bit [31:0] data);
+      lock.get();
+      repeat ($urandom_range(max_gap)) @(posedge vif.clk);
+      vif.araddr  <= addr;
+      vif.arvalid <= 1;
+      do @(posedge vif.clk); while (!vif.arready);
+      vif.arvalid <= 0;
+      vif.rready  <= 1;
+      do @(posedge vif.clk); while (!vif.rvalid);
+      data = vif.rdata;
+      if (vif.rresp != RespOkay) fail($sformatf("s_axil read %h response %0d", addr, vif.rresp));
+      vif.rready <= 0;
+      lock.put();
+    endtask
+
+    task expect_reg(bit [11:0] addr, bit [31:0] value, string what, bit [31:0] mask = '1);
+      bit [31:0] data;
+      read(addr, data);
+      if ((data & mask) !== (value & mask))
+        fail($sformatf("%s at %h: read %h, expected %h (mask %h)", what, addr, data, value, mask));
+    endtask
+  endclass
+
+  // One descriptor with its prediction
+  class isk_job;
+    rand bit [7:0] opcode;
+    rand bit [3:0] ctx;
+    rand bit [7:0] flags;
+    rand int kind;
+    rand int digest_len;
+    bit [63:0] tag;
+    string operand[4];
+    bit [63:0] operand_addr[4];
+    bit [63:0] result_addr;
+    int result_len;
+    int ring;
+    bit [12:0] index;
+
+    // Outcomes the scoreboard accepts, and the result bytes for OK
+    bit [15:0] allowed;
+    string ok_results[$];
+    int load_handle = -1;
+    int phase_status[$];
+    string phase_result[$];
+    bit skip_record;
+    bit check_untouched = 1;
+
+    constraint legal_c {
+      kind inside {[0 : GenKinds - 1]};
+      digest_len inside {[0 : 80]};
+      flags inside {[0 : 3]};
+    }
+
+    function string describe();
+      return $sformatf(
+          "ring %0d index %0d wrap %0d opcode %02h ctx %0d flags %0d tag %h",
+          ring,
+          index[11:0],
+          index[12],
+          opcode,
+          ctx,
+          flags,
+          tag
+      );
+    endfunction
+
+    // Descriptor image, little-endian fields
+    function bytes_t image();
+      bytes_t q;
+      bit [511:0] d = 0;
+      d[7:0]   = opcode;
+      d[11:8]  = ctx;
+      d[31:24] = flags;
+      for (int k = 0; k < 4; k++) begin
+        d[32+16*k+:16]  = 16'(operand[k].len() / 2);
+        d[192+64*k+:64] = operand_addr[k];
+      end
+      d[191:128] = tag;
+      d[511:448] = result_addr;
+      for (int i = 0; i < 64; i++) q.push_back(d[8*i+:8]);
+      return q;
+    endfunction
+  endclass
+
+  // Host-side ring state, scoreboard and completion checking
+  class isk_ring;
+    int number;
+    bit [63:0] sq_base;
+    bit [63:0] cq_base;
+    int size;
+    bit [12:0] prod;
+    bit [12:0] comp;
+    isk_job pending[$];
+    int completed = 0;
+    int phase = 0;
+    bit abort_tail = 0;
+    bit aborted_seen = 0;
+
+    function new(int number);
+      this.number = number;
+    endfunction
+
+    function bit [12:0] next(bit [12:0] index);
+      if (index[11:0] == 12'(size - 1)) return {~index[12], 12'd0};
+      return index + 1;
+    endfunction
+
+    function bit [11:0] reg_addr(bit [11:0] offset);
+      return RingBase + RingStride * number + offset;
+    endfunction
+
+    function int outstanding();
+      return pending.size();
+    endfunction
+  endclass
+
+  // Engine environment: memory, buses, rings and the model's view of the contexts
+  class isk_env;
+    virtual isk_axi_if axi_vif;
+    virtual isk_axil_if axil_vif;
+    isk_mem mem;
+    isk_axi_slave slave;
+    isk_axil_driver axil;
+    isk_ring rings[Rings];
+    int ctx_handle[Contexts];
+    bit [63:0] heap_next;
+    bit [63:0] heap_end;
+    longint last_progress;
+    longint hang_cycles = 400000;
+    int jobs_checked = 0;
+    bit use_irq = 0;
+    int tag_next = 1;
+
+    function new(virtual isk_axi_if axi_vif, virtual isk_axil_if axil_vif);
+      this.axi_vif = axi_vif;
+      this.axil_vif = axil_vif;
+      mem = new();
+      slave = new(axi_vif, mem);
+      axil = new(axil_vif);
+      foreach (rings[r]) rings[r] = new(r);
+      foreach (ctx_handle[k]) ctx_handle[k] = -1;
+      heap_next = 64'h0000_0001_0000_0000;
+      heap_end  = 64'h0000_0001_4000_0000;
+    endfunction
+
+    function longint cycle();
+      return slave.cycle;
+    endfunction
+
+    // Allocate host memory at a random byte offset
+    function bit [63:0] alloc(int len, int align = 1);
+      bit [63:0] addr = heap_next + $urandom_range(31);
+      addr = (addr + align - 1) & ~64'(align - 1);
+      heap_next = addr + len + 32;
+      if (heap_next > heap_end) heap_next = 64'h0000_0001_0000_0000;
+      return addr;
+    endfunction
+
+    // Set up ring r stopped, with random bases, and enable it
+    task setup_ring(int r, int size, bit level = 0, int weight = 1, int inflight = 16,
+                    bit enable = 1);
+      isk_ring ring = rings[r];
+      bit [31:0] ctrl;
+      ring.size = size;
+      ring.sq_base = alloc(64 * size, 64);
+      ring.cq_base = alloc(16 * size, 16);
+      if ($urandom_range(3) == 0) begin
+        // Place the queues just below a 4 KB line to draw split bursts
+        ring.sq_base = alloc(64 * size + 4096, 4096) + 4096 -
+            64 * $urandom_range(1, size > 4 ? 4 : size);
+        ring.cq_base = alloc(16 * size + 4096, 4096) + 4096 -
+            16 * $urandom_range(1, size > 8 ? 8 : size);
+        heap_next = ring.cq_base + 16 * size + 64;
+      end
+      ring.prod = 0;
+      ring.comp = 0;
+      ring.pending.delete();
+      axil.write(ring.reg_addr(RingSqBaseLo), ring.sq_base[31:0]);
+      axil.write(ring.reg_addr(RingSqBaseHi), ring.sq_base[63:32]);
+      axil.write(ring.reg_addr(RingCqBaseLo), ring.cq_base[31:0]);
+      axil.write(ring.reg_addr(RingCqBaseHi), ring.cq_base[63:32]);
+      axil.write(ring.reg_addr(RingSize), size);
+      axil.write(ring.reg_addr(RingIrqEn), 32'h3);
+      ctrl = {16'd0, 4'(inflight - 1), 4'(weight - 1), 3'd0, level, 3'd0, enable};
+      axil.write(ring.reg_addr(RingCtrl), ctrl);
+    endtask
+
+    task set_ctrl(int r, bit enable, bit level = 0, int weight = 1, int inflight = 16);
+      axil.write(rings[r].reg_addr(RingCtrl), {
+                 16'd0, 4'(inflight - 1), 4'(weight - 1), 3'd0, level, 3'd0, enable});
+    endtask
+
+    // Build a job from model-generated operands
+    function isk_job make_job(int handle, int opcode, int ctx, int flags = 0, int kind = GenValid,
+                              int digest_len = 32);
+      isk_job job = new();
+      job.opcode = opcode;
+      job.ctx = ctx;
+      job.flags = flags;
+      job.kind = kind;
+      job.digest_len = digest_len;
+      if (handle >= 0) begin
+        isk_model_gen(handle, opcode, flags, kind, digest_len);
+        for (int k = 0; k < 4; k++) job.operand[k] = isk_model_operand(k);
+      end else begin
+        for (int k = 0; k < 4; k++) job.operand[k] = "";
+      end
+      return job;
+    endfunction
+
+    // Predict against the context state as seen in ring order
+    function void predict(isk_job job);
+      int st = isk_model_predict(
+          ctx_handle[job.ctx],
+          job.opcode,
+          job.flags,
+          job.operand[0],
+          job.operand[1],
+          job.operand[2],
+          job.operand[3]
+      );
+      job.allowed = 16'(1) << st;
+      job.ok_results.delete();
+      job.phase_status = '{st};
+      job.phase_result = '{isk_model_result()};
+      if (st == StOk) job.ok_results.push_back(isk_model_result());
+      if (job.opcode == OpCtxLoad) begin
+        job.load_handle = isk_model_load_handle();
+        ctx_handle[job.ctx] = job.load_handle;
+      end
+    endfunction
+
+    // Add an alternative outcome predicted on another context state
+    function void predict_also(isk_job job, int handle);
+      int st = isk_model_predict(
+          handle,
+          job.opcode,
+          job.flags,
+          job.operand[0],
+          job.operand[1],
+          job.operand[2],
+          job.operand[3]
+      );
+      job.allowed |= 16'(1) << st;
+      job.phase_status.push_back(st);
+      job.phase_result.push_back(isk_model_result());
+      if (st == StOk) job.ok_results.push_back(isk_model_result());
+    endfunction
+
+    function int result_bytes(isk_job job);
+      int handle = ctx_handle[job.ctx];
+      int pbytes, nbytes;
+      if (handle < 0) return 0;
+      pbytes = (isk_model_curve_bits(handle, 0) + 7) / 8;
+      nbytes = (isk_model_curve_bits(handle, 1) + 7) / 8;
+      case (job.opcode)
+        OpFadd, OpFsub, OpFmul, OpFsqr, OpFinv, OpFexp:
+        return (job.flags & FlagModN) ? nbytes : pbytes;
+        OpPadd, OpPdbl, OpPmul, OpPmul2, OpDecompress: return 2 * pbytes;
+        default: return 0;
+      endcase
+    endfunction
+
+    // Place operands and result buffer in host memory
+    function void place(isk_job job);
+      for (int k = 0; k < 4; k++) begin
+        bytes_t data = hex_to_bytes(job.operand[k]);
+        job.operand_addr[k] = data.size() > 0 ? alloc(data.size()) : 64'(64'h0BAD_0000 + k);
+        mem.write(job.operand_addr[k], data);
+      end
+      job.result_len = 0;
+      foreach (job.ok_results[i])
+      if (job.ok_results[i].len() / 2 > job.result_len)
+        job.result_len = job.ok_results[i].len() / 2;
+      if (job.result_len == 0) job.result_len = 132;
+      job.result_addr = alloc(job.result_len + 32) + 16;
+      mem.fill(job.result_addr - 16, job.result_len + 32, 8'hA5);
+    endfunction
+
+    // Write descriptors at PROD and bump PROD
+    task submit(int r, isk_job jobs[$], bit bump = 1);
+      isk_ring ring = rings[r];
+      foreach (jobs[i]) begin
+        isk_job job = jobs[i];
+        bit [63:0] slot;
+        while (ring.pending.size() >= ring.size) @(posedge axi_vif.clk);
+        job.ring  = r;
+        job.index = ring.prod;
+        if (job.tag == 0) job.tag = {32'(r), 32'(tag_next++)};
+        if (job.allowed == 0) predict(job);
+        place(job);
+        slot = ring.sq_base + 64 * ring.prod[11:0];
+        mem.write(slot, job.image());
+        mem.fill(ring.cq_base + 16 * ring.prod[11:0], 16, 8'hEE);
+        mem.beat_writes[ring.cq_base+16*ring.prod[11:0]] = 0;
+        ring.pending.push_back(job);
+        ring.prod = ring.next(ring.prod);
+        if (bump && (i == jobs.size() - 1 || $urandom_range(3) == 0))
+          axil.write(ring.reg_addr(RingProd), 32'(ring.prod));
+      end
+      if (!bump) return;
+      axil.write(ring.reg_addr(RingProd), 32'(ring.prod));
+    endtask
+
+    // Check one completion record against the oldest pending job
+    function void check_record(int r);
+      isk_ring ring = rings[r];
+      isk_job job = ring.pending.pop_front();
+      bit [63:0] slot = ring.cq_base + 16 * ring.comp[11:0];
+      bytes_t rec = mem.read(slot, 16);
+      bit [63:0] tag = 0;
+      int st = rec[8];
+      int writes = mem.beat_writes.exists(slot) ? mem.beat_writes[slot] : 0;
+      for (int i = 0; i < 8; i++) tag[8*i+:8] = rec[i];
+      jobs_checked++;
+      last_progress = cycle();
+      ring.completed++;
+      if (job.skip_record) begin
+        ring.comp = ring.next(ring.comp);
+        return;
+      end
+      if (writes != 1) fail($sformatf("record of %s written %0d times", job.describe(), writes));
+      if (!job.allowed[st])
+        fail($sformatf("%s: status %0d, expected mask %h", job.describe(), st, job.allowed));
+      if (st == StDescError) begin
+        if (tag != 0 || rec[9] != 0)
+          fail($sformatf("%s: DESC_ERROR record tag %h opcode %02h", job.describe(), tag, rec[9]));
+      end else begin
+        if (tag != job.tag) fail($sformatf("%s: record tag %h", job.describe(), tag));
+        if (rec[9] != job.opcode) fail($sformatf("%s: record opcode %02h", job.describe(), rec[9]));
+      end
+      if ({rec[11], rec[10]} != 16'(job.index))
+        fail($sformatf("%s: record index %h", job.describe(), {rec[11], rec[10]}));
+      if ({rec[15], rec[14], rec[13], rec[12]} != 0)
+        fail($sformatf("%s: record bytes 12..15 nonzero", job.describe()));
+
+      // Outcomes under a context reload go old curve, then CTX_INVALID, then new curve
+      if (job.phase_status.size() > 1) begin
+        int found = -1;
+        for (int p = ring.phase; p < job.phase_status.size() && found < 0; p++)
+        if (job.phase_status[p] == st && (st != StOk || bytes_to_hex(
+                mem.read(job.result_addr, job.phase_result[p].len() / 2)
+            ) == job.phase_result[p]))
+          found = p;
+        if (found < 0)
+          fail($sformatf(
+               "%s: status %0d fits no context state from phase %0d on",
+               job.describe(),
+               st,
+               ring.phase
+               ));
+        else ring.phase = found;
+      end
+
+      // Once one record of an aborted ring says ABORTED, every later accepted one does
+      if (ring.abort_tail) begin
+        if (ring.aborted_seen && st != StAborted)
+          fail($sformatf("%s: status %0d after an ABORTED record", job.describe(), st));
+        if (st == StAborted) ring.aborted_seen = 1;
+      end else ring.aborted_seen = 0;
+
+      // Compare result bytes and the guard bytes around them
+      begin
+        bytes_t below = mem.read(job.result_addr - 16, 16);
+        bytes_t after;
+        string seen;
+        bit match = 0;
+        foreach (below[i])
+        if (below[i] != 8'hA5) fail($sformatf("%s: write below the result", job.describe()));
+        if (st == StOk && job.ok_results.size() > 0 && job.ok_results[0].len() > 0) begin
+          seen = bytes_to_hex(mem.read(job.result_addr, job.ok_results[0].len() / 2));
+          foreach (job.ok_results[i]) if (seen == job.ok_results[i]) match = 1;
+          if (!match)
+            fail($sformatf("%s: result %s, expected %s", job.describe(), seen, job.ok_results[0]));
+          after = mem.read(job.result_addr + job.ok_results[0].len() / 2, 16);
+          foreach (after[i])
+          if (after[i] != 8'hA5) fail($sformatf("%s: write past the result", job.describe()));
+        end else if (st != StOk && st != StBusError && st != StAborted && job.check_untouched) begin
+          after = mem.read(job.result_addr, job.result_len);
+          foreach (after[i])
+          if (after[i] != 8'hA5) begin
+            fail($sformatf("%s: status %0d but result bytes written", job.describe(), st));
+            break;
+          end
+        end
+      end
+      ring.comp = ring.next(ring.comp);
+    endfunction
+
+    // Read COMP and check every record it passed
+    task collect(int r);
+      isk_ring ring = rings[r];
+      bit [31:0] comp;
+      axil.read(ring.reg_addr(RingComp), comp);
+      while (ring.comp != comp[12:0]) begin
+        if (ring.pending.size() == 0) begin
+          fail($sformatf("ring %0d COMP %h passed %h with nothing pending", r, comp[12:0], ring.comp
+               ));
+          ring.comp = comp[12:0];
+          break;
+        end
+        check_record(r);
+      end
+    endtask
+
+    // Wait until every pending job of the given rings has completed
+    task drain(bit [Rings-1:0] mask = '1, longint limit = 0);
+      bit busy = 1;
+      last_progress = cycle();
+      if (limit == 0) limit = hang_cycles;
+      while (busy) begin
+        busy = 0;
+        if (use_irq) begin
+          // Guard the wait so that disable fork stops only its own two branches
+          fork
+            begin
+              fork
+                @(posedge axi_vif.clk iff (axi_vif.irq & mask) != 0);
+                repeat (2000) @(posedge axi_vif.clk);
+              join_any
+              disable fork;
+            end
+          join
+        end else begin
+          repeat ($urandom_range(20, 200)) @(posedge axi_vif.clk);
+        end
+        for (int r = 0; r < Rings; r++) begin
+          if (!mask[r] || rings[r].pending.size() == 0) continue;
+          if (use_irq) axil.write(rings[r].reg_addr(RingIrq), 32'h1);
+          collect(r);
+          if (rings[r].pending.size() > 0) busy = 1;
+        end
+        if (busy && cycle() - last_progress > limit) begin
+          report_rings();
+          foreach (rings[r])
+          if (rings[r].pending.size() > 0)
+            fail($sformatf(
+                 "hang: ring %0d has %0d jobs pending, oldest %s",
+                 r,
+                 rings[r].pending.size(),
+                 rings[r].pending[0].describe()
+                 ));
+          break;
+        end
+      end
+    endtask
+
+    // Print ring and context registers
+    task report_rings();
+      bit [31:0] value;
+      axil.read(RegCtxState, value);
+      $display("  CTX_STATE %h", value);
+      axil.read(RegCtxBusy, value);
+      $display("  CTX_BUSY %h", value);
+      foreach (rings[r]) begin
+        bit [31:0] fetch, comp, status;
+        if (rings[r].pending.size() == 0) continue;
+        axil.read(rings[r].reg_addr(RingFetch), fetch);
+        axil.read(rings[r].reg_addr(RingComp), comp);
+        axil.read(rings[r].reg_addr(RingStatus), status);
+        $display("  ring %0d PROD %h FETCH %h COMP %h STATUS %h", r, rings[r].prod, fetch, comp,
+                 status);
+      end
+    endtask
+
+    // Flush expectations without checking, after a reset
+    function void forget();
+      foreach (rings[r]) begin
+        rings[r].pending.delete();
+        rings[r].prod = 0;
+        rings[r].comp = 0;
+      end
+      foreach (ctx_handle[k]) ctx_handle[k] = -1;
+    endfunction
+
+    // Load a named curve into a context through ring r and check it
+    task load_curve(int r, int ctx, int handle);
+      isk_job q[$];
+      q.push_back(make_job(handle, OpCtxLoad, ctx));
+      submit(r, q);
+      drain(1 << r);
+    endtask
+  endclass
+endpackage

@@ -1,0 +1,841 @@
+// Top-level tests
+package isk_tests_pkg;
+  import isk_model_pkg::*;
+  import isk_tb_pkg::*;
+
+  class isk_tests;
+    isk_env env;
+    virtual isk_axi_if axi_vif;
+    virtual isk_axil_if axil_vif;
+    int secp256k1;
+    int p256;
+    int lane_probe_cycles;
+
+    function new(isk_env env);
+      this.env = env;
+      axi_vif = env.axi_vif;
+      axil_vif = env.axil_vif;
+      secp256k1 = isk_model_curve_named(isk_model_curve_index("secp256k1"));
+      p256 = isk_model_curve_named(isk_model_curve_index("prime256v1"));
+    endfunction
+
+    function int named(string name);
+      int idx = isk_model_curve_index(name);
+      if (idx < 0) begin
+        fail($sformatf("OpenSSL has no curve %s", name));
+        return secp256k1;
+      end
+      return isk_model_curve_named(idx);
+    endfunction
+
+    // Hold reset for some cycles and release it on a clock edge
+    task reset(int cycles = 8);
+      axi_vif.rst_n <= 0;
+      env.axil.idle();
+      repeat (cycles) @(posedge axi_vif.clk);
+      axi_vif.rst_n <= 1;
+      env.forget();
+    endtask
+
+    // Access a register in the first cycle after reset
+    task first_cycle_access();
+      bit [31:0] data;
+      axi_vif.rst_n <= 0;
+      axil_vif.arvalid <= 0;
+      axil_vif.awvalid <= 0;
+      axil_vif.wvalid <= 0;
+      repeat (4) @(posedge axi_vif.clk);
+      axi_vif.rst_n <= 1;
+      axil_vif.araddr <= RegId;
+      axil_vif.arvalid <= 1;
+      @(posedge axi_vif.clk);
+
+      // Take the address at the edge that samples rst_n high or at the next one
+      if (!axil_vif.arready) begin
+        @(posedge axi_vif.clk);
+        if (!axil_vif.arready) fail("read address not accepted in the first cycle after reset");
+      end
+      while (!axil_vif.arready) @(posedge axi_vif.clk);
+      axil_vif.arvalid <= 0;
+      axil_vif.rready  <= 1;
+      do @(posedge axi_vif.clk); while (!axil_vif.rvalid);
+      data = axil_vif.rdata;
+      axil_vif.rready <= 0;
+      if (data != IdValue) fail($sformatf("ID read %h in the first access after reset", data));
+      env.forget();
+
+      // Repeat with a write in the first cycle
+      axi_vif.rst_n <= 0;
+      repeat (4) @(posedge axi_vif.clk);
+      axi_vif.rst_n <= 1;
+      axil_vif.awaddr <= RingBase + RingIrqEn;
+      axil_vif.awvalid <= 1;
+      axil_vif.wdata <= 32'h3;
+      axil_vif.wstrb <= 4'hF;
+      axil_vif.wvalid <= 1;
+      @(posedge axi_vif.clk);
+      if (!axil_vif.awready || !axil_vif.wready) begin
+        if (axil_vif.awready) axil_vif.awvalid <= 0;
+        if (axil_vif.wready) axil_vif.wvalid <= 0;
+        @(posedge axi_vif.clk);
+        if (!(axil_vif.awready || !axil_vif.awvalid) || !(axil_vif.wready || !axil_vif.wvalid))
+          fail("write not accepted in the first cycle after reset");
+      end
+      while (axil_vif.awvalid || axil_vif.wvalid) begin
+        if (axil_vif.awready) axil_vif.awvalid <= 0;
+        if (axil_vif.wready) axil_vif.wvalid <= 0;
+        @(posedge axi_vif.clk);
+      end
+      axil_vif.bready <= 1;
+      do @(posedge axi_vif.clk); while (!axil_vif.bvalid);
+      axil_vif.bready <= 0;
+      env.axil.expect_reg(RingBase + RingIrqEn, 32'h3, "IRQ_EN written in the first cycle");
+    endtask
+
+    task check_reset_values();
+      env.axil.expect_reg(RegId, IdValue, "ID");
+      env.axil.expect_reg(RegVersion, VersionValue, "VERSION");
+      env.axil.expect_reg(RegBuild, BuildValue, "BUILD");
+      env.axil.expect_reg(RegCtxState, 0, "CTX_STATE");
+      env.axil.expect_reg(RegCtxBusy, 0, "CTX_BUSY");
+      env.axil.expect_reg(RegCtxRefused, 0, "CTX_REFUSED");
+      env.axil.expect_reg(RegIrqStatus, 0, "IRQ_STATUS");
+      for (int r = 0; r < Rings; r++)
+        for (int offset = 0; offset < 'h40; offset += 4) begin
+          bit [11:0] addr = RingBase + RingStride * r + offset;
+          env.axil.expect_reg(addr, offset == RingSize ? 2 : 0, $sformatf(
+                              "ring %0d register %02h", r, offset));
+        end
+      if (axi_vif.irq != 0) fail($sformatf("irq %h after reset", axi_vif.irq));
+    endtask
+
+    // Register reset values
+    task test_reg_reset();
+      $display("checking reset values");
+      check_reset_values();
+      $display("checking reserved and unmapped offsets");
+      env.axil.expect_reg(12'h00C, 0, "unmapped offset");
+      for (int addr = 'h24; addr < 'h100; addr += 4)
+        env.axil.expect_reg(12'(addr), 0, "reserved offset");
+      for (int addr = 'h300; addr < 'h1000; addr += 'h44)
+        env.axil.expect_reg(12'(addr), 0, "unmapped offset");
+      env.axil.write(12'hFFC, 32'hFFFF_FFFF);
+      env.axil.expect_reg(12'hFFC, 0, "unmapped offset after a write");
+    endtask
+
+    // Register access rules
+    task test_reg_access();
+      isk_ring ring = env.rings[3];
+      $display("checking base registers and strobes");
+      env.axil.write(ring.reg_addr(RingSqBaseLo), 32'hFFFF_FFFF);
+      env.axil.expect_reg(ring.reg_addr(RingSqBaseLo), 32'hFFFF_FFC0, "SQ_BASE_LO low bits");
+      env.axil.write(ring.reg_addr(RingCqBaseLo), 32'hFFFF_FFFF);
+      env.axil.expect_reg(ring.reg_addr(RingCqBaseLo), 32'hFFFF_FFF0, "CQ_BASE_LO low bits");
+      env.axil.write(ring.reg_addr(RingSqBaseHi), 32'h1234_5678);
+      env.axil.write(ring.reg_addr(RingSqBaseHi), 32'hAB00_0000, 4'b1000);
+      env.axil.expect_reg(ring.reg_addr(RingSqBaseHi), 32'hAB34_5678, "SQ_BASE_HI byte strobe");
+      env.axil.write(ring.reg_addr(RingCqBaseHi), 32'h0000_00CD, 4'b0001);
+      env.axil.expect_reg(ring.reg_addr(RingCqBaseHi), 32'h0000_00CD, "CQ_BASE_HI byte strobe");
+
+      $display("checking SIZE clamping");
+      env.axil.write(ring.reg_addr(RingSize), 1);
+      env.axil.expect_reg(ring.reg_addr(RingSize), 2, "SIZE below 2");
+      env.axil.write(ring.reg_addr(RingSize), 5000);
+      env.axil.expect_reg(ring.reg_addr(RingSize), 4096, "SIZE above 4096", 32'h1FFF);
+      env.axil.write(ring.reg_addr(RingSize), 100);
+      env.axil.expect_reg(ring.reg_addr(RingSize), 100, "SIZE 100", 32'h1FFF);
+
+      $display("checking CTRL, IRQ_EN and read-only registers");
+      env.axil.write(ring.reg_addr(RingCtrl), 32'h0000_5310);
+      env.axil.expect_reg(ring.reg_addr(RingCtrl), 32'h0000_5310, "CTRL level, weight, limit",
+                          32'h0000_FF13);
+      env.axil.write(ring.reg_addr(RingCtrl), 32'h0000_0002);
+      env.axil.expect_reg(ring.reg_addr(RingCtrl), 0, "CTRL after ABORT of an idle ring", 32'h3);
+      env.axil.write(ring.reg_addr(RingIrqEn), 32'h3);
+      env.axil.expect_reg(ring.reg_addr(RingIrqEn), 32'h3, "IRQ_EN");
+      env.axil.write(ring.reg_addr(RingFetch), 32'h5);
+      env.axil.expect_reg(ring.reg_addr(RingFetch), 0, "FETCH is read-only");
+      env.axil.write(ring.reg_addr(RingComp), 32'h5);
+      env.axil.expect_reg(ring.reg_addr(RingComp), 0, "COMP is read-only");
+      env.axil.write(RegId, 0);
+      env.axil.expect_reg(RegId, IdValue, "ID is read-only");
+      env.axil.write(RegCtxInval, 32'hFFFF);
+      env.axil.expect_reg(RegCtxRefused, 0, "CTX_REFUSED after invalidating idle contexts");
+      env.axil.write(ring.reg_addr(RingProd), 32'h0000_1003);
+      env.axil.expect_reg(ring.reg_addr(RingProd), 32'h0000_1003, "PROD");
+      env.axil.write(ring.reg_addr(RingSize), 64);
+      env.axil.expect_reg(ring.reg_addr(RingProd), 0, "PROD after a SIZE write");
+
+      $display("checking that a running ring keeps its bases");
+      env.setup_ring(2, 8);
+      env.axil.write(env.rings[2].reg_addr(RingSqBaseLo), 32'h0000_1000);
+      env.axil.expect_reg(env.rings[2].reg_addr(RingSqBaseLo), env.rings[2].sq_base[31:0],
+                          "SQ_BASE_LO written while running");
+      env.axil.write(env.rings[2].reg_addr(RingSize), 4);
+      env.axil.expect_reg(env.rings[2].reg_addr(RingSize), 8, "SIZE written while running",
+                          32'h1FFF);
+
+      $display("checking the first cycle after reset");
+      first_cycle_access();
+    endtask
+
+    task test_reset_first_cycle();
+      first_cycle_access();
+      reset();
+      check_reset_values();
+    endtask
+
+    // Read CTX_STATE of one context
+    task expect_ctx_state(int ctx, int state, string what);
+      bit [31:0] value;
+      env.axil.read(RegCtxState, value);
+      if (value[2*ctx+:2] != state)
+        fail($sformatf("%s: context %0d state %0d, expected %0d", what, ctx, value[2*ctx+:2], state
+             ));
+    endtask
+
+    // A valid verify and a key check on a loaded context
+    task use_context(int r, int ctx, int handle, int count = 1);
+      isk_job q[$];
+      for (int i = 0; i < count; i++)
+        q.push_back(env.make_job(handle, OpVerify, ctx, 0, GenValid, 32));
+      q.push_back(env.make_job(handle, OpKeyCheck, ctx));
+      env.submit(r, q);
+      env.drain(1 << r);
+    endtask
+
+    // CTX_LOAD of every named prime curve
+    task test_ctx_load();
+      int count = isk_model_curve_count();
+      env.setup_ring(0, 16);
+      for (int i = 0; i < 2; i++) begin
+        int handle = i == 0 ? secp256k1 : p256;
+        $display("loading %s", i == 0 ? "secp256k1" : "prime256v1");
+        env.load_curve(0, i, handle);
+        expect_ctx_state(i, 2, "after CTX_LOAD");
+        use_context(0, i, handle);
+      end
+      for (int idx = 0; idx < count; idx++) begin
+        int handle = isk_model_curve_named(idx);
+        int ctx = 2 + idx % 14;
+        $display("loading %s into context %0d (%0d bits)", isk_model_curve_name(idx), ctx,
+                 isk_model_curve_bits(handle, 0));
+        env.load_curve(0, ctx, handle);
+        expect_ctx_state(ctx, 2, isk_model_curve_name(idx));
+        use_context(0, ctx, handle);
+      end
+      $display("loading rejected parameters");
+      begin
+        isk_job q[$];
+        string generator;
+        isk_job job = env.make_job(p256, OpCtxLoad, 4);
+        job.operand[3] = "02";
+        q.push_back(job);
+        job = env.make_job(p256, OpCtxLoad, 5);
+        generator = job.operand[2];
+        generator.putc(generator.len() - 1, generator.getc(generator.len() - 1) == "0" ? "1" : "0");
+        job.operand[2] = generator;
+        q.push_back(job);
+        q.push_back(env.make_job(p256, OpVerify, 4));
+        q.push_back(env.make_job(p256, OpVerify, 5));
+        env.submit(0, q);
+        env.drain(1);
+        expect_ctx_state(4, 0, "after a rejected CTX_LOAD");
+      end
+    endtask
+
+    // Every verify class on a set of curves and digest lengths
+    task test_verify();
+      string curves[$] = '{
+          "secp256k1",
+          "prime256v1",
+          "secp160r1",
+          "secp521r1",
+          "secp384r1",
+          "brainpoolP320r1"
+      };
+      int kinds[$] = '{
+          GenValid,
+          GenRZero,
+          GenSZero,
+          GenREqN,
+          GenSGeN,
+          GenFlipSig,
+          GenFlipDigest,
+          GenOffCurve,
+          GenQRange,
+          GenForgedR,
+          GenForgedPN,
+          GenInfinity,
+          GenPEqQ,
+          GenQEqG,
+          GenQNegG,
+          GenPadded,
+          GenXGeN
+      };
+      int lengths[$] = '{20, 32, 48, 64, 65, 66, 80};
+      env.setup_ring(1, 64, 1, 2, 16);
+      foreach (curves[c]) begin
+        int handle = named(curves[c]);
+        isk_job q[$];
+        $display("verifying on %s", curves[c]);
+        env.load_curve(1, c, handle);
+        foreach (kinds[k])
+        q.push_back(env.make_job(
+                    handle, OpVerify, c, 0, kinds[k], lengths[$urandom_range(lengths.size()-1)]));
+        foreach (lengths[l])
+        q.push_back(env.make_job(handle, OpVerify, c, 0, GenValid, lengths[l]));
+        foreach (lengths[l])
+        q.push_back(env.make_job(handle, OpVerify, c, 0, GenFlipDigest, lengths[l]));
+        q.push_back(env.make_job(handle, OpKeyCheck, c, 0, GenOffCurve));
+        q.push_back(env.make_job(handle, OpKeyCheck, c, 0, GenQRange));
+        env.submit(1, q);
+        env.drain(1 << 1);
+      end
+    endtask
+
+    // Ordering across two rings at both levels
+    task test_ring_order();
+      isk_job q[$];
+      env.setup_ring(0, 8, 0, 3, 4);
+      env.setup_ring(5, 32, 1, 1, 16);
+      env.setup_ring(6, 16, 0, 2, 8);
+      env.load_curve(0, 0, secp256k1);
+      env.load_curve(5, 1, p256);
+      $display("queuing verifies on three rings");
+      for (int round = 0; round < 3; round++) begin
+        fork
+          begin
+            isk_job a[$];
+            for (int i = 0; i < 12; i++)
+            a.push_back(env.make_job(secp256k1, OpVerify, 0, 0, i % 5 == 0 ? GenFlipSig : GenValid
+                        ));
+            env.submit(0, a);
+          end
+          begin
+            isk_job b[$];
+            for (int i = 0; i < 20; i++) b.push_back(env.make_job(p256, OpVerify, 1, 0, GenValid));
+            env.submit(5, b);
+          end
+          begin
+            isk_job c[$];
+            for (int i = 0; i < 10; i++) c.push_back(env.make_job(p256, OpFmul, 1, i & 1));
+            env.submit(6, c);
+          end
+        join
+        env.drain();
+      end
+    endtask
+
+    // CTX_LOAD fence on one ring
+    task test_ctx_fence();
+      isk_job q[$];
+      env.setup_ring(2, 64, 0, 1, 16);
+      env.load_curve(2, 3, secp256k1);
+      $display("16 verifies, a reload with P-256, then verifies on the new curve");
+      for (int i = 0; i < 16; i++) q.push_back(env.make_job(secp256k1, OpVerify, 3));
+      q.push_back(env.make_job(p256, OpCtxLoad, 3));
+      q.push_back(env.make_job(p256, OpVerify, 3));
+      for (int i = 0; i < 8; i++) q.push_back(env.make_job(p256, OpVerify, 3));
+      q.push_back(env.make_job(secp256k1, OpCtxLoad, 3));
+      q.push_back(env.make_job(secp256k1, OpVerify, 3));
+      q.push_back(env.make_job(secp256k1, OpCtxLoad, 7));
+      q.push_back(env.make_job(secp256k1, OpVerify, 7));
+      env.submit(2, q);
+      env.drain(1 << 2);
+    endtask
+
+    // Context reload from one ring under traffic on another
+    task test_ctx_reload_traffic();
+      isk_job q[$];
+      isk_job load;
+      int old_handle;
+      int new_handle;
+      bit [31:0] state;
+      env.setup_ring(0, 64, 0, 1, 16);
+      env.setup_ring(1, 8, 1, 1, 4);
+      env.load_curve(0, 5, secp256k1);
+      old_handle = env.ctx_handle[5];
+      for (int round = 0; round < 4; round++) begin
+        int target = round % 2 ? secp256k1 : p256;
+        $display("reload round %0d", round);
+        env.rings[0].phase = 0;
+        q.delete();
+        for (int i = 0; i < 24; i++) begin
+          isk_job job = env.make_job(round % 2 ? p256 : secp256k1, i % 3 ? OpVerify : OpFmul, 5);
+          env.predict(job);
+          env.predict_also(job, target);
+          env.predict_also(job, -1);
+          q.push_back(job);
+        end
+        load = env.make_job(target, OpCtxLoad, 5);
+        env.predict(load);
+        new_handle = load.load_handle;
+        load.allowed |= 16'(1) << StCtxBusy;
+        fork
+          env.submit(0, q);
+          begin
+            isk_job l[$];
+            repeat ($urandom_range(200, 3000)) @(posedge axi_vif.clk);
+            l.push_back(load);
+            env.submit(1, l);
+          end
+        join
+        env.drain(2'b11);
+
+        // Check the context against the load outcome
+        env.axil.read(RegCtxState, state);
+        begin
+          bytes_t rec = env.mem.read(
+              env.rings[1].cq_base + 16 * ((env.rings[1].comp[11:0] + env.rings[1].size - 1) % env.rings[1].size),
+              16
+          );
+          if (rec[8] == StCtxBusy) begin
+            $display("  reload refused with CTX_BUSY");
+            env.ctx_handle[5] = old_handle;
+            if (state[11:10] != 2) fail("context not VALID after a refused reload");
+          end else begin
+            $display("  reload status %0d", rec[8]);
+            env.ctx_handle[5] = rec[8] == StOk ? new_handle : -1;
+            old_handle = env.ctx_handle[5];
+          end
+        end
+        if (env.ctx_handle[5] < 0) begin
+          env.load_curve(1, 5, target);
+          old_handle = env.ctx_handle[5];
+        end
+        use_context(0, 5, env.ctx_handle[5]);
+      end
+    endtask
+
+    // Abort in mid-job, then traffic on another ring
+    task test_abort();
+      isk_job q[$];
+      isk_job held[$];
+      bit [31:0] value;
+      int p521 = named("secp521r1");
+      env.setup_ring(0, 32, 0, 1, 16);
+      env.setup_ring(1, 16, 0, 1, 16);
+      env.load_curve(0, 0, p521);
+      $display("aborting ring 0 with verifies running");
+      for (int i = 0; i < 24; i++) begin
+        isk_job job = env.make_job(p521, OpVerify, 0);
+        env.predict(job);
+        job.allowed |= 16'(1) << StAborted;
+        q.push_back(job);
+      end
+      env.submit(0, q);
+      repeat (3000) @(posedge axi_vif.clk);
+      abort_ring(0, held);
+      env.drain(1);
+      env.axil.expect_reg(env.rings[0].reg_addr(RingCtrl), 0, "ENABLE after abort", 32'h1);
+      env.axil.expect_reg(env.rings[0].reg_addr(RingStatus), 0, "STATUS after abort", 32'h1F03);
+
+      $display("traffic on ring 1");
+      use_context(1, 0, p521, 4);
+      $display("re-enabling ring 0 with %0d jobs not yet accepted", held.size());
+      restore(0, held);
+      env.set_ctrl(0, 1);
+      env.drain(1);
+      use_context(0, 0, p521, 2);
+      env.axil.read(RegCtxBusy, value);
+      if (value != 0) fail($sformatf("CTX_BUSY %h with nothing running", value));
+    endtask
+
+    // Abort ring r and hold back the jobs it had not accepted
+    task abort_ring(int r, ref isk_job held[$]);
+      bit [31:0] fetch;
+      isk_ring ring = env.rings[r];
+      env.axil.write(ring.reg_addr(RingCtrl), 32'h2);
+      env.axil.read(ring.reg_addr(RingFetch), fetch);
+      $display("  ring %0d FETCH %h at the abort", r, fetch[12:0]);
+      held.delete();
+      foreach (ring.pending[i])
+        if (ring.pending[i].index == fetch[12:0]) begin
+          while (ring.pending.size() > i) held.push_front(ring.pending.pop_back());
+          break;
+        end
+      foreach (held[i]) held[i].allowed &= ~(16'(1) << StAborted);
+      ring.abort_tail = 1;
+    endtask
+
+    // Put held jobs back after the aborted ones have drained
+    function void restore(int r, isk_job held[$]);
+      foreach (held[i]) env.rings[r].pending.push_back(held[i]);
+      env.rings[r].abort_tail = 0;
+    endfunction
+
+    // Abort while a descriptor read is held in the memory model
+    task test_abort_desc_read();
+      isk_job q[$];
+      isk_job held[$];
+      env.setup_ring(0, 8);
+      env.setup_ring(3, 8);
+      env.load_curve(3, 0, secp256k1);
+      env.set_ctrl(0, 0);
+      $display("holding the descriptor read of ring 0");
+      env.mem.add_hold(env.rings[0].sq_base, 64 * 8);
+      for (int i = 0; i < 3; i++) begin
+        isk_job job = env.make_job(secp256k1, OpVerify, 0);
+        env.predict(job);
+        job.allowed |= 16'(1) << StAborted;
+        q.push_back(job);
+      end
+      env.submit(0, q);
+      env.set_ctrl(0, 1);
+      repeat (200) @(posedge axi_vif.clk);
+      abort_ring(0, held);
+      repeat (100) @(posedge axi_vif.clk);
+      $display("releasing the held read");
+      env.mem.release_holds();
+      env.drain(1);
+      env.axil.expect_reg(env.rings[0].reg_addr(RingCtrl), 0, "ENABLE after abort", 32'h1);
+      $display("traffic on ring 3");
+      use_context(3, 0, secp256k1, 4);
+      restore(0, held);
+      env.set_ctrl(0, 1);
+      env.drain(1);
+      use_context(0, 0, secp256k1, 1);
+    endtask
+
+    // Descriptor read error
+    task test_desc_error();
+      isk_job q[$];
+      env.setup_ring(4, 8);
+      env.load_curve(4, 1, p256);
+      $display("descriptor read errors on entries 2 and 5");
+      for (int i = 0; i < 7; i++) q.push_back(env.make_job(p256, OpVerify, 1));
+      env.mem.add_error(env.rings[4].sq_base + 64 * ((env.rings[4].prod[11:0] + 2) % 8) + 8, 1,
+                        RespSlverr, 1, 0);
+      env.mem.add_error(env.rings[4].sq_base + 64 * ((env.rings[4].prod[11:0] + 5) % 8) + 40, 1,
+                        RespDecerr, 1, 0);
+      foreach (q[i]) env.predict(q[i]);
+      q[2].allowed = 16'(1) << StDescError;
+      q[5].allowed = 16'(1) << StDescError;
+      q[2].check_untouched = 0;
+      q[5].check_untouched = 0;
+      env.submit(4, q);
+      env.drain(1 << 4);
+      env.mem.clear_errors();
+      use_context(4, 1, p256, 2);
+    endtask
+
+    // Bus errors on an operand read, a result write and a record write
+    task test_bus_error();
+      isk_job q[$];
+      isk_job job;
+      bit [31:0] irq;
+      env.setup_ring(0, 16);
+      env.load_curve(0, 2, secp256k1);
+      $display("operand read error");
+      q.push_back(env.make_job(secp256k1, OpVerify, 2));
+      job = env.make_job(secp256k1, OpVerify, 2);
+      q.push_back(job);
+      q.push_back(env.make_job(secp256k1, OpVerify, 2));
+      env.submit(0, q, 0);
+      env.mem.add_error(job.operand_addr[1] + 3, 1, RespSlverr, 1, 0);
+      job.allowed = 16'(1) << StBusError;
+      env.axil.write(env.rings[0].reg_addr(RingProd), 32'(env.rings[0].prod));
+      env.drain(1);
+      env.mem.clear_errors();
+
+      $display("result write error");
+      q.delete();
+      job = env.make_job(secp256k1, OpPmul, 2);
+      q.push_back(env.make_job(secp256k1, OpFmul, 2));
+      q.push_back(job);
+      q.push_back(env.make_job(secp256k1, OpPdbl, 2));
+      env.submit(0, q, 0);
+      env.mem.add_error(job.result_addr + 5, 1, RespDecerr, 0, 1);
+      job.allowed = 16'(1) << StBusError;
+      env.axil.write(env.rings[0].reg_addr(RingProd), 32'(env.rings[0].prod));
+      env.drain(1);
+      env.mem.clear_errors();
+
+      $display("completion record write error");
+      q.delete();
+      job = env.make_job(secp256k1, OpVerify, 2);
+      job.skip_record = 1;
+      q.push_back(job);
+      q.push_back(env.make_job(secp256k1, OpVerify, 2));
+      env.axil.write(env.rings[0].reg_addr(RingIrq), 32'h3);
+      env.mem.add_error(env.rings[0].cq_base + 16 * env.rings[0].prod[11:0], 16, RespSlverr, 0, 1);
+      env.submit(0, q);
+      env.drain(1);
+      env.mem.clear_errors();
+      env.axil.read(env.rings[0].reg_addr(RingIrq), irq);
+      if (!irq[1]) fail("CPL_ERR not set after a failed record write");
+      if (!axi_vif.irq[0]) fail("irq[0] low with CPL_ERR set and enabled");
+      env.axil.write(env.rings[0].reg_addr(RingIrq), 32'h3);
+      env.axil.expect_reg(env.rings[0].reg_addr(RingIrq), 0, "IRQ after clearing", 32'h3);
+      use_context(0, 2, secp256k1, 2);
+    endtask
+
+    // A killed CTX_LOAD, then a reload and a verify
+    task test_ctx_load_killed();
+      isk_job q[$];
+      isk_job held[$];
+      isk_job load;
+      env.setup_ring(1, 16);
+      $display("bus error on G during CTX_LOAD");
+      load = env.make_job(p256, OpCtxLoad, 6);
+      q.push_back(load);
+      q.push_back(env.make_job(p256, OpVerify, 6));
+      env.submit(1, q, 0);
+      env.mem.add_error(load.operand_addr[2] + 7, 1, RespSlverr, 1, 0);
+      load.allowed = 16'(1) << StBusError;
+      env.ctx_handle[6] = -1;
+      q[1].allowed = 0;
+      env.predict(q[1]);
+      env.axil.write(env.rings[1].reg_addr(RingProd), 32'(env.rings[1].prod));
+      env.drain(1 << 1);
+      env.mem.clear_errors();
+      expect_ctx_state(6, 0, "after a CTX_LOAD killed by a bus error");
+      env.load_curve(1, 6, p256);
+      use_context(1, 6, p256);
+
+      $display("abort during CTX_LOAD");
+      q.delete();
+      load = env.make_job(named("secp521r1"), OpCtxLoad, 6);
+      env.predict(load);
+      load.allowed |= 16'(1) << StAborted;
+      q.push_back(load);
+      env.submit(1, q);
+      repeat ($urandom_range(20, 400)) @(posedge axi_vif.clk);
+      abort_ring(1, held);
+      env.drain(1 << 1);
+      restore(1, held);
+      begin
+        bytes_t rec = env.mem.read(
+            env.rings[1].cq_base + 16 * ((env.rings[1].comp[11:0] + 15) % 16), 16
+        );
+        $display("  load completed with status %0d", rec[8]);
+        expect_ctx_state(6, rec[8] == StOk ? 2 : 0, "after an aborted CTX_LOAD");
+      end
+      env.set_ctrl(1, 1);
+      env.load_curve(1, 6, secp256k1);
+      use_context(1, 6, secp256k1);
+    endtask
+
+    // Raw field and point commands at several widths
+    task test_field_raw();
+      string curves[$] = '{
+          "secp160r1",
+          "prime192v1",
+          "secp224r1",
+          "secp256k1",
+          "brainpoolP320r1",
+          "secp384r1",
+          "brainpoolP512r1",
+          "secp521r1"
+      };
+      int field_ops[$] = '{OpFadd, OpFsub, OpFmul, OpFsqr, OpFinv, OpFexp};
+      int point_ops[$] = '{OpPadd, OpPdbl, OpPcheck, OpPmul, OpPmul2, OpKeyCheck, OpDecompress};
+      int field_kinds[$] = '{GenValid, GenPadded, GenZero, GenMax, GenQRange, GenSZero};
+      int point_kinds[$] = '{
+          GenValid,
+          GenPadded,
+          GenSame,
+          GenNegated,
+          GenZero,
+          GenMax,
+          GenInfinity,
+          GenOffCurve,
+          GenQRange
+      };
+      env.setup_ring(7, 128, 0, 1, 16);
+      foreach (curves[c]) begin
+        int idx = isk_model_curve_index(curves[c]);
+        int handle = named(curves[c]);
+        int random_handle = isk_model_curve_random(idx);
+        isk_job q[$];
+        $display("raw commands on %s and a random curve over its prime", curves[c]);
+        env.load_curve(7, 8, handle);
+        env.load_curve(7, 9, random_handle);
+        foreach (field_ops[o])
+        foreach (field_kinds[k]) begin
+          if (field_ops[o] == OpFinv && field_kinds[k] == GenZero) continue;
+          q.push_back(env.make_job(handle, field_ops[o], 8, k % 2, field_kinds[k]));
+        end
+        foreach (point_ops[o])
+        foreach (point_kinds[k]) begin
+          q.push_back(env.make_job(handle, point_ops[o], 8, 0, point_kinds[k]));
+          if (point_ops[o] == OpDecompress)
+            q.push_back(env.make_job(handle, point_ops[o], 8, FlagYOdd, point_kinds[k]));
+        end
+        foreach (point_ops[o])
+        if (point_ops[o] != OpPmul && point_ops[o] != OpPmul2)
+          q.push_back(env.make_job(random_handle, point_ops[o], 9, 0, GenValid));
+        foreach (field_ops[o])
+        q.push_back(env.make_job(random_handle, field_ops[o], 9, FlagModN, GenValid));
+        q.push_back(env.make_job(handle, OpSign, 8));
+        q.push_back(env.make_job(handle, 8'h00, 8));
+        q.push_back(env.make_job(handle, 8'hFF, 8));
+        q.push_back(env.make_job(handle, OpFadd, 10));
+        env.submit(7, q);
+        env.drain(1 << 7);
+      end
+    endtask
+
+    // Reset in mid-traffic, then fresh traffic
+    task test_reset_traffic();
+      isk_job q[$];
+      env.setup_ring(0, 32);
+      env.setup_ring(6, 32, 1);
+      env.load_curve(0, 0, secp256k1);
+      env.load_curve(6, 1, p256);
+      for (int i = 0; i < 20; i++) q.push_back(env.make_job(secp256k1, OpVerify, 0));
+      env.submit(0, q);
+      q.delete();
+      for (int i = 0; i < 20; i++) q.push_back(env.make_job(p256, OpPmul, 1));
+      env.submit(6, q);
+      repeat ($urandom_range(2000, 6000)) @(posedge axi_vif.clk);
+      $display("reset with traffic running");
+      first_cycle_access();
+      check_reset_values();
+      $display("fresh traffic after reset");
+      env.setup_ring(0, 16);
+      env.setup_ring(6, 16, 1);
+      q.delete();
+      q.push_back(env.make_job(secp256k1, OpVerify, 0));
+      env.submit(0, q);
+      env.drain(1);
+      env.load_curve(0, 0, secp256k1);
+      env.load_curve(6, 1, p256);
+      use_context(0, 0, secp256k1, 4);
+      use_context(6, 1, p256, 4);
+    endtask
+
+    // Random mix with backpressure
+    task test_random();
+      int handles[3] = '{secp256k1, p256, named("secp384r1")};
+      int opcodes[$] = '{
+          OpVerify,
+          OpVerify,
+          OpVerify,
+          OpKeyCheck,
+          OpFadd,
+          OpFmul,
+          OpFinv,
+          OpFexp,
+          OpPadd,
+          OpPdbl,
+          OpPmul,
+          OpPmul2,
+          OpDecompress,
+          OpPcheck
+      };
+      bit [Rings-1:0] used = 0;
+      isk_job submit_queue[Rings][$];
+      for (int i = 0; i < 4; i++) begin
+        int r = $urandom_range(Rings - 1);
+        if (used[r]) continue;
+        used[r] = 1;
+        env.setup_ring(r, 1 << $urandom_range(1, 6), $urandom_range(1), $urandom_range(1, 16),
+                       $urandom_range(1, 16));
+      end
+      foreach (handles[h]) env.load_curve($clog2(used & -used), h, handles[h]);
+      for (int round = 0; round < 6; round++) begin
+        $display("random round %0d", round);
+        env.slave.set_speed($urandom_range(10, 100), $urandom_range(10, 100), $urandom_range(0, 60
+                            ));
+        env.use_irq = $urandom_range(1);
+        for (int r = 0; r < Rings; r++) begin
+          isk_job q[$];
+          int count = $urandom_range(4, 24);
+          if (!used[r]) continue;
+          for (int i = 0; i < count; i++) begin
+            isk_job job = new();
+            int h;
+            int opcode;
+            int flags = 0;
+            if (!job.randomize()) fail("randomize failed");
+            h = job.ctx % 3;
+            opcode = opcodes[job.kind%opcodes.size()];
+            if (opcode >= OpFadd && opcode <= OpFexp) flags = job.flags & FlagModN;
+            if (opcode == OpDecompress) flags = job.flags & FlagYOdd;
+            q.push_back(env.make_job(
+                        handles[h],
+                        opcode,
+                        h,
+                        flags,
+                        job.kind % 10 == 0 ? GenFlipDigest : GenValid,
+                        1 + job.digest_len
+                        ));
+          end
+          submit_queue[r] = q;
+        end
+        fork
+          for (int r = 0; r < Rings; r++) begin
+            automatic int ring = r;
+            if (used[ring])
+              fork
+                env.submit(ring, submit_queue[ring]);
+              join_none
+          end
+        join
+        wait fork;
+        env.drain();
+      end
+      env.slave.set_speed(70, 80, 30);
+    endtask
+
+    // Amortized verify cost and multiplier lane use
+    task test_perf();
+      int handles[2] = '{secp256k1, p256};
+      string names[2] = '{"secp256k1", "P-256"};
+      int batches = 4;
+      env.slave.set_speed(100, 100, 8);
+      env.axil.max_gap = 0;
+      env.setup_ring(0, 64, 1, 16, 16);
+      foreach (handles[h]) begin
+        longint start;
+        longint finish;
+        longint busy_before;
+        longint busy;
+        isk_job q[$];
+        env.load_curve(0, h, handles[h]);
+        for (int i = 0; i < 16 * batches; i++) q.push_back(env.make_job(handles[h], OpVerify, h));
+        busy_before = lane_busy_total;
+        start = env.cycle();
+        env.submit(0, q);
+        env.drain(1, 2000000);
+        finish = env.cycle();
+        busy   = lane_busy_total - busy_before;
+        $display("perf %s: %0d verifications in %0d cycles, %0d cycles each (target 11250)",
+                 names[h], q.size(), finish - start, (finish - start) / q.size());
+        if (lane_probe)
+          $display(
+              "perf %s: multiplier lanes busy %0.1f%%",
+              names[h],
+              100.0 * busy / (4.0 * (finish - start))
+          );
+        else $display("perf %s: multiplier lane use not measured", names[h]);
+        if ((finish - start) / q.size() > 11250) $display("perf %s: target missed", names[h]);
+      end
+    endtask
+
+    task run(string name);
+      case (name)
+        "reg_reset": test_reg_reset();
+        "reg_access": test_reg_access();
+        "reset_first_cycle": test_reset_first_cycle();
+        "ctx_load": test_ctx_load();
+        "verify": test_verify();
+        "ring_order": test_ring_order();
+        "ctx_fence": test_ctx_fence();
+        "ctx_reload_traffic": test_ctx_reload_traffic();
+        "abort": test_abort();
+        "abort_desc_read": test_abort_desc_read();
+        "desc_error": test_desc_error();
+        "bus_error": test_bus_error();
+        "ctx_load_killed": test_ctx_load_killed();
+        "field_raw": test_field_raw();
+        "reset_traffic": test_reset_traffic();
+        "random": test_random();
+        "perf": test_perf();
+        default: fail($sformatf("no test named %s", name));
+      endcase
+    endtask
+  endclass
+endpackage

@@ -1,0 +1,140 @@
+// Top-level testbench
+module tb;
+  import isk_tb_pkg::*;
+  import isk_tests_pkg::*;
+  import isk_model_pkg::*;
+
+  logic clk = 0;
+  longint unsigned cycles = 0;
+  longint unsigned max_cycles = 20_000_000;
+
+  isk_axil_if axil (.clk(clk));
+  isk_axi_if axi (.clk(clk));
+
+  always #1 clk = ~clk;
+  always @(posedge clk) cycles <= cycles + 1;
+
+  isk_top_v dut (
+      .clk           (clk),
+      .rst_n         (axi.rst_n),
+      .s_axil_awaddr (axil.awaddr),
+      .s_axil_awvalid(axil.awvalid),
+      .s_axil_awready(axil.awready),
+      .s_axil_wdata  (axil.wdata),
+      .s_axil_wstrb  (axil.wstrb),
+      .s_axil_wvalid (axil.wvalid),
+      .s_axil_wready (axil.wready),
+      .s_axil_bresp  (axil.bresp),
+      .s_axil_bvalid (axil.bvalid),
+      .s_axil_bready (axil.bready),
+      .s_axil_araddr (axil.araddr),
+      .s_axil_arvalid(axil.arvalid),
+      .s_axil_arready(axil.arready),
+      .s_axil_rdata  (axil.rdata),
+      .s_axil_rresp  (axil.rresp),
+      .s_axil_rvalid (axil.rvalid),
+      .s_axil_rready (axil.rready),
+      .m_axi_awid    (axi.awid),
+      .m_axi_awaddr  (axi.awaddr),
+      .m_axi_awlen   (axi.awlen),
+      .m_axi_awsize  (axi.awsize),
+      .m_axi_awburst (axi.awburst),
+      .m_axi_awvalid (axi.awvalid),
+      .m_axi_awready (axi.awready),
+      .m_axi_wdata   (axi.wdata),
+      .m_axi_wstrb   (axi.wstrb),
+      .m_axi_wlast   (axi.wlast),
+      .m_axi_wvalid  (axi.wvalid),
+      .m_axi_wready  (axi.wready),
+      .m_axi_bid     (axi.bid),
+      .m_axi_bresp   (axi.bresp),
+      .m_axi_bvalid  (axi.bvalid),
+      .m_axi_bready  (axi.bready),
+      .m_axi_arid    (axi.arid),
+      .m_axi_araddr  (axi.araddr),
+      .m_axi_arlen   (axi.arlen),
+      .m_axi_arsize  (axi.arsize),
+      .m_axi_arburst (axi.arburst),
+      .m_axi_arvalid (axi.arvalid),
+      .m_axi_arready (axi.arready),
+      .m_axi_rid     (axi.rid),
+      .m_axi_rdata   (axi.rdata),
+      .m_axi_rresp   (axi.rresp),
+      .m_axi_rlast   (axi.rlast),
+      .m_axi_rvalid  (axi.rvalid),
+      .m_axi_rready  (axi.rready),
+      .irq           (axi.irq)
+  );
+
+  bind isk_top_v isk_top_chk u_chk (.*);
+
+`ifdef ISK_LANE_PROBE
+  // Sum busy multiplier lanes
+  initial lane_probe = 1;
+  always @(posedge clk)
+    lane_busy_total <= lane_busy_total + longint'($countones(
+        dut.u_core.u_mmul.lane_busy
+    ));
+`endif
+
+  isk_env env;
+  bit env_ready = 0;
+
+  // Run the memory model in its own process so that a test's disable fork never reaches it
+  initial begin
+    wait (env_ready);
+    env.slave.run();
+  end
+
+  // Flush the log now and then so that progress shows while a test runs
+  initial
+    forever begin
+      repeat (20000) @(posedge clk);
+      $fflush();
+    end
+
+  // Stop a hung test
+  initial begin
+    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+    wait (cycles >= max_cycles);
+    fail($sformatf("hang: cycle limit %0d reached", max_cycles));
+    $display("test failed: 0 passed, 1 failed");
+    $fatal(1, "cycle limit");
+  end
+
+  initial begin
+    string name = "reg_reset";
+    longint seed = 1;
+    isk_tests tests;
+    void'($value$plusargs("TEST=%s", name));
+    void'($value$plusargs("SEED=%d", seed));
+    process::self().srandom(int'(seed));
+    isk_model_seed(seed);
+    $display("test %s, seed %0d", name, seed);
+
+    // Reset with every input idle
+    axi.rst_n = 0;
+    axil.awvalid = 0;
+    axil.wvalid = 0;
+    axil.arvalid = 0;
+    axil.bready = 0;
+    axil.rready = 0;
+    env = new(axi, axil);
+    env.slave.trace = $test$plusargs("AXI_TRACE");
+    void'($value$plusargs("HANG_CYCLES=%d", env.hang_cycles));
+    env_ready = 1;
+    tests = new(env);
+    repeat (10) @(posedge clk);
+    axi.rst_n <= 1;
+    @(posedge clk);
+
+    tests.run(name);
+    repeat (20) @(posedge clk);
+    $display("test %s: %0d jobs checked, %0d errors, peak %0d reads and %0d writes outstanding",
+             name, env.jobs_checked, errors, env.slave.peak_reads, env.slave.peak_writes);
+    if (errors == 0) $display("1 passed, 0 failed");
+    else $display("0 passed, 1 failed");
+    if (errors != 0) $fatal(1, "test %s failed", name);
+    $finish;
+  end
+endmodule
