@@ -180,7 +180,7 @@ Bytes      Field   Description
 3          flags   bit 0 ``MOD_N``: raw field command works mod n; bit 1
                    ``Y_ODD``: decompression returns the odd root
 4..11      len     byte lengths of operands 0 to 3, 16 bits each
-12..15     --      reserved, must be zero
+12..15     --      reserved, ignored
 16..23     tag     user tag, copied to the completion record
 24..55     addr    byte addresses of operands 0 to 3, 64 bits each
 56..63     result  byte address of the result
@@ -257,13 +257,23 @@ p, that 4a^3 + 27b^2 is not zero mod p and that G is on the curve. It then
 derives the Montgomery constants and a table of odd multiples of G. Any
 failed check ends the load with CTX_PARAM.
 
-VERIFY follows ECDSA: r and s must lie in 1 to n - 1, Q must have coordinates
-below p (otherwise RANGE) and lie on the curve (otherwise NOT_ON_CURVE), and
-the signature is valid when the x-coordinate of u1 G + u2 Q, reduced mod n,
-equals r. A point at infinity is SIG_INVALID. KEY_CHECK and PCHECK check the
-coordinate range and the curve equation. DECOMPRESS needs p = 3 mod 4
-(otherwise CTX_PARAM) and gives NOT_SQUARE when x is not the x-coordinate of
-a point. Point results at infinity give INFINITY and write nothing.
+VERIFY follows ECDSA: r and s must fit the word count of n and lie in 1 to
+n - 1 (otherwise SIG_INVALID), Q must have coordinates below p (otherwise
+RANGE) and lie on the curve (otherwise NOT_ON_CURVE), and the signature is
+valid when the x-coordinate of u1 G + u2 Q, reduced mod n, equals r. A point
+at infinity is SIG_INVALID.
+
+KEY_CHECK and PCHECK check the coordinate range and the curve equation. PADD,
+PDBL, PMUL and PMUL2 make the same checks on every point operand, and their
+scalars k, s and t must be below n (otherwise RANGE). FEXP takes any exponent
+that fits the word count of m. FINV of zero gives RANGE. DECOMPRESS needs
+p = 3 mod 4 (otherwise CTX_PARAM) and gives NOT_SQUARE when x is not the
+x-coordinate of a point. Point results at infinity give INFINITY.
+
+A job that ends with any status but OK writes no result, except that a job
+ending with BUS_ERROR or ABORTED may have written part of its result. When a
+descriptor has several faults, it completes with the status of one of them,
+and which one is free.
 
 Status codes
 ------------
