@@ -12,14 +12,23 @@ the assembler reads.
 Building and checking
 ---------------------
 
-===================  ==========================================================
-Command              Effect
-===================  ==========================================================
-``make ucode``       assembles the sources into ``rtl/``
-``make test-ucode``  assembles into ``build/ucode``, fails when the committed
-                     files differ from the fresh ones, and runs the program
-                     checks on the instruction-level simulator
-===================  ==========================================================
+=========================  ====================================================
+Command                    Effect
+=========================  ====================================================
+``make ucode``             assembles the sources into ``rtl/``
+``make test-ucode``        assembles into ``build/ucode``, fails when the
+                           committed files differ from the fresh ones, and
+                           runs the program checks on the instruction-level
+                           simulator
+``make test-ucode-quick``  the same with fewer digests and cases per curve
+=========================  ====================================================
+
+``UCODE_BUILD`` moves the build folder, and ``UCODE_FLAGS`` passes options to
+``dv/unit/ucode/test_ucode.py``: ``--quick``, ``--curves secp256k1,secp160r1``
+to check some curves only, ``--jobs N`` for the number of worker processes and
+``--seed N``. The checker prints a line per curve as each group of checks
+(context load, verification, field commands, point commands) ends, and ends
+with ``N passed, N failed``.
 
 The assembler formats its output with ``verible-verilog-format`` and fails
 when the tool is missing. ``--listing FILE`` writes one line per ROM word with
@@ -54,7 +63,16 @@ Form                                  Meaning
                                       to each expansion
 ``.if expr`` ``.else`` ``.endif``     conditional lines inside a macro body,
                                       evaluated after substitution
+``.weave`` ... ``.with`` ...          merges two blocks of straight-line
+``.endweave``                         micro-ops, see below
 ====================================  ========================================
+
+``.weave`` takes two blocks that contain no labels and no control micro-ops,
+after macro expansion. The assembler spreads the MMULs of both blocks evenly
+over the merged sequence, and every other micro-op keeps its place before the
+next MMUL of its own block. Each block keeps its own order. The blocks must not
+write a register that the other reads or writes, because the merge does not
+check it.
 
 A mnemonic takes ``.p`` or ``.n`` to select the modulus. Without a suffix it
 selects p. Register operands come first, then ``key=value`` immediates. The
@@ -142,11 +160,23 @@ exp_p/exp_n   square and multiply over the digits of stream 0
 inv_p/inv_n   Fermat inversion of r15 into r14 with one-bit windows
 to_affine     converts the accumulator to plain affine, or fails INFINITY
 on_curve      checks Montgomery (r3, r4) against the curve, or fails
-              NOT_ON_CURVE
+              NOT_ON_CURVE; the term a x is left out when a = 0
 ============  ================================================================
 
 CLASS is ``zero``, ``m3`` or ``gen``, and the ``_any`` forms pick one by the
-context's a-class.
+context's a-class. The bodies are also macros without label and return
+(``dbl_ops``, ``madd_head`` and ``madd_sum``, ``jadd_head`` and ``jadd_sum``,
+``curve_ops``), so VERIFY can weave them into other code.
+
+Point commands
+~~~~~~~~~~~~~~
+
+Every point operand of PADD, PDBL, PCHECK, PMUL and PMUL2 goes through the
+same steps: both coordinates must be below p (RANGE), and ``on_curve`` checks
+the converted point (NOT_ON_CURVE). The scalars k, s and t are loaded as
+elements mod n and compared with n by CMPM, so a scalar of n or more is RANGE.
+PMUL2 loads Q a second time for its second ladder and does not check it
+again.
 
 CTX_LOAD
 ~~~~~~~~
@@ -169,12 +199,29 @@ store.
 VERIFY
 ~~~~~~
 
-The program checks r and s with SCAL RANGE, reduces the digest, checks Q and
-converts it, and builds s, s^2, ..., s^15 in r17..r31 in Montgomery form. The
-table products are interleaved with Q's conversion and curve check. The
-inverse is then taken by fixed 4-bit windows of n - 2. Because w is in
-Montgomery form, ``mmul.n e, e, w`` gives u1 = e w in plain form, ready for
-recoding. The ladder then runs once over both streams.
+The program checks r and s with SCAL RANGE and the coordinates of Q with CMPM,
+recodes n - 2 in fixed 3-bit windows and branches by a-class into one of three
+copies of the next part.
+
+The inversion of s is one chain of dependent products, so on its own it keeps
+only one multiplication of the job in flight. The first part therefore weaves
+two independent chains with ``.weave``. The first chain builds s^0 (one) to
+s^7 in r24..r31 in Montgomery form and runs the first thirteen windows of the
+inversion in r14, with a NEXTD and four products per window and no branch:
+thirteen windows are 39 bits, fewer than the windows of the smallest n, and a
+zero digit multiplies by s^0. The second chain converts Q, computes the curve
+equation into r15, and builds Q, 3Q, 5Q and 7Q for the ladder by a doubling, a
+mixed addition and two Jacobian additions without the P = Q tests, which
+cannot hit for a point of prime order. It leaves Q and 3Q in r16, r20, r17,
+r21, r23, 5Q in r18, r22, r19 and 7Q in (r0, r1, r2). The curve check of a = 0
+curves has no a x term.
+
+After the woven part, r15 decides NOT_ON_CURVE, and a loop runs the remaining
+windows, skipping the product of a zero digit. The program then loads r and the
+digest again, reduces the digest, and forms u1 = e w and u2 = r w with one
+product each: w is in Montgomery form, so the products are plain, ready for
+recoding. Five COPYs and a CLD move the Q table into r16..r27, and the ladder
+runs once over both streams.
 
 For the final check, r is loaded again with msel p. An r wider than p's words
 is then killed with SIG_INVALID by the LOAD, which is correct because such an
@@ -186,19 +233,23 @@ Multiplications
 ~~~~~~~~~~~~~~~
 
 The simulator counts the micro-ops of each program. ``make test-ucode`` prints
-the counts of one valid verification per curve. One run of a valid
-verification with a 32-byte digest gave these counts.
+the counts of the last valid verification per curve, which has an 80-byte
+digest. It gave these counts.
 
 ==========  =====  =====  ===  =======
 Curve       MMUL   ALU    AUX  Control
 ==========  =====  =====  ===  =======
-secp256k1   3,388  3,768  677  2,245
-P-256       3,602  3,979  676  2,232
+secp256k1   3,411  3,768  700  2,263
+P-256       3,619  3,987  696  2,242
 ==========  =====  =====  ===  =======
 
 The counts vary by a few percent with the density of the wNAF digits. The
-inversion of s takes 330 products, and the curve check of Q multiplies by a,
-even when a = 0.
+inversion of s takes about 340 products for a 256-bit n: 7 for the table, 4
+per woven window and 3 plus a product per nonzero digit in the loop. The
+3-bit windows cost about 15 products more per verification than 4-bit windows
+would, because a 4-bit table does not leave registers for the Q table. The
+simulator counts micro-ops but does not model issue timing, so the gain from
+the woven part is not measured here.
 
 Limits
 ------
@@ -206,7 +257,6 @@ Limits
 The point routines assume that n is prime and that no point of small order
 occurs. A doubling of a point with y = 0 gives Z = 0 without setting INF, which
 only ``to_affine`` catches. The CTX_LOAD table build assumes that no sum in the
-batch meets P = -Q, which holds for a prime n above 32. PADD, PDBL, PMUL and
-PMUL2 check their coordinates against p but not against the curve. FEXP loads
-e with kind elem, so an e wider than ``nw`` words of m is RANGE. PMUL and
-PMUL2 need scalars below n (RANGE otherwise).
+batch meets P = -Q, which holds for a prime n above 32, and the Q table of
+VERIFY makes the same assumption for 2Q, 3Q and 5Q. FEXP loads e with kind
+elem, so it takes any e that fits ``nw`` words of m, and a wider e is RANGE.

@@ -18,9 +18,8 @@
 .reg eacc = r14
 .reg ebase = r15
 
-# Jacobian doubling, a = 0, in place on (ax, ay, az)
-.macro dbl_body cls
-dbl_{cls}:
+# Jacobian doubling in place on (ax, ay, az)
+.macro dbl_ops cls
 .if "{cls}" == "zero"
   mmul.p t0, ax, ax
   mmul.p t1, ay, ay
@@ -40,7 +39,6 @@ dbl_{cls}:
   mmul.p t0, t5, t0
   msml.p t3, t3, k=8
   msub.p ay, t0, t3
-  ret
 .endif
 .if "{cls}" == "m3"
   mmul.p t0, az, az
@@ -63,7 +61,6 @@ dbl_{cls}:
   mmul.p t2, t3, t2
   msml.p t1, t1, k=8
   msub.p ay, t2, t1
-  ret
 .endif
 .if "{cls}" == "gen"
   mmul.p t0, ax, ax
@@ -91,26 +88,26 @@ dbl_{cls}:
   mmul.p t4, t5, t4
   msml.p t3, t3, k=8
   msub.p ay, t4, t3
-  ret
 .endif
 .endm
 
-# Mixed addition (ax, ay, az) += (bx, by), P = Q falls into doubling
-.macro madd_body cls
-madd_{cls}:
+.macro dbl_body cls
+dbl_{cls}:
+  dbl_ops {cls}
+  ret
+.endm
+
+# Mixed addition (ax, ay, az) += (bx, by): differences, then the sum
+.macro madd_head
   mmul.p t0, az, az
   mmul.p t1, bx, t0
   mmul.p t2, az, t0
   msub.p t1, t1, ax
   mmul.p t2, by, t2
   msub.p t2, t2, ay
-  cmp.p t1, t1
-  br !zero, madd_{cls}_sum
-  cmp.p t2, t2
-  br zero, dbl_{cls}
-  setf inf=1
-  ret
-madd_{cls}_sum:
+.endm
+
+.macro madd_sum
   mmul.p t3, t1, t1
   mmul.p az, az, t1
   mmul.p t6, t2, t2
@@ -123,12 +120,25 @@ madd_{cls}_sum:
   msub.p t5, t5, ax
   mmul.p t5, t2, t5
   msub.p ay, t5, t4
+.endm
+
+# P = Q falls into doubling
+.macro madd_body cls
+madd_{cls}:
+  madd_head
+  cmp.p t1, t1
+  br !zero, madd_{cls}_sum
+  cmp.p t2, t2
+  br zero, dbl_{cls}
+  setf inf=1
+  ret
+madd_{cls}_sum:
+  madd_sum
   ret
 .endm
 
-# Jacobian addition (ax, ay, az) += (bx, by, bz)
-.macro jadd_body cls
-jadd_{cls}:
+# Jacobian addition (ax, ay, az) += (bx, by, bz): differences, then the sum
+.macro jadd_head
   mmul.p t0, az, az
   mmul.p t1, bz, bz
   mmul.p t5, az, t0
@@ -139,13 +149,9 @@ jadd_{cls}:
   mmul.p t4, ay, t4
   msub.p t3, t3, t2
   msub.p t5, t5, t4
-  cmp.p t3, t3
-  br !zero, jadd_{cls}_sum
-  cmp.p t5, t5
-  br zero, dbl_{cls}
-  setf inf=1
-  ret
-jadd_{cls}_sum:
+.endm
+
+.macro jadd_sum
   mmul.p t0, t3, t3
   mmul.p t1, az, bz
   mmul.p t7, t5, t5
@@ -159,6 +165,19 @@ jadd_{cls}_sum:
   msub.p t2, t2, ax
   mmul.p t2, t5, t2
   msub.p ay, t2, t4
+.endm
+
+.macro jadd_body cls
+jadd_{cls}:
+  jadd_head
+  cmp.p t3, t3
+  br !zero, jadd_{cls}_sum
+  cmp.p t5, t5
+  br zero, dbl_{cls}
+  setf inf=1
+  ret
+jadd_{cls}_sum:
+  jadd_sum
   ret
 .endm
 
@@ -328,20 +347,30 @@ to_affine:
 to_affine_infinity:
   fail INFINITY
 
-# Curve equation on Montgomery (bx, by)
-on_curve:
+# Curve equation on Montgomery (bx, by): diff = x^3 + a x + b - y^2
+.macro curve_ops cls, diff
   mmul.p t0, bx, bx
   mmul.p t1, by, by
   cld.p t2, field=B_M
   mmul.p t0, t0, bx
-  brx aclass_zero, on_curve_compare
+.if "{cls}" != "zero"
   cld.p t3, field=A_M
   mmul.p t3, t3, bx
   madd.p t0, t0, t3
-on_curve_compare:
+.endif
   madd.p t0, t0, t2
-  cmp.p t0, t1
-  br !eq, on_curve_fail
+  msub.p {diff}, t0, t1
+.endm
+
+on_curve:
+  brx aclass_zero, on_curve_zero
+  curve_ops gen, t0
+  jmp on_curve_compare
+on_curve_zero:
+  curve_ops zero, t0
+on_curve_compare:
+  cmp.p t0, t0
+  br !zero, on_curve_fail
   ret
 on_curve_fail:
   fail NOT_ON_CURVE

@@ -3,88 +3,146 @@
 .entry VERIFY, verify
 
 .reg digest = r8
-.reg s_raw = r16
 .reg e = r10
 .reg r_sig = r11
 .reg qx = r12
 .reg qy = r13
 .reg exponent = r5
 .reg winv = r14
+.reg curve_diff = r15
 
 verify:
   load.n r_sig, opnd=1, part=hi, kind=sig
-  load.n s_raw, opnd=1, part=lo, kind=sig
-  load.n digest, opnd=2, kind=digest
+  load.n winv, opnd=1, part=lo, kind=sig
   load.p qx, opnd=0, part=hi
   load.p qy, opnd=0, part=lo
   range.n r_sig
-  range.n s_raw
-  digest.n e, digest
+  range.n winv
   cmpm.p qx
   br !lt, verify_range
   cmpm.p qy
   br !lt, verify_range
-
-  # Convert Q and build s^1..s^15 in r17..r31 side by side
-  cld.n r6, field=R2_N
-  cld.p r7, field=R2_P
-  mmul.n r17, s_raw, r6
-  mmul.p bx, qx, r7
-  mmul.p by, qy, r7
-  mmul.n r18, r17, r17
-  mmul.p t0, bx, bx
   cld.n exponent, field=N
-  mmul.n r19, r18, r17
-  mmul.p t1, by, by
-  mmul.n r20, r18, r18
-  mmul.p t0, t0, bx
-  seti.n ebase, value=2
-  mmul.n r21, r20, r17
-  cld.p t2, field=B_M
-  mmul.n r22, r19, r19
-  cld.p t3, field=A_M
-  mmul.n r23, r22, r17
-  mmul.p t3, t3, bx
-  sub.n exponent, exponent, ebase
-  mmul.n r24, r20, r20
-  madd.p t0, t0, t2
-  mmul.n r25, r24, r17
-  madd.p t0, t0, t3
-  mmul.n r26, r21, r21
-  fixed.n exponent, stream=0, win=4
-  mmul.n r27, r26, r17
-  mmul.n r28, r22, r22
-  mmul.n r29, r28, r17
-  mmul.n r30, r23, r23
-  mmul.n r31, r30, r17
-  cmp.p t0, t1
-  br !eq, verify_off_curve
+  seti.n t0, value=2
+  sub.n exponent, exponent, t0
+  fixed.n exponent, stream=0, win=3
+  brx aclass_zero, verify_zero
+  brx aclass_m3, verify_m3
+  jmp verify_gen
 
-  # Invert s by fixed 4-bit windows of n - 2
+# First windows of the inversion of s, woven with the Q table
+#
+# The inversion works on r14 and s^0..s^7 in r24..r31 (Montgomery form), the
+# Q table on r0..r13, r15 and r16..r23, so the two chains share no register.
+# Thirteen 3-bit windows cover 39 bits, below the 160 bits of the smallest n,
+# so these windows need no end test. s^0 is one, which makes a zero digit an
+# ordinary product here.
+.macro verify_body cls
+verify_{cls}:
+.weave
+  cld.n r24, field=R2_N
+  mmul.n r25, winv, r24
+  cld.n r24, field=ONE_N
+  mmul.n r26, r25, r25
+  mmul.n r27, r26, r25
+  mmul.n r28, r26, r26
+  mmul.n r29, r28, r25
+  mmul.n r30, r27, r27
+  mmul.n r31, r30, r25
   nextd stream=0
-  br dzero, verify_top_zero
-  copy.n winv, r16+idx0
+  copy.n winv, r24+idx0
+  verify_window_ops
+  verify_window_ops
+  verify_window_ops
+  verify_window_ops
+  verify_window_ops
+  verify_window_ops
+  verify_window_ops
+  verify_window_ops
+  verify_window_ops
+  verify_window_ops
+  verify_window_ops
+  verify_window_ops
+.with
+  # Convert and check Q, keep it in r16 and r20
+  cld.p t1, field=R2_P
+  mmul.p bx, qx, t1
+  mmul.p by, qy, t1
+  copy.p r16, bx
+  copy.p r20, by
+  curve_ops {cls}, curve_diff
+
+  # 2Q in r18, r22, r19
+  copy.p ax, bx
+  copy.p ay, by
+  cld.p az, field=ONE_P
+  dbl_ops {cls}
+  copy.p r18, ax
+  copy.p r22, ay
+  copy.p r19, az
+
+  # 3Q in r17, r21, r23
+  madd_head
+  madd_sum
+  copy.p r17, ax
+  copy.p r21, ay
+  copy.p r23, az
+
+  # 5Q in r18, r22, r19, then 7Q in (ax, ay, az)
+  copy.p bx, r18
+  copy.p by, r22
+  copy.p bz, r19
+  jadd_head
+  jadd_sum
+  copy.p r18, ax
+  copy.p r22, ay
+  copy.p r19, az
+  jadd_head
+  jadd_sum
+.endweave
+  cmp.p curve_diff, curve_diff
+  br !zero, verify_off_curve
   jmp verify_window
-verify_top_zero:
-  cld.n winv, field=ONE_N
+.endm
+
+.macro verify_window_ops
+  nextd stream=0
+  mmul.n winv, winv, winv
+  mmul.n winv, winv, winv
+  mmul.n winv, winv, winv
+  mmul.n winv, r24+idx0, winv
+.endm
+
+verify_body zero
+verify_body m3
+verify_body gen
+
+  # Remaining windows of the inversion
 verify_window:
   nextd stream=0
   br dend, verify_inverted
   mmul.n winv, winv, winv
   mmul.n winv, winv, winv
   mmul.n winv, winv, winv
-  mmul.n winv, winv, winv
   br dzero, verify_window
-  mmul.n winv, r16+idx0, winv
+  mmul.n winv, r24+idx0, winv
   jmp verify_window
 
-  # Recode u1 = e w and u2 = r w
+  # Recode u1 = e w and u2 = r w, move the Q table into r16..r27
 verify_inverted:
-  mmul.n e, e, winv
+  load.n r_sig, opnd=1, part=hi, kind=sig
+  load.n digest, opnd=2, kind=digest
+  digest.n e, digest
   mmul.n r_sig, r_sig, winv
+  mmul.n e, e, winv
   wnaf.n e, stream=0, win=6
   wnaf.n r_sig, stream=1, win=4
-  call qtab_any
+  copy.p r25, r23
+  copy.p r26, r19
+  copy.p r19, ax
+  copy.p r23, ay
+  copy.p r27, az
+  cld.p r24, field=ONE_P
   call ladder_any
 
   # Compare X with r Z^2, then with (r + n) Z^2

@@ -28,6 +28,7 @@ point_check:
 
 point_double:
   point_load 0
+  call on_curve
   copy.p ax, bx
   copy.p ay, by
   cld.p az, field=ONE_P
@@ -37,9 +38,11 @@ point_double:
 
 point_add:
   point_load 1
+  call on_curve
   copy.p r28, bx
   copy.p r29, by
   point_load 0
+  call on_curve
   copy.p ax, bx
   copy.p ay, by
   cld.p az, field=ONE_P
@@ -55,6 +58,7 @@ point_multiply:
   cmpm.n r10
   br !lt, point_range
   point_load 0
+  call on_curve
   seti.n r11, value=0
   wnaf.n r11, stream=0, win=6
   wnaf.n r10, stream=1, win=4
@@ -71,7 +75,9 @@ point_multiply2:
   cmpm.n r9
   br !lt, point_range
   point_load 2
+  call on_curve
   point_load 0
+  call on_curve
   seti.n r11, value=0
   wnaf.n r11, stream=0, win=6
   wnaf.n r10, stream=1, win=4

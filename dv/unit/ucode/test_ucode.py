@@ -287,9 +287,13 @@ class Runner:
             return
         d = rng.randrange(1, n)
         q = curve.mul(d, curve.g)
+        # Walk k, k + 1, ... by point additions, which is cheaper than a product per try
+        k = rng.randrange(1, n // 2)
+        point = curve.mul(k, curve.g)
         for _ in range(4000):
-            k = rng.randrange(1, n)
-            x = curve.mul(k, curve.g)[0]
+            k += 1
+            point = curve.add(point, curve.g)
+            x = point[0]
             if x >= n:
                 digest = hashlib.sha256(b"wrap").digest()
                 r, s = sign(curve, d, digest, k)
@@ -342,6 +346,7 @@ class Runner:
                     pbytes(curve.add(q, q)), 2, length=size)
         self.expect("PADD %s P = -Q" % curve.name, "PADD", context,
                     [pbytes(q), pbytes((q[0], curve.p - q[1]))], "INFINITY")
+        self.point_checks(curve, context, rng, q, other)
         k = rng.randrange(1, n)
         self.expect("PMUL %s" % curve.name, "PMUL", context,
                     [pbytes(q), k.to_bytes(curve.nsize, "big")], "OK", pbytes(curve.mul(k, q)), 2,
@@ -371,6 +376,64 @@ class Runner:
                         [curve.elem(q[0])], "CTX_PARAM")
 
 
+    def point_checks(self, curve, context, rng, q, other):
+        # Operand checks of PADD, PDBL, PMUL and PMUL2
+        n, p = curve.n, curve.p
+
+        def pbytes(point):
+            return curve.elem(point[0]) + curve.elem(point[1])
+
+        def scalar(value):
+            return value.to_bytes(curve.nsize, "big")
+
+        def off(point):
+            y = point[1]
+            while curve.on_curve((point[0], y)):
+                y = (y + 1) % p
+            return (point[0], y)
+
+        bad_q, bad_other = off(q), off(other)
+        k = rng.randrange(1, n)
+        words = (n.bit_length() + 63) // 64
+        wide = ((1 << (64 * words)) + k).to_bytes(8 * words + 1, "big")
+        cases = [
+            ("PDBL P off curve", "PDBL", [pbytes(bad_q)], "NOT_ON_CURVE"),
+            ("PDBL x = p", "PDBL", [pbytes((p, q[1]))], "RANGE"),
+            ("PADD P off curve", "PADD", [pbytes(bad_q), pbytes(other)], "NOT_ON_CURVE"),
+            ("PADD Q off curve", "PADD", [pbytes(q), pbytes(bad_other)], "NOT_ON_CURVE"),
+            ("PADD y = p", "PADD", [pbytes(q), pbytes((other[0], p))], "RANGE"),
+            ("PMUL P off curve", "PMUL", [pbytes(bad_q), scalar(k)], "NOT_ON_CURVE"),
+            ("PMUL k = n", "PMUL", [pbytes(q), scalar(n)], "RANGE"),
+            ("PMUL k = n + 1", "PMUL", [pbytes(q), scalar(n + 1)], "RANGE"),
+            ("PMUL k = n + 2^8", "PMUL", [pbytes(q), scalar(n + 256)], "RANGE"),
+            ("PMUL k wider than n", "PMUL", [pbytes(q), wide], "RANGE"),
+            ("PMUL k = n - 1", "PMUL", [pbytes(q), scalar(n - 1)], "OK"),
+            ("PMUL2 P off curve", "PMUL2", [pbytes(bad_q), scalar(k), pbytes(other), scalar(k)],
+             "NOT_ON_CURVE"),
+            ("PMUL2 Q off curve", "PMUL2", [pbytes(q), scalar(k), pbytes(bad_other), scalar(k)],
+             "NOT_ON_CURVE"),
+            ("PMUL2 s = n", "PMUL2", [pbytes(q), scalar(n), pbytes(other), scalar(k)], "RANGE"),
+            ("PMUL2 t = n", "PMUL2", [pbytes(q), scalar(k), pbytes(other), scalar(n)], "RANGE"),
+            ("PMUL2 s = n + 1", "PMUL2", [pbytes(q), scalar(n + 1), pbytes(other), scalar(k)],
+             "RANGE"),
+            ("PMUL2 t = n + 1", "PMUL2", [pbytes(q), scalar(k), pbytes(other), scalar(n + 1)],
+             "RANGE"),
+        ]
+        if self.quick:
+            cases = [case for case in cases if case[3] != "OK"]
+        for label, opcode, operands, status in cases:
+            result = None
+            if status == "OK":
+                result = pbytes(curve.mul(n - 1, q))
+            self.expect("%s %s" % (curve.name, label), opcode, context, operands, status, result,
+                        2, length=curve.size)
+
+
+def progress(name, runner, what):
+    print("curve %s: %s, %d passed, %d failed so far" % (name, what, runner.passed, runner.failed))
+    sys.stdout.flush()
+
+
 def run_curve(job):
     name, rom, entry, quick, seed = job
     machine = isk_ucsim.Machine(rom, entry)
@@ -382,14 +445,18 @@ def run_curve(job):
     except (subprocess.CalledProcessError, KeyError, FileNotFoundError) as error:
         runner.check("curve %s from openssl" % name, False, str(error))
         return name, runner.passed, runner.failed, runner.log, counts
+    progress(name, runner, "started")
     context = runner.context_load(curve)
     if context is not None:
         runner.context_rejects(curve)
+        progress(name, runner, "context load done")
         job_done = runner.verify_suite(curve, context, rng)
         if job_done is not None:
             counts = job_done.counts
         runner.verify_wrap_valid(curve, context, rng)
+        progress(name, runner, "verification done")
         runner.field_suite(curve, context, rng)
+        progress(name, runner, "field commands done")
         runner.point_suite(curve, context, rng)
     return name, runner.passed, runner.failed, runner.log, counts
 
@@ -400,12 +467,14 @@ def main():
     parser.add_argument("--entry", default=os.path.join(ROOT, "rtl", "isk_ucode_entry.v"))
     parser.add_argument("--quick", action="store_true")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--curves", default=",".join(CURVES),
+                        help="comma-separated OpenSSL curve names")
     parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1))
     args = parser.parse_args()
     machine = isk_ucsim.Machine(args.rom, args.entry)
     passed = failed = 0
     counts = {}
-    jobs = [(name, args.rom, args.entry, args.quick, args.seed) for name in CURVES]
+    jobs = [(name, args.rom, args.entry, args.quick, args.seed) for name in args.curves.split(",")]
     with multiprocessing.Pool(args.jobs) as pool:
         for name, good, bad, log, count in pool.imap_unordered(run_curve, jobs):
             print("curve %s: %d passed, %d failed" % (name, good, bad))
