@@ -9,7 +9,7 @@ MMUL_SRC := $(MMUL_RTL) dv/chk/isk_mmul_chk.sv dv/unit/mmul/tb_isk_mmul.sv
 
 $(MMUL_BUILD)/Vtb_isk_mmul: $(MMUL_SRC) $(REF_SRC) rtl/isk_defs.vh
 	@echo "building the multiplier test"
-	$(VERILATOR) $(VL_SIM_FLAGS) -Idv/chk --top-module tb_isk_mmul -Mdir $(MMUL_BUILD) \
+	$(VERILATOR) $(VL_SIM_FLAGS) --build-jobs 2 -Idv/chk --top-module tb_isk_mmul -Mdir $(MMUL_BUILD) \
 		-o Vtb_isk_mmul $(REF_SRC) $(MMUL_SRC)
 
 test-mmul: $(MMUL_BUILD)/Vtb_isk_mmul
