@@ -195,7 +195,7 @@ module tb_isk_mmul;
         rd_pipe_valid[l][s] <= rd_pipe_valid[l][s-1];
       end
       rd_pipe_valid[l][0] <= granted;
-      rd_pipe[l][0] <= regs[m_rd_slot[l*4+:4]][m_rd_reg[l*5+:5]][m_rd_beat[l*2+:2]*256+:256];
+      rd_pipe[l][0] <= mem_read(m_rd_slot[l*4+:4], m_rd_reg[l*5+:5], m_rd_beat[l*2+:2]);
       if (lane_busy[l]) busy_cycles[l]++;
       if (m_wr_valid[l] && m_wr_ready[l]) begin
         int slot;
@@ -204,7 +204,7 @@ module tb_isk_mmul;
         slot = m_wr_slot[l*4+:4];
         register = m_wr_reg[l*5+:5];
         beat = m_wr_beat[l*2+:2];
-        regs[slot][register][beat*256+:256] = m_wr_data[l*256+:256];
+        mem_write(slot, register, beat, m_wr_data[l*256+:256]);
         if (m_wr_final[l]) begin
           final_grants[l]++;
           last_final_cycle = cycle;
@@ -228,6 +228,30 @@ module tb_isk_mmul;
     end
   end
 
+  // A register holds 9 words, so the last beat keeps only its low word.
+  // Words above it read as zero; a writer must send them as zero.
+  function automatic bit [`ISK_BEAT_W-1:0] mem_read(int slot, int register, int beat);
+    bit [`ISK_BEAT_W-1:0] data;
+    int word;
+    data = '0;
+    for (int w = 0; w < `ISK_BEAT_WORDS; w++) begin
+      word = beat * `ISK_BEAT_WORDS + w;
+      if (word < `ISK_WORDS) data[w*64+:64] = regs[slot][register][word*64+:64];
+    end
+    return data;
+  endfunction
+
+  function automatic void mem_write(int slot, int register, int beat, bit [`ISK_BEAT_W-1:0] data);
+    int word;
+    for (int w = 0; w < `ISK_BEAT_WORDS; w++) begin
+      word = beat * `ISK_BEAT_WORDS + w;
+      if (word < `ISK_WORDS) regs[slot][register][word*64+:64] = data[w*64+:64];
+      else if (data[w*64+:64] != '0) begin
+        fail($sformatf("slot %0d reg %0d word %0d written nonzero", slot, register, word));
+      end
+    end
+  endfunction
+
   // Compare a finished register with the reference product
   function automatic void check_result(int slot, int register, int beat);
     pending_t p;
@@ -245,7 +269,7 @@ module tb_isk_mmul;
     write_count[slot]++;
     if (beat != chunks(p.nw) - 1) fail($sformatf("final on beat %0d for nw %0d", beat, p.nw));
     mask = '0;
-    for (int b = 0; b < chunks(p.nw); b++) mask[b*256+:256] = '1;
+    for (int w = 0; w < 4 * chunks(p.nw) && w < `ISK_WORDS; w++) mask[w*64+:64] = '1;
     got = regs[slot][register] & mask;
     if (got != p.expect_value) begin
       fail($sformatf(
@@ -292,8 +316,8 @@ module tb_isk_mmul;
     return r;
   endfunction
 
-  // Issue one multiplication on a slot when a destination is free
-  task automatic issue(int slot, int gap_pct);
+  // Issue one multiplication on a slot when a destination is free, or on dst_pick
+  task automatic issue(int slot, int gap_pct, int dst_pick = -1);
     int ctx;
     int msel;
     int nw;
@@ -309,6 +333,10 @@ module tb_isk_mmul;
     msel = slot_msel[slot];
     nw   = tab_nw[ctx][msel];
     dst  = -1;
+    if (dst_pick >= 0) begin
+      while (dst_busy[slot][dst_pick]) @(posedge clk);
+      dst = dst_pick;
+    end
     while (dst < 0) begin
       tries = $urandom_range(`ISK_NREGS - SRC_REGS - 1);
       for (int d = 0; d < `ISK_NREGS - SRC_REGS; d++) begin
@@ -502,6 +530,23 @@ module tb_isk_mmul;
     drain($sformatf("throughput at %0d bits", bits));
   endtask
 
+  // Results of nw 9 to registers r and r + 1 written one cycle apart, so the
+  // last beat of r lands between the first and last beats of r + 1
+  task automatic test_adjacent_dst();
+    bit [`ISK_REG_W-1:0] m;
+    rd_ready_pct = 100;
+    wr_ready_pct = 100;
+    isk_ref_rand_modulus(521, m);
+    load_context(6, 0, m);
+    bind_slot(0, 6, 0);
+    for (int r = SRC_REGS; r < `ISK_NREGS - 1; r++) begin
+      repeat (10) @(posedge clk);
+      issue(0, 0, r);
+      issue(0, 0, r + 1);
+      drain($sformatf("adjacent destinations %0d and %0d", r, r + 1));
+    end
+  endtask
+
   // Single multiplication latencies on an idle pool
   task automatic test_latency();
     bit [`ISK_REG_W-1:0] m;
@@ -555,6 +600,7 @@ module tb_isk_mmul;
     test_throughput(521);
     test_curves();
     test_bit_lengths();
+    test_adjacent_dst();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "multiplier test failed");
     $finish;
