@@ -12,10 +12,11 @@ REF_SRC := dv/model/isk_ref_pkg.sv dv/model/isk_ref.c
 BUILDS := v
 TOP_v := isk_top_v
 
-# unit and top-level test targets add themselves to TESTS
+# unit and top-level test targets add themselves to TESTS, proofs to FORMAL
 TESTS :=
+FORMAL :=
 
-.PHONY: all lint test elab clean
+.PHONY: all lint test elab formal run-suite clean
 
 all: lint test elab
 
@@ -49,15 +50,23 @@ elab-%:
 
 # Run every test, keep going past failures, then total the results
 test:
-	@mkdir -p $(BUILD)/logs
-	@rm -f $(BUILD)/logs/*.log
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(TESTS))) || true
-	@dv/test_summary.sh $(BUILD)/logs $(TESTS)
+	@$(MAKE) --no-print-directory run-suite SUITE=test CHECKS="$(TESTS)"
+
+# Run every proof the same way
+formal:
+	@$(MAKE) --no-print-directory run-suite SUITE=formal CHECKS="$(FORMAL)"
+
+run-suite:
+	@mkdir -p $(BUILD)/logs/$(SUITE)
+	@rm -f $(BUILD)/logs/$(SUITE)/*.log
+	@$(MAKE) --no-print-directory -k -j$(JOBS) \
+		$(addprefix $(BUILD)/logs/$(SUITE)/,$(addsuffix .log,$(CHECKS))) || true
+	@dv/test_summary.sh $(BUILD)/logs/$(SUITE) $(CHECKS)
 
 $(BUILD)/logs/%.log:
-	@echo "test: $* started"
-	@$(MAKE) --no-print-directory $* > $@ 2>&1; echo "exit $$?" >> $@
-	@echo "test: $* finished: $$(grep -E '^[A-Za-z]*:? *[0-9]+ passed, [0-9]+ failed' $@ | tail -1)"
+	@echo "$(notdir $*): started"
+	@$(MAKE) --no-print-directory $(notdir $*) > $@ 2>&1; echo "exit $$?" >> $@
+	@echo "$(notdir $*): finished: $$(grep -E '^[A-Za-z-]*:? *[0-9]+ passed, [0-9]+ failed' $@ | tail -1)"
 
 clean:
 	rm -rf $(BUILD)

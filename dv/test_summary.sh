@@ -10,14 +10,14 @@ status=0
 
 for test in "$@"; do
   log=$logs/$test.log
-  line=$(grep -E '^[A-Za-z]*:? *[0-9]+ passed, [0-9]+ failed' "$log" 2>/dev/null | tail -1)
+  line=$(grep -E '^[A-Za-z-]*:? *[0-9]+ passed, [0-9]+ failed' "$log" 2>/dev/null | tail -1)
   code=$(sed -n 's/^exit \([0-9]*\)$/\1/p' "$log" 2>/dev/null | tail -1)
   if [[ -z $line || -z $code ]]; then
     pass=0
     fail=1
     echo "summary: $test produced no result line"
   else
-    pass=$(sed -E 's/.*[^0-9]?([0-9]+) passed.*/\1/' <<<"$line")
+    pass=$(sed -E 's/^[^0-9]*([0-9]+) passed.*/\1/' <<<"$line")
     fail=$(sed -E 's/.* ([0-9]+) failed.*/\1/' <<<"$line")
     if [[ $code != 0 && $fail == 0 ]]; then
       fail=1

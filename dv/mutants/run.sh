@@ -38,7 +38,7 @@ lines = open(p).read().split("\n"); lines[n - 1] = t; open(p, "w").write("\n".jo
   timeout 1200 make -C "$dir" --no-print-directory BUILD=build "$test" >"$log" 2>&1
   local code=$?
   local result
-  result=$(grep -E '^[A-Za-z]*:? *[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
+  result=$(grep -E '^[A-Za-z-]*:? *[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
   if [[ $code == 124 ]]; then
     printf '%s\t%s\ttime-out (not a kill)\n' "$id" "$test"
   elif grep -q -E 'Assertion failed|watchdog|%Error: .*Assert' "$log"; then
@@ -62,10 +62,17 @@ grep -v '^#' "$table" | while IFS=$'\t' read -r id file line kind op old new tes
 done | xargs -0 -n 5 -P "$jobs" bash -c 'run_one "$@"' _ | sort >>"$report"
 
 cat "$report"
-killed=$(grep -c $'\tkilled$' "$report")
 total=$(wc -l <"$report")
-survived=$(grep -c $'\tsurvived$' "$report")
-waived=$(grep -c -F -f <(grep -v '^#' dv/mutants/waivers.txt 2>/dev/null | cut -f1 | sed 's/$/\t/') "$report" || true)
-echo "mutants: $killed killed of $total run, $survived survived"
-echo "$killed passed, $((total - killed)) failed"
-[[ $((total - killed)) -le 0 ]]
+killed=$(grep -c $'\tkilled$' "$report" || true)
+survived=$(grep -c $'\tsurvived$' "$report" || true)
+
+# Waived survivors carry a reason in waivers.txt
+waived=0
+while IFS=$'\t' read -r id test result; do
+  if [[ $result == survived ]] && grep -q "^$id[[:space:]]" dv/mutants/waivers.txt 2>/dev/null; then
+    waived=$((waived + 1))
+  fi
+done <"$report"
+echo "mutants: $killed killed, $survived survived ($waived waived) of $total run"
+echo "$((killed + waived)) passed, $((total - killed - waived)) failed"
+[[ $((total - killed - waived)) -eq 0 && $waived -le 2 ]]

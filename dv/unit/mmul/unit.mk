@@ -7,8 +7,11 @@ MMUL_SRC := $(MMUL_RTL) dv/chk/isk_mmul_chk.sv dv/unit/mmul/tb_isk_mmul.sv
 
 .PHONY: test-mmul
 
+TESTS += test-mmul
+
 $(MMUL_BUILD)/Vtb_isk_mmul: $(MMUL_SRC) $(REF_SRC) rtl/isk_defs.vh
 	@echo "building the multiplier test"
+	@mkdir -p $(MMUL_BUILD)
 	$(VERILATOR) $(VL_SIM_FLAGS) --build-jobs 2 -Idv/chk --top-module tb_isk_mmul -Mdir $(MMUL_BUILD) \
 		-o Vtb_isk_mmul $(REF_SRC) $(MMUL_SRC)
 

@@ -6,8 +6,11 @@ OPM_SRC := rtl/isk_ram_sp.v rtl/isk_opm_arb.v rtl/isk_opm.v dv/chk/isk_opm_chk.s
 
 .PHONY: test-opm
 
+TESTS += test-opm
+
 $(OPM_BUILD)/Visk_opm_tb: $(OPM_SRC) rtl/isk_defs.vh
 	@echo "building the operand memory test"
+	@mkdir -p $(OPM_BUILD)
 	$(VERILATOR) $(VL_SIM_FLAGS) -Idv/chk --top-module isk_opm_tb -Mdir $(OPM_BUILD) \
 		-o Visk_opm_tb $(OPM_SRC)
 
