@@ -104,7 +104,13 @@ flags waits for the flag pending bit; NEXTD waits for its stream's pending
 bit. The issue window is the next four micro-ops in program order and never
 reaches past a control micro-op. A micro-op in the window may issue ahead of
 an older one only when neither reads or writes a register that the other
-writes and neither writes a register the other reads.
+writes and neither writes a register the other reads. The digit indices,
+the flags and the context store are ordered the same way: a micro-op with an
+index mode never passes an older SCAL micro-op, a NEXTD never passes an older
+micro-op with an index mode (it would replace the index that micro-op still
+has to read), two flag writers never pass each other, nothing passes an
+older PRE, and a CST and a CLD never pass each other. Only one SCAL micro-op
+of a job is in flight at a time.
 
 Micro-op word
 -------------

@@ -351,6 +351,9 @@ module isk_seq_job #(
         end
         hazard = hazard | (class_reg[o][D_FW] && class_reg[y][D_FW]);
         hazard = hazard | (class_reg[o][D_SCAL] && (class_reg[y][D_SCAL] || xmode[y] != 2'd0));
+
+        // Hold a digit read behind an older user of the index it replaces
+        hazard = hazard | (xmode[o] != 2'd0 && class_reg[y][D_SCAL]);
         hazard = hazard | class_reg[o][D_PRE];
         hazard = hazard | (class_reg[o][D_CST] && (class_reg[y][D_CLD] || class_reg[y][D_CST]));
         hazard = hazard | (class_reg[o][D_CLD] && class_reg[y][D_CST]);

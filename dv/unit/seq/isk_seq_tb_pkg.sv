@@ -46,7 +46,7 @@ package isk_seq_tb_pkg;
 
   // Entry points
   localparam int P_HAZARD = 0, P_LOOP = 32, P_STREAM = 64, P_CTRL = 96, P_RATE = 128;
-  localparam int P_FAULT = 160, P_LOAD = 192, P_MULRATE = 224;
+  localparam int P_FAULT = 160, P_LOAD = 192, P_MULRATE = 224, P_INDEX = 256;
 
   function automatic uop_t prog_word(int addr);
     case (addr)
@@ -114,6 +114,19 @@ package isk_seq_tb_pkg;
       78: return uop(STORE, 0, 6, 0, 0, 0, 2);
       79: return uop(SCAL, 0, 7, 0, 0, 0, 1);
       80: return uop(END);
+
+      // Digit reads behind older users of the index
+      256: return uop(LOAD, 1, 0, 0, 0, 0, 0);
+      257: return uop(LOAD, 5, 0, 0, 0, 0, 1);
+      258: return uop(SCAL, 0, 1, 0, 0, 0, 3 | (4 << 5));
+      259: return uop(SCAL, 0, 0, 0, 0, 0, 4);
+      260: return uop(MMUL, 5, 16, 5, 0, 1);
+      261: return uop(SCAL, 0, 0, 0, 0, 0, 4);
+      262: return uop(MMUL, 5, 16, 5, 0, 1);
+      263: return uop(SCAL, 0, 0, 0, 0, 0, 4);
+      264: return uop(MMUL, 5, 16, 5, 0, 1);
+      265: return uop(STORE, 0, 5, 0, 0, 0, 0);
+      266: return uop(END);
 
       // Extended branches, SETF, SYNC and FAIL
       96:  return uop(SETF, 0, 0, 0, 0, 0, ((1 << F_INF) | (1 << F_ZERO)) | ((1 << F_INF) << 8));
@@ -202,6 +215,7 @@ package isk_seq_tb_pkg;
       8'h13: entry = P_MULRATE;
       8'h20: entry = P_HAZARD;
       8'h23: entry = P_STREAM;
+      8'h24: entry = P_INDEX;
       8'h30: begin
         entry = P_HAZARD;
         full_only = 1;

@@ -700,6 +700,7 @@ module tb_isk_seq;
       single("register hazards", 8'h10, 1, 8'h00);
       single("loops and calls", 8'h12, 2, 8'h00);
       single("digit streams", 8'h23, 3, 8'h00);
+      single("index reuse", 8'h24, 3, 8'h00);
       single("control, MOD_N", 8'h02, 4, 8'h01);
       single("control, Y_ODD", 8'h02, 5, 8'h02);
       single("unit fault", 8'h11, 6, 8'h00);
