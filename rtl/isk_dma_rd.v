@@ -299,7 +299,7 @@ module isk_dma_rd (
     end
   end
 
-  assign m_axi_arvalid = ar_valid_reg;
+  assign m_axi_arvalid = ar_valid_reg & rst_n;
   assign m_axi_arid = ar_id_reg;
   assign m_axi_araddr = {ar_addr_reg, 4'b0000};
   assign m_axi_arlen = ar_len_reg;

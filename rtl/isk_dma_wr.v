@@ -392,11 +392,11 @@ module isk_dma_wr (
   assign m_rd_beat = job_rd_beat_reg;
   assign m_rd_final = rd_final;
 
-  assign m_axi_awvalid = aw_valid_reg;
+  assign m_axi_awvalid = aw_valid_reg & rst_n;
   assign m_axi_awid = {2'b00, aw_id_reg};
   assign m_axi_awaddr = {aw_addr_reg, 4'b0000};
   assign m_axi_awlen = aw_len_reg;
-  assign m_axi_wvalid = w_valid_reg;
+  assign m_axi_wvalid = w_valid_reg & rst_n;
   assign m_axi_wdata = w_data_reg;
   assign m_axi_wstrb = w_strb_reg;
   assign m_axi_wlast = w_last_reg;
