@@ -81,8 +81,12 @@ module isk_top_chk (
   // Check ports quiet in reset
   a_reset_axil_ready :
   assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
-  a_reset_axi_valid :
-  assert property (@(posedge clk) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid);
+  a_reset_awvalid :
+  assert property (@(posedge clk) !rst_n |-> !m_axi_awvalid);
+  a_reset_wvalid :
+  assert property (@(posedge clk) !rst_n |-> !m_axi_wvalid);
+  a_reset_arvalid :
+  assert property (@(posedge clk) !rst_n |-> !m_axi_arvalid);
 
   // Check control outputs known
   a_known :

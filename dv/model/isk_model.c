@@ -69,7 +69,8 @@ enum {
   GEN_MAX = 18,
   GEN_SAME = 19,
   GEN_NEGATED = 20,
-  GEN_KINDS = 21
+  GEN_WIDE = 21,
+  GEN_KINDS = 22
 };
 
 #define MAX_CURVES 512
@@ -92,6 +93,7 @@ static char *result_hex;
 static char *field_hex;
 static int load_handle = -1;
 static int gen_hit;
+static unsigned fault_mask;
 
 static BN_CTX *ctx(void) {
   if (!bn_ctx) bn_ctx = BN_CTX_new();
@@ -349,7 +351,7 @@ static EC_POINT *point_of(const curve_t *c, const BIGNUM *x, const BIGNUM *y) {
   return q;
 }
 
-// k P on a group with no order set, so that EC_POINT_mul uses k as an integer with no reduction
+// k P on a group with no order set, so that a random curve's made-up n never reduces k
 static EC_POINT *point_mul(const curve_t *c, const EC_POINT *pt, const BIGNUM *k) {
   EC_POINT *acc = EC_POINT_new(c->group);
   if (BN_is_zero(k))
@@ -390,27 +392,35 @@ static BIGNUM *digest_value(const curve_t *c, const char *hex) {
   return e;
 }
 
-// Point operand check: length, range, curve equation
+// Keep the first fault as the status and note every fault, because with several the engine may report any
+static int fault(int st, int found) {
+  fault_mask |= 1u << found;
+  return st == ST_OK ? found : st;
+}
+
+// Point operand check: length, range, curve equation on the reduced coordinates
 static int check_point(const curve_t *c, operand_t *o) {
-  if (!o->ok) return ST_RANGE;
-  if (BN_cmp(o->value[0], c->p) >= 0 || BN_cmp(o->value[1], c->p) >= 0) return ST_RANGE;
-  if (!on_curve(c, o->value[0], o->value[1])) return ST_NOT_ON_CURVE;
-  return ST_OK;
+  if (!o->ok) return fault(ST_OK, ST_RANGE);
+  int st = ST_OK;
+  if (BN_cmp(o->value[0], c->p) >= 0 || BN_cmp(o->value[1], c->p) >= 0) st = fault(st, ST_RANGE);
+  BIGNUM *x = BN_new(), *y = BN_new();
+  BN_nnmod(x, o->value[0], c->p, ctx());
+  BN_nnmod(y, o->value[1], c->p, ctx());
+  if (!on_curve(c, x, y)) st = fault(st, ST_NOT_ON_CURVE);
+  BN_free(x);
+  BN_free(y);
+  return st;
 }
 
 static int predict_verify(const curve_t *c, const char *key, const char *sig, const char *digest) {
   operand_t q = parse_operand(key, 2), rs = parse_operand(sig, 2);
   int st = ST_OK;
-  if (!q.ok || !rs.ok)
-    st = ST_RANGE;
-  else if (!fits_words(rs.value[0], c->n) || !fits_words(rs.value[1], c->n))
-    st = ST_RANGE;
-  else
-    st = check_point(c, &q);
-  if (st == ST_OK) {
-    const BIGNUM *r = rs.value[0], *s = rs.value[1];
-    if (BN_is_zero(r) || BN_is_zero(s) || BN_cmp(r, c->n) >= 0 || BN_cmp(s, c->n) >= 0) st = ST_SIG_INVALID;
-  }
+  if (!rs.ok) st = fault(st, ST_RANGE);
+  if (!fits_words(rs.value[0], c->n) || !fits_words(rs.value[1], c->n)) st = fault(st, ST_SIG_INVALID);
+  int key_st = check_point(c, &q);
+  if (key_st != ST_OK) st = fault(st, key_st);
+  const BIGNUM *r = rs.value[0], *s = rs.value[1];
+  if (BN_is_zero(r) || BN_is_zero(s) || BN_cmp(r, c->n) >= 0 || BN_cmp(s, c->n) >= 0) st = fault(st, ST_SIG_INVALID);
   if (st == ST_OK) {
     BIGNUM *e = digest_value(c, digest), *w = BN_new(), *u1 = BN_new(), *u2 = BN_new();
     BIGNUM *x = BN_new();
@@ -488,10 +498,10 @@ static int predict_field(const curve_t *c, int opcode, int flags, const char *h0
   operand_t a = parse_operand(h0, 1), b = parse_operand(h1, 1);
   int two = opcode == OPC_FADD || opcode == OPC_FSUB || opcode == OPC_FMUL;
   int st = ST_OK;
-  if (BN_cmp(a.value[0], m) >= 0) st = ST_RANGE;
-  if (two && BN_cmp(b.value[0], m) >= 0) st = ST_RANGE;
-  if (opcode == OPC_FEXP && !fits_words(b.value[0], m)) st = ST_RANGE;
-  if (opcode == OPC_FINV && BN_is_zero(a.value[0])) st = ST_RANGE;
+  if (BN_cmp(a.value[0], m) >= 0) st = fault(st, ST_RANGE);
+  if (two && BN_cmp(b.value[0], m) >= 0) st = fault(st, ST_RANGE);
+  if (opcode == OPC_FEXP && !fits_words(b.value[0], m)) st = fault(st, ST_RANGE);
+  if (opcode == OPC_FINV && BN_is_zero(a.value[0])) st = fault(st, ST_RANGE);
   if (st == ST_OK) {
     BIGNUM *r = BN_new();
     switch (opcode) {
@@ -522,10 +532,10 @@ static int predict_point(const curve_t *c, int opcode, const char *h0, const cha
   operand_t p = parse_operand(h0, 2), k = parse_operand(h1, opcode == OPC_PADD ? 2 : 1);
   operand_t q = parse_operand(h2, 2), t = parse_operand(h3, 1);
   int st = check_point(c, &p);
-  if (st == ST_OK && opcode == OPC_PADD) st = check_point(c, &k);
-  if (st == ST_OK && opcode == OPC_PMUL2) st = check_point(c, &q);
-  if (st == ST_OK && (opcode == OPC_PMUL || opcode == OPC_PMUL2) && !fits_words(k.value[0], c->n)) st = ST_RANGE;
-  if (st == ST_OK && opcode == OPC_PMUL2 && !fits_words(t.value[0], c->n)) st = ST_RANGE;
+  int second_st = opcode == OPC_PADD ? check_point(c, &k) : opcode == OPC_PMUL2 ? check_point(c, &q) : ST_OK;
+  if (st == ST_OK) st = second_st;
+  if ((opcode == OPC_PMUL || opcode == OPC_PMUL2) && BN_cmp(k.value[0], c->n) >= 0) st = fault(st, ST_RANGE);
+  if (opcode == OPC_PMUL2 && BN_cmp(t.value[0], c->n) >= 0) st = fault(st, ST_RANGE);
   if (st == ST_OK && opcode != OPC_PCHECK) {
     EC_POINT *pp = point_of(c, p.value[0], p.value[1]), *r = EC_POINT_new(c->group);
     if (opcode == OPC_PADD) {
@@ -592,6 +602,7 @@ int isk_model_predict(int handle, int opcode, int flags, const char *h0, const c
                       const char *h3) {
   set_string(&result_hex, strdup(""));
   load_handle = -1;
+  fault_mask = 0;
   switch (opcode) {
     case OPC_CTX_LOAD: return predict_load(h0, h1, h2, h3);
     case OPC_VERIFY:
@@ -631,6 +642,9 @@ int isk_model_predict(int handle, int opcode, int flags, const char *h0, const c
 }
 
 const char *isk_model_result(void) { return result_hex ? result_hex : ""; }
+
+// Every status the last prediction allows, one bit per status
+int isk_model_allowed(int status) { return (int)(fault_mask | 1u << status); }
 
 int isk_model_load_handle(void) { return load_handle; }
 
@@ -744,6 +758,13 @@ static void gen_verify(const curve_t *c, int kind, int digest_len) {
       BN_mod_add(r, r, t, c->n, ctx());
       break;
     }
+    case GEN_WIDE: {
+      // A nonzero byte just above n's word count
+      BN_zero(t);
+      BN_set_bit(t, 64 * words_of(c->n));
+      BN_add(r, r, t);
+      break;
+    }
     case GEN_FORGED_PN: {
       // r + |p - n| mod n: x reduced by the wrong modulus
       BN_sub(t, c->p, c->n);
@@ -754,7 +775,10 @@ static void gen_verify(const curve_t *c, int kind, int digest_len) {
     }
     default: break;
   }
-  if (BN_num_bits(r) > 8 * nw || BN_num_bits(s) > 8 * nw) nw = 8 * words_of(c->n);
+  if (BN_num_bits(r) > 8 * nw || BN_num_bits(s) > 8 * nw) {
+    int widest = BN_num_bits(r) > BN_num_bits(s) ? BN_num_bits(r) : BN_num_bits(s);
+    nw = (widest + 7) / 8;
+  }
   set_operand(0, pair_hex(qx, qy, pw));
   set_operand(1, pair_hex(r, s, nw));
   if (kind == GEN_PADDED) {
@@ -792,6 +816,10 @@ static char *field_value(const BIGNUM *m, int kind) {
   else
     v = rand_nonzero_below(m);
   int width = bytes_of(m);
+  if (kind == GEN_WIDE) {
+    BN_set_bit(v, 64 * words_of(m));
+    width = 8 * words_of(m) + 1;
+  }
   if (kind == GEN_PADDED) width += isk_model_urandom(9);
   if (kind == GEN_S_ZERO) width = (BN_num_bytes(v) > 0 ? BN_num_bytes(v) : 1);
   char *h = bn_to_hex(v, width);
@@ -814,19 +842,37 @@ static void gen_point_operands(const curve_t *c, int opcode, int kind) {
   }
   if (EC_POINT_is_at_infinity(c->group, p)) EC_POINT_copy(p, g);
   if (EC_POINT_is_at_infinity(c->group, q)) EC_POINT_copy(q, g);
-  EC_POINT_get_affine_coordinates(c->group, p, x, y, ctx());
-  if (kind == GEN_OFF_CURVE) BN_mod_add(y, y, BN_value_one(), c->p, ctx());
-  if (kind == GEN_Q_RANGE) BN_add(x, x, c->p);
-  int width = kind == GEN_Q_RANGE ? 8 * words_of(c->p) : pw;
-  if (kind == GEN_PADDED) width = pw + isk_model_urandom(8 * words_of(c->p) - pw + 1);
-  set_operand(0, pair_hex(x, y, width));
-  EC_POINT_get_affine_coordinates(c->group, q, x, y, ctx());
-  char *qhex = pair_hex(x, y, pw);
+  int has_q = opcode == OPC_PADD || opcode == OPC_PMUL2;
+  int has_scalar = opcode == OPC_PMUL || opcode == OPC_PMUL2;
+  int fault_q = has_q && isk_model_urandom(2);
+  char *point_hex_of[2];
+  for (int i = 0; i < 2; i++) {
+    int faulted = i == fault_q;
+    EC_POINT_get_affine_coordinates(c->group, i ? q : p, x, y, ctx());
+    int width = pw;
+    if (faulted && kind == GEN_OFF_CURVE) BN_mod_add(y, y, BN_value_one(), c->p, ctx());
+    if (faulted && kind == GEN_Q_RANGE) {
+      // x + p when it fits the word count, else p, which also leaves the point off the curve
+      BN_add(x, x, c->p);
+      width = 8 * words_of(c->p);
+      if (BN_num_bits(x) > 8 * width) BN_copy(x, c->p);
+    }
+    if (faulted && kind == GEN_WIDE && !has_scalar) {
+      BN_set_bit(x, 64 * words_of(c->p));
+      width = 8 * words_of(c->p) + 1;
+    }
+    if (i == 0 && kind == GEN_PADDED) width = pw + isk_model_urandom(8 * words_of(c->p) - pw + 1);
+    point_hex_of[i] = pair_hex(x, y, width);
+  }
+  set_operand(0, point_hex_of[0]);
+  char *qhex = point_hex_of[1];
 
   // Scalars
-  BIGNUM *s = rand_below(c->n), *t = rand_below(c->n);
+  BIGNUM *s = rand_nonzero_below(c->n), *t = rand_nonzero_below(c->n);
+  int fault_t = opcode == OPC_PMUL2 && isk_model_urandom(2);
   if (kind == GEN_ZERO) BN_zero(s);
-  if (kind == GEN_MAX) BN_copy(s, c->n);
+  if (kind == GEN_MAX) BN_copy(fault_t ? t : s, c->n);
+  if (kind == GEN_WIDE) BN_set_bit(fault_t ? t : s, 64 * words_of(c->n));
   if (kind == GEN_INFINITY) {
     // s P + t Q with Q = P and t = n - s
     BN_sub(t, c->n, s);
@@ -834,11 +880,12 @@ static void gen_point_operands(const curve_t *c, int opcode, int kind) {
     qhex = strdup(gen_operand[0]);
   }
   int nw = bytes_of(c->n);
+  if (kind == GEN_WIDE) nw = 8 * words_of(c->n) + 1;
   if (opcode == OPC_PADD) {
     set_operand(1, qhex);
     set_operand(2, strdup(""));
     set_operand(3, strdup(""));
-  } else if (opcode == OPC_PMUL || opcode == OPC_PMUL2) {
+  } else if (has_scalar) {
     set_operand(1, bn_to_hex(s, nw));
     set_operand(2, opcode == OPC_PMUL2 ? qhex : strdup(""));
     set_operand(3, opcode == OPC_PMUL2 ? bn_to_hex(t, nw) : strdup(""));
@@ -880,14 +927,32 @@ void isk_model_gen(int handle, int opcode, int flags, int kind, int digest_len) 
     case OPC_PMUL2: gen_point_operands(c, opcode, kind); break;
     case OPC_DECOMPRESS: {
       BIGNUM *x = kind == GEN_Q_RANGE ? BN_dup(c->p) : rand_below(c->p);
-      set_operand(0, bn_to_hex(x, bytes_of(c->p)));
+      int width = bytes_of(c->p);
+      if (kind == GEN_WIDE) {
+        BN_set_bit(x, 64 * words_of(c->p));
+        width = 8 * words_of(c->p) + 1;
+      }
+      set_operand(0, bn_to_hex(x, width));
       BN_free(x);
       break;
     }
     case OPC_FEXP: {
-      set_operand(0, field_value(m, kind));
+      // Any exponent that fits m's word count is in range
+      set_operand(0, field_value(m, kind == GEN_WIDE ? GEN_VALID : kind));
       BIGNUM *e = rand_below(m);
-      set_operand(1, bn_to_hex(e, bytes_of(m)));
+      int width = bytes_of(m);
+      if (kind == GEN_MAX) {
+        BN_zero(e);
+        BN_set_bit(e, 64 * words_of(m));
+        BN_sub_word(e, 1);
+        width = 8 * words_of(m);
+      }
+      if (kind == GEN_WIDE) {
+        BN_set_bit(e, 64 * words_of(m));
+        width = 8 * words_of(m) + 1;
+      }
+      if (kind == GEN_PADDED) width += isk_model_urandom(9);
+      set_operand(1, bn_to_hex(e, width));
       BN_free(e);
       break;
     }
@@ -938,7 +1003,8 @@ static void check_curve(int idx) {
   curve_t *c = &curves[h];
   static const int kinds[] = {GEN_VALID,     GEN_R_ZERO,    GEN_S_ZERO, GEN_R_EQ_N,   GEN_S_GE_N,
                               GEN_FLIP_SIG,  GEN_FLIP_DIGEST, GEN_FORGED_R, GEN_FORGED_PN, GEN_INFINITY,
-                              GEN_P_EQ_Q,    GEN_Q_EQ_G,    GEN_Q_NEG_G, GEN_PADDED,   GEN_X_GE_N};
+                              GEN_P_EQ_Q,    GEN_Q_EQ_G,    GEN_Q_NEG_G, GEN_PADDED,   GEN_X_GE_N,
+                              GEN_WIDE};
   static const int digest_lengths[] = {20, 28, 32, 48, 64, 66, 80};
 
   // Load the parameters through CTX_LOAD
@@ -1009,6 +1075,83 @@ static void check_curve(int idx) {
   expect(isk_model_predict(h, OPC_PMUL2, 0, gen_operand[0], gen_operand[1], gen_operand[2], gen_operand[3]) ==
              ST_INFINITY,
          "s P + (n - s) P", name, 0);
+
+  // Point operand and scalar faults, one at a time
+  static const int point_ops[] = {OPC_PADD, OPC_PDBL, OPC_PCHECK, OPC_KEY_CHECK, OPC_PMUL, OPC_PMUL2};
+  for (unsigned i = 0; i < sizeof point_ops / sizeof point_ops[0]; i++) {
+    int op = point_ops[i];
+    int scalar = op == OPC_PMUL || op == OPC_PMUL2;
+    for (int round = 0; round < 2; round++) {
+      isk_model_gen(h, op, 0, GEN_OFF_CURVE, 0);
+      expect(isk_model_predict(h, op, 0, gen_operand[0], gen_operand[1], gen_operand[2], gen_operand[3]) ==
+                 ST_NOT_ON_CURVE,
+             "point off curve", name, op);
+      isk_model_gen(h, op, 0, GEN_Q_RANGE, 0);
+      expect(isk_model_predict(h, op, 0, gen_operand[0], gen_operand[1], gen_operand[2], gen_operand[3]) == ST_RANGE,
+             "point coordinate range", name, op);
+      isk_model_gen(h, op, 0, GEN_WIDE, 0);
+      expect(isk_model_predict(h, op, 0, gen_operand[0], gen_operand[1], gen_operand[2], gen_operand[3]) == ST_RANGE,
+             "wide operand", name, op);
+      isk_model_gen(h, op, 0, GEN_MAX, 0);
+      expect(isk_model_predict(h, op, 0, gen_operand[0], gen_operand[1], gen_operand[2], gen_operand[3]) ==
+                 (scalar ? ST_RANGE : ST_OK),
+             "scalar equal to n", name, op);
+    }
+  }
+
+  // k P against EC_POINT_mul on the named group
+  for (int i = 0; i < 2; i++) {
+    isk_model_gen(h, OPC_PMUL, 0, GEN_VALID, 0);
+    int st = isk_model_predict(h, OPC_PMUL, 0, gen_operand[0], gen_operand[1], "", "");
+    EC_GROUP *ng = EC_GROUP_new_by_curve_name(c->nid);
+    operand_t p = parse_operand(gen_operand[0], 2), k = parse_operand(gen_operand[1], 1);
+    EC_POINT *pt = EC_POINT_new(ng), *r = EC_POINT_new(ng);
+    EC_POINT_set_affine_coordinates(ng, pt, p.value[0], p.value[1], ctx());
+    EC_POINT_mul(ng, r, NULL, pt, k.value[0], ctx());
+    BIGNUM *x = BN_new(), *y = BN_new();
+    EC_POINT_get_affine_coordinates(ng, r, x, y, ctx());
+    char *want = pair_hex(x, y, bytes_of(c->p));
+    expect(st == ST_OK && !strcmp(want, result_hex), "pmul against EC_POINT_mul", name, i);
+    free(want);
+    BN_free(x);
+    BN_free(y);
+    EC_POINT_free(pt);
+    EC_POINT_free(r);
+    EC_GROUP_free(ng);
+    free_operand(&p);
+    free_operand(&k);
+  }
+
+  // Field operand range, zero inverse and wide exponents
+  for (int f = 0; f < 2; f++) {
+    const BIGNUM *m = f ? c->n : c->p;
+    static const int field_ops[] = {OPC_FADD, OPC_FSUB, OPC_FMUL, OPC_FSQR, OPC_FINV, OPC_FEXP};
+    for (unsigned i = 0; i < sizeof field_ops / sizeof field_ops[0]; i++) {
+      isk_model_gen(h, field_ops[i], f, GEN_WIDE, 0);
+      expect(isk_model_predict(h, field_ops[i], f, gen_operand[0], gen_operand[1], "", "") == ST_RANGE,
+             "wide field operand", name, field_ops[i]);
+      isk_model_gen(h, field_ops[i], f, GEN_Q_RANGE, 0);
+      expect(isk_model_predict(h, field_ops[i], f, gen_operand[0], gen_operand[1], "", "") == ST_RANGE,
+             "field operand equal to m", name, field_ops[i]);
+    }
+    isk_model_gen(h, OPC_FINV, f, GEN_ZERO, 0);
+    expect(isk_model_predict(h, OPC_FINV, f, gen_operand[0], "", "", "") == ST_RANGE, "inverse of zero", name, f);
+    isk_model_gen(h, OPC_FEXP, f, GEN_MAX, 0);
+    int st = isk_model_predict(h, OPC_FEXP, f, gen_operand[0], gen_operand[1], "", "");
+    operand_t a = parse_operand(gen_operand[0], 1), e = parse_operand(gen_operand[1], 1);
+    BIGNUM *want = BN_new();
+    BN_mod_exp(want, a.value[0], e.value[0], m, ctx());
+    char *want_hex = bn_to_hex(want, bytes_of(m));
+    expect(BN_cmp(e.value[0], m) > 0 && st == ST_OK && !strcmp(want_hex, result_hex), "exponent above m", name, f);
+    free(want_hex);
+    BN_free(want);
+    free_operand(&a);
+    free_operand(&e);
+  }
+  if (BN_mod_word(c->p, 4) == 3) {
+    isk_model_gen(h, OPC_DECOMPRESS, 0, GEN_WIDE, 0);
+    expect(isk_model_predict(h, OPC_DECOMPRESS, 0, gen_operand[0], "", "", "") == ST_RANGE, "wide x", name, 0);
+  }
 
   // Field inverse and square root
   for (int f = 0; f < 2; f++) {

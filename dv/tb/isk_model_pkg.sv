@@ -29,6 +29,7 @@ package isk_model_pkg;
     input string op3
   );
   import "DPI-C" function string isk_model_result();
+  import "DPI-C" function int isk_model_allowed(input int status);
   import "DPI-C" function int isk_model_load_handle();
   import "DPI-C" function void isk_model_gen(
     input int handle,
@@ -62,5 +63,6 @@ package isk_model_pkg;
   localparam int GenMax = 18;
   localparam int GenSame = 19;
   localparam int GenNegated = 20;
-  localparam int GenKinds = 21;
+  localparam int GenWide = 21;
+  localparam int GenKinds = 22;
 endpackage

@@ -173,6 +173,14 @@ package isk_tb_pkg;
     int peak_writes = 0;
     bit trace = 0;
 
+    // Read bursts seen while logging is on
+    bit log_reads = 0;
+    string last_read = "none";
+    string last_write = "none";
+    bit [63:0] read_log_addr[$];
+    int read_log_len[$];
+    longint read_log_cycle[$];
+
     typedef struct {
       bit [3:0]  id;
       bit [63:0] addr;
@@ -261,6 +269,12 @@ package isk_tb_pkg;
           b.resp = RespOkay;
           b.ready_at = cycle + $urandom_range(max_latency);
           if (trace) $display("[%0d] AR id %0d addr %h len %0d", cycle, b.id, b.addr, b.len);
+          if (log_reads) begin
+            read_log_addr.push_back(b.addr);
+            read_log_len.push_back(16 * (b.len + 1) - int'(b.addr[3:0]));
+            read_log_cycle.push_back(cycle);
+          end
+          last_read = $sformatf("AR addr %h len %0d at cycle %0d", b.addr, b.len, cycle);
           reads.push_back(b);
           reads_out++;
           if (reads_out > peak_reads) peak_reads = reads_out;
@@ -333,6 +347,7 @@ package isk_tb_pkg;
           b.resp =
               mem.response(vif.awaddr & ~64'hF, (vif.awaddr & ~64'hF) + 16 * (vif.awlen + 1), 0);
           if (trace) $display("[%0d] AW id %0d addr %h len %0d", cycle, b.id, b.addr, b.len);
+          last_write = $sformatf("AW addr %h len %0d at cycle %0d", b.addr, b.len, cycle);
           writes.push_back(b);
           writes_out++;
           if (writes_out > peak_writes) peak_writes = writes_out;
@@ -528,9 +543,13 @@ package isk_tb_pkg;
     function bytes_t image();
       bytes_t q;
       bit [511:0] d = 0;
-      d[7:0]   = opcode;
-      d[11:8]  = ctx;
+      d[7:0] = opcode;
+      d[11:8] = ctx;
       d[31:24] = flags;
+
+      // Fill the key byte and reserved bytes, which build V ignores
+      d[23:16] = 8'($urandom);
+      d[127:96] = $urandom;
       for (int k = 0; k < 4; k++) begin
         d[32+16*k+:16]  = 16'(operand[k].len() / 2);
         d[192+64*k+:64] = operand_addr[k];
@@ -586,7 +605,7 @@ package isk_tb_pkg;
     bit [63:0] heap_next;
     bit [63:0] heap_end;
     longint last_progress;
-    longint hang_cycles = 400000;
+    longint hang_cycles = 300000;
     int jobs_checked = 0;
     bit use_irq = 0;
     int tag_next = 1;
@@ -635,6 +654,9 @@ package isk_tb_pkg;
       ring.prod = 0;
       ring.comp = 0;
       ring.pending.delete();
+
+      // Stop the ring first, since a running ring ignores base and size writes
+      axil.write(ring.reg_addr(RingCtrl), 0);
       axil.write(ring.reg_addr(RingSqBaseLo), ring.sq_base[31:0]);
       axil.write(ring.reg_addr(RingSqBaseHi), ring.sq_base[63:32]);
       axil.write(ring.reg_addr(RingCqBaseLo), ring.cq_base[31:0]);
@@ -679,7 +701,7 @@ package isk_tb_pkg;
           job.operand[2],
           job.operand[3]
       );
-      job.allowed = 16'(1) << st;
+      job.allowed = 16'(isk_model_allowed(st));
       job.ok_results.delete();
       job.phase_status = '{st};
       job.phase_result = '{isk_model_result()};
@@ -701,7 +723,7 @@ package isk_tb_pkg;
           job.operand[2],
           job.operand[3]
       );
-      job.allowed |= 16'(1) << st;
+      job.allowed |= 16'(isk_model_allowed(st));
       job.phase_status.push_back(st);
       job.phase_result.push_back(isk_model_result());
       if (st == StOk) job.ok_results.push_back(isk_model_result());
@@ -743,7 +765,26 @@ package isk_tb_pkg;
       foreach (jobs[i]) begin
         isk_job job = jobs[i];
         bit [63:0] slot;
-        while (ring.pending.size() >= ring.size) @(posedge axi_vif.clk);
+
+        // Collect records while the ring is full, or a backlog longer than the ring never drains
+        if (ring.pending.size() >= ring.size) begin
+          last_progress = cycle();
+          if (bump) axil.write(ring.reg_addr(RingProd), 32'(ring.prod));
+        end
+        while (ring.pending.size() >= ring.size) begin
+          repeat ($urandom_range(20, 200)) @(posedge axi_vif.clk);
+          collect(r);
+          if (ring.pending.size() >= ring.size && cycle() - last_progress > hang_cycles) begin
+            report_rings();
+            fail($sformatf(
+                 "hang: ring %0d full with %0d jobs pending, oldest %s",
+                 r,
+                 ring.pending.size(),
+                 ring.pending[0].describe()
+                 ));
+            stop_after_hang();
+          end
+        end
         job.ring  = r;
         job.index = ring.prod;
         if (job.tag == 0) job.tag = {32'(r), 32'(tag_next++)};
@@ -900,10 +941,18 @@ package isk_tb_pkg;
                  rings[r].pending.size(),
                  rings[r].pending[0].describe()
                  ));
-          break;
+          stop_after_hang();
         end
       end
     endtask
+
+    // End the test at the first hang, since every later step would wait out its own limit
+    function void stop_after_hang();
+      $display("  last read %s, last write %s", slave.last_read, slave.last_write);
+      $display("test stopped at cycle %0d after a hang: %0d jobs checked", cycle(), jobs_checked);
+      $display("0 passed, 1 failed");
+      $fatal(1, "hang");
+    endfunction
 
     // Print ring and context registers
     task report_rings();

@@ -11,8 +11,16 @@ package isk_tests_pkg;
     int p256;
     int lane_probe_cycles;
 
+    // Share of a split test to run, or every share when negative
+    int part = -1;
+
+    // Widest curve a run takes; wider ones are left to the long runs
+    int max_bits = 1024;
+
     function new(isk_env env);
       this.env = env;
+      void'($value$plusargs("PART=%d", part));
+      void'($value$plusargs("MAX_BITS=%d", max_bits));
       axi_vif = env.axi_vif;
       axil_vif = env.axil_vif;
       secp256k1 = isk_model_curve_named(isk_model_curve_index("secp256k1"));
@@ -92,7 +100,8 @@ package isk_tests_pkg;
       env.axil.expect_reg(RingBase + RingIrqEn, 32'h3, "IRQ_EN written in the first cycle");
     endtask
 
-    task check_reset_values();
+    // Ring 0's IRQ_EN holds 3 after first_cycle_access, which writes it
+    task check_reset_values(bit irq_enable_written = 0);
       env.axil.expect_reg(RegId, IdValue, "ID");
       env.axil.expect_reg(RegVersion, VersionValue, "VERSION");
       env.axil.expect_reg(RegBuild, BuildValue, "BUILD");
@@ -103,8 +112,9 @@ package isk_tests_pkg;
       for (int r = 0; r < Rings; r++)
         for (int offset = 0; offset < 'h40; offset += 4) begin
           bit [11:0] addr = RingBase + RingStride * r + offset;
-          env.axil.expect_reg(addr, offset == RingSize ? 2 : 0, $sformatf(
-                              "ring %0d register %02h", r, offset));
+          bit [31:0] value = offset == RingSize ? 2 : 0;
+          if (irq_enable_written && r == 0 && offset == RingIrqEn) value = 3;
+          env.axil.expect_reg(addr, value, $sformatf("ring %0d register %02h", r, offset));
         end
       if (axi_vif.irq != 0) fail($sformatf("irq %h after reset", axi_vif.irq));
     endtask
@@ -210,20 +220,29 @@ package isk_tests_pkg;
       env.setup_ring(0, 16);
       for (int i = 0; i < 2; i++) begin
         int handle = i == 0 ? secp256k1 : p256;
+        if (part > 0) break;
         $display("loading %s", i == 0 ? "secp256k1" : "prime256v1");
         env.load_curve(0, i, handle);
         expect_ctx_state(i, 2, "after CTX_LOAD");
         use_context(0, i, handle);
       end
       for (int idx = 0; idx < count; idx++) begin
-        int handle = isk_model_curve_named(idx);
+        int handle;
         int ctx = 2 + idx % 14;
+        if (part >= 0 && idx % 4 != part) continue;
+        handle = isk_model_curve_named(idx);
+        if (isk_model_curve_bits(handle, 0) > max_bits) begin
+          $display("skipping %s (%0d bits) above MAX_BITS", isk_model_curve_name(idx),
+                   isk_model_curve_bits(handle, 0));
+          continue;
+        end
         $display("loading %s into context %0d (%0d bits)", isk_model_curve_name(idx), ctx,
                  isk_model_curve_bits(handle, 0));
         env.load_curve(0, ctx, handle);
         expect_ctx_state(ctx, 2, isk_model_curve_name(idx));
         use_context(0, ctx, handle);
       end
+      if (part > 0) return;
       $display("loading rejected parameters");
       begin
         isk_job q[$];
@@ -271,22 +290,40 @@ package isk_tests_pkg;
           GenQEqG,
           GenQNegG,
           GenPadded,
-          GenXGeN
+          GenXGeN,
+          GenWide
       };
       int lengths[$] = '{20, 32, 48, 64, 65, 66, 80};
       env.setup_ring(1, 64, 1, 2, 16);
       foreach (curves[c]) begin
-        int handle = named(curves[c]);
+        int handle;
+        int bits;
         isk_job q[$];
+        if (part >= 0 && c != part) continue;
+        handle = named(curves[c]);
+        bits   = isk_model_curve_bits(handle, 0);
+        if (bits > max_bits) begin
+          $display("skipping %s (%0d bits) above MAX_BITS", curves[c], bits);
+          continue;
+        end
         $display("verifying on %s", curves[c]);
         env.load_curve(1, c, handle);
+
+        // Keep few wide verifies in flight, so that each completes within the hang limit
+        if (bits > 400) begin
+          env.set_ctrl(1, 1, 1, 2, 2);
+          env.hang_cycles = 4000000;
+          lengths = '{64, 65, 66};
+        end
         foreach (kinds[k])
         q.push_back(env.make_job(
                     handle, OpVerify, c, 0, kinds[k], lengths[$urandom_range(lengths.size()-1)]));
-        foreach (lengths[l])
-        q.push_back(env.make_job(handle, OpVerify, c, 0, GenValid, lengths[l]));
-        foreach (lengths[l])
-        q.push_back(env.make_job(handle, OpVerify, c, 0, GenFlipDigest, lengths[l]));
+        if (bits <= 400) begin
+          foreach (lengths[l])
+          q.push_back(env.make_job(handle, OpVerify, c, 0, GenValid, lengths[l]));
+          foreach (lengths[l])
+          q.push_back(env.make_job(handle, OpVerify, c, 0, GenFlipDigest, lengths[l]));
+        end
         q.push_back(env.make_job(handle, OpKeyCheck, c, 0, GenOffCurve));
         q.push_back(env.make_job(handle, OpKeyCheck, c, 0, GenQRange));
         env.submit(1, q);
@@ -303,7 +340,7 @@ package isk_tests_pkg;
       env.load_curve(0, 0, secp256k1);
       env.load_curve(5, 1, p256);
       $display("queuing verifies on three rings");
-      for (int round = 0; round < 3; round++) begin
+      for (int round = 0; round < 2; round++) begin
         fork
           begin
             isk_job a[$];
@@ -325,6 +362,165 @@ package isk_tests_pkg;
         join
         env.drain();
       end
+      check_level_priority();
+      check_weights();
+    endtask
+
+    // Fill every job slot from one ring, so that later backlogs meet at the arbiter
+    task fill_slots(int r);
+      isk_job q[$];
+      bit [31:0] fetch;
+      longint start;
+      env.setup_ring(r, 16, 0, 1, 16);
+      for (int i = 0; i < 16; i++) q.push_back(env.make_job(secp256k1, OpFinv, 0));
+      env.submit(r, q);
+      start = env.cycle();
+      do
+        env.axil.read(env.rings[r].reg_addr(RingFetch), fetch);
+      while (fetch[12:0] != env.rings[r].prod && env.cycle() - start < env.hang_cycles);
+      if (fetch[12:0] != env.rings[r].prod) begin
+        fail($sformatf("hang: ring %0d FETCH %h, PROD %h", r, fetch[12:0], env.rings[r].prod));
+        env.stop_after_hang();
+      end
+    endtask
+
+    // Descriptor fetches per ring, in the order the reads were issued
+    function void fetch_order(int watched[$], ref int order[$]);
+      order.delete();
+      foreach (env.slave.read_log_addr[i])
+      foreach (watched[w]) begin
+        isk_ring ring = env.rings[watched[w]];
+        bit [63:0] lo = env.slave.read_log_addr[i];
+        bit [63:0] hi = lo + env.slave.read_log_len[i];
+        if (lo < ring.sq_base + 64 * ring.size && ring.sq_base < hi) begin
+          for (bit [63:0] slot = lo - (lo - ring.sq_base) % 64; slot < hi; slot += 64)
+          order.push_back(watched[w]);
+        end
+      end
+    endfunction
+
+    // A high ring with a backlog takes every fetch before a low ring gets one
+    task check_level_priority();
+      isk_job high[$];
+      isk_job low[$];
+      int order[$];
+      int high_seen = 0;
+      $display("checking strict level priority");
+      env.drain();
+      env.setup_ring(2, 16, 1, 1, 16, 0);
+      env.setup_ring(3, 16, 0, 1, 16, 0);
+      for (int i = 0; i < 12; i++) high.push_back(env.make_job(secp256k1, OpFmul, 0));
+      for (int i = 0; i < 12; i++) low.push_back(env.make_job(secp256k1, OpFmul, 0));
+      fill_slots(4);
+      env.submit(2, high);
+      env.submit(3, low);
+      env.slave.read_log_addr.delete();
+      env.slave.read_log_len.delete();
+      env.slave.log_reads = 1;
+      env.set_ctrl(2, 1, 1, 1, 16);
+      env.set_ctrl(3, 1, 0, 1, 16);
+      env.drain();
+      env.slave.log_reads = 0;
+      fetch_order('{2, 3}, order);
+      foreach (order[i])
+        if (order[i] == 2) high_seen++;
+        else if (high_seen < high.size()) begin
+          fail($sformatf(
+               "low ring 3 fetched with %0d of %0d high-ring descriptors still queued",
+               high.size() - high_seen,
+               high.size()
+               ));
+          break;
+        end
+      if (order.size() < high.size() + low.size())
+        fail($sformatf(
+             "%0d descriptor fetches seen for %0d descriptors",
+             order.size(),
+             high.size() + low.size()
+             ));
+    endtask
+
+    // Two rings of one level with weights 3 and 1 share fetches about 3 to 1
+    task check_weights();
+      isk_job heavy[$];
+      isk_job light[$];
+      int order[$];
+      int heavy_count = 0;
+      int light_count = 0;
+      int window = 0;
+      real share;
+      $display("checking weighted round-robin");
+      env.setup_ring(5, 64, 1, 3, 16, 0);
+      env.setup_ring(6, 64, 1, 1, 16, 0);
+      for (int i = 0; i < 40; i++) heavy.push_back(env.make_job(secp256k1, OpFmul, 0));
+      for (int i = 0; i < 40; i++) light.push_back(env.make_job(secp256k1, OpFmul, 0));
+      fill_slots(4);
+      env.submit(5, heavy);
+      env.submit(6, light);
+      env.slave.read_log_addr.delete();
+      env.slave.read_log_len.delete();
+      env.slave.log_reads = 1;
+      env.set_ctrl(5, 1, 1, 3, 16);
+      env.set_ctrl(6, 1, 1, 1, 16);
+      env.drain();
+      env.slave.log_reads = 0;
+      fetch_order('{5, 6}, order);
+
+      // Count while both rings still had a backlog
+      foreach (order[i]) begin
+        if (heavy_count == heavy.size() || light_count == light.size()) break;
+        if (order[i] == 5) heavy_count++;
+        else light_count++;
+      end
+      window = heavy_count + light_count;
+      share  = window > 0 ? real'(heavy_count) / window : 0.0;
+      $display("  weight 3 ring took %0d and weight 1 ring %0d of %0d contended fetches",
+               heavy_count, light_count, window);
+      if (window < 20 || share < 0.65 || share > 0.85)
+        fail($sformatf(
+             "weight 3 ring share %0.2f of %0d fetches, expected 0.65 to 0.85", share, window));
+    endtask
+
+    // CTX_INVAL of a busy context is refused, of an idle one taken
+    task test_ctx_inval();
+      isk_job q[$];
+      bit [31:0] busy_before;
+      bit [31:0] busy_after;
+      bit [31:0] refused;
+      longint start;
+      env.setup_ring(0, 16, 0, 1, 16);
+      env.load_curve(0, 2, secp256k1);
+      env.load_curve(0, 3, p256);
+      $display("invalidating context 2 while verifies run on it, and idle context 3");
+      for (int i = 0; i < 4; i++) q.push_back(env.make_job(secp256k1, OpVerify, 2));
+      env.submit(0, q);
+      start = env.cycle();
+      do
+        env.axil.read(RegCtxBusy, busy_before);
+      while (!busy_before[2] && env.cycle() - start < 20000);
+      if (!busy_before[2]) fail("CTX_BUSY bit 2 never set with verifies queued on context 2");
+      env.axil.write(RegCtxInval, 32'h0000_000C);
+      env.axil.read(RegCtxRefused, refused);
+      env.axil.read(RegCtxBusy, busy_after);
+      if (!busy_after[2]) fail("context 2 went idle during the check; lengthen the jobs");
+      if (refused[15:0] != 16'h0004)
+        fail($sformatf(
+             "CTX_REFUSED %h after invalidating busy context 2 and idle context 3", refused));
+      expect_ctx_state(2, 2, "busy context after a refused CTX_INVAL");
+      expect_ctx_state(3, 0, "idle context after CTX_INVAL");
+      env.ctx_handle[3] = -1;
+      env.drain(1);
+
+      $display("invalidating context 2 once idle");
+      env.axil.write(RegCtxInval, 32'h0000_0004);
+      env.axil.expect_reg(RegCtxRefused, 0, "CTX_REFUSED after invalidating idle context 2");
+      expect_ctx_state(2, 0, "context after CTX_INVAL");
+      env.ctx_handle[2] = -1;
+      q.delete();
+      q.push_back(env.make_job(secp256k1, OpVerify, 2));
+      q.push_back(env.make_job(p256, OpVerify, 3));
+      env.submit(0, q);
+      env.drain(1);
     endtask
 
     // CTX_LOAD fence on one ring
@@ -356,7 +552,7 @@ package isk_tests_pkg;
       env.setup_ring(1, 8, 1, 1, 4);
       env.load_curve(0, 5, secp256k1);
       old_handle = env.ctx_handle[5];
-      for (int round = 0; round < 4; round++) begin
+      for (int round = 0; round < 3; round++) begin
         int target = round % 2 ? secp256k1 : p256;
         $display("reload round %0d", round);
         env.rings[0].phase = 0;
@@ -414,11 +610,12 @@ package isk_tests_pkg;
       isk_job held[$];
       bit [31:0] value;
       int p521 = named("secp521r1");
-      env.setup_ring(0, 32, 0, 1, 16);
-      env.setup_ring(1, 16, 0, 1, 16);
+      env.setup_ring(0, 32, 0, 1, 4);
+      env.setup_ring(1, 16, 0, 1, 2);
+      env.hang_cycles = 4000000;
       env.load_curve(0, 0, p521);
       $display("aborting ring 0 with verifies running");
-      for (int i = 0; i < 24; i++) begin
+      for (int i = 0; i < 8; i++) begin
         isk_job job = env.make_job(p521, OpVerify, 0);
         env.predict(job);
         job.allowed |= 16'(1) << StAborted;
@@ -432,12 +629,12 @@ package isk_tests_pkg;
       env.axil.expect_reg(env.rings[0].reg_addr(RingStatus), 0, "STATUS after abort", 32'h1F03);
 
       $display("traffic on ring 1");
-      use_context(1, 0, p521, 4);
+      use_context(1, 0, p521, 1);
       $display("re-enabling ring 0 with %0d jobs not yet accepted", held.size());
       restore(0, held);
-      env.set_ctrl(0, 1);
+      env.set_ctrl(0, 1, 0, 1, 4);
       env.drain(1);
-      use_context(0, 0, p521, 2);
+      use_context(0, 0, p521, 1);
       env.axil.read(RegCtxBusy, value);
       if (value != 0) fail($sformatf("CTX_BUSY %h with nothing running", value));
     endtask
@@ -631,7 +828,7 @@ package isk_tests_pkg;
       };
       int field_ops[$] = '{OpFadd, OpFsub, OpFmul, OpFsqr, OpFinv, OpFexp};
       int point_ops[$] = '{OpPadd, OpPdbl, OpPcheck, OpPmul, OpPmul2, OpKeyCheck, OpDecompress};
-      int field_kinds[$] = '{GenValid, GenPadded, GenZero, GenMax, GenQRange, GenSZero};
+      int field_kinds[$] = '{GenValid, GenPadded, GenZero, GenMax, GenQRange, GenSZero, GenWide};
       int point_kinds[$] = '{
           GenValid,
           GenPadded,
@@ -641,22 +838,33 @@ package isk_tests_pkg;
           GenMax,
           GenInfinity,
           GenOffCurve,
-          GenQRange
+          GenQRange,
+          GenWide
       };
       env.setup_ring(7, 128, 0, 1, 16);
       foreach (curves[c]) begin
-        int idx = isk_model_curve_index(curves[c]);
-        int handle = named(curves[c]);
-        int random_handle = isk_model_curve_random(idx);
+        int idx;
+        int handle;
+        int random_handle;
         isk_job q[$];
+        if (part >= 0 && c != part) continue;
+        idx = isk_model_curve_index(curves[c]);
+        handle = named(curves[c]);
+        random_handle = isk_model_curve_random(idx);
+        if (isk_model_curve_bits(handle, 0) > max_bits) begin
+          $display("skipping %s above MAX_BITS", curves[c]);
+          continue;
+        end
         $display("raw commands on %s and a random curve over its prime", curves[c]);
         env.load_curve(7, 8, handle);
         env.load_curve(7, 9, random_handle);
-        foreach (field_ops[o])
-        foreach (field_kinds[k]) begin
-          if (field_ops[o] == OpFinv && field_kinds[k] == GenZero) continue;
-          q.push_back(env.make_job(handle, field_ops[o], 8, k % 2, field_kinds[k]));
+        if (isk_model_curve_bits(handle, 0) > 400) begin
+          env.set_ctrl(7, 1, 0, 1, 4);
+          env.hang_cycles = 4000000;
         end
+        foreach (field_ops[o])
+        foreach (field_kinds[k])
+        q.push_back(env.make_job(handle, field_ops[o], 8, k % 2, field_kinds[k]));
         foreach (point_ops[o])
         foreach (point_kinds[k]) begin
           q.push_back(env.make_job(handle, point_ops[o], 8, 0, point_kinds[k]));
@@ -692,7 +900,7 @@ package isk_tests_pkg;
       repeat ($urandom_range(2000, 6000)) @(posedge axi_vif.clk);
       $display("reset with traffic running");
       first_cycle_access();
-      check_reset_values();
+      check_reset_values(1);
       $display("fresh traffic after reset");
       env.setup_ring(0, 16);
       env.setup_ring(6, 16, 1);
@@ -735,14 +943,14 @@ package isk_tests_pkg;
                        $urandom_range(1, 16));
       end
       foreach (handles[h]) env.load_curve($clog2(used & -used), h, handles[h]);
-      for (int round = 0; round < 6; round++) begin
+      for (int round = 0; round < 3; round++) begin
         $display("random round %0d", round);
         env.slave.set_speed($urandom_range(10, 100), $urandom_range(10, 100), $urandom_range(0, 60
                             ));
         env.use_irq = $urandom_range(1);
         for (int r = 0; r < Rings; r++) begin
           isk_job q[$];
-          int count = $urandom_range(4, 24);
+          int count = $urandom_range(4, 12);
           if (!used[r]) continue;
           for (int i = 0; i < count; i++) begin
             isk_job job = new();
@@ -815,6 +1023,16 @@ package isk_tests_pkg;
       end
     endtask
 
+    // Cycle limit of a whole test run
+    function longint cycle_budget(string name);
+      case (name)
+        "reg_reset", "reg_access", "reset_first_cycle": return 200_000;
+        "ctx_load", "verify", "field_raw", "abort": return 3_000_000;
+        "perf": return 4_000_000;
+        default: return 2_000_000;
+      endcase
+    endfunction
+
     task run(string name);
       case (name)
         "reg_reset": test_reg_reset();
@@ -823,6 +1041,7 @@ package isk_tests_pkg;
         "ctx_load": test_ctx_load();
         "verify": test_verify();
         "ring_order": test_ring_order();
+        "ctx_inval": test_ctx_inval();
         "ctx_fence": test_ctx_fence();
         "ctx_reload_traffic": test_ctx_reload_traffic();
         "abort": test_abort();

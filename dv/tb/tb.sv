@@ -95,9 +95,10 @@ module tb;
 
   // Stop a hung test
   initial begin
-    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+    wait (env_ready);
     wait (cycles >= max_cycles);
     fail($sformatf("hang: cycle limit %0d reached", max_cycles));
+    $display("  last read %s, last write %s", env.slave.last_read, env.slave.last_write);
     $display("test failed: 0 passed, 1 failed");
     $fatal(1, "cycle limit");
   end
@@ -124,6 +125,8 @@ module tb;
     void'($value$plusargs("HANG_CYCLES=%d", env.hang_cycles));
     env_ready = 1;
     tests = new(env);
+    max_cycles = tests.cycle_budget(name);
+    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
     repeat (10) @(posedge clk);
     axi.rst_n <= 1;
     @(posedge clk);

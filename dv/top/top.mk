@@ -2,16 +2,25 @@
 
 TOP_BUILD := $(BUILD)/top
 TOP_TB_SRC := dv/tb/isk_model_pkg.sv dv/tb/isk_tb_pkg.sv dv/tb/isk_tests_pkg.sv dv/tb/isk_axil_if.sv \
-	dv/tb/isk_axi_if.sv dv/chk/isk_top_chk.sv dv/tb/tb.sv
+	dv/tb/isk_axi_if.sv $(sort $(wildcard dv/chk/isk_*_chk.sv)) dv/tb/tb.sv
 TOP_C_SRC := dv/model/isk_model.c
-TOP_TESTS := reg_reset reg_access reset_first_cycle ctx_load verify ring_order ctx_fence ctx_reload_traffic \
-	abort abort_desc_read desc_error bus_error ctx_load_killed field_raw reset_traffic random
-TOP_RUNS ?= $(addsuffix :1,$(TOP_TESTS)) verify:2 random:2 random:3
-TOP_TIMEOUT ?= 900
+# Runs are test.seed or test.seed.part; the longest go first so that parallel runs finish together
+TOP_RUNS ?= field_raw.1.4 ctx_load.1.0 ctx_load.1.1 ctx_load.1.2 ctx_load.1.3 ring_order.1 \
+	ctx_reload_traffic.1 random.1 random.2 random.3 ctx_fence.1 verify.1.0 verify.1.1 verify.1.2 \
+	verify.2.0 field_raw.1.0 field_raw.1.1 field_raw.1.2 field_raw.1.3 ctx_inval.1 reset_traffic.1 \
+	bus_error.1 desc_error.1 abort_desc_read.1 ctx_load_killed.1 reg_reset.1 reg_access.1 \
+	reset_first_cycle.1
+# Curves wider than 256 bits take millions of cycles per job alone, so they run apart
+TOP_CI_BITS ?= 256
+TOP_LONG_RUNS ?= verify.1.3 verify.1.4 verify.1.5 field_raw.1.5 field_raw.1.6 field_raw.1.7 abort.1 \
+	ctx_load.1.0 ctx_load.1.1 ctx_load.1.2 ctx_load.1.3
+TOP_TIMEOUT ?= 600
+TOP_PERF_TIMEOUT ?= 900
+TOP_LONG_TIMEOUT ?= 7200
 TOP_VL_FLAGS := $(VL_SIM_FLAGS) --top-module tb --timescale 1ns/1ps -j 2 -CFLAGS -Wno-deprecated-declarations
 TOP_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$$seed +SEED=$$seed
 
-.PHONY: test-top perf top-model top-tb-stub
+.PHONY: test-top test-top-long perf top-model top-tb-stub
 
 $(TOP_BUILD)/isk_model_selftest: $(TOP_C_SRC)
 	@mkdir -p $(@D)
@@ -41,36 +50,58 @@ top-tb-stub:
 	$(TOP_BUILD)/stub/obj/Vtb +TEST=reg_reset +MAX_CYCLES=20000 > $(TOP_BUILD)/stub/run.log 2>&1; \
 		tail -3 $(TOP_BUILD)/stub/run.log
 
-# Run the model self-check and every test on fixed seeds
-test-top: $(TOP_BUILD)/isk_model_selftest
-	@mkdir -p $(TOP_BUILD)/logs
+# Run one test: a cycle or wall-clock limit, a crash or a missing result line is a failure
+define top_run
+	@run=$(notdir $(basename $@)); set -- $${run//./ }; test=$$1; seed=$$2; part=$${3:--1}; \
+	begin=$$(date +%s); echo "running $$test seed $$seed part $$part"; \
+	if timeout $(1) $(TOP_BUILD)/sim/Vtb +TEST=$$test +PART=$$part $(2) $(TOP_RUN_FLAGS) > $@.tmp 2>&1 \
+		&& grep -q '^1 passed, 0 failed' $@.tmp; then result=PASS; else result=FAIL; fi; \
+	mv $@.tmp $@; echo $$result > $(@:.log=.result); \
+	echo "$$result $$test seed $$seed part $$part in $$(( $$(date +%s) - begin )) s"; \
+	if [ $$result = FAIL ]; then grep -m 6 -E 'ERROR|Error|Assertion|hang|limit|last read' $@; fi
+endef
+
+$(TOP_BUILD)/runs/%.log: $(TOP_BUILD)/sim/Vtb
+	$(call top_run,$(TOP_TIMEOUT),+MAX_BITS=$(TOP_CI_BITS))
+
+$(TOP_BUILD)/long/%.log: $(TOP_BUILD)/sim/Vtb
+	$(call top_run,$(TOP_LONG_TIMEOUT),+HANG_CYCLES=4000000 +MAX_CYCLES=400000000)
+
+$(TOP_BUILD)/runs/model.log: $(TOP_BUILD)/isk_model_selftest
+	@echo "running model self-check"
+	@if $(TOP_BUILD)/isk_model_selftest > $@ 2>&1; then result=PASS; else result=FAIL; fi; \
+	echo $$result > $(@:.log=.result); echo "$$result model self-check"; \
+	if [ $$result = FAIL ]; then grep -m 5 FAIL $@; tail -1 $@; fi
+
+# Run the model self-check and every test on fixed seeds, JOBS at a time
+test-top:
+	@rm -rf $(TOP_BUILD)/runs; mkdir -p $(TOP_BUILD)/runs
+	@begin=$$(date +%s); passed=0; failed=0; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(TOP_BUILD)/runs/,$(addsuffix .log,model $(TOP_RUNS))); \
+	for run in model $(TOP_RUNS); do \
+		if grep -qx PASS $(TOP_BUILD)/runs/$$run.result 2>/dev/null; then passed=$$((passed + 1)); \
+		else failed=$$((failed + 1)); echo "FAIL $$run"; fi; \
+	done; \
+	echo "test-top took $$(( $$(date +%s) - begin )) s"; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+# Run the curves wider than 256 bits, outside the per-change test run
+test-top-long:
+	@rm -rf $(TOP_BUILD)/long; mkdir -p $(TOP_BUILD)/long
 	@passed=0; failed=0; \
-	echo "model self-check"; \
-	if $(TOP_BUILD)/isk_model_selftest > $(TOP_BUILD)/logs/model.log 2>&1; then \
-		passed=$$((passed + 1)); echo "PASS model"; \
-	else failed=$$((failed + 1)); echo "FAIL model"; tail -5 $(TOP_BUILD)/logs/model.log; fi; \
-	if $(MAKE) --no-print-directory $(TOP_BUILD)/sim/Vtb; then \
-		for run in $(TOP_RUNS); do test=$${run%%:*}; seed=$${run##*:}; \
-			log=$(TOP_BUILD)/logs/$$test.$$seed.log; \
-			echo "running $$test seed $$seed"; \
-			if timeout $(TOP_TIMEOUT) $(TOP_BUILD)/sim/Vtb +TEST=$$test $(TOP_RUN_FLAGS) > $$log 2>&1 \
-				&& grep -q '^1 passed, 0 failed' $$log; then \
-				passed=$$((passed + 1)); echo "PASS $$test seed $$seed"; \
-			else failed=$$((failed + 1)); echo "FAIL $$test seed $$seed"; \
-				grep -m 5 -E 'ERROR|Error|Assertion|hang' $$log; fi; \
-		done; \
-	else \
-		for run in $(TOP_RUNS); do \
-			failed=$$((failed + 1)); echo "FAIL $$run (testbench did not build)"; \
-		done; \
-	fi; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(TOP_BUILD)/long/,$(addsuffix .log,$(TOP_LONG_RUNS))); \
+	for run in $(TOP_LONG_RUNS); do \
+		if grep -qx PASS $(TOP_BUILD)/long/$$run.result 2>/dev/null; then passed=$$((passed + 1)); \
+		else failed=$$((failed + 1)); echo "FAIL $$run"; fi; \
+	done; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
 # Measure amortized verify cycles and multiplier lane use
 perf: $(TOP_BUILD)/perf/Vtb
 	@mkdir -p $(TOP_BUILD)/logs
-	@seed=1; timeout $(TOP_TIMEOUT) $(TOP_BUILD)/perf/Vtb +TEST=perf $(TOP_RUN_FLAGS) \
+	@seed=1; timeout $(TOP_PERF_TIMEOUT) $(TOP_BUILD)/perf/Vtb +TEST=perf $(TOP_RUN_FLAGS) \
 		> $(TOP_BUILD)/logs/perf.log 2>&1; status=$$?; \
 	grep '^perf' $(TOP_BUILD)/logs/perf.log; \
 	if [ $$status -ne 0 ] || ! grep -q '^1 passed, 0 failed' $(TOP_BUILD)/logs/perf.log; then \
