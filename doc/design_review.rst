@@ -43,32 +43,35 @@ First review
      - high
      - The lane's modulus tag carries the context's load generation.
      - ``test-mmul`` (generation change between products) and the
-       top-level reload test
+       top-level ``ctx_reload_traffic`` and ``ctx_fence`` runs of
+       ``test-top``
    * - 4
      - Sixteen verifies, a CTX_LOAD and an ECDH on one ring: the load
        started while the verifies held the context and was rejected.
      - high
      - A CTX_LOAD starts only after every older job of its ring completed.
-     - ``test-ring`` fence case and the top-level fence test
+     - ``test-ring`` fence case and ``ctx_fence`` in ``test-top``
    * - 5
      - An abort freed a slot with its descriptor read outstanding, and the
        late beats landed in another ring's descriptor.
      - high
      - A slot is freed only after its descriptor read's last beat.
-     - ``test-ring`` abort with a delayed descriptor read
+     - ``test-ring`` abort with a delayed descriptor read and
+       ``abort_desc_read`` in ``test-top``
    * - 6
      - The digest shift ignored the digest length, so a 64-byte digest on
        P-521 was shifted by 7.
      - high
      - Shift by max(0, 8 min(L, ceil(bitlen(n)/8)) - bitlen(n)).
-     - ``test-scal`` digest cases and ``test-ucode`` digest lengths
+     - ``test-scal`` digest cases, ``test-ucode`` digest lengths and the
+       20- to 80-byte digests of ``verify`` in ``test-top``
    * - 7
      - A CTX_LOAD and a younger verify were both fetched before the opcode
        was known, and the verify ran on the old curve.
      - high
      - The fence is enforced at job start, with jobs of a ring starting in
        ring order.
-     - ``test-ring`` fence case
+     - ``test-ring`` fence case and ``ctx_fence`` in ``test-top``
    * - 8
      - Same case as 3, found independently.
      - high
@@ -80,13 +83,15 @@ First review
      - high
      - The second compare runs only when r + n < p, tested as r < p - n;
        with n > p an r not below p is invalid.
-     - ``test-ucode`` forged cases
+     - ``test-ucode`` forged cases and the forged signatures of ``verify``
+       in ``test-top``
    * - 10
      - A bus error or abort during a CTX_LOAD left the context LOADING, so
        every later job failed until reset.
      - high
      - A load that ends without success leaves its context INVALID.
-     - ``test-ctx`` load end without success
+     - ``test-ctx`` load end without success and ``ctx_load_killed`` in
+       ``test-top``
    * - 11
      - A key written by key generation during a zeroize walk stayed valid
        with zero words.
@@ -103,6 +108,7 @@ First review
      - high
      - m_i on a side path from the previous resolved low word.
      - ``test-mmul`` back-to-back steps at every N, and ``syn-lane``
+       (positive slack at the slow corner after floorplan)
    * - 14
      - A queueing estimate gave 60% lane use at 192 bits and thin margin at
        P-256.
@@ -110,7 +116,7 @@ First review
      - Four-entry issue window, fused small multiples, pending writes
        cleared at the write grant, the latency budget, and interleaving of
        the inversion chain.
-     - ``perf``
+     - ``perf`` at 256 bits; the other widths are not measured yet
    * - 15
      - Unpacked wNAF digits for 16 jobs needed 84 kbit against 20 kbit.
      - high
@@ -127,7 +133,8 @@ First review
      - high
      - Batches of affine conversions, each with one inversion, stored out
        at once.
-     - ``test-ucode`` context loads with the table checked
+     - ``test-ucode`` context loads with the table checked, and
+       ``ctx_load`` in ``test-top`` and ``test-top-long``
 
 Second review
 -------------
@@ -156,7 +163,8 @@ Second review
      - high
      - A job decrements only a reference it took, and only a load that
        started changes the context state.
-     - ``test-seq`` start rejects and ``test-ctx``
+     - ``test-seq`` start rejects, ``test-ctx`` and ``ctx_reload_traffic``
+       in ``test-top``
    * - 20
      - On secp256k1, r + n overflows four words, so the sum wraps below p
        and a crafted r = x + 2^256 - n is accepted.

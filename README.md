@@ -40,6 +40,67 @@ loops and undriven or multiply driven nets. `make perf` measures cycles per
 verification, and `make syn-lane` synthesizes one multiplier lane with the
 OpenROAD flow.
 
+## Features
+
+- Build V: ECDSA verification, public-key validation, point decompression
+  for p = 3 mod 4, context load, raw field commands mod p or n (add,
+  subtract, multiply, square, invert, exponentiate) and raw point commands
+  (add, double, on-curve check, k P, s P + t Q).
+- Curves over any prime of 160 to 521 bits, loaded at run time into 16
+  contexts; the engine derives the Montgomery constants, checks the
+  parameters and builds a 16-point table of G.
+- Eight rings of 2 to 4,096 descriptors with two priority levels and
+  weighted round-robin, per-ring in-flight limits, in-order completion and
+  per-ring abort; one level interrupt per ring.
+- 16 jobs in flight on a microcoded sequencer with a per-job four-entry
+  issue window and scoreboard, four CIOS Montgomery lanes of 256x64 bits per
+  cycle, a modular ALU, and an operand memory of four one-port banks.
+- AXI4 master with 8 reads and 4 writes outstanding, big-endian operands of
+  any length and alignment, and per-job bus-error handling.
+
 ## Measured results
 
+| Figure | Value | Target | Measured by |
+| --- | --- | --- | --- |
+| secp256k1 verify, 64 queued on one ring, amortized | 9,827 cycles | at most 11,250 | `make perf` |
+| P-256 verify, 64 queued on one ring, amortized | 9,954 cycles | at most 11,250 | `make perf` |
+| Multiplier lanes busy, secp256k1 / P-256 | 69.2% / 73.4% | at least 65% | `make perf` |
+| Multiplier lane worst setup slack, ASAP7 slow corner, 450 MHz, after floorplan | +1,036 ps | 0 ps or more | `make syn-lane` |
+| Multiplier lane size after synthesis | 292,241 cells, 40,586 um2 | none | `make syn-lane` |
+| One lane fed continuously, 256 / 521 bits | 99.6% / 99.9% busy | none | `make test-mmul` |
+
+The lane figure is from synthesis and floorplan only: no placement, an ideal
+clock and no wire load, so it is no sign-off result.
+
 ## Known issues
+
+Each line is a missing feature, a missed or unmeasured target, or a test
+that does not pass, with its reason.
+
+- Build F is not built: ECDSA signing, ECDH, key generation, the key store,
+  the s_key and s_rng ports, the constant-time routines and blinding. Its
+  opcodes complete with BAD_OPCODE. The rules for a zeroize during an s_key
+  message and for raw k P in build F are in `doc/design_review.rst`.
+- The error log and interrupt coalescing by count and timeout are not built;
+  their register offsets are reserved and read as zero.
+- Lane utilization is measured at 256 bits only; the 65% target at 192, 224,
+  320, 384, 512 and 521 bits is not measured yet.
+- Curves wider than 256 bits run in `make test-top-long`, outside the
+  per-change test run, because a single job on them takes millions of
+  simulated cycles (a lane interleaves six products, so one dependent chain
+  advances one step every six cycles).
+- The ALU gathers all beats of an operand and computes at full width rather
+  than one beat per cycle with carries between beats; its timing and area at
+  450 MHz are not measured.
+- A multiplier lane holds about 21,000 flops of per-phase operand and
+  modulus buffers; a shared operand pool would roughly halve that.
+- Only the multiplier lane has been synthesized. `make synth` for the whole
+  builds, `make pnr` and the gate-level reset test are not set up.
+- `make coverage` is not set up.
+- The DMA unit test does not show the 4 KB rule on read bursts: a copy with
+  the read page limit removed still passed.
+- The verify program's Q table and the point routines assume points of
+  prime order: a doubling that meets y = 0 inside a table build is not
+  caught before the final affine conversion.
+- A NEXTD can wait behind a queued recoding in the scalar unit, because both
+  share one issue port and one operand queue.
