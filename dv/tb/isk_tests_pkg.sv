@@ -916,7 +916,7 @@ package isk_tests_pkg;
 
     // Random mix with backpressure
     task test_random();
-      int handles[3] = '{secp256k1, p256, named("secp384r1")};
+      int handles[3] = '{secp256k1, p256, named(max_bits >= 384 ? "secp384r1" : "secp224r1")};
       int opcodes[$] = '{
           OpVerify,
           OpVerify,
