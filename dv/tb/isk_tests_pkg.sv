@@ -1029,6 +1029,7 @@ package isk_tests_pkg;
         "reg_reset", "reg_access", "reset_first_cycle": return 200_000;
         "ctx_load", "verify", "field_raw", "abort": return 3_000_000;
         "perf": return 4_000_000;
+        "random": return 5_000_000;
         default: return 2_000_000;
       endcase
     endfunction

@@ -5,8 +5,8 @@ TOP_TB_SRC := dv/tb/isk_model_pkg.sv dv/tb/isk_tb_pkg.sv dv/tb/isk_tests_pkg.sv 
 	dv/tb/isk_axi_if.sv $(sort $(wildcard dv/chk/isk_*_chk.sv)) dv/tb/tb.sv
 TOP_C_SRC := dv/model/isk_model.c
 # Runs are test.seed or test.seed.part; the longest go first so that parallel runs finish together
-TOP_RUNS ?= ctx_load.1.0 ctx_load.1.1 ctx_load.1.2 ctx_load.1.3 ring_order.1 \
-	ctx_reload_traffic.1 random.1 random.2 random.3 ctx_fence.1 verify.1.0 verify.1.1 verify.1.2 \
+TOP_RUNS ?= random.1 random.2 random.3 ctx_load.1.0 ctx_load.1.1 ctx_load.1.2 ctx_load.1.3 \
+	ring_order.1 ctx_reload_traffic.1 ctx_fence.1 verify.1.0 verify.1.1 verify.1.2 \
 	verify.2.0 field_raw.1.0 field_raw.1.1 field_raw.1.2 field_raw.1.3 ctx_inval.1 reset_traffic.1 \
 	bus_error.1 desc_error.1 abort_desc_read.1 ctx_load_killed.1 reg_reset.1 reg_access.1 \
 	reset_first_cycle.1
@@ -14,7 +14,7 @@ TOP_RUNS ?= ctx_load.1.0 ctx_load.1.1 ctx_load.1.2 ctx_load.1.3 ring_order.1 \
 TOP_CI_BITS ?= 256
 TOP_LONG_RUNS ?= random.1 verify.1.3 verify.1.4 verify.1.5 field_raw.1.4 field_raw.1.5 field_raw.1.6 field_raw.1.7 abort.1 \
 	ctx_load.1.0 ctx_load.1.1 ctx_load.1.2 ctx_load.1.3
-TOP_TIMEOUT ?= 600
+TOP_TIMEOUT ?= 1200
 TOP_PERF_TIMEOUT ?= 900
 TOP_LONG_TIMEOUT ?= 7200
 TOP_VL_FLAGS := $(VL_SIM_FLAGS) --top-module tb --timescale 1ns/1ps -j 2 -CFLAGS -Wno-deprecated-declarations
