@@ -349,3 +349,18 @@ clears every interrupt and sets every register to its reset value.
 Transactions outstanding on ``m_axi`` at reset are abandoned, because the
 interconnect is expected to share the reset. The first s_axil access in the
 cycle after ``rst_n`` rises is accepted.
+
+Rules for build F
+-----------------
+
+Build F is not part of this release, but two of its rules are fixed already
+because they shape build V's design:
+
+- A zeroize command that arrives while an s_key message is in progress
+  discards that message: the remaining words are consumed up to the word
+  flagged last, nothing is written and the slot is not marked valid. A key
+  written wholly after the command is kept.
+- The raw k P command runs on the variable-time path of build V, because its
+  scalar is a public descriptor operand. Only signing, ECDH and key
+  generation use the blinded constant-time path.
+

@@ -1,0 +1,78 @@
+Test plan
+=========
+
+You run every test below with ``make test``; each prints its progress and a
+final line of passed and failed checks. Expected values come from the
+OpenSSL reference functions in ``dv/model`` or from independent models in
+the testbenches, never from the design. Every unit checker in ``dv/chk`` is
+bound in its unit test and again in the top-level runs.
+
+Unit tests
+----------
+
+=============  ================================================================
+Target         What it checks
+=============  ================================================================
+test-mmul      Montgomery products at every modulus width from 160 to 521 bits
+               and for the named curves' p and n, against OpenSSL; results
+               below the modulus; steps per product; interleaving from many
+               jobs with operand-memory backpressure; a context reload with a
+               new load generation; adjacent destinations
+test-alu       every ALU operation and its flags at every word count
+test-opm       20 random requesters: nothing lost, duplicated or reordered,
+               read-after-write data, bounded waits, scoreboard events
+test-seq       hazards (two readers then a writer, a held operand read),
+               flag and digit-stream waits, index modes including a digit
+               read behind an older index user, kill and drain, start
+               rejects and context races, issue rate, bounded grants
+test-scal      wNAF and fixed-window recoding, digest truncation for 20- to
+               80-byte digests, r and s range checks
+test-pre       m', R mod m, bit length and rejections for every width
+test-ctx       context states, reference counts, invalidation, CLD and CST
+test-dma       loads and stores of every length and alignment, digests,
+               descriptor fetch, completion writes, SLVERR and DECERR
+test-ring      ring order and exactly-once completion, the CTX_LOAD fence,
+               aborts with slow descriptor reads, priority and weights,
+               descriptor and completion errors
+test-regs      reset values, access semantics, clamps, interrupts, reset in
+               mid-transfer and an access in the first cycle after reset
+test-ucode     the microcode on an instruction-level model: context loads
+               with the G table checked, verifications including forged and
+               degenerate cases, raw field and point commands
+=============  ================================================================
+
+Top-level tests
+---------------
+
+``test-top`` runs the class-based testbench on fixed seeds against
+``isk_top_v`` with curves up to 256 bits. ``test-top-long`` runs the same
+tests on the wider curves. The tests are ``reg_reset``, ``reg_access``,
+``reset_first_cycle``, ``ctx_load``, ``verify``, ``ring_order``,
+``ctx_inval``, ``ctx_fence``, ``ctx_reload_traffic``, ``abort``,
+``abort_desc_read``, ``desc_error``, ``bus_error``, ``ctx_load_killed``,
+``field_raw``, ``reset_traffic`` and ``random``. A result checker bound in the
+core recomputes every multiplier and ALU result from the operands at issue
+and checks every digit the scalar unit returns.
+
+Proofs and mutants
+------------------
+
+``make formal`` proves ring order, exactly-once completion and slot safety
+for two rings and four slots by induction, the bounded grant of the issue
+arbiters, and the equivalence of the surviving mutants. ``make mutants``
+applies the 30 one-line faults of ``dv/mutants/mutants.tsv`` to copies of the
+tree and runs each against its unit test.
+
+Planned for build F
+-------------------
+
+These cases join the plan with build F:
+
+- A zeroize command during an s_key message: the slot ends empty, and a key
+  written wholly after the command is kept.
+- A zeroize during key generation traffic.
+- Raw k P on a curve whose n is not the order of P returns the same point as
+  build V.
+- Sign, ECDH and key generation take identical cycle counts over 1,000
+  random keys and nonces per curve, with an even blinded scalar forced in a
+  directed case.
