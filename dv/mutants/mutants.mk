@@ -1,6 +1,8 @@
 # One-line RTL faults against the unit tests
 
-.PHONY: mutants mutants-draw
+include $(wildcard dv/eqy/eqy.mk)
+
+.PHONY: mutants
 
 mutants:
 	@echo "mutants: running the rows whose unit test is enabled"

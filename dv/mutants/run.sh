@@ -4,12 +4,16 @@
 # Applies each row of mutants.tsv whose catching test is enabled to its own
 # copy of the tree and runs that test there. A mutant is killed when the test
 # reports a failure, its assertions fire or its cycle watchdog trips. A copy
-# that does not build, or a run that times out, is not a kill.
-# Usage: dv/mutants/run.sh BUILD_DIR JOBS
+# that does not build, or a run that times out, is not a kill. A survivor
+# passes only when equivalent.txt names its proof and eqy-mutants proves it, or
+# when waivers.txt gives a reason (at most two). IDs limit the run to those rows.
+# Usage: dv/mutants/run.sh BUILD_DIR JOBS [ID...]
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 build=$1
 jobs=$2
+shift 2
+only=" $* "
 table=dv/mutants/mutants.tsv
 enabled=dv/mutants/enabled.txt
 report=$build/mutants/report.tsv
@@ -56,23 +60,54 @@ export build
 
 # Select the rows whose unit test is enabled
 grep -v '^#' "$table" | while IFS=$'\t' read -r id file line kind op old new test; do
-  if grep -qx "$test" "$enabled"; then
+  if grep -qx "$test" "$enabled" && [[ $only == "  " || $only == *" $id "* ]]; then
     printf '%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$old" "$new" "$test"
   fi
 done | xargs -0 -n 5 -P "$jobs" bash -c 'run_one "$@"' _ | sort >>"$report"
 
-cat "$report"
-total=$(wc -l <"$report")
-killed=$(grep -c $'\tkilled$' "$report" || true)
-survived=$(grep -c $'\tsurvived$' "$report" || true)
-
-# Waived survivors carry a reason in waivers.txt
-waived=0
+# Survivors pass only when proved equivalent or waived
+equivalent=dv/mutants/equivalent.txt
+waivers=dv/mutants/waivers.txt
+listed() {
+  grep -v '^#' "$2" 2>/dev/null | cut -f1 | grep -qx "$1"
+}
+proofs=0
 while IFS=$'\t' read -r id test result; do
-  if [[ $result == survived ]] && grep -q "^$id[[:space:]]" dv/mutants/waivers.txt 2>/dev/null; then
-    waived=$((waived + 1))
-  fi
+  [[ $result == survived ]] && listed "$id" "$equivalent" && proofs=1
 done <"$report"
-echo "mutants: $killed killed, $survived survived ($waived waived) of $total run"
-echo "$((killed + waived)) passed, $((total - killed - waived)) failed"
-[[ $((total - killed - waived)) -eq 0 && $waived -le 2 ]]
+if [[ $proofs == 1 ]]; then
+  echo "mutants: running the equivalence proofs, log in $build/mutants/eqy.log"
+  make --no-print-directory BUILD="$build" eqy-mutants >"$build/mutants/eqy.log" 2>&1
+  grep -E '^(M[0-9]+:|[0-9]+ passed)' "$build/mutants/eqy.log"
+fi
+
+# Final table: id, catching test, result
+total=0 killed=0 proved=0 waived=0 failed=0
+printf '%s\t%s\t%s\n' id test result
+while IFS=$'\t' read -r id test result; do
+  total=$((total + 1))
+  if [[ $result == killed ]]; then
+    killed=$((killed + 1))
+  elif [[ $result == survived ]] && listed "$id" "$equivalent" &&
+    [[ $(cat "$build/eqy/$id/result" 2>/dev/null) == pass ]]; then
+    proved=$((proved + 1))
+    result="survived, proved equivalent by $(awk -F '\t' -v id="$id" '$1 == id {print $2}' "$equivalent")"
+  elif [[ $result == survived ]] && listed "$id" "$equivalent"; then
+    failed=$((failed + 1))
+    result="survived, equivalence proof failed (see $build/eqy/$id)"
+  elif [[ $result == survived ]] && listed "$id" "$waivers"; then
+    waived=$((waived + 1))
+    result="survived, waived"
+  else
+    failed=$((failed + 1))
+  fi
+  printf '%s\t%s\t%s\n' "$id" "$test" "$result"
+done <"$report"
+echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $failed failed of $total run"
+if [[ $waived -gt 2 ]]; then
+  echo "mutants: $waived waivers, at most two are allowed"
+  failed=$((failed + waived))
+  waived=0
+fi
+echo "$((killed + proved + waived)) passed, $failed failed"
+[[ $failed -eq 0 ]]

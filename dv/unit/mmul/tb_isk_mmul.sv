@@ -387,9 +387,12 @@ module tb_isk_mmul;
       guard++;
     end
     repeat (20) @(posedge clk);
+    // Stop at a stuck lane, since every later batch would wait out the same limit
     if (pending.size() != 0) begin
       fail($sformatf("%s: %0d multiplications never finished", name, pending.size()));
       show_lanes();
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "watchdog: multiplications stuck");
     end
     for (int s = 0; s < `ISK_SLOTS; s++) begin
       if (done_count[s] != write_count[s]) begin

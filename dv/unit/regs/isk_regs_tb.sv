@@ -134,6 +134,18 @@ module isk_regs_tb;
     if ((bvalid && bresp != 2'b00) || (rvalid && rresp != 2'b00)) response_error <= 1'b1;
   end
 
+  // Pulses straight out of reset
+  logic reset_seen = 1'b0;
+  bit reset_pulse = 0;
+
+  always @(posedge clk) begin
+    if (reset_seen && (ctl_enable_set != 0 || ctl_enable_clr != 0 || ctl_abort != 0 ||
+                       ctl_idx_clear != 0 || inval_valid)) begin
+      reset_pulse <= 1'b1;
+    end
+    reset_seen <= !rst_n;
+  end
+
   task automatic clear_seen();
     seen_set   = '0;
     seen_clr   = '0;
@@ -343,6 +355,7 @@ module isk_regs_tb;
     end
     check_all("reset values of every offset");
     check("configuration outputs at reset", cfg_matches() && irq == 0);
+    check("no control pulse out of reset", !reset_pulse);
 
     // Random writes with strobes
     $display("random writes with byte strobes");
@@ -503,6 +516,7 @@ module isk_regs_tb;
     bready <= 1'b0;
     m_irq_en[1] = 2'b10;
     check_all("registers after reset hold only the new write");
+    check("no control pulse out of the second reset", !reset_pulse);
 
     check("every response OKAY", !response_error);
     $display("%0d passed, %0d failed", passed, failed);

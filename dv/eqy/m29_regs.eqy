@@ -1,0 +1,15 @@
+# Register file reset loop with one extra iteration
+
+[gold]
+read_slang -I gold gold/isk_regs.v --top isk_regs
+prep -top isk_regs
+memory_map
+
+[gate]
+read_slang -I gate gate/isk_regs.v --top isk_regs
+prep -top isk_regs
+memory_map
+
+[strategy sat]
+use sat
+depth 5
