@@ -31,14 +31,20 @@ bound checkers and an OpenSSL reference model.
 You need Verilator 5, Yosys with read_slang, slang, SymbiYosys, Python 3 and
 OpenSSL 3 with its headers (Debian's libssl-dev). The test command is:
 
-    make -j"$(nproc)" lint test elab  # test command
+    make lint elab test formal mutants  # test command
 
-`make lint` runs Verilator -Wall and slang on each build, `make test` runs
-every unit and top-level test on fixed seeds and prints the totals, and
-`make elab` elaborates each build in Yosys and rejects latches, combinational
-loops and undriven or multiply driven nets. `make perf` measures cycles per
-verification, and `make syn-lane` synthesizes one multiplier lane with the
-OpenROAD flow.
+`make lint` runs Verilator -Wall and slang on each build, and `make elab`
+elaborates each build in Yosys and rejects latches, combinational loops and
+undriven or multiply driven nets. `make test` runs every unit test and the
+top-level tests (curves up to 256 bits) on fixed seeds, `nproc` at a time,
+and prints the totals; `dv/known_failures.txt` lists any test that fails
+today without failing the run. `make formal` runs the SymbiYosys proofs and
+the equivalence proofs of surviving mutants, and `make mutants` runs the
+table of deliberate one-line faults in `dv/mutants/mutants.tsv` against the
+unit tests. Outside this run, `make test-top-long` runs the top-level tests
+on curves wider than 256 bits, `make perf` measures cycles per verification,
+and `make syn-lane` synthesizes one multiplier lane with the OpenROAD flow.
+The test plan is in `doc/test_plan.rst`.
 
 ## Features
 
