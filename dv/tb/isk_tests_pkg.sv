@@ -609,14 +609,14 @@ package isk_tests_pkg;
       isk_job q[$];
       isk_job held[$];
       bit [31:0] value;
-      int p521 = named("secp521r1");
+      int curve = named(max_bits >= 521 ? "secp521r1" : "secp256k1");
       env.setup_ring(0, 32, 0, 1, 4);
       env.setup_ring(1, 16, 0, 1, 2);
-      env.hang_cycles = 4000000;
-      env.load_curve(0, 0, p521);
+      if (max_bits >= 521) env.hang_cycles = 4000000;
+      env.load_curve(0, 0, curve);
       $display("aborting ring 0 with verifies running");
       for (int i = 0; i < 8; i++) begin
-        isk_job job = env.make_job(p521, OpVerify, 0);
+        isk_job job = env.make_job(curve, OpVerify, 0);
         env.predict(job);
         job.allowed |= 16'(1) << StAborted;
         q.push_back(job);
@@ -629,12 +629,12 @@ package isk_tests_pkg;
       env.axil.expect_reg(env.rings[0].reg_addr(RingStatus), 0, "STATUS after abort", 32'h1F03);
 
       $display("traffic on ring 1");
-      use_context(1, 0, p521, 1);
+      use_context(1, 0, curve, 1);
       $display("re-enabling ring 0 with %0d jobs not yet accepted", held.size());
       restore(0, held);
       env.set_ctrl(0, 1, 0, 1, 4);
       env.drain(1);
-      use_context(0, 0, p521, 1);
+      use_context(0, 0, curve, 1);
       env.axil.read(RegCtxBusy, value);
       if (value != 0) fail($sformatf("CTX_BUSY %h with nothing running", value));
     endtask
