@@ -94,7 +94,11 @@ that does not pass, with its reason.
 - Curves wider than 256 bits run in `make test-top-long`, outside the
   per-change test run, because a single job on them takes millions of
   simulated cycles (a lane interleaves six products, so one dependent chain
-  advances one step every six cycles).
+  advances one step every six cycles). Of those runs, verification on
+  secp384r1 and brainpoolP320r1, raw commands on brainpoolP320r1 and the
+  random mix with secp384r1 passed; the P-521 and brainpoolP512r1 runs, the
+  mid-job abort on P-521 and the context loads of the wider curves were
+  started but not run to the end.
 - The ALU gathers all beats of an operand and computes at full width rather
   than one beat per cycle with carries between beats; its timing and area at
   450 MHz are not measured.
@@ -110,3 +114,11 @@ that does not pass, with its reason.
   caught before the final affine conversion.
 - A NEXTD can wait behind a queued recoding in the scalar unit, because both
   share one issue port and one operand queue.
+- Mutant M04 (which idle lane takes a new product) survives and is waived in
+  `dv/mutants/waivers.txt`: the choice is free by design. Five survivors are
+  proved equivalent in `dv/eqy`.
+- The unit testbenches of the context store, preparation and scalar units
+  each carry their own operand-memory model; one shared model would remove
+  the repetition.
+- The run of `make lint elab test formal mutants` took about 35 minutes on 8
+  cores; on a 2-core machine it would take roughly three times as long.
