@@ -1023,12 +1023,54 @@ package isk_tests_pkg;
       end
     endtask
 
+    // Lane use with 16 verifications in flight at one width, curve chosen by PART
+    task test_perf_width();
+      string curves[7] = '{
+          "prime192v1",
+          "secp224r1",
+          "secp256k1",
+          "brainpoolP320r1",
+          "secp384r1",
+          "brainpoolP512r1",
+          "secp521r1"
+      };
+      int jobs = 32;
+      env.slave.set_speed(100, 100, 8);
+      env.axil.max_gap = 0;
+      env.hang_cycles = 4000000;
+      env.setup_ring(0, 64, 1, 16, 16);
+      foreach (curves[c]) begin
+        int handle;
+        longint start;
+        longint finish;
+        longint busy_before;
+        isk_job q[$];
+        if (part >= 0 && c != part) continue;
+        handle = named(curves[c]);
+        env.load_curve(0, 0, handle);
+        for (int i = 0; i < jobs; i++) q.push_back(env.make_job(handle, OpVerify, 0));
+        busy_before = lane_busy_total;
+        start = env.cycle();
+        env.submit(0, q);
+        env.drain(1, 400000000);
+        finish = env.cycle();
+        $display("perf %s (%0d bits): %0d verifications in %0d cycles, %0d cycles each",
+                 curves[c], isk_model_curve_bits(handle, 0), jobs, finish - start,
+                 (finish - start) / jobs);
+        if (lane_probe)
+          $display("perf %s: multiplier lanes busy %0.1f%% (target 65%%)", curves[c],
+                   100.0 * (lane_busy_total - busy_before) / (4.0 * (finish - start)));
+        else $display("perf %s: multiplier lane use not measured", curves[c]);
+      end
+    endtask
+
     // Cycle limit of a whole test run
     function longint cycle_budget(string name);
       case (name)
         "reg_reset", "reg_access", "reset_first_cycle": return 200_000;
         "ctx_load", "verify", "field_raw", "abort": return 3_000_000;
         "perf": return 4_000_000;
+        "perf_width": return 400_000_000;
         "random": return 5_000_000;
         default: return 2_000_000;
       endcase
@@ -1040,6 +1082,7 @@ package isk_tests_pkg;
         "reg_access": test_reg_access();
         "reset_first_cycle": test_reset_first_cycle();
         "ctx_load": test_ctx_load();
+        "perf_width": test_perf_width();
         "verify": test_verify();
         "ring_order": test_ring_order();
         "ctx_inval": test_ctx_inval();

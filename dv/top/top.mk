@@ -20,7 +20,7 @@ TOP_LONG_TIMEOUT ?= 7200
 TOP_VL_FLAGS := $(VL_SIM_FLAGS) --top-module tb --timescale 1ns/1ps -j 2 -CFLAGS -Wno-deprecated-declarations
 TOP_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$$seed +SEED=$$seed
 
-.PHONY: test-top test-top-long perf top-model top-tb-stub
+.PHONY: test-top test-top-long perf perf-widths top-model top-tb-stub
 
 $(TOP_BUILD)/isk_model_selftest: $(TOP_C_SRC)
 	@mkdir -p $(@D)
@@ -107,3 +107,13 @@ perf: $(TOP_BUILD)/perf/Vtb
 	if [ $$status -ne 0 ] || ! grep -q '^1 passed, 0 failed' $(TOP_BUILD)/logs/perf.log; then \
 		tail -5 $(TOP_BUILD)/logs/perf.log; echo "perf run failed"; exit 1; fi
 TESTS += test-top
+
+# Measure multiplier lane use at every width, one process per width
+perf-widths: $(TOP_BUILD)/perf/Vtb
+	@mkdir -p $(TOP_BUILD)/logs
+	@for part in 0 1 2 3 4 5 6; do \
+		( timeout $(TOP_LONG_TIMEOUT) $(TOP_BUILD)/perf/Vtb +TEST=perf_width +PART=$$part \
+			+HANG_CYCLES=4000000 +verilator+rand+reset+2 +verilator+seed+1 +SEED=1 \
+			> $(TOP_BUILD)/logs/perf_width.$$part.log 2>&1; \
+			grep '^perf' $(TOP_BUILD)/logs/perf_width.$$part.log ) & \
+	done; wait

@@ -120,5 +120,5 @@ that does not pass, with its reason.
 - The unit testbenches of the context store, preparation and scalar units
   each carry their own operand-memory model; one shared model would remove
   the repetition.
-- The run of `make lint elab test formal mutants` took about 35 minutes on 8
+- The run of `make lint elab test formal mutants` took about 30 minutes on 8
   cores; on a 2-core machine it would take roughly three times as long.
