@@ -116,7 +116,8 @@ First review
      - Four-entry issue window, fused small multiples, pending writes
        cleared at the write grant, the latency budget, and interleaving of
        the inversion chain.
-     - ``perf`` at 256 bits; the other widths are not measured yet
+     - ``perf`` and ``perf-widths`` at every width; 192 bits reaches 58.5%
+       and is listed as a known issue
    * - 15
      - Unpacked wNAF digits for 16 jobs needed 84 kbit against 20 kbit.
      - high

@@ -73,7 +73,17 @@ The test plan is in `doc/test_plan.rst`.
 | Multiplier lanes busy, secp256k1 / P-256 | 69.2% / 73.4% | at least 65% | `make perf` |
 | Multiplier lane worst setup slack, ASAP7 slow corner, 450 MHz, after floorplan | +1,036 ps | 0 ps or more | `make syn-lane` |
 | Multiplier lane size after synthesis | 292,241 cells, 40,586 um2 | none | `make syn-lane` |
+| Multiplier lanes busy, 16 in flight, 192 bits (prime192v1) | 58.5% | at least 65% | `make perf-widths` |
+| Multiplier lanes busy, 224 bits (secp224r1) | 72.8% | at least 65% | `make perf-widths` |
+| Multiplier lanes busy, 256 bits (secp256k1) | 68.6% | at least 65% | `make perf-widths` |
+| Multiplier lanes busy, 320 bits (brainpoolP320r1) | 84.6% | at least 65% | `make perf-widths` |
+| Multiplier lanes busy, 384 bits (secp384r1) | 86.4% | at least 65% | `make perf-widths` |
+| Multiplier lanes busy, 512 bits (brainpoolP512r1) | 89.8% | at least 65% | `make perf-widths` |
+| Multiplier lanes busy, 521 bits (secp521r1) | 89.6% | at least 65% | `make perf-widths` |
 | One lane fed continuously, 256 / 521 bits | 99.6% / 99.9% busy | none | `make test-mmul` |
+
+`make perf-widths` loads each curve and runs 32 verifications with 16 in
+flight on one ring; every result is checked against the reference model.
 
 The lane figure is from synthesis and floorplan only: no placement, an ideal
 clock and no wire load, so it is no sign-off result.
@@ -89,16 +99,20 @@ that does not pass, with its reason.
   message and for raw k P in build F are in `doc/design_review.rst`.
 - The error log and interrupt coalescing by count and timeout are not built;
   their register offsets are reserved and read as zero.
-- Lane utilization is measured at 256 bits only; the 65% target at 192, 224,
-  320, 384, 512 and 521 bits is not measured yet.
+- The 65% lane-use target is missed at 192 bits: 58.5% measured by `make
+  perf-widths` (every other width meets it). At N = 3 a product occupies a
+  lane for only six cycles, so 16 jobs do not keep enough products in
+  flight; no change has been tried yet.
 - Curves wider than 256 bits run in `make test-top-long`, outside the
   per-change test run, because a single job on them takes millions of
   simulated cycles (a lane interleaves six products, so one dependent chain
   advances one step every six cycles). Of those runs, verification on
   secp384r1 and brainpoolP320r1, raw commands on brainpoolP320r1 and the
-  random mix with secp384r1 passed; the P-521 and brainpoolP512r1 runs, the
-  mid-job abort on P-521 and the context loads of the wider curves were
-  started but not run to the end.
+  random mix with secp384r1 passed; the P-521 and brainpoolP512r1 runs of
+  `make test-top-long` and its mid-job abort on P-521 were started but not
+  run to the end. Context loads and 32 verifications each on
+  brainpoolP320r1, secp384r1, brainpoolP512r1 and secp521r1 passed in
+  `make perf-widths`.
 - The ALU gathers all beats of an operand and computes at full width rather
   than one beat per cycle with carries between beats; its timing and area at
   450 MHz are not measured.
