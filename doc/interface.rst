@@ -229,10 +229,10 @@ Operations
 =====  ===========  ===================================  ======================
 Code   Name         Operands                             Result
 =====  ===========  ===================================  ======================
-0x01   CTX_LOAD     0: p; 1: a then b; 2: Gx then Gy;     none
-                    3: n
-0x02   VERIFY       0: Qx then Qy; 1: r then s; 2: digest status OK or
-                                                         SIG_INVALID
+0x01   CTX_LOAD     0: p; 1: a then b; 2: Gx then    none
+                    Gy; 3: n
+0x02   VERIFY       0: Qx then Qy; 1: r then s;          status OK or
+                    2: digest                            SIG_INVALID
 0x03   KEY_CHECK    0: Qx then Qy                        status
 0x04   DECOMPRESS   0: x                                 x, y
 0x10   FADD         0: a; 1: b                           a + b mod m

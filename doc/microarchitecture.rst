@@ -221,7 +221,7 @@ SCAL    scal    imm[3:0] = 0 DIGEST: dst = (srca >> shift) reduced once mod n.
 ======  ======  ===============================================================
 
 NEXTD completes with flags DZERO (digit zero), DSIGN (digit negative) and DEND
-(no digit left) and with the stream's index: (|d| - 1) / 2 for a wNAF stream
+(no digit left) and with the stream's index: ``(abs(d) - 1) / 2`` for a wNAF stream
 and d for a fixed-window stream. The index is what BR, MMUL and CLD use in
 index modes 1 and 2.
 
