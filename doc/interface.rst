@@ -229,7 +229,7 @@ Operations
 =====  ===========  ===================================  ======================
 Code   Name         Operands                             Result
 =====  ===========  ===================================  ======================
-0x01   CTX_LOAD     0: p; 1: a then b; 2: Gx then    none
+0x01   CTX_LOAD     0: p; 1: a then b; 2: Gx then         none
                     Gy; 3: n
 0x02   VERIFY       0: Qx then Qy; 1: r then s;          status OK or
                     2: digest                            SIG_INVALID
