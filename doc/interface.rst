@@ -7,9 +7,13 @@ through the 32-bit AXI4-Lite port, and the engine reads descriptors and
 operands and writes results and 16-byte completion records through its
 128-bit AXI4 master port. Every ring has its own level interrupt.
 
-This document specifies build V (``isk_top_v``). All multi-byte register
-fields are little-endian; operands and results in host memory are big-endian
-byte strings.
+There are two builds. Build V (``isk_top_v``) verifies signatures and runs
+the raw field and point commands. Build F (``isk_top_f``) adds signing, key
+agreement, key generation, a key store loaded from a root of trust and an
+entropy input, and runs every operation that touches a private key in
+constant time. Everything below applies to both builds unless it is marked
+build F. All multi-byte register fields are little-endian; operands and
+results in host memory are big-endian byte strings.
 
 Ports
 -----
@@ -54,6 +58,21 @@ Port                   Direction  Width  Description
 ``irq``                out        8      one level interrupt per ring
 =====================  =========  =====  =====================================
 
+Build F adds two input streams. Both transfer a word when valid and ready are
+high in the same cycle, and ready may depend on valid.
+
+=====================  =========  =====  =====================================
+Port                   Direction  Width  Description
+=====================  =========  =====  =====================================
+``s_key_data``         in         64     key message word
+``s_key_last``         in         1      last word of a key message
+``s_key_valid``        in         1
+``s_key_ready``        out        1
+``s_rng_data``         in         64     entropy word
+``s_rng_valid``        in         1
+``s_rng_ready``        out        1
+=====================  =========  =====  =====================================
+
 The AXI4 master issues INCR bursts of 16-byte beats (``awsize`` and
 ``arsize`` are 4), keeps at most 8 reads and 4 writes outstanding, and never
 lets a burst cross a 4 KB boundary. Read responses may return in any order
@@ -76,7 +95,7 @@ Offset    Name               Access  Description
 ========  =================  ======  ========================================
 0x000     ``ID``             RO      0x49534B50
 0x004     ``VERSION``        RO      0x00010000
-0x008     ``BUILD``          RO      bit 0: full build (0 in build V);
+0x008     ``BUILD``          RO      bit 0: full build (1 in build F);
                                      bits 11:8: rings (8); bits 20:16: job
                                      slots (16); bits 28:24: contexts (16)
 0x010     ``CTX_STATE``      RO      two bits per context, context k at bits
@@ -89,10 +108,37 @@ Offset    Name               Access  Description
 0x01C     ``CTX_REFUSED``    RO      the refused mask of the last
                                      ``CTX_INVAL`` write
 0x020     ``IRQ_STATUS``     RO      bit r: level of ``irq[r]``
+0x030     ``ERR_STATUS``     RO      bits 4:0 records in the error log (0 to
+                                     16); bit 8 ``OVERFLOW``: a record was
+                                     lost since the last clear; bits 31:16
+                                     records lost since the last clear,
+                                     saturating at 65,535
+0x034     ``ERR_INFO``       RO      the oldest record, see `Error log`_;
+                                     zero when the log is empty
+0x038     ``ERR_ADDR_LO``    RO      the oldest record's address, bits 31:0
+0x03C     ``ERR_ADDR_HI``    RO      the oldest record's address, bits 63:32
+0x040     ``ERR_CTRL``       WO      bit 0 ``POP``: remove the oldest record;
+                                     bit 1 ``CLEAR``: clear ``OVERFLOW`` and
+                                     the lost count
+0x044     ``COAL_TICK``      RW      bits 15:0: clock cycles per coalescing
+                                     tick, minus one; reset value 449 (one
+                                     microsecond at 450 MHz)
+0x050     ``KEY_VALID``      RO      build F: bit k: key slot k holds a key
+0x054     ``KEY_CTRL``       WO      build F: bit 0 ``ZEROIZE``: erase every
+                                     key slot; bit 1 ``CLEAR``: clear the
+                                     message error fields of ``KEY_STATUS``
+0x058     ``KEY_STATUS``     RO      build F: bit 0 ``BUSY``: the zeroize
+                                     walker runs; bit 1 ``MSG_ERR``: a
+                                     malformed s_key message was dropped
+                                     since the last clear; bits 6:4 reason of
+                                     the last dropped message; bits 15:8
+                                     messages dropped since the last clear,
+                                     saturating at 255; bits 23:16 slot field
+                                     of the last dropped message
 ========  =================  ======  ========================================
 
-Offsets 0x030 to 0x0FC are reserved for the error log and interrupt
-coalescing and read as zero.
+Other offsets below 0x100 read as zero. In build V the key registers read as
+zero and ignore writes.
 
 Ring registers
 ~~~~~~~~~~~~~~
@@ -122,19 +168,88 @@ Offset    Name               Access  Description
 +0x24     ``STATUS``         RO      bits 1:0 state (0 stopped, 1 running,
                                      2 aborting); bits 12:8 descriptors
                                      accepted and not yet completed
-+0x28     ``IRQ``            RW1C    bit 0 ``CPL``: a completion record was
-                                     written; bit 1 ``CPL_ERR``: a completion
-                                     record write failed
++0x28     ``IRQ``            RW1C    bit 0 ``CPL``: completions reached the
+                                     coalescing threshold or timeout; bit 1
+                                     ``CPL_ERR``: a completion record write
+                                     failed; bit 2 ``ERR``: an error record
+                                     of this ring was logged
 +0x2C     ``IRQ_EN``         RW      enables for the bits of ``IRQ``
++0x30     ``COAL``           RW      bits 12:0 ``COUNT``: completion count
+                                     threshold (0 acts as 1); bits 31:16
+                                     ``TIMEOUT``: timeout in ticks (0: no
+                                     timeout); reset value 0x0000_0001
++0x34     ``PENDING``        RO      bits 12:0: completions not yet
+                                     acknowledged, saturating at 4,096
 ========  =================  ======  ========================================
 
-All ring registers reset to zero except ``SIZE``. ``irq[r]`` is high while
-``IRQ & IRQ_EN`` of ring r is nonzero.
+All ring registers reset to zero except ``SIZE`` and ``COAL``. ``irq[r]`` is
+high while ``IRQ & IRQ_EN`` of ring r is nonzero.
 
 The base registers and ``SIZE`` can be written only while the ring is stopped
 with no accepted descriptor outstanding; writes at other times are ignored. A
 write to ``SIZE`` that is accepted also sets ``PROD``, ``FETCH`` and ``COMP``
 to zero.
+
+Interrupt coalescing
+~~~~~~~~~~~~~~~~~~~~
+
+Every completion record that a ring writes, successful or not and including
+the records of an abort, adds one to the ring's ``PENDING`` count in the
+cycle its write response returns (when ``COMP`` advances). ``CPL`` is set
+when ``PENDING`` reaches ``COUNT``, or when ``TIMEOUT`` ticks have passed
+since ``PENDING`` last rose from zero and ``PENDING`` is still nonzero. A
+tick is ``COAL_TICK`` + 1 clock cycles, counted by one free-running
+prescaler shared by all rings. With the reset values (``COUNT`` 1,
+``TIMEOUT`` 0) ``CPL`` is set by every completion.
+
+You acknowledge by writing 1 to ``CPL``. That clears ``CPL``, sets
+``PENDING`` to zero and stops the ring's timer. A completion in the same
+cycle as the acknowledgement counts after it, so ``PENDING`` becomes 1 and
+the timer starts again. Completions keep adding to ``PENDING`` while
+``CPL`` is set.
+
+A write to ``COAL`` takes effect in the next cycle: ``CPL`` is set at once
+when ``PENDING`` is not below the new ``COUNT``, and a running timer is
+compared with the new ``TIMEOUT``. An abort changes nothing in the count
+except that its records are completions like any other. Reset clears
+``PENDING``, ``CPL`` and every timer, and restarts the prescaler.
+
+The timer of a ring sets ``CPL`` after at least ``TIMEOUT`` and fewer than
+``TIMEOUT`` + 1 ticks, so the interrupt rises between ``TIMEOUT`` x
+(``COAL_TICK`` + 1) and (``TIMEOUT`` + 1) x (``COAL_TICK`` + 1) + 2 cycles
+after the completion that started it. When the count reaches ``COUNT``,
+``irq`` rises at most 2 cycles after that completion's ``COMP`` advance.
+
+Error log
+~~~~~~~~~
+
+The error log is a queue of 16 records. A record is pushed when a job
+completes with BUS_ERROR, DESC_ERROR or RANGE, and when a completion record
+write gets SLVERR or DECERR. Pushing a record sets ``ERR`` in its ring's
+``IRQ`` register. A push into a full log is lost: ``OVERFLOW`` is set and the
+lost count increases. ``ERR_INFO``, ``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` show
+the oldest record, and writing ``POP`` removes it (a pop of an empty log does
+nothing). A push and a pop in the same cycle both take effect, so a full log
+loses nothing then. Records of one ring are pushed in completion order.
+
+=======  =========  ==========================================================
+Bits     Field      Meaning
+=======  =========  ==========================================================
+12:0     INDEX      descriptor index and wrap bit
+18:16    RING       ring
+23:20    STATUS     the job's completion status (for a failed record write,
+                    the status the record carried)
+25:24    RESP       AXI response of the failed transfer (2 SLVERR, 3 DECERR),
+                    0 for RANGE
+26       WRITE      the failed transfer was a write
+27       CPL        the completion record write failed
+28       ADDR       ``ERR_ADDR`` holds the start address of the failed burst
+31       VALID      the log is not empty
+=======  =========  ==========================================================
+
+For BUS_ERROR the record names the first transfer of the job that failed.
+For DESC_ERROR it names the descriptor read. Reset empties the log and
+clears ``OVERFLOW`` and the lost count.
 
 Rings
 -----
@@ -176,7 +291,7 @@ Bytes      Field   Description
 =========  ======  ===========================================================
 0          opcode  operation, see `Operations`_
 1          ctx     context number in bits 3:0
-2          key     key slot (build F; ignored in build V)
+2          key     key slot in bits 4:0 (build F; ignored in build V)
 3          flags   bit 0 ``MOD_N``: raw field command works mod n; bit 1
                    ``Y_ODD``: decompression returns the odd root
 4..11      len     byte lengths of operands 0 to 3, 16 bits each
@@ -248,8 +363,19 @@ Code   Name         Operands                             Result
 0x24   PMUL2        0: P; 1: s; 2: Q; 3: t               s P + t Q
 =====  ===========  ===================================  ======================
 
-Every other opcode completes with BAD_OPCODE, including the build-F
-operations 0x30 (SIGN), 0x31 (ECDH) and 0x32 (KEYGEN).
+Build F adds three operations. They take the descriptor's key slot, and
+their results are written like the others.
+
+=====  ===========  ===================================  ======================
+Code   Name         Operands                             Result
+=====  ===========  ===================================  ======================
+0x30   SIGN         0: digest; key slot: d               r, s
+0x31   ECDH         0: Qx then Qy; key slot: d           x of d Q
+0x32   KEYGEN       key slot: written with d             Qx, Qy of d G
+=====  ===========  ===================================  ======================
+
+Every other opcode completes with BAD_OPCODE, and so do SIGN, ECDH and KEYGEN
+in build V.
 
 CTX_LOAD checks that p and n are odd, that p has 160 to 521 bits and n at
 least 160 bits and at most one bit more than p, that a, b, Gx and Gy are below
@@ -295,6 +421,8 @@ Code   Name              Meaning
 11     DESC_ERROR        the descriptor read failed
 12     BUS_ERROR         an operand read or result write failed
 13     ABORTED           the ring was aborted
+14     KEY_INVALID       the key in the slot is zero, not below n of the
+                         job's context, or wider than n (build F)
 =====  ================  =====================================================
 
 Contexts
@@ -328,6 +456,14 @@ The engine defines the outcome wherever two requests meet:
   stale.
 - An s_axil read accepted in the same cycle as a write to the same register
   returns the value before the write.
+- An error-log push and a ``POP`` in the same cycle, and a completion and a
+  ``CPL`` acknowledgement in the same cycle, are ordered as `Error log`_ and
+  `Interrupt coalescing`_ say.
+- Build F: a ``ZEROIZE`` write in the same cycle as the last word of an
+  ``s_key`` message discards the message. A job that reads a slot while an
+  ``s_key`` message or a KEYGEN writes it gets the whole old key or the whole
+  new key, and which one is free. When two writes to one slot meet, the one
+  that finishes last is kept.
 
 Errors
 ------
@@ -348,19 +484,119 @@ disables every ring, sets every index to zero, invalidates every context,
 clears every interrupt and sets every register to its reset value.
 Transactions outstanding on ``m_axi`` at reset are abandoned, because the
 interconnect is expected to share the reset. The first s_axil access in the
-cycle after ``rst_n`` rises is accepted.
+cycle after ``rst_n`` rises is accepted. Reset empties the error log. In build F
+it also empties the entropy queue and erases the key store (see
+`Zeroize`_).
 
-Rules for build F
------------------
+Build F
+-------
 
-Build F is not part of this release, but two of its rules are fixed already
-because they shape build V's design:
+Signing, key agreement and key generation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- A zeroize command that arrives while an s_key message is in progress
-  discards that message: the remaining words are consumed up to the word
-  flagged last, nothing is written and the slot is not marked valid. A key
-  written wholly after the command is kept.
-- The raw k P command runs on the variable-time path of build V, because its
-  scalar is a public descriptor operand. Only signing, ECDH and key
-  generation use the blinded constant-time path.
+SIGN follows ECDSA with the private key d of the descriptor's key slot. The
+digest is truncated and reduced as for VERIFY to give e. The nonce k is
+drawn from the entropy input, uniform in 1 to n - 1, and the engine computes
+r = x(k G) mod n and s = k^-1 (e + r d) mod n. When r or s is zero it draws
+a new nonce. r and s are written as two scalars of ``ceil(bitlen(n)/8)``
+bytes each.
 
+ECDH checks the peer key Q as KEY_CHECK does (RANGE, NOT_ON_CURVE), computes
+d Q with the key of the slot and writes the x-coordinate of the result as a
+field element. A result at infinity completes with INFINITY and writes
+nothing.
+
+KEYGEN draws d uniform in 1 to n - 1 from the entropy input, stores it into
+the descriptor's key slot and writes Q = d G as Qx then Qy. The private key
+never leaves the engine. The key slot is written before Q, so a KEYGEN that
+completes with OK has its key stored.
+
+A job whose key slot is empty completes with KEY_EMPTY, and one whose key is
+zero, not below n of its context or wider than n's word count completes with
+KEY_INVALID. Neither writes a result.
+
+Sign, ECDH and key generation take a number of cycles that does not depend on
+the private key, the nonce or any value drawn from the entropy input, when
+one job is in flight. Only the redraw of a zero nonce, a zero r or a zero s,
+and the wait for entropy words, change the count. The engine blinds each
+secret scalar by a random multiple of n and starts each scalar
+multiplication from a random projective Z.
+
+The raw k P and s P + t Q commands take their scalars from the descriptor,
+which software can read anyway, so they run on the same variable-time path as
+in build V.
+
+Key store
+~~~~~~~~~
+
+The key store holds 32 private keys of up to 576 bits, each with a valid
+bit. A key is written only by a message on ``s_key`` or by KEYGEN, and it is
+read only by the jobs that name its slot. No register, result or completion
+record shows a key bit. ``KEY_VALID`` shows the valid bits.
+
+A message on ``s_key`` is a header word followed by the key words, least
+significant word first, with ``s_key_last`` set on the last key word only.
+
+=======  =========  ==========================================================
+Bits     Field      Meaning
+=======  =========  ==========================================================
+7:0      SLOT       key slot, 0 to 31
+11:8     WORDS      key words that follow, 1 to 9
+63:12    --         must be zero
+=======  =========  ==========================================================
+
+The engine buffers the message and writes the slot and sets its valid bit
+after the last word. The old key of the slot stays valid until then. A
+message is malformed when SLOT is above 31, WORDS is 0 or above 9, a
+reserved header bit is set, ``s_key_last`` comes with the header or before
+the last key word, or does not come with it. A malformed message is dropped
+whole: its buffered words are cleared, the words up to the next
+``s_key_last`` are consumed, the slot keeps its old contents, and
+``KEY_STATUS`` records it with one of these reasons.
+
+=====  ======================================================================
+Code   Reason
+=====  ======================================================================
+1      SLOT above 31
+2      WORDS 0 or above 9
+3      a reserved header bit set
+4      ``s_key_last`` before the last key word
+5      ``s_key_last`` missing on the last key word
+=====  ======================================================================
+
+After reason 5 the words up to the next ``s_key_last`` are consumed as part
+of the dropped message.
+
+Zeroize
+~~~~~~~
+
+Writing ``ZEROIZE`` clears every valid bit in the cycle of the write and
+starts a walker that overwrites every slot. ``BUSY`` is set while the walker
+runs. ``s_key`` is not ready, and KEYGEN waits before it stores its key, until
+the walker has finished, so a key written wholly after the command is kept
+and one written before it is erased. An ``s_key`` message that is in
+progress when the command arrives is discarded as a malformed one is, without
+a ``KEY_STATUS`` record. A KEYGEN whose store was in progress completes with
+KEY_EMPTY and writes no result. A job that reads a slot after the command
+sees it empty.
+
+Reset does what ``ZEROIZE`` does: the valid bits clear and the walker runs
+from the first cycle after reset, so ``s_key`` stays not ready until it has
+finished (at most 200 cycles).
+
+Entropy
+~~~~~~~
+
+Words from ``s_rng`` pass through a four-word queue. A job that needs entropy
+takes whole words in arrival order and waits while the queue is empty. Only
+that job waits, and other jobs go on. A slow or paused ``s_rng`` only delays
+the jobs that draw from it. ``s_rng_ready`` is low while ``rst_n`` is low.
+
+Secret data
+~~~~~~~~~~~
+
+Every job that reads a key slot or draws entropy has the registers of its
+job slot overwritten with zeros before the slot is reused, also when the job
+is killed by an abort or a bus error. SIGN, ECDH and KEYGEN write only their
+results (r and s, the shared x, Q), so no private key bit reaches
+``m_axi_wdata`` or a register that ``s_axil`` can read.

@@ -242,3 +242,100 @@ context: the named fields of ``ISK_CF_*`` and, from field 32, the G table as
 The multiplier lanes keep the modulus per phase under a tag of context,
 modulus select and load generation, so a reloaded context is never served
 from a stale copy.
+
+Build F
+-------
+
+Build F instantiates ``isk_key`` and gives ``isk_scal`` its entropy queue.
+Both sit in ``isk_core`` under ``FULL_BUILD``, so build V carries none of
+their logic. The core's ``s_key`` and ``s_rng`` inputs are tied off in
+``isk_top_v``.
+
+Key unit
+~~~~~~~~
+
+``isk_key`` owns the 32 key slots (a RAM behind ``isk_ram_sp``), the valid
+bits, the ``s_key`` message buffer and the zeroize walker. It takes AUX
+micro-ops on ``ISK_AUX_KEY``, writes job registers through operand-memory
+port ``ISK_OPM_P_KEY_W``, reads them through ``ISK_OPM_P_KEY_R`` and reports
+on done port ``ISK_DONE_KEY``. It serves one operation at a time in this
+order of priority: the walker, an ``s_key`` commit, then a micro-op.
+
+=====  =========================================================================
+Op     Effect
+=====  =========================================================================
+KLD    dst = key of slot imm[4:0] over ``nw`` words of n (msel n). KEY_EMPTY
+       when the slot is not valid, KEY_INVALID when the key has a nonzero word
+       at or above ``nw``.
+KST    key slot imm[4:0] = srca over ``nw`` words of n, and its valid bit
+       set. It waits while the walker runs. KEY_EMPTY when a zeroize command
+       arrived after it started, and then the valid bit stays clear.
+SCRUB  writes zero to all three beats of the 32 registers of the slot
+=====  =========================================================================
+
+``isk_seq`` places the job's key slot from the descriptor in imm[4:0] of KLD
+and KST, so microcode never names a slot. SCRUB is not in microcode.
+``isk_seq`` sets a per-job secret bit when it issues KLD, KST, RND or SCAL
+BLIND. When a job with the bit set has ended or been killed and none of its
+micro-ops is in flight, ``isk_seq`` issues one SCRUB for it and reports the
+job done only after the SCRUB's ``done``.
+
+``isk_regs`` and ``isk_key`` exchange these signals.
+
+==================  =========  =================================================
+Signal              Direction  Meaning
+==================  =========  =================================================
+``zeroize``         to key     one-cycle pulse on a ``ZEROIZE`` write
+``key_err_clear``   to key     one-cycle pulse on a ``KEY_CTRL.CLEAR`` write
+``key_valid``       to regs    32 valid bits
+``key_busy``        to regs    walker running
+``key_msg_err``     to regs    sticky dropped-message flag
+``key_err_reason``  to regs    3 bits, reason of the last dropped message
+``key_err_count``   to regs    8 bits, dropped messages, saturating
+``key_err_slot``    to regs    8 bits, SLOT field of the last dropped message
+==================  =========  =================================================
+
+Entropy and blinding
+~~~~~~~~~~~~~~~~~~~~
+
+``isk_scal`` holds a four-word queue in front of ``s_rng``. Two more
+operations use it, and both take a number of cycles that depends only on the
+curve, apart from the wait for entropy words and the redraw of a zero.
+
+==========  ====================================================================
+Op          Effect
+==========  ====================================================================
+RND         dst = a value uniform in 1 to m - 1 (msel): bitlen(m) + 64 bits
+            of entropy reduced mod m; a zero result draws again
+SCAL BLIND  reads srca (a scalar below n), draws a 64-bit lambda, forms
+            k' = srca + lambda n, adds n once more when k' is even (by a
+            select, not a branch), and recodes k' into stream imm[4] as
+            regular signed windows of imm[7:5] bits
+==========  ====================================================================
+
+A regular stream of width w holds D = ceil((bitlen(n) + 65) / w) + 1 digits,
+every one odd and between -(2^w - 1) and 2^w - 1, and the most significant one
+positive. NEXTD on it gives the index (abs(d) - 1) / 2, DSIGN for a negative
+digit, DZERO clear, and DEND after the last digit, so the digit count and
+the flags that control branches depend on the curve alone.
+
+Selects
+~~~~~~~
+
+SEL takes its condition from imm[10:9]. ``isk_seq`` resolves it into imm[8]
+before issue, so the ALU sees a plain SEL and spends the same cycles on
+either value.
+
+======  =======================================================================
+Source  Condition (true picks srca)
+======  =======================================================================
+0       imm[8]
+1       the index of stream imm[11] equals imm[15:12]; waits for the stream's
+        pending bit as NEXTD does
+2       flag imm[14:12] is set; waits for the flag pending bit as BR does
+======  =======================================================================
+
+The constant-time routines read every entry of a table and keep the wanted
+one with source 1, and apply a digit's sign with an MNEG and a source-2
+select on DSIGN. No register number, constant-store field or branch depends
+on a secret.

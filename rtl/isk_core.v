@@ -243,6 +243,10 @@ module isk_core #(
   wire scal_done_idx_stream;
   wire [`ISK_IDX_W-1:0] scal_done_idx;
 
+  wire key_done_valid;
+  wire [`ISK_SLOT_W-1:0] key_done_slot;
+  wire [`ISK_STATUS_W-1:0] key_done_status;
+
   wire dig_valid;
   wire [`ISK_SLOT_W-1:0] dig_slot;
   wire [`ISK_DESC_LEN_W-1:0] dig_len;
@@ -252,12 +256,25 @@ module isk_core #(
 
   // gather unit completions
   assign done_valid = {
-    scal_done_valid, pre_done_valid, ctx_done_valid, dma_done_valid, alu_done_valid, lane_done_valid
+    key_done_valid,
+    scal_done_valid,
+    pre_done_valid,
+    ctx_done_valid,
+    dma_done_valid,
+    alu_done_valid,
+    lane_done_valid
   };
   assign done_slot = {
-    scal_done_slot, pre_done_slot, ctx_done_slot, dma_done_slot, alu_done_slot, lane_done_slot
+    key_done_slot,
+    scal_done_slot,
+    pre_done_slot,
+    ctx_done_slot,
+    dma_done_slot,
+    alu_done_slot,
+    lane_done_slot
   };
   assign done_status = {
+    key_done_status,
     scal_done_status,
     pre_done_status,
     ctx_done_status,
@@ -265,23 +282,39 @@ module isk_core #(
     {(LANES + 1) * `ISK_STATUS_W{1'b0}}
   };
   assign done_fmask = {
-    scal_done_fmask, {3 * `ISK_FLAGS_W{1'b0}}, alu_done_fmask, {LANES * `ISK_FLAGS_W{1'b0}}
+    {`ISK_FLAGS_W{1'b0}},
+    scal_done_fmask,
+    {3 * `ISK_FLAGS_W{1'b0}},
+    alu_done_fmask,
+    {LANES * `ISK_FLAGS_W{1'b0}}
   };
   assign done_fval = {
-    scal_done_fval, {3 * `ISK_FLAGS_W{1'b0}}, alu_done_fval, {LANES * `ISK_FLAGS_W{1'b0}}
+    {`ISK_FLAGS_W{1'b0}},
+    scal_done_fval,
+    {3 * `ISK_FLAGS_W{1'b0}},
+    alu_done_fval,
+    {LANES * `ISK_FLAGS_W{1'b0}}
   };
-  assign done_idx_we = {scal_done_idx_we, {(`ISK_DONE_PORTS - 1) {1'b0}}};
-  assign done_idx_stream = {scal_done_idx_stream, {(`ISK_DONE_PORTS - 1) {1'b0}}};
-  assign done_idx = {scal_done_idx, {(`ISK_DONE_PORTS - 1) * `ISK_IDX_W{1'b0}}};
+  assign done_idx_we = {1'b0, scal_done_idx_we, {(`ISK_DONE_PORTS - 2) {1'b0}}};
+  assign done_idx_stream = {1'b0, scal_done_idx_stream, {(`ISK_DONE_PORTS - 2) {1'b0}}};
+  assign done_idx = {{`ISK_IDX_W{1'b0}}, scal_done_idx, {(`ISK_DONE_PORTS - 2) * `ISK_IDX_W{1'b0}}};
 
-  // key store write port is unused in this build
+  // key store ports are unused in this build
   assign opm_valid[`ISK_OPM_P_KEY_W] = 1'b0;
   assign opm_slot[`ISK_OPM_P_KEY_W*`ISK_SLOT_W+:`ISK_SLOT_W] = {`ISK_SLOT_W{1'b0}};
   assign opm_reg[`ISK_OPM_P_KEY_W*`ISK_REG_IDX_W+:`ISK_REG_IDX_W] = {`ISK_REG_IDX_W{1'b0}};
   assign opm_beat[`ISK_OPM_P_KEY_W*`ISK_BEAT_IDX_W+:`ISK_BEAT_IDX_W] = {`ISK_BEAT_IDX_W{1'b0}};
   assign opm_wdata[`ISK_OPM_P_KEY_W*`ISK_BEAT_W+:`ISK_BEAT_W] = {`ISK_BEAT_W{1'b0}};
   assign opm_final[`ISK_OPM_P_KEY_W] = 1'b0;
+  assign opm_valid[`ISK_OPM_P_KEY_R] = 1'b0;
+  assign opm_slot[`ISK_OPM_P_KEY_R*`ISK_SLOT_W+:`ISK_SLOT_W] = {`ISK_SLOT_W{1'b0}};
+  assign opm_reg[`ISK_OPM_P_KEY_R*`ISK_REG_IDX_W+:`ISK_REG_IDX_W] = {`ISK_REG_IDX_W{1'b0}};
+  assign opm_beat[`ISK_OPM_P_KEY_R*`ISK_BEAT_IDX_W+:`ISK_BEAT_IDX_W] = {`ISK_BEAT_IDX_W{1'b0}};
+  assign opm_final[`ISK_OPM_P_KEY_R] = 1'b0;
   assign aux_ready[`ISK_AUX_KEY] = 1'b0;
+  assign key_done_valid = 1'b0;
+  assign key_done_slot = {`ISK_SLOT_W{1'b0}};
+  assign key_done_status = {`ISK_STATUS_W{1'b0}};
 
   // read ports carry no write data
   genvar gi;

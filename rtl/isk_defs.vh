@@ -27,6 +27,9 @@
 `define ISK_RING_W 3
 `define ISK_RING_IDX_W 13
 `define ISK_KEY_SLOT_W 5
+`define ISK_KEY_SLOTS 32
+`define ISK_KEY_W 64
+`define ISK_RNG_W 64
 
 // Host interfaces
 `define ISK_AXI_ADDR_W 64
@@ -103,6 +106,7 @@
 `define ISK_ST_DESC_ERROR 4'd11
 `define ISK_ST_BUS_ERROR 4'd12
 `define ISK_ST_ABORTED 4'd13
+`define ISK_ST_KEY_INVALID 4'd14
 
 // Context states
 `define ISK_CTX_ST_W 2
@@ -180,6 +184,8 @@
 `define ISK_UOP_SCAL 6'h2D
 `define ISK_UOP_KLD 6'h2E
 `define ISK_UOP_RND 6'h2F
+`define ISK_UOP_KST 6'h30
+`define ISK_UOP_SCRUB 6'h31
 
 // AUX target units (one-hot issue valid per unit)
 `define ISK_AUX_UNITS 5
@@ -188,6 +194,16 @@
 `define ISK_AUX_PRE 2
 `define ISK_AUX_SCAL 3
 `define ISK_AUX_KEY 4
+
+// SEL condition sources, resolved into imm[8] by isk_seq before issue
+`define ISK_SEL_PICK 8
+`define ISK_SEL_SRC 10:9
+`define ISK_SEL_STREAM 11
+`define ISK_SEL_IDX 15:12
+`define ISK_SEL_FLAG 14:12
+`define ISK_SELSRC_IMM 2'd0
+`define ISK_SELSRC_INDEX 2'd1
+`define ISK_SELSRC_FLAG 2'd2
 
 // Job flags
 `define ISK_FLAGS_W 8
@@ -247,6 +263,16 @@
 `define ISK_SC_WNAF 4'd2
 `define ISK_SC_FIXED 4'd3
 `define ISK_SC_NEXTD 4'd4
+`define ISK_SC_BLIND 4'd5
+
+// KLD and KST immediate: key slot, placed by isk_seq from the descriptor
+`define ISK_KY_SLOT 4:0
+
+// s_key message header word
+`define ISK_KH_SLOT 7:0
+`define ISK_KH_WORDS 11:8
+`define ISK_KH_RSVD 63:12
+`define ISK_KEY_WORDS_MAX 9
 
 // PRE sub-operations: imm[3:0]
 `define ISK_PR_SUB 3:0
@@ -273,7 +299,7 @@
 `define ISK_CF_FIELDS 64
 
 // Operand memory requester ports
-`define ISK_OPM_PORTS 20
+`define ISK_OPM_PORTS 21
 `define ISK_OPM_WPORTS 10
 `define ISK_OPM_P_LANE_W0 0
 `define ISK_OPM_P_ALU_W 4
@@ -289,16 +315,18 @@
 `define ISK_OPM_P_CTX_R 17
 `define ISK_OPM_P_SCAL_R 18
 `define ISK_OPM_P_PRE_R 19
+`define ISK_OPM_P_KEY_R 20
 `define ISK_OPM_RD_LAT 3
 
 // Unit completion ports into isk_seq
-`define ISK_DONE_PORTS 9
+`define ISK_DONE_PORTS 10
 `define ISK_DONE_LANE0 0
 `define ISK_DONE_ALU 4
 `define ISK_DONE_DMA 5
 `define ISK_DONE_CTX 6
 `define ISK_DONE_PRE 7
 `define ISK_DONE_SCAL 8
+`define ISK_DONE_KEY 9
 `define ISK_IDX_W 4
 
 // Modulus table read ports of isk_ctx
