@@ -138,16 +138,16 @@ Op     Effect
 =====  ==================================================================
 NOP    nothing
 END    ends the program; the status stays as set (OK by default)
-JMP    jump to imm[10:0]
-BR     jump to imm[10:0] when flag imm[14:12] is set (clear when imm[15])
-BRX    jump to imm[10:0] when condition imm[19:16] holds (fails when
+JMP    jump to imm[11:0]
+BR     jump to imm[11:0] when flag imm[14:12] is set (clear when imm[15])
+BRX    jump to imm[11:0] when condition imm[19:16] holds (fails when
        imm[15]): a-class 0, a-class -3, a-class generic, full build,
        descriptor flag MOD_N, descriptor flag Y_ODD
-CALL   push the next address and jump to imm[10:0] (four-entry stack)
+CALL   push the next address and jump to imm[11:0] (four-entry stack)
 RET    pop and jump
 LDCNT  set loop counter imm[12] to: imm[11:0] (source 0), ``nw`` of msel
        (source 1) or the bit length of msel (source 2), source in imm[15:13]
-LOOP   decrement counter imm[12]; jump to imm[10:0] when the result is not
+LOOP   decrement counter imm[12]; jump to imm[11:0] when the result is not
        zero
 FAIL   set the status to imm[3:0] and end the program
 SETF   flags = (flags & ~imm[7:0]) | (imm[15:8] & imm[7:0])

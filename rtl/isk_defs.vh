@@ -135,8 +135,8 @@
 `define ISK_UOP_IMM 23:0
 `define ISK_UOP_OP_W 6
 `define ISK_UOP_IMM_W 24
-`define ISK_UADDR_W 11
-`define ISK_UROM_DEPTH 2048
+`define ISK_UADDR_W 12
+`define ISK_UROM_DEPTH 4096
 
 // Index modes of srca (table reads)
 `define ISK_XMODE_NONE 2'd0
@@ -217,7 +217,7 @@
 `define ISK_FLAG_CARRY 7
 
 // Control micro-op immediates
-`define ISK_CI_TARGET 10:0
+`define ISK_CI_TARGET 11:0
 `define ISK_CI_FLAG 14:12
 `define ISK_CI_NEG 15
 `define ISK_CI_XCOND 19:16

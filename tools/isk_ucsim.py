@@ -182,7 +182,7 @@ class Job:
             srca += index
             if srca >= d["ISK_NREGS"]:
                 raise MicrocodeError("indexed register out of range")
-        target = imm & 0x7FF
+        target = imm & 0xFFF
         op = d["ISK_UOP_" + name]
         if op < 0x10:
             self.counts["CONTROL"] += 1
