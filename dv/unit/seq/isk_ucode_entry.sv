@@ -1,7 +1,8 @@
 // Test microcode entry table
+`include "isk_defs.vh"
 module isk_ucode_entry (
     input  wire [ 7:0] opcode,
-    output reg  [10:0] entry,
+    output reg  [`ISK_UADDR_W-1:0] entry,
     output reg         valid,
     output reg         full_only
 );

@@ -1,7 +1,8 @@
 // Test microcode ROM
+`include "isk_defs.vh"
 module isk_ucode_rom (
     input  wire        clk,
-    input  wire [10:0] addr,
+    input  wire [`ISK_UADDR_W-1:0] addr,
     output reg  [47:0] data
 );
 
