@@ -94,6 +94,21 @@ module isk_ucode_entry (
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
+      `ISK_OPC_SIGN: begin
+        entry_value = 12'd2579;
+        valid_value = 1'b1;
+        full_only_value = 1'b1;
+      end
+      `ISK_OPC_ECDH: begin
+        entry_value = 12'd2608;
+        valid_value = 1'b1;
+        full_only_value = 1'b1;
+      end
+      `ISK_OPC_KEYGEN: begin
+        entry_value = 12'd2622;
+        valid_value = 1'b1;
+        full_only_value = 1'b1;
+      end
       default: ;
     endcase
   end

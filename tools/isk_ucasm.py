@@ -308,6 +308,32 @@ class Assembler:
         except ValueError:
             raise AsmError("bad number '%s'" % text)
 
+    def select(self, keys, used):
+        """Condition of a SEL: pick=a|b, idx0=J or idx1=J, or flag=NAME."""
+        isa = self.isa
+        given = [name for name in ("pick", "idx0", "idx1", "flag") if name in keys]
+        if len(given) != 1:
+            raise AsmError("sel takes exactly one of pick=, idx0=, idx1=, flag=")
+        name = given[0]
+        used.add(name)
+        value = keys[name]
+        imm = 0
+        if name == "pick":
+            if value not in ("a", "b"):
+                raise AsmError("pick must be a or b")
+            source = isa.field("ISK_SELSRC_IMM")
+            imm = put(imm, (isa.field("ISK_SEL_PICK"),) * 2, int(value == "a"), "pick")
+        elif name == "flag":
+            if value not in isa.flags:
+                raise AsmError("unknown flag %s" % value)
+            source = isa.field("ISK_SELSRC_FLAG")
+            imm = put(imm, isa.field("ISK_SEL_FLAG"), isa.flags[value], "flag")
+        else:
+            source = isa.field("ISK_SELSRC_INDEX")
+            imm = put(imm, (isa.field("ISK_SEL_STREAM"),) * 2, int(name[-1]), "stream")
+            imm = put(imm, isa.field("ISK_SEL_IDX"), self.number(value), "index")
+        return put(imm, isa.field("ISK_SEL_SRC"), source, "select source")
+
     def encode(self, text, where):
         isa = self.isa
         words = text.split(None, 1)
@@ -364,7 +390,7 @@ class Assembler:
                     raise AsmError("msml k must be 2, 3, 4 or 8")
                 fields["imm"] = factor
             elif mnemonic == "sel":
-                fields["imm"] = {"a": 256, "b": 0}[key("pick")]
+                fields["imm"] = self.select(keys, used)
             elif mnemonic == "seti":
                 fields["imm"] = self.number(key("value"))
         elif mnemonic in ("nop", "end", "ret", "sync"):
@@ -459,15 +485,18 @@ class Assembler:
             op = isa.ops["pre"]
             regs(["dst", "srca"] if mnemonic == "modchk" else ["srca"])
             fields["imm"] = isa.field("ISK_PR_" + mnemonic.upper())
-        elif mnemonic in ("digest", "range", "wnaf", "fixed", "nextd"):
+        elif mnemonic in ("kld", "kst", "rnd"):
+            op = isa.ops[mnemonic]
+            regs(["srca"] if mnemonic == "kst" else ["dst"])
+        elif mnemonic in ("digest", "range", "wnaf", "fixed", "nextd", "blind"):
             op = isa.ops["scal"]
             roles = {"digest": ["dst", "srca"], "range": ["srca"], "wnaf": ["srca"],
-                     "fixed": ["srca"], "nextd": []}[mnemonic]
+                     "fixed": ["srca"], "nextd": [], "blind": ["srca"]}[mnemonic]
             regs(roles)
             imm = isa.field("ISK_SC_" + mnemonic.upper())
-            if mnemonic in ("wnaf", "fixed", "nextd"):
+            if mnemonic in ("wnaf", "fixed", "nextd", "blind"):
                 imm |= self.number(key("stream")) << 4
-            if mnemonic in ("wnaf", "fixed"):
+            if mnemonic in ("wnaf", "fixed", "blind"):
                 window = self.number(key("win"))
                 if not 1 <= window <= 7:
                     raise AsmError("window out of range")

@@ -47,9 +47,38 @@ def load_entries(path, defs):
     for match in re.finditer(r"`ISK_OPC_(\w+)\s*:\s*begin(.*?)end", text, re.S):
         address = re.search(r"entry_value\s*=\s*\d+'d(\d+)", match.group(2))
         valid = re.search(r"valid_value\s*=\s*1'b1", match.group(2))
+        full = re.search(r"full_only_value\s*=\s*1'b1", match.group(2))
         if address and valid:
-            entries[defs["ISK_OPC_" + match.group(1)]] = int(address.group(1))
+            entries[defs["ISK_OPC_" + match.group(1)]] = (int(address.group(1)), bool(full))
     return entries
+
+
+def regular_digits(value, window, count):
+    """Regular signed windows of an odd value, most significant first."""
+    digits = []
+    for _ in range(count - 1):
+        digit = value % (1 << (window + 1)) - (1 << window)
+        digits.append(digit)
+        value = (value - digit) >> window
+    if not 1 <= value < 1 << window:
+        raise MicrocodeError("regular recoding left a top digit of %d" % value)
+    digits.append(value)
+    return digits[::-1]
+
+
+class Entropy:
+    """64-bit entropy words in arrival order, with a count of words taken."""
+
+    def __init__(self, words):
+        self.words = list(words)
+        self.taken = 0
+
+    def take(self):
+        if self.taken == len(self.words):
+            raise MicrocodeError("entropy stream exhausted after %d words" % self.taken)
+        word = self.words[self.taken]
+        self.taken += 1
+        return word
 
 
 class Modulus:
@@ -68,7 +97,8 @@ class Context:
 
 
 class Machine:
-    def __init__(self, rom_path=None, entry_path=None, defs_path=None):
+    def __init__(self, rom_path=None, entry_path=None, defs_path=None, full=False):
+        self.full = full
         self.defs = read_defs(defs_path or os.path.join(ROOT, "rtl", "isk_defs.vh"))
         self.rom = load_rom(rom_path or os.path.join(ROOT, "rtl", "isk_ucode_rom.v"))
         self.entries = load_entries(entry_path or os.path.join(ROOT, "rtl", "isk_ucode_entry.v"),
@@ -82,11 +112,18 @@ class Machine:
         self.status_names = {v: k[7:] for k, v in d.items()
                              if k.startswith("ISK_ST_") and isinstance(v, int) and k != "ISK_ST_ELEM"}
 
-    def run(self, opcode, context, operands, flags=0):
+    def run(self, opcode, context, operands, flags=0, keys=None, key_slot=0, entropy=None,
+            trace=False):
+        """Run one job; keys is the key store (slot to value), changed by KST."""
         job = Job(self, context, operands, flags)
-        if opcode not in self.entries:
+        job.keys = keys if keys is not None else {}
+        job.key_slot = key_slot
+        job.entropy = entropy if entropy is not None else Entropy([])
+        job.trace = [] if trace else None
+        entry = self.entries.get(opcode)
+        if entry is None or (entry[1] and not self.full):
             return self.defs["ISK_ST_BAD_OPCODE"], job
-        job.execute(self.entries[opcode])
+        job.execute(entry[0])
         return job.status, job
 
 
@@ -108,6 +145,12 @@ class Job:
         self.result = {}
         self.counts = {"MMUL": 0, "ALU": 0, "AUX": 0, "CONTROL": 0}
         self.steps = 0
+        self.keys = {}
+        self.key_slot = 0
+        self.entropy = None
+        self.trace = None
+        self.redraws = 0
+        self.blinded = []
 
     # Registers
     def modulus(self, msel):
@@ -182,6 +225,10 @@ class Job:
             srca += index
             if srca >= d["ISK_NREGS"]:
                 raise MicrocodeError("indexed register out of range")
+        if self.trace is not None:
+            self.trace.append((pc, self.resolved(word, name, srca, imm, index, xmode)))
+        if name == "SEL":
+            imm = self.select(imm)
         target = imm & 0xFFF
         op = d["ISK_UOP_" + name]
         if op < 0x10:
@@ -202,6 +249,36 @@ class Job:
         self.aux(name, dst, srca, msel, imm, index, xmode)
         return pc + 1
 
+    def resolved(self, word, name, srca, imm, index, xmode):
+        """The word as issued: index modes applied, a SEL's condition left as data."""
+        d = self.d
+        if not xmode:
+            return word
+        low = d["ISK_UOP_XMODE"][1]
+        word &= ~(3 << low)
+        if name == "CLD":
+            field = (imm & 0x3F) + 2 * index
+            return (word & ~0x3F) | field
+        high, low = d["ISK_UOP_SRCA"]
+        return (word & ~(((1 << (high - low + 1)) - 1) << low)) | (srca << low)
+
+    def select(self, imm):
+        d = self.d
+        source = bits(imm, d["ISK_SEL_SRC"])
+        if source == d["ISK_SELSRC_IMM"]:
+            return imm
+        if source == d["ISK_SELSRC_INDEX"]:
+            stream = imm >> d["ISK_SEL_STREAM"] & 1
+            if self.streams[stream] is None:
+                raise MicrocodeError("SEL on the index of an empty stream")
+            pick = self.index[stream] == bits(imm, d["ISK_SEL_IDX"])
+        elif source == d["ISK_SELSRC_FLAG"]:
+            pick = self.flag(bits(imm, d["ISK_SEL_FLAG"]))
+        else:
+            raise MicrocodeError("bad SEL source")
+        pick_bit = d["ISK_SEL_PICK"]
+        return (imm & ~(1 << pick_bit)) | (int(bool(pick)) << pick_bit)
+
     def control(self, pc, name, imm, msel, target):
         d = self.d
         if name == "NOP" or name == "SYNC":
@@ -219,7 +296,7 @@ class Job:
                 d["ISK_XCOND_ACLASS_ZERO"]: self.ctx.aclass == d["ISK_ACLASS_ZERO"],
                 d["ISK_XCOND_ACLASS_M3"]: self.ctx.aclass == d["ISK_ACLASS_M3"],
                 d["ISK_XCOND_ACLASS_GEN"]: self.ctx.aclass == d["ISK_ACLASS_GEN"],
-                d["ISK_XCOND_FULL_BUILD"]: False,
+                d["ISK_XCOND_FULL_BUILD"]: self.machine.full,
                 d["ISK_XCOND_MOD_N"]: bool(self.desc_flags >> d["ISK_DFLAG_MOD_N"] & 1),
                 d["ISK_XCOND_Y_ODD"]: bool(self.desc_flags >> d["ISK_DFLAG_Y_ODD"] & 1),
             }.get(cond)
@@ -340,8 +417,38 @@ class Job:
             self.pre(dst, srca, msel, imm)
         elif name == "SCAL":
             self.scal(dst, srca, msel, imm)
+        elif name == "KLD":
+            n = self.modulus(1)
+            if msel != 1:
+                raise MicrocodeError("KLD without msel n")
+            if self.key_slot not in self.keys:
+                self.kill("KEY_EMPTY")
+            value = self.keys[self.key_slot]
+            if value >= 1 << (64 * n.nw):
+                self.kill("KEY_INVALID")
+            self.write(dst, value, n.nw)
+        elif name == "KST":
+            n = self.modulus(1)
+            if msel != 1:
+                raise MicrocodeError("KST without msel n")
+            self.keys[self.key_slot] = self.read(srca, n.nw)
+        elif name == "RND":
+            mod = self.modulus(msel)
+            self.write(dst, self.random_below(mod), mod.nw)
         else:
             raise MicrocodeError("unhandled AUX op %s" % name)
+
+    def random_below(self, mod):
+        """bitlen(m) + 64 bits from whole words, least significant word first, mod m."""
+        size = mod.bitlen + 64
+        while True:
+            value = 0
+            for position in range(-(-size // 64)):
+                value |= (self.entropy.take() & ((1 << 64) - 1)) << (64 * position)
+            value = (value & ((1 << size) - 1)) % mod.m
+            if value:
+                return value
+            self.redraws += 1
 
     def load(self, dst, msel, imm):
         d = self.d
@@ -434,6 +541,17 @@ class Job:
             count = -(-mod.bitlen // window)
             digits = [(value >> (window * k)) & ((1 << window) - 1) for k in range(count)]
             self.streams[stream] = ("fixed", digits[::-1])
+        elif sub == d["ISK_SC_BLIND"]:
+            value = self.read(srca, n.nw)
+            if value >= n.m:
+                raise MicrocodeError("BLIND of a scalar not below n")
+            blind = self.entropy.take() & ((1 << 64) - 1)
+            value += blind * n.m
+            if value % 2 == 0:
+                value += n.m
+            count = -(-(n.bitlen + 65) // window) + 1
+            self.streams[stream] = ("regular", regular_digits(value, window, count))
+            self.blinded.append(value)
         elif sub == d["ISK_SC_NEXTD"]:
             if self.streams[stream] is None:
                 raise MicrocodeError("NEXTD on an empty stream")
@@ -443,7 +561,7 @@ class Job:
                 return
             digit = digits.pop(0)
             self.set_flags(dend=0, dzero=digit == 0, dsign=digit < 0)
-            if kind == "wnaf":
+            if kind in ("wnaf", "regular"):
                 self.index[stream] = (abs(digit) - 1) // 2 if digit else 0
             else:
                 self.index[stream] = digit

@@ -1,0 +1,87 @@
+# Signing, key agreement and key generation
+
+.entry SIGN, sign, full
+.entry ECDH, ecdh, full
+.entry KEYGEN, keygen, full
+
+.reg digest = r24
+.reg e = r25
+.reg r_sig = r26
+.reg s_sig = r27
+.reg k_nonce = r28
+.reg d_key = r29
+.reg r2n = r30
+
+# ECDSA signature (r, s) of operand 0 with the key of the slot
+sign:
+  load.n digest, opnd=0, kind=digest
+  digest.n e, digest
+  kld.n d_key
+  cmpm.n d_key
+  br !lt, key_invalid
+  br zero, key_invalid
+
+  # Draw a nonce and run k G; a zero r or s comes back here
+sign_nonce:
+  rnd.n k_nonce
+  blind.n k_nonce, stream=0, win=5
+  call gmul_any
+  call projective_x
+
+  # Reduce x mod n: x + p - n is below x exactly when x >= n
+  cld.p t3, field=P_MINUS_N
+  madd.p t4, t2, t3
+  cmp.p t4, t2
+  sel.p r_sig, t4, t2, flag=lt
+  cmp.n r_sig, r_sig
+  br zero, sign_nonce
+
+  # s = k^-1 (e + r d)
+  cld.n r2n, field=R2_N
+  mmul.n zbase, k_nonce, r2n
+  call inv_n
+  cld.n r2n, field=R2_N
+  mmul.n t0, d_key, r2n
+  mmul.n t0, r_sig, t0
+  madd.n t0, e, t0
+  mmul.n s_sig, t0, zinv
+  cmp.n s_sig, s_sig
+  br zero, sign_nonce
+  store.n r_sig, elem=0
+  store.n s_sig, elem=1
+  end
+
+# Shared x of d Q for the peer key in operand 0
+ecdh:
+  call peer_load
+  kld.n d_key
+  cmpm.n d_key
+  br !lt, key_invalid
+  br zero, key_invalid
+  blind.n d_key, stream=0, win=3
+  call qtab_build_any
+  call qmul_any
+  cmp.p z1, z1
+  br zero, ecdh_infinity
+  call projective_x
+  store.p t2, elem=0
+  end
+ecdh_infinity:
+  fail INFINITY
+
+# New key d into the slot, and Q = d G as the result
+keygen:
+  rnd.n d_key
+  kst.n d_key
+  blind.n d_key, stream=0, win=5
+  call gmul_any
+  call projective_xy
+
+  # Store Q only once the key slot is written
+  sync
+  store.p t2, elem=0
+  store.p t3, elem=1
+  end
+
+key_invalid:
+  fail KEY_INVALID
