@@ -16,6 +16,10 @@ import isk_ucsim  # noqa: E402
 
 CURVES = ["secp256k1", "prime256v1", "secp160r1", "secp384r1", "secp521r1", "brainpoolP256r1",
           "secp224r1"]
+CURVES_F = ["secp256k1", "prime256v1", "secp384r1", "secp521r1", "brainpoolP256r1",
+            "brainpoolP384r1", "brainpoolP512r1", "secp160r1"]
+CURVES_F_QUICK = ["secp256k1", "prime256v1", "brainpoolP256r1", "secp160r1"]
+KEY_SLOT = 7
 
 
 # Curve parameters from OpenSSL
@@ -429,13 +433,361 @@ class Runner:
                         2, length=curve.size)
 
 
+# Entropy as the scalar unit takes it
+class EntropyPlan:
+    """Expected draws from a word stream: RND and the BLIND multiplier."""
+
+    def __init__(self, words):
+        self.words = words
+        self.position = 0
+
+    def word(self):
+        word = self.words[self.position]
+        self.position += 1
+        return word
+
+    def below(self, m):
+        size = m.bit_length() + 64
+        while True:
+            value = 0
+            for index in range(-(-size // 64)):
+                value |= self.word() << (64 * index)
+            value = (value & ((1 << size) - 1)) % m
+            if value:
+                return value
+
+
+def random_words(rng, count=80):
+    return [rng.getrandbits(64) for _ in range(count)]
+
+
+def words_for(m):
+    return -(-(m.bit_length() + 64) // 64)
+
+
+class FullRunner(Runner):
+    """SIGN, ECDH and KEYGEN against Python ECDSA and scalar multiplication."""
+
+    def __init__(self, machine, quick):
+        Runner.__init__(self, machine, quick)
+        self.counts = {}
+
+    def run_full(self, opcode, context, operands, keys, words, trace=False):
+        entropy = isk_ucsim.Entropy(words)
+        try:
+            status, job = self.machine.run(self.d["ISK_OPC_" + opcode], context, operands,
+                                           keys=keys, key_slot=KEY_SLOT, entropy=entropy,
+                                           trace=trace)
+        except isk_ucsim.MicrocodeError as error:
+            return "microcode error: %s" % error, None
+        return self.status_name(status), job
+
+    def result(self, job, count, length):
+        if len(job.result) != count * length:
+            return None
+        return isk_ucsim.result_bytes(job, count, length)
+
+    def expect_failure(self, name, opcode, context, operands, keys, status, words=None):
+        got, job = self.run_full(opcode, context, operands, keys, words or [])
+        if got != status:
+            self.check(name, False, "status %s, expected %s" % (got, status))
+        else:
+            self.check(name, not job.result, "a failed job wrote %d result bytes" %
+                       len(job.result))
+
+    # Signing
+    def sign_case(self, curve, context, name, d, digest, words, blind_even=None):
+        n = curve.n
+        plan = EntropyPlan(words)
+        draws = 0
+        while True:
+            k = plan.below(n)
+            blind = plan.word()
+            plan.below(curve.p)
+            draws += 1
+            r, s = sign(curve, d, digest, k)
+            if r and s:
+                break
+        keys = {KEY_SLOT: d}
+        label = "SIGN %s %s" % (curve.name, name)
+        got, job = self.run_full("SIGN", context, [digest], keys, words)
+        if got != "OK":
+            self.check(label, False, "status %s" % got)
+            return None
+        data = self.result(job, 2, curve.nsize)
+        if data is None:
+            self.check(label, False, "result of %d bytes" % len(job.result))
+            return None
+        r_got = int.from_bytes(data[:curve.nsize], "big")
+        s_got = int.from_bytes(data[curve.nsize:], "big")
+        q = curve.mul(d, curve.g)
+        self.check(label + " verifies", reference_verify(curve, q, r_got, s_got, digest) == "OK",
+                   "r %x s %x" % (r_got, s_got))
+        self.check(label + " nonce", (r_got, s_got) == (r, s),
+                   "got (%x, %x), expected (%x, %x)" % (r_got, s_got, r, s))
+        self.check(label + " entropy", job.entropy.taken == plan.position,
+                   "took %d words, expected %d" % (job.entropy.taken, plan.position))
+        self.check(label + " key slot", keys == {KEY_SLOT: d}, "key store changed")
+        if blind_even is not None:
+            even = (k + blind * n) % 2 == 0
+            self.check(label + " blinded parity", even == blind_even,
+                       "k + lambda n even is %s" % even)
+        return job, draws
+
+    def sign_suite(self, curve, context, rng):
+        n, nw = curve.n, (curve.n.bit_length() + 63) // 64
+        digest = hashlib.sha256(b"sign " + curve.name.encode()).digest()
+        first = None
+        for index in range(1 if self.quick else 3):
+            outcome = self.sign_case(curve, context, "random key %d" % index, rng.randrange(1, n),
+                                     digest, random_words(rng))
+            first = first or outcome
+        for label, d in (("key 1", 1), ("key n - 1", n - 1)):
+            self.sign_case(curve, context, label, d, digest, random_words(rng))
+        long_digest = hashlib.sha512(curve.name.encode()).digest()
+        self.sign_case(curve, context, "64-byte digest", rng.randrange(1, n), long_digest,
+                       random_words(rng))
+
+        # Blinded scalar even and odd: set the multiplier's low bit
+        for even in (True, False):
+            words = random_words(rng)
+            k = EntropyPlan(words).below(n)
+            position = words_for(n)
+            words[position] = (words[position] & ~1) | ((k + int(not even)) & 1)
+            self.sign_case(curve, context, "blinded %s" % ("even" if even else "odd"),
+                           rng.randrange(1, n), digest, words, even)
+
+        # A key making s zero for the first nonce, so the nonce is drawn again
+        words = random_words(rng)
+        k = EntropyPlan(words).below(n)
+        r = curve.mul(k, curve.g)[0] % n
+        e = digest_value(curve, digest) % n
+        d = (-e * pow(r, -1, n)) % n
+        outcome = self.sign_case(curve, context, "s = 0 redraw", d, digest, words)
+        if outcome:
+            self.check("SIGN %s s = 0 redraw count" % curve.name, outcome[1] == 2,
+                       "%d nonces" % outcome[1])
+
+        # Key checks
+        self.expect_failure("SIGN %s empty slot" % curve.name, "SIGN", context, [digest],
+                            {KEY_SLOT + 1: 5}, "KEY_EMPTY")
+        for label, d in (("key n", n), ("key 0", 0), ("key n + 1", n + 1),
+                         ("key wider than n", (1 << (64 * nw)) + 3)):
+            self.expect_failure("SIGN %s %s" % (curve.name, label), "SIGN", context, [digest],
+                                {KEY_SLOT: d}, "KEY_INVALID", random_words(rng))
+        return first
+
+    # Key agreement
+    def ecdh_case(self, curve, context, name, d, q, words, blind_even=None):
+        plan = EntropyPlan(words)
+        blind = plan.word()
+        plan.below(curve.p)
+        keys = {KEY_SLOT: d}
+        label = "ECDH %s %s" % (curve.name, name)
+        got, job = self.run_full("ECDH", context, [curve.elem(q[0]) + curve.elem(q[1])], keys,
+                                 words)
+        if got != "OK":
+            self.check(label, False, "status %s" % got)
+            return None
+        data = self.result(job, 1, curve.size)
+        expected = curve.elem(curve.mul(d, q)[0])
+        self.check(label, data == expected, "result %s, expected %s" % (
+            data.hex() if data else None, expected.hex()))
+        self.check(label + " entropy", job.entropy.taken == plan.position,
+                   "took %d words, expected %d" % (job.entropy.taken, plan.position))
+        if blind_even is not None:
+            even = (d + blind * curve.n) % 2 == 0
+            self.check(label + " blinded parity", even == blind_even,
+                       "d + lambda n even is %s" % even)
+        return job
+
+    def ecdh_suite(self, curve, context, rng):
+        n, p = curve.n, curve.p
+        q = curve.mul(rng.randrange(1, n), curve.g)
+        first = None
+        for index in range(1 if self.quick else 3):
+            job = self.ecdh_case(curve, context, "random key %d" % index, rng.randrange(1, n), q,
+                                 random_words(rng))
+            first = first or job
+        for label, d in (("key 1", 1), ("key n - 1", n - 1)):
+            self.ecdh_case(curve, context, label, d, q, random_words(rng))
+        self.ecdh_case(curve, context, "peer G", rng.randrange(1, n), curve.g, random_words(rng))
+        for even in (True, False):
+            words = random_words(rng)
+            d = rng.randrange(1, n)
+            words[0] = (words[0] & ~1) | ((d + int(not even)) & 1)
+            self.ecdh_case(curve, context, "blinded %s" % ("even" if even else "odd"), d, q,
+                           words, even)
+
+        # Peer key and key checks
+        y = q[1]
+        while curve.on_curve((q[0], y)):
+            y = (y + 1) % p
+        cases = [("peer off the curve", (q[0], y), {KEY_SLOT: 5}, "NOT_ON_CURVE"),
+                 ("peer x = p", (p, q[1]), {KEY_SLOT: 5}, "RANGE"),
+                 ("peer y = p + 1", (q[0], p + 1), {KEY_SLOT: 5}, "RANGE"),
+                 ("empty slot", q, {}, "KEY_EMPTY"),
+                 ("key n", q, {KEY_SLOT: n}, "KEY_INVALID"),
+                 ("key 0", q, {KEY_SLOT: 0}, "KEY_INVALID")]
+        for label, point, keys, status in cases:
+            self.expect_failure("ECDH %s %s" % (curve.name, label), "ECDH", context,
+                                [curve.elem(point[0]) + curve.elem(point[1])], keys, status,
+                                random_words(rng))
+        return first
+
+    # Key generation
+    def keygen_case(self, curve, context, name, words, blind_even=None):
+        plan = EntropyPlan(words)
+        d = plan.below(curve.n)
+        blind = plan.word()
+        plan.below(curve.p)
+        keys = {KEY_SLOT - 1: 11}
+        label = "KEYGEN %s %s" % (curve.name, name)
+        got, job = self.run_full("KEYGEN", context, [], keys, words)
+        if got != "OK":
+            self.check(label, False, "status %s" % got)
+            return None
+        self.check(label + " key slot", keys == {KEY_SLOT - 1: 11, KEY_SLOT: d},
+                   "key store %s, expected d %x" % (keys, d))
+        q = curve.mul(d, curve.g)
+        data = self.result(job, 2, curve.size)
+        self.check(label + " Q", data == curve.elem(q[0]) + curve.elem(q[1]),
+                   "result %s" % (data.hex() if data else None))
+        self.check(label + " entropy", job.entropy.taken == plan.position,
+                   "took %d words, expected %d" % (job.entropy.taken, plan.position))
+        if blind_even is not None:
+            even = (d + blind * curve.n) % 2 == 0
+            self.check(label + " blinded parity", even == blind_even,
+                       "d + lambda n even is %s" % even)
+        return job
+
+    def keygen_suite(self, curve, context, rng):
+        first = self.keygen_case(curve, context, "random", random_words(rng))
+        if not self.quick:
+            self.keygen_case(curve, context, "random second", random_words(rng))
+        for even in (True, False):
+            words = random_words(rng)
+            d = EntropyPlan(words).below(curve.n)
+            position = words_for(curve.n)
+            words[position] = (words[position] & ~1) | ((d + int(not even)) & 1)
+            self.keygen_case(curve, context, "blinded %s" % ("even" if even else "odd"), words,
+                             even)
+
+        # A zero draw is drawn again inside the unit
+        words = random_words(rng)
+        words[:words_for(curve.n)] = [0] * words_for(curve.n)
+        self.keygen_case(curve, context, "zero draw", words)
+        return first
+
+    # Constant time
+    def constant_time(self, curve, context, rng, runs):
+        n = curve.n
+        digest = hashlib.sha256(b"ct " + curve.name.encode()).digest()
+        q = curve.mul(rng.randrange(1, n), curve.g)
+        peer = curve.elem(q[0]) + curve.elem(q[1])
+        operands = {"SIGN": [digest], "ECDH": [peer], "KEYGEN": []}
+        for opcode in ("SIGN", "ECDH", "KEYGEN"):
+            reference = None
+            same = 0
+            for index in range(runs):
+                keys = {KEY_SLOT: rng.randrange(1, n)}
+                got, job = self.run_full(opcode, context, operands[opcode], keys,
+                                         random_words(rng), trace=True)
+                if got != "OK":
+                    self.check("CT %s %s run %d" % (opcode, curve.name, index), False,
+                               "status %s" % got)
+                    continue
+                if reference is None:
+                    reference = job.trace
+                    same += 1
+                    continue
+                where = first_difference(reference, job.trace)
+                if where is None:
+                    same += 1
+                else:
+                    self.check("CT %s %s run %d" % (opcode, curve.name, index), False,
+                               "trace differs at step %d (address %s)" % (where, describe(
+                                   job.trace, where)))
+            self.check("CT %s %s" % (opcode, curve.name), same == runs,
+                       "%d of %d runs matched" % (same, runs))
+            self.log.append("  CT %s %s: %d runs, %d micro-ops each, identical traces: %s" % (
+                opcode, curve.name, runs, len(reference or []), same == runs))
+
+    def redraw_trace(self, curve, context, rng):
+        # The redraw run must be the normal run with one whole attempt repeated
+        n = curve.n
+        digest = hashlib.sha256(b"redraw " + curve.name.encode()).digest()
+        got, normal = self.run_full("SIGN", context, [digest], {KEY_SLOT: rng.randrange(1, n)},
+                                    random_words(rng), trace=True)
+        words = random_words(rng)
+        k = EntropyPlan(words).below(n)
+        r = curve.mul(k, curve.g)[0] % n
+        d = (-digest_value(curve, digest) * pow(r, -1, n)) % n
+        got_redraw, redraw = self.run_full("SIGN", context, [digest], {KEY_SLOT: d}, words,
+                                           trace=True)
+        label = "CT SIGN %s redraw" % curve.name
+        if got != "OK" or got_redraw != "OK":
+            self.check(label, False, "status %s and %s" % (got, got_redraw))
+            return
+        short, long = normal.trace, redraw.trace
+        split = first_difference(short, long)
+        extra = len(long) - len(short)
+        good = split is not None and extra > 0 and split - extra >= 0 and \
+            long[split:] == short[split - extra:] and long[:split] == short[:split]
+        self.check(label, good, "split %s, %d extra micro-ops" % (split, extra))
+        self.log.append("  CT SIGN %s redraw: attempt of %d micro-ops repeated: %s" % (
+            curve.name, extra, good))
+
+
+def first_difference(one, two):
+    for index, (first, second) in enumerate(zip(one, two)):
+        if first != second:
+            return index
+    if len(one) != len(two):
+        return min(len(one), len(two))
+    return None
+
+
+def describe(trace, index):
+    return trace[index][0] if index < len(trace) else "end"
+
+
+def run_full_curve(name, rom, entry, quick, seed):
+    machine = isk_ucsim.Machine(rom, entry, full=True)
+    runner = FullRunner(machine, quick)
+    rng = random.Random("%d F %s" % (seed, name))
+    counts = {}
+    try:
+        curve = openssl_curve(name)
+    except (subprocess.CalledProcessError, KeyError, FileNotFoundError) as error:
+        runner.check("curve %s from openssl" % name, False, str(error))
+        return runner, counts
+    context = runner.context_load(curve)
+    if context is None:
+        return runner, counts
+    for opcode, suite in (("SIGN", runner.sign_suite), ("ECDH", runner.ecdh_suite),
+                          ("KEYGEN", runner.keygen_suite)):
+        outcome = suite(curve, context, rng)
+        job = outcome[0] if isinstance(outcome, tuple) else outcome
+        if job is not None:
+            counts[opcode] = job.counts
+        progress(name, runner, "%s done" % opcode)
+    runner.constant_time(curve, context, rng, 3 if quick else 20)
+    runner.redraw_trace(curve, context, rng)
+    progress(name, runner, "constant-time check done")
+    return runner, counts
+
+
 def progress(name, runner, what):
     print("curve %s: %s, %d passed, %d failed so far" % (name, what, runner.passed, runner.failed))
     sys.stdout.flush()
 
 
 def run_curve(job):
-    name, rom, entry, quick, seed = job
+    name, rom, entry, quick, seed, full = job
+    if full:
+        runner, counts = run_full_curve(name, rom, entry, quick, seed)
+        return name + " (F)", runner.passed, runner.failed, runner.log, counts
     machine = isk_ucsim.Machine(rom, entry)
     runner = Runner(machine, quick)
     rng = random.Random("%d %s" % (seed, name))
@@ -468,13 +820,21 @@ def main():
     parser.add_argument("--quick", action="store_true")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--curves", default=",".join(CURVES),
-                        help="comma-separated OpenSSL curve names")
+                        help="comma-separated OpenSSL curve names for the build-V programs")
+    parser.add_argument("--curves-f", default=None,
+                        help="comma-separated OpenSSL curve names for SIGN, ECDH and KEYGEN")
     parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1))
     args = parser.parse_args()
     machine = isk_ucsim.Machine(args.rom, args.entry)
     passed = failed = 0
     counts = {}
-    jobs = [(name, args.rom, args.entry, args.quick, args.seed) for name in args.curves.split(",")]
+    full_counts = {}
+    if args.curves_f is None:
+        args.curves_f = ",".join(CURVES_F_QUICK if args.quick else CURVES_F)
+    jobs = [(name, args.rom, args.entry, args.quick, args.seed, True)
+            for name in args.curves_f.split(",") if name]
+    jobs += [(name, args.rom, args.entry, args.quick, args.seed, False)
+             for name in args.curves.split(",") if name]
     with multiprocessing.Pool(args.jobs) as pool:
         for name, good, bad, log, count in pool.imap_unordered(run_curve, jobs):
             print("curve %s: %d passed, %d failed" % (name, good, bad))
@@ -483,17 +843,24 @@ def main():
             sys.stdout.flush()
             passed += good
             failed += bad
-            if count:
+            if count and name.endswith("(F)"):
+                full_counts[name[:-4]] = count
+            elif count:
                 counts[name] = count
     for name, count in counts.items():
         print("VERIFY %s: MMUL %d, ALU %d, AUX %d, control %d" % (
             name, count["MMUL"], count["ALU"], count["AUX"], count["CONTROL"]))
-    status = machine.run(machine.defs["ISK_OPC_SIGN"], isk_ucsim.Context(), [])[0]
-    if status == machine.defs["ISK_ST_BAD_OPCODE"]:
-        passed += 1
-    else:
-        failed += 1
-        print("FAIL SIGN is not BAD_OPCODE in build V")
+    for name in sorted(full_counts):
+        for opcode, count in sorted(full_counts[name].items()):
+            print("%s %s: MMUL %d, ALU %d, AUX %d, control %d" % (
+                opcode, name, count["MMUL"], count["ALU"], count["AUX"], count["CONTROL"]))
+    for opcode in ("SIGN", "ECDH", "KEYGEN"):
+        status = machine.run(machine.defs["ISK_OPC_" + opcode], isk_ucsim.Context(), [])[0]
+        if status == machine.defs["ISK_ST_BAD_OPCODE"]:
+            passed += 1
+        else:
+            failed += 1
+            print("FAIL %s is not BAD_OPCODE in build V" % opcode)
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0
 
