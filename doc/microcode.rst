@@ -25,24 +25,46 @@ Command                    Effect
 
 ``UCODE_BUILD`` moves the build folder, and ``UCODE_FLAGS`` passes options to
 ``dv/unit/ucode/test_ucode.py``: ``--quick``, ``--curves secp256k1,secp160r1``
-to check some curves only, ``--jobs N`` for the number of worker processes and
-``--seed N``. The checker prints a line per curve as each group of checks
-(context load, verification, field commands, point commands) ends, and ends
-with ``N passed, N failed``.
+to check some curves only with the build-V programs, ``--curves-f`` to do the
+same for SIGN, ECDH and KEYGEN, ``--jobs N`` for the number of worker
+processes and ``--seed N``. The checker prints a line per curve as each group
+of checks (context load, verification, field commands, point commands, and
+for build F each program and the constant-time check) ends, and ends with
+``N passed, N failed``.
+
+The build-V programs are checked on secp256k1, P-256, secp160r1, P-384,
+P-521, brainpoolP256r1 and secp224r1. SIGN, ECDH and KEYGEN are checked on
+secp256k1, P-256, P-384, P-521, brainpoolP256r1, brainpoolP384r1,
+brainpoolP512r1 and secp160r1, and ``--quick`` keeps secp256k1, P-256,
+brainpoolP256r1 and secp160r1, one curve of each a-class and one n whose
+length is not a whole number of bytes.
 
 The assembler formats its output with ``verible-verilog-format`` and fails
 when the tool is missing. ``--listing FILE`` writes one line per ROM word with
 its address, encoding, text and source line.
 
 ``tools/isk_ucsim.py`` executes the ROM words of the generated files one at a
-time with Python integers. It models LOAD, STORE, CLD, CST, PRE and SCAL as
-the micro-architecture guide describes them, and it stops with an error when a
-program breaks a rule of the machine: a modular operand that is not fully
-reduced, a register read over more beats than its writer wrote, a modulus
-used before its MODCHK, a return stack deeper than four, or a CLD of a field
-never stored. The checks in ``dv/unit/ucode/test_ucode.py`` take curve
+time with Python integers. It models LOAD, STORE, CLD, CST, PRE, SCAL, KLD,
+KST, RND and the SEL condition sources as the micro-architecture guide
+describes them, and it stops with an error when a program breaks a rule of
+the machine: a modular operand that is not fully reduced, a register read over
+more beats than its writer wrote, a modulus used before its MODCHK, a return
+stack deeper than four, a CLD of a field never stored, or an entropy stream
+that runs dry. The checks in ``dv/unit/ucode/test_ucode.py`` take curve
 parameters from ``openssl ecparam`` at run time and compare every result with
-plain Python arithmetic and a Python ECDSA signer.
+plain Python arithmetic and a Python ECDSA signer and verifier.
+
+The simulator runs the build-F opcodes only when it is built with
+``full=True``, as the sequencer of build F does. The checker hands each job a
+key store (a dictionary of slot to key, which KST changes) and a list of
+64-bit entropy words. The simulator takes the words in order. RND takes
+``ceil((bitlen(m) + 64) / 64)`` words, least significant first, keeps the low
+bitlen(m) + 64 bits, reduces them mod m and draws again on zero. BLIND takes
+one word as lambda, forms k' = k + lambda n, adds n when k' is even, and
+recodes k' into D regular digits: each of the D - 1 low digits is
+(k' mod 2^(w+1)) - 2^w, after which k' becomes (k' - digit) / 2^w, and the top
+digit is what is left. The checker computes the nonce, the key of KEYGEN and
+lambda from the same words on its own.
 
 Source syntax
 -------------
@@ -55,7 +77,7 @@ Form                                  Meaning
 ====================================  ========================================
 ``name:``                             label
 ``.reg t0 = r6``                      register alias, valid from this line on
-``.entry VERIFY, verify [, full]``    entry point of an opcode; ``full``
+``.entry SIGN, sign [, full]``        entry point of an opcode; ``full``
                                       marks an opcode that only build F
                                       accepts
 ``.macro name a, b`` ... ``.endm``    macro; ``{a}`` is replaced by the
@@ -85,7 +107,9 @@ MADD, MSUB, ADD, SUB, MMUL             ``mmul.p t0, ax, ax``
 MHALF, SHR, COPY, MNEG                 ``copy.p bx, r16+idx1``
 MSML                                   ``msml.p t3, t3, k=8``
 CMP, CMPM                              ``cmp.p t0, t1``, ``cmpm.p qx``
-SEL                                    ``sel.p t0, t1, t2, pick=a``
+SEL                                    ``sel.p t0, t1, t2, pick=a``,
+                                       ``sel.p x2, r16, x2, idx0=3``,
+                                       ``sel.p y2, t0, y2, flag=dsign``
 SETI                                   ``seti.n r7, value=2``
 LOAD                                   ``load.p qx, opnd=0, part=hi,
                                        kind=elem`` (part whole, hi, lo; kind
@@ -97,7 +121,9 @@ PRE                                    ``modchk.p r22, r20``, ``aclass r24``
 SCAL                                   ``digest.n e, r8``, ``range.n r11``,
                                        ``wnaf.n e, stream=0, win=6``,
                                        ``fixed.n r5, stream=0, win=4``,
-                                       ``nextd stream=1``
+                                       ``nextd stream=1``,
+                                       ``blind.n k, stream=0, win=5``
+KLD, KST, RND                          ``kld.n d``, ``kst.n d``, ``rnd.p z``
 BR, BRX                                ``br !zero, label``,
                                        ``brx aclass_m3, label``
 JMP, CALL, RET, END, NOP, SYNC         ``call dbl_m3``
@@ -105,6 +131,12 @@ LDCNT, LOOP                            ``ldcnt c0, nw.p``, ``ldcnt c1, 12``,
                                        ``loop c0, label``
 FAIL, SETF                             ``fail SIG_INVALID``, ``setf inf=1``
 =====================================  ========================================
+
+A SEL takes exactly one condition: ``pick=a`` or ``pick=b`` (source 0),
+``idx0=J`` or ``idx1=J`` for the index of stream 0 or 1 equal to J (source 1),
+or ``flag=NAME`` for a set flag (source 2). The condition true picks the first
+source. KLD and KST leave the key slot zero, because the sequencer fills it
+in.
 
 Field names are the ``ISK_CF_`` names, plus ``TAB_X`` (32) and ``TAB_Y``
 (33). A field may add a number (``TAB_X+6`` is the x of 7G). Flag names for
@@ -127,10 +159,13 @@ PDBL        point_double      affine double
 PCHECK      point_check       same program as KEY_CHECK
 PMUL        point_multiply    k P by width-4 wNAF
 PMUL2       point_multiply2   s P + t Q, as two ladders and one addition
+SIGN        sign              ECDSA signature with the slot's key (build F)
+ECDH        ecdh              x of d Q with the slot's key (build F)
+KEYGEN      keygen            new key into the slot, Q = d G (build F)
 ==========  ================  ==================================================
 
-The build-F opcodes have no programs and no entries, so the sequencer rejects
-them as BAD_OPCODE.
+The entries of SIGN, ECDH and KEYGEN are marked ``full``, so the sequencer of
+build V rejects them as BAD_OPCODE.
 
 Register use
 ~~~~~~~~~~~~
@@ -167,6 +202,118 @@ CLASS is ``zero``, ``m3`` or ``gen``, and the ``_any`` forms pick one by the
 context's a-class. The bodies are also macros without label and return
 (``dbl_ops``, ``madd_head`` and ``madd_sum``, ``jadd_head`` and ``jadd_sum``,
 ``curve_ops``), so VERIFY can weave them into other code.
+
+Build-F routines
+~~~~~~~~~~~~~~~~
+
+The build-F programs live in ``60_complete.uc`` and ``65_sign.uc``. Their
+point routines use homogeneous projective coordinates (x = X / Z, y = Y / Z)
+and the complete formulas of Renes, Costello and Batina, so one sequence of
+micro-ops serves every pair of inputs, including equal points, opposite
+points and the point at infinity (0 : 1 : 0). The accumulator is (r0, r1, r2)
+in Montgomery form, the second operand (r3, r4, r5), and r6 to r13 are
+scratch. The routines work in place on the accumulator and keep the operand.
+
+=====================  =========================================================
+Routine                Effect
+=====================  =========================================================
+cdbl_CLASS             doubles the accumulator
+cmadd_CLASS            adds the affine operand (r3, r4), which must be finite
+cadd_CLASS             adds the projective operand (r3, r4, r5)
+gmul_CLASS             k G over the width-5 regular stream 0 and the G table
+qtab_build_CLASS       builds Q, 3Q, 5Q, 7Q from the affine (r3, r4)
+qmul_CLASS             d Q over the width-3 regular stream 0 and the Q table
+projective_x           plain affine x into r8, through ``inv_p``
+projective_xy          the same, and plain affine y into r9
+peer_load              loads operand 0 as a point, checks its range (RANGE) and
+                       the curve equation (NOT_ON_CURVE)
+=====================  =========================================================
+
+The a = 0 forms follow the paper's algorithms 7, 8 and 9 with 3b from
+B3_M, the a = -3 forms algorithms 4, 5 and 6 with b from B_M, and the generic
+forms algorithms 1, 2 and 3 with A_M and B3_M. Their registers were assigned
+so that the result lands in place. Doubling by 2, 3, 4 or 8 is one MSML.
+
+The products of each routine are these.
+
+=======  ====  =====  ====
+a        cdbl  cmadd  cadd
+=======  ====  =====  ====
+0        9     13     14
+-3       13    13     14
+generic  16    16     17
+=======  ====  =====  ====
+
+gmul reads the first digit, picks its table entry and starts the accumulator
+at (x z, y z, z) with z from ``rnd.p``. Every later digit takes five
+doublings and one mixed addition, so a digit costs 58 products for a = 0, 78
+for a = -3 and 96 for generic a. The G table entry is picked by reading all
+16 entries of the context store (32 CLDs) and keeping the wanted one with 30
+index selects, and the sign of the digit is applied by an MNEG and a select
+on DSIGN.
+
+qtab_build doubles Q once, adds Q by a mixed addition and 2Q twice by full
+additions. Entry k, coordinate c of the table sits in register 16 + 4k + c,
+so the entries share their banks. qmul starts the accumulator at the first
+digit's entry times a random z and takes three doublings and one full
+addition per later digit: 41 products for a = 0, 53 for a = -3 and 65 for
+generic a. Nine selects pick the entry from the registers.
+
+SIGN, ECDH and KEYGEN
+~~~~~~~~~~~~~~~~~~~~~
+
+SIGN loads the digest as VERIFY does (kind digest, then DIGEST), loads d by
+KLD and fails KEY_INVALID when d is zero or not below n. It then draws k by
+``rnd.n``, blinds it into stream 0 with w = 5 and runs gmul. The affine x is
+reduced mod n without a branch: x + (p - n) mod p is below x exactly when
+x >= n (P_MINUS_N is zero when p <= n), and a select on LT keeps the right
+value. s = k^-1 (e + r d) takes one Fermat inversion of k R by ``inv_n`` and
+four products. A zero r or s sends the program back to the draw of k.
+
+ECDH runs ``peer_load``, loads and checks d as SIGN does, blinds d into
+stream 0 with w = 3, builds the Q table and runs qmul. A zero Z fails
+INFINITY, and otherwise x is stored as a field element.
+
+KEYGEN draws d by ``rnd.n``, writes it to the key slot by KST, blinds it with
+w = 5 and runs gmul. A SYNC before the two STOREs keeps Q from being written
+before the key slot.
+
+The programs use these registers besides the routines' r0 to r15.
+
+==========  =======================================================
+Register    Use
+==========  =======================================================
+r16..r23    G table scratch (gmul), four pairs in rotation
+r16..r30    Q table (ECDH), 2Q in r19, r23 and r27 while it is built
+r24         digest (SIGN)
+r25         e (SIGN)
+r26, r27    r and s (SIGN)
+r28         k (SIGN)
+r29         d (SIGN, ECDH until the BLIND, KEYGEN)
+r30         R^2 mod n (SIGN)
+==========  =======================================================
+
+Each program draws its entropy in this order: SIGN the words of k, lambda
+and then the words of z, again for every redraw; ECDH lambda and then the
+words of z; KEYGEN the words of d, lambda and the words of z.
+
+Constant-time rules
+~~~~~~~~~~~~~~~~~~~
+
+No branch, loop count, register number or constant-store field of the
+build-F programs depends on the key, the nonce, lambda, z or anything
+computed from them. The programs branch only on the a-class, on DEND (the
+digit count depends on the curve alone), on public results (a zero r or s, a
+zero Z of the shared point) and on the checks of the inputs. Table entries are
+read whole and picked by selects, the digit's sign is applied by a select,
+and the Fermat inversions run over the public exponents p - 2 and n - 2.
+
+``test_ucode.py`` checks these rules by trace. For each curve and program it
+runs 20 random keys and entropy streams (3 with ``--quick``) and requires the
+same sequence of executed micro-ops, each given by its address and its word
+with the index modes applied. A SEL keeps its condition source in the word,
+because the pick is data to the ALU. A SIGN whose first nonce makes s zero
+must give the trace of a normal SIGN with one whole attempt repeated.
 
 Point commands
 ~~~~~~~~~~~~~~
@@ -251,6 +398,28 @@ would, because a 4-bit table does not leave registers for the Q table. The
 simulator counts micro-ops but does not model issue timing, so the gain from
 the woven part is not measured here.
 
+``make test-ucode`` also prints the counts of the build-F programs per curve,
+for one nonce draw in SIGN. They do not vary with the key or the entropy.
+
+================  =======  ======  ======  =====  =======
+Program, curve    n bits   MMUL    ALU     AUX    Control
+================  =======  ======  ======  =====  =======
+SIGN secp160r1    161      4,120   7,403   2,168  1,509
+SIGN secp256k1    256      4,735   5,568   3,100  2,398
+SIGN P-256        256      5,887   10,443  3,100  2,251
+SIGN P-384        384      8,402   14,443  4,331  3,422
+SIGN P-521        521      11,169  18,923  5,697  4,671
+ECDH secp256k1    256      4,952   6,199   811    1,862
+ECDH P-256        256      6,120   11,595  812    1,743
+ECDH P-521        521      11,494  21,118  1,522  3,555
+KEYGEN secp256k1  256      4,280   5,559   2,835  1,685
+KEYGEN P-256      256      5,459   10,434  2,835  1,565
+KEYGEN P-521      521      10,250  18,914  5,167  3,229
+================  =======  ======  ======  =====  =======
+
+The brainpool curves take the generic forms and cost about a fifth more
+products than P-256, P-384 and P-521 of the same size.
+
 Limits
 ------
 
@@ -260,3 +429,7 @@ only ``to_affine`` catches. The CTX_LOAD table build assumes that no sum in the
 batch meets P = -Q, which holds for a prime n above 32, and the Q table of
 VERIFY makes the same assumption for 2Q, 3Q and 5Q. FEXP loads e with kind
 elem, so it takes any e that fits ``nw`` words of m, and a wider e is RANGE.
+
+SIGN reduces x mod n in p's words and then reads r over n's words. This
+needs n to take no more 256-bit beats than p, which fails only when p has
+exactly 256 or 512 bits and n one bit more. No named curve is such a curve.
