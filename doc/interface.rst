@@ -588,7 +588,14 @@ Entropy
 ~~~~~~~
 
 Words from ``s_rng`` pass through a four-word queue. A job that needs entropy
-takes whole words in arrival order and waits while the queue is empty. Only
+takes whole words in arrival order and waits while the queue is empty.
+
+A value uniform in 1 to m - 1 takes ``ceil((bitlen(m) + 64) / 64)`` words,
+the first word least significant, keeps their low bitlen(m) + 64 bits and
+reduces them mod m. A zero result draws again with new words. A blinding
+factor lambda is one word. SIGN draws k mod n, lambda and Z mod p, in that
+order and again for every redraw. ECDH draws lambda and Z. KEYGEN draws d mod
+n, lambda and Z. Only
 that job waits, and other jobs go on. A slow or paused ``s_rng`` only delays
 the jobs that draw from it. ``s_rng_ready`` is low while ``rst_n`` is low.
 

@@ -313,6 +313,11 @@ SCAL BLIND  reads srca (a scalar below n), draws a 64-bit lambda, forms
             regular signed windows of imm[7:5] bits
 ==========  ====================================================================
 
+RND and BLIND take entropy words as the interface specification orders them.
+BLIND recodes from the least significant end: each of the D - 1 low digits
+is (k' mod 2^(w+1)) - 2^w, after which k' becomes (k' - digit) / 2^w, and the
+top digit is what is left.
+
 A regular stream of width w holds D = ceil((bitlen(n) + 65) / w) + 1 digits,
 every one odd and between -(2^w - 1) and 2^w - 1, and the most significant one
 positive. NEXTD on it gives the index (abs(d) - 1) / 2, DSIGN for a negative
