@@ -83,6 +83,32 @@ module isk_core #(
   wire [`ISK_RINGS-1:0] evt_cpl;
   wire [`ISK_RINGS-1:0] evt_cpl_error;
 
+  // error records and failing transfers
+  wire evt_err_valid;
+  wire [`ISK_ERR_W-1:0] evt_err_info;
+  wire [`ISK_AXI_ADDR_W-1:0] evt_err_addr;
+  wire [1:0] cpl_done_resp;
+  wire [`ISK_AXI_ADDR_W-1:0] cpl_done_addr;
+  wire rd_err_valid;
+  wire [`ISK_SLOT_W-1:0] rd_err_slot;
+  wire [1:0] rd_err_resp;
+  wire [`ISK_AXI_ADDR_W-1:0] rd_err_addr;
+  wire wr_err_valid;
+  wire [`ISK_SLOT_W-1:0] wr_err_slot;
+  wire [1:0] wr_err_resp;
+  wire [`ISK_AXI_ADDR_W-1:0] wr_err_addr;
+
+  // key unit registers, tied off until the key unit is wired
+  wire zeroize;
+  wire key_err_clear;
+  wire [31:0] key_valid = 32'd0;
+  wire key_busy = 1'b0;
+  wire key_msg_err = 1'b0;
+  wire [2:0] key_err_reason = 3'd0;
+  wire [7:0] key_err_count = 8'd0;
+  wire [7:0] key_err_slot = 8'd0;
+  wire unused_key_pulses = &{1'b0, zeroize, key_err_clear};
+
   // context state
   wire [`ISK_CTXS*`ISK_CTX_ST_W-1:0] ctx_state;
   wire [`ISK_CTXS-1:0] ctx_busy;
@@ -327,48 +353,59 @@ module isk_core #(
   isk_regs #(
       .FULL_BUILD(FULL_BUILD)
   ) u_regs (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_axil_awaddr (s_axil_awaddr),
-      .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
-      .s_axil_wdata  (s_axil_wdata),
-      .s_axil_wstrb  (s_axil_wstrb),
-      .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
-      .s_axil_bresp  (s_axil_bresp),
-      .s_axil_bvalid (s_axil_bvalid),
-      .s_axil_bready (s_axil_bready),
-      .s_axil_araddr (s_axil_araddr),
-      .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
-      .s_axil_rdata  (s_axil_rdata),
-      .s_axil_rresp  (s_axil_rresp),
-      .s_axil_rvalid (s_axil_rvalid),
-      .s_axil_rready (s_axil_rready),
-      .cfg_sq_base   (cfg_sq_base),
-      .cfg_cq_base   (cfg_cq_base),
-      .cfg_size      (cfg_size),
-      .cfg_prod      (cfg_prod),
-      .cfg_level     (cfg_level),
-      .cfg_weight    (cfg_weight),
-      .cfg_limit     (cfg_limit),
-      .ctl_enable_set(ctl_enable_set),
-      .ctl_enable_clr(ctl_enable_clr),
-      .ctl_abort     (ctl_abort),
-      .ctl_idx_clear (ctl_idx_clear),
-      .sts_fetch     (sts_fetch),
-      .sts_comp      (sts_comp),
-      .sts_state     (sts_state),
-      .sts_inflight  (sts_inflight),
-      .evt_cpl       (evt_cpl),
-      .evt_cpl_error (evt_cpl_error),
-      .ctx_state     (ctx_state),
-      .ctx_busy      (ctx_busy),
-      .m_inval_valid (inval_valid),
-      .m_inval_mask  (inval_mask),
-      .inval_refused (inval_refused),
-      .irq           (irq)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_axil_awaddr  (s_axil_awaddr),
+      .s_axil_awvalid (s_axil_awvalid),
+      .s_axil_awready (s_axil_awready),
+      .s_axil_wdata   (s_axil_wdata),
+      .s_axil_wstrb   (s_axil_wstrb),
+      .s_axil_wvalid  (s_axil_wvalid),
+      .s_axil_wready  (s_axil_wready),
+      .s_axil_bresp   (s_axil_bresp),
+      .s_axil_bvalid  (s_axil_bvalid),
+      .s_axil_bready  (s_axil_bready),
+      .s_axil_araddr  (s_axil_araddr),
+      .s_axil_arvalid (s_axil_arvalid),
+      .s_axil_arready (s_axil_arready),
+      .s_axil_rdata   (s_axil_rdata),
+      .s_axil_rresp   (s_axil_rresp),
+      .s_axil_rvalid  (s_axil_rvalid),
+      .s_axil_rready  (s_axil_rready),
+      .cfg_sq_base    (cfg_sq_base),
+      .cfg_cq_base    (cfg_cq_base),
+      .cfg_size       (cfg_size),
+      .cfg_prod       (cfg_prod),
+      .cfg_level      (cfg_level),
+      .cfg_weight     (cfg_weight),
+      .cfg_limit      (cfg_limit),
+      .ctl_enable_set (ctl_enable_set),
+      .ctl_enable_clr (ctl_enable_clr),
+      .ctl_abort      (ctl_abort),
+      .ctl_idx_clear  (ctl_idx_clear),
+      .sts_fetch      (sts_fetch),
+      .sts_comp       (sts_comp),
+      .sts_state      (sts_state),
+      .sts_inflight   (sts_inflight),
+      .evt_cpl        (evt_cpl),
+      .evt_cpl_error  (evt_cpl_error),
+      .evt_err_valid  (evt_err_valid),
+      .evt_err_info   (evt_err_info),
+      .evt_err_addr   (evt_err_addr),
+      .ctx_state      (ctx_state),
+      .ctx_busy       (ctx_busy),
+      .m_inval_valid  (inval_valid),
+      .m_inval_mask   (inval_mask),
+      .inval_refused  (inval_refused),
+      .m_zeroize      (zeroize),
+      .m_key_err_clear(key_err_clear),
+      .key_valid      (key_valid),
+      .key_busy       (key_busy),
+      .key_msg_err    (key_msg_err),
+      .key_err_reason (key_err_reason),
+      .key_err_count  (key_err_count),
+      .key_err_slot   (key_err_slot),
+      .irq            (irq)
   );
 
   isk_ring u_ring (
@@ -391,6 +428,9 @@ module isk_core #(
       .sts_inflight     (sts_inflight),
       .evt_cpl          (evt_cpl),
       .evt_cpl_error    (evt_cpl_error),
+      .evt_err_valid    (evt_err_valid),
+      .evt_err_info     (evt_err_info),
+      .evt_err_addr     (evt_err_addr),
       .m_fetch_valid    (fetch_valid),
       .m_fetch_ready    (fetch_ready),
       .m_fetch_slot     (fetch_slot),
@@ -424,7 +464,17 @@ module isk_core #(
       .m_cpl_data       (cpl_data),
       .s_cpl_done_valid (cpl_done_valid),
       .s_cpl_done_ring  (cpl_done_ring),
-      .s_cpl_done_error (cpl_done_error)
+      .s_cpl_done_error (cpl_done_error),
+      .s_cpl_done_resp  (cpl_done_resp),
+      .s_cpl_done_addr  (cpl_done_addr),
+      .s_rd_err_valid   (rd_err_valid),
+      .s_rd_err_slot    (rd_err_slot),
+      .s_rd_err_resp    (rd_err_resp),
+      .s_rd_err_addr    (rd_err_addr),
+      .s_wr_err_valid   (wr_err_valid),
+      .s_wr_err_slot    (wr_err_slot),
+      .s_wr_err_resp    (wr_err_resp),
+      .s_wr_err_addr    (wr_err_addr)
   );
 
   isk_dma u_dma (
@@ -480,6 +530,16 @@ module isk_core #(
       .m_cpl_done_valid (cpl_done_valid),
       .m_cpl_done_ring  (cpl_done_ring),
       .m_cpl_done_error (cpl_done_error),
+      .m_cpl_done_resp  (cpl_done_resp),
+      .m_cpl_done_addr  (cpl_done_addr),
+      .m_rd_err_valid   (rd_err_valid),
+      .m_rd_err_slot    (rd_err_slot),
+      .m_rd_err_resp    (rd_err_resp),
+      .m_rd_err_addr    (rd_err_addr),
+      .m_wr_err_valid   (wr_err_valid),
+      .m_wr_err_slot    (wr_err_slot),
+      .m_wr_err_resp    (wr_err_resp),
+      .m_wr_err_addr    (wr_err_addr),
       .ctx_bitlen_p     (ctx_bitlen_p),
       .ctx_bitlen_n     (ctx_bitlen_n),
       .s_uop_valid      (aux_valid[`ISK_AUX_DMA]),

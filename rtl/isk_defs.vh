@@ -69,6 +69,17 @@
 `define ISK_CPL_OPCODE 79:72
 `define ISK_CPL_INDEX 95:80
 
+// Error log record fields (bit positions in ERR_INFO)
+`define ISK_ERR_W 32
+`define ISK_ERR_INDEX 12:0
+`define ISK_ERR_RING 18:16
+`define ISK_ERR_STATUS 23:20
+`define ISK_ERR_RESP 25:24
+`define ISK_ERR_WRITE 26
+`define ISK_ERR_CPL 27
+`define ISK_ERR_ADDR 28
+`define ISK_ERR_VALID 31
+
 // Descriptor opcodes
 `define ISK_OPC_W 8
 `define ISK_OPC_CTX_LOAD 8'h01

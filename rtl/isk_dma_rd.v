@@ -57,6 +57,12 @@ module isk_dma_rd (
     output wire [    `ISK_SLOT_W-1:0] m_dig_slot,
     output wire [`ISK_DESC_LEN_W-1:0] m_dig_len,
 
+    // failing read beats, with the start address of their burst
+    output wire                       m_err_valid,
+    output wire [    `ISK_SLOT_W-1:0] m_err_slot,
+    output wire [                1:0] m_err_resp,
+    output wire [`ISK_AXI_ADDR_W-1:0] m_err_addr,
+
     // load completion
     output wire                     m_done_valid,
     input  wire                     m_done_ready,
@@ -153,12 +159,16 @@ module isk_dma_rd (
   reg [`ISK_STATUS_W-1:0] ctx_status_reg[0:LD_CTXS-1];
   reg [`ISK_DESC_LEN_W-1:0] ctx_dig_len_reg[0:LD_CTXS-1];
   reg [`ISK_REG_W-1:0] ctx_acc_reg[0:LD_CTXS-1];
+  reg [ADDR_HI_W-1:0] ctx_rx_addr_reg[0:LD_CTXS-1];
+  reg [ADDR_HI_W-1:0] ctx_rx_burst_reg[0:LD_CTXS-1];
+  reg ctx_rx_new_reg[0:LD_CTXS-1];
 
   // descriptor fetches
   reg [FETCHES-1:0] fetch_busy_reg;
   reg [`ISK_SLOT_W-1:0] fetch_slot_reg[0:FETCHES-1];
   reg [1:0] fetch_beat_reg[0:FETCHES-1];
   reg fetch_err_reg[0:FETCHES-1];
+  reg [ADDR_HI_W-1:0] fetch_addr_reg[0:FETCHES-1];
   reg fetch_pend_reg;
   reg [1:0] fetch_pend_id_reg;
   reg [ADDR_HI_W-1:0] fetch_pend_addr_reg;
@@ -177,6 +187,8 @@ module isk_dma_rd (
   reg [`ISK_AXI_ID_W-1:0] r0_id_reg;
   reg [`ISK_AXI_DATA_W-1:0] r0_data_reg;
   reg r0_err_reg;
+  reg [1:0] r0_resp_reg;
+  reg r0_last_reg;
   reg r1_valid_reg;
   reg [1:0] r1_ctx_reg;
   reg [`ISK_AXI_DATA_W-1:0] r1_rev_reg;
@@ -312,11 +324,15 @@ module isk_dma_rd (
       r0_valid_reg <= 1'b0;
       r0_id_reg <= 0;
       r0_err_reg <= 1'b0;
+      r0_resp_reg <= 2'b00;
+      r0_last_reg <= 1'b0;
     end else begin
       rready_reg <= 1'b1;
       r0_valid_reg <= r_hs;
       r0_id_reg <= m_axi_rid;
       r0_err_reg <= m_axi_rresp[1];
+      r0_resp_reg <= m_axi_rresp;
+      r0_last_reg <= m_axi_rlast;
     end
   end
 
@@ -444,9 +460,65 @@ module isk_dma_rd (
         fetch_slot_reg[free_fetch] <= s_fetch_slot;
         fetch_beat_reg[free_fetch] <= 2'd0;
         fetch_err_reg[free_fetch] <= 1'b0;
+        fetch_addr_reg[free_fetch] <= s_fetch_addr[`ISK_AXI_ADDR_W-1:4];
       end
     end
   end
+
+  // follow the burst each load beat belongs to; bursts of one id return in order
+  wire [ADDR_HI_W-1:0] r0_beat_addr = ctx_rx_addr_reg[r0_ctx];
+  wire [ADDR_HI_W-1:0] r0_burst_addr = ctx_rx_new_reg[r0_ctx] ? r0_beat_addr : ctx_rx_burst_reg[r0_ctx];
+
+  always @(posedge clk) begin
+    if (r0_valid_reg && !r0_fetch) begin
+      ctx_rx_addr_reg[r0_ctx]  <= r0_beat_addr + 1'b1;
+      ctx_rx_burst_reg[r0_ctx] <= r0_burst_addr;
+    end
+    if (s_ld_valid) begin
+      ctx_rx_addr_reg[free_ctx] <= s_ld_addr[`ISK_AXI_ADDR_W-1:4];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < LD_CTXS; i = i + 1) begin
+        ctx_rx_new_reg[i] <= 1'b1;
+      end
+    end else begin
+      if (r0_valid_reg && !r0_fetch) ctx_rx_new_reg[r0_ctx] <= r0_last_reg;
+      if (s_ld_valid) ctx_rx_new_reg[free_ctx] <= 1'b1;
+    end
+  end
+
+  // report each failing beat
+  reg err_valid_reg;
+  reg [`ISK_SLOT_W-1:0] err_slot_reg;
+  reg [1:0] err_resp_reg;
+  reg [ADDR_HI_W-1:0] err_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_reg <= 1'b0;
+      err_slot_reg  <= 0;
+      err_resp_reg  <= 2'b00;
+      err_addr_reg  <= 0;
+    end else begin
+      err_valid_reg <= r0_valid_reg && r0_err_reg;
+      err_resp_reg  <= r0_resp_reg;
+      if (r0_fetch) begin
+        err_slot_reg <= fetch_slot_reg[r0_fetch_id];
+        err_addr_reg <= fetch_addr_reg[r0_fetch_id];
+      end else begin
+        err_slot_reg <= ctx_slot_reg[r0_ctx];
+        err_addr_reg <= r0_burst_addr;
+      end
+    end
+  end
+
+  assign m_err_valid = err_valid_reg;
+  assign m_err_slot  = err_slot_reg;
+  assign m_err_resp  = err_resp_reg;
+  assign m_err_addr  = {err_addr_reg, 4'b0000};
 
   // pick a finished context for write-back
   reg [LD_CTXS-1:0] done_req;
@@ -649,8 +721,7 @@ module isk_dma_rd (
   assign m_done_status = out_status_reg;
 
   // tie off bits that carry no information here
-  wire unused_bits = &{1'b0, m_axi_rresp[0], s_fetch_addr[3:0], r1_wide[8*(LANES-1)-1:0],
-      r1_wide[$bits(
+  wire unused_bits = &{1'b0, s_fetch_addr[3:0], r1_wide[8*(LANES-1)-1:0], r1_wide[$bits(
       r1_wide
   )-1:8*(LANES-1)+`ISK_REG_W], pick_nw_up[1:0]};
 

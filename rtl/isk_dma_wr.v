@@ -30,6 +30,8 @@ module isk_dma_wr (
     output wire                       m_cpl_done_valid,
     output wire [    `ISK_RING_W-1:0] m_cpl_done_ring,
     output wire                       m_cpl_done_error,
+    output wire [                1:0] m_cpl_done_resp,
+    output wire [`ISK_AXI_ADDR_W-1:0] m_cpl_done_addr,
 
     // decoded stores, queue space guaranteed by the caller
     input  wire                       s_st_valid,
@@ -49,6 +51,12 @@ module isk_dma_wr (
     output wire                       m_rd_final,
     input  wire                       m_rd_rsp_valid,
     input  wire [    `ISK_BEAT_W-1:0] m_rd_rsp_data,
+
+    // failing store bursts
+    output wire                       m_err_valid,
+    output wire [    `ISK_SLOT_W-1:0] m_err_slot,
+    output wire [                1:0] m_err_resp,
+    output wire [`ISK_AXI_ADDR_W-1:0] m_err_addr,
 
     // store completion
     output wire                     m_done_valid,
@@ -131,11 +139,18 @@ module isk_dma_wr (
   reg id_err_reg[0:IDS-1];
   reg id_cpl_reg[0:IDS-1];
   reg [`ISK_SLOT_W-1:0] id_tag_reg[0:IDS-1];
+  reg [ADDR_HI_W-1:0] id_addr_reg[0:IDS-1];
 
   // completions
   reg cpl_done_reg;
   reg [`ISK_RING_W-1:0] cpl_done_ring_reg;
   reg cpl_done_error_reg;
+  reg [1:0] cpl_done_resp_reg;
+  reg [ADDR_HI_W-1:0] cpl_done_addr_reg;
+  reg err_valid_reg;
+  reg [`ISK_SLOT_W-1:0] err_slot_reg;
+  reg [1:0] err_resp_reg;
+  reg [ADDR_HI_W-1:0] err_addr_reg;
   reg done_pend_reg;
   reg [`ISK_SLOT_W-1:0] done_slot_reg;
   reg [`ISK_STATUS_W-1:0] done_status_reg;
@@ -452,6 +467,46 @@ module isk_dma_wr (
     end
   end
 
+  // name the burst of each response: the first at the store address, a second at the next page
+  always @(posedge clk) begin
+    if (pick_cpl) begin
+      id_addr_reg[free_id] <= cpl_addr_reg;
+    end else if (pick_store) begin
+      id_addr_reg[free_id] <= q_addr_reg[q_rd_ptr_reg];
+    end
+    if (b_hs && !b_final) begin
+      id_addr_reg[b_id] <= {id_addr_reg[b_id][ADDR_HI_W-1:8] + 1'b1, 8'h00};
+    end
+  end
+
+  // report failing bursts and the response of each record write
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_done_resp_reg <= 2'b00;
+      cpl_done_addr_reg <= 0;
+      err_valid_reg <= 1'b0;
+      err_slot_reg <= 0;
+      err_resp_reg <= 2'b00;
+      err_addr_reg <= 0;
+    end else begin
+      err_valid_reg <= b_hs && m_axi_bresp[1] && !id_cpl_reg[b_id];
+      if (b_hs) begin
+        cpl_done_resp_reg <= m_axi_bresp;
+        cpl_done_addr_reg <= id_addr_reg[b_id];
+        err_slot_reg <= id_tag_reg[b_id];
+        err_resp_reg <= m_axi_bresp;
+        err_addr_reg <= id_addr_reg[b_id];
+      end
+    end
+  end
+
+  assign m_cpl_done_resp = cpl_done_resp_reg;
+  assign m_cpl_done_addr = {cpl_done_addr_reg, 4'b0000};
+  assign m_err_valid = err_valid_reg;
+  assign m_err_slot = err_slot_reg;
+  assign m_err_resp = err_resp_reg;
+  assign m_err_addr = {err_addr_reg, 4'b0000};
+
   assign m_cpl_done_valid = cpl_done_reg;
   assign m_cpl_done_ring = cpl_done_ring_reg;
   assign m_cpl_done_error = cpl_done_error_reg;
@@ -463,7 +518,6 @@ module isk_dma_wr (
   assign m_done_status = done_status_reg;
 
   // tie off bits that carry no information here
-  wire unused_bits = &{1'b0, m_axi_bid[`ISK_AXI_ID_W-1:2], m_axi_bresp[0], s_cpl_addr[3:0],
-      head_nw_up[1:0]};
+  wire unused_bits = &{1'b0, m_axi_bid[`ISK_AXI_ID_W-1:2], s_cpl_addr[3:0], head_nw_up[1:0]};
 
 endmodule

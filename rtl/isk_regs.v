@@ -47,12 +47,27 @@ module isk_regs #(
     input wire [                `ISK_RINGS-1:0] evt_cpl,
     input wire [                `ISK_RINGS-1:0] evt_cpl_error,
 
+    // error records from isk_ring
+    input wire                       evt_err_valid,
+    input wire [     `ISK_ERR_W-1:0] evt_err_info,
+    input wire [`ISK_AXI_ADDR_W-1:0] evt_err_addr,
+
     // context status and invalidate
     input  wire [`ISK_CTXS*`ISK_CTX_ST_W-1:0] ctx_state,
     input  wire [              `ISK_CTXS-1:0] ctx_busy,
     output wire                               m_inval_valid,
     output wire [              `ISK_CTXS-1:0] m_inval_mask,
     input  wire [              `ISK_CTXS-1:0] inval_refused,
+
+    // key unit, build F
+    output wire        m_zeroize,
+    output wire        m_key_err_clear,
+    input  wire [31:0] key_valid,
+    input  wire        key_busy,
+    input  wire        key_msg_err,
+    input  wire [ 2:0] key_err_reason,
+    input  wire [ 7:0] key_err_count,
+    input  wire [ 7:0] key_err_slot,
 
     // one level interrupt per ring
     output wire [`ISK_RINGS-1:0] irq
@@ -63,6 +78,7 @@ module isk_regs #(
   localparam integer DATA_W = `ISK_AXIL_DATA_W;
   localparam integer IDX_W = `ISK_RING_IDX_W;
   localparam integer BASE_W = `ISK_AXI_ADDR_W;
+  localparam FULL = (FULL_BUILD != 0);
 
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] ST_STOPPED = 2'd0;
@@ -80,6 +96,15 @@ module isk_regs #(
   localparam [ADDR_W-1:0] A_CTX_INVAL = 12'h018;
   localparam [ADDR_W-1:0] A_CTX_REFUSED = 12'h01C;
   localparam [ADDR_W-1:0] A_IRQ_STATUS = 12'h020;
+  localparam [ADDR_W-1:0] A_ERR_STATUS = 12'h030;
+  localparam [ADDR_W-1:0] A_ERR_INFO = 12'h034;
+  localparam [ADDR_W-1:0] A_ERR_ADDR_LO = 12'h038;
+  localparam [ADDR_W-1:0] A_ERR_ADDR_HI = 12'h03C;
+  localparam [ADDR_W-1:0] A_ERR_CTRL = 12'h040;
+  localparam [ADDR_W-1:0] A_COAL_TICK = 12'h044;
+  localparam [ADDR_W-1:0] A_KEY_VALID = 12'h050;
+  localparam [ADDR_W-1:0] A_KEY_CTRL = 12'h054;
+  localparam [ADDR_W-1:0] A_KEY_STATUS = 12'h058;
 
   // Ring offsets
   localparam [ADDR_W-1:0] RING_BASE = 12'h100;
@@ -96,6 +121,20 @@ module isk_regs #(
   localparam [5:0] R_STATUS = 6'h24;
   localparam [5:0] R_IRQ = 6'h28;
   localparam [5:0] R_IRQ_EN = 6'h2C;
+  localparam [5:0] R_COAL = 6'h30;
+  localparam [5:0] R_PENDING = 6'h34;
+
+  // IRQ bits
+  localparam integer IRQ_W = 3;
+  localparam integer I_CPL = 0;
+  localparam integer I_CPL_ERR = 1;
+  localparam integer I_ERR = 2;
+
+  // ERR_CTRL and KEY_CTRL bits
+  localparam integer E_POP = 0;
+  localparam integer E_CLEAR = 1;
+  localparam integer K_ZEROIZE = 0;
+  localparam integer K_CLEAR = 1;
 
   // CTRL fields
   localparam integer C_ENABLE = 0;
@@ -120,8 +159,8 @@ module isk_regs #(
   reg [3:0] weight_reg[0:RINGS-1];
   reg [3:0] limit_reg[0:RINGS-1];
   reg [RINGS-1:0] level_reg;
-  reg [1:0] irq_reg[0:RINGS-1];
-  reg [1:0] irq_en_reg[0:RINGS-1];
+  reg [IRQ_W-1:0] irq_reg[0:RINGS-1];
+  reg [IRQ_W-1:0] irq_en_reg[0:RINGS-1];
 
   // Control pulses
   reg [RINGS-1:0] enable_set_reg;
@@ -212,6 +251,19 @@ module isk_regs #(
     prod_next[DATA_W-1:IDX_W]
   };
 
+  // Coalescing, error log and key unit values
+  wire [15:0] tick_value;
+  wire [RINGS*32-1:0] coal_value;
+  wire [RINGS*IDX_W-1:0] pending_value;
+  wire [RINGS-1:0] cpl_set;
+  wire [`ISK_ERR_W-1:0] err_info;
+  wire [BASE_W-1:0] err_addr;
+  wire [4:0] err_count;
+  wire err_overflow;
+  wire [15:0] err_lost;
+  wire [DATA_W-1:0] key_valid_value;
+  wire [DATA_W-1:0] key_status_value;
+
   // Read one ring register
   wire [ADDR_W-1:0] read_addr = {s_axil_araddr[ADDR_W-1:2], 2'b00};
   wire read_ring = (read_addr >= RING_BASE) && (read_addr < RING_END);
@@ -241,8 +293,10 @@ module isk_regs #(
         R_FETCH:      read_value = {19'd0, sts_fetch[read_index*IDX_W+:IDX_W]};
         R_COMP:       read_value = {19'd0, sts_comp[read_index*IDX_W+:IDX_W]};
         R_STATUS:     read_value = {19'd0, sts_inflight[read_index*5+:5], 6'd0, read_state};
-        R_IRQ:        read_value = {30'd0, irq_reg[read_index]};
-        R_IRQ_EN:     read_value = {30'd0, irq_en_reg[read_index]};
+        R_IRQ:        read_value = {29'd0, irq_reg[read_index]};
+        R_IRQ_EN:     read_value = {29'd0, irq_en_reg[read_index]};
+        R_COAL:       read_value = coal_value[read_index*32+:32];
+        R_PENDING:    read_value = {19'd0, pending_value[read_index*IDX_W+:IDX_W]};
         default:      read_value = {DATA_W{1'b0}};
       endcase
     end else begin
@@ -254,6 +308,13 @@ module isk_regs #(
         A_CTX_BUSY:    read_value = {16'd0, ctx_busy};
         A_CTX_REFUSED: read_value = {16'd0, inval_refused};
         A_IRQ_STATUS:  read_value = {24'd0, irq};
+        A_ERR_STATUS:  read_value = {err_lost, 7'd0, err_overflow, 3'd0, err_count};
+        A_ERR_INFO:    read_value = err_info;
+        A_ERR_ADDR_LO: read_value = err_addr[31:0];
+        A_ERR_ADDR_HI: read_value = err_addr[63:32];
+        A_COAL_TICK:   read_value = {16'd0, tick_value};
+        A_KEY_VALID:   read_value = key_valid_value;
+        A_KEY_STATUS:  read_value = key_status_value;
         default:       read_value = {DATA_W{1'b0}};
       endcase
     end
@@ -319,8 +380,8 @@ module isk_regs #(
         prod_reg[r]    <= {IDX_W{1'b0}};
         weight_reg[r]  <= 4'd0;
         limit_reg[r]   <= 4'd0;
-        irq_reg[r]     <= 2'd0;
-        irq_en_reg[r]  <= 2'd0;
+        irq_reg[r]     <= {IRQ_W{1'b0}};
+        irq_en_reg[r]  <= {IRQ_W{1'b0}};
       end
       level_reg       <= {RINGS{1'b0}};
       enable_set_reg  <= {RINGS{1'b0}};
@@ -345,15 +406,18 @@ module isk_regs #(
       for (r = 0; r < RINGS; r = r + 1) begin
         // Clear interrupt bits written with one
         if (write_go && write_ring && (write_index == r[`ISK_RING_W-1:0]) && (write_offset == R_IRQ)) begin
-          irq_reg[r] <= irq_reg[r] & ~(w_data_reg[1:0] & strb_mask[1:0]);
+          irq_reg[r] <= irq_reg[r] & ~(w_data_reg[IRQ_W-1:0] & strb_mask[IRQ_W-1:0]);
         end
 
         // Set interrupt bits on events; a set wins over a clear in the same cycle
-        if (evt_cpl[r]) begin
-          irq_reg[r][0] <= 1'b1;
+        if (cpl_set[r]) begin
+          irq_reg[r][I_CPL] <= 1'b1;
         end
         if (evt_cpl_error[r]) begin
-          irq_reg[r][1] <= 1'b1;
+          irq_reg[r][I_CPL_ERR] <= 1'b1;
+        end
+        if (evt_err_valid && (evt_err_info[`ISK_ERR_RING] == r[`ISK_RING_W-1:0])) begin
+          irq_reg[r][I_ERR] <= 1'b1;
         end
       end
 
@@ -404,7 +468,7 @@ module isk_regs #(
           end
           R_IRQ_EN: begin
             if (w_strb_reg[0]) begin
-              irq_en_reg[write_index] <= w_data_reg[1:0];
+              irq_en_reg[write_index] <= w_data_reg[IRQ_W-1:0];
             end
           end
           default: begin
@@ -421,6 +485,86 @@ module isk_regs #(
       idle = (sts_state[index*2+:2] == ST_STOPPED) && (sts_inflight[index*5+:5] == 5'd0);
     end
   endfunction
+
+  // Decode the global commands
+  wire write_global = write_go && !write_ring;
+  wire err_pop = write_global && (aw_addr_reg == A_ERR_CTRL) && w_strb_reg[0] && w_data_reg[E_POP];
+  wire err_clear = write_global && (aw_addr_reg == A_ERR_CTRL) && w_strb_reg[0] &&
+      w_data_reg[E_CLEAR];
+  wire tick_write = write_global && (aw_addr_reg == A_COAL_TICK);
+  wire [DATA_W-1:0] tick_next = merge({16'd0, tick_value}, w_data_reg, strb_mask);
+  wire key_write = write_global && (aw_addr_reg == A_KEY_CTRL) && w_strb_reg[0];
+
+  // Decode CPL acknowledgements and COAL writes per ring
+  wire [RINGS-1:0] cpl_ack;
+  wire [RINGS-1:0] coal_write;
+  wire [DATA_W-1:0] coal_next = merge(coal_value[write_index*32+:32], w_data_reg, strb_mask);
+  wire unused_command_bits = &{1'b0, tick_next[DATA_W-1:16]};
+
+  genvar ga;
+  generate
+    for (ga = 0; ga < RINGS; ga = ga + 1) begin : g_ring_write
+      wire selected = write_go && write_ring && (write_index == ga);
+      assign cpl_ack[ga] = selected && (write_offset == R_IRQ) && w_strb_reg[0] &&
+          w_data_reg[I_CPL];
+      assign coal_write[ga] = selected && (write_offset == R_COAL);
+    end
+  endgenerate
+
+  // Count completions toward CPL
+  isk_regs_coal #(
+      .RINGS(RINGS)
+  ) u_coal (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tick_wr_valid(tick_write),
+      .tick_wr_value(tick_next[15:0]),
+      .coal_wr_valid(coal_write),
+      .coal_wr_value(coal_next),
+      .cpl_event    (evt_cpl | evt_cpl_error),
+      .cpl_ack      (cpl_ack),
+      .tick_value   (tick_value),
+      .coal_value   (coal_value),
+      .pending_value(pending_value),
+      .cpl_set      (cpl_set)
+  );
+
+  // Queue error records
+  isk_regs_errlog u_errlog (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_push_valid(evt_err_valid),
+      .s_push_info (evt_err_info),
+      .s_push_addr (evt_err_addr),
+      .pop         (err_pop),
+      .clear       (err_clear),
+      .head_info   (err_info),
+      .head_addr   (err_addr),
+      .count       (err_count),
+      .overflow    (err_overflow),
+      .lost        (err_lost)
+  );
+
+  // Key registers of build F; build V reads zero and never pulses
+  reg zeroize_reg;
+  reg key_err_clear_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      zeroize_reg       <= 1'b0;
+      key_err_clear_reg <= 1'b0;
+    end else begin
+      zeroize_reg       <= FULL && key_write && w_data_reg[K_ZEROIZE];
+      key_err_clear_reg <= FULL && key_write && w_data_reg[K_CLEAR];
+    end
+  end
+
+  assign key_valid_value = FULL ? key_valid : {DATA_W{1'b0}};
+  assign key_status_value = FULL ? {
+    8'd0, key_err_slot, key_err_count, 1'b0, key_err_reason, 2'd0, key_msg_err, key_busy
+  } : {DATA_W{1'b0}};
+  assign m_zeroize = zeroize_reg;
+  assign m_key_err_clear = key_err_clear_reg;
 
   // Outputs
   genvar gr;

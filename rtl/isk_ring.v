@@ -31,6 +31,11 @@ module isk_ring #(
     output wire [                RINGS-1:0] evt_cpl,
     output wire [                RINGS-1:0] evt_cpl_error,
 
+    // error records to isk_regs
+    output wire                       evt_err_valid,
+    output wire [     `ISK_ERR_W-1:0] evt_err_info,
+    output wire [`ISK_AXI_ADDR_W-1:0] evt_err_addr,
+
     // descriptor fetch through isk_dma
     output wire                       m_fetch_valid,
     input  wire                       m_fetch_ready,
@@ -75,7 +80,19 @@ module isk_ring #(
     output wire [     `ISK_CPL_W-1:0] m_cpl_data,
     input  wire                       s_cpl_done_valid,
     input  wire [         RING_W-1:0] s_cpl_done_ring,
-    input  wire                       s_cpl_done_error
+    input  wire                       s_cpl_done_error,
+    input  wire [                1:0] s_cpl_done_resp,
+    input  wire [`ISK_AXI_ADDR_W-1:0] s_cpl_done_addr,
+
+    // first failing transfers from isk_dma
+    input wire                       s_rd_err_valid,
+    input wire [         SLOT_W-1:0] s_rd_err_slot,
+    input wire [                1:0] s_rd_err_resp,
+    input wire [`ISK_AXI_ADDR_W-1:0] s_rd_err_addr,
+    input wire                       s_wr_err_valid,
+    input wire [         SLOT_W-1:0] s_wr_err_slot,
+    input wire [                1:0] s_wr_err_resp,
+    input wire [`ISK_AXI_ADDR_W-1:0] s_wr_err_addr
 );
 
   localparam integer IDX_W = `ISK_RING_IDX_W;
@@ -107,6 +124,7 @@ module isk_ring #(
   integer ring_i9;
   integer slot_i10;
   integer step_i12;
+  integer ring_i13;
 
   // Advance a ring index with its wrap bit
   function [IDX_W-1:0] next_index;
@@ -332,6 +350,7 @@ module isk_ring #(
   reg [RING_W-1:0] cpl_rotated;
   reg [SLOT_W-1:0] cpl_slot;
   reg [`ISK_CPL_W-1:0] cpl_record;
+  reg [`ISK_STATUS_W-1:0] cpl_record_status;
 
   always @(*) begin
     cpl_grant = |cpl_eligible;
@@ -351,11 +370,12 @@ module isk_ring #(
       cpl_record[`ISK_CPL_OPCODE] = desc_buf_reg[cpl_slot*DESC_W+F_OPCODE+:`ISK_OPC_W];
     end
     if (state_reg[cpl_ring] == ST_ABORTING) begin
-      cpl_record[`ISK_CPL_STATUS] = {4'd0, `ISK_ST_ABORTED};
+      cpl_record_status = `ISK_ST_ABORTED;
     end else begin
-      cpl_record[`ISK_CPL_STATUS] = {4'd0, slot_status_reg[cpl_slot]};
+      cpl_record_status = slot_status_reg[cpl_slot];
     end
-    cpl_record[`ISK_CPL_INDEX] = {{(16 - IDX_W) {1'b0}}, comp_reg[cpl_ring]};
+    cpl_record[`ISK_CPL_STATUS] = {4'd0, cpl_record_status};
+    cpl_record[`ISK_CPL_INDEX]  = {{(16 - IDX_W) {1'b0}}, comp_reg[cpl_ring]};
   end
 
   // Kill the started jobs of an aborted ring
@@ -656,6 +676,107 @@ module isk_ring #(
       end
     end
   end
+
+  // Failing transfer of each slot and status of each record in flight
+  reg [SLOTS-1:0] slot_xfer_reg;
+  reg [SLOTS-1:0] slot_xfer_write_reg;
+  reg [1:0] slot_xfer_resp_reg[0:SLOTS-1];
+  reg [ADDR_W-1:0] slot_xfer_addr_reg[0:SLOTS-1];
+  reg [`ISK_STATUS_W-1:0] cpl_status_reg[0:RINGS-1];
+  reg err_valid_reg;
+  reg [`ISK_ERR_W-1:0] err_info_reg;
+  reg [ADDR_W-1:0] err_addr_reg;
+
+  // Keep the first failing transfer of a job
+  wire wr_err_take = s_wr_err_valid && !slot_xfer_reg[s_wr_err_slot] &&
+      !(s_rd_err_valid && (s_rd_err_slot == s_wr_err_slot));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_xfer_reg       <= {SLOTS{1'b0}};
+      slot_xfer_write_reg <= {SLOTS{1'b0}};
+    end else begin
+      if (s_rd_err_valid && !slot_xfer_reg[s_rd_err_slot]) begin
+        slot_xfer_reg[s_rd_err_slot]       <= 1'b1;
+        slot_xfer_write_reg[s_rd_err_slot] <= 1'b0;
+      end
+      if (wr_err_take) begin
+        slot_xfer_reg[s_wr_err_slot]       <= 1'b1;
+        slot_xfer_write_reg[s_wr_err_slot] <= 1'b1;
+      end
+      if (fetch_grant) begin
+        slot_xfer_reg[free_slot] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_rd_err_valid && !slot_xfer_reg[s_rd_err_slot]) begin
+      slot_xfer_resp_reg[s_rd_err_slot] <= s_rd_err_resp;
+      slot_xfer_addr_reg[s_rd_err_slot] <= s_rd_err_addr;
+    end
+    if (wr_err_take) begin
+      slot_xfer_resp_reg[s_wr_err_slot] <= s_wr_err_resp;
+      slot_xfer_addr_reg[s_wr_err_slot] <= s_wr_err_addr;
+    end
+  end
+
+  // Build the error record of a retired completion
+  wire [SLOT_W-1:0] done_slot = head_slot[s_cpl_done_ring];
+  wire [`ISK_STATUS_W-1:0] done_status = cpl_status_reg[s_cpl_done_ring];
+  wire done_job_error = (done_status == `ISK_ST_BUS_ERROR) ||
+      (done_status == `ISK_ST_DESC_ERROR) || (done_status == `ISK_ST_RANGE);
+  wire done_xfer = slot_xfer_reg[done_slot] && (done_status != `ISK_ST_RANGE);
+  reg [`ISK_ERR_W-1:0] done_info;
+  reg [ADDR_W-1:0] done_addr;
+
+  // A failed record write is named in place of the job's own failing transfer.
+  always @(*) begin
+    done_info = {`ISK_ERR_W{1'b0}};
+    done_addr = {ADDR_W{1'b0}};
+    done_info[`ISK_ERR_INDEX] = comp_reg[s_cpl_done_ring];
+    done_info[`ISK_ERR_RING] = s_cpl_done_ring;
+    done_info[`ISK_ERR_STATUS] = done_status;
+    if (s_cpl_done_error) begin
+      done_info[`ISK_ERR_RESP] = s_cpl_done_resp;
+      done_info[`ISK_ERR_WRITE] = 1'b1;
+      done_info[`ISK_ERR_CPL] = 1'b1;
+      done_info[`ISK_ERR_ADDR] = 1'b1;
+      done_addr = s_cpl_done_addr;
+    end else if (done_xfer) begin
+      done_info[`ISK_ERR_RESP] = slot_xfer_resp_reg[done_slot];
+      done_info[`ISK_ERR_WRITE] = slot_xfer_write_reg[done_slot];
+      done_info[`ISK_ERR_ADDR] = 1'b1;
+      done_addr = slot_xfer_addr_reg[done_slot];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (ring_i13 = 0; ring_i13 < RINGS; ring_i13 = ring_i13 + 1) begin
+        cpl_status_reg[ring_i13] <= `ISK_ST_OK;
+      end
+      err_valid_reg <= 1'b0;
+      err_info_reg  <= {`ISK_ERR_W{1'b0}};
+      err_addr_reg  <= {ADDR_W{1'b0}};
+    end else begin
+      // Keep the status of the record being written
+      if (cpl_grant) begin
+        cpl_status_reg[cpl_ring] <= cpl_record_status;
+      end
+
+      // Push on an error status or a failed record write
+      err_valid_reg <= s_cpl_done_valid && (done_job_error || s_cpl_done_error);
+      if (s_cpl_done_valid) begin
+        err_info_reg <= done_info;
+        err_addr_reg <= done_addr;
+      end
+    end
+  end
+
+  assign evt_err_valid = err_valid_reg;
+  assign evt_err_info  = err_info_reg;
+  assign evt_err_addr  = err_addr_reg;
 
   // Outputs
   genvar gr;

@@ -23,6 +23,8 @@ rtl/isk_dma_rd.v
 rtl/isk_dma_wr.v
 rtl/isk_dma.v
 rtl/isk_ring.v
+rtl/isk_regs_coal.v
+rtl/isk_regs_errlog.v
 rtl/isk_regs.v
 rtl/isk_ucode_rom.v
 rtl/isk_ucode_entry.v

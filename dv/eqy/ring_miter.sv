@@ -39,7 +39,17 @@ module ring_miter #(
     input logic m_cpl_ready,
     input logic s_cpl_done_valid,
     input logic [RING_W-1:0] s_cpl_done_ring,
-    input logic s_cpl_done_error
+    input logic s_cpl_done_error,
+    input logic [1:0] s_cpl_done_resp,
+    input logic [`ISK_AXI_ADDR_W-1:0] s_cpl_done_addr,
+    input logic s_rd_err_valid,
+    input logic [SLOT_W-1:0] s_rd_err_slot,
+    input logic [1:0] s_rd_err_resp,
+    input logic [`ISK_AXI_ADDR_W-1:0] s_rd_err_addr,
+    input logic s_wr_err_valid,
+    input logic [SLOT_W-1:0] s_wr_err_slot,
+    input logic [1:0] s_wr_err_resp,
+    input logic [`ISK_AXI_ADDR_W-1:0] s_wr_err_addr
 );
 
   // Reset in the first cycle
@@ -67,7 +77,9 @@ module ring_miter #(
       .s_desc_wr_valid, .s_desc_wr_slot, .s_desc_wr_beat, .s_desc_wr_data, .s_desc_done_valid,
       .s_desc_done_slot, .s_desc_done_error, .s_desc_rd_slot, .m_start_ready, .s_job_done_valid,
       .s_job_done_slot, .s_job_done_status, .m_cpl_ready, .s_cpl_done_valid, .s_cpl_done_ring,
-      .s_cpl_done_error,
+      .s_cpl_done_error, .s_cpl_done_resp, .s_cpl_done_addr, .s_rd_err_valid, .s_rd_err_slot,
+      .s_rd_err_resp, .s_rd_err_addr, .s_wr_err_valid, .s_wr_err_slot, .s_wr_err_resp,
+      .s_wr_err_addr,
       .sts_fetch(g_out[0+:RINGS*`ISK_RING_IDX_W]),
       .sts_comp(g_out[RINGS*`ISK_RING_IDX_W+:RINGS*`ISK_RING_IDX_W]),
       .sts_state(g_out[2*RINGS*`ISK_RING_IDX_W+:RINGS*2]),
@@ -99,7 +111,9 @@ module ring_miter #(
       .s_desc_wr_valid, .s_desc_wr_slot, .s_desc_wr_beat, .s_desc_wr_data, .s_desc_done_valid,
       .s_desc_done_slot, .s_desc_done_error, .s_desc_rd_slot, .m_start_ready, .s_job_done_valid,
       .s_job_done_slot, .s_job_done_status, .m_cpl_ready, .s_cpl_done_valid, .s_cpl_done_ring,
-      .s_cpl_done_error,
+      .s_cpl_done_error, .s_cpl_done_resp, .s_cpl_done_addr, .s_rd_err_valid, .s_rd_err_slot,
+      .s_rd_err_resp, .s_rd_err_addr, .s_wr_err_valid, .s_wr_err_slot, .s_wr_err_resp,
+      .s_wr_err_addr,
       .sts_fetch(t_out[0+:RINGS*`ISK_RING_IDX_W]),
       .sts_comp(t_out[RINGS*`ISK_RING_IDX_W+:RINGS*`ISK_RING_IDX_W]),
       .sts_state(t_out[2*RINGS*`ISK_RING_IDX_W+:RINGS*2]),

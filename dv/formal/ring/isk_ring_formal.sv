@@ -145,7 +145,20 @@ module isk_ring_formal #(
       .m_cpl_data       (m_cpl_data),
       .s_cpl_done_valid (s_cpl_done_valid),
       .s_cpl_done_ring  (s_cpl_done_ring),
-      .s_cpl_done_error (s_cpl_done_error)
+      .s_cpl_done_error (s_cpl_done_error),
+      .s_cpl_done_resp  ({s_cpl_done_error, 1'b0}),
+      .s_cpl_done_addr  (64'd0),
+      .s_rd_err_valid   (1'b0),
+      .s_rd_err_slot    ({SLOT_W{1'b0}}),
+      .s_rd_err_resp    (2'b00),
+      .s_rd_err_addr    (64'd0),
+      .s_wr_err_valid   (1'b0),
+      .s_wr_err_slot    ({SLOT_W{1'b0}}),
+      .s_wr_err_resp    (2'b00),
+      .s_wr_err_addr    (64'd0),
+      .evt_err_valid    (),
+      .evt_err_info     (),
+      .evt_err_addr     ()
   );
 
   wire fetch_fire = m_fetch_valid && m_fetch_ready;

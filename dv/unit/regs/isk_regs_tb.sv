@@ -29,6 +29,34 @@ module isk_regs_tb;
   wire rvalid;
   logic rready;
 
+  // The bus reaches the build V register file, or the build F one while full_build is set
+  bit full_build = 0;
+  wire awready_v;
+  wire wready_v;
+  wire [1:0] bresp_v;
+  wire bvalid_v;
+  wire arready_v;
+  wire [31:0] rdata_v;
+  wire [1:0] rresp_v;
+  wire rvalid_v;
+  wire awready_f;
+  wire wready_f;
+  wire [1:0] bresp_f;
+  wire bvalid_f;
+  wire arready_f;
+  wire [31:0] rdata_f;
+  wire [1:0] rresp_f;
+  wire rvalid_f;
+
+  assign awready = full_build ? awready_f : awready_v;
+  assign wready  = full_build ? wready_f : wready_v;
+  assign bresp   = full_build ? bresp_f : bresp_v;
+  assign bvalid  = full_build ? bvalid_f : bvalid_v;
+  assign arready = full_build ? arready_f : arready_v;
+  assign rdata   = full_build ? rdata_f : rdata_v;
+  assign rresp   = full_build ? rresp_f : rresp_v;
+  assign rvalid  = full_build ? rvalid_f : rvalid_v;
+
   wire [RINGS*64-1:0] cfg_sq_base;
   wire [RINGS*64-1:0] cfg_cq_base;
   wire [RINGS*IDX_W-1:0] cfg_size;
@@ -52,52 +80,152 @@ module isk_regs_tb;
   wire [15:0] inval_mask;
   logic [15:0] inval_refused = '0;
   wire [RINGS-1:0] irq;
+  wire [RINGS-1:0] irq_v;
+  wire [RINGS-1:0] irq_f;
+  assign irq = full_build ? irq_f : irq_v;
+
+  // Error records and key unit inputs
+  logic err_valid = 1'b0;
+  logic [31:0] err_info = '0;
+  logic [63:0] err_addr = '0;
+  wire zeroize_v;
+  wire key_err_clear_v;
+  wire zeroize_f;
+  wire key_err_clear_f;
+  logic [31:0] key_valid = '0;
+  logic key_busy = 1'b0;
+  logic key_msg_err = 1'b0;
+  logic [2:0] key_err_reason = '0;
+  logic [7:0] key_err_count = '0;
+  logic [7:0] key_err_slot = '0;
+  wire [RINGS*64-1:0] unused_sq_f;
+  wire [RINGS*64-1:0] unused_cq_f;
+  wire [RINGS*IDX_W-1:0] unused_size_f;
+  wire [RINGS*IDX_W-1:0] unused_prod_f;
+  wire [RINGS-1:0] unused_level_f;
+  wire [RINGS*4-1:0] unused_weight_f;
+  wire [RINGS*4-1:0] unused_limit_f;
+  wire [RINGS-1:0] unused_set_f;
+  wire [RINGS-1:0] unused_clr_f;
+  wire [RINGS-1:0] unused_abort_f;
+  wire [RINGS-1:0] unused_clear_f;
+  wire unused_inval_f;
+  wire [15:0] unused_mask_f;
 
   isk_regs #(
       .FULL_BUILD(0)
   ) dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_axil_awaddr (awaddr),
-      .s_axil_awvalid(awvalid),
-      .s_axil_awready(awready),
-      .s_axil_wdata  (wdata),
-      .s_axil_wstrb  (wstrb),
-      .s_axil_wvalid (wvalid),
-      .s_axil_wready (wready),
-      .s_axil_bresp  (bresp),
-      .s_axil_bvalid (bvalid),
-      .s_axil_bready (bready),
-      .s_axil_araddr (araddr),
-      .s_axil_arvalid(arvalid),
-      .s_axil_arready(arready),
-      .s_axil_rdata  (rdata),
-      .s_axil_rresp  (rresp),
-      .s_axil_rvalid (rvalid),
-      .s_axil_rready (rready),
-      .cfg_sq_base   (cfg_sq_base),
-      .cfg_cq_base   (cfg_cq_base),
-      .cfg_size      (cfg_size),
-      .cfg_prod      (cfg_prod),
-      .cfg_level     (cfg_level),
-      .cfg_weight    (cfg_weight),
-      .cfg_limit     (cfg_limit),
-      .ctl_enable_set(ctl_enable_set),
-      .ctl_enable_clr(ctl_enable_clr),
-      .ctl_abort     (ctl_abort),
-      .ctl_idx_clear (ctl_idx_clear),
-      .sts_fetch     (sts_fetch),
-      .sts_comp      (sts_comp),
-      .sts_state     (sts_state),
-      .sts_inflight  (sts_inflight),
-      .evt_cpl       (evt_cpl),
-      .evt_cpl_error (evt_cpl_error),
-      .ctx_state     (ctx_state),
-      .ctx_busy      (ctx_busy),
-      .m_inval_valid (inval_valid),
-      .m_inval_mask  (inval_mask),
-      .inval_refused (inval_refused),
-      .irq           (irq)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_axil_awaddr  (awaddr),
+      .s_axil_awvalid (awvalid && !full_build),
+      .s_axil_awready (awready_v),
+      .s_axil_wdata   (wdata),
+      .s_axil_wstrb   (wstrb),
+      .s_axil_wvalid  (wvalid && !full_build),
+      .s_axil_wready  (wready_v),
+      .s_axil_bresp   (bresp_v),
+      .s_axil_bvalid  (bvalid_v),
+      .s_axil_bready  (bready && !full_build),
+      .s_axil_araddr  (araddr),
+      .s_axil_arvalid (arvalid && !full_build),
+      .s_axil_arready (arready_v),
+      .s_axil_rdata   (rdata_v),
+      .s_axil_rresp   (rresp_v),
+      .s_axil_rvalid  (rvalid_v),
+      .s_axil_rready  (rready && !full_build),
+      .cfg_sq_base    (cfg_sq_base),
+      .cfg_cq_base    (cfg_cq_base),
+      .cfg_size       (cfg_size),
+      .cfg_prod       (cfg_prod),
+      .cfg_level      (cfg_level),
+      .cfg_weight     (cfg_weight),
+      .cfg_limit      (cfg_limit),
+      .ctl_enable_set (ctl_enable_set),
+      .ctl_enable_clr (ctl_enable_clr),
+      .ctl_abort      (ctl_abort),
+      .ctl_idx_clear  (ctl_idx_clear),
+      .sts_fetch      (sts_fetch),
+      .sts_comp       (sts_comp),
+      .sts_state      (sts_state),
+      .sts_inflight   (sts_inflight),
+      .evt_cpl        (evt_cpl),
+      .evt_cpl_error  (evt_cpl_error),
+      .evt_err_valid  (err_valid),
+      .evt_err_info   (err_info),
+      .evt_err_addr   (err_addr),
+      .ctx_state      (ctx_state),
+      .ctx_busy       (ctx_busy),
+      .m_inval_valid  (inval_valid),
+      .m_inval_mask   (inval_mask),
+      .inval_refused  (inval_refused),
+      .m_zeroize      (zeroize_v),
+      .m_key_err_clear(key_err_clear_v),
+      .key_valid      (key_valid),
+      .key_busy       (key_busy),
+      .key_msg_err    (key_msg_err),
+      .key_err_reason (key_err_reason),
+      .key_err_count  (key_err_count),
+      .key_err_slot   (key_err_slot),
+      .irq            (irq_v)
+  );
+
+  isk_regs #(
+      .FULL_BUILD(1)
+  ) dut_f (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_axil_awaddr  (awaddr),
+      .s_axil_awvalid (awvalid && full_build),
+      .s_axil_awready (awready_f),
+      .s_axil_wdata   (wdata),
+      .s_axil_wstrb   (wstrb),
+      .s_axil_wvalid  (wvalid && full_build),
+      .s_axil_wready  (wready_f),
+      .s_axil_bresp   (bresp_f),
+      .s_axil_bvalid  (bvalid_f),
+      .s_axil_bready  (bready && full_build),
+      .s_axil_araddr  (araddr),
+      .s_axil_arvalid (arvalid && full_build),
+      .s_axil_arready (arready_f),
+      .s_axil_rdata   (rdata_f),
+      .s_axil_rresp   (rresp_f),
+      .s_axil_rvalid  (rvalid_f),
+      .s_axil_rready  (rready && full_build),
+      .cfg_sq_base    (unused_sq_f),
+      .cfg_cq_base    (unused_cq_f),
+      .cfg_size       (unused_size_f),
+      .cfg_prod       (unused_prod_f),
+      .cfg_level      (unused_level_f),
+      .cfg_weight     (unused_weight_f),
+      .cfg_limit      (unused_limit_f),
+      .ctl_enable_set (unused_set_f),
+      .ctl_enable_clr (unused_clr_f),
+      .ctl_abort      (unused_abort_f),
+      .ctl_idx_clear  (unused_clear_f),
+      .sts_fetch      (sts_fetch),
+      .sts_comp       (sts_comp),
+      .sts_state      (sts_state),
+      .sts_inflight   (sts_inflight),
+      .evt_cpl        (evt_cpl),
+      .evt_cpl_error  (evt_cpl_error),
+      .evt_err_valid  (err_valid),
+      .evt_err_info   (err_info),
+      .evt_err_addr   (err_addr),
+      .ctx_state      (ctx_state),
+      .ctx_busy       (ctx_busy),
+      .m_inval_valid  (unused_inval_f),
+      .m_inval_mask   (unused_mask_f),
+      .inval_refused  (inval_refused),
+      .m_zeroize      (zeroize_f),
+      .m_key_err_clear(key_err_clear_f),
+      .key_valid      (key_valid),
+      .key_busy       (key_busy),
+      .key_msg_err    (key_msg_err),
+      .key_err_reason (key_err_reason),
+      .key_err_count  (key_err_count),
+      .key_err_slot   (key_err_slot),
+      .irq            (irq_f)
   );
 
   int passed = 0;
@@ -121,6 +249,10 @@ module isk_regs_tb;
   int inval_pulses;
   logic [15:0] last_inval_mask;
   bit response_error;
+  int zeroize_pulses[2];
+  int key_clear_pulses[2];
+  int ack_races;
+  int pop_races;
 
   always @(posedge clk) begin
     seen_set   <= seen_set | ctl_enable_set;
@@ -132,15 +264,25 @@ module isk_regs_tb;
       last_inval_mask <= inval_mask;
     end
     if ((bvalid && bresp != 2'b00) || (rvalid && rresp != 2'b00)) response_error <= 1'b1;
+    if (zeroize_v) zeroize_pulses[0]++;
+    if (zeroize_f) zeroize_pulses[1]++;
+    if (key_err_clear_v) key_clear_pulses[0]++;
+    if (key_err_clear_f) key_clear_pulses[1]++;
+  end
+
+  // Count the cycles in which an acknowledgement or a pop meets an event, the cases the sweeps aim at
+  always @(posedge clk) begin
+    if (rst_n && (dut.cpl_ack & (evt_cpl | evt_cpl_error)) != 0) ack_races++;
+    if (rst_n && dut.err_pop && err_valid) pop_races++;
   end
 
   // Pulses straight out of reset
   logic reset_seen = 1'b0;
-  bit reset_pulse = 0;
+  bit   reset_pulse = 0;
 
   always @(posedge clk) begin
     if (reset_seen && (ctl_enable_set != 0 || ctl_enable_clr != 0 || ctl_abort != 0 ||
-                       ctl_idx_clear != 0 || inval_valid)) begin
+                       ctl_idx_clear != 0 || inval_valid || zeroize_f || key_err_clear_f)) begin
       reset_pulse <= 1'b1;
     end
     reset_seen <= !rst_n;
@@ -213,7 +355,18 @@ module isk_regs_tb;
   logic [12:0] m_size[RINGS];
   logic [12:0] m_prod[RINGS];
   logic [15:0] m_ctrl[RINGS];
-  logic [1:0] m_irq_en[RINGS];
+  logic [2:0] m_irq_en[RINGS];
+  logic [31:0] m_coal[RINGS];
+  logic [15:0] m_tick;
+
+  // Error log model
+  typedef struct {
+    logic [31:0] info;
+    logic [63:0] addr;
+  } record_t;
+  record_t m_log[$];
+  bit m_overflow;
+  int m_lost;
 
   function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
     logic [31:0] result = old;
@@ -229,7 +382,12 @@ module isk_regs_tb;
       m_prod[r] = '0;
       m_ctrl[r] = '0;
       m_irq_en[r] = '0;
+      m_coal[r] = 32'h0000_0001;
     end
+    m_tick = 16'd449;
+    m_log.delete();
+    m_overflow = 0;
+    m_lost = 0;
   endtask
 
   task automatic do_reset(int cycles);
@@ -244,17 +402,35 @@ module isk_regs_tb;
     reset_model();
   endtask
 
-  // Expected value of one offset
+  // Expected ERR_* values from the model
+  function automatic logic [31:0] expect_err(int offset);
+    case (offset)
+      'h30: return (32'(m_lost) << 16) | (32'(m_overflow) << 8) | 32'(m_log.size());
+      'h34: return m_log.size() == 0 ? 0 : m_log[0].info | 32'h8000_0000;
+      'h38: return m_log.size() == 0 ? 0 : m_log[0].addr[31:0];
+      'h3C: return m_log.size() == 0 ? 0 : m_log[0].addr[63:32];
+      default: return 0;
+    endcase
+  endfunction
+
+  // Expected value of one offset; PENDING reads zero while no completion has arrived
   function automatic logic [31:0] expect_value(logic [11:0] addr);
     int r;
     int offset;
     if (addr == 12'h000) return 32'h4953_4B50;
     if (addr == 12'h004) return 32'h0001_0000;
-    if (addr == 12'h008) return 32'h1010_0800;
+    if (addr == 12'h008) return full_build ? 32'h1010_0801 : 32'h1010_0800;
     if (addr == 12'h010) return ctx_state;
     if (addr == 12'h014) return {16'd0, ctx_busy};
     if (addr == 12'h01C) return {16'd0, inval_refused};
     if (addr == 12'h020) return {24'd0, irq};
+    if (addr >= 12'h030 && addr <= 12'h03C) return expect_err(int'(addr));
+    if (addr == 12'h044) return {16'd0, m_tick};
+    if (addr == 12'h050) return full_build ? key_valid : 0;
+    if (addr == 12'h058) begin
+      return full_build ? {8'd0, key_err_slot, key_err_count, 1'b0, key_err_reason, 2'd0,
+                           key_msg_err, key_busy} : 0;
+    end
     if (addr < 12'h100 || addr >= 12'h300) return 0;
     r = (int'(addr) - 'h100) / 'h40;
     offset = (int'(addr) - 'h100) % 'h40;
@@ -269,7 +445,8 @@ module isk_regs_tb;
       'h1C: return {19'd0, sts_fetch[r*IDX_W+:IDX_W]};
       'h20: return {19'd0, sts_comp[r*IDX_W+:IDX_W]};
       'h24: return {19'd0, sts_inflight[r*5+:5], 6'd0, sts_state[r*2+:2]};
-      'h2C: return {30'd0, m_irq_en[r]};
+      'h2C: return {29'd0, m_irq_en[r]};
+      'h30: return m_coal[r];
       default: return 0;
     endcase
   endfunction
@@ -295,7 +472,8 @@ module isk_regs_tb;
         if (strb[1]) m_ctrl[r][15:8] = data[15:8];
       end
       'h18: m_prod[r] = 13'(merge({19'd0, m_prod[r]}, data, strb));
-      'h2C: if (strb[0]) m_irq_en[r] = data[1:0];
+      'h2C: if (strb[0]) m_irq_en[r] = data[2:0];
+      'h30: m_coal[r] = merge(m_coal[r], data, strb) & 32'hFFFF_1FFF;
       default: ;
     endcase
     axil_write(ring_reg(r, offset), data, strb);
@@ -324,6 +502,510 @@ module isk_regs_tb;
     end
     return 1;
   endfunction
+
+  // Completions, one per cycle; evt_cpl high in a cycle stands for COMP advancing at its start
+  task automatic completions(int r, int count, bit error = 0);
+    repeat (count) begin
+      if (error) evt_cpl_error[r] <= 1'b1;
+      else evt_cpl[r] <= 1'b1;
+      @(posedge clk);
+    end
+    evt_cpl[r] <= 1'b0;
+    evt_cpl_error[r] <= 1'b0;
+  endtask
+
+  // Cycles from a completion until irq[r] is seen high: the value sampled at edge n after
+  // the completion's cycle began shows what the edge before it set
+  task automatic completion_to_irq(int r, int limit, output int cycles);
+    evt_cpl[r] <= 1'b1;
+    @(posedge clk);
+    evt_cpl[r] <= 1'b0;
+    cycles = 1;
+    while (!irq[r] && cycles <= limit) begin
+      @(posedge clk);
+      cycles++;
+    end
+  endtask
+
+  task automatic read_pending(int r, output int value);
+    logic [31:0] data;
+    axil_read(ring_reg(r, 'h34), data);
+    value = int'(data);
+  endtask
+
+  task automatic ack(int r);
+    axil_write(ring_reg(r, 'h28), 32'h1);
+  endtask
+
+  // Coalescing by count, including COUNT 0 and completions while CPL is set
+  task automatic phase_count();
+    int cycles;
+    int pending;
+    logic [31:0] value;
+    bit ok = 1;
+    $display("coalescing by count");
+    model_write(4, 'h30, 32'h0000_0003, 4'hF);
+    model_write(4, 'h2C, 32'h1, 4'hF);
+    completions(4, 2);
+    repeat (10) @(posedge clk);
+    read_pending(4, pending);
+    check("two completions below COUNT 3 leave irq low", !irq[4] && pending == 2);
+    completion_to_irq(4, 50, cycles);
+    check($sformatf("third completion raises irq within 2 cycles (%0d)", cycles - 1),
+          cycles - 1 <= 2);
+    completions(4, 2, 1);
+    read_pending(4, pending);
+    axil_read(ring_reg(4, 'h28), value);
+    check("completions and failed record writes count while CPL is set",
+          pending == 5 && value[0] && value[1]);
+    axil_write(ring_reg(4, 'h28), 32'h3);
+    read_pending(4, pending);
+    axil_read(ring_reg(4, 'h28), value);
+    check("acknowledging CPL clears PENDING", pending == 0 && value[2:0] == 0 && !irq[4]);
+    model_write(4, 'h30, 32'h0000_0000, 4'hF);
+    completion_to_irq(4, 50, cycles);
+    check("COUNT 0 acts as 1", cycles - 1 <= 2);
+    ack(4);
+    model_write(4, 'h30, 32'h0000_0001, 4'hF);
+    for (int n = 0; n < 4; n++) begin
+      completion_to_irq(4, 50, cycles);
+      if (cycles - 1 > 2) ok = 0;
+      ack(4);
+      repeat (4) @(posedge clk);
+      if (irq[4]) ok = 0;
+    end
+    check("reset COUNT of 1 raises CPL on every completion", ok);
+  endtask
+
+  // Coalescing by timeout at several prescaler phases and tick lengths
+  task automatic phase_timeout();
+    int cycles;
+    int pending;
+    bit ok;
+    int ticks[3] = '{9, 0, 24};
+    int timeouts[3] = '{3, 4, 2};
+    $display("coalescing by timeout");
+    model_write(5, 'h2C, 32'h1, 4'hF);
+    for (int k = 0; k < 3; k++) begin
+      int period = ticks[k] + 1;
+      int low = timeouts[k] * period;
+      int high = (timeouts[k] + 1) * period + 2;
+      ok = 1;
+      axil_write(12'h044, ticks[k]);
+      m_tick = 16'(ticks[k]);
+      model_write(5, 'h30, {16'(timeouts[k]), 16'h1000}, 4'hF);
+      for (int n = 0; n < 6; n++) begin
+        repeat ($urandom % (2 * period)) @(posedge clk);
+        completion_to_irq(5, 5 * high, cycles);
+        if (cycles - 1 < low || cycles - 1 > high) begin
+          $display("  tick %0d timeout %0d: irq after %0d cycles, allowed %0d to %0d", ticks[k],
+                   timeouts[k], cycles - 1, low, high);
+          ok = 0;
+        end
+        read_pending(5, pending);
+        if (pending != 1) ok = 0;
+        ack(5);
+      end
+      check($sformatf("TIMEOUT %0d at COAL_TICK %0d fires within bounds", timeouts[k], ticks[k]),
+            ok);
+    end
+
+    // The reset prescaler: 450 cycles a tick
+    axil_write(12'h044, 32'd449, 4'b0011);
+    m_tick = 16'd449;
+    model_write(5, 'h30, 32'h0001_1000, 4'hF);
+    completion_to_irq(5, 5000, cycles);
+    check($sformatf("TIMEOUT 1 at COAL_TICK 449 fires after %0d cycles", cycles - 1),
+          cycles - 1 >= 450 && cycles - 1 <= 902);
+    ack(5);
+
+    // TIMEOUT 0 never fires
+    model_write(5, 'h30, 32'h0000_1000, 4'hF);
+    axil_write(12'h044, 32'd0);
+    m_tick = 16'd0;
+    completions(5, 1);
+    repeat (300) @(posedge clk);
+    read_pending(5, pending);
+    check("TIMEOUT 0 leaves CPL clear", !irq[5] && pending == 1);
+    ack(5);
+  endtask
+
+  // Count and timeout together
+  task automatic phase_both();
+    int cycles;
+    int start;
+    int now;
+    $display("coalescing by count and timeout together");
+    axil_write(12'h044, 32'd9);
+    m_tick = 16'd9;
+    model_write(6, 'h2C, 32'h1, 4'hF);
+    model_write(6, 'h30, 32'h0005_0004, 4'hF);
+    completions(6, 3);
+    completion_to_irq(6, 100, cycles);
+    check("count reached before the timeout raises irq at once", cycles - 1 <= 2);
+    ack(6);
+
+    // The second completion does not restart the timer
+    start = 0;
+    evt_cpl[6] <= 1'b1;
+    @(posedge clk);
+    evt_cpl[6] <= 1'b0;
+    now = 1;
+    repeat (20) begin
+      @(posedge clk);
+      now++;
+    end
+    evt_cpl[6] <= 1'b1;
+    @(posedge clk);
+    evt_cpl[6] <= 1'b0;
+    now++;
+    while (!irq[6] && now < 500) begin
+      @(posedge clk);
+      now++;
+    end
+    check($sformatf("timeout counts from the first of two completions (%0d cycles)", now - 1),
+          now - 1 >= 50 && now - 1 <= 62);
+    ack(6);
+  endtask
+
+  // An acknowledgement meeting a completion, swept over the completion's cycle
+  task automatic phase_ack_race();
+    int pending;
+    logic [31:0] value;
+    bit ok = 1;
+    bit seen_after = 0;
+    bit monotonic = 1;
+    int races_before = ack_races;
+    $display("acknowledgement racing a completion");
+    model_write(6, 'h30, 32'h0000_0001, 4'hF);
+    for (int k = 0; k < 10; k++) begin
+      bit after;
+      completions(6, 2);
+      repeat (4) @(posedge clk);
+      fork
+        axil_write(ring_reg(6, 'h28), 32'h1, 4'hF, 2);
+        begin
+          repeat (k) @(posedge clk);
+          evt_cpl[6] <= 1'b1;
+          @(posedge clk);
+          evt_cpl[6] <= 1'b0;
+        end
+      join
+      repeat (4) @(posedge clk);
+      read_pending(6, pending);
+      axil_read(ring_reg(6, 'h28), value);
+
+      // Before the acknowledgement it is cleared with the rest, after it it counts anew
+      after = pending == 1;
+      if (!((pending == 0 && !value[0]) || (pending == 1 && value[0]))) begin
+        $display("  offset %0d: PENDING %0d with CPL %0d", k, pending, value[0]);
+        ok = 0;
+      end
+      if (seen_after && !after) monotonic = 0;
+      seen_after |= after;
+      ack(6);
+    end
+    check("each race leaves the completion counted once", ok && monotonic && seen_after);
+    check("the sweep met an acknowledgement and a completion in one cycle",
+          ack_races > races_before);
+  endtask
+
+  // Settings written while completions are pending
+  task automatic phase_settings();
+    int pending;
+    int cycles;
+    logic [31:0] value;
+    $display("settings changed while pending");
+    axil_write(12'h044, 32'd9);
+    m_tick = 16'd9;
+    model_write(7, 'h2C, 32'h1, 4'hF);
+    model_write(7, 'h30, 32'h0000_0008, 4'hF);
+    completions(7, 3);
+    repeat (10) @(posedge clk);
+    check("three of eight leave irq low", !irq[7]);
+    model_write(7, 'h30, 32'h0000_0002, 4'b0001);
+    repeat (3) @(posedge clk);
+    check("lowering COUNT below PENDING sets CPL at once", irq[7]);
+    ack(7);
+
+    model_write(7, 'h30, 32'h0032_0100, 4'hF);
+    completions(7, 1);
+    repeat (200) @(posedge clk);
+    check("timer runs below TIMEOUT 50", !irq[7]);
+    model_write(7, 'h30, 32'h0005_0100, 4'b1100);
+    cycles = 0;
+    while (!irq[7] && cycles < 40) begin
+      @(posedge clk);
+      cycles++;
+    end
+    check($sformatf("lowering TIMEOUT under the running timer fires at the next tick (%0d)", cycles
+          ), irq[7] && cycles <= 13);
+    ack(7);
+
+    model_write(7, 'h30, 32'h0005_0100, 4'hF);
+    completions(7, 1);
+    repeat (20) @(posedge clk);
+    model_write(7, 'h30, 32'h0000_0100, 4'b1100);
+    repeat (200) @(posedge clk);
+    read_pending(7, pending);
+    check("TIMEOUT 0 written while the timer runs stops it", !irq[7] && pending == 1);
+    ack(7);
+
+    axil_write(ring_reg(7, 'h30), 32'hFFFF_FFFF);
+    m_coal[7] = 32'hFFFF_1FFF;
+    axil_read(ring_reg(7, 'h30), value);
+    check("COAL reads COUNT and TIMEOUT with bits 15:13 zero", value == 32'hFFFF_1FFF);
+    model_write(7, 'h30, 32'h0000_0001, 4'hF);
+  endtask
+
+  // Prescaler register and PENDING saturation
+  task automatic phase_prescaler();
+    logic [31:0] value;
+    int pending;
+    $display("prescaler and PENDING saturation");
+    axil_write(12'h044, 32'hABCD_1234);
+    axil_read(12'h044, value);
+    check("COAL_TICK keeps bits 15:0", value == 32'h0000_1234);
+    axil_write(12'h044, 32'h0000_5600, 4'b0010);
+    axil_read(12'h044, value);
+    check("COAL_TICK honors byte strobes", value == 32'h0000_5634);
+    axil_write(12'h044, 32'd449);
+    m_tick = 16'd449;
+
+    model_write(3, 'h30, 32'h0000_0000, 4'hF);
+    completions(3, 4100);
+    read_pending(3, pending);
+    axil_read(ring_reg(3, 'h28), value);
+    check("PENDING saturates at 4096 and CPL is set", pending == 4096 && value[0]);
+    ack(3);
+    read_pending(3, pending);
+    check("acknowledgement clears a saturated PENDING", pending == 0);
+    model_write(3, 'h30, 32'h0000_0001, 4'hF);
+  endtask
+
+  // Push one record per cycle, as isk_ring does at a completion; push_idle ends a run of pushes
+  // so that no cycle both drops and raises the valid
+  task automatic push_record(int r, logic [31:0] info, logic [63:0] addr);
+    record_t rec;
+    rec.info = (info & 32'h1FF8_FFFF) | (32'(r) << 16);
+    rec.addr = rec.info[28] ? addr : 64'd0;
+    err_valid <= 1'b1;
+    err_info  <= rec.info;
+    err_addr  <= rec.addr;
+    @(posedge clk);
+    if (m_log.size() < 16) begin
+      m_log.push_back(rec);
+    end else begin
+      m_overflow = 1;
+      if (m_lost < 65535) m_lost++;
+    end
+  endtask
+
+  task automatic push_idle();
+    err_valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  function automatic logic [31:0] random_info();
+    logic [31:0] info = $urandom;
+    int statuses[3] = '{2, 11, 12};
+    info[23:20] = 4'(statuses[$urandom%3]);
+    return info;
+  endfunction
+
+  task automatic check_log(string name);
+    logic [31:0] value;
+    bit ok = 1;
+    for (int a = 'h30; a <= 'h3C; a += 4) begin
+      axil_read(12'(a), value);
+      if (value != expect_err(a)) begin
+        $display("  offset %h read %h, expected %h", a, value, expect_err(a));
+        ok = 0;
+      end
+    end
+    check(name, ok);
+  endtask
+
+  task automatic pop();
+    axil_write(12'h040, 32'h1);
+    if (m_log.size() > 0) void'(m_log.pop_front());
+  endtask
+
+  task automatic clear_lost();
+    axil_write(12'h040, 32'h2);
+    m_overflow = 0;
+    m_lost = 0;
+  endtask
+
+  // Error log: one record, empty pops, full log, overflow, clear and order
+  task automatic phase_errlog();
+    logic [31:0] value;
+    bit ok;
+    $display("error log");
+    check_log("error log empty after reset");
+    model_write(2, 'h2C, 32'h4, 4'hF);
+    push_record(2, 32'h1C0C_0123, 64'h0123_4567_89AB_CDE0);
+    push_idle();
+    axil_read(ring_reg(2, 'h28), value);
+    check("a push sets ERR of its ring", value == 32'h4 && irq == 8'h04);
+    check_log("one record shows in ERR_INFO and ERR_ADDR");
+    pop();
+    check_log("POP empties the log");
+    pop();
+    check_log("POP of an empty log does nothing");
+    axil_write(12'h040, 32'h1, 4'b0000);
+    axil_write(ring_reg(2, 'h28), 32'h4);
+    check("writing one clears ERR", irq == 0);
+
+    for (int n = 0; n < 16; n++) push_record($urandom % RINGS, random_info(), {$urandom, $urandom});
+    push_idle();
+    check_log("sixteen records fill the log without loss");
+    for (int n = 0; n < 3; n++) push_record($urandom % RINGS, random_info(), {$urandom, $urandom});
+    push_idle();
+    check_log("pushes into a full log are lost and counted");
+    push_record(5, random_info(), 64'd0);
+    push_idle();
+    axil_read(ring_reg(5, 'h28), value);
+    check("a lost record still sets ERR of its ring", value[2]);
+    axil_write(ring_reg(5, 'h28), 32'h4);
+    clear_lost();
+    check_log("CLEAR resets OVERFLOW and the lost count and keeps the records");
+    ok = 1;
+    for (int n = 0; n < 16; n++) begin
+      for (int a = 'h30; a <= 'h3C; a += 4) begin
+        axil_read(12'(a), value);
+        if (value != expect_err(a)) ok = 0;
+      end
+      axil_write(12'h040, n == 7 ? 32'h3 : 32'h1);
+      void'(m_log.pop_front());
+    end
+    check_log("records leave in push order");
+    check("every record read back in order", ok);
+    for (int r = 0; r < RINGS; r++) axil_write(ring_reg(r, 'h28), 32'h4);
+    model_write(2, 'h2C, 32'h0, 4'hF);
+  endtask
+
+  // A push meeting a POP of a full log, swept over the push's cycle
+  task automatic phase_push_pop();
+    logic [31:0] value;
+    bit ok = 1;
+    bit seen_kept = 0;
+    bit monotonic = 1;
+    int races_before = pop_races;
+    $display("push and POP in one cycle");
+    for (int k = 0; k < 10; k++) begin
+      record_t rec;
+      bit kept;
+      for (int n = m_log.size(); n < 16; n++) push_record(1, random_info(), {$urandom, $urandom});
+      push_idle();
+      rec.info = random_info() & 32'h1FF8_FFFF | 32'h0001_0000;
+      rec.addr = rec.info[28] ? {$urandom, $urandom} : 64'd0;
+      fork
+        axil_write(12'h040, 32'h1, 4'hF, 2);
+        begin
+          repeat (k) @(posedge clk);
+          err_valid <= 1'b1;
+          err_info  <= rec.info;
+          err_addr  <= rec.addr;
+          @(posedge clk);
+          err_valid <= 1'b0;
+        end
+      join
+      repeat (2) @(posedge clk);
+      axil_read(12'h030, value);
+
+      // Pushed first it is lost into the full log; with or after the pop it is kept
+      void'(m_log.pop_front());
+      kept = value == 32'h0000_0010;
+      if (kept) begin
+        m_log.push_back(rec);
+      end else if (value == 32'h0001_010F) begin
+        m_overflow = 1;
+        m_lost = 1;
+      end else begin
+        $display("  offset %0d: ERR_STATUS %h", k, value);
+        ok = 0;
+      end
+      if (seen_kept && !kept) monotonic = 0;
+      seen_kept |= kept;
+      check_log($sformatf("log contents after the race at offset %0d", k));
+      clear_lost();
+    end
+    check("a push with a POP of a full log loses nothing", ok && monotonic && seen_kept);
+    check("the sweep met a push and a POP in one cycle", pop_races > races_before);
+    while (m_log.size() > 0) pop();
+  endtask
+
+  // The lost count saturates
+  task automatic phase_lost_saturation();
+    $display("lost count saturation");
+    for (int n = m_log.size(); n < 16; n++) push_record(0, random_info(), 64'd0);
+    err_valid <= 1'b1;
+    err_info  <= 32'h00C0_0000;
+    repeat (65540) @(posedge clk);
+    err_valid <= 1'b0;
+    m_overflow = 1;
+    m_lost = 65535;
+    check_log("lost count saturates at 65535");
+    clear_lost();
+    while (m_log.size() > 0) pop();
+    axil_write(ring_reg(0, 'h28), 32'h4);
+  endtask
+
+  // Key registers in build F and their absence in build V
+  task automatic phase_key();
+    logic [31:0] value;
+    int zeroize_before;
+    int clear_before;
+    $display("key registers");
+    key_valid = $urandom;
+    key_busy = 1'b1;
+    key_msg_err = 1'b1;
+    key_err_reason = 3'd5;
+    key_err_count = 8'hA7;
+    key_err_slot = 8'h3C;
+    full_build = 1;
+    @(posedge clk);
+    axil_read(12'h050, value);
+    check("KEY_VALID reads the valid bits in build F", value == key_valid);
+    axil_read(12'h058, value);
+    check("KEY_STATUS packs BUSY, MSG_ERR, reason, count and slot", value == 32'h003C_A753);
+    key_busy = 1'b0;
+    key_msg_err = 1'b0;
+    axil_read(12'h058, value);
+    check("KEY_STATUS follows the key unit", value == 32'h003C_A750);
+    axil_read(12'h008, value);
+    check("BUILD reads the full build", value == 32'h1010_0801);
+
+    zeroize_before = zeroize_pulses[1];
+    clear_before   = key_clear_pulses[1];
+    axil_write(12'h054, 32'h1);
+    repeat (2) @(posedge clk);
+    check("ZEROIZE pulses zeroize once",
+          zeroize_pulses[1] == zeroize_before + 1 && key_clear_pulses[1] == clear_before);
+    axil_write(12'h054, 32'h2);
+    repeat (2) @(posedge clk);
+    check("CLEAR pulses key_err_clear once",
+          zeroize_pulses[1] == zeroize_before + 1 && key_clear_pulses[1] == clear_before + 1);
+    axil_write(12'h054, 32'h3);
+    axil_write(12'h054, 32'h3, 4'b1110);
+    axil_write(12'h054, 32'h0);
+    repeat (2) @(posedge clk);
+    check("both bits pulse both, and a write without byte 0 pulses none",
+          zeroize_pulses[1] == zeroize_before + 2 && key_clear_pulses[1] == clear_before + 2);
+    axil_read(12'h054, value);
+    check("KEY_CTRL reads zero", value == 0);
+    full_build = 0;
+    @(posedge clk);
+
+    axil_read(12'h050, value);
+    check("KEY_VALID reads zero in build V", value == 0);
+    axil_read(12'h058, value);
+    check("KEY_STATUS reads zero in build V", value == 0);
+    axil_write(12'h054, 32'h3);
+    repeat (2) @(posedge clk);
+    check("KEY_CTRL pulses nothing in build V", zeroize_pulses[0] == 0 && key_clear_pulses[0] == 0);
+  endtask
 
   initial begin
     logic [31:0] value;
@@ -361,14 +1043,19 @@ module isk_regs_tb;
     $display("random writes with byte strobes");
     for (int n = 0; n < 400; n++) begin
       int r = $urandom % RINGS;
-      int offsets[8] = '{'h00, 'h04, 'h08, 'h0C, 'h10, 'h14, 'h18, 'h2C};
-      int offset = offsets[$urandom%8];
+      int offsets[9] = '{'h00, 'h04, 'h08, 'h0C, 'h10, 'h14, 'h18, 'h2C, 'h30};
+      int offset = offsets[$urandom%9];
       logic [3:0] strb = 4'($urandom);
       if (offset == 'h14) begin
         // keep the pulses quiet here; CTRL pulses are tested below
         model_write(r, offset, $urandom & 32'hFFFF_FFF0, strb);
       end else begin
         model_write(r, offset, $urandom, strb);
+      end
+      if (n % 40 == 0) begin
+        logic [31:0] tick = $urandom;
+        axil_write(12'h044, tick, strb);
+        m_tick = 16'(merge({16'd0, m_tick}, tick, strb));
       end
       if (n % 50 == 0) begin
         for (int k = 0; k < RINGS; k++) begin
@@ -385,6 +1072,9 @@ module isk_regs_tb;
     @(posedge clk);
     check_all("read back after random writes");
     check("configuration outputs follow the registers", cfg_matches());
+    for (int r = 0; r < RINGS; r++) model_write(r, 'h30, 32'h0000_0001, 4'hF);
+    axil_write(12'h044, 32'd449);
+    m_tick = 16'd449;
 
     // SIZE clamp and protection
     $display("SIZE clamp and write protection");
@@ -441,12 +1131,12 @@ module isk_regs_tb;
     // Interrupts
     $display("interrupts");
     axil_write(ring_reg(2, 'h2C), 32'h3);
-    m_irq_en[2] = 2'b11;
+    m_irq_en[2] = 3'b011;
     @(posedge clk);
     evt_cpl[2] <= 1'b1;
     @(posedge clk);
     evt_cpl[2] <= 1'b0;
-    @(posedge clk);
+    repeat (2) @(posedge clk);
     check("CPL event raises irq", irq == 8'h04);
     axil_read(ring_reg(2, 'h28), value);
     check("IRQ reads CPL", value == 32'h1);
@@ -459,7 +1149,7 @@ module isk_regs_tb;
     axil_read(ring_reg(2, 'h28), value);
     check("write one clears CPL and keeps CPL_ERR", value == 32'h2 && irq == 8'h04);
     axil_write(ring_reg(2, 'h2C), 32'h1);
-    m_irq_en[2] = 2'b01;
+    m_irq_en[2] = 3'b001;
     @(posedge clk);
     check("IRQ_EN masks the level", irq == 8'h00);
     axil_write(ring_reg(2, 'h28), 32'h2);
@@ -479,19 +1169,48 @@ module isk_regs_tb;
     axil_read(12'h010, value);
     check("CTX_STATE reads the context states", value == 32'h9876_5432);
 
-    // Reset in mid-transfer, then an access in the first cycle after reset
-    $display("reset in mid-transfer");
-    awaddr  <= ring_reg(1, 'h18);
-    awvalid <= 1'b1;
-    wdata   <= 32'h0000_0ABC;
-    wstrb   <= 4'hF;
-    @(posedge clk);
-    awvalid <= 1'b0;
-    rst_n   <= 1'b0;
+    // Coalescing, error log and key registers
+    phase_count();
+    phase_timeout();
+    phase_both();
+    phase_ack_race();
+    phase_settings();
+    phase_prescaler();
+    phase_errlog();
+    phase_push_pop();
+    phase_lost_saturation();
+    phase_key();
+    check_all("registers after the coalescing, error log and key phases");
+
+    // Reset in mid-activity, then an access in the first cycle after reset
+    $display("reset in mid-activity");
+    axil_write(12'h044, 32'd3);
+    model_write(1, 'h30, 32'h0002_0005, 4'hF);
+    model_write(1, 'h2C, 32'h7, 4'hF);
+    for (int n = 0; n < 18; n++) push_record(1, random_info(), {$urandom, $urandom});
+    push_idle();
+    completions(1, 6);
+    completions(1, 1, 1);
+    fork
+      completions(1, 40);
+      begin
+        repeat (3) @(posedge clk);
+        err_valid <= 1'b1;
+        err_info  <= 32'h00C1_0000;
+        awaddr    <= ring_reg(1, 'h18);
+        awvalid   <= 1'b1;
+        wdata     <= 32'h0000_0ABC;
+        wstrb     <= 4'hF;
+        @(posedge clk);
+        awvalid <= 1'b0;
+        rst_n   <= 1'b0;
+      end
+    join
+    err_valid <= 1'b0;
     ok = 1;
     repeat (3) begin
       @(posedge clk);
-      if (awready || wready || arready) ok = 0;
+      if (awready || wready || arready || irq != 0) ok = 0;
     end
     awaddr  <= ring_reg(1, 'h2C);
     awvalid <= 1'b1;
@@ -503,7 +1222,7 @@ module isk_regs_tb;
     reset_model();
     @(posedge clk);
     if (awready || wready || arready) ok = 0;
-    check("no ready while in reset", ok);
+    check("no ready and no irq while in reset", ok);
     @(posedge clk);
     check("first access after reset accepted", awready && wready && arready);
     awvalid <= 1'b0;
@@ -514,8 +1233,12 @@ module isk_regs_tb;
     repeat (3) @(posedge clk);
     rready <= 1'b0;
     bready <= 1'b0;
-    m_irq_en[1] = 2'b10;
+    m_irq_en[1] = 3'b010;
     check_all("registers after reset hold only the new write");
+    axil_read(ring_reg(1, 'h28), value);
+    check("reset clears CPL, CPL_ERR and ERR", value == 0 && irq == 0);
+    axil_read(ring_reg(1, 'h34), value);
+    check("reset clears PENDING", value == 0);
     check("no control pulse out of the second reset", !reset_pulse);
 
     check("every response OKAY", !response_error);
@@ -525,7 +1248,7 @@ module isk_regs_tb;
   end
 
   initial begin
-    #2000000;
+    #5000000;
     $display("timeout");
     $display("%0d passed, %0d failed", passed, failed + 1);
     $fatal(1, "isk_regs unit test timed out");

@@ -1,7 +1,7 @@
 # Register file unit test
 
 REGS_BUILD := $(BUILD)/regs
-REGS_SRC := rtl/isk_regs.v dv/chk/isk_regs_chk.sv dv/unit/regs/isk_regs_tb.sv
+REGS_SRC := rtl/isk_regs_coal.v rtl/isk_regs_errlog.v rtl/isk_regs.v dv/chk/isk_regs_chk.sv dv/unit/regs/isk_regs_tb.sv
 
 .PHONY: test-regs
 TESTS += test-regs

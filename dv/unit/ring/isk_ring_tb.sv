@@ -33,6 +33,10 @@ module isk_ring_tb;
     logic [3:0] job_status;
     bit record_sent;
     bit retired;
+    bit xfer;
+    bit xfer_write;
+    logic [1:0] xfer_resp;
+    logic [63:0] xfer_addr;
   endclass
 
   logic clk = 1'b0;
@@ -111,6 +115,19 @@ module isk_ring_tb;
   logic s_cpl_done_valid;
   logic [RING_W-1:0] s_cpl_done_ring;
   logic s_cpl_done_error;
+  logic [1:0] s_cpl_done_resp;
+  logic [63:0] s_cpl_done_addr;
+  logic s_rd_err_valid;
+  logic [SLOT_W-1:0] s_rd_err_slot;
+  logic [1:0] s_rd_err_resp;
+  logic [63:0] s_rd_err_addr;
+  logic s_wr_err_valid;
+  logic [SLOT_W-1:0] s_wr_err_slot;
+  logic [1:0] s_wr_err_resp;
+  logic [63:0] s_wr_err_addr;
+  wire evt_err_valid;
+  wire [31:0] evt_err_info;
+  wire [63:0] evt_err_addr;
 
   isk_ring dut (
       .clk              (clk),
@@ -132,6 +149,9 @@ module isk_ring_tb;
       .sts_inflight     (sts_inflight),
       .evt_cpl          (evt_cpl),
       .evt_cpl_error    (evt_cpl_error),
+      .evt_err_valid    (evt_err_valid),
+      .evt_err_info     (evt_err_info),
+      .evt_err_addr     (evt_err_addr),
       .m_fetch_valid    (m_fetch_valid),
       .m_fetch_ready    (m_fetch_ready),
       .m_fetch_slot     (m_fetch_slot),
@@ -165,7 +185,17 @@ module isk_ring_tb;
       .m_cpl_data       (m_cpl_data),
       .s_cpl_done_valid (s_cpl_done_valid),
       .s_cpl_done_ring  (s_cpl_done_ring),
-      .s_cpl_done_error (s_cpl_done_error)
+      .s_cpl_done_error (s_cpl_done_error),
+      .s_cpl_done_resp  (s_cpl_done_resp),
+      .s_cpl_done_addr  (s_cpl_done_addr),
+      .s_rd_err_valid   (s_rd_err_valid),
+      .s_rd_err_slot    (s_rd_err_slot),
+      .s_rd_err_resp    (s_rd_err_resp),
+      .s_rd_err_addr    (s_rd_err_addr),
+      .s_wr_err_valid   (s_wr_err_valid),
+      .s_wr_err_slot    (s_wr_err_slot),
+      .s_wr_err_resp    (s_wr_err_resp),
+      .s_wr_err_addr    (s_wr_err_addr)
   );
 
   // Results
@@ -469,12 +499,55 @@ module isk_ring_tb;
   } write_t;
   write_t writes[$];
   bit record_outstanding[RINGS];
+  logic [3:0] record_status[RINGS];
+  logic [63:0] record_addr[RINGS];
+  bit err_check;
+  bit err_expect;
+  logic [31:0] err_expect_info;
+  logic [63:0] err_expect_addr;
+  int err_records;
+  int xfer_reports;
+  int xfer_error_pct = 3;
+
+  // Report failing transfers of jobs whose record is not yet written; the first one counts
+  task automatic xfer_step();
+    int picked[2] = '{-1, -1};
+    s_rd_err_valid <= 1'b0;
+    s_wr_err_valid <= 1'b0;
+    for (int port = 0; port < 2; port++) begin
+      int s = $urandom % SLOTS;
+      entry_t e = slot_entry[s];
+      logic [1:0] resp = pct(50) ? 2'b10 : 2'b11;
+      logic [63:0] addr = {$urandom, $urandom};
+      if (e == null || e.record_sent || !pct(xfer_error_pct)) continue;
+      picked[port] = s;
+      if (port == 0) begin
+        s_rd_err_valid <= 1'b1;
+        s_rd_err_slot  <= SLOT_W'(s);
+        s_rd_err_resp  <= resp;
+        s_rd_err_addr  <= addr;
+      end else begin
+        s_wr_err_valid <= 1'b1;
+        s_wr_err_slot  <= SLOT_W'(s);
+        s_wr_err_resp  <= resp;
+        s_wr_err_addr  <= addr;
+      end
+      xfer_reports++;
+      if (!e.xfer && !(port == 1 && picked[0] == s)) begin
+        e.xfer = 1'b1;
+        e.xfer_write = port == 1;
+        e.xfer_resp = resp;
+        e.xfer_addr = addr;
+      end
+    end
+  endtask
   int evt_ring;
   bit evt_error;
   bit evt_check;
   bit driven_done;
   int driven_ring;
   bit driven_error;
+  logic [1:0] driven_resp;
 
   task automatic cpl_step();
     // Check the completion events
@@ -487,6 +560,26 @@ module isk_ring_tb;
       fail("completion event without a response");
     end
     evt_check = 1'b0;
+
+    // Check the error record of the last retired completion
+    if (err_check) begin
+      if (evt_err_valid != err_expect) begin
+        fail($sformatf("error record push %0b, expected %0b", evt_err_valid, err_expect));
+      end else if (err_expect && (evt_err_info != err_expect_info ||
+                                  evt_err_addr != err_expect_addr)) begin
+        fail($sformatf(
+             "error record %h at %h, expected %h at %h",
+             evt_err_info,
+             evt_err_addr,
+             err_expect_info,
+             err_expect_addr
+             ));
+      end
+      if (err_expect) err_records++;
+    end else if (evt_err_valid) begin
+      fail("error record without a response");
+    end
+    err_check = 1'b0;
 
     // Check a record
     if (m_cpl_valid && m_cpl_ready) begin
@@ -531,6 +624,8 @@ module isk_ring_tb;
         e.record_sent = 1'b1;
         record_pos[r]++;
         record_outstanding[r] = 1'b1;
+        record_status[r] = status;
+        record_addr[r] = m_cpl_addr;
         writes.push_back('{ring: r, wait_cycles: range(1, cpl_latency_max),
                          error: pct(cpl_error_pct)});
       end
@@ -549,6 +644,20 @@ module isk_ring_tb;
       evt_check = 1'b1;
       evt_ring = r;
       evt_error = driven_error;
+
+      // Expect a record for an error status or a failed write, naming the failed write first
+      err_check = 1'b1;
+      err_expect = driven_error || record_status[r] == `ISK_ST_RANGE ||
+          record_status[r] == `ISK_ST_DESC_ERROR || record_status[r] == `ISK_ST_BUS_ERROR;
+      err_expect_info = 32'(pos_index(r, e.pos)) | (32'(r) << 16) | (32'(record_status[r]) << 20);
+      err_expect_addr = '0;
+      if (driven_error) begin
+        err_expect_info |= (32'(driven_resp) << 24) | (32'h7 << 26);
+        err_expect_addr = record_addr[r];
+      end else if (e.xfer && record_status[r] != `ISK_ST_RANGE) begin
+        err_expect_info |= (32'(e.xfer_resp) << 24) | (32'(e.xfer_write) << 26) | (32'h1 << 28);
+        err_expect_addr = e.xfer_addr;
+      end
     end
     driven_done = 1'b0;
 
@@ -560,6 +669,9 @@ module isk_ring_tb;
         s_cpl_done_valid <= 1'b1;
         s_cpl_done_ring  <= RING_W'(writes[i].ring);
         s_cpl_done_error <= writes[i].error;
+        driven_resp = writes[i].error ? (pct(50) ? 2'b10 : 2'b11) : 2'b00;
+        s_cpl_done_resp <= driven_resp;
+        s_cpl_done_addr <= record_addr[writes[i].ring];
         driven_done  = 1'b1;
         driven_ring  = writes[i].ring;
         driven_error = writes[i].error;
@@ -600,6 +712,7 @@ module isk_ring_tb;
       submit_step();
       status_step();
       cpl_step();
+      xfer_step();
       seq_step();
       fetch_step();
     end
@@ -630,6 +743,16 @@ module isk_ring_tb;
     s_job_done_status <= '0;
     s_cpl_done_ring <= '0;
     s_cpl_done_error <= 1'b0;
+    s_cpl_done_resp <= 2'b00;
+    s_cpl_done_addr <= '0;
+    s_rd_err_valid <= 1'b0;
+    s_rd_err_slot <= '0;
+    s_rd_err_resp <= 2'b00;
+    s_rd_err_addr <= '0;
+    s_wr_err_valid <= 1'b0;
+    s_wr_err_slot <= '0;
+    s_wr_err_resp <= 2'b00;
+    s_wr_err_addr <= '0;
     level <= '0;
     for (int r = 0; r < RINGS; r++) begin
       sq_base[r] <= 64'(r + 1) << 32;
@@ -665,6 +788,7 @@ module isk_ring_tb;
     rd_slot_late = 0;
     driven_done = 1'b0;
     evt_check = 1'b0;
+    err_check = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -886,6 +1010,8 @@ module isk_ring_tb;
     phase_abort();
     phase_idle_abort();
     phase_weights();
+    $display("error records checked: %0d, transfer reports driven: %0d", err_records, xfer_reports);
+    check("error records pushed and checked", err_records > 0 && xfer_reports > 0);
     check("model checks clean", errors == 0);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "isk_ring unit test failed");
