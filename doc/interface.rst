@@ -219,18 +219,28 @@ The timer of a ring sets ``CPL`` after at least ``TIMEOUT`` and fewer than
 (``COAL_TICK`` + 1) and (``TIMEOUT`` + 1) x (``COAL_TICK`` + 1) + 2 cycles
 after the completion that started it. When the count reaches ``COUNT``,
 ``irq`` rises at most 2 cycles after that completion's ``COMP`` advance.
+Because ``PENDING`` saturates at 4,096, a ``COUNT`` above 4,096 is never
+reached and only the timeout sets ``CPL``.
 
 Error log
 ~~~~~~~~~
 
-The error log is a queue of 16 records. A record is pushed when a job
-completes with BUS_ERROR, DESC_ERROR or RANGE, and when a completion record
-write gets SLVERR or DECERR. Pushing a record sets ``ERR`` in its ring's
-``IRQ`` register. A push into a full log is lost: ``OVERFLOW`` is set and the
+The error log is a queue of 16 records. A record is pushed at most 2 cycles
+after ``COMP`` advances for a completion record that carries BUS_ERROR,
+DESC_ERROR or RANGE, or whose write got SLVERR or DECERR. Each completion pushes at most one record, so when the record write
+of a failed job fails too, the record names the failed record write. A record
+that carries ABORTED is logged only when its write fails.
+
+Pushing a record sets ``ERR`` in its ring's ``IRQ`` register, also when the
+record is lost. A push into a full log is lost: ``OVERFLOW`` is set and the
 lost count increases. ``ERR_INFO``, ``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` show
 the oldest record, and writing ``POP`` removes it (a pop of an empty log does
-nothing). A push and a pop in the same cycle both take effect, so a full log
-loses nothing then. Records of one ring are pushed in completion order.
+nothing). ``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` read zero when the oldest
+record has ``ADDR`` clear. A push and a pop in the same cycle both take
+effect, and the pop acts on the log as it was before the push, so a full log
+loses nothing then and an empty log keeps the pushed record. A record lost in
+the cycle of a ``CLEAR`` counts after the clear, so ``OVERFLOW`` stays set and
+the lost count becomes 1. Records of one ring are pushed in completion order.
 
 =======  =========  ==========================================================
 Bits     Field      Meaning
@@ -247,9 +257,11 @@ Bits     Field      Meaning
 31       VALID      the log is not empty
 =======  =========  ==========================================================
 
-For BUS_ERROR the record names the first transfer of the job that failed.
-For DESC_ERROR it names the descriptor read. Reset empties the log and
-clears ``OVERFLOW`` and the lost count.
+For BUS_ERROR the record names the first transfer of the job whose response
+was SLVERR or DECERR, and ``ERR_ADDR`` holds the start address of that burst
+(a result that crosses a 4 KB page is written as two bursts). For DESC_ERROR
+it names the descriptor read. Reset empties the log and clears ``OVERFLOW``
+and the lost count.
 
 Rings
 -----

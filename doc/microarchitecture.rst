@@ -48,6 +48,35 @@ running job in the mask and sets its status to ABORTED. A unit completion with
 a nonzero status kills its job with that status, unless the job already has a
 nonzero status.
 
+Error records
+~~~~~~~~~~~~~
+
+``isk_dma`` reports every read beat and every write response that carries
+SLVERR or DECERR, with the slot, the response and the start address of the
+burst it belongs to. Reads of descriptors and operands arrive on the read
+report and result writes on the write report. ``isk_ring`` keeps the first
+report of each slot from the slot's allocation on, the read report winning
+when both name one slot in the same cycle. A record write's response and
+burst address come with its ``cpl_done``.
+
+When a record write's response returns, ``isk_ring`` builds the ``ERR_INFO``
+word from the ring, the record's index and status and either the failed
+record write or the slot's first failing transfer, and sends it with the
+address to ``isk_regs`` in the next cycle on ``evt_err``. ``isk_regs`` queues
+it in ``isk_regs_errlog`` and sets the ring's ``ERR`` bit. ``isk_regs_coal``
+counts ``evt_cpl`` and ``evt_cpl_error`` toward ``CPL``.
+
+==================  ==========  ================================================
+Signal              Direction   Meaning
+==================  ==========  ================================================
+``rd_err``          dma->ring   valid, slot, response, burst start address
+``wr_err``          dma->ring   valid, slot, response, burst start address
+``cpl_done``        dma->ring   adds the response and address of the record
+                                write
+``evt_err``         ring->regs  valid, ``ERR_INFO`` word without ``VALID``,
+                                address
+==================  ==========  ================================================
+
 Micro-op issue
 --------------
 

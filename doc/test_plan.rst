@@ -60,7 +60,7 @@ Proofs and mutants
 ``make formal`` proves ring order, exactly-once completion and slot safety
 for two rings and four slots by induction, the bounded grant of the issue
 arbiters, and the equivalence of the surviving mutants. ``make mutants``
-applies the 30 one-line faults of ``dv/mutants/mutants.tsv`` to copies of the
+applies the 34 one-line faults of ``dv/mutants/mutants.tsv`` to copies of the
 tree and runs each against its unit test.
 
 Planned for build F

@@ -13,6 +13,15 @@
 #define ISK_CTX_INVAL 0x018u
 #define ISK_CTX_REFUSED 0x01Cu
 #define ISK_IRQ_STATUS 0x020u
+#define ISK_ERR_STATUS 0x030u
+#define ISK_ERR_INFO 0x034u
+#define ISK_ERR_ADDR_LO 0x038u
+#define ISK_ERR_ADDR_HI 0x03Cu
+#define ISK_ERR_CTRL 0x040u
+#define ISK_COAL_TICK 0x044u
+#define ISK_KEY_VALID 0x050u
+#define ISK_KEY_CTRL 0x054u
+#define ISK_KEY_STATUS 0x058u
 
 #define ISK_ID_VALUE 0x49534B50u
 #define ISK_VERSION_VALUE 0x00010000u
@@ -29,6 +38,51 @@
 #define ISK_CTX_LOADING 1u
 #define ISK_CTX_VALID 2u
 
+/* ERR_STATUS fields */
+#define ISK_ERR_STATUS_COUNT(v) ((v) & 0x1Fu)
+#define ISK_ERR_STATUS_OVERFLOW (1u << 8)
+#define ISK_ERR_STATUS_LOST(v) (((v) >> 16) & 0xFFFFu)
+#define ISK_ERR_LOG_DEPTH 16u
+
+/* ERR_INFO fields */
+#define ISK_ERR_INFO_INDEX(v) ((v) & 0x1FFFu)
+#define ISK_ERR_INFO_RING(v) (((v) >> 16) & 0x7u)
+#define ISK_ERR_INFO_STATUS(v) (((v) >> 20) & 0xFu)
+#define ISK_ERR_INFO_RESP(v) (((v) >> 24) & 0x3u)
+#define ISK_ERR_INFO_WRITE (1u << 26)
+#define ISK_ERR_INFO_CPL (1u << 27)
+#define ISK_ERR_INFO_ADDR (1u << 28)
+#define ISK_ERR_INFO_VALID (1u << 31)
+#define ISK_RESP_SLVERR 2u
+#define ISK_RESP_DECERR 3u
+
+/* ERR_CTRL bits */
+#define ISK_ERR_CTRL_POP (1u << 0)
+#define ISK_ERR_CTRL_CLEAR (1u << 1)
+
+/* COAL_TICK: clock cycles per coalescing tick, minus one */
+#define ISK_COAL_TICK_RESET 449u
+#define ISK_COAL_TICK_MASK 0xFFFFu
+
+/* KEY_CTRL bits (build F) */
+#define ISK_KEY_CTRL_ZEROIZE (1u << 0)
+#define ISK_KEY_CTRL_CLEAR (1u << 1)
+
+/* KEY_STATUS fields (build F) */
+#define ISK_KEY_STATUS_BUSY (1u << 0)
+#define ISK_KEY_STATUS_MSG_ERR (1u << 1)
+#define ISK_KEY_STATUS_REASON(v) (((v) >> 4) & 0x7u)
+#define ISK_KEY_STATUS_COUNT(v) (((v) >> 8) & 0xFFu)
+#define ISK_KEY_STATUS_SLOT(v) (((v) >> 16) & 0xFFu)
+#define ISK_KEY_SLOTS 32u
+
+/* Dropped s_key message reasons in KEY_STATUS */
+#define ISK_KEY_ERR_SLOT 1u
+#define ISK_KEY_ERR_WORDS 2u
+#define ISK_KEY_ERR_RESERVED 3u
+#define ISK_KEY_ERR_LAST_EARLY 4u
+#define ISK_KEY_ERR_LAST_MISSING 5u
+
 /* Ring registers */
 #define ISK_RINGS 8u
 #define ISK_RING_BASE(r) (0x100u + 0x40u * (r))
@@ -44,6 +98,8 @@
 #define ISK_STATUS 0x24u
 #define ISK_IRQ 0x28u
 #define ISK_IRQ_EN 0x2Cu
+#define ISK_COAL 0x30u
+#define ISK_PENDING 0x34u
 
 /* SIZE limits */
 #define ISK_SIZE_MIN 2u
@@ -70,6 +126,16 @@
 /* IRQ and IRQ_EN bits */
 #define ISK_IRQ_CPL (1u << 0)
 #define ISK_IRQ_CPL_ERR (1u << 1)
+#define ISK_IRQ_ERR (1u << 2)
+
+/* COAL fields */
+#define ISK_COAL_COUNT(n) ((n) & 0x1FFFu)
+#define ISK_COAL_TIMEOUT(t) (((t) & 0xFFFFu) << 16)
+#define ISK_COAL_RESET 0x00000001u
+
+/* PENDING field */
+#define ISK_PENDING_COUNT(v) ((v) & 0x1FFFu)
+#define ISK_PENDING_MAX 4096u
 
 /* Opcodes */
 #define ISK_OP_CTX_LOAD 0x01u
@@ -110,6 +176,7 @@
 #define ISK_ST_DESC_ERROR 11u
 #define ISK_ST_BUS_ERROR 12u
 #define ISK_ST_ABORTED 13u
+#define ISK_ST_KEY_INVALID 14u
 
 /* Descriptor, 64 bytes, little-endian fields */
 struct isk_desc {
