@@ -706,6 +706,9 @@ module isk_core #(
       .m_done_status    (pre_done_status)
   );
 
+  // The entropy port reaches the scalar unit in build F only
+  wire unused_rng_ready;
+
   isk_scal #(
       .FULL_BUILD(FULL_BUILD)
   ) u_scal (
@@ -726,6 +729,9 @@ module isk_core #(
       .s_dig_valid      (dig_valid),
       .s_dig_slot       (dig_slot),
       .s_dig_len        (dig_len),
+      .s_rng_data       ({`ISK_RNG_W{1'b0}}),
+      .s_rng_valid      (1'b0),
+      .s_rng_ready      (unused_rng_ready),
       .m_mod_ctx        (mod_ctx[`ISK_MOD_P_SCAL*`ISK_CTX_W+:`ISK_CTX_W]),
       .m_mod_msel       (mod_msel[`ISK_MOD_P_SCAL]),
       .m_mod_m          (mod_m[`ISK_MOD_P_SCAL*`ISK_REG_W+:`ISK_REG_W]),

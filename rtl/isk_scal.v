@@ -28,6 +28,11 @@ module isk_scal #(
     input wire [    `ISK_SLOT_W-1:0] s_dig_slot,
     input wire [`ISK_DESC_LEN_W-1:0] s_dig_len,
 
+    // entropy source
+    input  wire [`ISK_RNG_W-1:0] s_rng_data,
+    input  wire                  s_rng_valid,
+    output wire                  s_rng_ready,
+
     // modulus table read port (n)
     output wire [`ISK_CTX_W-1:0] m_mod_ctx,
     output wire                  m_mod_msel,
@@ -114,7 +119,7 @@ module isk_scal #(
     end
   endfunction
 
-  wire unused_scal = ^{s_uop_op, s_uop_imm[`ISK_UOP_IMM_W-1:8], s_uop_imm[3]};
+  wire unused_scal = ^{s_uop_imm[`ISK_UOP_IMM_W-1:8], s_uop_imm[3]};
 
   // Digest length per slot, saturated
   reg [LEN_W-1:0] digest_len_reg[0:`ISK_SLOTS-1];
@@ -125,17 +130,26 @@ module isk_scal #(
     end
   end
 
-  // Issue split: NEXTD to the reader queue, everything else to the operand queue
-  reg  [OPQ_PTR_W:0] opq_count_reg;
-  reg  [        1:0] ndq_count_reg;
-  wire               is_nextd = (s_uop_imm[3:0] == `ISK_SC_NEXTD);
-  wire               accept = s_uop_valid && s_uop_ready;
-  wire               opq_push = accept && !is_nextd;
-  wire               ndq_push = accept && is_nextd;
-  wire               opq_pop;
-  wire               ndq_pop;
+  // Issue split: NEXTD to the reader queue, RND and BLIND to the entropy engine, the rest to the
+  // operand queue
+  reg [OPQ_PTR_W:0] opq_count_reg;
+  reg [1:0] ndq_count_reg;
+  wire is_rnd = (FULL_BUILD != 0) && (s_uop_op == `ISK_UOP_RND);
+  wire is_blind = (FULL_BUILD != 0) && !is_rnd && (s_uop_imm[3:0] == `ISK_SC_BLIND);
+  wire is_nextd = !is_rnd && (s_uop_imm[3:0] == `ISK_SC_NEXTD);
+  wire accept = s_uop_valid && s_uop_ready;
+  wire opq_push = accept && !is_nextd && !is_rnd && !is_blind;
+  wire ndq_push = accept && is_nextd;
+  wire ent_push = accept && (is_rnd || is_blind);
+  wire ent_ready;
+  wire ent_done_valid;
+  wire ent_done_ready;
+  wire [`ISK_SLOT_W-1:0] ent_done_slot;
+  wire [`ISK_STATUS_W-1:0] ent_done_status;
+  wire opq_pop;
+  wire ndq_pop;
 
-  assign s_uop_ready = (opq_count_reg != OPQ_FULL) && (ndq_count_reg != NDQ_FULL);
+  assign s_uop_ready = (opq_count_reg != OPQ_FULL) && (ndq_count_reg != NDQ_FULL) && ent_ready;
 
   // Operand queue
   reg [   `ISK_SLOT_W-1:0] opq_slot_reg  [0:OPQ_DEPTH-1];
@@ -231,8 +245,16 @@ module isk_scal #(
   reg                       nonzero_reg;
   reg  [ `ISK_STATUS_W-1:0] status_reg;
 
-  wire                      rd_grant = m_rd_valid && m_rd_ready;
-  wire                      wr_grant = m_wr_valid && m_wr_ready;
+  wire                      op_rd_valid;
+  wire                      op_rd_ready;
+  wire                      op_rd_final;
+  wire                      op_rsp_valid;
+  wire                      op_wr_valid;
+  wire                      op_wr_ready;
+  wire                      op_wr_final;
+  wire [        BEAT_W-1:0] op_wr_data;
+  wire                      rd_grant = op_rd_valid && op_rd_ready;
+  wire                      wr_grant = op_wr_valid && op_wr_ready;
   wire                      recode_ready;
   wire                      op_done_ready;
 
@@ -268,15 +290,15 @@ module isk_scal #(
         ST_IDLE: begin
           if (opq_pop) state_reg <= opq_bad_reg[opq_head_reg] ? ST_REPLY : ST_READ;
         end
-        ST_READ:   if (rd_grant && m_rd_final) state_reg <= ST_WAIT;
+        ST_READ:   if (rd_grant && op_rd_final) state_reg <= ST_WAIT;
         ST_WAIT: begin
-          if (m_rd_rsp_valid && (rsp_beat_reg == last_reg)) begin
+          if (op_rsp_valid && (rsp_beat_reg == last_reg)) begin
             state_reg <= ((sub_reg == SUB_WNAF) || (sub_reg == SUB_FIXED)) ? ST_HAND : ST_LOOP;
           end
         end
         ST_LOOP:   if (index_reg == LAST_WORD) state_reg <= ST_DECIDE;
         ST_DECIDE: state_reg <= (sub_reg == SUB_DIGEST) ? ST_WRITE : ST_REPLY;
-        ST_WRITE:  if (wr_grant && m_wr_final) state_reg <= ST_REPLY;
+        ST_WRITE:  if (wr_grant && op_wr_final) state_reg <= ST_REPLY;
         ST_HAND:   if (recode_ready) state_reg <= ST_IDLE;
         ST_REPLY:  if (op_done_ready) state_reg <= ST_IDLE;
         default:   state_reg <= ST_IDLE;
@@ -305,7 +327,7 @@ module isk_scal #(
       status_reg   <= opq_bad_reg[opq_head_reg] ? `ISK_ST_BAD_OPCODE : `ISK_ST_OK;
     end else begin
       if (rd_grant) rd_beat_reg <= rd_beat_reg + 2'd1;
-      if (m_rd_rsp_valid) begin
+      if (op_rsp_valid) begin
         rsp_beat_reg <= rsp_beat_reg + 2'd1;
         case (rsp_beat_reg)
           2'd0: value_reg[0+:BEAT_W] <= mask_beat(m_rd_rsp_data, 2'd0, nw_reg);
@@ -340,13 +362,8 @@ module isk_scal #(
   end
 
   // Read srca
-  assign m_mod_ctx  = ctx_reg;
-  assign m_mod_msel = msel_reg;
-  assign m_rd_valid = (state_reg == ST_READ);
-  assign m_rd_slot  = slot_reg;
-  assign m_rd_reg   = srca_reg;
-  assign m_rd_beat  = rd_beat_reg;
-  assign m_rd_final = (rd_beat_reg == last_reg);
+  assign op_rd_valid = (state_reg == ST_READ);
+  assign op_rd_final = (rd_beat_reg == last_reg);
 
   // Write the reduced digest
   always @(posedge clk) begin
@@ -354,12 +371,9 @@ module isk_scal #(
     else if (wr_grant) wr_beat_reg <= wr_beat_reg + 2'd1;
   end
 
-  assign m_wr_valid = (state_reg == ST_WRITE);
-  assign m_wr_slot = slot_reg;
-  assign m_wr_reg = dst_reg;
-  assign m_wr_beat = wr_beat_reg;
-  assign m_wr_final = (wr_beat_reg == last_reg);
-  assign m_wr_data  = (wr_beat_reg == 2'd2) ?
+  assign op_wr_valid = (state_reg == ST_WRITE);
+  assign op_wr_final = (wr_beat_reg == last_reg);
+  assign op_wr_data  = (wr_beat_reg == 2'd2) ?
       {{(BEAT_W - WORD_W) {1'b0}}, value_reg[2*BEAT_W+:WORD_W]} :
       value_reg[wr_beat_reg[0]*BEAT_W+:BEAT_W];
 
@@ -421,54 +435,298 @@ module isk_scal #(
 
   assign ndq_pop = nextd_ready && (ndq_count_reg != 0);
 
-  isk_scal_nextd u_nextd (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_valid      (ndq_count_reg != 0),
-      .s_ready      (nextd_ready),
-      .s_slot       (ndq_slot_reg[ndq_head_reg]),
-      .s_stream     (ndq_stream_reg[ndq_head_reg]),
-      .s_init_valid (init_valid),
-      .s_init_stream(init_stream),
-      .s_init_fixed (init_fixed),
-      .s_init_width (init_width),
-      .s_init_ptr   (init_ptr),
-      .s_init_left  (init_left),
-      .s_init_skip  (init_skip),
-      .m_rd_valid   (store_rd_valid),
-      .m_rd_addr    (store_rd_addr),
-      .m_rd_data    (store_rdata),
-      .m_done_valid (nextd_done_valid),
-      .m_done_ready (nextd_done_ready),
-      .m_done_slot  (nextd_done_slot),
-      .m_done_stream(nextd_done_stream),
-      .m_done_sign  (nextd_done_sign),
-      .m_done_zero  (nextd_done_zero),
-      .m_done_end   (nextd_done_end),
-      .m_done_idx   (nextd_done_idx)
+  wire                 nextd_init_valid;
+  wire [`ISK_SLOT_W:0] nextd_init_stream;
+  wire                 nextd_init_fixed;
+  wire [          2:0] nextd_init_width;
+  wire [          9:0] nextd_init_ptr;
+  wire [          9:0] nextd_init_left;
+  wire [          2:0] nextd_init_skip;
+  wire                 nextd_init_regular;
+
+  isk_scal_nextd #(
+      .FULL_BUILD(FULL_BUILD)
+  ) u_nextd (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_valid       (ndq_count_reg != 0),
+      .s_ready       (nextd_ready),
+      .s_slot        (ndq_slot_reg[ndq_head_reg]),
+      .s_stream      (ndq_stream_reg[ndq_head_reg]),
+      .s_init_valid  (nextd_init_valid),
+      .s_init_stream (nextd_init_stream),
+      .s_init_fixed  (nextd_init_fixed),
+      .s_init_width  (nextd_init_width),
+      .s_init_ptr    (nextd_init_ptr),
+      .s_init_left   (nextd_init_left),
+      .s_init_skip   (nextd_init_skip),
+      .s_init_regular(nextd_init_regular),
+      .m_rd_valid    (store_rd_valid),
+      .m_rd_addr     (store_rd_addr),
+      .m_rd_data     (store_rdata),
+      .m_done_valid  (nextd_done_valid),
+      .m_done_ready  (nextd_done_ready),
+      .m_done_slot   (nextd_done_slot),
+      .m_done_stream (nextd_done_stream),
+      .m_done_sign   (nextd_done_sign),
+      .m_done_zero   (nextd_done_zero),
+      .m_done_end    (nextd_done_end),
+      .m_done_idx    (nextd_done_idx)
   );
 
-  // Digit store: reads win, the recoder holds its word until the port is free
-  assign recode_wr_ready = !store_rd_valid;
+  wire        store_en;
+  wire        store_we;
+  wire [ 8:0] store_addr;
+  wire [63:0] store_wdata;
 
   isk_scal_store u_store (
       .clk  (clk),
-      .en   (store_rd_valid || recode_wr_valid),
-      .we   (!store_rd_valid),
-      .addr (store_rd_valid ? store_rd_addr : recode_wr_addr),
-      .wdata(recode_wr_data),
+      .en   (store_en),
+      .we   (store_we),
+      .addr (store_addr),
+      .wdata(store_wdata),
       .rdata(store_rdata)
   );
 
-  wire unused_math = ^{bytes_round[2:0], excess[`ISK_BITLEN_W:3], word_pair[2*WORD_W-1:WORD_W]};
-  wire unused_build = (FULL_BUILD != 0);
+  // Port sharing with the entropy engine
+  generate
+    if (FULL_BUILD != 0) begin : g_entropy
+      wire                      rng_valid;
+      wire                      rng_ready;
+      wire [    `ISK_RNG_W-1:0] rng_data;
+      wire                      ent_mod_valid;
+      wire [    `ISK_CTX_W-1:0] ent_mod_ctx;
+      wire                      ent_mod_msel;
+      wire                      ent_rd_valid;
+      wire                      ent_rd_ready;
+      wire [   `ISK_SLOT_W-1:0] ent_rd_slot;
+      wire [`ISK_REG_IDX_W-1:0] ent_rd_reg;
+      wire [               1:0] ent_rd_beat;
+      wire                      ent_rd_final;
+      wire                      ent_rsp_valid;
+      wire                      ent_wr_valid;
+      wire                      ent_wr_ready;
+      wire [   `ISK_SLOT_W-1:0] ent_wr_slot;
+      wire [`ISK_REG_IDX_W-1:0] ent_wr_reg;
+      wire [               1:0] ent_wr_beat;
+      wire [        BEAT_W-1:0] ent_wr_data;
+      wire                      ent_wr_final;
+      wire                      ent_st_valid;
+      wire                      ent_st_ready;
+      wire [               8:0] ent_st_addr;
+      wire [              63:0] ent_st_data;
+      wire                      ent_init_valid;
+      wire                      ent_init_ready;
+      wire [     `ISK_SLOT_W:0] ent_init_stream;
+      wire [               2:0] ent_init_width;
+      wire [               9:0] ent_init_ptr;
+      wire [               9:0] ent_init_left;
 
-  // Completion: digit replies first, then recodes, then operand results
+      isk_scal_rng u_rng (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .s_rng_data (s_rng_data),
+          .s_rng_valid(s_rng_valid),
+          .s_rng_ready(s_rng_ready),
+          .m_valid    (rng_valid),
+          .m_ready    (rng_ready),
+          .m_data     (rng_data)
+      );
+
+      // The operand engine samples the modulus in ST_WAIT, so it keeps the port from ST_READ on
+      wire op_mod_busy = (state_reg == ST_READ) || (state_reg == ST_WAIT);
+      wire ent_mod_grant = ent_mod_valid && !op_mod_busy;
+
+      isk_scal_ent u_ent (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .s_uop_valid   (ent_push),
+          .s_uop_ready   (ent_ready),
+          .s_uop_slot    (s_uop_slot),
+          .s_uop_ctx     (s_uop_ctx),
+          .s_uop_nw      (s_uop_nw),
+          .s_uop_dst     (s_uop_dst),
+          .s_uop_srca    (s_uop_srca),
+          .s_uop_msel    (s_uop_msel),
+          .s_uop_blind   (is_blind),
+          .s_uop_stream  (s_uop_imm[`ISK_SC_STREAM]),
+          .s_uop_width   (s_uop_imm[`ISK_SC_WIN]),
+          .ctx_bitlen_p  (ctx_bitlen_p),
+          .ctx_bitlen_n  (ctx_bitlen_n),
+          .s_rng_valid   (rng_valid),
+          .s_rng_ready   (rng_ready),
+          .s_rng_data    (rng_data),
+          .m_mod_valid   (ent_mod_valid),
+          .m_mod_ready   (ent_mod_grant),
+          .m_mod_ctx     (ent_mod_ctx),
+          .m_mod_msel    (ent_mod_msel),
+          .m_mod_m       (m_mod_m),
+          .m_rd_valid    (ent_rd_valid),
+          .m_rd_ready    (ent_rd_ready),
+          .m_rd_slot     (ent_rd_slot),
+          .m_rd_reg      (ent_rd_reg),
+          .m_rd_beat     (ent_rd_beat),
+          .m_rd_final    (ent_rd_final),
+          .m_rd_rsp_valid(ent_rsp_valid),
+          .m_rd_rsp_data (m_rd_rsp_data),
+          .m_wr_valid    (ent_wr_valid),
+          .m_wr_ready    (ent_wr_ready),
+          .m_wr_slot     (ent_wr_slot),
+          .m_wr_reg      (ent_wr_reg),
+          .m_wr_beat     (ent_wr_beat),
+          .m_wr_data     (ent_wr_data),
+          .m_wr_final    (ent_wr_final),
+          .m_st_valid    (ent_st_valid),
+          .m_st_ready    (ent_st_ready),
+          .m_st_addr     (ent_st_addr),
+          .m_st_data     (ent_st_data),
+          .m_init_valid  (ent_init_valid),
+          .m_init_ready  (ent_init_ready),
+          .m_init_stream (ent_init_stream),
+          .m_init_width  (ent_init_width),
+          .m_init_ptr    (ent_init_ptr),
+          .m_init_left   (ent_init_left),
+          .m_done_valid  (ent_done_valid),
+          .m_done_ready  (ent_done_ready),
+          .m_done_slot   (ent_done_slot),
+          .m_done_status (ent_done_status)
+      );
+
+      assign m_mod_ctx  = ent_mod_grant ? ent_mod_ctx : ctx_reg;
+      assign m_mod_msel = ent_mod_grant ? ent_mod_msel : msel_reg;
+
+      // Read port: a request left waiting keeps its owner, otherwise the engines alternate
+      reg rd_hold_reg;
+      reg rd_owner_reg;
+      reg rd_last_reg;
+      reg [2:0] rd_tag_reg;
+      wire rd_pick_ent = rd_hold_reg ? rd_owner_reg : (ent_rd_valid && (!op_rd_valid || !rd_last_reg));
+
+      assign m_rd_valid    = rd_pick_ent ? ent_rd_valid : op_rd_valid;
+      assign m_rd_slot     = rd_pick_ent ? ent_rd_slot : slot_reg;
+      assign m_rd_reg      = rd_pick_ent ? ent_rd_reg : srca_reg;
+      assign m_rd_beat     = rd_pick_ent ? ent_rd_beat : rd_beat_reg;
+      assign m_rd_final    = rd_pick_ent ? ent_rd_final : op_rd_final;
+      assign ent_rd_ready  = m_rd_ready && rd_pick_ent;
+      assign op_rd_ready   = m_rd_ready && !rd_pick_ent;
+
+      // Route each response by the owner of its grant
+      assign ent_rsp_valid = m_rd_rsp_valid && rd_tag_reg[`ISK_OPM_RD_LAT-1];
+      assign op_rsp_valid  = m_rd_rsp_valid && !rd_tag_reg[`ISK_OPM_RD_LAT-1];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          rd_hold_reg  <= 1'b0;
+          rd_owner_reg <= 1'b0;
+          rd_last_reg  <= 1'b0;
+          rd_tag_reg   <= 3'd0;
+        end else begin
+          rd_hold_reg  <= m_rd_valid && !m_rd_ready;
+          rd_owner_reg <= rd_pick_ent;
+          if (m_rd_valid && m_rd_ready) rd_last_reg <= rd_pick_ent;
+          rd_tag_reg <= {rd_tag_reg[1:0], m_rd_valid && m_rd_ready && rd_pick_ent};
+        end
+      end
+
+      // Write port, shared the same way
+      reg wr_hold_reg;
+      reg wr_owner_reg;
+      reg wr_last_reg;
+      wire wr_pick_ent = wr_hold_reg ? wr_owner_reg : (ent_wr_valid && (!op_wr_valid || !wr_last_reg));
+
+      assign m_wr_valid   = wr_pick_ent ? ent_wr_valid : op_wr_valid;
+      assign m_wr_slot    = wr_pick_ent ? ent_wr_slot : slot_reg;
+      assign m_wr_reg     = wr_pick_ent ? ent_wr_reg : dst_reg;
+      assign m_wr_beat    = wr_pick_ent ? ent_wr_beat : wr_beat_reg;
+      assign m_wr_data    = wr_pick_ent ? ent_wr_data : op_wr_data;
+      assign m_wr_final   = wr_pick_ent ? ent_wr_final : op_wr_final;
+      assign ent_wr_ready = m_wr_ready && wr_pick_ent;
+      assign op_wr_ready  = m_wr_ready && !wr_pick_ent;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          wr_hold_reg  <= 1'b0;
+          wr_owner_reg <= 1'b0;
+          wr_last_reg  <= 1'b0;
+        end else begin
+          wr_hold_reg  <= m_wr_valid && !m_wr_ready;
+          wr_owner_reg <= wr_pick_ent;
+          if (m_wr_valid && m_wr_ready) wr_last_reg <= wr_pick_ent;
+        end
+      end
+
+      // Digit store: reads win, then blinded streams, then the recoder
+      assign ent_st_ready = !store_rd_valid;
+      assign recode_wr_ready = !store_rd_valid && !ent_st_valid;
+      assign store_en = store_rd_valid || ent_st_valid || recode_wr_valid;
+      assign store_we = !store_rd_valid;
+      assign store_addr      = store_rd_valid ? store_rd_addr :
+          ent_st_valid ? ent_st_addr : recode_wr_addr;
+      assign store_wdata = ent_st_valid ? ent_st_data : recode_wr_data;
+
+      // The recoder's start state is a one-cycle pulse, so a blinded stream waits a cycle for it
+      assign ent_init_ready = !init_valid;
+      assign nextd_init_valid = init_valid || ent_init_valid;
+      assign nextd_init_stream = init_valid ? init_stream : ent_init_stream;
+      assign nextd_init_fixed = init_valid && init_fixed;
+      assign nextd_init_width = init_valid ? init_width : ent_init_width;
+      assign nextd_init_ptr = init_valid ? init_ptr : ent_init_ptr;
+      assign nextd_init_left = init_valid ? init_left : ent_init_left;
+      assign nextd_init_skip = init_valid ? init_skip : 3'd0;
+      assign nextd_init_regular = !init_valid;
+    end else begin : g_no_entropy
+      wire unused_entropy = ^{s_rng_data, s_rng_valid, ent_push, is_blind, ent_done_ready};
+
+      assign s_rng_ready        = 1'b0;
+      assign ent_ready          = 1'b1;
+      assign ent_done_valid     = 1'b0;
+      assign ent_done_slot      = {`ISK_SLOT_W{1'b0}};
+      assign ent_done_status    = `ISK_ST_OK;
+
+      assign m_mod_ctx          = ctx_reg;
+      assign m_mod_msel         = msel_reg;
+      assign m_rd_valid         = op_rd_valid;
+      assign m_rd_slot          = slot_reg;
+      assign m_rd_reg           = srca_reg;
+      assign m_rd_beat          = rd_beat_reg;
+      assign m_rd_final         = op_rd_final;
+      assign op_rd_ready        = m_rd_ready;
+      assign op_rsp_valid       = m_rd_rsp_valid;
+      assign m_wr_valid         = op_wr_valid;
+      assign m_wr_slot          = slot_reg;
+      assign m_wr_reg           = dst_reg;
+      assign m_wr_beat          = wr_beat_reg;
+      assign m_wr_data          = op_wr_data;
+      assign m_wr_final         = op_wr_final;
+      assign op_wr_ready        = m_wr_ready;
+
+      // Digit store: reads win, the recoder holds its word until the port is free
+      assign recode_wr_ready    = !store_rd_valid;
+      assign store_en           = store_rd_valid || recode_wr_valid;
+      assign store_we           = !store_rd_valid;
+      assign store_addr         = store_rd_valid ? store_rd_addr : recode_wr_addr;
+      assign store_wdata        = recode_wr_data;
+
+      assign nextd_init_valid   = init_valid;
+      assign nextd_init_stream  = init_stream;
+      assign nextd_init_fixed   = init_fixed;
+      assign nextd_init_width   = init_width;
+      assign nextd_init_ptr     = init_ptr;
+      assign nextd_init_left    = init_left;
+      assign nextd_init_skip    = init_skip;
+      assign nextd_init_regular = 1'b0;
+    end
+  endgenerate
+
+  wire unused_math = ^{bytes_round[2:0], excess[`ISK_BITLEN_W:3], word_pair[2*WORD_W-1:WORD_W]};
+
+  // Completion: digit replies first, then recodes, entropy operations and operand results
   wire op_done_valid = (state_reg == ST_REPLY);
 
   assign nextd_done_ready  = 1'b1;
   assign recode_done_ready = !nextd_done_valid;
-  assign op_done_ready     = !nextd_done_valid && !recode_done_valid;
+  assign ent_done_ready    = !nextd_done_valid && !recode_done_valid;
+  assign op_done_ready     = !nextd_done_valid && !recode_done_valid && !ent_done_valid;
 
   reg                     done_valid_reg;
   reg [  `ISK_SLOT_W-1:0] done_slot_reg;
@@ -483,7 +741,7 @@ module isk_scal #(
       done_valid_reg <= 1'b0;
       done_digit_reg <= 1'b0;
     end else begin
-      done_valid_reg <= nextd_done_valid || recode_done_valid || op_done_valid;
+      done_valid_reg <= nextd_done_valid || recode_done_valid || ent_done_valid || op_done_valid;
       done_digit_reg <= nextd_done_valid;
     end
   end
@@ -501,6 +759,9 @@ module isk_scal #(
     end else if (recode_done_valid) begin
       done_slot_reg   <= recode_done_slot;
       done_status_reg <= `ISK_ST_OK;
+    end else if (ent_done_valid) begin
+      done_slot_reg   <= ent_done_slot;
+      done_status_reg <= ent_done_status;
     end else begin
       done_slot_reg   <= slot_reg;
       done_status_reg <= status_reg;

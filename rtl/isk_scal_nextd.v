@@ -1,7 +1,9 @@
 // Digit stream reader
 `include "isk_defs.vh"
 
-module isk_scal_nextd (
+module isk_scal_nextd #(
+    parameter integer FULL_BUILD = 0
+) (
     input wire clk,
     input wire rst_n,
 
@@ -19,6 +21,7 @@ module isk_scal_nextd (
     input wire [          9:0] s_init_ptr,
     input wire [          9:0] s_init_left,
     input wire [          2:0] s_init_skip,
+    input wire                 s_init_regular,
 
     // digit store read, data one cycle after the address
     output wire        m_rd_valid,
@@ -74,6 +77,7 @@ module isk_scal_nextd (
   wire [            9:0] s_left = left_reg[id];
   wire [            2:0] s_zeros = zeros_reg[id];
   wire [            5:0] offset = s_ptr[5:0];
+  wire                   s_regular;
 
   // A token that runs past the word needs the next word too
   wire [            6:0] token_end = {1'b0, offset} + {4'd0, s_width};
@@ -122,6 +126,8 @@ module isk_scal_nextd (
   wire [127:0] pair_now = {(straddle ? m_rd_data : 64'd0), low_word} >> offset;
   wire [5:0] bits_now = pair_now[5:0];
   wire [3:0] idx_now = (s_width == 3'd6) ? bits_now[5:2] : {2'b00, bits_now[3:2]};
+  wire [3:0] regular_mask = (4'd1 << (s_width - 3'd1)) - 4'd1;
+  wire [3:0] regular_idx = bits_now[4:1] & regular_mask;
   wire [2:0] zeros_now = s_width - 3'd1 - skip_reg[id];
 
   integer s;
@@ -152,7 +158,7 @@ module isk_scal_nextd (
 
       // Step past the token
       if (state_reg == ST_DECODE) begin
-        if (s_fixed) begin
+        if (s_fixed || s_regular) begin
           ptr_reg[id] <= s_ptr + {7'd0, s_width};
         end else if (!bits_now[0]) begin
           ptr_reg[id] <= s_ptr + 10'd1;
@@ -183,6 +189,10 @@ module isk_scal_nextd (
         zero_reg <= ((bits_now & width_mask[5:0]) == 0);
         sign_reg <= 1'b0;
         idx_reg  <= bits_now[3:0] & width_mask[3:0];
+      end else if (s_regular) begin
+        zero_reg <= 1'b0;
+        sign_reg <= bits_now[0];
+        idx_reg  <= regular_idx;
       end else if (!bits_now[0] || (zeros_now != 0)) begin
         zero_reg <= 1'b1;
         sign_reg <= 1'b0;
@@ -196,6 +206,23 @@ module isk_scal_nextd (
   end
 
   wire unused_nextd = ^{width_mask[6], pair_now[127:6]};
+
+  // Regular signed streams exist in build F only
+  generate
+    if (FULL_BUILD != 0) begin : g_regular
+      reg regular_reg[0:STREAMS-1];
+
+      always @(posedge clk) begin
+        if (s_init_valid) regular_reg[s_init_stream] <= s_init_regular;
+      end
+
+      assign s_regular = regular_reg[id];
+    end else begin : g_no_regular
+      wire unused_regular = s_init_regular;
+
+      assign s_regular = 1'b0;
+    end
+  endgenerate
 
   assign m_done_valid  = (state_reg == ST_RESPOND);
   assign m_done_slot   = slot_reg;

@@ -6,6 +6,9 @@ module isk_scal_chk (
     input logic rst_n,
     input logic s_uop_valid,
     input logic s_uop_ready,
+    input logic [3:0] s_uop_slot,
+    input logic s_rng_valid,
+    input logic s_rng_ready,
     input logic m_rd_valid,
     input logic m_rd_ready,
     input logic [3:0] m_rd_slot,
@@ -18,6 +21,7 @@ module isk_scal_chk (
     input logic [1:0] m_wr_beat,
     input logic [255:0] m_wr_data,
     input logic m_done_valid,
+    input logic [3:0] m_done_slot,
     input logic m_done_idx_we,
     input logic [7:0] m_done_fmask
 );
@@ -53,6 +57,94 @@ module isk_scal_chk (
   assert property (isk_scal.u_recode.wbuf_valid_reg |-> isk_scal.u_recode.word_reg <= 4'd9 ||
       isk_scal.u_recode.word_reg == 4'hf);
 
+  // No entropy word is taken in reset
+  a_rng_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !s_rng_ready);
+
+  // One completion per accepted micro-op
+  logic [4:0] owed_reg[16];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < 16; s++) owed_reg[s] <= 5'd0;
+    end else begin
+      for (int s = 0; s < 16; s++) begin
+        owed_reg[s] <= owed_reg[s] + 5'((s_uop_valid && s_uop_ready && s_uop_slot == s) ? 1 : 0) -
+            5'((m_done_valid && m_done_slot == s) ? 1 : 0);
+      end
+    end
+  end
+
+  a_done_owed :
+  assert property (m_done_valid |-> owed_reg[m_done_slot] != 5'd0);
+
+  wire unused_chk = s_rng_valid;
+
+endmodule
+
+// Entropy queue: bounded, and words leave in the order they came
+module isk_scal_rng_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic [63:0] s_rng_data,
+    input logic s_rng_valid,
+    input logic s_rng_ready,
+    input logic m_valid,
+    input logic m_ready,
+    input logic [63:0] m_data
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  a_rng_bound :
+  assert property (isk_scal_rng.count_reg <= 3'd4);
+  a_rng_no_overflow :
+  assert property (isk_scal_rng.count_reg == 3'd4 |-> !s_rng_ready);
+  a_rng_valid :
+  assert property (m_valid == (isk_scal_rng.count_reg != 3'd0));
+
+  logic [63:0] shadow[$];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow.delete();
+    end else begin
+      if (m_valid && m_ready) begin
+        a_rng_order : assert (shadow.size() != 0 && shadow[0] == m_data);
+        void'(shadow.pop_front());
+      end
+      if (s_rng_valid && s_rng_ready) shadow.push_back(s_rng_data);
+    end
+  end
+
+endmodule
+
+// Entropy engine: its queue and its stream stay in bounds
+module isk_scal_ent_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic s_uop_valid,
+    input logic s_uop_ready
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  a_ent_queue_bound :
+  assert property (isk_scal_ent.queue_count_reg <= 5'd16);
+  a_ent_queue_push :
+  assert property (s_uop_valid |-> s_uop_ready);
+  a_ent_stream_bits :
+  assert property (isk_scal_ent.u_regular.bits_reg <= 10'd640);
+  a_ent_carry_word :
+  assert property (isk_scal_ent.state_reg == 4'd12 && isk_scal_ent.nw_reg == 4'd9 |->
+      isk_scal_ent.carry_reg == 2'd0);
+
 endmodule
 
 bind isk_scal isk_scal_chk u_scal_chk (.*);
+bind isk_scal_rng isk_scal_rng_chk u_rng_chk (.*);
+bind isk_scal_ent isk_scal_ent_chk u_ent_chk (.*);

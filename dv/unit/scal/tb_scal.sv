@@ -1,10 +1,18 @@
 // Scalar unit testbench
 `include "isk_defs.vh"
 
-module tb_scal;
+module tb_scal #(
+    parameter int FULL_BUILD = 1
+);
   import isk_ref_pkg::*;
 
   typedef bit [1023:0] big_t;
+  typedef bit [639:0] wide_t;
+
+  import "DPI-C" function void scal_ref_rnd(
+    input wide_t entropy, input int bits, input bit [575:0] m, output bit [575:0] r);
+  import "DPI-C" function void scal_ref_blind(
+    input bit [575:0] k, input bit [63:0] lambda, input bit [575:0] n, output wide_t kp);
 
   bit clk = 0;
   bit rst_n = 0;
@@ -35,6 +43,10 @@ module tb_scal;
   wire m_mod_msel;
   logic [575:0] m_mod_m;
 
+  logic [63:0] s_rng_data = 0;
+  logic s_rng_valid = 0;
+  wire s_rng_ready;
+
   wire m_rd_valid;
   logic m_rd_ready;
   wire [3:0] m_rd_slot;
@@ -60,7 +72,11 @@ module tb_scal;
   wire m_done_idx_stream;
   wire [3:0] m_done_idx;
 
-  isk_scal dut (.*);
+  isk_scal #(
+      .FULL_BUILD(FULL_BUILD)
+  ) dut (
+      .*
+  );
 
   // Operand memory and modulus table models
   bit [575:0] regs[16][32];
@@ -130,9 +146,16 @@ module tb_scal;
 
   task automatic issue(input int slot, input int ctx, input int nw, input int srca, input int dst,
                        input int imm);
+    issue_op(`ISK_UOP_SCAL, slot, ctx, nw, 1, srca, dst, imm);
+  endtask
+
+  task automatic issue_op(input int op, input int slot, input int ctx, input int nw, input bit msel,
+                          input int srca, input int dst, input int imm);
     port.get(1);
     @(negedge clk);
     s_uop_valid = 1;
+    s_uop_op = op;
+    s_uop_msel = msel;
     s_uop_slot = slot;
     s_uop_ctx = ctx;
     s_uop_nw = nw;
@@ -307,9 +330,237 @@ module tb_scal;
     return k[575:0];
   endfunction
 
+  // Entropy words: the driver sends ent_words in order with random pauses
+  semaphore ent_order = new(1);
+  bit [63:0] ent_words[$];
+  int ent_sent = 0;
+  int ent_used = 0;
+  int rng_pause_pct = 40;
+  bit rng_hold = 0;
+  bit rng_fire;
+
+  always @(posedge clk) rng_fire <= s_rng_valid && s_rng_ready;
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rng_fire) begin
+        ent_sent++;
+        s_rng_valid = 0;
+      end
+      if (!rst_n || !s_rng_valid) begin
+        s_rng_data = {$urandom, $urandom};
+        // Offer junk early in reset; the unit must take none of it
+        if (!rst_n) s_rng_valid = (cycle < 3) && $urandom_range(1);
+        else if (ent_sent < ent_words.size() && !rng_hold &&
+                 $urandom_range(99) >= rng_pause_pct) begin
+          s_rng_valid = 1;
+          s_rng_data  = ent_words[ent_sent];
+        end
+      end
+    end
+  end
+
+  // Word i past the last one consumed, drawn at random when first asked for
+  function automatic bit [63:0] ent_peek(int i);
+    while (ent_words.size() <= ent_used + i) ent_words.push_back({$urandom, $urandom});
+    return ent_words[ent_used+i];
+  endfunction
+
+  // Replace a word that the driver has not sent yet
+  function automatic void ent_plant(int i, bit [63:0] word);
+    void'(ent_peek(i));
+    if (ent_sent > ent_used + i) $fatal(1, "scal: entropy word %0d already sent", ent_used + i);
+    ent_words[ent_used+i] = word;
+  endfunction
+
+  // Expected RND result from the words it will draw, redrawing on zero
+  function automatic bit [575:0] rnd_expect(bit [575:0] m, int bits, output int draws);
+    bit [575:0] r;
+    wide_t entropy;
+    int words = nw_of(bits) + 1;
+    draws = 0;
+    do begin
+      entropy = 0;
+      for (int i = 0; i < words; i++) entropy[64*i+:64] = ent_peek(i);
+      scal_ref_rnd(entropy, bits + 64, m, r);
+      ent_used += words;
+      draws++;
+    end while (r == 0);
+    return r;
+  endfunction
+
+  // Set up context ctx with different moduli p and n
+  task automatic set_curve(int ctx, int bits_p, int bits_n);
+    bit [575:0] p, n;
+    isk_ref_rand_modulus(bits_p, p);
+    isk_ref_rand_modulus(bits_n, n);
+    mods[ctx][0] = p;
+    mods[ctx][1] = n;
+    ctx_bitlen_p[ctx*10+:10] = bits_p;
+    ctx_bitlen_n[ctx*10+:10] = bits_n;
+  endtask
+
+  // RND into register 12; a planted multiple of m forces a redraw
+  task automatic test_rnd(int slot, int ctx, bit msel, bit zero_first, output longint cycles);
+    bit [575:0] m, expect_r, got;
+    int bits, nw, draws;
+    done_t d;
+    longint start;
+    m = mods[ctx][msel];
+    bits = msel ? ctx_bitlen_n[ctx*10+:10] : ctx_bitlen_p[ctx*10+:10];
+    nw = nw_of(bits);
+    if (zero_first) begin
+      wide_t x;
+      x = wide_t'(m) * wide_t'({$urandom, $urandom});
+      for (int i = 0; i <= nw; i++) ent_plant(i, x[64*i+:64]);
+    end
+    regs[slot][12] = '1;
+    ent_order.get(1);
+    expect_r = rnd_expect(m, bits, draws);
+    start = cycle;
+    issue_op(`ISK_UOP_RND, slot, ctx, nw, msel, 0, 12, 0);
+    ent_order.put(1);
+    wait_done(slot, d);
+    cycles = d.cycle - start;
+    got = regs[slot][12];
+    for (int i = 256 * ((nw + 3) / 4); i < 576; i++) got[i] = 1'b0;
+    check(d.status == `ISK_ST_OK && !d.idx_we && d.fmask == 0, $sformatf(
+          "RND %s %0d bits status %0d", msel ? "n" : "p", bits, d.status));
+    check(got == expect_r, $sformatf("RND %s %0d bits value %h expected %h", msel ? "n" : "p", bits, got, expect_r));
+    check(!zero_first || draws == 2, $sformatf("RND %0d bits planted zero draws %0d", bits, draws));
+  endtask
+
+  // Read a regular stream back and check the digit rules and the value
+  task automatic read_regular(int slot, int stream, int w, int bits, wide_t kp);
+    big_t sum;
+    int digits, count;
+    bit ok;
+    done_t d;
+    sum = 0;
+    digits = 0;
+    ok = 1;
+    count = (bits + 65 + w - 1) / w + 1;
+    forever begin
+      int mag;
+      issue(slot, slot, nw_of(bits), 0, 0, `ISK_SC_NEXTD | (stream << 4));
+      wait_done(slot, d);
+      if (d.fmask != 8'h70 || !d.idx_we || d.idx_stream != stream || d.status != `ISK_ST_OK) begin
+        ok = 0;
+        $display("  bad NEXTD reply fields mask %h we %0d stream %0d", d.fmask, d.idx_we,
+                 d.idx_stream);
+      end
+      if (d.fval[`ISK_FLAG_DEND]) break;
+      mag = 2 * d.idx + 1;
+      if (d.fval[`ISK_FLAG_DZERO]) ok = 0;
+      if (mag > (1 << w) - 1) ok = 0;
+      if (digits == 0 && d.fval[`ISK_FLAG_DSIGN]) ok = 0;
+      sum = d.fval[`ISK_FLAG_DSIGN] ? (sum << w) - big_t'(mag) : (sum << w) + big_t'(mag);
+      digits++;
+      if (digits > 700) break;
+    end
+    check(ok, $sformatf("BLIND w %0d bits %0d digit rules", w, bits));
+    check(digits == count, $sformatf("BLIND w %0d bits %0d count %0d expected %0d", w, bits, digits,
+                                     count));
+    check(sum == big_t'(kp), $sformatf("BLIND w %0d bits %0d value", w, bits));
+    issue(slot, slot, nw_of(bits), 0, 0, `ISK_SC_NEXTD | (stream << 4));
+    wait_done(slot, d);
+    check(d.fval[`ISK_FLAG_DEND], $sformatf("BLIND w %0d bits %0d end repeats", w, bits));
+  endtask
+
+  // BLIND of a random scalar in register 13; parity 0 forces k + lambda n even, 1 odd
+  task automatic test_blind(int slot, int ctx, int w, int stream, int parity, bit read,
+                            output longint cycles);
+    bit [575:0] n, k;
+    bit [63:0] lambda;
+    wide_t kp;
+    int bits;
+    done_t d;
+    longint start;
+    n = mods[ctx][1];
+    bits = ctx_bitlen_n[ctx*10+:10];
+    isk_ref_rand_below(n, k);
+    ent_order.get(1);
+    lambda = ent_peek(0);
+    if (parity >= 0 && ((k[0] ^ (lambda[0] & n[0])) != parity[0])) begin
+      k[0] = !k[0];
+      if (k >= n) k = k - 2;
+    end
+    scal_ref_blind(k, lambda, n, kp);
+    ent_used++;
+    regs[slot][13] = k;
+    start = cycle;
+    issue_op(`ISK_UOP_SCAL, slot, ctx, nw_of(bits), 1, 13, 0,
+             `ISK_SC_BLIND | (stream << 4) | (w << 5));
+    ent_order.put(1);
+    wait_done(slot, d);
+    cycles = d.cycle - start;
+    check(d.status == `ISK_ST_OK && !d.idx_we && d.fmask == 0, $sformatf(
+          "BLIND w %0d bits %0d status %0d", w, bits, d.status));
+    if (read) read_regular(slot, stream, w, bits, kp);
+  endtask
+
+  // Run a set of operations on one curve with steady entropy and ready ports; all must take
+  // the same number of cycles
+  task automatic test_timing(int bits);
+    longint cycles, first;
+    bit same;
+    int saved_ready = ready_pct;
+    int saved_pause = rng_pause_pct;
+    ready_pct = 100;
+    rng_pause_pct = 0;
+    set_curve(14, bits, bits);
+    for (int op = 0; op < 4; op++) begin
+      same = 1;
+      for (int t = 0; t < 6; t++) begin
+        void'(ent_peek(nw_of(bits)));
+        repeat (12) @(posedge clk);
+        case (op)
+          0: test_rnd(14, 14, 0, 0, cycles);
+          1: test_rnd(14, 14, 1, 0, cycles);
+          2: test_blind(14, 14, 3, 0, t & 1, 0, cycles);
+          default: test_blind(14, 14, 5, 1, t & 1, 0, cycles);
+        endcase
+        if (t == 0) first = cycles;
+        else if (cycles != first) same = 0;
+      end
+      $display("scal: %0d bits %s: %0d cycles from issue to done%s", bits,
+               op == 0 ? "RND p" : op == 1 ? "RND n" : op == 2 ? "BLIND w 3" : "BLIND w 5", first,
+               same ? " for every value" : ", varies");
+      check(same, $sformatf("%0d bits operation %0d cycle count varies with the data", bits, op));
+    end
+    ready_pct = saved_ready;
+    rng_pause_pct = saved_pause;
+  endtask
+
+  // An RND starved of entropy must not hold up another job's recoding or NEXTD
+  task automatic test_stall();
+    bit [575:0] m, k, expect_r;
+    int draws, worst;
+    done_t d;
+    set_curve(9, 256, 256);
+    set_modulus(10, mods[9][1], 256);
+    repeat (40) @(posedge clk);
+    rng_hold = 1;
+    expect_r = rnd_expect(mods[9][0], 256, draws);
+    regs[9][12] = 0;
+    issue_op(`ISK_UOP_RND, 9, 9, 4, 0, 0, 12, 0);
+    isk_ref_rand_below(mods[10][1], k);
+    test_recode(10, 0, 0, 4, 256, k);
+    check(dones[9].size() == 0, "RND waiting for entropy completed early");
+    test_range(11, 192);
+    check(dones[9].size() == 0, "RND waiting for entropy completed early");
+    rng_hold = 0;
+    wait_done(9, d);
+    check(d.status == `ISK_ST_OK && regs[9][12] == expect_r, "RND after an entropy stall");
+  endtask
+
   int widths[] = '{160, 161, 192, 224, 255, 256, 320, 384, 448, 512, 521};
   int digest_bits[] = '{160, 161, 256, 384, 521};
   int digest_lens[] = '{20, 32, 48, 64, 66, 80};
+  int rnd_bits[] = '{160, 193, 255, 256, 320, 384, 448, 512, 521};
+  int blind_bits[] = '{160, 161, 192, 256, 257, 384, 448, 512, 521, 522};
+  int timing_bits[] = '{160, 256, 521};
 
   initial begin
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
@@ -383,6 +634,72 @@ module tb_scal;
           test_recode(8, 0, 1, 1, 521, k);
         end
       join
+    end
+
+    if (FULL_BUILD != 0) begin
+      longint cycles;
+
+      $display("scal: RND mod p and mod n");
+      foreach (rnd_bits[i]) begin
+        set_curve(12, rnd_bits[i], rnd_bits[i] - (i % 3));
+        for (int t = 0; t < 3; t++) begin
+          test_rnd(12, 12, 0, 0, cycles);
+          test_rnd(12, 12, 1, 0, cycles);
+        end
+      end
+
+      $display("scal: RND zero redraw");
+      foreach (rnd_bits[i]) begin
+        set_curve(12, rnd_bits[i], rnd_bits[i]);
+        test_rnd(12, 12, i & 1, 1, cycles);
+      end
+
+      $display("scal: BLIND and NEXTD, both parities, w 3 and 5");
+      foreach (blind_bits[i]) begin
+        set_curve(13, blind_bits[i] > 521 ? 521 : blind_bits[i], blind_bits[i]);
+        for (int t = 0; t < 4; t++) test_blind(13, 13, (t & 2) ? 5 : 3, t & 1, t & 1, 1, cycles);
+      end
+
+      $display("scal: BLIND on several jobs beside WNAF and RND");
+      for (int i = 0; i < 3; i++) set_curve(i, 256 + 133 * i, 256 + 133 * i);
+      fork
+        test_blind(0, 0, 5, 0, -1, 1, cycles);
+        test_recode(1, 1, 0, 4, 389, dense(389, 4));
+        begin
+          longint rnd_cycles;
+          test_rnd(2, 2, 1, 0, rnd_cycles);
+        end
+      join
+
+      $display("scal: bad window width");
+      begin
+        done_t d;
+        set_curve(13, 256, 256);
+        regs[13][13] = 5;
+        issue_op(`ISK_UOP_SCAL, 13, 13, 4, 1, 13, 0, `ISK_SC_BLIND | (6 << 5));
+        wait_done(13, d);
+        check(d.status == `ISK_ST_BAD_OPCODE, "BLIND w 6 status");
+        issue_op(`ISK_UOP_SCAL, 13, 13, 4, 1, 13, 0, `ISK_SC_BLIND);
+        wait_done(13, d);
+        check(d.status == `ISK_ST_BAD_OPCODE, "BLIND w 0 status");
+      end
+
+      $display("scal: entropy stall beside another job's recoding and NEXTD");
+      test_stall();
+
+      $display("scal: cycle counts");
+      foreach (timing_bits[i]) test_timing(timing_bits[i]);
+      check(ent_sent >= ent_used && ent_sent <= ent_used + 4, $sformatf(
+            "entropy words sent %0d used %0d", ent_sent, ent_used));
+    end else begin
+      done_t d;
+      $display("scal: build V has no entropy path");
+      set_modulus(13, 1, 256);
+      repeat (10) @(posedge clk);
+      check(!s_rng_ready, "s_rng_ready low in build V");
+      issue(13, 13, 4, 13, 0, `ISK_SC_BLIND | (3 << 5));
+      wait_done(13, d);
+      check(d.status == `ISK_ST_BAD_OPCODE, "BLIND in build V status");
     end
 
     repeat (20) @(posedge clk);

@@ -2,15 +2,24 @@
 RAM_SP ?= rtl/isk_ram_sp.v
 SCAL_DIR := $(BUILD)/scal
 SCAL_SRC := rtl/isk_scal.v rtl/isk_scal_recode.v rtl/isk_scal_nextd.v rtl/isk_scal_store.v \
-	$(RAM_SP) dv/chk/isk_scal_chk.sv dv/unit/scal/tb_scal.sv
+	rtl/isk_scal_rng.v rtl/isk_scal_mul.v rtl/isk_scal_regular.v rtl/isk_scal_ent.v \
+	$(RAM_SP) dv/chk/isk_scal_chk.sv dv/unit/scal/tb_scal.sv dv/unit/scal/scal_ref.c
 
 .PHONY: test-scal
 TESTS += test-scal
 
+# Build F's unit first, then build V's, which must keep every V result and show no entropy path
 test-scal:
-	@mkdir -p $(SCAL_DIR)
-	@echo "test-scal: building"
-	$(VERILATOR) $(VL_SIM_FLAGS) -j 2 --top-module tb_scal -Mdir $(SCAL_DIR) -o tb_scal \
-		$(REF_SRC) $(SCAL_SRC) > $(SCAL_DIR).build.log 2>&1 || (tail -40 $(SCAL_DIR).build.log; false)
-	@echo "test-scal: running"
-	$(SCAL_DIR)/tb_scal
+	@mkdir -p $(SCAL_DIR)/f $(SCAL_DIR)/v
+	@echo "test-scal: building build F"
+	$(VERILATOR) $(VL_SIM_FLAGS) -j 2 --top-module tb_scal -GFULL_BUILD=1 -Mdir $(SCAL_DIR)/f \
+		-o tb_scal $(REF_SRC) $(SCAL_SRC) > $(SCAL_DIR)/f.build.log 2>&1 \
+		|| (tail -40 $(SCAL_DIR)/f.build.log; false)
+	@echo "test-scal: running build F"
+	$(SCAL_DIR)/f/tb_scal
+	@echo "test-scal: building build V"
+	$(VERILATOR) $(VL_SIM_FLAGS) -j 2 --top-module tb_scal -GFULL_BUILD=0 -Mdir $(SCAL_DIR)/v \
+		-o tb_scal $(REF_SRC) $(SCAL_SRC) > $(SCAL_DIR)/v.build.log 2>&1 \
+		|| (tail -40 $(SCAL_DIR)/v.build.log; false)
+	@echo "test-scal: running build V"
+	$(SCAL_DIR)/v/tb_scal
