@@ -9,8 +9,9 @@ SLANG ?= slang
 VL_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/model \
 	-CFLAGS -O1 -LDFLAGS -lcrypto --x-assign unique --x-initial unique
 REF_SRC := dv/model/isk_ref_pkg.sv dv/model/isk_ref.c
-BUILDS := v
+BUILDS := v f
 TOP_v := isk_top_v
+TOP_f := isk_top_f
 
 # unit and top-level test targets add themselves to TESTS, proofs to FORMAL
 TESTS :=

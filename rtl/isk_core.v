@@ -57,6 +57,15 @@ module isk_core #(
     input  wire                       m_axi_rvalid,
     output wire                       m_axi_rready,
 
+    // key messages and entropy (build F)
+    input  wire [`ISK_KEY_W-1:0] s_key_data,
+    input  wire                  s_key_last,
+    input  wire                  s_key_valid,
+    output wire                  s_key_ready,
+    input  wire [`ISK_RNG_W-1:0] s_rng_data,
+    input  wire                  s_rng_valid,
+    output wire                  s_rng_ready,
+
     // ring interrupts
     output wire [`ISK_RINGS-1:0] irq
 );
@@ -273,6 +282,16 @@ module isk_core #(
   wire [`ISK_SLOT_W-1:0] key_done_slot;
   wire [`ISK_STATUS_W-1:0] key_done_status;
 
+  // key store controls and status
+  wire zeroize;
+  wire key_err_clear;
+  wire [`ISK_KEY_SLOTS-1:0] key_valid;
+  wire key_busy;
+  wire key_msg_err;
+  wire [2:0] key_err_reason;
+  wire [7:0] key_err_count;
+  wire [7:0] key_err_slot;
+
   wire dig_valid;
   wire [`ISK_SLOT_W-1:0] dig_slot;
   wire [`ISK_DESC_LEN_W-1:0] dig_len;
@@ -325,22 +344,76 @@ module isk_core #(
   assign done_idx_stream = {1'b0, scal_done_idx_stream, {(`ISK_DONE_PORTS - 2) {1'b0}}};
   assign done_idx = {{`ISK_IDX_W{1'b0}}, scal_done_idx, {(`ISK_DONE_PORTS - 2) * `ISK_IDX_W{1'b0}}};
 
-  // key store ports are unused in this build
-  assign opm_valid[`ISK_OPM_P_KEY_W] = 1'b0;
-  assign opm_slot[`ISK_OPM_P_KEY_W*`ISK_SLOT_W+:`ISK_SLOT_W] = {`ISK_SLOT_W{1'b0}};
-  assign opm_reg[`ISK_OPM_P_KEY_W*`ISK_REG_IDX_W+:`ISK_REG_IDX_W] = {`ISK_REG_IDX_W{1'b0}};
-  assign opm_beat[`ISK_OPM_P_KEY_W*`ISK_BEAT_IDX_W+:`ISK_BEAT_IDX_W] = {`ISK_BEAT_IDX_W{1'b0}};
-  assign opm_wdata[`ISK_OPM_P_KEY_W*`ISK_BEAT_W+:`ISK_BEAT_W] = {`ISK_BEAT_W{1'b0}};
-  assign opm_final[`ISK_OPM_P_KEY_W] = 1'b0;
-  assign opm_valid[`ISK_OPM_P_KEY_R] = 1'b0;
-  assign opm_slot[`ISK_OPM_P_KEY_R*`ISK_SLOT_W+:`ISK_SLOT_W] = {`ISK_SLOT_W{1'b0}};
-  assign opm_reg[`ISK_OPM_P_KEY_R*`ISK_REG_IDX_W+:`ISK_REG_IDX_W] = {`ISK_REG_IDX_W{1'b0}};
-  assign opm_beat[`ISK_OPM_P_KEY_R*`ISK_BEAT_IDX_W+:`ISK_BEAT_IDX_W] = {`ISK_BEAT_IDX_W{1'b0}};
-  assign opm_final[`ISK_OPM_P_KEY_R] = 1'b0;
-  assign aux_ready[`ISK_AUX_KEY] = 1'b0;
-  assign key_done_valid = 1'b0;
-  assign key_done_slot = {`ISK_SLOT_W{1'b0}};
-  assign key_done_status = {`ISK_STATUS_W{1'b0}};
+  // Instantiate the key store in build F only
+  generate
+    if (FULL_BUILD != 0) begin : g_key
+      isk_key u_key (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .s_key_data    (s_key_data),
+          .s_key_last    (s_key_last),
+          .s_key_valid   (s_key_valid),
+          .s_key_ready   (s_key_ready),
+          .zeroize       (zeroize),
+          .key_err_clear (key_err_clear),
+          .key_valid     (key_valid),
+          .key_busy      (key_busy),
+          .key_msg_err   (key_msg_err),
+          .key_err_reason(key_err_reason),
+          .key_err_count (key_err_count),
+          .key_err_slot  (key_err_slot),
+          .s_uop_valid   (aux_valid[`ISK_AUX_KEY]),
+          .s_uop_ready   (aux_ready[`ISK_AUX_KEY]),
+          .s_uop_slot    (aux_slot),
+          .s_uop_nw      (aux_nw),
+          .s_uop_op      (aux_op),
+          .s_uop_dst     (aux_dst),
+          .s_uop_srca    (aux_srca),
+          .s_uop_imm     (aux_imm),
+          .m_rd_valid    (opm_valid[`ISK_OPM_P_KEY_R]),
+          .m_rd_ready    (opm_ready[`ISK_OPM_P_KEY_R]),
+          .m_rd_slot     (opm_slot[`ISK_OPM_P_KEY_R*`ISK_SLOT_W+:`ISK_SLOT_W]),
+          .m_rd_reg      (opm_reg[`ISK_OPM_P_KEY_R*`ISK_REG_IDX_W+:`ISK_REG_IDX_W]),
+          .m_rd_beat     (opm_beat[`ISK_OPM_P_KEY_R*`ISK_BEAT_IDX_W+:`ISK_BEAT_IDX_W]),
+          .m_rd_final    (opm_final[`ISK_OPM_P_KEY_R]),
+          .m_rd_rsp_valid(opm_rsp_valid[`ISK_OPM_P_KEY_R]),
+          .m_rd_rsp_data (opm_rsp_data[`ISK_OPM_P_KEY_R*`ISK_BEAT_W+:`ISK_BEAT_W]),
+          .m_wr_valid    (opm_valid[`ISK_OPM_P_KEY_W]),
+          .m_wr_ready    (opm_ready[`ISK_OPM_P_KEY_W]),
+          .m_wr_slot     (opm_slot[`ISK_OPM_P_KEY_W*`ISK_SLOT_W+:`ISK_SLOT_W]),
+          .m_wr_reg      (opm_reg[`ISK_OPM_P_KEY_W*`ISK_REG_IDX_W+:`ISK_REG_IDX_W]),
+          .m_wr_beat     (opm_beat[`ISK_OPM_P_KEY_W*`ISK_BEAT_IDX_W+:`ISK_BEAT_IDX_W]),
+          .m_wr_data     (opm_wdata[`ISK_OPM_P_KEY_W*`ISK_BEAT_W+:`ISK_BEAT_W]),
+          .m_wr_final    (opm_final[`ISK_OPM_P_KEY_W]),
+          .m_done_valid  (key_done_valid),
+          .m_done_slot   (key_done_slot),
+          .m_done_status (key_done_status)
+      );
+    end else begin : g_no_key
+      assign opm_valid[`ISK_OPM_P_KEY_W] = 1'b0;
+      assign opm_slot[`ISK_OPM_P_KEY_W*`ISK_SLOT_W+:`ISK_SLOT_W] = {`ISK_SLOT_W{1'b0}};
+      assign opm_reg[`ISK_OPM_P_KEY_W*`ISK_REG_IDX_W+:`ISK_REG_IDX_W] = {`ISK_REG_IDX_W{1'b0}};
+      assign opm_beat[`ISK_OPM_P_KEY_W*`ISK_BEAT_IDX_W+:`ISK_BEAT_IDX_W] = {`ISK_BEAT_IDX_W{1'b0}};
+      assign opm_wdata[`ISK_OPM_P_KEY_W*`ISK_BEAT_W+:`ISK_BEAT_W] = {`ISK_BEAT_W{1'b0}};
+      assign opm_final[`ISK_OPM_P_KEY_W] = 1'b0;
+      assign opm_valid[`ISK_OPM_P_KEY_R] = 1'b0;
+      assign opm_slot[`ISK_OPM_P_KEY_R*`ISK_SLOT_W+:`ISK_SLOT_W] = {`ISK_SLOT_W{1'b0}};
+      assign opm_reg[`ISK_OPM_P_KEY_R*`ISK_REG_IDX_W+:`ISK_REG_IDX_W] = {`ISK_REG_IDX_W{1'b0}};
+      assign opm_beat[`ISK_OPM_P_KEY_R*`ISK_BEAT_IDX_W+:`ISK_BEAT_IDX_W] = {`ISK_BEAT_IDX_W{1'b0}};
+      assign opm_final[`ISK_OPM_P_KEY_R] = 1'b0;
+      assign aux_ready[`ISK_AUX_KEY] = 1'b0;
+      assign key_done_valid = 1'b0;
+      assign key_done_slot = {`ISK_SLOT_W{1'b0}};
+      assign key_done_status = {`ISK_STATUS_W{1'b0}};
+      assign s_key_ready = 1'b0;
+      assign key_valid = {`ISK_KEY_SLOTS{1'b0}};
+      assign key_busy = 1'b0;
+      assign key_msg_err = 1'b0;
+      assign key_err_reason = 3'd0;
+      assign key_err_count = 8'd0;
+      assign key_err_slot = 8'd0;
+    end
+  endgenerate
 
   // read ports carry no write data
   genvar gi;
@@ -786,6 +859,9 @@ module isk_core #(
       .s_uop_imm        (aux_imm),
       .ctx_bitlen_p     (ctx_bitlen_p),
       .ctx_bitlen_n     (ctx_bitlen_n),
+      .s_rng_data       (s_rng_data),
+      .s_rng_valid      (s_rng_valid),
+      .s_rng_ready      (s_rng_ready),
       .s_dig_valid      (dig_valid),
       .s_dig_slot       (dig_slot),
       .s_dig_len        (dig_len),

@@ -43,6 +43,37 @@ module isk_ram_sp #(
           .wd_in  (wdata),
           .rd_out (rdata)
       );
+    end else if (DEPTH == 128 && WIDTH == 256) begin : g_128x256
+      // Split the rows over two 64-row macros by the top address bit
+      wire [WIDTH-1:0] rdata_lo;
+      wire [WIDTH-1:0] rdata_hi;
+      reg              high_reg;
+
+      fakeram7_64x256 u_macro_lo (
+          .clk    (clk),
+          .ce_in  (en && !addr[ADDR_W-1]),
+          .we_in  (we),
+          .addr_in(addr[ADDR_W-2:0]),
+          .wd_in  (wdata),
+          .rd_out (rdata_lo)
+      );
+
+      fakeram7_64x256 u_macro_hi (
+          .clk    (clk),
+          .ce_in  (en && addr[ADDR_W-1]),
+          .we_in  (we),
+          .addr_in(addr[ADDR_W-2:0]),
+          .wd_in  (wdata),
+          .rd_out (rdata_hi)
+      );
+
+      always @(posedge clk) begin
+        if (en && !we) begin
+          high_reg <= addr[ADDR_W-1];
+        end
+      end
+
+      assign rdata = high_reg ? rdata_hi : rdata_lo;
     end else if (DEPTH == 2048 && WIDTH == 39) begin : g_2048x39
       fakeram7_2048x39 u_macro (
           .clk    (clk),

@@ -59,6 +59,10 @@ module isk_top_v (
     output wire [`ISK_RINGS-1:0] irq
 );
 
+  // Build V has no key or entropy port
+  wire unused_key_ready;
+  wire unused_rng_ready;
+
   isk_core #(
       .FULL_BUILD(0)
   ) u_core (
@@ -110,6 +114,13 @@ module isk_top_v (
       .m_axi_rlast   (m_axi_rlast),
       .m_axi_rvalid  (m_axi_rvalid),
       .m_axi_rready  (m_axi_rready),
+      .s_key_data    ({`ISK_KEY_W{1'b0}}),
+      .s_key_last    (1'b0),
+      .s_key_valid   (1'b0),
+      .s_key_ready   (unused_key_ready),
+      .s_rng_data    ({`ISK_RNG_W{1'b0}}),
+      .s_rng_valid   (1'b0),
+      .s_rng_ready   (unused_rng_ready),
       .irq           (irq)
   );
 

@@ -23,3 +23,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/isk_core.v" -match "*'aux_valid'*"
 
 // Only the lane port of the modulus table carries m'
 lint_off -rule UNUSEDSIGNAL -file "*/isk_core.v" -match "*'mod_mprime'*"
+
+// Build V ties off the key message port and the key store controls, so nothing reads them
+lint_off -rule UNUSEDSIGNAL -file "*/isk_core.v" -match "*'s_key_data'*"
+lint_off -rule UNUSEDSIGNAL -file "*/isk_core.v" -match "*'s_key_last'*"
+lint_off -rule UNUSEDSIGNAL -file "*/isk_core.v" -match "*'s_key_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*/isk_core.v" -match "*'zeroize'*"
+lint_off -rule UNUSEDSIGNAL -file "*/isk_core.v" -match "*'key_err_clear'*"

@@ -1,0 +1,34 @@
++incdir+rtl
+rtl/isk_ram_sp.v
+rtl/isk_rr_arb.v
+rtl/isk_opm_arb.v
+rtl/isk_opm.v
+rtl/isk_alu_csadd.v
+rtl/isk_alu.v
+rtl/isk_mmul_tree.v
+rtl/isk_mmul_array.v
+rtl/isk_mmul_mi.v
+rtl/isk_mmul_out.v
+rtl/isk_mmul_lane.v
+rtl/isk_mmul.v
+rtl/isk_ctx_store.v
+rtl/isk_ctx_move.v
+rtl/isk_ctx.v
+rtl/isk_pre.v
+rtl/isk_key_rx.v
+rtl/isk_key.v
+rtl/isk_scal_store.v
+rtl/isk_scal_recode.v
+rtl/isk_scal_nextd.v
+rtl/isk_scal.v
+rtl/isk_dma_rd.v
+rtl/isk_dma_wr.v
+rtl/isk_dma.v
+rtl/isk_ring.v
+rtl/isk_regs.v
+rtl/isk_ucode_rom.v
+rtl/isk_ucode_entry.v
+rtl/isk_seq_job.v
+rtl/isk_seq.v
+rtl/isk_core.v
+rtl/isk_top_f.v
