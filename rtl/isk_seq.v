@@ -103,9 +103,9 @@ module isk_seq #(
   localparam integer FETCH_JOBS = SLOTS / FETCH_PORTS;
   localparam integer UNITS = `ISK_AUX_UNITS;
 
-  // The ring and key slot of a job are not needed here.
+  // The ring of a job is not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_start = ^{s_start_ring, s_start_key};
+  wire unused_start = ^s_start_ring;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Look up the entry point
@@ -213,6 +213,8 @@ module isk_seq #(
   wire [SLOTS-1:0] job_flag_pending;
   wire [SLOTS*6-1:0] job_inflight;
   wire [SLOTS-1:0] job_branch_resolve;
+  wire [SLOTS-1:0] job_secret;
+  wire [SLOTS-1:0] job_scrub_request;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar j;
@@ -292,6 +294,7 @@ module isk_seq #(
           .start_entry    (entry_addr),
           .start_is_load  (start_is_load),
           .start_ctx      (s_start_ctx),
+          .start_key      (s_start_key),
           .start_flags    (s_start_flags),
           .kill           (kill_valid && kill_mask[j]),
           .ctx_nw_p       (ctx_nw_p),
@@ -343,7 +346,9 @@ module isk_seq #(
           .pending_read_hi(job_pending_read_hi[j*`ISK_NREGS+:`ISK_NREGS]),
           .flag_pending   (job_flag_pending[j]),
           .inflight       (job_inflight[j*6+:6]),
-          .branch_resolve (job_branch_resolve[j])
+          .branch_resolve (job_branch_resolve[j]),
+          .job_secret     (job_secret[j]),
+          .scrub_request  (job_scrub_request[j])
       );
 
       assign mul_arb_req[j] = request_mul;

@@ -8,13 +8,14 @@ module isk_seq_job #(
     input wire rst_n,
 
     // job start
-    input wire                     start_valid,
-    input wire                     start_accept,
-    input wire [`ISK_STATUS_W-1:0] start_status,
-    input wire [ `ISK_UADDR_W-1:0] start_entry,
-    input wire                     start_is_load,
-    input wire [   `ISK_CTX_W-1:0] start_ctx,
-    input wire [              7:0] start_flags,
+    input wire                       start_valid,
+    input wire                       start_accept,
+    input wire [  `ISK_STATUS_W-1:0] start_status,
+    input wire [   `ISK_UADDR_W-1:0] start_entry,
+    input wire                       start_is_load,
+    input wire [     `ISK_CTX_W-1:0] start_ctx,
+    input wire [`ISK_KEY_SLOT_W-1:0] start_key,
+    input wire [                7:0] start_flags,
 
     // ring abort
     input wire kill,
@@ -81,7 +82,9 @@ module isk_seq_job #(
     output wire [`ISK_NREGS-1:0] pending_read_hi,
     output wire                  flag_pending,
     output wire [           5:0] inflight,
-    output wire                  branch_resolve
+    output wire                  branch_resolve,
+    output wire                  job_secret,
+    output wire                  scrub_request
 );
 
   localparam integer WIN = 4;
@@ -104,7 +107,10 @@ module isk_seq_job #(
   localparam integer D_PRE = 15;
   localparam integer D_CLD = 16;
   localparam integer D_CST = 17;
-  localparam integer D_W = 18;
+  localparam integer D_SECRET = 18;
+  localparam integer D_FRD = 19;
+  localparam integer D_IDXRD = 20;
+  localparam integer D_W = 21;
 
   localparam [`ISK_AUX_UNITS-1:0] UNIT_DMA = 1 << `ISK_AUX_DMA;
   localparam [`ISK_AUX_UNITS-1:0] UNIT_CTX = 1 << `ISK_AUX_CTX;
@@ -115,6 +121,7 @@ module isk_seq_job #(
   function [D_W-1:0] decode;
     input [`ISK_UOP_OP_W-1:0] op;
     input [3:0] sub;
+    input [1:0] sel_src;
     reg [D_W-1:0] d;
     begin
       d = {D_W{1'b0}};
@@ -125,11 +132,19 @@ module isk_seq_job #(
           d[D_RDA] = 1'b1;
           d[D_RDB] = 1'b1;
         end
-        `ISK_UOP_MADD, `ISK_UOP_MSUB, `ISK_UOP_SEL: begin
+        `ISK_UOP_MADD, `ISK_UOP_MSUB: begin
           d[D_ALU] = 1'b1;
           d[D_WR]  = 1'b1;
           d[D_RDA] = 1'b1;
           d[D_RDB] = 1'b1;
+        end
+        `ISK_UOP_SEL: begin
+          d[D_ALU]   = 1'b1;
+          d[D_WR]    = 1'b1;
+          d[D_RDA]   = 1'b1;
+          d[D_RDB]   = 1'b1;
+          d[D_IDXRD] = (FULL_BUILD != 0) && (sel_src == `ISK_SELSRC_INDEX);
+          d[D_FRD]   = (FULL_BUILD != 0) && (sel_src == `ISK_SELSRC_FLAG);
         end
         `ISK_UOP_ADD, `ISK_UOP_SUB: begin
           d[D_ALU] = 1'b1;
@@ -194,13 +209,26 @@ module isk_seq_job #(
           d[D_WR] = (sub == `ISK_SC_DIGEST);
           d[D_RDA] = (sub != `ISK_SC_NEXTD);
           d[D_FW] = (sub == `ISK_SC_NEXTD);
-          d[D_STREAM] = (sub == `ISK_SC_WNAF) || (sub == `ISK_SC_FIXED) || (sub == `ISK_SC_NEXTD);
+          d[D_STREAM] = (sub == `ISK_SC_WNAF) || (sub == `ISK_SC_FIXED) || (sub == `ISK_SC_NEXTD) ||
+              ((FULL_BUILD != 0) && (sub == `ISK_SC_BLIND));
+          d[D_SECRET] = (FULL_BUILD != 0) && (sub == `ISK_SC_BLIND);
         end
         `ISK_UOP_KLD: begin
           if (FULL_BUILD != 0) begin
             d[D_AUX] = 1'b1;
             d[D_UNIT_LO+:`ISK_AUX_UNITS] = UNIT_KEY;
             d[D_WR] = 1'b1;
+            d[D_SECRET] = 1'b1;
+          end else begin
+            d[D_CTRL] = 1'b1;
+          end
+        end
+        `ISK_UOP_KST: begin
+          if (FULL_BUILD != 0) begin
+            d[D_AUX] = 1'b1;
+            d[D_UNIT_LO+:`ISK_AUX_UNITS] = UNIT_KEY;
+            d[D_RDA] = 1'b1;
+            d[D_SECRET] = 1'b1;
           end else begin
             d[D_CTRL] = 1'b1;
           end
@@ -211,6 +239,7 @@ module isk_seq_job #(
             d[D_UNIT_LO+:`ISK_AUX_UNITS] = UNIT_SCAL;
             d[D_SCAL] = 1'b1;
             d[D_WR] = 1'b1;
+            d[D_SECRET] = 1'b1;
           end else begin
             d[D_CTRL] = 1'b1;
           end
@@ -254,6 +283,9 @@ module isk_seq_job #(
   reg [`ISK_BITLEN_W-1:0] bitlen_p_reg;
   reg [`ISK_BITLEN_W-1:0] bitlen_n_reg;
   reg [`ISK_ACLASS_W-1:0] aclass_reg;
+  reg [`ISK_KEY_SLOT_W-1:0] key_reg;
+  reg secret_reg;
+  reg scrub_issued_reg;
 
   // Window registers
   reg [1:0] head_reg;
@@ -279,7 +311,7 @@ module isk_seq_job #(
   end
 
   // Decode the landing word
-  wire [D_W-1:0] rom_class = decode(rom_data[`ISK_UOP_OP], rom_data[3:0]);
+  wire [D_W-1:0] rom_class = decode(rom_data[`ISK_UOP_OP], rom_data[3:0], rom_data[`ISK_SEL_SRC]);
   wire land = land_pending_reg;
   wire land_ctrl = land && rom_class[D_CTRL];
 
@@ -307,6 +339,10 @@ module isk_seq_job #(
       if (word_next[e][`ISK_UOP_OP] == `ISK_UOP_CLD) begin
         srca_next[e]  = word_next[e][`ISK_UOP_SRCA];
         field_next[e] = word_next[e][`ISK_CF_W-1:0] + {1'b0, index_sel, 1'b0};
+      end else if ((FULL_BUILD != 0) && (word_next[e][`ISK_UOP_OP] == `ISK_UOP_KLD ||
+                                          word_next[e][`ISK_UOP_OP] == `ISK_UOP_KST)) begin
+        srca_next[e]  = word_next[e][`ISK_UOP_SRCA] + {1'b0, index_sel};
+        field_next[e] = {word_next[e][`ISK_CF_W-1], key_reg};
       end else begin
         srca_next[e]  = word_next[e][`ISK_UOP_SRCA] + {1'b0, index_sel};
         field_next[e] = word_next[e][`ISK_CF_W-1:0];
@@ -357,6 +393,12 @@ module isk_seq_job #(
         hazard = hazard | class_reg[o][D_PRE];
         hazard = hazard | (class_reg[o][D_CST] && (class_reg[y][D_CLD] || class_reg[y][D_CST]));
         hazard = hazard | (class_reg[o][D_CLD] && class_reg[y][D_CST]);
+
+        // Keep resolved selects in order with the flag and index writers they read
+        hazard = hazard | (class_reg[o][D_FW] && class_reg[y][D_FRD]);
+        hazard = hazard | (class_reg[o][D_FRD] && class_reg[y][D_FW]);
+        hazard = hazard | (class_reg[o][D_SCAL] && class_reg[y][D_IDXRD]);
+        hazard = hazard | (class_reg[o][D_IDXRD] && class_reg[y][D_SCAL]);
         if (o != y && live[o] && offset[o] < offset[y] && hazard) begin
           blocked[y] = 1'b1;
         end
@@ -388,6 +430,12 @@ module isk_seq_job #(
       if (class_reg[k][D_SCAL]) begin
         operands_ok = operands_ok && !scal_busy_reg && !spend_reg[word_reg[k][`ISK_SC_STREAM]];
       end
+      if (class_reg[k][D_FRD]) begin
+        operands_ok = operands_ok && !fpend_reg;
+      end
+      if (class_reg[k][D_IDXRD]) begin
+        operands_ok = operands_ok && !spend_reg[word_reg[k][`ISK_SEL_STREAM]];
+      end
       if (xmode[k] == `ISK_XMODE_IDX0) begin
         operands_ok = operands_ok && !spend_reg[0];
       end
@@ -399,6 +447,24 @@ module isk_seq_job #(
            |(class_reg[k][D_UNIT_LO+:`ISK_AUX_UNITS] & aux_ready));
       eligible[k] = running && live[k] && filled_reg[k] && !class_reg[k][D_CTRL] && !blocked[k] &&
           operands_ok && port_ok;
+    end
+  end
+
+  // Resolve select conditions per entry, ahead of the candidate pick
+  reg [2:0] resolved_sel[0:WIN-1];
+  integer q;
+  always @* begin
+    for (q = 0; q < WIN; q = q + 1) begin
+      resolved_sel[q] = word_reg[q][10:8];
+      if (FULL_BUILD != 0 && word_reg[q][`ISK_UOP_OP] == `ISK_UOP_SEL) begin
+        if (class_reg[q][D_IDXRD]) begin
+          resolved_sel[q] = {
+            2'b00, idx_reg[word_reg[q][`ISK_SEL_STREAM]] == word_reg[q][`ISK_SEL_IDX]
+          };
+        end else if (class_reg[q][D_FRD]) begin
+          resolved_sel[q] = {2'b00, flags_reg[word_reg[q][`ISK_SEL_FLAG]]};
+        end
+      end
     end
   end
 
@@ -423,19 +489,30 @@ module isk_seq_job #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`ISK_UOP_W-1:0] cand_word = word_reg[candidate];
   /* verilator lint_on UNUSEDSIGNAL */
+  // Offer a SCRUB once a job that touched secrets has drained
+  wire quiet = active_reg && (ended_reg || killed_reg) && inflight_reg == {INFLIGHT_W{1'b0}};
+  wire scrub_due = (FULL_BUILD != 0) && quiet && secret_reg && !scrub_issued_reg;
+  wire scrub_go = scrub_due && aux_free && aux_ready[`ISK_AUX_KEY];
+
   assign request_mul = candidate_valid && cand_class[D_MUL];
   assign request_alu = candidate_valid && cand_class[D_ALU];
-  assign request_aux = candidate_valid && cand_class[D_AUX];
-  assign issue_unit = cand_class[D_UNIT_LO+:`ISK_AUX_UNITS];
-  assign issue_op = cand_word[`ISK_UOP_OP];
+  assign request_aux = (candidate_valid && cand_class[D_AUX]) || scrub_go;
+  assign issue_unit = scrub_due ? UNIT_KEY : cand_class[D_UNIT_LO+:`ISK_AUX_UNITS];
+  assign issue_op = scrub_due ? `ISK_UOP_SCRUB : cand_word[`ISK_UOP_OP];
   assign issue_dst = cand_word[`ISK_UOP_DST];
   assign issue_srca = srca_reg[candidate];
   assign issue_srcb = cand_word[`ISK_UOP_SRCB];
   assign issue_msel = cand_word[`ISK_UOP_MSEL];
-  assign issue_imm = {cand_word[`ISK_UOP_IMM_W-1:`ISK_CF_W], field_reg[candidate]};
+  assign issue_imm = {
+    cand_word[`ISK_UOP_IMM_W-1:11],
+    resolved_sel[candidate],
+    cand_word[7:`ISK_CF_W],
+    field_reg[candidate]
+  };
   assign issue_nw = cand_word[`ISK_UOP_MSEL] ? nw_n_reg : nw_p_reg;
-  assign issue_writes = cand_class[D_WR];
+  assign issue_writes = cand_class[D_WR] && !scrub_due;
   wire issue = grant && candidate_valid;
+  wire scrub_issue = grant && scrub_due;
 
   // Control micro-op at the head
   /* verilator lint_off UNUSEDSIGNAL */
@@ -504,8 +581,8 @@ module isk_seq_job #(
   end
 
   // Count dones against issues
-  wire [INFLIGHT_W-1:0] inflight_next = inflight_reg + {{(INFLIGHT_W - 1) {1'b0}}, issue} -
-      {{(INFLIGHT_W - 4) {1'b0}}, done_count};
+  wire [INFLIGHT_W-1:0] inflight_next = inflight_reg +
+      {{(INFLIGHT_W - 1) {1'b0}}, issue || scrub_issue} - {{(INFLIGHT_W - 4) {1'b0}}, done_count};
 
   // Update the scoreboard
   wire [`ISK_NREGS-1:0] set_write = (issue && cand_class[D_WR]) ?
@@ -529,6 +606,8 @@ module isk_seq_job #(
       spend_reg <= 2'b00;
       scal_busy_reg <= 1'b0;
       inflight_reg <= {INFLIGHT_W{1'b0}};
+      secret_reg <= 1'b0;
+      scrub_issued_reg <= 1'b0;
     end else if (start_valid) begin
       pw_reg <= {`ISK_NREGS{1'b0}};
       rc_lo_reg <= {`ISK_NREGS{1'b0}};
@@ -537,8 +616,18 @@ module isk_seq_job #(
       spend_reg <= 2'b00;
       scal_busy_reg <= 1'b0;
       inflight_reg <= {INFLIGHT_W{1'b0}};
+      secret_reg <= 1'b0;
+      scrub_issued_reg <= 1'b0;
     end else begin
       pw_reg <= (pw_reg & ~event_write) | set_write;
+
+      // Mark a job that touched a key or entropy, and its one SCRUB
+      if (issue && cand_class[D_SECRET]) begin
+        secret_reg <= 1'b1;
+      end
+      if (scrub_issue) begin
+        scrub_issued_reg <= 1'b1;
+      end
       rc_lo_reg <= rc_lo_next;
       rc_hi_reg <= rc_hi_next;
       inflight_reg <= inflight_next;
@@ -633,6 +722,7 @@ module isk_seq_job #(
       is_load_reg <= 1'b0;
       status_reg <= `ISK_ST_OK;
       ctx_reg <= {`ISK_CTX_W{1'b0}};
+      key_reg <= {`ISK_KEY_SLOT_W{1'b0}};
       dflags_reg <= 8'd0;
       flags_reg <= {`ISK_FLAGS_W{1'b0}};
       fpc_reg <= {`ISK_UADDR_W{1'b0}};
@@ -650,6 +740,7 @@ module isk_seq_job #(
       is_load_reg <= start_is_load;
       status_reg <= start_status;
       ctx_reg <= start_ctx;
+      key_reg <= start_key;
       dflags_reg <= start_flags;
       flags_reg <= {`ISK_FLAGS_W{1'b0}};
       fpc_reg <= start_entry;
@@ -733,8 +824,7 @@ module isk_seq_job #(
   end
 
   // Report the job finished
-  assign finish_request = active_reg && (ended_reg || killed_reg) &&
-      inflight_reg == {INFLIGHT_W{1'b0}};
+  assign finish_request = quiet && !(FULL_BUILD != 0 && secret_reg && !scrub_issued_reg);
   assign job_status = status_reg;
   assign job_took_ref = took_ref_reg;
   assign job_is_load = is_load_reg;
@@ -747,5 +837,7 @@ module isk_seq_job #(
   assign pending_read_hi = rc_hi_reg;
   assign flag_pending = fpend_reg;
   assign inflight = inflight_reg;
+  assign job_secret = secret_reg;
+  assign scrub_request = scrub_due;
 
 endmodule

@@ -22,7 +22,7 @@ package isk_seq_tb_pkg;
   localparam int MADD = 'h10, MSUB = 'h11, MHALF = 'h12, CMP = 'h13, MSML = 'h14, ADD = 'h15;
   localparam int SUB = 'h16, SHR = 'h17, COPY = 'h18, SEL = 'h19, MNEG = 'h1A, SETI = 'h1B;
   localparam int CMPM = 'h1C, MMUL = 'h20, LOAD = 'h28, STORE = 'h29, CLD = 'h2A, CST = 'h2B;
-  localparam int PRE = 'h2C, SCAL = 'h2D;
+  localparam int PRE = 'h2C, SCAL = 'h2D, KLD = 'h2E, RND = 'h2F, KST = 'h30, SCRUB = 'h31;
 
   // Flags
   localparam int F_EQ = 0, F_LT = 1, F_ZERO = 2, F_INF = 3, F_DSIGN = 4, F_DZERO = 5;
@@ -43,10 +43,28 @@ package isk_seq_tb_pkg;
   function automatic int loop_imm(int cnt, int target);
     return target | (cnt << 12);
   endfunction
+  function automatic int sel_index_imm(int stream, int index);
+    return (1 << 9) | (stream << 11) | (index << 12);
+  endfunction
+  function automatic int sel_flag_imm(int flag);
+    return (2 << 9) | (flag << 12);
+  endfunction
+
+  // Resolve a SEL condition source into imm[8] as the sequencer does in build F
+  function automatic int sel_resolve(int imm, bit [3:0] idx0, bit [3:0] idx1, bit [7:0] flags);
+    int src;
+    bit pick;
+    src = (imm >> 9) & 3;
+    if (src == 1) pick = (((imm >> 11) & 1) ? idx1 : idx0) == 4'((imm >> 12) & 15);
+    else if (src == 2) pick = flags[(imm>>12)&7];
+    else return imm;
+    return (imm & ~('h7 << 8)) | (int'(pick) << 8);
+  endfunction
 
   // Entry points
   localparam int P_HAZARD = 0, P_LOOP = 32, P_STREAM = 64, P_CTRL = 96, P_RATE = 128;
   localparam int P_FAULT = 160, P_LOAD = 192, P_MULRATE = 224, P_INDEX = 256;
+  localparam int P_SECRET = 288, P_SELECT = 320, P_BLIND = 352, P_SECRET_FAULT = 384;
 
   function automatic uop_t prog_word(int addr);
     case (addr)
@@ -127,6 +145,55 @@ package isk_seq_tb_pkg;
       264: return uop(MMUL, 5, 16, 5, 0, 1);
       265: return uop(STORE, 0, 5, 0, 0, 0, 0);
       266: return uop(END);
+
+      // Key load and store
+      288: return uop(LOAD, 1, 0, 0, 0, 0, 0);
+      289: return uop(KLD, 2, 0, 0, 1, 0, 'h3f);
+      290: return uop(MMUL, 3, 2, 1, 1);
+      291: return uop(KST, 0, 3, 0, 1, 0, 'h20);
+      292: return uop(MADD, 4, 3, 2);
+      293: return uop(STORE, 0, 4, 0, 0, 0, 0);
+      294: return uop(KLD, 5, 0, 0, 1, 0, 0);
+      295: return uop(STORE, 0, 5, 0, 0, 0, 1);
+      296: return uop(END);
+
+      // Select condition sources
+      320: return uop(LOAD, 1, 0, 0, 0, 0, 0);
+      321: return uop(LOAD, 2, 0, 0, 0, 0, 1);
+      322: return uop(SCAL, 0, 1, 0, 0, 0, 2);
+      323: return uop(SCAL, 0, 2, 0, 0, 0, 3 | 16);
+      324: return uop(LDCNT, 0, 0, 0, 0, 0, ldcnt_imm(0, 0, 6));
+      325: return uop(SCAL, 0, 0, 0, 0, 0, 4);
+      326: return uop(SEL, 3, 1, 2, 0, 0, sel_index_imm(0, 5));
+      327: return uop(SEL, 4, 2, 1, 0, 0, sel_flag_imm(F_DSIGN));
+      328: return uop(SCAL, 0, 0, 0, 0, 0, 4 | 16);
+      329: return uop(SEL, 5, 3, 4, 0, 0, sel_index_imm(1, 2));
+      330: return uop(CMP, 0, 3, 4);
+      331: return uop(SEL, 6, 5, 3, 0, 0, sel_flag_imm(F_LT));
+      332: return uop(SEL, 7, 6, 7, 0, 0, sel_index_imm(0, 9) | (1 << 8));
+      333: return uop(MADD, 8, 8, 7);
+      334: return uop(LOOP, 0, 0, 0, 0, 0, loop_imm(0, 325));
+      335: return uop(STORE, 0, 8, 0, 0, 0, 0);
+      336: return uop(SEL, 9, 1, 2, 0, 0, 1 << 8);
+      337: return uop(STORE, 0, 9, 0, 0, 0, 1);
+      338: return uop(END);
+
+      // Blinded recoding and entropy
+      352: return uop(LOAD, 1, 0, 0, 0, 0, 0);
+      353: return uop(SCAL, 0, 1, 0, 0, 0, 5 | 16 | (4 << 5));
+      354: return uop(SCAL, 0, 0, 0, 0, 0, 4 | 16);
+      355: return uop(SEL, 2, 1, 0, 0, 0, sel_index_imm(1, 7));
+      356: return uop(RND, 3, 0, 0, 1);
+      357: return uop(MADD, 4, 3, 2);
+      358: return uop(STORE, 0, 4, 0, 0, 0, 0);
+      359: return uop(END);
+
+      // Key load, then a failing operand load
+      384: return uop(KLD, 2, 0, 0, 1, 0, 0);
+      385: return uop(LOAD, 4, 0, 0, 0, 0, LOAD_FAULT);
+      386: return uop(MMUL, 5, 4, 2);
+      387: return uop(STORE, 0, 5, 0, 0, 0, 0);
+      388: return uop(END);
 
       // Extended branches, SETF, SYNC and FAIL
       96:  return uop(SETF, 0, 0, 0, 0, 0, ((1 << F_INF) | (1 << F_ZERO)) | ((1 << F_INF) << 8));
@@ -217,7 +284,19 @@ package isk_seq_tb_pkg;
       8'h23: entry = P_STREAM;
       8'h24: entry = P_INDEX;
       8'h30: begin
-        entry = P_HAZARD;
+        entry = P_SECRET;
+        full_only = 1;
+      end
+      8'h31: begin
+        entry = P_SELECT;
+        full_only = 1;
+      end
+      8'h32: begin
+        entry = P_BLIND;
+        full_only = 1;
+      end
+      8'h33: begin
+        entry = P_SECRET_FAULT;
         full_only = 1;
       end
       default: begin
@@ -307,7 +386,8 @@ package isk_seq_tb_pkg;
         rdb = 1;
       end
       CMPM, STORE, CST: rda = 1;
-      SETI, LOAD, CLD: wr = 1;
+      SETI, LOAD, CLD, KLD, RND: wr = 1;
+      KST: rda = 1;
       PRE: begin
         rda = 1;
         wr  = (sub == 0);
@@ -328,8 +408,8 @@ package isk_seq_tb_pkg;
   } iss_result_t;
 
   function automatic void run_iss(int entry, int slot, int ctx, bit [7:0] dflags, int aclass,
-                                  int nw_p, int nw_n, int bitlen_p, int bitlen_n,
-                                  output iss_result_t res);
+                                  int nw_p, int nw_n, int bitlen_p, int bitlen_n, int key,
+                                  bit full, output iss_result_t res);
     bit [31:0] regs  [32];
     bit [ 7:0] flags;
     int pc, steps, sp;
@@ -368,6 +448,8 @@ package isk_seq_tb_pkg;
         if (op == CLD) imm = (imm & ~63) | (((imm & 63) + 2 * idx[xm-1]) & 63);
         else a = (a + idx[xm-1]) & 31;
       end
+      if (full && (op == KLD || op == KST)) imm = (imm & ~31) | (key & 31);
+      if (full && op == SEL) imm = sel_resolve(imm, idx[0], idx[1], flags);
       uses(op, sub, wr, rda, rdb);
       va = rda ? regs[a] : 0;
       vb = rdb ? regs[b] : 0;
@@ -429,7 +511,7 @@ package isk_seq_tb_pkg;
             digit_k[s]++;
             idx[s] = ix;
             flags  = (flags & ~DIGIT_FMASK) | (fv & DIGIT_FMASK);
-          end else if (sub == 2 || sub == 3) begin
+          end else if (sub == 2 || sub == 3 || sub == 5) begin
             digit_k[(imm>>4)&1] = 0;
           end else if (wr) begin
             regs[dst] = op_value(op, slot, ctx, va, vb, imm);

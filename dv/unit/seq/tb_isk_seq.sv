@@ -7,6 +7,12 @@ module tb_isk_seq;
   localparam int SLOTS = 16;
   localparam int CTXS = 16;
   localparam int UNITS = `ISK_AUX_UNITS;
+  localparam int PORTS = `ISK_DONE_PORTS;
+`ifdef SEQ_FULL
+  localparam bit FULL = 1;
+`else
+  localparam bit FULL = 0;
+`endif
 
   // Clock and reset
   logic clk = 0;
@@ -78,17 +84,17 @@ module tb_isk_seq;
   logic [3:0] s_ev_we = 0;
   logic [15:0] s_ev_slot = 0;
   logic [19:0] s_ev_reg = 0;
-  logic [8:0] s_done_valid = 0;
-  logic [35:0] s_done_slot = 0;
-  logic [35:0] s_done_status = 0;
-  logic [71:0] s_done_fmask = 0;
-  logic [71:0] s_done_fval = 0;
-  logic [8:0] s_done_idx_we = 0;
-  logic [8:0] s_done_idx_stream = 0;
-  logic [35:0] s_done_idx = 0;
+  logic [PORTS-1:0] s_done_valid = 0;
+  logic [PORTS*4-1:0] s_done_slot = 0;
+  logic [PORTS*4-1:0] s_done_status = 0;
+  logic [PORTS*8-1:0] s_done_fmask = 0;
+  logic [PORTS*8-1:0] s_done_fval = 0;
+  logic [PORTS-1:0] s_done_idx_we = 0;
+  logic [PORTS-1:0] s_done_idx_stream = 0;
+  logic [PORTS*4-1:0] s_done_idx = 0;
 
   isk_seq #(
-      .FULL_BUILD(0)
+      .FULL_BUILD(FULL)
   ) dut (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -217,6 +223,13 @@ module tb_isk_seq;
   int job_ctx[SLOTS];
   int outstanding[SLOTS];
   int kill_seen[SLOTS];
+  int job_key[SLOTS];
+  bit secret_exp[SLOTS];
+  int scrub_seen[SLOTS];
+  int scrubs_after_end = 0;
+  int scrubs_after_kill = 0;
+  int key_imm_checked = 0;
+  int sel_checked = 0;
   iss_result_t expect_res[SLOTS];
   bit [31:0] regs[SLOTS][32];
   bit [31:0] stores[SLOTS][int];
@@ -247,7 +260,7 @@ module tb_isk_seq;
   // Drive events and completions for this cycle
   task automatic step_units();
     bit [3:0] bank_used;
-    bit [8:0] port_used;
+    bit [PORTS-1:0] port_used;
     bank_used = 0;
     port_used = 0;
     s_ev_valid = 0;
@@ -344,7 +357,7 @@ module tb_isk_seq;
           s_done_idx_stream[p] = s[0];
           s_done_idx[p*4+:4] = ix;
         end
-        if (ops[i].op == SCAL && (ops[i].sub == 2 || ops[i].sub == 3)) begin
+        if (ops[i].op == SCAL && (ops[i].sub == 2 || ops[i].sub == 3 || ops[i].sub == 5)) begin
           digit_k[ops[i].slot][(ops[i].imm>>4)&1] = 0;
         end
         s_done_fmask[p*8+:8] = fm;
@@ -414,8 +427,29 @@ module tb_isk_seq;
     bit wr, rda, rdb;
     uses(op, imm & 15, wr, rda, rdb);
     check(active[slot] && accepted[slot], $sformatf("%s issue from idle slot %0d", port, slot));
+    check(scrub_seen[slot] == 0, $sformatf("%s issue from slot %0d after its SCRUB", port, slot));
+    if (op == SCRUB) begin
+      check(FULL && secret_exp[slot], $sformatf("SCRUB of slot %0d without secrets", slot));
+      check(outstanding[slot] == 0, $sformatf(
+            "SCRUB of slot %0d with %0d micro-ops in flight", slot, outstanding[slot]));
+      scrub_seen[slot]++;
+      if (kill_seen[slot] >= 0) scrubs_after_kill++;
+      else scrubs_after_end++;
+      outstanding[slot]++;
+      return;
+    end
     check(kill_seen[slot] < 0 || cyc <= kill_seen[slot] + 2, $sformatf(
           "%s issue from killed slot %0d", port, slot));
+    if (op == KLD || op == KST) begin
+      check(imm[4:0] == 5'(job_key[slot]), $sformatf(
+            "%s key slot %0d in the immediate, expected %0d", port, imm[4:0], job_key[slot]));
+      key_imm_checked++;
+    end
+    if (op == SEL) begin
+      check(!FULL || imm[10:9] == 0, "SEL condition resolved before issue");
+      sel_checked++;
+    end
+    if (op == KLD || op == KST || op == RND || (op == SCAL && (imm & 15) == 5)) secret_exp[slot] = 1;
     if (wr) begin
       check(tb_pw[slot][dst] == 0 && tb_rc[slot][dst] == 0, $sformatf(
             "%s slot %0d writes r%0d with pending write %0d reads %0d",
@@ -478,7 +512,8 @@ module tb_isk_seq;
       accept_op(4, m_alu_slot, m_alu_op, m_alu_dst, m_alu_srca, m_alu_srcb, m_alu_imm, m_alu_ctx);
     if (|(m_aux_valid & m_aux_ready)) begin
       int p;
-      p = m_aux_valid[`ISK_AUX_DMA] ? 5 : m_aux_valid[`ISK_AUX_CTX] ? 6 : m_aux_valid[`ISK_AUX_PRE] ? 7 : 8;
+      p = m_aux_valid[`ISK_AUX_DMA] ? 5 : m_aux_valid[`ISK_AUX_CTX] ? 6 :
+          m_aux_valid[`ISK_AUX_PRE] ? 7 : m_aux_valid[`ISK_AUX_KEY] ? 9 : 8;
       accept_op(p, m_aux_slot, m_aux_op, m_aux_dst, m_aux_srca, m_aux_srcb, m_aux_imm, m_aux_ctx);
     end
     mul_prev_fire  = m_mul_valid && m_mul_ready;
@@ -522,6 +557,8 @@ module tb_isk_seq;
     check(outstanding[s] == 0, $sformatf(
           "slot %0d done with %0d micro-ops in flight", s, outstanding[s]));
     check(m_ref_dec_valid == accepted[s], $sformatf("slot %0d ref_dec %0b", s, m_ref_dec_valid));
+    check(scrub_seen[s] == int'(secret_exp[s]), $sformatf(
+          "slot %0d done after %0d SCRUBs, secrets %0b", s, scrub_seen[s], secret_exp[s]));
     if (accepted[s]) check(m_ref_dec_ctx == 4'(job_ctx[s]), "ref_dec context");
     check(m_load_end_valid == (accepted[s] && is_load[s]), $sformatf("slot %0d load_end", s));
     if (aborted[s] && m_job_done_status == `ISK_ST_ABORTED) begin
@@ -536,7 +573,8 @@ module tb_isk_seq;
             exp_status[s],
             job_entry[s]
             ));
-      if (accepted[s] && exp_status[s] >= 0 && job_entry[s] != P_FAULT) begin
+      if (accepted[s] && exp_status[s] >= 0 && job_entry[s] != P_FAULT &&
+          job_entry[s] != P_SECRET_FAULT) begin
         for (int r = 0; r < 32; r++) begin
           check(regs[s][r] == expect_res[s].regs[r], $sformatf(
                 "slot %0d entry %0d r%0d = %h expected %h",
@@ -576,7 +614,7 @@ module tb_isk_seq;
     int st;
     entry_of(opcode, entry, valid, full_only);
     load = (opcode == 8'h01);
-    if (!valid || full_only) st = `ISK_ST_BAD_OPCODE;
+    if (!valid || (full_only && !FULL)) st = `ISK_ST_BAD_OPCODE;
     else if (load)
       st = (true_st[ctx] == `ISK_CTX_LOADING || true_ref[ctx] != 0) ? `ISK_ST_CTX_BUSY : 0;
     else st = (true_st[ctx] == `ISK_CTX_VALID) ? 0 : `ISK_ST_CTX_INVALID;
@@ -586,6 +624,10 @@ module tb_isk_seq;
     s_start_ctx = 4'(ctx);
     s_start_flags = flags;
     s_start_ring = 3'($urandom % 8);
+    s_start_key = 5'($urandom);
+    job_key[slot] = s_start_key;
+    secret_exp[slot] = 0;
+    scrub_seen[slot] = 0;
     active[slot] = 1;
     accepted[slot] = (st == 0);
     aborted[slot] = 0;
@@ -608,8 +650,9 @@ module tb_isk_seq;
       true_ref[ctx]++;
       if (load) true_st[ctx] = `ISK_CTX_LOADING;
       run_iss(entry, slot, ctx, flags, ctx % 3, nw_p_of(ctx), nw_n_of(ctx), nw_p_of(ctx) * 64 - 3,
-              nw_n_of(ctx) * 64 - 5, expect_res[slot]);
-      exp_status[slot] = (entry == P_FAULT) ? `ISK_ST_BUS_ERROR : expect_res[slot].status;
+              nw_n_of(ctx) * 64 - 5, job_key[slot], FULL, expect_res[slot]);
+      exp_status[slot] = (entry == P_FAULT || entry == P_SECRET_FAULT) ? `ISK_ST_BUS_ERROR :
+          expect_res[slot].status;
     end
   endtask
 
@@ -688,6 +731,8 @@ module tb_isk_seq;
       active[s] = 0;
       outstanding[s] = 0;
       kill_seen[s] = -1;
+      secret_exp[s] = 0;
+      scrub_seen[s] = 0;
     end
     $display("tb_isk_seq: reset");
     repeat (4) @(negedge clk);
@@ -707,9 +752,41 @@ module tb_isk_seq;
       single("context load", 8'h01, 7, 8'h00);
     end
 
+    if (FULL) begin
+      $display("tb_isk_seq: build F programs");
+      for (int rep = 0; rep < 6; rep++) begin
+        single("key load and store", 8'h30, 1 + rep % 3, 8'h00);
+        single("select sources", 8'h31, 2, 8'h00);
+        single("blinded recoding", 8'h32, 3, 8'h00);
+        single("key load, then a fault", 8'h33, 4, 8'h00);
+      end
+      $display("tb_isk_seq: build F aborts");
+      for (int rep = 0; rep < 12; rep++) begin
+        s0 = free_slot();
+        tick();
+        start_job(s0, 8'h30 + 8'(rep % 3), 1 + rep % 4, 0);
+        finish_cycle_checks();
+        run_cycles(3 + int'($urandom % 30));
+        if (active[s0]) begin
+          tick();
+          kill_valid = 1;
+          kill_mask = 16'(1 << s0);
+          aborted[s0] = 1;
+          kill_seen[s0] = cyc;
+          finish_cycle_checks();
+        end
+        drain(3000);
+      end
+      $display("  %0d SCRUBs after an end, %0d after a kill", scrubs_after_end, scrubs_after_kill);
+      check(scrubs_after_end > 0, "SCRUB after an ended job");
+      check(scrubs_after_kill > 0, "SCRUB after a killed job");
+      check(key_imm_checked > 0, "key slot immediates checked");
+      check(sel_checked > 0, "selects checked");
+    end
+
     $display("tb_isk_seq: start rejects");
     single("bad opcode", 8'h77, 1, 0);
-    single("full-only opcode", 8'h30, 1, 0);
+    if (!FULL) single("full-only opcode", 8'h30, 1, 0);
     single("invalid context", 8'h10, 11, 0);
     // Start a job and a load of its context back to back
     s0 = free_slot();
@@ -784,7 +861,7 @@ module tb_isk_seq;
         int s;
         s = free_slot();
         if (s >= 0) begin
-          bit [7:0] opcs[12] = '{
+          bit [7:0] opcs[15] = '{
               8'h10,
               8'h12,
               8'h23,
@@ -796,10 +873,13 @@ module tb_isk_seq;
               8'h20,
               8'h01,
               8'h77,
-              8'h30
+              8'h30,
+              8'h31,
+              8'h32,
+              8'h33
           };
           started = s;
-          start_job(s, opcs[$urandom%12],
+          start_job(s, opcs[$urandom%15],
                     ($urandom % 4 == 0) ? int'($urandom % 16) : int'($urandom % 3),
                     8'($urandom % 4));
         end
@@ -822,6 +902,10 @@ module tb_isk_seq;
     $display("tb_isk_seq: %0d jobs started, %0d done, %0d checked against the interpreter", starts,
              dones, done_checked);
     check(starts == dones, "every start reported done");
+    if (FULL) begin
+      $display("tb_isk_seq: %0d SCRUBs after an end, %0d after a kill, %0d key immediates, %0d selects",
+               scrubs_after_end, scrubs_after_kill, key_imm_checked, sel_checked);
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_isk_seq failed");
     $finish;
