@@ -107,17 +107,6 @@ module isk_core #(
   wire [1:0] wr_err_resp;
   wire [`ISK_AXI_ADDR_W-1:0] wr_err_addr;
 
-  // key unit registers, tied off until the key unit is wired
-  wire zeroize;
-  wire key_err_clear;
-  wire [31:0] key_valid = 32'd0;
-  wire key_busy = 1'b0;
-  wire key_msg_err = 1'b0;
-  wire [2:0] key_err_reason = 3'd0;
-  wire [7:0] key_err_count = 8'd0;
-  wire [7:0] key_err_slot = 8'd0;
-  wire unused_key_pulses = &{1'b0, zeroize, key_err_clear};
-
   // context state
   wire [`ISK_CTXS*`ISK_CTX_ST_W-1:0] ctx_state;
   wire [`ISK_CTXS-1:0] ctx_busy;
@@ -840,7 +829,6 @@ module isk_core #(
   );
 
   // The entropy port reaches the scalar unit in build F only
-  wire unused_rng_ready;
 
   isk_scal #(
       .FULL_BUILD(FULL_BUILD)
@@ -865,9 +853,6 @@ module isk_core #(
       .s_dig_valid      (dig_valid),
       .s_dig_slot       (dig_slot),
       .s_dig_len        (dig_len),
-      .s_rng_data       ({`ISK_RNG_W{1'b0}}),
-      .s_rng_valid      (1'b0),
-      .s_rng_ready      (unused_rng_ready),
       .m_mod_ctx        (mod_ctx[`ISK_MOD_P_SCAL*`ISK_CTX_W+:`ISK_CTX_W]),
       .m_mod_msel       (mod_msel[`ISK_MOD_P_SCAL]),
       .m_mod_m          (mod_m[`ISK_MOD_P_SCAL*`ISK_REG_W+:`ISK_REG_W]),

@@ -20,11 +20,17 @@ rtl/isk_key.v
 rtl/isk_scal_store.v
 rtl/isk_scal_recode.v
 rtl/isk_scal_nextd.v
+rtl/isk_scal_rng.v
+rtl/isk_scal_mul.v
+rtl/isk_scal_regular.v
+rtl/isk_scal_ent.v
 rtl/isk_scal.v
 rtl/isk_dma_rd.v
 rtl/isk_dma_wr.v
 rtl/isk_dma.v
 rtl/isk_ring.v
+rtl/isk_regs_coal.v
+rtl/isk_regs_errlog.v
 rtl/isk_regs.v
 rtl/isk_ucode_rom.v
 rtl/isk_ucode_entry.v
