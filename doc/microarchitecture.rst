@@ -302,6 +302,51 @@ KST    key slot imm[4:0] = srca over ``nw`` words of n, and its valid bit
 SCRUB  writes zero to all three beats of the 32 registers of the slot
 =====  =========================================================================
 
+The key RAM holds three 256-bit beats per slot at row ``{slot, beat}``, 128
+rows in all, of which rows with beat 3 are never used. The wrapper maps this
+shape onto two ``fakeram7_64x256`` macros, slots 0 to 15 in the first and 16
+to 31 in the second. Words 0 to 3 of a key sit in beat 0, words 4 to 7 in
+beat 1 and word 8 in the low 64 bits of beat 2. Every write covers all three
+beats, so the words above a key are always zero. The valid bits are flops.
+
+The unit finishes the operation it serves before it starts another, and
+picks the next one when it is idle. The walker and a commit that wait hold
+the micro-op port not ready, so a micro-op is taken only when neither waits.
+The operations take these times when the operand memory grants at once.
+
+==========  ====================================================================
+Operation   Cycles in the unit
+==========  ====================================================================
+walker      96, one row per cycle over 32 slots of 3 beats
+commit      3, one beat per cycle
+KLD         5 to read the three beats and check the key, then one per written
+            beat (``ceil(nw/4)``)
+KST         one per read beat plus the read latency, then 3 to write the beats
+SCRUB       96, one beat per cycle over 32 registers of 3 beats
+==========  ====================================================================
+
+The unit reports ``done`` in the cycle after the operation ends. After
+reset the walker starts in the first cycle and ends after 96 cycles, so
+``s_key_ready`` rises in the 97th cycle. A ``ZEROIZE`` that arrives while an
+operation runs starts the walker when that operation ends, at most 97 cycles
+later for a SCRUB granted at once.
+
+A KLD checks the slot's valid bit when the unit takes it. It completes with
+KEY_EMPTY when the bit is clear or a zeroize arrived since, and with
+KEY_INVALID when a word at or above ``nw`` is nonzero. In both cases it still
+writes all ``ceil(nw/4)`` beats of its destination, with zeros, so the
+scoreboard sees the write and no key bit reaches the register. A KST reads
+its source, drops the words from ``nw`` up, writes all three beats and sets
+the valid bit. When a zeroize arrives during a KST, the KST finishes its
+reads, writes nothing to the key RAM and completes with KEY_EMPTY.
+
+The message receiver keeps a nine-word buffer apart from the key buffer of
+the micro-ops, so ``s_key`` words keep arriving while a micro-op runs. After
+the last word of a well-formed message the receiver holds ``s_key_ready`` low
+until the commit has written the slot. Both buffers are cleared when their
+message or operation ends, when a message is dropped and on reset, so no key
+bit stays in a flop after its use.
+
 ``isk_seq`` places the job's key slot from the descriptor in imm[4:0] of KLD
 and KST, so microcode never names a slot. SCRUB is not in microcode.
 ``isk_seq`` sets a per-job secret bit when it issues KLD, KST, RND or SCAL

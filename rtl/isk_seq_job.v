@@ -450,24 +450,6 @@ module isk_seq_job #(
     end
   end
 
-  // Resolve select conditions per entry, ahead of the candidate pick
-  reg [2:0] resolved_sel[0:WIN-1];
-  integer q;
-  always @* begin
-    for (q = 0; q < WIN; q = q + 1) begin
-      resolved_sel[q] = word_reg[q][10:8];
-      if (FULL_BUILD != 0 && word_reg[q][`ISK_UOP_OP] == `ISK_UOP_SEL) begin
-        if (class_reg[q][D_IDXRD]) begin
-          resolved_sel[q] = {
-            2'b00, idx_reg[word_reg[q][`ISK_SEL_STREAM]] == word_reg[q][`ISK_SEL_IDX]
-          };
-        end else if (class_reg[q][D_FRD]) begin
-          resolved_sel[q] = {2'b00, flags_reg[word_reg[q][`ISK_SEL_FLAG]]};
-        end
-      end
-    end
-  end
-
   // Pick the oldest eligible entry
   reg candidate_valid;
   reg [1:0] candidate;
@@ -503,14 +485,40 @@ module isk_seq_job #(
   assign issue_srca = srca_reg[candidate];
   assign issue_srcb = cand_word[`ISK_UOP_SRCB];
   assign issue_msel = cand_word[`ISK_UOP_MSEL];
-  assign issue_imm = {
-    cand_word[`ISK_UOP_IMM_W-1:11],
-    resolved_sel[candidate],
-    cand_word[7:`ISK_CF_W],
-    field_reg[candidate]
-  };
   assign issue_nw = cand_word[`ISK_UOP_MSEL] ? nw_n_reg : nw_p_reg;
-  assign issue_writes = cand_class[D_WR] && !scrub_due;
+  generate
+    if (FULL_BUILD != 0) begin : g_full_issue
+      // Resolve select conditions per entry, ahead of the candidate pick
+      reg [2:0] resolved_sel[0:WIN-1];
+      integer q;
+      always @* begin
+        for (q = 0; q < WIN; q = q + 1) begin
+          resolved_sel[q] = word_reg[q][10:8];
+          if (word_reg[q][`ISK_UOP_OP] == `ISK_UOP_SEL) begin
+            if (class_reg[q][D_IDXRD]) begin
+              resolved_sel[q] = {
+                2'b00, idx_reg[word_reg[q][`ISK_SEL_STREAM]] == word_reg[q][`ISK_SEL_IDX]
+              };
+            end else if (class_reg[q][D_FRD]) begin
+              resolved_sel[q] = {2'b00, flags_reg[word_reg[q][`ISK_SEL_FLAG]]};
+            end
+          end
+        end
+      end
+
+      assign issue_imm = {
+        cand_word[`ISK_UOP_IMM_W-1:11],
+        resolved_sel[candidate],
+        cand_word[7:`ISK_CF_W],
+        field_reg[candidate]
+      };
+      assign issue_writes = cand_class[D_WR] && !scrub_due;
+    end else begin : g_issue
+      assign issue_imm = {cand_word[`ISK_UOP_IMM_W-1:`ISK_CF_W], field_reg[candidate]};
+      assign issue_writes = cand_class[D_WR];
+    end
+  endgenerate
+
   wire issue = grant && candidate_valid;
   wire scrub_issue = grant && scrub_due;
 

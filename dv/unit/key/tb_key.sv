@@ -165,13 +165,17 @@ module tb_key;
   typedef struct {
     int slot;
     int status;
+    int at;
   } done_rec_t;
+  int last_done_at = 0;
+  int last_accept_at = 0;
   done_rec_t done_q[$];
   always @(posedge clk) begin
     if (m_done_valid) begin
       done_rec_t d;
       d.slot = m_done_slot;
       d.status = m_done_status;
+      d.at = cyc;
       done_q.push_back(d);
     end
   end
@@ -264,6 +268,7 @@ module tb_key;
     s_uop_srca = 5'(srca);
     s_uop_imm = {19'($urandom), 5'(key_slot)};
     while (!s_uop_ready) @(negedge clk);
+    last_accept_at = cyc;
     @(negedge clk);
     s_uop_valid = 0;
     n = 0;
@@ -277,6 +282,7 @@ module tb_key;
       d = done_q.pop_back();
       check(d.slot == slot, $sformatf("done slot %0d expected %0d", d.slot, slot));
       status = d.status;
+      last_done_at = d.at;
     end else begin
       status = -1;
     end
@@ -380,6 +386,11 @@ module tb_key;
     end
     $display("  %s: walker ran %0d cycles", what, n);
     check(n > 0 && n <= WALK_LIMIT, $sformatf("%s: walker within %0d cycles", what, WALK_LIMIT));
+    for (int row = 0; row < 128; row++) begin
+      if (row % 4 != 3) begin
+        check(dut.u_ram.mem_reg[row] == '0, $sformatf("%s: key RAM row %0d erased", what, row));
+      end
+    end
   endtask
 
   function automatic void forget_all();
@@ -576,6 +587,42 @@ module tb_key;
     wait_idle();
     check_valid_bits("a cut KST leaves the slot empty");
     check(rd_finals > 0, "KST reads with a final flag");
+
+    // Sweep the zeroize over every step of a KST
+    for (int delay = 0; delay < 16; delay++) begin
+      int zeroize_at;
+      k = random_key(7);
+      put_register(6, 12, k);
+      fork
+        run_uop(KST, 6, 7, 0, 12, 15, st);
+        begin
+          repeat (delay) @(negedge clk);
+          zeroize = 1;
+          zeroize_at = cyc;
+          @(negedge clk);
+          zeroize = 0;
+        end
+      join
+      wait_idle();
+      forget_all();
+
+      // A KST taken after the command stores its key; one taken before it stores nothing
+      if (zeroize_at < last_accept_at) begin
+        check(st == ST_OK, $sformatf("KST taken after a zeroize: status %0d", st));
+        ref_key[15] = masked(k, 7);
+        ref_words[15] = 7;
+        ref_valid[15] = 1;
+      end else begin
+        check(st == ST_KEY_EMPTY || (st == ST_OK && last_done_at <= zeroize_at), $sformatf(
+              "KST with a zeroize %0d cycles in: status %0d, done at %0d, zeroize at %0d",
+              delay, st, last_done_at, zeroize_at));
+      end
+      check_valid_bits($sformatf("zeroize %0d cycles into a KST", delay));
+      if (ref_valid[15]) expect_load(15, 7, "KST taken after a zeroize");
+      pulse_zeroize();
+      forget_all();
+      wait_idle();
+    end
 
     $display("key: KLD of an empty slot and of a wide key");
     expect_load(20, 9, "empty slot");

@@ -52,6 +52,13 @@ The test plan is in `doc/test_plan.rst`.
   for p = 3 mod 4, context load, raw field commands mod p or n (add,
   subtract, multiply, square, invert, exponentiate) and raw point commands
   (add, double, on-curve check, k P, s P + t Q).
+- Build F (`isk_top_f`, file list `rtl/isk_f.f`) adds the ports `s_key_data`
+  (64 bits), `s_key_last`, `s_key_valid` and `s_key_ready` for key messages
+  from a root of trust, and `s_rng_data` (64 bits), `s_rng_valid` and
+  `s_rng_ready` for entropy words. It adds a store of 32 keys of up to 576
+  bits with zeroize on command and on reset, signing, key agreement and key
+  generation, and scrubs a job slot's registers after every job that read a
+  key or drew entropy.
 - Curves over any prime of 160 to 521 bits, loaded at run time into 16
   contexts; the engine derives the Montgomery constants, checks the
   parameters and builds a 16-point table of G.
