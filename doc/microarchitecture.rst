@@ -331,9 +331,11 @@ reset the walker starts in the first cycle and ends after 96 cycles, so
 operation runs starts the walker when that operation ends, at most 97 cycles
 later for a SCRUB granted at once.
 
-A KLD checks the slot's valid bit when the unit takes it. It completes with
-KEY_EMPTY when the bit is clear or a zeroize arrived since, and with
-KEY_INVALID when a word at or above ``nw`` is nonzero. In both cases it still
+A KLD samples the slot's valid bit when the unit takes it and checks the key
+in its fifth cycle. It completes with KEY_EMPTY when the bit was clear or a
+zeroize arrived before the check, and with KEY_INVALID when a word at or
+above ``nw`` is nonzero. A zeroize that arrives after the check lets the KLD
+finish with the old key, because the job read the slot before the command. In both cases it still
 writes all ``ceil(nw/4)`` beats of its destination, with zeros, so the
 scoreboard sees the write and no key bit reaches the register. A KST reads
 its source, drops the words from ``nw`` up, writes all three beats and sets
