@@ -30,12 +30,19 @@ test-scal      wNAF and fixed-window recoding, digest truncation for 20- to
 test-pre       m', R mod m, bit length and rejections for every width
 test-ctx       context states, reference counts, invalidation, CLD and CST
 test-dma       loads and stores of every length and alignment, digests,
-               descriptor fetch, completion writes, SLVERR and DECERR
+               descriptor fetch, completion writes, SLVERR and DECERR, the
+               burst and response of every failing transfer
 test-ring      ring order and exactly-once completion, the CTX_LOAD fence,
                aborts with slow descriptor reads, priority and weights,
-               descriptor and completion errors
-test-regs      reset values, access semantics, clamps, interrupts, reset in
-               mid-transfer and an access in the first cycle after reset
+               descriptor and completion errors, the error record of every
+               completion
+test-regs      reset values, access semantics, clamps, interrupts,
+               coalescing by count, timeout and both, an acknowledgement
+               racing a completion, settings changed while pending, the
+               prescaler, the error log (push and pop in one cycle, full
+               log, overflow, saturating lost count, empty pop, clear), the
+               key registers of both builds, reset in mid-activity and an
+               access in the first cycle after reset
 test-ucode     the microcode on an instruction-level model: context loads
                with the G table checked, verifications including forged and
                degenerate cases, raw field and point commands

@@ -465,7 +465,7 @@ module isk_dma_rd (
     end
   end
 
-  // follow the burst each load beat belongs to; bursts of one id return in order
+  // follow the burst of each load beat, relying on bursts of one id returning in order
   wire [ADDR_HI_W-1:0] r0_beat_addr = ctx_rx_addr_reg[r0_ctx];
   wire [ADDR_HI_W-1:0] r0_burst_addr = ctx_rx_new_reg[r0_ctx] ? r0_beat_addr : ctx_rx_burst_reg[r0_ctx];
 

@@ -467,7 +467,7 @@ module isk_dma_wr (
     end
   end
 
-  // name the burst of each response: the first at the store address, a second at the next page
+  // track the burst each response answers, a store's second burst starting at the next page
   always @(posedge clk) begin
     if (pick_cpl) begin
       id_addr_reg[free_id] <= cpl_addr_reg;

@@ -545,7 +545,7 @@ module isk_regs #(
       .lost        (err_lost)
   );
 
-  // Key registers of build F; build V reads zero and never pulses
+  // Key registers, zero and silent in build V
   reg zeroize_reg;
   reg key_err_clear_reg;
 

@@ -74,7 +74,7 @@ module isk_regs_errlog #(
     end
   end
 
-  // Count lost records; a loss in the cycle of a clear counts after it
+  // Count lost records, a loss in the cycle of a clear after the clear
   always @(posedge clk) begin
     if (!rst_n) begin
       overflow_reg <= 1'b0;

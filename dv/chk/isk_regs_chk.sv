@@ -91,7 +91,8 @@ module isk_regs_chk #(
   a_key_clear_short :
   assert property (@(posedge clk) disable iff (!rst_n) m_key_err_clear |=> !m_key_err_clear);
   a_key_quiet_in_v :
-  assert property (@(posedge clk) FULL_BUILD == 0 |-> !m_zeroize && !m_key_err_clear);
+  assert property (@(posedge clk) disable iff (!rst_n) FULL_BUILD == 0 |-> !m_zeroize &&
+      !m_key_err_clear);
   a_key_quiet_after_reset :
   assert property (@(posedge clk) !rst_n |=> !m_zeroize && !m_key_err_clear);
 

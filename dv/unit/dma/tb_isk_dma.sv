@@ -58,6 +58,12 @@ module tb_isk_dma;
   logic cpl_done_valid;
   logic [2:0] cpl_done_ring;
   logic cpl_done_error;
+  logic [1:0] cpl_done_resp;
+  logic [63:0] cpl_done_addr;
+  logic rd_err_valid, wr_err_valid;
+  logic [3:0] rd_err_slot, wr_err_slot;
+  logic [1:0] rd_err_resp, wr_err_resp;
+  logic [63:0] rd_err_addr, wr_err_addr;
 
   logic [`ISK_CTXS*`ISK_BITLEN_W-1:0] bitlen_p, bitlen_n;
 
@@ -137,6 +143,16 @@ module tb_isk_dma;
       .m_cpl_done_valid (cpl_done_valid),
       .m_cpl_done_ring  (cpl_done_ring),
       .m_cpl_done_error (cpl_done_error),
+      .m_cpl_done_resp  (cpl_done_resp),
+      .m_cpl_done_addr  (cpl_done_addr),
+      .m_rd_err_valid   (rd_err_valid),
+      .m_rd_err_slot    (rd_err_slot),
+      .m_rd_err_resp    (rd_err_resp),
+      .m_rd_err_addr    (rd_err_addr),
+      .m_wr_err_valid   (wr_err_valid),
+      .m_wr_err_slot    (wr_err_slot),
+      .m_wr_err_resp    (wr_err_resp),
+      .m_wr_err_addr    (wr_err_addr),
       .ctx_bitlen_p     (bitlen_p),
       .ctx_bitlen_n     (bitlen_n),
       .s_uop_valid      (uop_valid),
@@ -219,6 +235,18 @@ module tb_isk_dma;
   burst_t rq[16][$];
   int reads_open = 0;
 
+  // failing bursts the engine must report, in response order
+  typedef struct {
+    longint unsigned addr;
+    bit [1:0] resp;
+  } xfer_t;
+  xfer_t rd_expect[$];
+  xfer_t wr_expect[$];
+  bit cpl_addr_seen[longint unsigned];
+  xfer_t read_spans[SLOTS][$];
+  int read_lens[SLOTS][$];
+  longint unsigned write_bases[SLOTS][$];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       arready <= 0;
@@ -240,6 +268,7 @@ module tb_isk_dma;
       end
       take = !rvalid || rready;
       if (rvalid && rready) begin
+        if (rresp != 0) rd_expect.push_back('{addr: rq[rid][0].addr, resp: rresp});
         rq[rid][0].beat++;
         if (rq[rid][0].beat == rq[rid][0].len) void'(rq[rid].pop_front());
       end
@@ -269,6 +298,7 @@ module tb_isk_dma;
     int id;
     bit [1:0] resp;
     int due;
+    longint unsigned addr;
   } bresp_t;
   bresp_t bq[16][$];
   bit [1:0] w_resp;
@@ -315,13 +345,18 @@ module tb_isk_dma;
             b.id   = awq[0].beat;
             b.resp = w_resp;
             b.due  = cycle + $urandom_range(lat_max);
+            b.addr = awq[0].addr;
             bq[b.id].push_back(b);
             w_resp = 0;
             void'(awq.pop_front());
           end
         end
       end
-      if (bvalid && bready) void'(bq[bid].pop_front());
+      if (bvalid && bready) begin
+        if (bresp != 0 && !cpl_addr_seen.exists(bq[bid][0].addr))
+          wr_expect.push_back('{addr: bq[bid][0].addr, resp: bresp});
+        void'(bq[bid].pop_front());
+      end
       if (!bvalid || bready) begin
         bvalid <= 0;
         for (int i = 0; i < 16; i++) begin
@@ -573,6 +608,8 @@ module tb_isk_dma;
       $urandom
     };
     desc[s][192+64*opnd+:64] = a;
+    read_spans[s].push_back('{addr: a, resp: 0});
+    read_lens[s].push_back(len);
     desc[s][32+16*opnd+:16] = len[15:0];
     bitlen_n[10*s+:10] = bits_n[9:0];
     bitlen_p[10*s+:10] = 10'($urandom_range(160, 521));
@@ -644,6 +681,7 @@ module tb_isk_dma;
       $urandom
     };
     desc[s][`ISK_DESC_RESULT] = result;
+    write_bases[s].push_back(result);
     if (msel) begin
       bitlen_n[10*s+:10] = bits[9:0];
       bitlen_p[10*s+:10] = 10'($urandom_range(160, 521));
@@ -710,6 +748,8 @@ module tb_isk_dma;
     fetch_busy[s] = 1;
     fetch_open++;
     fetch_at[s] = a;
+    read_spans[s].push_back('{addr: a, resp: 0});
+    read_lens[s].push_back(64);
     fetch_beats[s] = 0;
     fetch_bad[s] = 0;
     fq.push_back(s);
@@ -757,10 +797,64 @@ module tb_isk_dma;
         for (int k = 0; k < 16; k++) allowed.delete(cpl_at[r] + k);
         if (cpl_done_error != err)
           fail($sformatf("completion error %0d at %h", cpl_done_error, cpl_at[r]));
+        else if (cpl_done_resp != beat_resp(cpl_at[r]) || cpl_done_addr != cpl_at[r])
+          fail($sformatf("completion response %0d at %h for the record at %h", cpl_done_resp,
+                         cpl_done_addr, cpl_at[r]));
         else if (bad) fail($sformatf("completion record at %h", cpl_at[r]));
         else passed++;
         cpl_busy[r] = 0;
         cpl_open--;
+      end
+    end
+  end
+
+  // failing transfer reports: the burst and response of each failing beat or write response,
+  // and a slot whose descriptor or operands cover the burst
+  int rd_reports = 0;
+  int wr_reports = 0;
+
+  // every span a slot has read and every result base it has written, kept past its reuse
+  function automatic bit read_of_slot(int s, longint unsigned a);
+    foreach (read_spans[s][k]) begin
+      longint unsigned base = read_spans[s][k].addr;
+      if (a >= (base & ~64'hf) && a < base + read_lens[s][k]) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit write_of_slot(int s, longint unsigned a);
+    foreach (write_bases[s][k]) begin
+      if (a >= (write_bases[s][k] & ~64'hf) && a < write_bases[s][k] + 2048) return 1;
+    end
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_expect.delete();
+      wr_expect.delete();
+    end else begin
+      if (rd_err_valid) begin
+        rd_reports++;
+        if (rd_expect.size() == 0) fail($sformatf("read error report at %h unexpected", rd_err_addr));
+        else begin
+          automatic xfer_t x = rd_expect.pop_front();
+          if (rd_err_addr != x.addr || rd_err_resp != x.resp || !read_of_slot(rd_err_slot, x.addr))
+            fail($sformatf("read error report slot %0d resp %0d at %h, expected resp %0d at %h",
+                           rd_err_slot, rd_err_resp, rd_err_addr, x.resp, x.addr));
+          else passed++;
+        end
+      end
+      if (wr_err_valid) begin
+        wr_reports++;
+        if (wr_expect.size() == 0) fail($sformatf("write error report at %h unexpected", wr_err_addr));
+        else begin
+          automatic xfer_t x = wr_expect.pop_front();
+          if (wr_err_addr != x.addr || wr_err_resp != x.resp || !write_of_slot(wr_err_slot, x.addr))
+            fail($sformatf("write error report slot %0d resp %0d at %h, expected resp %0d at %h",
+                           wr_err_slot, wr_err_resp, wr_err_addr, x.resp, x.addr));
+          else passed++;
+        end
       end
     end
   end
@@ -775,6 +869,7 @@ module tb_isk_dma;
     cpl_busy[r] = 1;
     cpl_open++;
     cpl_at[r]  = a;
+    cpl_addr_seen[a] = 1;
     cpl_rec[r] = rec;
     for (int k = 0; k < 16; k++) allowed[a+k] = rec[8*k+:8];
     cq.push_back(r);
@@ -1012,6 +1107,11 @@ module tb_isk_dma;
   endtask
 
   task automatic finish();
+    $display("failing transfers reported: %0d reads, %0d writes", rd_reports, wr_reports);
+    if (rd_expect.size() != 0 || wr_expect.size() != 0)
+      fail($sformatf("%0d failing reads and %0d failing writes not reported", rd_expect.size(),
+                     wr_expect.size()));
+    if (rd_reports == 0 || wr_reports == 0) fail("no failing read or write was reported");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "isk_dma unit test failed");
     $finish;

@@ -97,8 +97,9 @@ that does not pass, with its reason.
   the s_key and s_rng ports, the constant-time routines and blinding. Its
   opcodes complete with BAD_OPCODE. The rules for a zeroize during an s_key
   message and for raw k P in build F are in `doc/design_review.rst`.
-- The error log and interrupt coalescing by count and timeout are not built;
-  their register offsets are reserved and read as zero.
+- The error log and interrupt coalescing are checked by the unit tests of
+  `isk_regs`, `isk_ring` and `isk_dma` only; no top-level test reads the
+  error log or measures coalescing yet.
 - The 65% lane-use target is missed at 192 bits: 58.5% measured by `make
   perf-widths` (every other width meets it). At N = 3 a product occupies a
   lane for only six cycles, so 16 jobs do not keep enough products in
