@@ -227,9 +227,10 @@ Error log
 
 The error log is a queue of 16 records. A record is pushed at most 2 cycles
 after ``COMP`` advances for a completion record that carries BUS_ERROR,
-DESC_ERROR or RANGE, or whose write got SLVERR or DECERR. Each completion pushes at most one record, so when the record write
-of a failed job fails too, the record names the failed record write. A record
-that carries ABORTED is logged only when its write fails.
+DESC_ERROR or RANGE, or whose write got SLVERR or DECERR. Each completion
+pushes at most one record, so when the record write of a failed job fails
+too, the record names the failed record write. A record that carries ABORTED
+is logged only when its write fails.
 
 Pushing a record sets ``ERR`` in its ring's ``IRQ`` register, also when the
 record is lost. A push into a full log is lost: ``OVERFLOW`` is set and the
