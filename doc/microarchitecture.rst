@@ -298,26 +298,87 @@ Signal              Direction  Meaning
 Entropy and blinding
 ~~~~~~~~~~~~~~~~~~~~
 
-``isk_scal`` holds a four-word queue in front of ``s_rng``. Two more
-operations use it, and both take a number of cycles that depends only on the
-curve, apart from the wait for entropy words and the redraw of a zero.
+``isk_scal`` holds a four-word queue of flops in front of ``s_rng``. It takes
+a word whenever it has room. ``s_rng_ready`` is low while ``rst_n`` is low, so
+reset empties the queue and no word is taken during reset. Two more
+operations use the queue, and both take a number of cycles that depends only
+on the curve, apart from the wait for entropy words and the redraw of a zero.
 
 ==========  ====================================================================
 Op          Effect
 ==========  ====================================================================
 RND         dst = a value uniform in 1 to m - 1 (msel): bitlen(m) + 64 bits
             of entropy reduced mod m; a zero result draws again
-SCAL BLIND  reads srca (a scalar below n), draws a 64-bit lambda, forms
-            k' = srca + lambda n, adds n once more when k' is even (by a
-            select, not a branch), and recodes k' into stream imm[4] as
+SCAL BLIND  reads srca (a scalar below n, msel n), draws a 64-bit lambda,
+            forms k' = srca + lambda n, adds n once more when k' is even (by
+            a select, not a branch), and recodes k' into stream imm[4] as
             regular signed windows of imm[7:5] bits
 ==========  ====================================================================
 
+RND and SCAL BLIND go to an entropy engine (``isk_scal_ent``) with its own
+operation queue. DIGEST, RANGE, WNAF and FIXED still go to the operand queue
+and NEXTD to the digit reader. An operation that waits for entropy therefore
+holds up only the entropy engine, and other jobs' recodings and NEXTD go on.
+The engine serves one operation at a time in issue order, so each takes
+whole words in arrival order. Its queue has 16 entries, one per job slot,
+and the unit's issue port stalls only if it fills. That cannot happen while
+``isk_seq`` keeps at most one RND or SCAL BLIND of each job in flight.
+
+RND takes nw + 1 words, nw being the word count of m. Word i gives bits 64i
+to 64i + 63 of a value X, and the bits of X from bitlen(m) + 64 up are
+dropped. The result is X mod m. The engine starts from the top bitlen(m) - 1
+bits of X, which are below m, and shifts in the other 65 bits one at a time,
+most significant first. Each step subtracts m from the shifted value one
+word per cycle with the borrow in a flop, and a select then keeps the
+difference or the shifted value, so every step takes nw + 1 cycles. A zero
+result draws nw + 1 new words and starts again, and this is the only step
+that depends on the data. SCAL BLIND takes one word as lambda.
+
+The blinded scalar k' is odd and below 2^(bitlen(n) + 65). The multiply
+takes one word of n per cycle through a six-stage 64 x 64 multiplier
+(registered operands, sixteen 16 x 16 products, four rows, a carry-save
+compression, and the low and high halves in turn). An accumulate stage adds the low product word, the
+high word of the previous product, the word of srca and, by a select, the
+word of n, through two carry-save rows and one carry-propagate add.
+
 A regular stream of width w holds D = ceil((bitlen(n) + 65) / w) + 1 digits,
 every one odd and between -(2^w - 1) and 2^w - 1, and the most significant one
-positive. NEXTD on it gives the index (abs(d) - 1) / 2, DSIGN for a negative
-digit, DZERO clear, and DEND after the last digit, so the digit count and
-the flags that control branches depend on the curve alone.
+positive. With t(i) the w bits of k' from bit wi + 1 up, digit i is
+2 t(i) + 1 - 2^w for i below D - 1, and the top digit is the rest of k'
+above bit w (D - 1), which is always 1. Each digit comes from the bits of k'
+alone, so the recoding takes one cycle per digit, plus one cycle for each
+64-bit word written to the digit store. A digit takes w bits in the stream, a
+sign bit and the index, so D w is at most 595 bits for n of up to 522 bits
+and w up to 5, within the 640 bits the store keeps per stream. Widths 1 to 5
+are accepted, since the index has 4 bits. Any other width completes with
+BAD_OPCODE and draws no entropy.
+
+NEXTD on a regular stream gives the index (abs(d) - 1) / 2, DSIGN for a
+negative digit, DZERO clear, and DEND after the last digit, so the digit
+count and the flags that control branches depend on the curve alone. It
+takes as many cycles as on a fixed-window stream.
+
+The entropy engine shares the unit's operand memory read and write ports
+with the operand engine request by request. A request left waiting keeps the
+port, the two engines take turns when both wait, and each read response goes
+to the engine whose request was granted ``ISK_OPM_RD_LAT`` cycles before.
+The engine uses the modulus table port only while the operand engine is not
+reading its modulus, and writes blinded streams into the digit store behind
+NEXTD reads and ahead of the recoder.
+
+These are the cycles from issue to completion, with operand memory always
+ready and an entropy source that never pauses, as ``make test-scal`` measures
+and prints them. They include the draw of the entropy words and no redraw.
+The test finds the same count for every scalar, lambda and entropy value of
+a curve.
+
+======  =====  ================  ================
+Bits    RND    SCAL BLIND w 3    SCAL BLIND w 5
+======  =====  ================  ================
+160     272    107               77
+256     338    142               100
+521     670    242               164
+======  =====  ================  ================
 
 Selects
 ~~~~~~~

@@ -69,11 +69,15 @@ module isk_scal #(
   localparam integer WORD_W = `ISK_WORD_W;
   localparam integer REG_W = `ISK_REG_W;
   localparam integer BEAT_W = `ISK_BEAT_W;
-  localparam integer OPQ_DEPTH = 4;
-  localparam integer OPQ_PTR_W = 2;
+
+  // Size the operand queue for every job slot: a job has one SCAL micro-op in flight, so it
+  // never fills and a NEXTD never waits behind queued recodings at the shared issue port
+  localparam integer OPQ_DEPTH = `ISK_SLOTS;
+  localparam integer OPQ_PTR_W = `ISK_SLOT_W;
   localparam integer NDQ_DEPTH = 2;
-  localparam [OPQ_PTR_W:0] OPQ_FULL = 3'd4;
-  localparam [1:0] NDQ_FULL = 2'd2;
+  localparam integer NDQ_PTR_W = 1;
+  localparam [OPQ_PTR_W:0] OPQ_FULL = 5'd16;
+  localparam [NDQ_PTR_W:0] NDQ_FULL = 2'd2;
   localparam integer SUB_W = 3;
   localparam integer LEN_W = 8;
   localparam [3:0] LAST_WORD = 4'd8;
@@ -133,7 +137,7 @@ module isk_scal #(
   // Issue split: NEXTD to the reader queue, RND and BLIND to the entropy engine, the rest to the
   // operand queue
   reg [OPQ_PTR_W:0] opq_count_reg;
-  reg [1:0] ndq_count_reg;
+  reg [NDQ_PTR_W:0] ndq_count_reg;
   wire is_rnd = (FULL_BUILD != 0) && (s_uop_op == `ISK_UOP_RND);
   wire is_blind = (FULL_BUILD != 0) && !is_rnd && (s_uop_imm[3:0] == `ISK_SC_BLIND);
   wire is_nextd = !is_rnd && (s_uop_imm[3:0] == `ISK_SC_NEXTD);
@@ -196,8 +200,8 @@ module isk_scal #(
   // NEXTD queue
   reg [`ISK_SLOT_W-1:0] ndq_slot_reg  [0:NDQ_DEPTH-1];
   reg                   ndq_stream_reg[0:NDQ_DEPTH-1];
-  reg                   ndq_head_reg;
-  reg                   ndq_tail_reg;
+  reg [  NDQ_PTR_W-1:0] ndq_head_reg;
+  reg [  NDQ_PTR_W-1:0] ndq_tail_reg;
 
   always @(posedge clk) begin
     if (ndq_push) begin
@@ -208,14 +212,14 @@ module isk_scal #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ndq_head_reg  <= 1'b0;
-      ndq_tail_reg  <= 1'b0;
-      ndq_count_reg <= 2'd0;
+      ndq_head_reg  <= {NDQ_PTR_W{1'b0}};
+      ndq_tail_reg  <= {NDQ_PTR_W{1'b0}};
+      ndq_count_reg <= {(NDQ_PTR_W + 1) {1'b0}};
     end else begin
-      if (ndq_push) ndq_tail_reg <= !ndq_tail_reg;
-      if (ndq_pop) ndq_head_reg <= !ndq_head_reg;
-      if (ndq_push && !ndq_pop) ndq_count_reg <= ndq_count_reg + 2'd1;
-      if (ndq_pop && !ndq_push) ndq_count_reg <= ndq_count_reg - 2'd1;
+      if (ndq_push) ndq_tail_reg <= ndq_tail_reg + 1'b1;
+      if (ndq_pop) ndq_head_reg <= ndq_head_reg + 1'b1;
+      if (ndq_push && !ndq_pop) ndq_count_reg <= ndq_count_reg + 1'b1;
+      if (ndq_pop && !ndq_push) ndq_count_reg <= ndq_count_reg - 1'b1;
     end
   end
 

@@ -213,8 +213,6 @@ module isk_scal_ent (
   reg [6:0] round_reg;
   reg borrow_reg;
   reg msb_reg;
-  reg shift_nonzero_reg;
-  reg diff_nonzero_reg;
   reg [1:0] rd_beat_reg;
   reg [1:0] rsp_beat_reg;
   reg [1:0] wr_beat_reg;
@@ -242,7 +240,7 @@ module isk_scal_ent (
 
   // 2 r + b is at least m when a bit leaves the top word or the subtraction does not borrow
   wire take_diff = msb_reg || !borrow_reg;
-  wire result_nonzero = take_diff ? diff_nonzero_reg : shift_nonzero_reg;
+  wire result_nonzero = take_diff ? (|diff_reg) : (|value_reg[REG_W-1:0]);
 
   // Drawn words past bitlen(m) + 64 bits are dropped
   wire [5:0] top_bits = bitlen_reg[5:0];
@@ -363,8 +361,6 @@ module isk_scal_ent (
         diff_reg[word_reg*WORD_W+:WORD_W] <= diff_word[WORD_W-1:0];
         borrow_reg <= diff_word[WORD_W];
         msb_reg <= r_word[WORD_W-1];
-        shift_nonzero_reg <= ((word_reg != 4'd0) && shift_nonzero_reg) || (shift_word != 0);
-        diff_nonzero_reg <= ((word_reg != 4'd0) && diff_nonzero_reg) || (diff_word[WORD_W-1:0] != 0);
       end
       ST_SELECT: begin
         feed_reg  <= {feed_reg[63:0], 1'b0};

@@ -11,7 +11,7 @@ module isk_scal_mul (
     output wire [127:0] m_product
 );
 
-  localparam integer STAGES = 5;
+  localparam integer STAGES = 6;
 
   integer c;
   integer d;
@@ -23,18 +23,27 @@ module isk_scal_mul (
     else valid_reg <= {valid_reg[STAGES-2:0], s_valid};
   end
 
-  // Stage 1: sixteen 16x16 partial products
+  // Stage 1: register the operands, which arrive through word selects
+  reg [63:0] a_reg;
+  reg [63:0] b_reg;
+
+  always @(posedge clk) begin
+    a_reg <= s_a;
+    b_reg <= s_b;
+  end
+
+  // Stage 2: sixteen 16x16 partial products
   reg [31:0] part_reg[0:15];
 
   always @(posedge clk) begin
     for (c = 0; c < 4; c = c + 1) begin
       for (d = 0; d < 4; d = d + 1) begin
-        part_reg[4*c+d] <= s_a[16*c+:16] * s_b[16*d+:16];
+        part_reg[4*c+d] <= a_reg[16*c+:16] * b_reg[16*d+:16];
       end
     end
   end
 
-  // Stage 2: one row per 16-bit slice of a; the even and odd products do not overlap
+  // Stage 3: one row per 16-bit slice of a; the even and odd products do not overlap
   reg [79:0] row_reg[0:3];
 
   genvar r;
@@ -48,7 +57,7 @@ module isk_scal_mul (
     end
   endgenerate
 
-  // Stage 3: compress the four shifted rows to a sum and a carry vector
+  // Stage 4: compress the four shifted rows to a sum and a carry vector
   wire [127:0] row0 = {48'd0, row_reg[0]};
   wire [127:0] row1 = {32'd0, row_reg[1], 16'd0};
   wire [127:0] row2 = {16'd0, row_reg[2], 32'd0};
@@ -68,7 +77,7 @@ module isk_scal_mul (
     carry_reg <= carry2;
   end
 
-  // Stage 4: low half
+  // Stage 5: low half
   wire [64:0] low = {1'b0, sum_reg[63:0]} + {1'b0, carry_reg[63:0]};
 
   reg  [63:0] low_reg;
@@ -83,7 +92,7 @@ module isk_scal_mul (
     carry_high_reg <= carry_reg[127:64];
   end
 
-  // Stage 5: high half
+  // Stage 6: high half
   reg [127:0] product_reg;
 
   always @(posedge clk) begin

@@ -48,7 +48,7 @@ module isk_scal_chk (
 
   // Queue bounds
   a_opq_bound :
-  assert property (isk_scal.opq_count_reg <= 3'd4);
+  assert property (isk_scal.opq_count_reg <= 5'd16);
   a_ndq_bound :
   assert property (isk_scal.ndq_count_reg <= 2'd2);
 

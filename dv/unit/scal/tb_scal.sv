@@ -654,10 +654,12 @@ module tb_scal #(
         test_rnd(12, 12, i & 1, 1, cycles);
       end
 
-      $display("scal: BLIND and NEXTD, both parities, w 3 and 5");
+      $display("scal: BLIND and NEXTD, both parities, w 3 and 5, and w 1, 2 and 4");
       foreach (blind_bits[i]) begin
         set_curve(13, blind_bits[i] > 521 ? 521 : blind_bits[i], blind_bits[i]);
         for (int t = 0; t < 4; t++) test_blind(13, 13, (t & 2) ? 5 : 3, t & 1, t & 1, 1, cycles);
+        test_blind(13, 13, 1 + 3 * (i % 2), i & 1, -1, 1, cycles);
+        test_blind(13, 13, 2, 0, -1, 1, cycles);
       end
 
       $display("scal: BLIND on several jobs beside WNAF and RND");
