@@ -68,9 +68,9 @@ The test plan is in `doc/test_plan.rst`.
 
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
-| secp256k1 verify, 64 queued on one ring, amortized | 9,827 cycles | at most 11,250 | `make perf` |
-| P-256 verify, 64 queued on one ring, amortized | 9,954 cycles | at most 11,250 | `make perf` |
-| Multiplier lanes busy, secp256k1 / P-256 | 69.2% / 73.4% | at least 65% | `make perf` |
+| secp256k1 verify, 64 queued on one ring, amortized | 9,762 cycles | at most 11,250 | `make perf` |
+| P-256 verify, 64 queued on one ring, amortized | 9,869 cycles | at most 11,250 | `make perf` |
+| Multiplier lanes busy, secp256k1 / P-256 | 69.7% / 74.0% | at least 65% | `make perf` |
 | Multiplier lane worst setup slack, ASAP7 slow corner, 450 MHz, after floorplan | +1,036 ps | 0 ps or more | `make syn-lane` |
 | Multiplier lane size after synthesis | 292,241 cells, 40,586 um2 | none | `make syn-lane` |
 | Multiplier lanes busy, 16 in flight, 192 bits (prime192v1) | 58.5% | at least 65% | `make perf-widths` |
