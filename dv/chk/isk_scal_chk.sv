@@ -126,12 +126,51 @@ module isk_scal_ent_chk (
     input logic clk,
     input logic rst_n,
     input logic s_uop_valid,
-    input logic s_uop_ready
+    input logic s_uop_ready,
+    input logic s_rng_valid,
+    input logic s_rng_ready,
+    input logic m_mod_valid,
+    input logic m_rd_valid,
+    input logic m_rd_ready,
+    input logic [1:0] m_rd_beat,
+    input logic m_wr_valid,
+    input logic m_wr_ready,
+    input logic [1:0] m_wr_beat,
+    input logic [255:0] m_wr_data,
+    input logic m_st_valid,
+    input logic m_st_ready,
+    input logic [8:0] m_st_addr,
+    input logic [63:0] m_st_data,
+    input logic m_init_valid,
+    input logic m_init_ready,
+    input logic [4:0] m_init_stream,
+    input logic [9:0] m_init_left,
+    input logic m_done_valid,
+    input logic m_done_ready,
+    input logic [3:0] m_done_slot
 );
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
+
+  // Requests of the engine hold until taken
+  a_ent_rd_hold :
+  assert property (m_rd_valid && !m_rd_ready |=> m_rd_valid && $stable(m_rd_beat));
+  a_ent_wr_hold :
+  assert property (m_wr_valid && !m_wr_ready |=> m_wr_valid && $stable({m_wr_beat, m_wr_data}));
+  a_ent_st_hold :
+  assert property (m_st_valid && !m_st_ready |=> m_st_valid && $stable({m_st_addr, m_st_data}));
+  a_ent_init_hold :
+  assert property (m_init_valid && !m_init_ready |=> m_init_valid && $stable(
+      {m_init_stream, m_init_left}
+  ));
+  a_ent_done_hold :
+  assert property (m_done_valid && !m_done_ready |=> m_done_valid && $stable(m_done_slot));
+
+  // One request at a time: entropy, modulus, operand memory or digit store
+  a_ent_one_request :
+  assert property ($onehot0({s_rng_ready, m_mod_valid, m_rd_valid, m_wr_valid, m_done_valid}));
 
   a_ent_queue_bound :
   assert property (isk_scal_ent.queue_count_reg <= 5'd16);
