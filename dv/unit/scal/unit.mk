@@ -16,10 +16,12 @@ test-scal:
 		-o tb_scal $(REF_SRC) $(SCAL_SRC) > $(SCAL_DIR)/f.build.log 2>&1 \
 		|| (tail -40 $(SCAL_DIR)/f.build.log; false)
 	@echo "test-scal: running build F"
-	$(SCAL_DIR)/f/tb_scal
+	set -o pipefail; $(SCAL_DIR)/f/tb_scal | tee $(SCAL_DIR)/f.log
 	@echo "test-scal: building build V"
 	$(VERILATOR) $(VL_SIM_FLAGS) -j 2 --top-module tb_scal -GFULL_BUILD=0 -Mdir $(SCAL_DIR)/v \
 		-o tb_scal $(REF_SRC) $(SCAL_SRC) > $(SCAL_DIR)/v.build.log 2>&1 \
 		|| (tail -40 $(SCAL_DIR)/v.build.log; false)
 	@echo "test-scal: running build V"
-	$(SCAL_DIR)/v/tb_scal
+	set -o pipefail; $(SCAL_DIR)/v/tb_scal | tee $(SCAL_DIR)/v.log
+	@sed -nE 's/^scal: ([0-9]+) passed, ([0-9]+) failed$$/\1 \2/p' $(SCAL_DIR)/f.log $(SCAL_DIR)/v.log \
+		| awk '{p += $$1; f += $$2; n++} END {if (n != 2) f++; printf "test-scal: %d passed, %d failed\n", p, f}'
