@@ -492,192 +492,93 @@ module isk_scal #(
       .rdata(store_rdata)
   );
 
-  // Port sharing with the entropy engine
+  // Entropy engine and port sharing in build F
   generate
     if (FULL_BUILD != 0) begin : g_entropy
-      wire                      rng_valid;
-      wire                      rng_ready;
-      wire [    `ISK_RNG_W-1:0] rng_data;
-      wire                      ent_mod_valid;
-      wire [    `ISK_CTX_W-1:0] ent_mod_ctx;
-      wire                      ent_mod_msel;
-      wire                      ent_rd_valid;
-      wire                      ent_rd_ready;
-      wire [   `ISK_SLOT_W-1:0] ent_rd_slot;
-      wire [`ISK_REG_IDX_W-1:0] ent_rd_reg;
-      wire [               1:0] ent_rd_beat;
-      wire                      ent_rd_final;
-      wire                      ent_rsp_valid;
-      wire                      ent_wr_valid;
-      wire                      ent_wr_ready;
-      wire [   `ISK_SLOT_W-1:0] ent_wr_slot;
-      wire [`ISK_REG_IDX_W-1:0] ent_wr_reg;
-      wire [               1:0] ent_wr_beat;
-      wire [        BEAT_W-1:0] ent_wr_data;
-      wire                      ent_wr_final;
-      wire                      ent_st_valid;
-      wire                      ent_st_ready;
-      wire [               8:0] ent_st_addr;
-      wire [              63:0] ent_st_data;
-      wire                      ent_init_valid;
-      wire                      ent_init_ready;
-      wire [     `ISK_SLOT_W:0] ent_init_stream;
-      wire [               2:0] ent_init_width;
-      wire [               9:0] ent_init_ptr;
-      wire [               9:0] ent_init_left;
-
-      isk_scal_rng u_rng (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .s_rng_data (s_rng_data),
-          .s_rng_valid(s_rng_valid),
-          .s_rng_ready(s_rng_ready),
-          .m_valid    (rng_valid),
-          .m_ready    (rng_ready),
-          .m_data     (rng_data)
+      isk_scal_full u_full (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .s_uop_valid      (ent_push),
+          .s_uop_ready      (ent_ready),
+          .s_uop_slot       (s_uop_slot),
+          .s_uop_ctx        (s_uop_ctx),
+          .s_uop_nw         (s_uop_nw),
+          .s_uop_dst        (s_uop_dst),
+          .s_uop_srca       (s_uop_srca),
+          .s_uop_msel       (s_uop_msel),
+          .s_uop_blind      (is_blind),
+          .s_uop_stream     (s_uop_imm[`ISK_SC_STREAM]),
+          .s_uop_width      (s_uop_imm[`ISK_SC_WIN]),
+          .ctx_bitlen_p     (ctx_bitlen_p),
+          .ctx_bitlen_n     (ctx_bitlen_n),
+          .s_rng_data       (s_rng_data),
+          .s_rng_valid      (s_rng_valid),
+          .s_rng_ready      (s_rng_ready),
+          .s_op_mod_busy    ((state_reg == ST_READ) || (state_reg == ST_WAIT)),
+          .s_op_mod_ctx     (ctx_reg),
+          .s_op_mod_msel    (msel_reg),
+          .m_mod_ctx        (m_mod_ctx),
+          .m_mod_msel       (m_mod_msel),
+          .m_mod_m          (m_mod_m),
+          .s_op_rd_valid    (op_rd_valid),
+          .s_op_rd_ready    (op_rd_ready),
+          .s_op_rd_slot     (slot_reg),
+          .s_op_rd_reg      (srca_reg),
+          .s_op_rd_beat     (rd_beat_reg),
+          .s_op_rd_final    (op_rd_final),
+          .s_op_rd_rsp_valid(op_rsp_valid),
+          .s_op_wr_valid    (op_wr_valid),
+          .s_op_wr_ready    (op_wr_ready),
+          .s_op_wr_slot     (slot_reg),
+          .s_op_wr_reg      (dst_reg),
+          .s_op_wr_beat     (wr_beat_reg),
+          .s_op_wr_data     (op_wr_data),
+          .s_op_wr_final    (op_wr_final),
+          .m_rd_valid       (m_rd_valid),
+          .m_rd_ready       (m_rd_ready),
+          .m_rd_slot        (m_rd_slot),
+          .m_rd_reg         (m_rd_reg),
+          .m_rd_beat        (m_rd_beat),
+          .m_rd_final       (m_rd_final),
+          .m_rd_rsp_valid   (m_rd_rsp_valid),
+          .m_rd_rsp_data    (m_rd_rsp_data),
+          .m_wr_valid       (m_wr_valid),
+          .m_wr_ready       (m_wr_ready),
+          .m_wr_slot        (m_wr_slot),
+          .m_wr_reg         (m_wr_reg),
+          .m_wr_beat        (m_wr_beat),
+          .m_wr_data        (m_wr_data),
+          .m_wr_final       (m_wr_final),
+          .s_read_valid     (store_rd_valid),
+          .s_read_addr      (store_rd_addr),
+          .s_recode_valid   (recode_wr_valid),
+          .s_recode_ready   (recode_wr_ready),
+          .s_recode_addr    (recode_wr_addr),
+          .s_recode_data    (recode_wr_data),
+          .m_store_en       (store_en),
+          .m_store_we       (store_we),
+          .m_store_addr     (store_addr),
+          .m_store_wdata    (store_wdata),
+          .s_init_valid     (init_valid),
+          .s_init_stream    (init_stream),
+          .s_init_fixed     (init_fixed),
+          .s_init_width     (init_width),
+          .s_init_ptr       (init_ptr),
+          .s_init_left      (init_left),
+          .s_init_skip      (init_skip),
+          .m_init_valid     (nextd_init_valid),
+          .m_init_stream    (nextd_init_stream),
+          .m_init_fixed     (nextd_init_fixed),
+          .m_init_width     (nextd_init_width),
+          .m_init_ptr       (nextd_init_ptr),
+          .m_init_left      (nextd_init_left),
+          .m_init_skip      (nextd_init_skip),
+          .m_init_regular   (nextd_init_regular),
+          .m_done_valid     (ent_done_valid),
+          .m_done_ready     (ent_done_ready),
+          .m_done_slot      (ent_done_slot),
+          .m_done_status    (ent_done_status)
       );
-
-      // The operand engine samples the modulus in ST_WAIT, so it keeps the port from ST_READ on
-      wire op_mod_busy = (state_reg == ST_READ) || (state_reg == ST_WAIT);
-      wire ent_mod_grant = ent_mod_valid && !op_mod_busy;
-
-      isk_scal_ent u_ent (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .s_uop_valid   (ent_push),
-          .s_uop_ready   (ent_ready),
-          .s_uop_slot    (s_uop_slot),
-          .s_uop_ctx     (s_uop_ctx),
-          .s_uop_nw      (s_uop_nw),
-          .s_uop_dst     (s_uop_dst),
-          .s_uop_srca    (s_uop_srca),
-          .s_uop_msel    (s_uop_msel),
-          .s_uop_blind   (is_blind),
-          .s_uop_stream  (s_uop_imm[`ISK_SC_STREAM]),
-          .s_uop_width   (s_uop_imm[`ISK_SC_WIN]),
-          .ctx_bitlen_p  (ctx_bitlen_p),
-          .ctx_bitlen_n  (ctx_bitlen_n),
-          .s_rng_valid   (rng_valid),
-          .s_rng_ready   (rng_ready),
-          .s_rng_data    (rng_data),
-          .m_mod_valid   (ent_mod_valid),
-          .m_mod_ready   (ent_mod_grant),
-          .m_mod_ctx     (ent_mod_ctx),
-          .m_mod_msel    (ent_mod_msel),
-          .m_mod_m       (m_mod_m),
-          .m_rd_valid    (ent_rd_valid),
-          .m_rd_ready    (ent_rd_ready),
-          .m_rd_slot     (ent_rd_slot),
-          .m_rd_reg      (ent_rd_reg),
-          .m_rd_beat     (ent_rd_beat),
-          .m_rd_final    (ent_rd_final),
-          .m_rd_rsp_valid(ent_rsp_valid),
-          .m_rd_rsp_data (m_rd_rsp_data),
-          .m_wr_valid    (ent_wr_valid),
-          .m_wr_ready    (ent_wr_ready),
-          .m_wr_slot     (ent_wr_slot),
-          .m_wr_reg      (ent_wr_reg),
-          .m_wr_beat     (ent_wr_beat),
-          .m_wr_data     (ent_wr_data),
-          .m_wr_final    (ent_wr_final),
-          .m_st_valid    (ent_st_valid),
-          .m_st_ready    (ent_st_ready),
-          .m_st_addr     (ent_st_addr),
-          .m_st_data     (ent_st_data),
-          .m_init_valid  (ent_init_valid),
-          .m_init_ready  (ent_init_ready),
-          .m_init_stream (ent_init_stream),
-          .m_init_width  (ent_init_width),
-          .m_init_ptr    (ent_init_ptr),
-          .m_init_left   (ent_init_left),
-          .m_done_valid  (ent_done_valid),
-          .m_done_ready  (ent_done_ready),
-          .m_done_slot   (ent_done_slot),
-          .m_done_status (ent_done_status)
-      );
-
-      assign m_mod_ctx  = ent_mod_grant ? ent_mod_ctx : ctx_reg;
-      assign m_mod_msel = ent_mod_grant ? ent_mod_msel : msel_reg;
-
-      // Read port: a request left waiting keeps its owner, otherwise the engines alternate
-      reg rd_hold_reg;
-      reg rd_owner_reg;
-      reg rd_last_reg;
-      reg [2:0] rd_tag_reg;
-      wire rd_pick_ent = rd_hold_reg ? rd_owner_reg : (ent_rd_valid && (!op_rd_valid || !rd_last_reg));
-
-      assign m_rd_valid    = rd_pick_ent ? ent_rd_valid : op_rd_valid;
-      assign m_rd_slot     = rd_pick_ent ? ent_rd_slot : slot_reg;
-      assign m_rd_reg      = rd_pick_ent ? ent_rd_reg : srca_reg;
-      assign m_rd_beat     = rd_pick_ent ? ent_rd_beat : rd_beat_reg;
-      assign m_rd_final    = rd_pick_ent ? ent_rd_final : op_rd_final;
-      assign ent_rd_ready  = m_rd_ready && rd_pick_ent;
-      assign op_rd_ready   = m_rd_ready && !rd_pick_ent;
-
-      // Route each response by the owner of its grant
-      assign ent_rsp_valid = m_rd_rsp_valid && rd_tag_reg[`ISK_OPM_RD_LAT-1];
-      assign op_rsp_valid  = m_rd_rsp_valid && !rd_tag_reg[`ISK_OPM_RD_LAT-1];
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          rd_hold_reg  <= 1'b0;
-          rd_owner_reg <= 1'b0;
-          rd_last_reg  <= 1'b0;
-          rd_tag_reg   <= 3'd0;
-        end else begin
-          rd_hold_reg  <= m_rd_valid && !m_rd_ready;
-          rd_owner_reg <= rd_pick_ent;
-          if (m_rd_valid && m_rd_ready) rd_last_reg <= rd_pick_ent;
-          rd_tag_reg <= {rd_tag_reg[1:0], m_rd_valid && m_rd_ready && rd_pick_ent};
-        end
-      end
-
-      // Write port, shared the same way
-      reg wr_hold_reg;
-      reg wr_owner_reg;
-      reg wr_last_reg;
-      wire wr_pick_ent = wr_hold_reg ? wr_owner_reg : (ent_wr_valid && (!op_wr_valid || !wr_last_reg));
-
-      assign m_wr_valid   = wr_pick_ent ? ent_wr_valid : op_wr_valid;
-      assign m_wr_slot    = wr_pick_ent ? ent_wr_slot : slot_reg;
-      assign m_wr_reg     = wr_pick_ent ? ent_wr_reg : dst_reg;
-      assign m_wr_beat    = wr_pick_ent ? ent_wr_beat : wr_beat_reg;
-      assign m_wr_data    = wr_pick_ent ? ent_wr_data : op_wr_data;
-      assign m_wr_final   = wr_pick_ent ? ent_wr_final : op_wr_final;
-      assign ent_wr_ready = m_wr_ready && wr_pick_ent;
-      assign op_wr_ready  = m_wr_ready && !wr_pick_ent;
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          wr_hold_reg  <= 1'b0;
-          wr_owner_reg <= 1'b0;
-          wr_last_reg  <= 1'b0;
-        end else begin
-          wr_hold_reg  <= m_wr_valid && !m_wr_ready;
-          wr_owner_reg <= wr_pick_ent;
-          if (m_wr_valid && m_wr_ready) wr_last_reg <= wr_pick_ent;
-        end
-      end
-
-      // Digit store: reads win, then blinded streams, then the recoder
-      assign ent_st_ready = !store_rd_valid;
-      assign recode_wr_ready = !store_rd_valid && !ent_st_valid;
-      assign store_en = store_rd_valid || ent_st_valid || recode_wr_valid;
-      assign store_we = !store_rd_valid;
-      assign store_addr      = store_rd_valid ? store_rd_addr :
-          ent_st_valid ? ent_st_addr : recode_wr_addr;
-      assign store_wdata = ent_st_valid ? ent_st_data : recode_wr_data;
-
-      // The recoder's start state is a one-cycle pulse, so a blinded stream waits a cycle for it
-      assign ent_init_ready = !init_valid;
-      assign nextd_init_valid = init_valid || ent_init_valid;
-      assign nextd_init_stream = init_valid ? init_stream : ent_init_stream;
-      assign nextd_init_fixed = init_valid && init_fixed;
-      assign nextd_init_width = init_valid ? init_width : ent_init_width;
-      assign nextd_init_ptr = init_valid ? init_ptr : ent_init_ptr;
-      assign nextd_init_left = init_valid ? init_left : ent_init_left;
-      assign nextd_init_skip = init_valid ? init_skip : 3'd0;
-      assign nextd_init_regular = !init_valid;
     end else begin : g_no_entropy
       wire unused_entropy = ^{s_rng_data, s_rng_valid, ent_push, is_blind, ent_done_ready};
 
