@@ -2,7 +2,7 @@
 RAM_SP ?= rtl/isk_ram_sp.v
 SCAL_DIR := $(BUILD)/scal
 SCAL_SRC := rtl/isk_scal.v rtl/isk_scal_recode.v rtl/isk_scal_nextd.v rtl/isk_scal_store.v \
-	rtl/isk_scal_rng.v rtl/isk_scal_mul.v rtl/isk_scal_regular.v rtl/isk_scal_ent.v \
+	rtl/isk_scal_rng.v rtl/isk_scal_mul.v rtl/isk_scal_regular.v rtl/isk_scal_ent.v rtl/isk_scal_full.v \
 	$(RAM_SP) dv/chk/isk_scal_chk.sv dv/unit/scal/tb_scal.sv dv/unit/scal/scal_ref.c
 
 .PHONY: test-scal
@@ -16,10 +16,12 @@ test-scal:
 		-o tb_scal $(REF_SRC) $(SCAL_SRC) > $(SCAL_DIR)/f.build.log 2>&1 \
 		|| (tail -40 $(SCAL_DIR)/f.build.log; false)
 	@echo "test-scal: running build F"
-	$(SCAL_DIR)/f/tb_scal
+	set -o pipefail; $(SCAL_DIR)/f/tb_scal | tee $(SCAL_DIR)/f.log
 	@echo "test-scal: building build V"
 	$(VERILATOR) $(VL_SIM_FLAGS) -j 2 --top-module tb_scal -GFULL_BUILD=0 -Mdir $(SCAL_DIR)/v \
 		-o tb_scal $(REF_SRC) $(SCAL_SRC) > $(SCAL_DIR)/v.build.log 2>&1 \
 		|| (tail -40 $(SCAL_DIR)/v.build.log; false)
 	@echo "test-scal: running build V"
-	$(SCAL_DIR)/v/tb_scal
+	set -o pipefail; $(SCAL_DIR)/v/tb_scal | tee $(SCAL_DIR)/v.log
+	@sed -nE 's/^scal: ([0-9]+) passed, ([0-9]+) failed$$/\1 \2/p' $(SCAL_DIR)/f.log $(SCAL_DIR)/v.log \
+		| awk '{p += $$1; f += $$2; n++} END {if (n != 2) f++; printf "test-scal: %d passed, %d failed\n", p, f}'
