@@ -29,7 +29,10 @@ enum {
   OPC_PDBL = 0x21,
   OPC_PCHECK = 0x22,
   OPC_PMUL = 0x23,
-  OPC_PMUL2 = 0x24
+  OPC_PMUL2 = 0x24,
+  OPC_SIGN = 0x30,
+  OPC_ECDH = 0x31,
+  OPC_KEYGEN = 0x32
 };
 
 enum {
@@ -41,7 +44,9 @@ enum {
   ST_INFINITY = 5,
   ST_CTX_INVALID = 6,
   ST_CTX_PARAM = 8,
-  ST_BAD_OPCODE = 10
+  ST_KEY_EMPTY = 9,
+  ST_BAD_OPCODE = 10,
+  ST_KEY_INVALID = 14
 };
 
 enum { FLAG_MOD_N = 1, FLAG_Y_ODD = 2 };
@@ -94,6 +99,11 @@ static char *field_hex;
 static int load_handle = -1;
 static int gen_hit;
 static unsigned fault_mask;
+static int full_build;
+static int predict_slot = -1;
+
+static int predict_keyed(const curve_t *c, int opcode, const char *h0);
+static void gen_keyed(const curve_t *c, int opcode, int kind, int digest_len);
 
 static BN_CTX *ctx(void) {
   if (!bn_ctx) bn_ctx = BN_CTX_new();
@@ -619,11 +629,19 @@ int isk_model_predict(int handle, int opcode, int flags, const char *h0, const c
     case OPC_PCHECK:
     case OPC_PMUL:
     case OPC_PMUL2: break;
+    case OPC_SIGN:
+    case OPC_ECDH:
+    case OPC_KEYGEN:
+      if (full_build) break;
+      return ST_BAD_OPCODE;
     default: return ST_BAD_OPCODE;
   }
   if (handle < 0 || handle >= curve_total) return ST_CTX_INVALID;
   const curve_t *c = &curves[handle];
   switch (opcode) {
+    case OPC_SIGN:
+    case OPC_ECDH:
+    case OPC_KEYGEN: return predict_keyed(c, opcode, h0);
     case OPC_VERIFY: return predict_verify(c, h0, h1, h2);
     case OPC_KEY_CHECK: {
       operand_t q = parse_operand(h0, 2);
@@ -919,6 +937,9 @@ void isk_model_gen(int handle, int opcode, int flags, int kind, int digest_len) 
       set_operand(3, bn_to_hex(c->n, bytes_of(c->n)));
       break;
     case OPC_VERIFY: gen_verify(c, kind, digest_len); break;
+    case OPC_SIGN:
+    case OPC_ECDH:
+    case OPC_KEYGEN: gen_keyed(c, opcode, kind, digest_len); break;
     case OPC_KEY_CHECK:
     case OPC_PADD:
     case OPC_PDBL:
@@ -961,6 +982,465 @@ void isk_model_gen(int handle, int opcode, int flags, int kind, int digest_len) 
       set_operand(1, field_value(m, kind == GEN_Q_RANGE ? GEN_VALID : kind));
       break;
   }
+}
+
+// Build F: key store, entropy stream and the checks of SIGN, ECDH and KEYGEN
+void isk_model_set_full(int full) { full_build = full; }
+
+int isk_model_full(void) { return full_build; }
+
+// Key records: one per key ever written, so that a job keeps the key it was predicted with
+typedef struct {
+  BIGNUM *d;
+  BIGNUM *qx, *qy;
+  int q_handle;
+  int keygen;
+} key_record_t;
+
+static key_record_t *key_records;
+static int key_record_total, key_record_room;
+static int key_slot[32] = {-1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1,
+                           -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1};
+static int predicted_key = -1;
+static char *message;
+static char *secret_hex;
+static long match_offset = -1;
+static int redraw_seen;
+
+static int key_record_new(void) {
+  if (key_record_total == key_record_room) {
+    key_record_room = key_record_room ? 2 * key_record_room : 256;
+    key_records = (key_record_t *)realloc(key_records, key_record_room * sizeof *key_records);
+  }
+  key_record_t *k = &key_records[key_record_total];
+  memset(k, 0, sizeof *k);
+  k->q_handle = -1;
+  return key_record_total++;
+}
+
+static void say(const char *fmt, const char *detail) {
+  char buf[512];
+  snprintf(buf, sizeof buf, fmt, detail);
+  set_string(&message, strdup(buf));
+}
+
+const char *isk_model_message(void) { return message ? message : ""; }
+
+// Write slot from an s_key message: hex holds the key words, most significant first
+int isk_model_key_set(int slot, const char *hex) {
+  int id = key_record_new();
+  int len;
+  unsigned char *b = hex_to_bytes(hex, &len);
+  key_records[id].d = BN_bin2bn(b, len, NULL);
+  free(b);
+  key_slot[slot & 31] = id;
+  return id;
+}
+
+// Zeroize and reset
+void isk_model_key_clear(void) {
+  for (int i = 0; i < 32; i++) key_slot[i] = -1;
+}
+
+int isk_model_key_id(int slot) { return key_slot[slot & 31]; }
+
+int isk_model_key_valid_mask(void) {
+  unsigned mask = 0;
+  for (int i = 0; i < 32; i++)
+    if (key_slot[i] >= 0) mask |= 1u << i;
+  return (int)mask;
+}
+
+// Key of a record as 9 words, most significant first, or "" when the model does not know it
+const char *isk_model_key_hex(int id) {
+  if (id < 0 || id >= key_record_total || !key_records[id].d) return "";
+  set_string(&secret_hex, bn_to_hex(key_records[id].d, 72));
+  return secret_hex;
+}
+
+// Slot for the next isk_model_predict of a keyed opcode
+void isk_model_set_slot(int slot) { predict_slot = slot; }
+
+int isk_model_predicted_key(void) { return predicted_key; }
+
+// Key for a test: 0 random, 1 one, 2 n - 1, 3 zero, 4 n, 5 a word above n's words, 6 random padded to 9 words
+const char *isk_model_gen_key(int handle, int kind) {
+  const curve_t *c = &curves[handle];
+  int words = words_of(c->n);
+  BIGNUM *d = kind == 0 || kind >= 5 ? rand_nonzero_below(c->n) : BN_new();
+  if (kind == 1) BN_one(d);
+  if (kind == 2) {
+    BN_copy(d, c->n);
+    BN_sub_word(d, 1);
+  }
+  if (kind == 4) BN_copy(d, c->n);
+  if (kind == 5 && words < 9) {
+    BN_set_bit(d, 64 * words + isk_model_urandom(64));
+    words++;
+  } else if (kind == 5) {
+    // n fills nine words, so set a bit between bitlen(n) and the top of the ninth word
+    BN_set_bit(d, BN_num_bits(c->n) + isk_model_urandom(576 - BN_num_bits(c->n)));
+  }
+  if (kind == 6) words = 9;
+  set_string(&secret_hex, bn_to_hex(d, 8 * words));
+  BN_free(d);
+  return secret_hex;
+}
+
+// Entropy: the DRBG the s_rng driver draws from, and the words in the order the engine took them
+static uint64_t drbg_state = 0x0123456789abcdefull;
+static uint64_t *arrived;
+static long arrived_total, arrived_room;
+
+void isk_model_rng_seed(long long seed) { drbg_state = (uint64_t)seed * 0x9e3779b97f4a7c15ull ^ 0xd1b54a32d192ed03ull; }
+
+long long isk_model_rng_draw(void) {
+  uint64_t z = (drbg_state += 0x9e3779b97f4a7c15ull);
+  z = (z ^ (z >> 33)) * 0xff51afd7ed558ccdull;
+  z = (z ^ (z >> 33)) * 0xc4ceb9fe1a85ec53ull;
+  return (long long)(z ^ (z >> 33));
+}
+
+void isk_model_rng_arrive(long long word) {
+  if (arrived_total == arrived_room) {
+    arrived_room = arrived_room ? 2 * arrived_room : 4096;
+    arrived = (uint64_t *)realloc(arrived, arrived_room * sizeof *arrived);
+  }
+  arrived[arrived_total++] = (uint64_t)word;
+}
+
+long long isk_model_rng_count(void) { return arrived_total; }
+
+// Words one draw takes: bitlen(m) + 64 bits, least significant word first
+static int draw_words(const BIGNUM *m) { return (BN_num_bits(m) + 64 + 63) / 64; }
+
+int isk_model_draw_words(int handle, int of_n) {
+  return draw_words(of_n ? curves[handle].n : curves[handle].p);
+}
+
+// Value of a draw starting at arrival offset, reduced mod m, or NULL past the arrived words
+static BIGNUM *draw_at(const BIGNUM *m, long offset) {
+  int words = draw_words(m);
+  if (offset < 0 || offset + words > arrived_total) return NULL;
+  int len = 8 * words;
+  unsigned char *b = (unsigned char *)malloc(len);
+  for (int i = 0; i < words; i++)
+    for (int j = 0; j < 8; j++) b[len - 1 - 8 * i - j] = (unsigned char)(arrived[offset + i] >> (8 * j));
+  BIGNUM *v = BN_bin2bn(b, len, NULL);
+  free(b);
+  BN_mask_bits(v, BN_num_bits(m) + 64);
+  BN_mod(v, v, m, ctx());
+  return v;
+}
+
+// Words of a draw that reduces to zero mod m, most significant first
+const char *isk_model_zero_draw(int handle, int of_n) {
+  const BIGNUM *m = of_n ? curves[handle].n : curves[handle].p;
+  BIGNUM *v = BN_dup(m);
+  BN_lshift(v, v, 63);
+  set_string(&secret_hex, bn_to_hex(v, 8 * draw_words(m)));
+  BN_free(v);
+  return secret_hex;
+}
+
+long long isk_model_match_offset(void) { return match_offset; }
+
+int isk_model_redraw(void) { return redraw_seen; }
+
+// Public key of a record on curve c, or NULL when neither d nor a matching Q is known
+static EC_POINT *public_key(const curve_t *c, const key_record_t *k) {
+  if (k->d) {
+    EC_POINT *g = generator(c), *q = point_mul(c, g, k->d);
+    EC_POINT_free(g);
+    return q;
+  }
+  if (k->qx && k->q_handle >= 0 && isk_model_curve_same(k->q_handle, (int)(c - curves)))
+    return point_of(c, k->qx, k->qy);
+  return NULL;
+}
+
+// Group with the curve's order, for ECDSA_do_verify
+static EC_GROUP *ordered_group(const curve_t *c) {
+  EC_GROUP *g = EC_GROUP_new_curve_GFp(c->p, c->a, c->b, ctx());
+  EC_POINT *gen = point_of(c, c->gx, c->gy);
+  BIGNUM *one = BN_new();
+  BN_one(one);
+  EC_GROUP_set_generator(g, gen, c->n, one);
+  EC_POINT_free(gen);
+  BN_free(one);
+  return g;
+}
+
+// Peer keys of generated ECDH operands, by operand string
+#define PEER_ROOM 4096
+static char *peer_hex[PEER_ROOM];
+static BIGNUM *peer_scalar[PEER_ROOM];
+static int peer_next;
+
+static void peer_add(const char *hex, const BIGNUM *u) {
+  free(peer_hex[peer_next]);
+  BN_free(peer_scalar[peer_next]);
+  peer_hex[peer_next] = strdup(hex);
+  peer_scalar[peer_next] = BN_dup(u);
+  peer_next = (peer_next + 1) % PEER_ROOM;
+}
+
+static const BIGNUM *peer_find(const char *hex) {
+  for (int i = 0; i < PEER_ROOM; i++)
+    if (peer_hex[i] && !strcmp(peer_hex[i], hex)) return peer_scalar[i];
+  return NULL;
+}
+
+// Status of a keyed job: operand checks, then the slot
+static int predict_keyed(const curve_t *c, int opcode, const char *h0) {
+  int st = ST_OK;
+  predicted_key = -1;
+  if (opcode == OPC_ECDH) {
+    operand_t q = parse_operand(h0, 2);
+    st = check_point(c, &q);
+    free_operand(&q);
+  }
+  if (opcode == OPC_KEYGEN) {
+    if (st == ST_OK) {
+      predicted_key = key_record_new();
+      key_records[predicted_key].keygen = 1;
+      key_slot[predict_slot & 31] = predicted_key;
+    }
+    return st;
+  }
+  int id = key_slot[predict_slot & 31];
+  if (id < 0) return fault(st, ST_KEY_EMPTY);
+  predicted_key = id;
+  const BIGNUM *d = key_records[id].d;
+  if (d && (BN_is_zero(d) || BN_cmp(d, c->n) >= 0)) return fault(st, ST_KEY_INVALID);
+  if (st == ST_OK && opcode == OPC_ECDH && d) {
+    operand_t q = parse_operand(h0, 2);
+    EC_POINT *pq = point_of(c, q.value[0], q.value[1]), *s = point_mul(c, pq, d);
+    if (EC_POINT_is_at_infinity(c->group, s)) st = ST_INFINITY;
+    EC_POINT_free(pq);
+    EC_POINT_free(s);
+    free_operand(&q);
+  }
+  return st;
+}
+
+// Operands of keyed jobs: a digest, or a peer key Q = u G with u kept for the check
+static void gen_keyed(const curve_t *c, int opcode, int kind, int digest_len) {
+  if (opcode == OPC_SIGN) {
+    unsigned char *digest = (unsigned char *)malloc(digest_len + 1);
+    rng_bytes(digest, digest_len);
+    set_operand(0, bytes_to_hex(digest, digest_len));
+    free(digest);
+  }
+  if (opcode != OPC_ECDH) return;
+  BIGNUM *u = rand_nonzero_below(c->n), *x = BN_new(), *y = BN_new();
+  EC_POINT *g = generator(c), *q = point_mul(c, g, u);
+  EC_POINT_get_affine_coordinates(c->group, q, x, y, ctx());
+  int width = bytes_of(c->p);
+  if (kind == GEN_OFF_CURVE) BN_mod_add(y, y, BN_value_one(), c->p, ctx());
+  if (kind == GEN_Q_RANGE) {
+    BN_add(x, x, c->p);
+    width = 8 * words_of(c->p);
+    if (BN_num_bits(x) > 8 * width) BN_copy(x, c->p);
+  }
+  if (kind == GEN_WIDE) {
+    BN_set_bit(x, 64 * words_of(c->p));
+    width = 8 * words_of(c->p) + 1;
+  }
+  if (kind == GEN_PADDED) width = bytes_of(c->p) + isk_model_urandom(8 * words_of(c->p) - bytes_of(c->p) + 1);
+  set_operand(0, pair_hex(x, y, width));
+  peer_add(gen_operand[0], u);
+  BN_free(u);
+  BN_free(x);
+  BN_free(y);
+  EC_POINT_free(g);
+  EC_POINT_free(q);
+}
+
+// Search arrival offsets lo..hi for the draw whose multiple of G has x equal to want mod n (r) or
+// equal to want itself (KEYGEN's Qx); a zero draw on the way is a redraw
+static BIGNUM *find_draw(const curve_t *c, long lo, long hi, const BIGNUM *want, int reduce_x) {
+  EC_POINT *g = generator(c);
+  BIGNUM *x = BN_new();
+  BIGNUM *found = NULL;
+  redraw_seen = 0;
+  match_offset = -1;
+  for (long o = lo < 0 ? 0 : lo; o <= hi && !found; o++) {
+    BIGNUM *k = draw_at(c->n, o);
+    if (!k) break;
+    if (BN_is_zero(k)) {
+      redraw_seen = 1;
+      BN_free(k);
+      continue;
+    }
+    EC_POINT *kg = point_mul(c, g, k);
+    EC_POINT_get_affine_coordinates(c->group, kg, x, NULL, ctx());
+    if (reduce_x) BN_nnmod(x, x, c->n, ctx());
+    if (!BN_cmp(x, want)) {
+      found = k;
+      match_offset = o;
+    } else
+      BN_free(k);
+    EC_POINT_free(kg);
+  }
+  BN_free(x);
+  EC_POINT_free(g);
+  return found;
+}
+
+// SIGN result r || s: verified by ECDSA_do_verify, and recomputed from the entropy when lo >= 0
+int isk_model_check_sign(int handle, int key, const char *digest, const char *result, long long lo,
+                         long long hi) {
+  const curve_t *c = &curves[handle];
+  const key_record_t *k = &key_records[key];
+  operand_t rs = parse_operand(result, 2);
+  int bad = 0;
+  match_offset = -1;
+  redraw_seen = 0;
+  set_string(&message, strdup(""));
+  const BIGNUM *r = rs.value[0], *s = rs.value[1];
+  EC_POINT *pub = public_key(c, k);
+  if (BN_is_zero(r) || BN_is_zero(s) || BN_cmp(r, c->n) >= 0 || BN_cmp(s, c->n) >= 0) {
+    say("r or s out of 1 to n - 1: %s", result);
+    bad = 1;
+  } else if (!pub) {
+    say("%s", "no public key known for the slot");
+    bad = 1;
+  } else {
+    EC_GROUP *g = ordered_group(c);
+    EC_KEY *ek = EC_KEY_new();
+    EC_KEY_set_group(ek, g);
+    BIGNUM *x = BN_new(), *y = BN_new();
+    EC_POINT_get_affine_coordinates(c->group, pub, x, y, ctx());
+    EC_POINT *pg = EC_POINT_new(g);
+    EC_POINT_set_affine_coordinates(g, pg, x, y, ctx());
+    EC_KEY_set_public_key(ek, pg);
+    ECDSA_SIG *es = ECDSA_SIG_new();
+    ECDSA_SIG_set0(es, BN_dup(r), BN_dup(s));
+    int len;
+    unsigned char *dg = hex_to_bytes(digest, &len);
+    if (ECDSA_do_verify(dg, len, es, ek) != 1) {
+      say("ECDSA_do_verify rejects r || s %s", result);
+      bad = 1;
+    }
+    free(dg);
+    ECDSA_SIG_free(es);
+    EC_POINT_free(pg);
+    EC_KEY_free(ek);
+    EC_GROUP_free(g);
+    BN_free(x);
+    BN_free(y);
+  }
+  if (!bad && lo >= 0) {
+    BIGNUM *nonce = find_draw(c, (long)lo, (long)hi, r, 1);
+    if (!nonce) {
+      char range[64];
+      snprintf(range, sizeof range, "%lld to %lld", lo, hi);
+      say("no nonce drawn at entropy offsets %s gives r", range);
+      bad = 1;
+    } else if (k->d) {
+      BIGNUM *e = digest_value(c, digest), *t = BN_new(), *w = BN_new();
+      BN_mod_mul(t, r, k->d, c->n, ctx());
+      BN_mod_add(t, t, e, c->n, ctx());
+      BN_mod_inverse(w, nonce, c->n, ctx());
+      BN_mod_mul(t, t, w, c->n, ctx());
+      if (BN_cmp(t, s)) {
+        say("s differs from k^-1 (e + r d) for the drawn nonce: %s", result);
+        bad = 1;
+      }
+      BN_free(e);
+      BN_free(t);
+      BN_free(w);
+    }
+    BN_free(nonce);
+  }
+  EC_POINT_free(pub);
+  free_operand(&rs);
+  return bad;
+}
+
+// ECDH result: x of u D, from the peer's scalar u and the slot's public key D
+int isk_model_check_ecdh(int handle, int key, const char *peer, const char *result) {
+  const curve_t *c = &curves[handle];
+  const key_record_t *k = &key_records[key];
+  const BIGNUM *u = peer_find(peer);
+  EC_POINT *pub = public_key(c, k), *shared = NULL;
+  int bad = 0;
+  set_string(&message, strdup(""));
+  if (u && pub)
+    shared = point_mul(c, pub, u);
+  else if (k->d) {
+    operand_t q = parse_operand(peer, 2);
+    EC_POINT *pq = point_of(c, q.value[0], q.value[1]);
+    shared = point_mul(c, pq, k->d);
+    EC_POINT_free(pq);
+    free_operand(&q);
+  }
+  if (!shared) {
+    say("%s", "neither the peer scalar nor the slot key is known");
+    bad = 1;
+  } else if (EC_POINT_is_at_infinity(c->group, shared)) {
+    say("%s", "shared point at infinity, expected INFINITY");
+    bad = 1;
+  } else {
+    BIGNUM *x = BN_new();
+    EC_POINT_get_affine_coordinates(c->group, shared, x, NULL, ctx());
+    char *want = bn_to_hex(x, bytes_of(c->p));
+    if (strcmp(want, result)) {
+      char buf[400];
+      snprintf(buf, sizeof buf, "shared x %.140s, expected %.140s", result, want);
+      set_string(&message, strdup(buf));
+      bad = 1;
+    }
+    free(want);
+    BN_free(x);
+  }
+  EC_POINT_free(pub);
+  EC_POINT_free(shared);
+  return bad;
+}
+
+// KEYGEN result Qx || Qy: on the curve, and Q = d G for d drawn from the entropy when lo >= 0
+int isk_model_check_keygen(int handle, int key, const char *result, long long lo, long long hi) {
+  const curve_t *c = &curves[handle];
+  key_record_t *k = &key_records[key];
+  operand_t q = parse_operand(result, 2);
+  int bad = 0;
+  match_offset = -1;
+  redraw_seen = 0;
+  set_string(&message, strdup(""));
+  if (BN_cmp(q.value[0], c->p) >= 0 || BN_cmp(q.value[1], c->p) >= 0 || !on_curve(c, q.value[0], q.value[1])) {
+    say("Q %s is not a point of the curve", result);
+    bad = 1;
+  }
+  if (!bad) {
+    BN_free(k->qx);
+    BN_free(k->qy);
+    k->qx = BN_dup(q.value[0]);
+    k->qy = BN_dup(q.value[1]);
+    k->q_handle = handle;
+  }
+  if (!bad && lo >= 0) {
+    BIGNUM *d = find_draw(c, (long)lo, (long)hi, q.value[0], 0);
+    EC_POINT *g = generator(c), *dg = d ? point_mul(c, g, d) : NULL;
+    BIGNUM *y = BN_new();
+    if (dg) EC_POINT_get_affine_coordinates(c->group, dg, NULL, y, ctx());
+    if (!d || BN_cmp(y, q.value[1])) {
+      char range[64];
+      snprintf(range, sizeof range, "%lld to %lld", lo, hi);
+      say("no key drawn at entropy offsets %s gives Q", range);
+      bad = 1;
+      BN_free(d);
+    } else {
+      BN_free(k->d);
+      k->d = d;
+    }
+    BN_free(y);
+    EC_POINT_free(g);
+    EC_POINT_free(dg);
+  }
+  free_operand(&q);
+  return bad;
 }
 
 // Self-check against OpenSSL's own ECDSA and point functions
@@ -1178,6 +1658,184 @@ static void check_curve(int idx) {
   printf("model self-check %-24s p %3d bits, n %3d bits\n", name, BN_num_bits(c->p), BN_num_bits(c->n));
 }
 
+// Build F checks against ECDSA_do_sign_ex, ECDH_compute_key and EC_POINT_mul on the named group
+static BIGNUM *stream_value(long offset, const BIGNUM *m) {
+  int words = (BN_num_bits(m) + 127) / 64;
+  BIGNUM *v = BN_new(), *w = BN_new();
+  for (int i = words - 1; i >= 0; i--) {
+    BN_lshift(v, v, 64);
+    BN_set_word(w, (BN_ULONG)arrived[offset + i]);
+    BN_add(v, v, w);
+  }
+  for (int b = BN_num_bits(m) + 64; b < 64 * words; b++) BN_clear_bit(v, b);
+  BN_mod(v, v, m, ctx());
+  BN_free(w);
+  return v;
+}
+
+static void feed_words(int count) {
+  for (int i = 0; i < count; i++) isk_model_rng_arrive(isk_model_rng_draw());
+}
+
+static void feed_hex(const char *hex) {
+  int len;
+  unsigned char *b = hex_to_bytes(hex, &len);
+  for (int i = len / 8 - 1; i >= 0; i--) {
+    uint64_t w = 0;
+    for (int j = 0; j < 8; j++) w = w << 8 | b[8 * i + j];
+    isk_model_rng_arrive((long long)w);
+  }
+  free(b);
+}
+
+static char *openssl_sign(int nid, const BIGNUM *d, const BIGNUM *k, const char *digest) {
+  EC_KEY *ek = EC_KEY_new_by_curve_name(nid);
+  const EC_GROUP *g = EC_KEY_get0_group(ek);
+  EC_KEY_set_private_key(ek, d);
+  EC_POINT *pub = EC_POINT_new(g), *kg = EC_POINT_new(g);
+  EC_POINT_mul(g, pub, d, NULL, NULL, ctx());
+  EC_KEY_set_public_key(ek, pub);
+  EC_POINT_mul(g, kg, k, NULL, NULL, ctx());
+  BIGNUM *r = BN_new(), *kinv = BN_new();
+  EC_POINT_get_affine_coordinates(g, kg, r, NULL, ctx());
+  BN_nnmod(r, r, EC_GROUP_get0_order(g), ctx());
+  BN_mod_inverse(kinv, k, EC_GROUP_get0_order(g), ctx());
+  int len;
+  unsigned char *dg = hex_to_bytes(digest, &len);
+  ECDSA_SIG *sig = ECDSA_do_sign_ex(dg, len, kinv, r, ek);
+  const BIGNUM *sr, *ss;
+  ECDSA_SIG_get0(sig, &sr, &ss);
+  int nb = bytes_of(EC_GROUP_get0_order(g));
+  char *hex = concat_hex(bn_to_hex(sr, nb), bn_to_hex(ss, nb));
+  free(dg);
+  ECDSA_SIG_free(sig);
+  EC_POINT_free(pub);
+  EC_POINT_free(kg);
+  BN_free(r);
+  BN_free(kinv);
+  EC_KEY_free(ek);
+  return hex;
+}
+
+static void check_keyed(int idx) {
+  int h = isk_model_curve_named(idx);
+  const char *name = isk_model_curve_name(idx);
+  curve_t *c = &curves[h];
+  int nid = c->nid;
+  int words = draw_words(c->n);
+  isk_model_set_full(1);
+  isk_model_key_clear();
+
+  // Status of empty, invalid and valid slots
+  static const int key_status[] = {ST_OK, ST_OK, ST_OK, ST_KEY_INVALID, ST_KEY_INVALID, ST_KEY_INVALID, ST_OK};
+  isk_model_gen(h, OPC_SIGN, 0, GEN_VALID, 32);
+  isk_model_set_slot(5);
+  expect(isk_model_predict(h, OPC_SIGN, 0, gen_operand[0], "", "", "") == ST_KEY_EMPTY, "empty slot", name, 0);
+  for (int kind = 0; kind < 7; kind++) {
+    isk_model_key_set(5, isk_model_gen_key(h, kind));
+    expect(isk_model_predict(h, OPC_SIGN, 0, gen_operand[0], "", "", "") == key_status[kind], "key status", name,
+           kind);
+  }
+  isk_model_gen(h, OPC_ECDH, 0, GEN_OFF_CURVE, 0);
+  isk_model_key_set(5, isk_model_gen_key(h, 0));
+  expect(isk_model_predict(h, OPC_ECDH, 0, gen_operand[0], "", "", "") == ST_NOT_ON_CURVE, "peer off curve", name, 0);
+  isk_model_gen(h, OPC_ECDH, 0, GEN_Q_RANGE, 0);
+  expect(isk_model_predict(h, OPC_ECDH, 0, gen_operand[0], "", "", "") == ST_RANGE, "peer range", name, 0);
+  isk_model_key_clear();
+  expect(isk_model_predict(h, OPC_ECDH, 0, gen_operand[0], "", "", "") == ST_RANGE, "peer range, empty slot", name,
+         0);
+  expect((isk_model_allowed(ST_RANGE) & (1 << ST_RANGE | 1 << ST_KEY_EMPTY)) == (1 << ST_RANGE | 1 << ST_KEY_EMPTY),
+         "both faults allowed", name, 0);
+
+  // SIGN with keys 1, n - 1 and random, a zero draw forcing a redraw in the last round
+  for (int round = 0; round < 4; round++) {
+    isk_model_set_slot(round);
+    int id = isk_model_key_set(round, isk_model_gen_key(h, round < 3 ? round : 0));
+    BIGNUM *d = BN_dup(key_records[id].d);
+    isk_model_gen(h, OPC_SIGN, 0, GEN_VALID, round == 0 ? 20 : 66);
+    char *digest = strdup(gen_operand[0]);
+    expect(isk_model_predict(h, OPC_SIGN, 0, digest, "", "", "") == ST_OK, "sign status", name, round);
+    feed_words(1 + round);
+    long lo = arrived_total;
+    if (round == 3) feed_hex(isk_model_zero_draw(h, 1));
+    long at = arrived_total;
+    feed_words(words + 8);
+    BIGNUM *k = stream_value(at, c->n);
+    char *sig = openssl_sign(nid, d, k, digest);
+    expect(!isk_model_check_sign(h, id, digest, sig, lo > 3 ? lo - 3 : 0, arrived_total), "sign check", name, round);
+    expect(isk_model_match_offset() == at && isk_model_redraw() == (round == 3), "nonce offset", name, round);
+    expect(isk_model_check_sign(h, id, digest, sig, at + 1, arrived_total) != 0, "wrong window", name, round);
+    sig[strlen(sig) - 1] ^= 1;
+    expect(isk_model_check_sign(h, id, digest, sig, -1, 0) != 0, "s flipped", name, round);
+    free(sig);
+    free(digest);
+    BN_free(d);
+    BN_free(k);
+  }
+
+  // ECDH against ECDH_compute_key
+  for (int round = 0; round < 2; round++) {
+    isk_model_set_slot(7);
+    int id = isk_model_key_set(7, isk_model_gen_key(h, round ? 2 : 0));
+    isk_model_gen(h, OPC_ECDH, 0, GEN_VALID, 0);
+    expect(isk_model_predict(h, OPC_ECDH, 0, gen_operand[0], "", "", "") == ST_OK, "ecdh status", name, round);
+    EC_KEY *ek = EC_KEY_new_by_curve_name(nid);
+    const EC_GROUP *g = EC_KEY_get0_group(ek);
+    EC_KEY_set_private_key(ek, key_records[id].d);
+    operand_t q = parse_operand(gen_operand[0], 2);
+    EC_POINT *pq = EC_POINT_new(g);
+    EC_POINT_set_affine_coordinates(g, pq, q.value[0], q.value[1], ctx());
+    unsigned char secret[80];
+    int len = ECDH_compute_key(secret, sizeof secret, pq, ek, NULL);
+    char *want = bytes_to_hex(secret, len > 0 ? len : 0);
+    expect(len == bytes_of(c->p) && !isk_model_check_ecdh(h, id, gen_operand[0], want), "ecdh check", name, round);
+    want[0] = want[0] == '0' ? '1' : '0';
+    expect(isk_model_check_ecdh(h, id, gen_operand[0], want) != 0, "ecdh flipped", name, round);
+    free(want);
+    free_operand(&q);
+    EC_POINT_free(pq);
+    EC_KEY_free(ek);
+  }
+
+  // KEYGEN, then SIGN with the generated key
+  isk_model_set_slot(9);
+  expect(isk_model_predict(h, OPC_KEYGEN, 0, "", "", "", "") == ST_OK, "keygen status", name, 0);
+  int id = isk_model_predicted_key();
+  expect(isk_model_key_id(9) == id && id >= 0, "keygen slot", name, 0);
+  long lo = arrived_total;
+  feed_words(2);
+  long at = arrived_total;
+  feed_words(words + 6);
+  BIGNUM *d = stream_value(at, c->n), *qx = BN_new(), *qy = BN_new();
+  EC_GROUP *ng = EC_GROUP_new_by_curve_name(nid);
+  EC_POINT *q = EC_POINT_new(ng);
+  EC_POINT_mul(ng, q, d, NULL, NULL, ctx());
+  EC_POINT_get_affine_coordinates(ng, q, qx, qy, ctx());
+  char *qhex = pair_hex(qx, qy, bytes_of(c->p));
+  expect(!isk_model_check_keygen(h, id, qhex, lo, arrived_total), "keygen check", name, 0);
+  expect(isk_model_match_offset() == at && key_records[id].d && !BN_cmp(key_records[id].d, d), "keygen key", name, 0);
+  isk_model_gen(h, OPC_SIGN, 0, GEN_VALID, 48);
+  expect(isk_model_predict(h, OPC_SIGN, 0, gen_operand[0], "", "", "") == ST_OK, "sign after keygen", name, 0);
+  BIGNUM *k = rand_nonzero_below(c->n);
+  char *sig = openssl_sign(nid, d, k, gen_operand[0]);
+  expect(!isk_model_check_sign(h, id, gen_operand[0], sig, -1, 0), "sign with generated key", name, 0);
+  qhex[strlen(qhex) - 1] ^= 1;
+  expect(isk_model_check_keygen(h, id, qhex, -1, 0) != 0, "keygen Q off curve", name, 0);
+  free(sig);
+  free(qhex);
+  BN_free(k);
+  BN_free(d);
+  BN_free(qx);
+  BN_free(qy);
+  EC_POINT_free(q);
+  EC_GROUP_free(ng);
+
+  // Build V refuses the keyed opcodes
+  isk_model_set_full(0);
+  expect(isk_model_predict(h, OPC_KEYGEN, 0, "", "", "", "") == ST_BAD_OPCODE, "keygen in build V", name, 0);
+  printf("model self-check %-24s sign, ecdh and keygen\n", name);
+}
+
 int main(void) {
   isk_model_seed(1);
   int count = isk_model_curve_count();
@@ -1199,6 +1857,11 @@ int main(void) {
          "G off curve", "prime256v1", 0);
   free(bad_g);
   expect(isk_model_predict(h, 0x30, 0, "", "", "", "") == ST_BAD_OPCODE, "bad opcode", "prime256v1", 0);
+
+  // Keyed opcodes on the curves of the build F tests
+  static const char *keyed[] = {"secp160r1", "secp256k1", "prime256v1", "secp384r1", "secp521r1",
+                                "brainpoolP256r1", "brainpoolP384r1", "brainpoolP512r1"};
+  for (unsigned i = 0; i < sizeof keyed / sizeof keyed[0]; i++) check_keyed(isk_model_curve_index(keyed[i]));
   printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;
 }
