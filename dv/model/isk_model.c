@@ -2,6 +2,7 @@
 #include <openssl/bn.h>
 #include <openssl/ec.h>
 #include <openssl/ecdsa.h>
+#include <openssl/err.h>
 #include <openssl/obj_mac.h>
 #include <openssl/objects.h>
 #include <stdint.h>
@@ -101,6 +102,7 @@ static int gen_hit;
 static unsigned fault_mask;
 static int full_build;
 static int predict_slot = -1;
+static int predicted_key = -1;
 
 static int predict_keyed(const curve_t *c, int opcode, const char *h0);
 static void gen_keyed(const curve_t *c, int opcode, int kind, int digest_len);
@@ -320,6 +322,38 @@ int isk_model_curve_random(int idx) {
   BN_set_bit(n, BN_num_bits(p) - 1);
   BN_set_bit(n, 0);
   BN_free(t);
+  return curve_add(p, a, b, gx, gy, n, 0);
+}
+
+// Random curve over the prime of named curve idx with a point (x0, 0) of order 2, so its order is even
+int isk_model_curve_even(int idx) {
+  int base = isk_model_curve_named(idx);
+  if (base < 0) return -1;
+  BIGNUM *p = BN_dup(curves[base].p), *a = rand_below(p), *x0 = rand_below(p);
+  BIGNUM *b = BN_new(), *t = BN_new(), *gx = NULL, *gy = BN_new();
+
+  // Solve b so that x0^3 + a x0 + b = 0
+  BN_mod_sqr(t, x0, p, ctx());
+  BN_mod_add(t, t, a, p, ctx());
+  BN_mod_mul(t, t, x0, p, ctx());
+  BN_mod_sub(b, p, t, p, ctx());
+
+  // Draw G until the right side is a square
+  do {
+    BN_free(gx);
+    gx = rand_below(p);
+    BN_mod_sqr(t, gx, p, ctx());
+    BN_mod_add(t, t, a, p, ctx());
+    BN_mod_mul(t, t, gx, p, ctx());
+    BN_mod_add(t, t, b, p, ctx());
+  } while (BN_is_zero(t) || !BN_mod_sqrt(gy, t, p, ctx()));
+  ERR_clear_error();
+
+  BIGNUM *n = rand_below(p);
+  BN_set_bit(n, BN_num_bits(p) - 1);
+  BN_set_bit(n, 0);
+  BN_free(t);
+  BN_free(x0);
   return curve_add(p, a, b, gx, gy, n, 0);
 }
 
@@ -613,6 +647,7 @@ int isk_model_predict(int handle, int opcode, int flags, const char *h0, const c
   set_string(&result_hex, strdup(""));
   load_handle = -1;
   fault_mask = 0;
+  predicted_key = -1;
   switch (opcode) {
     case OPC_CTX_LOAD: return predict_load(h0, h1, h2, h3);
     case OPC_VERIFY:
@@ -1001,7 +1036,6 @@ static key_record_t *key_records;
 static int key_record_total, key_record_room;
 static int key_slot[32] = {-1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1,
                            -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1};
-static int predicted_key = -1;
 static char *message;
 static char *secret_hex;
 static long match_offset = -1;
@@ -1043,6 +1077,9 @@ void isk_model_key_clear(void) {
 }
 
 int isk_model_key_id(int slot) { return key_slot[slot & 31]; }
+
+// Point a slot at an existing record, for a KEYGEN whose key survived a zeroize
+void isk_model_key_assign(int slot, int id) { key_slot[slot & 31] = id; }
 
 int isk_model_key_valid_mask(void) {
   unsigned mask = 0;

@@ -41,6 +41,65 @@ package isk_model_pkg;
   import "DPI-C" function string isk_model_operand(input int k);
   import "DPI-C" function int isk_model_gen_hit();
 
+  // Build F: key records, entropy stream and result checks
+  import "DPI-C" function void isk_model_set_full(input int full);
+  import "DPI-C" function int isk_model_full();
+  import "DPI-C" function int isk_model_curve_even(input int idx);
+  import "DPI-C" function string isk_model_message();
+  import "DPI-C" function int isk_model_key_set(
+    input int slot,
+    input string hex
+  );
+  import "DPI-C" function void isk_model_key_clear();
+  import "DPI-C" function int isk_model_key_id(input int slot);
+  import "DPI-C" function void isk_model_key_assign(
+    input int slot,
+    input int id
+  );
+  import "DPI-C" function int isk_model_key_valid_mask();
+  import "DPI-C" function string isk_model_key_hex(input int id);
+  import "DPI-C" function void isk_model_set_slot(input int slot);
+  import "DPI-C" function int isk_model_predicted_key();
+  import "DPI-C" function string isk_model_gen_key(
+    input int handle,
+    input int kind
+  );
+  import "DPI-C" function void isk_model_rng_seed(input longint seed);
+  import "DPI-C" function longint isk_model_rng_draw();
+  import "DPI-C" function void isk_model_rng_arrive(input longint word);
+  import "DPI-C" function longint isk_model_rng_count();
+  import "DPI-C" function int isk_model_draw_words(
+    input int handle,
+    input int of_n
+  );
+  import "DPI-C" function string isk_model_zero_draw(
+    input int handle,
+    input int of_n
+  );
+  import "DPI-C" function longint isk_model_match_offset();
+  import "DPI-C" function int isk_model_redraw();
+  import "DPI-C" function int isk_model_check_sign(
+    input int handle,
+    input int key,
+    input string digest,
+    input string result,
+    input longint lo,
+    input longint hi
+  );
+  import "DPI-C" function int isk_model_check_ecdh(
+    input int handle,
+    input int key,
+    input string peer,
+    input string result
+  );
+  import "DPI-C" function int isk_model_check_keygen(
+    input int handle,
+    input int key,
+    input string result,
+    input longint lo,
+    input longint hi
+  );
+
   // Generator variants
   localparam int GenValid = 0;
   localparam int GenRZero = 1;
@@ -65,4 +124,13 @@ package isk_model_pkg;
   localparam int GenNegated = 20;
   localparam int GenWide = 21;
   localparam int GenKinds = 22;
+
+  // Key kinds of isk_model_gen_key
+  localparam int KeyRandom = 0;
+  localparam int KeyOne = 1;
+  localparam int KeyNMinus1 = 2;
+  localparam int KeyZero = 3;
+  localparam int KeyN = 4;
+  localparam int KeyWide = 5;
+  localparam int KeyPadded = 6;
 endpackage

@@ -11,6 +11,9 @@ package isk_tb_pkg;
   localparam bit [11:0] RegCtxInval = 12'h018;
   localparam bit [11:0] RegCtxRefused = 12'h01C;
   localparam bit [11:0] RegIrqStatus = 12'h020;
+  localparam bit [11:0] RegKeyValid = 12'h050;
+  localparam bit [11:0] RegKeyCtrl = 12'h054;
+  localparam bit [11:0] RegKeyStatus = 12'h058;
   localparam bit [11:0] RingBase = 12'h100;
   localparam bit [11:0] RingStride = 12'h040;
   localparam bit [11:0] RingSqBaseLo = 12'h00;
@@ -49,6 +52,8 @@ package isk_tb_pkg;
   localparam int OpPmul = 8'h23;
   localparam int OpPmul2 = 8'h24;
   localparam int OpSign = 8'h30;
+  localparam int OpEcdh = 8'h31;
+  localparam int OpKeygen = 8'h32;
 
   // Status codes
   localparam int StOk = 0;
@@ -60,10 +65,14 @@ package isk_tb_pkg;
   localparam int StCtxInvalid = 6;
   localparam int StCtxBusy = 7;
   localparam int StCtxParam = 8;
+  localparam int StKeyEmpty = 9;
   localparam int StBadOpcode = 10;
   localparam int StDescError = 11;
   localparam int StBusError = 12;
   localparam int StAborted = 13;
+  localparam int StKeyInvalid = 14;
+
+  localparam int KeySlots = 32;
 
   localparam int FlagModN = 1;
   localparam int FlagYOdd = 2;
@@ -80,6 +89,38 @@ package isk_tb_pkg;
   // Test failure count, shared by every component
   int errors = 0;
 
+  // Set by the top module when it instantiates isk_top_f
+  bit full_build = 0;
+
+  // Micro-ops issued by the sequencer, as (cycle from the first issue, port, fields), when probed
+  typedef bit [95:0] uop_trace_t;
+  bit probe_on = 0;
+  bit probe_built = 0;
+  uop_trace_t probe_trace[$];
+  longint probe_first = -1;
+  longint probe_last = -1;
+
+  // Descriptor fetch and record write cycles of the watched ring
+  bit [63:0] watch_sq_lo;
+  bit [63:0] watch_sq_hi;
+  bit [63:0] watch_cq_lo;
+  bit [63:0] watch_cq_hi;
+  longint watch_fetch = -1;
+  longint watch_record = -1;
+
+  function automatic void probe_issue(longint cycle, int port, int op, int dst, int srca, int srcb, int imm);
+    if (!probe_on) return;
+    if (probe_first < 0) probe_first = cycle;
+    probe_last = cycle;
+    probe_trace.push_back({32'(cycle - probe_first), 8'(port), 8'(op), 8'(dst), 8'(srca), 8'(srcb), 24'(imm)});
+  endfunction
+
+  function automatic void watch_bus(longint cycle, bit [63:0] addr, bit write);
+    if (!probe_on) return;
+    if (!write && addr >= watch_sq_lo && addr < watch_sq_hi && watch_fetch < 0) watch_fetch = cycle;
+    if (write && addr >= watch_cq_lo && addr < watch_cq_hi) watch_record = cycle;
+  endfunction
+
   // Multiplier lane use, summed by the top module when the probe is built in
   longint lane_busy_total = 0;
   bit lane_probe = 0;
@@ -93,6 +134,10 @@ package isk_tb_pkg;
     bytes_t q;
     for (int i = 0; i + 1 < hex.len(); i += 2) q.push_back(8'(hex.substr(i, i + 1).atohex()));
     return q;
+  endfunction
+
+  function automatic bit keyed(int opcode);
+    return opcode == OpSign || opcode == OpEcdh || opcode == OpKeygen;
   endfunction
 
   function automatic string bytes_to_hex(bytes_t q);
@@ -520,6 +565,15 @@ package isk_tb_pkg;
     bit skip_record;
     bit check_untouched = 1;
 
+    // Build F: key slot, the model's key record and the entropy offsets the job may draw from
+    int key_slot = 0;
+    int key_id = -1;
+    int handle = -1;
+    longint rng_lo = -1;
+    longint rng_match = -1;
+    bit rng_redraw;
+    int status = -1;
+
     constraint legal_c {
       kind inside {[0 : GenKinds - 1]};
       digest_len inside {[0 : 80]};
@@ -549,6 +603,7 @@ package isk_tb_pkg;
 
       // Fill the key byte and reserved bytes, which build V ignores
       d[23:16] = 8'($urandom);
+      if (keyed(opcode)) d[20:16] = 5'(key_slot);
       d[127:96] = $urandom;
       for (int k = 0; k < 4; k++) begin
         d[32+16*k+:16]  = 16'(operand[k].len() / 2);
@@ -593,6 +648,228 @@ package isk_tb_pkg;
     endfunction
   endclass
 
+  // s_key message kinds: well-formed, then the malformed kinds by their KEY_STATUS reason
+  localparam int MsgGood = 0;
+  localparam int MsgSlot = 1;
+  localparam int MsgWords = 2;
+  localparam int MsgReserved = 3;
+  localparam int MsgLastEarly = 4;
+  localparam int MsgLastMissing = 5;
+
+  function automatic bit [63:0] hex_word(string hex);
+    return {hex.substr(0, 7).atohex(), hex.substr(8, 15).atohex()};
+  endfunction
+
+  // Root-of-trust model on s_key
+  class isk_key_driver;
+    virtual isk_stream_if vif;
+    int stall_percent = 30;
+    int max_stall = 6;
+    bit hold = 0;
+    bit abandon = 0;
+    int words_sent = 0;
+    bit busy = 0;
+    longint first_accept = -1;
+    longint cycle = 0;
+
+    function new(virtual isk_stream_if vif);
+      this.vif = vif;
+      vif.valid = 0;
+      vif.last = 0;
+      vif.data = 0;
+    endfunction
+
+    // Words and last flags of one message; slot_field returns the SLOT field sent
+    function void build(int slot, string key_hex, int kind, ref bit [63:0] words[$], ref bit lasts[$],
+                        output int slot_field);
+      bit [63:0] key_words[$];
+      bit [63:0] header;
+      int count;
+      words.delete();
+      lasts.delete();
+      for (int i = key_hex.len() - 16; i >= 0; i -= 16) key_words.push_back(hex_word(key_hex.substr(i, i + 15)));
+      count = key_words.size();
+      header = {52'd0, 4'(count), 8'(slot)};
+      case (kind)
+        MsgSlot: header[7:0] = 8'($urandom_range(32, 255));
+        MsgWords: header[11:8] = $urandom_range(1) ? 4'd0 : 4'($urandom_range(10, 15));
+        MsgReserved: header[$urandom_range(12, 63)] = 1'b1;
+        default: ;
+      endcase
+      slot_field = header[7:0];
+      words.push_back(header);
+      lasts.push_back(kind == MsgLastEarly && count == 1);
+      foreach (key_words[i]) begin
+        words.push_back(key_words[i]);
+        lasts.push_back(kind != MsgLastMissing && i == count - 1);
+      end
+
+      // Cut the message at an early last, or run on past the missing one
+      if (kind == MsgLastEarly && count > 1) begin
+        int cut = $urandom_range(0, count - 1);
+        while (words.size() > cut + 1) begin
+          void'(words.pop_back());
+          void'(lasts.pop_back());
+        end
+        lasts[cut] = 1;
+      end
+      if (kind == MsgLastMissing) begin
+        int extra = $urandom_range(1, 3);
+        for (int i = 0; i < extra; i++) begin
+          words.push_back({$urandom, $urandom});
+          lasts.push_back(i == extra - 1);
+        end
+      end
+    endfunction
+
+    // Send one message with random stalls; completed is clear when a reset abandoned it
+    task send(bit [63:0] words[$], bit lasts[$], output bit completed);
+      completed = 0;
+      busy = 1;
+      words_sent = 0;
+      abandon = 0;
+      foreach (words[i]) begin
+        vif.valid <= 0;
+        if ($urandom_range(99) < stall_percent) repeat ($urandom_range(1, max_stall)) @(posedge vif.clk);
+        while (hold && !abandon) @(posedge vif.clk);
+        if (abandon) break;
+        vif.data  <= words[i];
+        vif.last  <= lasts[i];
+        vif.valid <= 1;
+        do @(posedge vif.clk); while (!(vif.ready && vif.rst_n) && !abandon);
+        if (abandon) break;
+        if (first_accept < 0) first_accept = cycle;
+        words_sent++;
+      end
+      vif.valid <= 0;
+      vif.last <= 0;
+      completed = !abandon;
+      busy = 0;
+    endtask
+
+    task count_cycles();
+      forever begin
+        @(posedge vif.clk);
+        cycle++;
+      end
+    endtask
+  endclass
+
+  // Entropy source: a DRBG from the test seed with random stalls and long pauses
+  class isk_rng_driver;
+    virtual isk_stream_if vif;
+    int stall_percent = 20;
+    int max_stall = 4;
+    int pause_percent = 0;
+    int pause_min = 5000;
+    int pause_max = 20000;
+    bit paused = 0;
+    longint forced[longint];
+    longint pauses = 0;
+
+    function new(virtual isk_stream_if vif);
+      this.vif = vif;
+      vif.valid = 0;
+      vif.last = 0;
+      vif.data = 0;
+    endfunction
+
+    // Put the words of a big-endian string at arrival offsets from offset on, least significant first
+    function void force_words(longint offset, string hex);
+      for (int i = hex.len() - 16, k = 0; i >= 0; i -= 16, k++) forced[offset+k] = hex_word(hex.substr(i, i + 15));
+    endfunction
+
+    task run();
+      forever begin
+        longint word;
+        longint offset;
+        vif.valid <= 0;
+        if (paused || !vif.rst_n) begin
+          @(posedge vif.clk);
+          continue;
+        end
+        if ($urandom_range(99) < stall_percent) repeat ($urandom_range(1, max_stall)) @(posedge vif.clk);
+        if ($urandom_range(999) < 10 * pause_percent) begin
+          pauses++;
+          repeat ($urandom_range(pause_min, pause_max)) @(posedge vif.clk);
+        end
+        if (paused) continue;
+        word   = isk_model_rng_draw();
+        offset = isk_model_rng_count();
+        if (forced.exists(offset)) word = forced[offset];
+        vif.data  <= word;
+        vif.valid <= 1;
+        do @(posedge vif.clk); while (!(vif.ready && vif.rst_n));
+        isk_model_rng_arrive(word);
+      end
+    endtask
+  endclass
+
+  // Search of every m_axi write beat and s_axil read word for the words of any key ever stored
+  class isk_leak_monitor;
+    virtual isk_axi_if axi_vif;
+    virtual isk_axil_if axil_vif;
+    bit secret64[bit [63:0]];
+    bit secret32[bit [31:0]];
+    bit [7:0] tail[$];
+    longint beats = 0;
+    longint reads = 0;
+    int keys = 0;
+
+    function new(virtual isk_axi_if axi_vif, virtual isk_axil_if axil_vif);
+      this.axi_vif  = axi_vif;
+      this.axil_vif = axil_vif;
+    endfunction
+
+    // Register a key; words of low or high weight also occur in tags and record fields, so they are left out
+    function void add_key(string hex);
+      for (int i = 0; i + 16 <= hex.len(); i += 16) begin
+        bit [63:0] word = hex_word(hex.substr(i, i + 15));
+        bit [63:0] swapped;
+        if ($countones(word) < 12 || $countones(word) > 52) continue;
+        swapped = {<<8{word}};
+        secret64[word] = 1;
+        secret64[swapped] = 1;
+        for (int h = 0; h < 2; h++) begin
+          bit [31:0] half = word[32*h+:32];
+          bit [31:0] half_swapped;
+          if ($countones(half) < 8 || $countones(half) > 24) continue;
+          half_swapped = {<<8{half}};
+          secret32[half] = 1;
+          secret32[half_swapped] = 1;
+        end
+      end
+      keys++;
+    endfunction
+
+    task run();
+      forever begin
+        @(posedge axi_vif.clk);
+        if (axi_vif.rst_n && axi_vif.wvalid && axi_vif.wready) begin
+          beats++;
+          for (int i = 0; i < 16; i++) begin
+            if (!axi_vif.wstrb[i]) begin
+              tail.delete();
+              continue;
+            end
+            tail.push_back(axi_vif.wdata[8*i+:8]);
+            if (tail.size() > 8) void'(tail.pop_front());
+            if (tail.size() == 8) begin
+              bit [63:0] word = {tail[0], tail[1], tail[2], tail[3], tail[4], tail[5], tail[6], tail[7]};
+              if (secret64.exists(word))
+                fail($sformatf("key word %h written on m_axi at %h", word, axi_vif.awaddr));
+            end
+          end
+        end
+        if (axil_vif.rvalid && axil_vif.rready) begin
+          reads++;
+          if (secret32.exists(axil_vif.rdata))
+            fail($sformatf("key bits %h read on s_axil", axil_vif.rdata));
+        end
+      end
+    endtask
+  endclass
+
   // Engine environment: memory, buses, rings and the model's view of the contexts
   class isk_env;
     virtual isk_axi_if axi_vif;
@@ -610,12 +887,22 @@ package isk_tb_pkg;
     bit use_irq = 0;
     int tag_next = 1;
 
+    // Build F streams, the key search and the first entropy offset the next single job may draw
+    isk_key_driver keys;
+    isk_rng_driver rng;
+    isk_leak_monitor leaks;
+    longint rng_floor = 0;
+
+    // Place operands on 64-byte lines with no random offset, so that one job's bus traffic repeats
+    bit fixed_layout = 0;
+
     function new(virtual isk_axi_if axi_vif, virtual isk_axil_if axil_vif);
       this.axi_vif = axi_vif;
       this.axil_vif = axil_vif;
       mem = new();
       slave = new(axi_vif, mem);
       axil = new(axil_vif);
+      leaks = new(axi_vif, axil_vif);
       foreach (rings[r]) rings[r] = new(r);
       foreach (ctx_handle[k]) ctx_handle[k] = -1;
       heap_next = 64'h0000_0001_0000_0000;
@@ -629,6 +916,10 @@ package isk_tb_pkg;
     // Allocate host memory at a random byte offset
     function bit [63:0] alloc(int len, int align = 1);
       bit [63:0] addr = heap_next + $urandom_range(31);
+      if (fixed_layout) begin
+        addr  = heap_next;
+        align = 64;
+      end
       addr = (addr + align - 1) & ~64'(align - 1);
       heap_next = addr + len + 32;
       if (heap_next > heap_end) heap_next = 64'h0000_0001_0000_0000;
@@ -690,9 +981,30 @@ package isk_tb_pkg;
       return job;
     endfunction
 
+    function void attach_streams(virtual isk_stream_if key_vif, virtual isk_stream_if rng_vif);
+      keys = new(key_vif);
+      rng  = new(rng_vif);
+    endfunction
+
+    // Load a key through s_key and tell the model once its last word is taken
+    task load_key(int slot, string key_hex, int kind = MsgGood, output int slot_field);
+      bit [63:0] words[$];
+      bit lasts[$];
+      bit completed;
+      keys.build(slot, key_hex, kind, words, lasts, slot_field);
+      keys.send(words, lasts, completed);
+      if (completed && kind == MsgGood) begin
+        void'(isk_model_key_set(slot, key_hex));
+        leaks.add_key(key_hex);
+      end
+    endtask
+
     // Predict against the context state as seen in ring order
     function void predict(isk_job job);
-      int st = isk_model_predict(
+      int st;
+      isk_model_set_slot(job.key_slot);
+      job.handle = ctx_handle[job.ctx];
+      st = isk_model_predict(
           ctx_handle[job.ctx],
           job.opcode,
           job.flags,
@@ -701,6 +1013,7 @@ package isk_tb_pkg;
           job.operand[2],
           job.operand[3]
       );
+      job.key_id = isk_model_predicted_key();
       job.allowed = 16'(isk_model_allowed(st));
       job.ok_results.delete();
       job.phase_status = '{st};
@@ -714,7 +1027,9 @@ package isk_tb_pkg;
 
     // Add an alternative outcome predicted on another context state
     function void predict_also(isk_job job, int handle);
-      int st = isk_model_predict(
+      int st;
+      isk_model_set_slot(job.key_slot);
+      st = isk_model_predict(
           handle,
           job.opcode,
           job.flags,
@@ -738,7 +1053,9 @@ package isk_tb_pkg;
       case (job.opcode)
         OpFadd, OpFsub, OpFmul, OpFsqr, OpFinv, OpFexp:
         return (job.flags & FlagModN) ? nbytes : pbytes;
-        OpPadd, OpPdbl, OpPmul, OpPmul2, OpDecompress: return 2 * pbytes;
+        OpPadd, OpPdbl, OpPmul, OpPmul2, OpDecompress, OpKeygen: return 2 * pbytes;
+        OpSign: return 2 * nbytes;
+        OpEcdh: return pbytes;
         default: return 0;
       endcase
     endfunction
@@ -813,6 +1130,7 @@ package isk_tb_pkg;
       int st = rec[8];
       int writes = mem.beat_writes.exists(slot) ? mem.beat_writes[slot] : 0;
       for (int i = 0; i < 8; i++) tag[8*i+:8] = rec[i];
+      job.status = st;
       jobs_checked++;
       last_progress = cycle();
       ring.completed++;
@@ -876,6 +1194,8 @@ package isk_tb_pkg;
           after = mem.read(job.result_addr + job.ok_results[0].len() / 2, 16);
           foreach (after[i])
           if (after[i] != 8'hA5) fail($sformatf("%s: write past the result", job.describe()));
+        end else if (st == StOk && keyed(job.opcode)) begin
+          check_keyed(job);
         end else if (st != StOk && st != StBusError && st != StAborted && job.check_untouched) begin
           after = mem.read(job.result_addr, job.result_len);
           foreach (after[i])
@@ -886,6 +1206,44 @@ package isk_tb_pkg;
         end
       end
       ring.comp = ring.next(ring.comp);
+    endfunction
+
+    // Results of SIGN, ECDH and KEYGEN, which the model checks rather than predicts
+    function void check_keyed(isk_job job);
+      int pbytes;
+      int nbytes;
+      int len;
+      int bad;
+      string seen;
+      bytes_t after;
+      if (job.handle < 0 || job.key_id < 0) begin
+        fail($sformatf("%s: OK with no key the model knows", job.describe()));
+        return;
+      end
+      pbytes = (isk_model_curve_bits(job.handle, 0) + 7) / 8;
+      nbytes = (isk_model_curve_bits(job.handle, 1) + 7) / 8;
+      len = job.opcode == OpSign ? 2 * nbytes : job.opcode == OpEcdh ? pbytes : 2 * pbytes;
+      seen = bytes_to_hex(mem.read(job.result_addr, len));
+      after = mem.read(job.result_addr + len, 16);
+      foreach (after[i])
+      if (after[i] != 8'hA5) begin
+        fail($sformatf("%s: write past the result", job.describe()));
+        break;
+      end
+      case (job.opcode)
+        OpSign:
+        bad = isk_model_check_sign(job.handle, job.key_id, job.operand[0], seen, job.rng_lo,
+                                   isk_model_rng_count());
+        OpEcdh: bad = isk_model_check_ecdh(job.handle, job.key_id, job.operand[0], seen);
+        default:
+        bad = isk_model_check_keygen(job.handle, job.key_id, seen, job.rng_lo, isk_model_rng_count());
+      endcase
+      if (bad) fail($sformatf("%s: %s", job.describe(), isk_model_message()));
+      job.rng_match  = isk_model_match_offset();
+      job.rng_redraw = isk_model_redraw();
+      if (!bad && job.rng_match >= 0) rng_floor = job.rng_match + 1;
+      if (!bad && job.opcode == OpKeygen && isk_model_key_hex(job.key_id) != "")
+        leaks.add_key(isk_model_key_hex(job.key_id));
     endfunction
 
     // Read COMP and check every record it passed
@@ -980,6 +1338,8 @@ package isk_tb_pkg;
         rings[r].comp = 0;
       end
       foreach (ctx_handle[k]) ctx_handle[k] = -1;
+      isk_model_key_clear();
+      rng_floor = isk_model_rng_count();
     endfunction
 
     // Load a named curve into a context through ring r and check it

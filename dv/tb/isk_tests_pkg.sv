@@ -104,7 +104,7 @@ package isk_tests_pkg;
     task check_reset_values(bit irq_enable_written = 0);
       env.axil.expect_reg(RegId, IdValue, "ID");
       env.axil.expect_reg(RegVersion, VersionValue, "VERSION");
-      env.axil.expect_reg(RegBuild, BuildValue, "BUILD");
+      env.axil.expect_reg(RegBuild, BuildValue | 32'(full_build), "BUILD");
       env.axil.expect_reg(RegCtxState, 0, "CTX_STATE");
       env.axil.expect_reg(RegCtxBusy, 0, "CTX_BUSY");
       env.axil.expect_reg(RegCtxRefused, 0, "CTX_REFUSED");

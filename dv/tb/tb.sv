@@ -2,6 +2,7 @@
 module tb;
   import isk_tb_pkg::*;
   import isk_tests_pkg::*;
+  import isk_tests_f_pkg::*;
   import isk_model_pkg::*;
 
   logic clk = 0;
@@ -10,11 +11,20 @@ module tb;
 
   isk_axil_if axil (.clk(clk));
   isk_axi_if axi (.clk(clk));
+  isk_stream_if key_bus (.clk(clk));
+  isk_stream_if rng_bus (.clk(clk));
+
+  assign key_bus.rst_n = axi.rst_n;
+  assign rng_bus.rst_n = axi.rst_n;
 
   always #1 clk = ~clk;
   always @(posedge clk) cycles <= cycles + 1;
 
+`ifdef ISK_BUILD_F
+  isk_top_f dut (
+`else
   isk_top_v dut (
+`endif
       .clk           (clk),
       .rst_n         (axi.rst_n),
       .s_axil_awaddr (axil.awaddr),
@@ -63,10 +73,25 @@ module tb;
       .m_axi_rlast   (axi.rlast),
       .m_axi_rvalid  (axi.rvalid),
       .m_axi_rready  (axi.rready),
+`ifdef ISK_BUILD_F
+      .s_key_data    (key_bus.data),
+      .s_key_last    (key_bus.last),
+      .s_key_valid   (key_bus.valid),
+      .s_key_ready   (key_bus.ready),
+      .s_rng_data    (rng_bus.data),
+      .s_rng_valid   (rng_bus.valid),
+      .s_rng_ready   (rng_bus.ready),
+`endif
       .irq           (axi.irq)
   );
 
+`ifdef ISK_BUILD_F
+  bind isk_top_f isk_top_chk u_chk (.*);
+`else
   bind isk_top_v isk_top_chk u_chk (.*);
+  assign key_bus.ready = 1'b0;
+  assign rng_bus.ready = 1'b0;
+`endif
 
 `ifdef ISK_LANE_PROBE
   // Sum busy multiplier lanes
@@ -77,6 +102,32 @@ module tb;
     ));
 `endif
 
+`ifdef ISK_CT_PROBE
+  // Record every micro-op the sequencer issues, with its issue cycle
+  localparam int AuxUnits = `ISK_AUX_UNITS;
+  initial probe_built = 1;
+  always @(posedge clk) begin
+    if (dut.u_core.u_seq.m_mul_valid && dut.u_core.u_seq.m_mul_ready)
+      probe_issue(cycles, 0, 'h20, int'(dut.u_core.u_seq.m_mul_dst), int'(dut.u_core.u_seq.m_mul_srca),
+                  int'(dut.u_core.u_seq.m_mul_srcb), int'(dut.u_core.u_seq.m_mul_msel));
+    if (dut.u_core.u_seq.m_alu_valid && dut.u_core.u_seq.m_alu_ready)
+      probe_issue(cycles, 1, int'(dut.u_core.u_seq.m_alu_op), int'(dut.u_core.u_seq.m_alu_dst),
+                  int'(dut.u_core.u_seq.m_alu_srca), int'(dut.u_core.u_seq.m_alu_srcb),
+                  int'(dut.u_core.u_seq.m_alu_imm));
+    for (int unit = 0; unit < AuxUnits; unit++)
+      if (dut.u_core.u_seq.m_aux_valid[unit] && dut.u_core.u_seq.m_aux_ready[unit])
+        probe_issue(cycles, 2 + unit, int'(dut.u_core.u_seq.m_aux_op), int'(dut.u_core.u_seq.m_aux_dst),
+                    int'(dut.u_core.u_seq.m_aux_srca), int'(dut.u_core.u_seq.m_aux_srcb),
+                    int'(dut.u_core.u_seq.m_aux_imm));
+  end
+`endif
+
+  // Time the watched ring's descriptor fetches and record writes
+  always @(posedge clk) begin
+    if (axi.rst_n && axi.arvalid && axi.arready) watch_bus(cycles, axi.araddr, 0);
+    if (axi.rst_n && axi.awvalid && axi.awready) watch_bus(cycles, axi.awaddr, 1);
+  end
+
   isk_env env;
   bit env_ready = 0;
 
@@ -84,6 +135,19 @@ module tb;
   initial begin
     wait (env_ready);
     env.slave.run();
+  end
+
+  // Run the stream drivers and the key search the same way
+  initial begin
+    wait (env_ready);
+    fork
+      env.leaks.run();
+      env.keys.count_cycles();
+    join_none
+    if (full_build)
+      fork
+        env.rng.run();
+      join_none
   end
 
   // Flush the log now and then so that progress shows while a test runs
@@ -106,11 +170,16 @@ module tb;
   initial begin
     string name = "reg_reset";
     longint seed = 1;
-    isk_tests tests;
+    isk_tests_f tests_f;
     void'($value$plusargs("TEST=%s", name));
     void'($value$plusargs("SEED=%d", seed));
     process::self().srandom(int'(seed));
     isk_model_seed(seed);
+    isk_model_rng_seed(seed);
+`ifdef ISK_BUILD_F
+    full_build = 1;
+`endif
+    isk_model_set_full(int'(full_build));
     $display("test %s, seed %0d", name, seed);
 
     // Reset with every input idle
@@ -121,20 +190,24 @@ module tb;
     axil.bready = 0;
     axil.rready = 0;
     env = new(axi, axil);
+    env.attach_streams(key_bus, rng_bus);
     env.slave.trace = $test$plusargs("AXI_TRACE");
     void'($value$plusargs("HANG_CYCLES=%d", env.hang_cycles));
     env_ready = 1;
-    tests = new(env);
-    max_cycles = tests.cycle_budget(name);
+    tests_f = new(env);
+    max_cycles = tests_f.cycle_budget(name);
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
     repeat (10) @(posedge clk);
     axi.rst_n <= 1;
     @(posedge clk);
 
-    tests.run(name);
+    tests_f.run(name);
     repeat (20) @(posedge clk);
     $display("test %s: %0d jobs checked, %0d errors, peak %0d reads and %0d writes outstanding",
              name, env.jobs_checked, errors, env.slave.peak_reads, env.slave.peak_writes);
+    if (full_build)
+      $display("test %s: %0d write beats and %0d register reads searched for %0d keys", name,
+               env.leaks.beats, env.leaks.reads, env.leaks.keys);
     if (errors == 0) $display("1 passed, 0 failed");
     else $display("0 passed, 1 failed");
     if (errors != 0) $fatal(1, "test %s failed", name);

@@ -1,8 +1,8 @@
 # Top-level testbench, reference model and performance run
 
 TOP_BUILD := $(BUILD)/top
-TOP_TB_SRC := dv/tb/isk_model_pkg.sv dv/tb/isk_tb_pkg.sv dv/tb/isk_tests_pkg.sv dv/tb/isk_axil_if.sv \
-	dv/tb/isk_axi_if.sv $(sort $(wildcard dv/chk/isk_*_chk.sv)) dv/tb/tb.sv
+TOP_TB_SRC := dv/tb/isk_model_pkg.sv dv/tb/isk_tb_pkg.sv dv/tb/isk_tests_pkg.sv dv/tb/isk_tests_f_pkg.sv \
+	dv/tb/isk_axil_if.sv dv/tb/isk_axi_if.sv dv/tb/isk_stream_if.sv $(sort $(wildcard dv/chk/isk_*_chk.sv)) dv/tb/tb.sv
 TOP_C_SRC := dv/model/isk_model.c
 # Runs are test.seed or test.seed.part; the longest go first so that parallel runs finish together
 TOP_RUNS ?= random.1 random.2 random.3 ctx_load.1.0 ctx_load.1.1 ctx_load.1.2 ctx_load.1.3 \
@@ -20,7 +20,8 @@ TOP_LONG_TIMEOUT ?= 7200
 TOP_VL_FLAGS := $(VL_SIM_FLAGS) --top-module tb --timescale 1ns/1ps -j 2 -CFLAGS -Wno-deprecated-declarations
 TOP_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$$seed +SEED=$$seed
 
-.PHONY: test-top test-top-long perf perf-widths top-model top-tb-stub
+.PHONY: test-top test-top-long perf perf-widths top-model top-tb-stub top-tb-stub-f test-top-f test-top-long-f ct \
+	ct-short
 
 $(TOP_BUILD)/isk_model_selftest: $(TOP_C_SRC)
 	@mkdir -p $(@D)
@@ -50,11 +51,36 @@ top-tb-stub:
 	$(TOP_BUILD)/stub/obj/Vtb +TEST=reg_reset +MAX_CYCLES=20000 > $(TOP_BUILD)/stub/run.log 2>&1; \
 		tail -3 $(TOP_BUILD)/stub/run.log
 
-# Run one test: a cycle or wall-clock limit, a crash or a missing result line is a failure
+# Build F: the same testbench over isk_top_f, and a copy with the sequencer issue probe for make ct
+$(TOP_BUILD)/simf/Vtb: $(TOP_TB_SRC) $(TOP_C_SRC) $(REF_SRC) $(wildcard rtl/*.v) rtl/isk_defs.vh rtl/isk_f.f
+	@mkdir -p $(@D)
+	$(VERILATOR) $(TOP_VL_FLAGS) +define+ISK_BUILD_F -Mdir $(@D) -f rtl/isk_f.f $(REF_SRC) $(TOP_TB_SRC) \
+		$(TOP_C_SRC) -o Vtb > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+$(TOP_BUILD)/ctsim/Vtb: $(TOP_TB_SRC) $(TOP_C_SRC) $(REF_SRC) $(wildcard rtl/*.v) rtl/isk_defs.vh rtl/isk_f.f
+	@mkdir -p $(@D)
+	$(VERILATOR) $(TOP_VL_FLAGS) +define+ISK_BUILD_F +define+ISK_CT_PROBE -Mdir $(@D) -f rtl/isk_f.f $(REF_SRC) \
+		$(TOP_TB_SRC) $(TOP_C_SRC) -o Vtb > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+# Build the build F testbench against the ports of the interface specification, with a port-only top
+top-tb-stub-f:
+	@mkdir -p $(TOP_BUILD)/stubf
+	sed -n '1,/^);/p' rtl/isk_top_v.v | sed -e 's/module isk_top_v/module isk_top_f/' \
+		-e 's|^    // ring interrupts|    input wire [63:0] s_key_data,\n    input wire s_key_last,\n    input wire s_key_valid,\n    output wire s_key_ready,\n    input wire [63:0] s_rng_data,\n    input wire s_rng_valid,\n    output wire s_rng_ready,\n\n    // ring interrupts|' \
+		> $(TOP_BUILD)/stubf/isk_top_f.v
+	echo endmodule >> $(TOP_BUILD)/stubf/isk_top_f.v
+	grep -q s_rng_ready $(TOP_BUILD)/stubf/isk_top_f.v
+	$(VERILATOR) $(TOP_VL_FLAGS) +define+ISK_BUILD_F -Mdir $(TOP_BUILD)/stubf/obj $(TOP_BUILD)/stubf/isk_top_f.v \
+		$(REF_SRC) $(TOP_TB_SRC) $(TOP_C_SRC) -o Vtb > $(TOP_BUILD)/stubf/build.log 2>&1 \
+		|| { tail -40 $(TOP_BUILD)/stubf/build.log; exit 1; }
+	$(TOP_BUILD)/stubf/obj/Vtb +TEST=key_errors +MAX_CYCLES=20000 > $(TOP_BUILD)/stubf/run.log 2>&1; \
+		tail -3 $(TOP_BUILD)/stubf/run.log
+
+# Run one test on simulator $(3): a cycle or wall-clock limit, a crash or a missing result line is a failure
 define top_run
 	@run=$(notdir $(basename $@)); set -- $${run//./ }; test=$$1; seed=$$2; part=$${3:--1}; \
 	begin=$$(date +%s); echo "running $$test seed $$seed part $$part"; \
-	if timeout $(1) $(TOP_BUILD)/sim/Vtb +TEST=$$test +PART=$$part $(2) $(TOP_RUN_FLAGS) > $@.tmp 2>&1 \
+	if timeout $(1) $(or $(3),$(TOP_BUILD)/sim/Vtb) +TEST=$$test +PART=$$part $(2) $(TOP_RUN_FLAGS) > $@.tmp 2>&1 \
 		&& grep -q '^1 passed, 0 failed' $@.tmp; then result=PASS; else result=FAIL; fi; \
 	mv $@.tmp $@; echo $$result > $(@:.log=.result); \
 	echo "$$result $$test seed $$seed part $$part in $$(( $$(date +%s) - begin )) s"; \
@@ -117,3 +143,75 @@ perf-widths: $(TOP_BUILD)/perf/Vtb
 			> $(TOP_BUILD)/logs/perf_width.$$part.log 2>&1; \
 			grep '^perf' $(TOP_BUILD)/logs/perf_width.$$part.log ) & \
 	done; wait
+
+# Build F runs: the keyed tests on curves up to 256 bits, then every build V test on isk_top_f
+TOP_F_RUNS ?= keyed.1.0 keyed.1.1 keyed.1.2 keyed.1.3 keyed_random.1 key_zeroize.1 key_reset.1 rng_pause.1 \
+	key_slots.1 key_errors.1 pmul_even.1
+TOP_F_V_RUNS ?= $(TOP_RUNS)
+TOP_F_LONG_RUNS ?= keyed.1.4 keyed.1.5 keyed.1.6 keyed.1.7 $(TOP_LONG_RUNS)
+
+$(TOP_BUILD)/runsf/%.log: $(TOP_BUILD)/simf/Vtb
+	$(call top_run,$(TOP_TIMEOUT),+MAX_BITS=$(TOP_CI_BITS),$(TOP_BUILD)/simf/Vtb)
+
+$(TOP_BUILD)/longf/%.log: $(TOP_BUILD)/simf/Vtb
+	$(call top_run,$(TOP_LONG_TIMEOUT),+HANG_CYCLES=4000000 +MAX_CYCLES=4000000000,$(TOP_BUILD)/simf/Vtb)
+
+# Tally the result files of one run folder
+define top_tally
+	passed=0; failed=0; \
+	for run in $(2); do \
+		if grep -qx PASS $(1)/$$run.result 2>/dev/null; then passed=$$((passed + 1)); \
+		else failed=$$((failed + 1)); echo "FAIL $$run"; fi; \
+	done
+endef
+
+test-top-f:
+	@rm -rf $(TOP_BUILD)/runsf; mkdir -p $(TOP_BUILD)/runsf
+	@begin=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(TOP_BUILD)/runsf/,$(addsuffix .log,$(TOP_F_RUNS) $(TOP_F_V_RUNS))); \
+	$(call top_tally,$(TOP_BUILD)/runsf,$(TOP_F_RUNS) $(TOP_F_V_RUNS)); \
+	echo "test-top-f took $$(( $$(date +%s) - begin )) s"; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+TESTS += test-top-f
+
+# The keyed tests on the curves above 256 bits and the long build V runs, on isk_top_f
+test-top-long-f:
+	@rm -rf $(TOP_BUILD)/longf; mkdir -p $(TOP_BUILD)/longf
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(TOP_BUILD)/longf/,$(addsuffix .log,$(TOP_F_LONG_RUNS))); \
+	$(call top_tally,$(TOP_BUILD)/longf,$(TOP_F_LONG_RUNS)); \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+test-top-long: test-top-long-f
+
+# Constant time: one simulation per curve and operation, CT_N jobs each, JOBS at a time
+CT_CURVES ?= secp256k1 prime256v1 secp384r1 secp521r1 brainpoolP256r1 brainpoolP384r1 brainpoolP512r1
+CT_OPS ?= sign ecdh keygen
+CT_N ?= 1000
+CT_REDRAW ?= 50
+CT_TIMEOUT ?= 604800
+CT_DIR ?= $(TOP_BUILD)/ct
+CT_RUNS = $(foreach curve,$(CT_CURVES),$(foreach op,$(CT_OPS),$(curve).$(op)))
+
+$(CT_DIR)/%.log: $(TOP_BUILD)/ctsim/Vtb
+	@run=$(notdir $(basename $@)); curve=$${run%.*}; op=$${run##*.}; seed=1; begin=$$(date +%s); \
+	echo "ct: $$curve $$op, $(CT_N) jobs"; \
+	if timeout $(CT_TIMEOUT) $(TOP_BUILD)/ctsim/Vtb +TEST=ct +CT_CURVE=$$curve +CT_OP=$$op +CT_N=$(CT_N) +CT_REDRAW=$(CT_REDRAW) \
+		+HANG_CYCLES=40000000 $(TOP_RUN_FLAGS) > $@.tmp 2>&1 && grep -q '^1 passed, 0 failed' $@.tmp; \
+	then result=PASS; else result=FAIL; fi; \
+	mv $@.tmp $@; echo $$result > $(@:.log=.result); \
+	echo "$$result ct $$curve $$op in $$(( $$(date +%s) - begin )) s"; \
+	grep -E '^ct .*(alike|redrew|entropy words)' $@ | sed 's/^/  /'; \
+	if [ $$result = FAIL ]; then grep -m 8 -E 'ERROR|difference|seen cycle|Assertion|hang|limit' $@; fi
+
+ct:
+	@rm -rf $(CT_DIR); mkdir -p $(CT_DIR)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(CT_DIR)/,$(addsuffix .log,$(CT_RUNS))); \
+	$(call top_tally,$(CT_DIR),$(CT_RUNS)); \
+	echo "ct: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+# The CI share of make ct: P-256 with a few keys per operation
+ct-short:
+	@$(MAKE) --no-print-directory ct CT_CURVES=prime256v1 CT_N=8 CT_REDRAW=6 CT_DIR=$(TOP_BUILD)/ct-short
+TESTS += ct-short

@@ -1,0 +1,681 @@
+// Top-level tests of build F
+package isk_tests_f_pkg;
+  import isk_model_pkg::*;
+  import isk_tb_pkg::*;
+  import isk_tests_pkg::*;
+
+  class isk_tests_f extends isk_tests;
+    // Curves of the keyed tests; PART picks one, and the per-change run keeps those up to 256 bits
+    string keyed_curves[$] = '{
+        "secp160r1",
+        "secp256k1",
+        "prime256v1",
+        "brainpoolP256r1",
+        "secp384r1",
+        "brainpoolP384r1",
+        "brainpoolP512r1",
+        "secp521r1"
+    };
+
+    function new(isk_env env);
+      super.new(env);
+    endfunction
+
+    function void require_full();
+      if (!full_build) fail("build F test run on a simulator without isk_top_f");
+    endfunction
+
+    function longint max_long(longint a, longint b);
+      return a > b ? a : b;
+    endfunction
+
+    // Wait for the zeroize walker, at most 200 cycles plus the read latency
+    task wait_walker(string what);
+      bit [31:0] value;
+      longint start = env.cycle();
+      do env.axil.read(RegKeyStatus, value); while (value[0] && env.cycle() - start < 2000);
+      if (value[0]) fail($sformatf("%s: KEY_STATUS.BUSY still set after %0d cycles", what, env.cycle() - start));
+    endtask
+
+    task expect_key_valid(string what);
+      repeat (8) @(posedge axi_vif.clk);
+      env.axil.expect_reg(RegKeyValid, 32'(isk_model_key_valid_mask()), what);
+    endtask
+
+    // KEY_STATUS message error fields
+    task expect_key_status(bit msg_err, int reason, int count, int slot_field, string what);
+      bit [31:0] value;
+      env.axil.read(RegKeyStatus, value);
+      if (value[1] != msg_err || value[6:4] != 3'(reason) || value[15:8] != 8'(count) ||
+          value[23:16] != 8'(slot_field))
+        fail($sformatf(
+             "%s: KEY_STATUS %h, expected MSG_ERR %0d reason %0d count %0d slot %0d",
+             what,
+             value,
+             msg_err,
+             reason,
+             count,
+             slot_field
+             ));
+    endtask
+
+    task load_key(int slot, string key_hex);
+      int slot_field;
+      env.load_key(slot, key_hex, MsgGood, slot_field);
+    endtask
+
+    function isk_job keyed_job(int handle, int opcode, int ctx, int slot, int kind = GenValid,
+                               int digest_len = 32);
+      isk_job job = env.make_job(handle, opcode, ctx, 0, kind, digest_len);
+      job.key_slot = slot;
+      return job;
+    endfunction
+
+    // Run one job alone, so that the model knows which entropy words it drew
+    task run_single(int r, isk_job job);
+      isk_job q[$];
+      job.rng_lo = max_long(env.rng_floor, isk_model_rng_count() - 6);
+      q.push_back(job);
+      env.submit(r, q);
+      env.drain(1 << r);
+    endtask
+
+    // Keys in every slot, then SIGN and ECDH with each
+    task test_key_slots();
+      int handles[2] = '{p256, secp256k1};
+      isk_job q[$];
+      require_full();
+      env.setup_ring(0, 128, 0, 1, 16);
+      env.load_curve(0, 0, p256);
+      env.load_curve(0, 1, secp256k1);
+      wait_walker("after reset");
+      $display("loading 32 key slots");
+      for (int slot = 0; slot < KeySlots; slot++) begin
+        int kind = slot == 0 ? KeyOne : slot == 1 ? KeyNMinus1 : slot % 5 == 2 ? KeyPadded : KeyRandom;
+        load_key(slot, isk_model_gen_key(handles[slot%2], kind));
+      end
+      expect_key_valid("KEY_VALID after loading every slot");
+      $display("SIGN and ECDH with every slot");
+      for (int slot = 0; slot < KeySlots; slot++) begin
+        q.push_back(keyed_job(handles[slot%2], OpSign, slot % 2, slot, GenValid, 32));
+        q.push_back(keyed_job(handles[slot%2], OpEcdh, slot % 2, slot));
+      end
+      env.submit(0, q);
+      env.drain(1);
+      expect_key_valid("KEY_VALID after the jobs");
+    endtask
+
+    // Zeroize in mid-message and with jobs in flight
+    task test_key_zeroize();
+      bit [63:0] words[$];
+      bit lasts[$];
+      int slot_field;
+      bit completed;
+      bit [31:0] valid;
+      isk_job q[$];
+      isk_job keygens[$];
+      require_full();
+      env.setup_ring(0, 64, 0, 1, 16);
+      env.load_curve(0, 0, p256);
+      wait_walker("after reset");
+      for (int slot = 0; slot < 8; slot++) load_key(slot, isk_model_gen_key(p256, KeyRandom));
+
+      $display("zeroize in the middle of a message to slot 9");
+      env.keys.build(9, isk_model_gen_key(p256, KeyRandom), MsgGood, words, lasts, slot_field);
+      fork
+        env.keys.send(words, lasts, completed);
+        begin
+          wait (env.keys.words_sent >= 2);
+          env.keys.hold = 1;
+          repeat ($urandom_range(1, 20)) @(posedge axi_vif.clk);
+          env.axil.write(RegKeyCtrl, 32'h1);
+          isk_model_key_clear();
+          env.keys.hold = 0;
+        end
+      join
+      load_key(10, isk_model_gen_key(p256, KeyRandom));
+      wait_walker("after ZEROIZE");
+      expect_key_valid("KEY_VALID after a zeroize in mid-message and a later message");
+      expect_key_status(0, 0, 0, 0, "no KEY_STATUS record for a message cut by ZEROIZE");
+      q.push_back(keyed_job(p256, OpSign, 0, 9));
+      q.push_back(keyed_job(p256, OpSign, 0, 0));
+      q.push_back(keyed_job(p256, OpEcdh, 0, 3));
+      q.push_back(keyed_job(p256, OpSign, 0, 10));
+      env.submit(0, q);
+      env.drain(1);
+
+      $display("zeroize with SIGN, ECDH and KEYGEN in flight");
+      for (int slot = 0; slot < 8; slot++) load_key(slot, isk_model_gen_key(p256, KeyRandom));
+      q.delete();
+      for (int i = 0; i < 16; i++) begin
+        isk_job job;
+        if (i % 4 == 3) begin
+          job = keyed_job(p256, OpKeygen, 0, 20 + i / 4);
+          keygens.push_back(job);
+        end else job = keyed_job(p256, i % 2 ? OpEcdh : OpSign, 0, i % 8);
+        env.predict(job);
+        job.allowed |= 16'(1) << StKeyEmpty;
+        q.push_back(job);
+      end
+      env.submit(0, q);
+      repeat ($urandom_range(2000, 30000)) @(posedge axi_vif.clk);
+      env.axil.write(RegKeyCtrl, 32'h1);
+      isk_model_key_clear();
+      env.drain(1);
+      wait_walker("after ZEROIZE with jobs in flight");
+
+      // Only a KEYGEN that completed OK may have stored its key after the walker
+      env.axil.read(RegKeyValid, valid);
+      for (int slot = 0; slot < KeySlots; slot++) begin
+        bit kept = 0;
+        foreach (keygens[i]) if (keygens[i].key_slot == slot && keygens[i].status == StOk) kept = 1;
+        if (valid[slot] && !kept) fail($sformatf("slot %0d valid after ZEROIZE without a KEYGEN", slot));
+      end
+      foreach (keygens[i]) begin
+        $display("  KEYGEN into slot %0d: status %0d, slot %s", keygens[i].key_slot, keygens[i].status,
+                 valid[keygens[i].key_slot] ? "kept" : "erased");
+      end
+      rebuild_valid(valid, keygens);
+      q.delete();
+      for (int slot = 0; slot < 8; slot++) q.push_back(keyed_job(p256, OpSign, 0, slot));
+      foreach (keygens[i]) q.push_back(keyed_job(p256, OpSign, 0, keygens[i].key_slot));
+      env.submit(0, q);
+      env.drain(1);
+    endtask
+
+    // Make the model's slots match KEY_VALID after a zeroize that raced KEYGENs
+    function void rebuild_valid(bit [31:0] valid, isk_job keygens[$]);
+      isk_model_key_clear();
+      foreach (keygens[i])
+      if (valid[keygens[i].key_slot] && keygens[i].status == StOk)
+        isk_model_key_assign(keygens[i].key_slot, keygens[i].key_id);
+    endfunction
+
+    // Reset with every port active in the first cycle after it
+    task reset_all_ports();
+      bit [63:0] words[$];
+      bit lasts[$];
+      int slot_field;
+      bit completed;
+      bit [31:0] status;
+      string key_hex;
+      longint release_cycle;
+      longint busy_issue = -1;
+      longint rng_before;
+      axi_vif.rst_n <= 0;
+      env.axil.idle();
+      env.keys.abandon = 1;
+      repeat (6) @(posedge axi_vif.clk);
+      env.forget();
+      env.keys.first_accept = -1;
+      env.keys.stall_percent = 0;
+      key_hex = isk_model_gen_key(p256, KeyRandom);
+      env.keys.build(4, key_hex, MsgGood, words, lasts, slot_field);
+      rng_before = isk_model_rng_count();
+      axi_vif.rst_n <= 1;
+      axil_vif.araddr <= RegKeyStatus;
+      axil_vif.arvalid <= 1;
+      release_cycle = env.keys.cycle + 1;
+      fork
+        env.keys.send(words, lasts, completed);
+        begin
+          @(posedge axi_vif.clk);
+          if (!axil_vif.arready) begin
+            @(posedge axi_vif.clk);
+            if (!axil_vif.arready) fail("KEY_STATUS read not accepted in the first cycle after reset");
+          end
+          while (!axil_vif.arready) @(posedge axi_vif.clk);
+          axil_vif.arvalid <= 0;
+          axil_vif.rready  <= 1;
+          do @(posedge axi_vif.clk); while (!axil_vif.rvalid);
+          axil_vif.rready <= 0;
+          if (!axil_vif.rdata[0]) fail("KEY_STATUS.BUSY clear in the first read after reset");
+          if (axil_vif.rdata[0]) busy_issue = release_cycle;
+
+          // Poll BUSY; s_key must not have taken a word before a read that still saw BUSY was issued
+          do begin
+            longint issued = env.keys.cycle;
+            env.axil.read(RegKeyStatus, status);
+            if (status[0]) busy_issue = issued;
+          end while (status[0] && env.keys.cycle - release_cycle < 2000);
+        end
+      join
+      $display("  s_key took its first word %0d cycles after reset, BUSY last seen at %0d",
+               env.keys.first_accept - release_cycle, busy_issue - release_cycle);
+      if (env.keys.first_accept < 0 || env.keys.first_accept - release_cycle > 200)
+        fail($sformatf("s_key not ready within 200 cycles of reset (first word at %0d)",
+                       env.keys.first_accept - release_cycle));
+      if (env.keys.first_accept >= 0 && env.keys.first_accept < busy_issue)
+        fail("s_key took a word while KEY_STATUS.BUSY was set");
+      if (isk_model_rng_count() == rng_before) fail("s_rng took no word after reset");
+      if (completed) begin
+        void'(isk_model_key_set(4, key_hex));
+        env.leaks.add_key(key_hex);
+      end else fail("message sent from the first cycle after reset did not complete");
+      env.keys.stall_percent = 30;
+    endtask
+
+    // Reset in mid-message and in mid-traffic
+    task test_key_reset();
+      bit [63:0] words[$];
+      bit lasts[$];
+      int slot_field;
+      bit completed;
+      isk_job q[$];
+      require_full();
+      env.setup_ring(0, 32, 0, 1, 16);
+      env.load_curve(0, 0, p256);
+      wait_walker("after reset");
+      for (int slot = 0; slot < 4; slot++) load_key(slot, isk_model_gen_key(p256, KeyRandom));
+      for (int i = 0; i < 12; i++) q.push_back(keyed_job(p256, i % 3 == 2 ? OpKeygen : i % 2 ? OpEcdh : OpSign, 0,
+                                                          i % 3 == 2 ? 8 + i : i % 4));
+      env.submit(0, q);
+      repeat ($urandom_range(3000, 20000)) @(posedge axi_vif.clk);
+
+      $display("reset in the middle of a message, with jobs running");
+      env.keys.build(5, isk_model_gen_key(p256, KeyRandom), MsgGood, words, lasts, slot_field);
+      fork
+        env.keys.send(words, lasts, completed);
+        begin
+          wait (env.keys.words_sent >= 2);
+          env.keys.hold = 1;
+          repeat ($urandom_range(1, 10)) @(posedge axi_vif.clk);
+          reset_all_ports();
+          env.keys.hold = 0;
+        end
+      join
+      if (completed) fail("message cut by reset reported complete");
+
+      // The message sent from the first cycle after reset is kept
+      expect_key_valid("KEY_VALID after reset and one message");
+      check_reset_values(0);
+
+      $display("fresh traffic after reset");
+      env.setup_ring(0, 32, 0, 1, 16);
+      env.load_curve(0, 0, p256);
+      load_key(6, isk_model_gen_key(p256, KeyRandom));
+      q.delete();
+      q.push_back(keyed_job(p256, OpSign, 0, 0));
+      q.push_back(keyed_job(p256, OpSign, 0, 6));
+      q.push_back(keyed_job(p256, OpEcdh, 0, 5));
+      env.submit(0, q);
+      env.drain(1);
+      run_single(0, keyed_job(p256, OpSign, 0, 6));
+    endtask
+
+    // Every malformed message kind, KEY_STATUS, empty and invalid keys
+    task test_key_errors();
+      int kinds[5] = '{MsgSlot, MsgWords, MsgReserved, MsgLastEarly, MsgLastMissing};
+      int slot_field;
+      int count = 0;
+      isk_job q[$];
+      require_full();
+      env.setup_ring(0, 64, 0, 1, 16);
+      env.load_curve(0, 0, p256);
+      wait_walker("after reset");
+      expect_key_status(0, 0, 0, 0, "KEY_STATUS after reset");
+      load_key(5, isk_model_gen_key(p256, KeyRandom));
+      foreach (kinds[k]) begin
+        $display("malformed message, reason %0d", kinds[k]);
+        env.load_key(5, isk_model_gen_key(p256, KeyRandom), kinds[k], slot_field);
+        count++;
+        repeat (8) @(posedge axi_vif.clk);
+        expect_key_status(1, kinds[k], count, slot_field, $sformatf("after a message of reason %0d", kinds[k]));
+        expect_key_valid($sformatf("KEY_VALID after a message of reason %0d", kinds[k]));
+        load_key(6 + k, isk_model_gen_key(p256, KeyRandom));
+        expect_key_valid($sformatf("KEY_VALID after a good message behind reason %0d", kinds[k]));
+      end
+
+      $display("slot 5 keeps its key");
+      run_single(0, keyed_job(p256, OpSign, 0, 5));
+      run_single(0, keyed_job(p256, OpEcdh, 0, 5));
+
+      $display("KEY_CTRL.CLEAR, then 260 dropped messages");
+      env.axil.write(RegKeyCtrl, 32'h2);
+      expect_key_status(0, 0, 0, 0, "KEY_STATUS after CLEAR");
+      env.keys.stall_percent = 0;
+      for (int i = 0; i < 260; i++) begin
+        string key = isk_model_gen_key(p256, KeyRandom);
+        env.load_key($urandom_range(31), key.substr(0, 15), kinds[i%5], slot_field);
+      end
+      env.keys.stall_percent = 30;
+      repeat (8) @(posedge axi_vif.clk);
+      begin
+        bit [31:0] value;
+        env.axil.read(RegKeyStatus, value);
+        if (value[15:8] != 8'd255 || !value[1]) fail($sformatf("KEY_STATUS %h after 260 drops", value));
+      end
+      expect_key_valid("KEY_VALID after 260 drops");
+
+      $display("empty and invalid keys");
+      load_key(12, isk_model_gen_key(p256, KeyZero));
+      load_key(13, isk_model_gen_key(p256, KeyN));
+      load_key(14, isk_model_gen_key(p256, KeyWide));
+      load_key(15, isk_model_gen_key(named("secp521r1"), KeyNMinus1));
+      for (int slot = 12; slot < 17; slot++) begin
+        q.push_back(keyed_job(p256, OpSign, 0, slot));
+        q.push_back(keyed_job(p256, OpEcdh, 0, slot));
+      end
+      q.push_back(keyed_job(p256, OpSign, 0, 31));
+      q.push_back(keyed_job(p256, OpKeygen, 3, 17));
+      q.push_back(keyed_job(p256, OpSign, 3, 5));
+      env.submit(0, q);
+      env.drain(1);
+    endtask
+
+    // Long s_rng pauses: keyed jobs wait, other jobs go on
+    task test_rng_pause();
+      isk_job q[$];
+      bit [31:0] comp;
+      bit [12:0] comp_before;
+      require_full();
+      env.setup_ring(0, 16, 0, 1, 16);
+      env.setup_ring(1, 16, 0, 1, 16);
+      env.load_curve(0, 0, p256);
+      wait_walker("after reset");
+      load_key(0, isk_model_gen_key(p256, KeyRandom));
+
+      $display("s_rng stopped: SIGN and KEYGEN wait, verifications complete");
+      env.rng.paused = 1;
+      comp_before = env.rings[0].comp;
+      q.push_back(keyed_job(p256, OpSign, 0, 0));
+      q.push_back(keyed_job(p256, OpKeygen, 0, 1));
+      env.submit(0, q);
+      q.delete();
+      for (int i = 0; i < 6; i++) q.push_back(env.make_job(p256, OpVerify, 0));
+      env.submit(1, q);
+      env.drain(1 << 1);
+      repeat (20000) @(posedge axi_vif.clk);
+      env.axil.read(env.rings[0].reg_addr(RingComp), comp);
+      if (comp[12:0] != comp_before) fail("a keyed job completed with s_rng stopped");
+      env.rng.paused = 0;
+      env.drain(1);
+
+      $display("long pauses on s_rng under traffic");
+      env.rng.pause_percent = 40;
+      env.rng.pause_min = 2000;
+      env.rng.pause_max = 40000;
+      env.hang_cycles = 2000000;
+      q.delete();
+      for (int i = 0; i < 8; i++)
+      q.push_back(keyed_job(p256, i % 3 == 0 ? OpKeygen : i % 3 == 1 ? OpSign : OpEcdh, 0, i % 3 == 0 ? 2 + i : 0));
+      env.submit(0, q);
+      q.delete();
+      for (int i = 0; i < 4; i++) q.push_back(env.make_job(p256, OpVerify, 0));
+      env.submit(1, q);
+      env.drain(2'b11);
+      run_single(0, keyed_job(p256, OpSign, 0, 0));
+      run_single(0, keyed_job(p256, OpKeygen, 0, 3));
+      run_single(0, keyed_job(p256, OpSign, 0, 3));
+      $display("  %0d pauses", env.rng.pauses);
+      env.rng.pause_percent = 0;
+    endtask
+
+    // Raw point commands on a random curve of even order
+    task test_pmul_even();
+      string curves[2] = '{"secp256k1", "prime256v1"};
+      int point_ops[4] = '{OpPmul, OpPmul, OpPmul2, OpPadd};
+      env.setup_ring(2, 64, 0, 1, 16);
+      foreach (curves[c]) begin
+        int handle = isk_model_curve_even(isk_model_curve_index(curves[c]));
+        isk_job q[$];
+        $display("k P on a curve of even order over the prime of %s", curves[c]);
+        env.load_curve(2, 4 + c, handle);
+        for (int i = 0; i < 12; i++) q.push_back(env.make_job(handle, point_ops[i%4], 4 + c));
+        q.push_back(env.make_job(handle, OpPdbl, 4 + c));
+        q.push_back(env.make_job(handle, OpPmul, 4 + c, 0, GenMax));
+        env.submit(2, q);
+        env.drain(1 << 2);
+      end
+    endtask
+
+    // SIGN, ECDH and KEYGEN alone on one curve, each result recomputed from the entropy it drew
+    task test_keyed();
+      require_full();
+      env.setup_ring(0, 16, 0, 1, 16);
+      foreach (keyed_curves[c]) begin
+        int handle;
+        int bits;
+        int nbits;
+        int digests[$];
+        isk_job q[$];
+        if (part >= 0 && c != part) continue;
+        handle = named(keyed_curves[c]);
+        bits = isk_model_curve_bits(handle, 0);
+        nbits = isk_model_curve_bits(handle, 1);
+        if (bits > max_bits) begin
+          $display("skipping %s (%0d bits) above MAX_BITS", keyed_curves[c], bits);
+          continue;
+        end
+        if (bits > 400) env.hang_cycles = 8000000;
+        $display("keyed jobs on %s (n %0d bits)", keyed_curves[c], nbits);
+        env.load_curve(0, c, handle);
+        wait_walker("before loading keys");
+        load_key(0, isk_model_gen_key(handle, KeyRandom));
+        load_key(1, isk_model_gen_key(handle, KeyOne));
+        load_key(2, isk_model_gen_key(handle, KeyNMinus1));
+        load_key(3, isk_model_gen_key(handle, KeyPadded));
+
+        // Digests shorter and longer than n, and of n's length
+        digests = '{(nbits + 7) / 8, 20, 64, 80};
+        for (int slot = 0; slot < 4; slot++) begin
+          $display("  SIGN with slot %0d, %0d-byte digest", slot, digests[slot]);
+          run_single(0, keyed_job(handle, OpSign, c, slot, GenValid, digests[slot]));
+        end
+        for (int slot = 0; slot < 3; slot++) begin
+          $display("  ECDH with slot %0d", slot);
+          run_single(0, keyed_job(handle, OpEcdh, c, slot));
+        end
+        $display("  ECDH with a peer key off the curve, out of range, wide and padded");
+        q.push_back(keyed_job(handle, OpEcdh, c, 0, GenOffCurve));
+        q.push_back(keyed_job(handle, OpEcdh, c, 0, GenQRange));
+        q.push_back(keyed_job(handle, OpEcdh, c, 0, GenWide));
+        q.push_back(keyed_job(handle, OpEcdh, c, 3, GenPadded));
+        env.submit(0, q);
+        env.drain(1);
+        $display("  KEYGEN into slot 4, then SIGN and ECDH with it");
+        run_single(0, keyed_job(handle, OpKeygen, c, 4));
+        run_single(0, keyed_job(handle, OpSign, c, 4, GenValid, 66));
+        run_single(0, keyed_job(handle, OpEcdh, c, 4));
+      end
+    endtask
+
+    // Keyed jobs mixed with build V traffic on several rings
+    task test_keyed_random();
+      int handles[2] = '{secp256k1, p256};
+      int opcodes[$] = '{OpSign, OpSign, OpEcdh, OpEcdh, OpKeygen, OpVerify, OpPmul, OpFmul, OpKeyCheck};
+      require_full();
+      env.rng.pause_percent = 5;
+      env.rng.pause_max = 10000;
+      for (int r = 0; r < 3; r++) env.setup_ring(r, 1 << $urandom_range(2, 5), $urandom_range(1), $urandom_range(1, 4),
+                                                $urandom_range(2, 16));
+      env.load_curve(0, 0, secp256k1);
+      env.load_curve(0, 1, p256);
+      wait_walker("after reset");
+      for (int slot = 0; slot < 16; slot++) load_key(slot, isk_model_gen_key(handles[slot%2], KeyRandom));
+      for (int round = 0; round < 2; round++) begin
+        isk_job queues[3][$];
+        $display("keyed random round %0d", round);
+        env.slave.set_speed($urandom_range(30, 100), $urandom_range(30, 100), $urandom_range(0, 40));
+        for (int r = 0; r < 3; r++)
+        for (int i = 0; i < 6; i++) begin
+          int h = $urandom_range(1);
+          int opcode = opcodes[$urandom_range(opcodes.size() - 1)];
+          int slot = opcode == OpKeygen ? 16 + 2 * $urandom_range(7) + h : 2 * $urandom_range(7) + h;
+          isk_job job = keyed_job(handles[h], opcode, h, slot, GenValid, $urandom_range(20, 66));
+          queues[r].push_back(job);
+        end
+        fork
+          env.submit(0, queues[0]);
+          env.submit(1, queues[1]);
+          env.submit(2, queues[2]);
+        join
+        env.drain();
+      end
+      env.slave.set_speed(70, 80, 30);
+      env.rng.pause_percent = 0;
+    endtask
+
+    // Constant time: one job in flight, N random keys and nonces, cycles and issued micro-ops compared
+    task test_ct();
+      string curve = "prime256v1";
+      string op_name = "sign";
+      int count = 1000;
+      int redraw_every = 50;
+      int handle;
+      int opcode;
+      int draw;
+      longint span_ref = -1;
+      longint e2e_ref = -1;
+      int unsigned hash_ref = 0;
+      uop_trace_t trace_ref[$];
+      longint match_prev = -1;
+      longint stride = -1;
+      longint forced_at = -1;
+      int normal = 0;
+      int redraws = 0;
+      int differ = 0;
+      longint redraw_spans[$];
+      void'($value$plusargs("CT_CURVE=%s", curve));
+      void'($value$plusargs("CT_OP=%s", op_name));
+      void'($value$plusargs("CT_N=%d", count));
+      void'($value$plusargs("CT_REDRAW=%d", redraw_every));
+      require_full();
+      if (!probe_built) fail("the simulator was built without ISK_CT_PROBE");
+      opcode = op_name == "ecdh" ? OpEcdh : op_name == "keygen" ? OpKeygen : OpSign;
+      handle = named(curve);
+      draw = isk_model_draw_words(handle, 1);
+      env.hang_cycles = 20000000;
+
+      // Deterministic bus, register and stream timing
+      env.slave.set_speed(100, 100, 0);
+      env.axil.max_gap = 0;
+      env.keys.stall_percent = 0;
+      env.rng.stall_percent = 0;
+      env.rng.pause_percent = 0;
+      env.fixed_layout = 1;
+      env.setup_ring(0, 4, 0, 1, 1);
+      env.load_curve(0, 0, handle);
+      wait_walker("after reset");
+      watch_sq_lo = env.rings[0].sq_base;
+      watch_sq_hi = env.rings[0].sq_base + 64 * 4;
+      watch_cq_lo = env.rings[0].cq_base;
+      watch_cq_hi = env.rings[0].cq_base + 16 * 4;
+      $display("ct %s %s: %0d jobs, one in flight", curve, op_name, count);
+
+      for (int j = 0; j < count; j++) begin
+        isk_job job;
+        longint span;
+        longint e2e;
+        int unsigned hash = 0;
+        bit forced = 0;
+        if (opcode != OpKeygen) load_key(0, isk_model_gen_key(handle, KeyRandom));
+        job = keyed_job(handle, opcode, 0, 0, GenValid, (isk_model_curve_bits(handle, 1) + 7) / 8);
+
+        // Once the stride of the draws is known, make every CT_REDRAW-th job draw a zero first; its words are
+        // placed one job ahead, because the queue has taken the current job's first words already
+        if (opcode != OpEcdh && stride > 0) begin
+          job.rng_lo = match_prev + stride;
+          forced = job.rng_lo == forced_at;
+          if (j % redraw_every == redraw_every / 2 - 1 && match_prev + 2 * stride >= isk_model_rng_count() + 8) begin
+            forced_at = match_prev + 2 * stride;
+            env.rng.force_words(forced_at, isk_model_zero_draw(handle, 1));
+          end
+        end else if (opcode != OpEcdh) job.rng_lo = max_long(env.rng_floor, isk_model_rng_count() - 6);
+        probe_trace.delete();
+        probe_first = -1;
+        watch_fetch = -1;
+        watch_record = -1;
+        probe_on = 1;
+        run_single_traced(job);
+        probe_on = 0;
+        span = probe_last - probe_first;
+        e2e  = watch_record - watch_fetch;
+        foreach (probe_trace[i])
+        for (int part = 0; part < 3; part++) hash = (hash ^ probe_trace[i][32*part+:32]) * 32'h01000193;
+
+        // Learn the stride from the first two draws, then hold every job to it
+        if (opcode != OpEcdh) begin
+          if (job.rng_match < 0) fail($sformatf("ct job %0d: no draw matched", j));
+          else if (stride > 0 && !job.rng_redraw && job.rng_match != match_prev + stride)
+            fail($sformatf("ct job %0d: drew at offset %0d, expected %0d", j, job.rng_match, match_prev + stride));
+          if (forced && !job.rng_redraw) fail($sformatf("ct job %0d: forced zero draw not seen as a redraw", j));
+          if (match_prev >= 0 && stride < 0) begin
+            stride = job.rng_match - match_prev;
+            $display("ct %s %s: each job takes %0d entropy words, %0d per draw", curve, op_name, stride, draw);
+          end
+          match_prev = job.rng_match;
+        end
+        if (job.rng_redraw) begin
+          redraws++;
+          redraw_spans.push_back(span);
+          $display("ct %s %s: job %0d redrew: %0d cycles", curve, op_name, j, span);
+          continue;
+        end
+        if (span_ref < 0) begin
+          span_ref = span;
+          e2e_ref = e2e;
+          hash_ref = hash;
+          trace_ref = probe_trace;
+          $display("ct %s %s: reference %0d cycles from first to last issue, %0d from fetch to record, %0d micro-ops, hash %h",
+                   curve, op_name, span, e2e, probe_trace.size(), hash);
+        end else if (span != span_ref || e2e != e2e_ref || hash != hash_ref) begin
+          differ++;
+          fail($sformatf("ct %s %s job %0d: %0d cycles (reference %0d), %0d fetch to record (reference %0d), hash %h (reference %h)",
+                         curve, op_name, j, span, span_ref, e2e, e2e_ref, hash, hash_ref));
+          first_difference(trace_ref, probe_trace);
+        end else normal++;
+        if (j % 50 == 49) $display("ct %s %s: %0d jobs done", curve, op_name, j + 1);
+      end
+      $display("ct %s %s: %0d jobs alike at %0d cycles, %0d differ, %0d with a redraw", curve, op_name,
+               normal + (span_ref >= 0), span_ref, differ, redraws);
+    endtask
+
+    task run_single_traced(isk_job job);
+      isk_job q[$];
+      q.push_back(job);
+      env.submit(0, q);
+      env.drain(1);
+    endtask
+
+    // Print the first micro-op where two traces part
+    function void first_difference(uop_trace_t want[$], uop_trace_t seen[$]);
+      int count = want.size() < seen.size() ? want.size() : seen.size();
+      for (int i = 0; i < count; i++)
+      if (want[i] != seen[i]) begin
+        $display("  first difference at micro-op %0d: reference cycle %0d port %0d op %02h dst %0d srca %0d srcb %0d imm %h",
+                 i, want[i][95:64], want[i][63:56], want[i][55:48], want[i][47:40], want[i][39:32], want[i][31:24],
+                 want[i][23:0]);
+        $display("                        seen cycle %0d port %0d op %02h dst %0d srca %0d srcb %0d imm %h", seen[i][95:64],
+                 seen[i][63:56], seen[i][55:48], seen[i][47:40], seen[i][39:32], seen[i][31:24], seen[i][23:0]);
+        return;
+      end
+      $display("  traces agree over %0d micro-ops; lengths %0d and %0d", count, want.size(), seen.size());
+    endfunction
+
+    function longint cycle_budget(string name);
+      case (name)
+        "key_slots", "key_zeroize", "key_reset", "key_errors": return 20_000_000;
+        "rng_pause", "keyed_random", "pmul_even": return 40_000_000;
+        "keyed": return 400_000_000;
+        "ct": return 64'd1_000_000_000_000;
+        default: return super.cycle_budget(name);
+      endcase
+    endfunction
+
+    task run(string name);
+      case (name)
+        "key_slots": test_key_slots();
+        "key_zeroize": test_key_zeroize();
+        "key_reset": test_key_reset();
+        "key_errors": test_key_errors();
+        "rng_pause": test_rng_pause();
+        "pmul_even": test_pmul_even();
+        "keyed": test_keyed();
+        "keyed_random": test_keyed_random();
+        "ct": test_ct();
+        default: super.run(name);
+      endcase
+    endtask
+  endclass
+endpackage
