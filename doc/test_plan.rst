@@ -63,16 +63,144 @@ arbiters, and the equivalence of the surviving mutants. ``make mutants``
 applies the 30 one-line faults of ``dv/mutants/mutants.tsv`` to copies of the
 tree and runs each against its unit test.
 
-Planned for build F
--------------------
+Build F
+-------
 
-These cases join the plan with build F:
+The build F runs use the same testbench over ``isk_top_f``, built with
+``+define+ISK_BUILD_F`` from ``rtl/isk_f.f``. Two more drivers feed the new
+ports. The ``s_key`` driver models the root of trust: it sends well-formed
+messages and every malformed kind of the interface specification, with
+random stalls between words. The ``s_rng`` driver sends words from a DRBG
+seeded by the test seed, with random stalls and, where a test asks for
+them, pauses of thousands of cycles.
 
-- A zeroize command during an s_key message: the slot ends empty, and a key
-  written wholly after the command is kept.
-- A zeroize during key generation traffic.
-- Raw k P on a curve whose n is not the order of P returns the same point as
-  build V.
-- Sign, ECDH and key generation take identical cycle counts over 1,000
-  random keys and nonces per curve, with an even blinded scalar forced in a
-  directed case.
+The reference model holds the 32 key slots as the messages, KEYGEN jobs,
+zeroize commands and resets the testbench reports leave them, and every
+entropy word in the order the engine took it. It predicts each keyed job's
+status (KEY_EMPTY, KEY_INVALID, RANGE, NOT_ON_CURVE, INFINITY, and
+BAD_OPCODE in build V) and checks the results independently:
+
+=======  =====================================================================
+Job      Check
+=======  =====================================================================
+SIGN     ``ECDSA_do_verify`` against the public key of the slot's key. When
+         the job ran alone, the model also finds the entropy offset whose draw
+         k gives x(k G) mod n = r and checks s = k^-1 (e + r d) mod n.
+ECDH     the x-coordinate of u D, where u is the peer's private scalar and D
+         the public key of the slot, so the engine's d Q is never the
+         reference
+KEYGEN   Q on the curve and, when the job ran alone, Q = d G for the draw d
+         at some entropy offset. A later SIGN with the slot is verified.
+=======  =====================================================================
+
+A draw is taken to be ``ceil((bitlen(n) + 64) / 64)`` whole words, the first
+word least significant, with the bits above bitlen(n) + 64 dropped, and then
+reduced mod n. The interface specification fixes the bit count but not the
+word order, so this is the testbench's reading. A job that ran alone starts
+drawing no earlier than six words before the count of words taken when it
+was submitted, because the queue holds four. Jobs that share the engine
+draw in an order the model cannot know, so their results are only
+verified.
+
+A monitor searches every ``m_axi`` write beat, across beat edges, and every
+``s_axil`` read word for the words of every key ever stored, and fails on a
+hit. It leaves out 64-bit words with fewer than 12 or more than 52 set bits
+(and 32-bit halves with fewer than 8 or more than 24), because words such as
+1 occur in tags and record fields.
+
+``test-top-f`` runs these tests on fixed seeds with curves up to 256 bits,
+and then every build V test of ``test-top`` on ``isk_top_f`` under the same
+names. ``test-top-long`` also runs ``test-top-long-f``: the keyed tests on
+the curves above 256 bits and the long build V runs, on ``isk_top_f``.
+
+=================  ===========================================================
+Test               What it checks
+=================  ===========================================================
+``keyed``          SIGN, ECDH and KEYGEN alone on secp160r1, secp256k1,
+                   P-256, brainpoolP256r1 (``test-top-f``), P-384,
+                   brainpoolP384r1, brainpoolP512r1 and P-521
+                   (``test-top-long-f``), one curve per part: keys 1 and
+                   n - 1, a random key and one padded to nine words; digests
+                   of n's length, 20, 64 and 80 bytes, so also longer than n
+                   where n's length is not a byte multiple; peer keys off the
+                   curve, out of range, too wide and padded; KEYGEN, then SIGN
+                   and ECDH with the new key
+``keyed_random``   keyed jobs mixed with verifications and raw commands on
+                   three rings, with bus backpressure and short s_rng pauses
+``key_slots``      a key in every slot (1, n - 1, padded, random), then SIGN
+                   and ECDH with each; ``KEY_VALID``
+``key_errors``     every malformed message kind with the reason, count and
+                   slot of ``KEY_STATUS``, the slot keeping its key, a good
+                   message right behind each, ``CLEAR``, the count saturating
+                   at 255, KEY_EMPTY and KEY_INVALID (zero, n, a word above
+                   n's words, a P-521 key on P-256), a keyed job on an
+                   invalid context
+``key_zeroize``    ``ZEROIZE`` in the middle of a message (the message is
+                   discarded with no ``KEY_STATUS`` record, the next one is
+                   kept), then with SIGN, ECDH and KEYGEN in flight: each
+                   completes OK with the old key or KEY_EMPTY, and only a
+                   KEYGEN that completed OK may leave its slot valid
+``key_reset``      reset in the middle of a message and of keyed traffic, then
+                   a ``KEY_STATUS`` read, an ``s_key`` message and ``s_rng``
+                   words offered from the first cycles after reset: the read is
+                   taken at once with ``BUSY`` set, ``s_key`` takes no word
+                   while ``BUSY`` reads set and takes one within 200 cycles,
+                   and the message is kept
+``rng_pause``      with ``s_rng`` stopped, SIGN and KEYGEN wait while
+                   verifications on another ring complete; then pauses of
+                   2,000 to 20,000 cycles under traffic, and single jobs
+                   checked against the entropy
+``pmul_even``      raw k P, s P + t Q, P + Q and 2 P on random curves of even
+                   order over the primes of secp256k1 and P-256, against
+                   OpenSSL, on the variable-time path
+=================  ===========================================================
+
+Constant time
+~~~~~~~~~~~~~
+
+``make ct`` runs one simulation per curve and operation (SIGN, ECDH and
+KEYGEN on secp256k1, P-256, P-384, P-521, brainpoolP256r1, brainpoolP384r1
+and brainpoolP512r1), ``JOBS`` at a time, from a simulator built with
+``+define+ISK_CT_PROBE``. Each runs ``CT_N`` jobs (1,000 by default) one at a
+time with a new random key (SIGN, ECDH) and new entropy, with the bus model,
+register driver and both streams at full speed and every buffer at the same
+alignment. For every job the probe records each micro-op the sequencer
+issues on its MUL, ALU and AUX ports (operation, registers, immediate, port)
+with its cycle from the job's first issue. All jobs of one curve and
+operation must show the same cycles from first to last issue, the same
+cycles from descriptor fetch to record write and the same hash of the
+micro-op record. On a difference the run prints the first micro-op where
+the record departs from the first job's.
+
+The first two SIGN or KEYGEN jobs give the number of entropy words a job
+takes, and every later job must draw its nonce or key at the offset that
+count predicts. Every ``CT_REDRAW`` jobs (50 by default) the driver places
+words that reduce to zero mod n at the next job's predicted offset. The
+model reports that job as a redraw, and its cycles are printed apart and not
+compared. ``ct-short`` runs P-256 with 8 jobs per operation in the CI
+(``make test``).
+
+A scalar blinded into an even value (k + lambda n, before the engine adds n)
+is not forced: the specification does not say where lambda lies in the
+entropy stream. About half the random jobs take that path.
+
+Status
+~~~~~~
+
+Every build F run needs ``rtl/isk_f.f`` and ``isk_top_f``. Until those
+exist, ``test-top-f``, ``test-top-long-f``, ``ct`` and ``ct-short`` fail at
+the simulator build. ``make top-tb-stub-f`` builds the testbench against a
+port-only ``isk_top_f`` made from the ports of the interface specification.
+The cases depend on these design parts:
+
+=====================================  =======================================
+Cases                                  Design parts
+=====================================  =======================================
+``key_slots``, ``key_errors``,         the key unit (``isk_key``), the key
+``key_zeroize``, ``key_reset``         registers of ``isk_regs``
+``keyed``, ``keyed_random``, ``ct``    the key unit, the entropy queue, RND
+                                       and SCAL BLIND of ``isk_scal``, the
+                                       SIGN, ECDH and KEYGEN microcode
+``rng_pause``                          the entropy queue and the microcode
+``pmul_even``, build V tests on F      ``isk_top_f`` and ``rtl/isk_f.f``
+=====================================  =======================================

@@ -921,6 +921,9 @@ package isk_tb_pkg;
         align = 64;
       end
       addr = (addr + align - 1) & ~64'(align - 1);
+
+      // Keep each buffer inside one 4 KB page, so that no job's bursts split where another's do not
+      if (fixed_layout && addr[11:0] + len + 32 > 4096) addr = {addr[63:12] + 52'd1, 12'd0};
       heap_next = addr + len + 32;
       if (heap_next > heap_end) heap_next = 64'h0000_0001_0000_0000;
       return addr;

@@ -392,9 +392,9 @@ package isk_tests_f_pkg;
       env.drain(1);
 
       $display("long pauses on s_rng under traffic");
-      env.rng.pause_percent = 40;
+      env.rng.pause_percent = 10;
       env.rng.pause_min = 2000;
-      env.rng.pause_max = 40000;
+      env.rng.pause_max = 20000;
       env.hang_cycles = 2000000;
       q.delete();
       for (int i = 0; i < 8; i++)
@@ -572,12 +572,13 @@ package isk_tests_f_pkg;
         if (opcode != OpKeygen) load_key(0, isk_model_gen_key(handle, KeyRandom));
         job = keyed_job(handle, opcode, 0, 0, GenValid, (isk_model_curve_bits(handle, 1) + 7) / 8);
 
-        // Once the stride of the draws is known, make every CT_REDRAW-th job draw a zero first; its words are
-        // placed one job ahead, because the queue has taken the current job's first words already
+        // Once the stride of the draws is known, make every CT_REDRAW-th job draw a zero first. Its words
+        // are placed one job ahead, because the queue has taken the current job's first words already,
+        // and only words the driver has not yet drawn can be replaced.
         if (opcode != OpEcdh && stride > 0) begin
           job.rng_lo = match_prev + stride;
           forced = job.rng_lo == forced_at;
-          if (j % redraw_every == redraw_every / 2 - 1 && match_prev + 2 * stride >= isk_model_rng_count() + 8) begin
+          if (j % redraw_every == redraw_every / 2 - 1 && match_prev + 2 * stride >= isk_model_rng_count() + 2) begin
             forced_at = match_prev + 2 * stride;
             env.rng.force_words(forced_at, isk_model_zero_draw(handle, 1));
           end

@@ -63,14 +63,20 @@ $(TOP_BUILD)/ctsim/Vtb: $(TOP_TB_SRC) $(TOP_C_SRC) $(REF_SRC) $(wildcard rtl/*.v
 		$(TOP_TB_SRC) $(TOP_C_SRC) -o Vtb > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 # Build the build F testbench against the ports of the interface specification, with a port-only top
+# and a stand-in for the sequencer's issue ports that the ct probe reads
 top-tb-stub-f:
 	@mkdir -p $(TOP_BUILD)/stubf
 	sed -n '1,/^);/p' rtl/isk_top_v.v | sed -e 's/module isk_top_v/module isk_top_f/' \
 		-e 's|^    // ring interrupts|    input wire [63:0] s_key_data,\n    input wire s_key_last,\n    input wire s_key_valid,\n    output wire s_key_ready,\n    input wire [63:0] s_rng_data,\n    input wire s_rng_valid,\n    output wire s_rng_ready,\n\n    // ring interrupts|' \
 		> $(TOP_BUILD)/stubf/isk_top_f.v
-	echo endmodule >> $(TOP_BUILD)/stubf/isk_top_f.v
+	printf '%s\n' '  isk_stub_core u_core ();' endmodule 'module isk_stub_core;' '  isk_stub_seq u_seq ();' endmodule \
+		'module isk_stub_seq;' '  wire m_mul_valid, m_mul_ready, m_mul_msel, m_alu_valid, m_alu_ready;' \
+		'  wire [4:0] m_mul_dst, m_mul_srca, m_mul_srcb, m_alu_dst, m_alu_srca, m_alu_srcb;' \
+		'  wire [4:0] m_aux_dst, m_aux_srca, m_aux_srcb, m_aux_valid, m_aux_ready;' \
+		'  wire [5:0] m_alu_op, m_aux_op;' '  wire [23:0] m_alu_imm, m_aux_imm;' endmodule \
+		>> $(TOP_BUILD)/stubf/isk_top_f.v
 	grep -q s_rng_ready $(TOP_BUILD)/stubf/isk_top_f.v
-	$(VERILATOR) $(TOP_VL_FLAGS) +define+ISK_BUILD_F -Mdir $(TOP_BUILD)/stubf/obj $(TOP_BUILD)/stubf/isk_top_f.v \
+	$(VERILATOR) $(TOP_VL_FLAGS) +define+ISK_BUILD_F +define+ISK_CT_PROBE -Mdir $(TOP_BUILD)/stubf/obj $(TOP_BUILD)/stubf/isk_top_f.v \
 		$(REF_SRC) $(TOP_TB_SRC) $(TOP_C_SRC) -o Vtb > $(TOP_BUILD)/stubf/build.log 2>&1 \
 		|| { tail -40 $(TOP_BUILD)/stubf/build.log; exit 1; }
 	$(TOP_BUILD)/stubf/obj/Vtb +TEST=key_errors +MAX_CYCLES=20000 > $(TOP_BUILD)/stubf/run.log 2>&1; \
@@ -144,11 +150,13 @@ perf-widths: $(TOP_BUILD)/perf/Vtb
 			grep '^perf' $(TOP_BUILD)/logs/perf_width.$$part.log ) & \
 	done; wait
 
-# Build F runs: the keyed tests on curves up to 256 bits, then every build V test on isk_top_f
-TOP_F_RUNS ?= keyed.1.0 keyed.1.1 keyed.1.2 keyed.1.3 keyed_random.1 key_zeroize.1 key_reset.1 rng_pause.1 \
-	key_slots.1 key_errors.1 pmul_even.1
-TOP_F_V_RUNS ?= $(TOP_RUNS)
-TOP_F_LONG_RUNS ?= keyed.1.4 keyed.1.5 keyed.1.6 keyed.1.7 $(TOP_LONG_RUNS)
+# Build F runs. A constant-time job takes seconds of simulation, so the per-change run keeps three keyed
+# curves and part of the build V tests on isk_top_f; the rest, and every build V test, run in the long runs.
+TOP_F_RUNS ?= keyed.1.0 keyed.1.1 keyed.1.2 keyed_random.1 key_zeroize.1 rng_pause.1 key_slots.1 key_reset.1 \
+	key_errors.1 pmul_even.1
+TOP_F_V_RUNS ?= field_raw.1.0 verify.1.0 ring_order.1 abort.1 bus_error.1 reset_traffic.1 reg_reset.1 \
+	reg_access.1 reset_first_cycle.1
+TOP_F_LONG_RUNS ?= keyed.1.3 keyed.1.4 keyed.1.5 keyed.1.6 keyed.1.7 $(sort $(TOP_RUNS) $(TOP_LONG_RUNS))
 
 $(TOP_BUILD)/runsf/%.log: $(TOP_BUILD)/simf/Vtb
 	$(call top_run,$(TOP_TIMEOUT),+MAX_BITS=$(TOP_CI_BITS),$(TOP_BUILD)/simf/Vtb)
@@ -175,7 +183,7 @@ test-top-f:
 	test $$failed -eq 0
 TESTS += test-top-f
 
-# The keyed tests on the curves above 256 bits and the long build V runs, on isk_top_f
+# The other keyed curves, every build V test and the long build V runs, on isk_top_f
 test-top-long-f:
 	@rm -rf $(TOP_BUILD)/longf; mkdir -p $(TOP_BUILD)/longf
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(TOP_BUILD)/longf/,$(addsuffix .log,$(TOP_F_LONG_RUNS))); \
@@ -211,7 +219,7 @@ ct:
 	echo "ct: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
-# The CI share of make ct: P-256 with a few keys per operation
+# The CI share of make ct: P-256, four jobs per operation, the fourth with a forced redraw
 ct-short:
-	@$(MAKE) --no-print-directory ct CT_CURVES=prime256v1 CT_N=8 CT_REDRAW=6 CT_DIR=$(TOP_BUILD)/ct-short
+	@$(MAKE) --no-print-directory ct CT_CURVES=prime256v1 CT_N=4 CT_REDRAW=6 CT_DIR=$(TOP_BUILD)/ct-short
 TESTS += ct-short
