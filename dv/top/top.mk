@@ -87,10 +87,11 @@ define top_run
 	@run=$(notdir $(basename $@)); set -- $${run//./ }; test=$$1; seed=$$2; part=$${3:--1}; \
 	begin=$$(date +%s); echo "running $$test seed $$seed part $$part"; \
 	if timeout $(1) $(or $(3),$(TOP_BUILD)/sim/Vtb) +TEST=$$test +PART=$$part $(2) $(TOP_RUN_FLAGS) > $@.tmp 2>&1 \
-		&& grep -q '^1 passed, 0 failed' $@.tmp; then result=PASS; else result=FAIL; fi; \
+		&& grep -q '^1 passed, 0 failed' $@.tmp && ! grep -qE '^core check: [0-9]+ results compared, [1-9]' $@.tmp; \
+	then result=PASS; else result=FAIL; fi; \
 	mv $@.tmp $@; echo $$result > $(@:.log=.result); \
 	echo "$$result $$test seed $$seed part $$part in $$(( $$(date +%s) - begin )) s"; \
-	if [ $$result = FAIL ]; then grep -m 6 -E 'ERROR|Error|Assertion|hang|limit|last read' $@; fi
+	if [ $$result = FAIL ]; then grep -m 6 -E 'ERROR|Error|Assertion|hang|limit|last read|^core check' $@; fi
 endef
 
 $(TOP_BUILD)/runs/%.log: $(TOP_BUILD)/sim/Vtb
@@ -205,12 +206,13 @@ $(CT_DIR)/%.log: $(TOP_BUILD)/ctsim/Vtb
 	@run=$(notdir $(basename $@)); curve=$${run%.*}; op=$${run##*.}; seed=1; begin=$$(date +%s); \
 	echo "ct: $$curve $$op, $(CT_N) jobs"; \
 	if timeout $(CT_TIMEOUT) $(TOP_BUILD)/ctsim/Vtb +TEST=ct +CT_CURVE=$$curve +CT_OP=$$op +CT_N=$(CT_N) +CT_REDRAW=$(CT_REDRAW) \
-		+HANG_CYCLES=40000000 $(TOP_RUN_FLAGS) > $@.tmp 2>&1 && grep -q '^1 passed, 0 failed' $@.tmp; \
+		+HANG_CYCLES=40000000 $(TOP_RUN_FLAGS) > $@.tmp 2>&1 && grep -q '^1 passed, 0 failed' $@.tmp \
+		&& ! grep -qE '^core check: [0-9]+ results compared, [1-9]' $@.tmp; \
 	then result=PASS; else result=FAIL; fi; \
 	mv $@.tmp $@; echo $$result > $(@:.log=.result); \
 	echo "$$result ct $$curve $$op in $$(( $$(date +%s) - begin )) s"; \
 	grep -E '^ct .*(alike|redrew|entropy words)' $@ | sed 's/^/  /'; \
-	if [ $$result = FAIL ]; then grep -m 8 -E 'ERROR|difference|seen cycle|Assertion|hang|limit' $@; fi
+	if [ $$result = FAIL ]; then grep -m 8 -E 'ERROR|difference|seen cycle|Assertion|hang|limit|^core check' $@; fi
 
 ct:
 	@rm -rf $(CT_DIR); mkdir -p $(CT_DIR)
