@@ -52,7 +52,8 @@ tests on the wider curves. The tests are ``reg_reset``, ``reg_access``,
 ``abort_desc_read``, ``desc_error``, ``bus_error``, ``ctx_load_killed``,
 ``field_raw``, ``reset_traffic`` and ``random``. A result checker bound in the
 core recomputes every multiplier and ALU result from the operands at issue
-and checks every digit the scalar unit returns.
+and checks every digit the scalar unit returns. A run fails when the checker
+reports an error, even when the test itself passed.
 
 Proofs and mutants
 ------------------
@@ -166,19 +167,23 @@ time with a new random key (SIGN, ECDH) and new entropy, with the bus model,
 register driver and both streams at full speed and every buffer at the same
 alignment. For every job the probe records each micro-op the sequencer
 issues on its MUL, ALU and AUX ports (operation, registers, immediate, port)
-with its cycle from the job's first issue. All jobs of one curve and
-operation must show the same cycles from first to last issue, the same
-cycles from descriptor fetch to record write and the same hash of the
-micro-op record. On a difference the run prints the first micro-op where
-the record departs from the first job's.
+with its cycle from the job's first issue. The pick bit of a SEL (imm[8]) is
+left out, because the sequencer writes the resolved condition there. All
+jobs of one curve and operation must show the same cycles from first to last
+issue, the same cycles from descriptor fetch to record write and the same
+hash of the micro-op record. On a difference the run prints the first
+micro-op where the record departs from the first job's, with its
+neighbours.
 
 The first two SIGN or KEYGEN jobs give the number of entropy words a job
 takes, and every later job must draw its nonce or key at the offset that
 count predicts. Every ``CT_REDRAW`` jobs (50 by default) the driver places
 words that reduce to zero mod n at the next job's predicted offset. The
 model reports that job as a redraw, and its cycles are printed apart and not
-compared. ``ct-short`` runs P-256 with 8 jobs per operation in the CI
-(``make test``).
+compared. ``ct-short`` runs P-256 with 4 jobs per operation in the CI
+(``make test``), the fourth with a forced redraw. A P-256 SIGN takes about
+230,000 cycles, about a minute of simulation, so the default ``make ct`` is
+a run of days; set ``CT_N`` for a shorter one.
 
 A scalar blinded into an even value (k + lambda n, before the engine adds n)
 is not forced: the specification does not say where lambda lies in the

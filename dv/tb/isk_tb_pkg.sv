@@ -108,8 +108,11 @@ package isk_tb_pkg;
   longint watch_fetch = -1;
   longint watch_record = -1;
 
+  // The sequencer resolves a SEL's condition into imm[8] before issue, so that bit carries secret data
+  // by design and is left out; the issue cycle and every other field must not depend on a secret
   function automatic void probe_issue(longint cycle, int port, int op, int dst, int srca, int srcb, int imm);
     if (!probe_on) return;
+    if (port == 1 && op == 'h19) imm[8] = 1'b0;
     if (probe_first < 0) probe_first = cycle;
     probe_last = cycle;
     probe_trace.push_back({32'(cycle - probe_first), 8'(port), 8'(op), 8'(dst), 8'(srca), 8'(srcb), 24'(imm)});

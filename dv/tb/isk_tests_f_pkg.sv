@@ -639,16 +639,22 @@ package isk_tests_f_pkg;
       env.drain(1);
     endtask
 
-    // Print the first micro-op where two traces part
+    function string describe_uop(uop_trace_t u);
+      string ports[7] = '{"MUL", "ALU", "DMA", "CTX", "PRE", "SCAL", "KEY"};
+      return $sformatf("cycle %0d %s op %02h dst %0d srca %0d srcb %0d imm %h", u[95:64],
+                       u[63:56] < 7 ? ports[u[63:56]] : "?", u[55:48], u[47:40], u[39:32], u[31:24], u[23:0]);
+    endfunction
+
+    // Print the first micro-op where two traces part, with the four before it
     function void first_difference(uop_trace_t want[$], uop_trace_t seen[$]);
       int count = want.size() < seen.size() ? want.size() : seen.size();
       for (int i = 0; i < count; i++)
       if (want[i] != seen[i]) begin
-        $display("  first difference at micro-op %0d: reference cycle %0d port %0d op %02h dst %0d srca %0d srcb %0d imm %h",
-                 i, want[i][95:64], want[i][63:56], want[i][55:48], want[i][47:40], want[i][39:32], want[i][31:24],
-                 want[i][23:0]);
-        $display("                        seen cycle %0d port %0d op %02h dst %0d srca %0d srcb %0d imm %h", seen[i][95:64],
-                 seen[i][63:56], seen[i][55:48], seen[i][47:40], seen[i][39:32], seen[i][31:24], seen[i][23:0]);
+        for (int k = i < 4 ? 0 : i - 4; k < i; k++) $display("  micro-op %0d: %s", k, describe_uop(want[k]));
+        $display("  first difference at micro-op %0d: reference %s", i, describe_uop(want[i]));
+        $display("  first difference at micro-op %0d: seen      %s", i, describe_uop(seen[i]));
+        for (int k = i + 1; k < count && k < i + 4; k++)
+        $display("  micro-op %0d: reference %s, seen %s", k, describe_uop(want[k]), describe_uop(seen[k]));
         return;
       end
       $display("  traces agree over %0d micro-ops; lengths %0d and %0d", count, want.size(), seen.size());
