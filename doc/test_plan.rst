@@ -181,9 +181,9 @@ count predicts. Every ``CT_REDRAW`` jobs (50 by default) the driver places
 words that reduce to zero mod n at the next job's predicted offset. The
 model reports that job as a redraw, and its cycles are printed apart and not
 compared. ``ct-short`` runs P-256 with 4 jobs per operation in the CI
-(``make test``), the fourth with a forced redraw. A P-256 SIGN takes about
-230,000 cycles, about a minute of simulation, so the default ``make ct`` is
-a run of days; set ``CT_N`` for a shorter one.
+(``make test``), the fourth with a forced redraw. Each constant-time job on
+a 256-bit curve takes hundreds of thousands of cycles, so the default
+``make ct`` runs for days; set ``CT_N`` for a shorter run.
 
 A scalar blinded into an even value (k + lambda n, before the engine adds n)
 is not forced: the specification does not say where lambda lies in the
