@@ -24,6 +24,7 @@ rtl/isk_scal_rng.v
 rtl/isk_scal_mul.v
 rtl/isk_scal_regular.v
 rtl/isk_scal_ent.v
+rtl/isk_scal_full.v
 rtl/isk_scal.v
 rtl/isk_dma_rd.v
 rtl/isk_dma_wr.v
