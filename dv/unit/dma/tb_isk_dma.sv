@@ -751,7 +751,7 @@ module tb_isk_dma;
     read_spans[s].push_back('{addr: a, resp: 0});
     read_lens[s].push_back(64);
     fetch_beats[s] = 0;
-    fetch_bad[s] = 0;
+    fetch_bad[s]   = 0;
     fq.push_back(s);
   endtask
 
@@ -798,8 +798,12 @@ module tb_isk_dma;
         if (cpl_done_error != err)
           fail($sformatf("completion error %0d at %h", cpl_done_error, cpl_at[r]));
         else if (cpl_done_resp != beat_resp(cpl_at[r]) || cpl_done_addr != cpl_at[r])
-          fail($sformatf("completion response %0d at %h for the record at %h", cpl_done_resp,
-                         cpl_done_addr, cpl_at[r]));
+          fail($sformatf(
+               "completion response %0d at %h for the record at %h",
+               cpl_done_resp,
+               cpl_done_addr,
+               cpl_at[r]
+               ));
         else if (bad) fail($sformatf("completion record at %h", cpl_at[r]));
         else passed++;
         cpl_busy[r] = 0;
@@ -836,23 +840,37 @@ module tb_isk_dma;
     end else begin
       if (rd_err_valid) begin
         rd_reports++;
-        if (rd_expect.size() == 0) fail($sformatf("read error report at %h unexpected", rd_err_addr));
+        if (rd_expect.size() == 0)
+          fail($sformatf("read error report at %h unexpected", rd_err_addr));
         else begin
           automatic xfer_t x = rd_expect.pop_front();
           if (rd_err_addr != x.addr || rd_err_resp != x.resp || !read_of_slot(rd_err_slot, x.addr))
-            fail($sformatf("read error report slot %0d resp %0d at %h, expected resp %0d at %h",
-                           rd_err_slot, rd_err_resp, rd_err_addr, x.resp, x.addr));
+            fail($sformatf(
+                 "read error report slot %0d resp %0d at %h, expected resp %0d at %h",
+                 rd_err_slot,
+                 rd_err_resp,
+                 rd_err_addr,
+                 x.resp,
+                 x.addr
+                 ));
           else passed++;
         end
       end
       if (wr_err_valid) begin
         wr_reports++;
-        if (wr_expect.size() == 0) fail($sformatf("write error report at %h unexpected", wr_err_addr));
+        if (wr_expect.size() == 0)
+          fail($sformatf("write error report at %h unexpected", wr_err_addr));
         else begin
           automatic xfer_t x = wr_expect.pop_front();
           if (wr_err_addr != x.addr || wr_err_resp != x.resp || !write_of_slot(wr_err_slot, x.addr))
-            fail($sformatf("write error report slot %0d resp %0d at %h, expected resp %0d at %h",
-                           wr_err_slot, wr_err_resp, wr_err_addr, x.resp, x.addr));
+            fail($sformatf(
+                 "write error report slot %0d resp %0d at %h, expected resp %0d at %h",
+                 wr_err_slot,
+                 wr_err_resp,
+                 wr_err_addr,
+                 x.resp,
+                 x.addr
+                 ));
           else passed++;
         end
       end
@@ -868,7 +886,7 @@ module tb_isk_dma;
     end
     cpl_busy[r] = 1;
     cpl_open++;
-    cpl_at[r]  = a;
+    cpl_at[r] = a;
     cpl_addr_seen[a] = 1;
     cpl_rec[r] = rec;
     for (int k = 0; k < 16; k++) allowed[a+k] = rec[8*k+:8];
@@ -1109,8 +1127,11 @@ module tb_isk_dma;
   task automatic finish();
     $display("failing transfers reported: %0d reads, %0d writes", rd_reports, wr_reports);
     if (rd_expect.size() != 0 || wr_expect.size() != 0)
-      fail($sformatf("%0d failing reads and %0d failing writes not reported", rd_expect.size(),
-                     wr_expect.size()));
+      fail($sformatf(
+           "%0d failing reads and %0d failing writes not reported",
+           rd_expect.size(),
+           wr_expect.size()
+           ));
     if (rd_reports == 0 || wr_reports == 0) fail("no failing read or write was reported");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "isk_dma unit test failed");
