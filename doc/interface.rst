@@ -214,10 +214,10 @@ compared with the new ``TIMEOUT``. An abort changes nothing in the count
 except that its records are completions like any other. Reset clears
 ``PENDING``, ``CPL`` and every timer, and restarts the prescaler.
 
-The timer of a ring sets ``CPL`` after at least ``TIMEOUT`` and fewer than
-``TIMEOUT`` + 1 ticks, so the interrupt rises between ``TIMEOUT`` x
-(``COAL_TICK`` + 1) and (``TIMEOUT`` + 1) x (``COAL_TICK`` + 1) + 2 cycles
-after the completion that started it. When the count reaches ``COUNT``,
+The timer of a ring sets ``CPL`` more than ``TIMEOUT`` and at most
+``TIMEOUT`` + 1 ticks after ``PENDING`` rose from zero, so the interrupt
+rises between ``TIMEOUT`` x (``COAL_TICK`` + 1) and (``TIMEOUT`` + 1) x
+(``COAL_TICK`` + 1) + 2 cycles after the completion that started it. When the count reaches ``COUNT``,
 ``irq`` rises at most 2 cycles after that completion's ``COMP`` advance.
 Because ``PENDING`` saturates at 4,096, a ``COUNT`` above 4,096 is never
 reached and only the timeout sets ``CPL``.
