@@ -180,10 +180,14 @@ takes, and every later job must draw its nonce or key at the offset that
 count predicts. Every ``CT_REDRAW`` jobs (50 by default) the driver places
 words that reduce to zero mod n at the next job's predicted offset. The
 model reports that job as a redraw, and its cycles are printed apart and not
-compared. ``ct-short`` runs P-256 with 4 jobs per operation in the CI
-(``make test``), the fourth with a forced redraw. Each constant-time job on
+compared. ``ct-short`` runs P-256 with 5 jobs per operation in the CI
+(``make test``), the fifth with a forced redraw. Each constant-time job on
 a 256-bit curve takes hundreds of thousands of cycles, so the default
 ``make ct`` runs for days; set ``CT_N`` for a shorter run.
+
+The fourth job repeats the second job's key, operand and entropy words. When
+the two differ, the difference comes from state the engine carried over
+from earlier work, not from the data, and the run says so.
 
 A scalar blinded into an even value (k + lambda n, before the engine adds n)
 is not forced: the specification does not say where lambda lies in the

@@ -1148,6 +1148,10 @@ void isk_model_rng_arrive(long long word) {
 
 long long isk_model_rng_count(void) { return arrived_total; }
 
+long long isk_model_rng_word(long long offset) {
+  return offset >= 0 && offset < arrived_total ? (long long)arrived[offset] : 0;
+}
+
 // Words one draw takes: bitlen(m) + 64 bits, least significant word first
 static int draw_words(const BIGNUM *m) { return (BN_num_bits(m) + 64 + 63) / 64; }
 

@@ -68,6 +68,7 @@ package isk_model_pkg;
   import "DPI-C" function longint isk_model_rng_draw();
   import "DPI-C" function void isk_model_rng_arrive(input longint word);
   import "DPI-C" function longint isk_model_rng_count();
+  import "DPI-C" function longint isk_model_rng_word(input longint offset);
   import "DPI-C" function int isk_model_draw_words(
     input int handle,
     input int of_n

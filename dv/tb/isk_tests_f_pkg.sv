@@ -532,6 +532,12 @@ package isk_tests_f_pkg;
       longint match_prev = -1;
       longint stride = -1;
       longint forced_at = -1;
+      string replay_key;
+      string replay_operand;
+      longint replay_match = -1;
+      longint span_of[$];
+      int unsigned hash_of[$];
+      uop_trace_t trace_1[$];
       int normal = 0;
       int redraws = 0;
       int differ = 0;
@@ -569,8 +575,16 @@ package isk_tests_f_pkg;
         longint e2e;
         int unsigned hash = 0;
         bit forced = 0;
-        if (opcode != OpKeygen) load_key(0, isk_model_gen_key(handle, KeyRandom));
+        string key_hex = isk_model_gen_key(handle, KeyRandom);
+        bit replay = j == 3;
+        if (replay) key_hex = replay_key;
+        if (opcode != OpKeygen) load_key(0, key_hex);
         job = keyed_job(handle, opcode, 0, 0, GenValid, (isk_model_curve_bits(handle, 1) + 7) / 8);
+        if (replay) job.operand[0] = replay_operand;
+        if (j == 1) begin
+          replay_key = key_hex;
+          replay_operand = job.operand[0];
+        end
 
         // Once the stride of the draws is known, make every CT_REDRAW-th job draw a zero first. Its words
         // are placed one job ahead, because the queue has taken the current job's first words already,
@@ -578,6 +592,12 @@ package isk_tests_f_pkg;
         if (opcode != OpEcdh && stride > 0) begin
           job.rng_lo = match_prev + stride;
           forced = job.rng_lo == forced_at;
+
+          // Job 3 repeats job 1's key, operand and entropy, so that a difference between the two
+          // comes from engine state rather than from the data
+          if (j == 2 && match_prev + 2 * stride >= isk_model_rng_count() + 2)
+            for (longint k = 0; k < stride; k++)
+            env.rng.forced[match_prev+2*stride+k] = isk_model_rng_word(replay_match + k);
           if (j % redraw_every == redraw_every / 2 - 1 && match_prev + 2 * stride >= isk_model_rng_count() + 2) begin
             forced_at = match_prev + 2 * stride;
             env.rng.force_words(forced_at, isk_model_zero_draw(handle, 1));
@@ -594,6 +614,21 @@ package isk_tests_f_pkg;
         e2e  = watch_record - watch_fetch;
         foreach (probe_trace[i])
         for (int part = 0; part < 3; part++) hash = (hash ^ probe_trace[i][32*part+:32]) * 32'h01000193;
+        span_of.push_back(span);
+        hash_of.push_back(hash);
+        if (j == 1) begin
+          replay_match = job.rng_match;
+          trace_1 = probe_trace;
+        end
+        if (j == 3) begin
+          if (span == span_of[1] && hash == hash_of[1])
+            $display("ct %s %s: job 3 repeats job 1's data and matches it", curve, op_name);
+          else begin
+            $display("ct %s %s: job 3 repeats job 1's data but takes %0d cycles against %0d", curve, op_name,
+                     span, span_of[1]);
+            first_difference(trace_1, probe_trace);
+          end
+        end
 
         // Learn the stride from the first two draws, then hold every job to it
         if (opcode != OpEcdh) begin

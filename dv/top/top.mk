@@ -221,7 +221,8 @@ ct:
 	echo "ct: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
-# The CI share of make ct: P-256, four jobs per operation, the fourth with a forced redraw
+# The CI share of make ct: P-256, five jobs per operation, the fourth repeating the second's data and
+# the fifth with a forced redraw
 ct-short:
-	@$(MAKE) --no-print-directory ct CT_CURVES=prime256v1 CT_N=4 CT_REDRAW=6 CT_DIR=$(TOP_BUILD)/ct-short
+	@$(MAKE) --no-print-directory ct CT_CURVES=prime256v1 CT_N=5 CT_REDRAW=8 CT_DIR=$(TOP_BUILD)/ct-short
 TESTS += ct-short
