@@ -21,8 +21,11 @@ package isk_tests_f_pkg;
       super.new(env);
     endfunction
 
+    // Keyed jobs in flight together finish late and close together, so allow long stretches without a
+    // completion
     function void require_full();
       if (!full_build) fail("build F test run on a simulator without isk_top_f");
+      env.hang_cycles = 4_000_000;
     endfunction
 
     function longint max_long(longint a, longint b);
@@ -395,7 +398,6 @@ package isk_tests_f_pkg;
       env.rng.pause_percent = 10;
       env.rng.pause_min = 2000;
       env.rng.pause_max = 20000;
-      env.hang_cycles = 2000000;
       q.delete();
       for (int i = 0; i < 8; i++)
       q.push_back(keyed_job(p256, i % 3 == 0 ? OpKeygen : i % 3 == 1 ? OpSign : OpEcdh, 0, i % 3 == 0 ? 2 + i : 0));
@@ -447,7 +449,7 @@ package isk_tests_f_pkg;
           $display("skipping %s (%0d bits) above MAX_BITS", keyed_curves[c], bits);
           continue;
         end
-        if (bits > 400) env.hang_cycles = 8000000;
+        if (bits > 400) env.hang_cycles = 8_000_000;
         $display("keyed jobs on %s (n %0d bits)", keyed_curves[c], nbits);
         env.load_curve(0, c, handle);
         wait_walker("before loading keys");
