@@ -3,6 +3,7 @@ module tb;
   import isk_tb_pkg::*;
   import isk_tests_pkg::*;
   import isk_model_pkg::*;
+  import isk_tests_regs_pkg::*;
 
   logic clk = 0;
   longint unsigned cycles = 0;
@@ -106,7 +107,7 @@ module tb;
   initial begin
     string name = "reg_reset";
     longint seed = 1;
-    isk_tests tests;
+    isk_regs_tests tests;
     void'($value$plusargs("TEST=%s", name));
     void'($value$plusargs("SEED=%d", seed));
     process::self().srandom(int'(seed));

@@ -1,0 +1,764 @@
+// Interrupt coalescing and error log tests
+package isk_tests_regs_pkg;
+  import isk_model_pkg::*;
+  import isk_tb_pkg::*;
+  import isk_tests_pkg::*;
+  import isk_regs_model_pkg::*;
+
+  class isk_regs_tests extends isk_tests;
+    isk_regs_model model;
+    bit model_started = 0;
+    bit traffic_on = 0;
+    bit field_jobs = 0;
+    int kinds_seen[6] = '{0, 0, 0, 0, 0, 0};
+
+    function new(isk_env env);
+      super.new(env);
+      model = new(env);
+    endfunction
+
+    // Job that ends without a context: BAD_OPCODE or CTX_INVALID
+    function isk_job quick_job();
+      case ($urandom_range(2))
+        0: return env.make_job(-1, 8'h00, 15);
+        1: return env.make_job(-1, 8'hFF, 14);
+        default: return env.make_job(-1, OpFmul, 15);
+      endcase
+    endfunction
+
+    // Quick job or, once secp256k1 is in context 0, a raw field command on it
+    function isk_job traffic_job();
+      int ops[4] = '{OpFadd, OpFsub, OpFmul, OpFsqr};
+      if (field_jobs && $urandom_range(2) == 0)
+        return env.make_job(secp256k1, ops[$urandom_range(3)], 0, $urandom_range(1));
+      return quick_job();
+    endfunction
+
+    task set_coal(int r, int count, int timeout);
+      env.axil.write(env.rings[r].reg_addr(RingCoal), {16'(timeout), 3'd0, 13'(count)});
+    endtask
+
+    task set_irq_enable(int r, bit [2:0] enable);
+      env.axil.write(env.rings[r].reg_addr(RingIrqEn), 32'(enable));
+    endtask
+
+    function bit busy(bit [Rings-1:0] mask);
+      for (int r = 0; r < Rings; r++) if (mask[r] && env.rings[r].pending.size() > 0) return 1;
+      return 0;
+    endfunction
+
+    // Acknowledge raised rings and check their records until traffic stops and the rings drain
+    task service(bit [Rings-1:0] mask, int poll = 400);
+      longint last = env.cycle();
+      while (traffic_on || busy(mask)) begin
+        fork
+          begin
+            fork
+              @(posedge axi_vif.clk iff (axi_vif.irq & mask) != 0);
+              repeat (poll) @(posedge axi_vif.clk);
+            join_any
+            disable fork;
+          end
+        join
+        for (int r = 0; r < Rings; r++) begin
+          isk_ring ring = env.rings[r];
+          int queued = ring.pending.size();
+          bit [31:0] value;
+          if (!mask[r]) continue;
+          if (axi_vif.irq[r]) begin
+            env.axil.read(ring.reg_addr(RingIrq), value);
+            env.axil.read(ring.reg_addr(RingPending), value);
+            env.axil.write(ring.reg_addr(RingIrq), IrqCpl);
+          end
+          env.collect(r);
+          if (ring.pending.size() != queued || traffic_on) last = env.cycle();
+        end
+        if (busy(mask) && env.cycle() - last > env.hang_cycles) begin
+          env.report_rings();
+          fail($sformatf("hang: rings %b still have jobs pending", mask));
+          env.stop_after_hang();
+        end
+      end
+    endtask
+
+    // Submit waves of jobs on every ring of the mask while service runs
+    task traffic(bit [Rings-1:0] mask, int waves, int per_wave, int gap);
+      traffic_on = 1;
+      fork
+        begin
+          for (int r = 0; r < Rings; r++) begin
+            automatic int ring = r;
+            if (mask[ring])
+              fork
+                for (int w = 0; w < waves; w++) begin
+                  isk_job q[$];
+                  int count = $urandom_range(1, per_wave);
+                  for (int i = 0; i < count; i++) q.push_back(traffic_job());
+                  env.submit(ring, q);
+                  repeat ($urandom_range(gap)) @(posedge axi_vif.clk);
+                end
+              join_none
+          end
+          wait fork;
+          traffic_on = 0;
+        end
+        service(mask);
+      join
+    endtask
+
+    // Pick distinct rings and set them up with random sizes, levels, weights and limits
+    function bit [Rings-1:0] pick_rings(int count);
+      bit [Rings-1:0] mask = 0;
+      while ($countones(mask) < count) mask[$urandom_range(Rings-1)] = 1;
+      return mask;
+    endfunction
+
+    task setup_rings(bit [Rings-1:0] mask);
+      int sizes[3] = '{8, 16, 32};
+      for (int r = 0; r < Rings; r++)
+      if (mask[r])
+        env.setup_ring(r, sizes[$urandom_range(2)], $urandom_range(1), $urandom_range(1, 4),
+                       $urandom_range(2, 16));
+    endtask
+
+    // Wait out every timer, then acknowledge each ring and read its state twice
+    task settle(bit [Rings-1:0] mask);
+      longint wait_cycles = 0;
+      for (int r = 0; r < Rings; r++)
+      if (mask[r] && model.timer_on[r] && model.timer_armed[r] && model.fire_late[r] > model.now)
+        if (model.fire_late[r] - model.now > wait_cycles)
+          wait_cycles = model.fire_late[r] - model.now;
+      repeat (wait_cycles + 10) @(posedge axi_vif.clk);
+      for (int r = 0; r < Rings; r++) begin
+        bit [31:0] value;
+        if (!mask[r]) continue;
+        env.axil.read(env.rings[r].reg_addr(RingPending), value);
+        env.axil.read(env.rings[r].reg_addr(RingIrq), value);
+        env.axil.write(env.rings[r].reg_addr(RingIrq), IrqCpl);
+        env.axil.expect_reg(env.rings[r].reg_addr(RingPending), 0, "PENDING after an acknowledgement"
+                            );
+      end
+    endtask
+
+    // Load secp256k1 into context 0 through ring r for field traffic
+    task load_field_context(int r);
+      env.load_curve(r, 0, secp256k1);
+      field_jobs = 1;
+    endtask
+
+    function void require(bit condition, string what);
+      if (!condition) fail($sformatf("coverage: %s", what));
+    endfunction
+
+    // Coalescing by count on three rings
+    task test_coal_count();
+      bit [Rings-1:0] mask = pick_rings(3);
+      setup_rings(mask);
+      for (int r = 0; r < Rings; r++)
+      if (mask[r]) begin
+        int count = $urandom_range(1, 8);
+        $display("ring %0d: COUNT %0d, no timeout", r, count);
+        set_coal(r, count, 0);
+        set_irq_enable(r, 3'b011);
+      end
+      traffic(mask, 8, 12, 800);
+      settle(mask);
+      model.summary("coal_count");
+      require(model.count_sets.sum() >= 10, "fewer than 10 CPL sets by count");
+      require(model.irq_rises.sum() >= 10, "fewer than 10 irq rises");
+      require(model.timer_windows.sum() == 0, "a timer window opened with TIMEOUT 0");
+    endtask
+
+    // Coalescing by timeout with a short tick
+    task test_coal_timeout();
+      bit [Rings-1:0] mask = pick_rings(3);
+      int tick = $urandom_range(15, 40);
+      setup_rings(mask);
+      $display("COAL_TICK %0d", tick);
+      env.axil.write(RegCoalTick, tick);
+      for (int r = 0; r < Rings; r++)
+      if (mask[r]) begin
+        int timeout = $urandom_range(1, 4);
+        $display("ring %0d: COUNT 8191, TIMEOUT %0d", r, timeout);
+        set_coal(r, 13'h1FFF, timeout);
+        set_irq_enable(r, 3'b001);
+      end
+      traffic(mask, 8, 6, 1500);
+      settle(mask);
+      model.summary("coal_timeout");
+      require(model.timer_windows.sum() >= 8, "fewer than 8 timer windows opened");
+      require(model.count_sets.sum() == 0, "a CPL set by count with COUNT 8191");
+      require(model.irq_rises.sum() >= 8, "fewer than 8 irq rises");
+    endtask
+
+    // Count and timeout together, with field commands of varying length
+    task test_coal_both();
+      bit [Rings-1:0] mask = pick_rings(4);
+      int tick = $urandom_range(20, 80);
+      setup_rings(mask);
+      load_field_context($clog2(mask & -mask));
+      env.axil.write(RegCoalTick, tick);
+      $display("COAL_TICK %0d", tick);
+      for (int r = 0; r < Rings; r++)
+      if (mask[r]) begin
+        int count = $urandom_range(0, 6);
+        int timeout = $urandom_range(1, 3);
+        $display("ring %0d: COUNT %0d, TIMEOUT %0d", r, count, timeout);
+        set_coal(r, count, timeout);
+        set_irq_enable(r, 3'b011);
+      end
+      traffic(mask, 6, 10, 2000);
+      settle(mask);
+      model.summary("coal_both");
+      require(model.count_sets.sum() >= 5, "fewer than 5 CPL sets by count");
+      require(model.timer_windows.sum() >= 3, "fewer than 3 timer windows opened");
+    endtask
+
+    // Change COAL, COAL_TICK and IRQ_EN while traffic runs
+    task change_settings(bit [Rings-1:0] mask);
+      while (traffic_on) begin
+        int r = $urandom_range(Rings - 1);
+        repeat ($urandom_range(100, 1200)) @(posedge axi_vif.clk);
+        if (!mask[r]) continue;
+        case ($urandom_range(5))
+          0: env.axil.write(RegCoalTick, $urandom_range(10, 60));
+          1: set_irq_enable(r, $urandom_range(7));
+          2: env.axil.write(env.rings[r].reg_addr(RingCoal), $urandom_range(15), 4'b0001);
+          3: env.axil.write(env.rings[r].reg_addr(RingCoal), {16'($urandom_range(4)), 16'd0}, 4'b1100);
+          default: set_coal(r, $urandom_range(0, 10), $urandom_range(0, 4));
+        endcase
+      end
+    endtask
+
+    task test_coal_change();
+      bit [Rings-1:0] mask = pick_rings(3);
+      int r = $clog2(mask & -mask);
+      setup_rings(mask);
+      env.axil.write(RegCoalTick, 30);
+      for (int i = 0; i < Rings; i++) if (mask[i]) set_coal(i, 4, 2);
+
+      $display("ring %0d: COUNT lowered below PENDING", r);
+      set_coal(r, 100, 0);
+      set_irq_enable(r, 3'b001);
+      begin
+        isk_job q[$];
+        for (int i = 0; i < 5; i++) q.push_back(quick_job());
+        env.submit(r, q);
+        env.drain(1 << r);
+      end
+      env.axil.expect_reg(env.rings[r].reg_addr(RingPending), 5, "PENDING after 5 completions");
+      if (axi_vif.irq[r]) fail("irq high with PENDING 5 below COUNT 100");
+      set_coal(r, 3, 0);
+      repeat (Lag + 2) @(posedge axi_vif.clk);
+      if (!axi_vif.irq[r]) fail("irq low after COUNT was lowered to 3 with PENDING 5");
+      env.axil.expect_reg(env.rings[r].reg_addr(RingIrq), IrqCpl, "IRQ after COUNT lowered", 32'h1);
+      env.axil.write(env.rings[r].reg_addr(RingIrq), IrqCpl);
+
+      $display("ring %0d: TIMEOUT shortened below the elapsed time", r);
+      set_coal(r, 100, 1000);
+      begin
+        isk_job q[$];
+        for (int i = 0; i < 2; i++) q.push_back(quick_job());
+        env.submit(r, q);
+        env.drain(1 << r);
+      end
+      repeat (200) @(posedge axi_vif.clk);
+      if (axi_vif.irq[r]) fail("irq high long before a 1000-tick timeout");
+      set_coal(r, 100, 1);
+      repeat (Lag + 3) @(posedge axi_vif.clk);
+      if (!axi_vif.irq[r]) fail("irq low after TIMEOUT was shortened below the elapsed time");
+      env.axil.write(env.rings[r].reg_addr(RingIrq), IrqCpl);
+      env.axil.expect_reg(env.rings[r].reg_addr(RingPending), 0, "PENDING after an acknowledgement");
+
+      $display("random traffic with settings changed on the fly");
+      for (int i = 0; i < Rings; i++) if (mask[i]) set_irq_enable(i, 3'b011);
+      traffic_on = 1;
+      fork
+        traffic(mask, 8, 12, 1000);
+        change_settings(mask);
+      join
+      for (int i = 0; i < Rings; i++)
+      if (mask[i]) begin
+        set_coal(i, 1, 0);
+        set_irq_enable(i, 3'b001);
+      end
+      settle(mask);
+      model.summary("coal_change");
+      require(model.count_sets.sum() >= 5, "fewer than 5 CPL sets by count");
+    endtask
+
+    // Acknowledge back to back while completions stream in
+    task hammer_acks(int r);
+      int saved_gap = env.axil.max_gap;
+      env.axil.max_gap = 0;
+      while (traffic_on) env.axil.write(env.rings[r].reg_addr(RingIrq), IrqCpl);
+      env.axil.max_gap = saved_gap;
+    endtask
+
+    task test_coal_ack_race();
+      int r = $urandom_range(Rings - 1);
+      env.slave.set_speed(100, 100, 4);
+      env.setup_ring(r, 32, 0, 1, 16);
+      $display("ring %0d: COUNT 1, acknowledgements back to back", r);
+      set_coal(r, 1, 0);
+      set_irq_enable(r, 3'b001);
+      for (int round = 0; round < 3 && model.races[r] < 8; round++) begin
+        traffic_on = 1;
+        fork
+          begin
+            for (int w = 0; w < 10; w++) begin
+              isk_job q[$];
+              for (int i = 0; i < 24; i++) q.push_back(quick_job());
+              env.submit(r, q);
+              env.drain(1 << r);
+            end
+            traffic_on = 0;
+          end
+          hammer_acks(r);
+        join
+        $display("round %0d: %0d acknowledgements met a completion", round, model.races[r]);
+      end
+      $display("ring %0d: COUNT 3, TIMEOUT 2, acknowledgements back to back", r);
+      env.axil.write(RegCoalTick, 20);
+      set_coal(r, 3, 2);
+      traffic_on = 1;
+      fork
+        begin
+          for (int w = 0; w < 6; w++) begin
+            isk_job q[$];
+            for (int i = 0; i < 16; i++) q.push_back(quick_job());
+            env.submit(r, q);
+            env.drain(1 << r);
+          end
+          traffic_on = 0;
+        end
+        hammer_acks(r);
+      join
+      env.slave.set_speed(70, 80, 30);
+      settle(1 << r);
+      model.summary("coal_ack_race");
+      require(model.races[r] >= 3, "fewer than 3 acknowledgements in a completion cycle");
+    endtask
+
+    // Pop every record and check it against the model's queues in per-ring order
+    task check_log(int expect_lost = 0, bit expect_overflow = 0);
+      bit [31:0] status;
+      int total = model.expected_total();
+      env.axil.read(RegErrStatus, status);
+      $display("ERR_STATUS %h with %0d records expected", status, total);
+      if (status[4:0] != (total > LogDepth ? LogDepth : total))
+        fail($sformatf("ERR_STATUS count %0d, expected %0d", status[4:0], total));
+      if (status[8] != expect_overflow) fail($sformatf("OVERFLOW %0d", status[8]));
+      if (status[31:16] != expect_lost)
+        fail($sformatf("lost count %0d, expected %0d", status[31:16], expect_lost));
+      for (int i = 0; i < status[4:0]; i++) pop_one_checked();
+      env.axil.expect_reg(RegErrStatus, {16'(expect_lost), 7'd0, expect_overflow, 8'd0},
+                          "ERR_STATUS once every record is popped");
+      env.axil.expect_reg(RegErrInfo, 0, "ERR_INFO of an empty log");
+      foreach (model.expected[r])
+      if (model.expected[r].size() > 0) begin
+        fail($sformatf("ring %0d: %0d expected records never logged, first %s", r,
+                       model.expected[r].size(), record_text(model.expected[r][0])));
+        model.expected[r].delete();
+      end
+    endtask
+
+    // Read the oldest record and pop it, then compare it with the head of its ring's queue when asked
+    task pop_one(bit compare, output bit [31:0] info, output bit [63:0] addr);
+      bit [31:0] lo;
+      bit [31:0] hi;
+      env.axil.read(RegErrInfo, info);
+      env.axil.read(RegErrAddrLo, lo);
+      env.axil.read(RegErrAddrHi, hi);
+      if (info[31]) env.axil.write(RegErrCtrl, ErrPop);
+      addr = {hi, lo};
+      if (compare) compare_record(info, addr);
+    endtask
+
+    task pop_one_checked();
+      bit [31:0] info;
+      bit [63:0] addr;
+      pop_one(1, info, addr);
+    endtask
+
+    function void compare_record(bit [31:0] info, bit [63:0] addr);
+      int r = info[18:16];
+      err_record_t rec;
+      bit [31:0] mask = 32'hFFFF_FFFF;
+      if (!info[31]) begin
+        fail($sformatf("ERR_INFO %h without VALID while records are counted", info));
+        return;
+      end
+      if (model.expected[r].size() == 0) begin
+        fail($sformatf("record %h for ring %0d, none expected", info, r));
+        return;
+      end
+      rec = model.expected[r].pop_front();
+      if (!rec.known) return;
+      if ((info & mask) != record_info(rec))
+        fail($sformatf("ERR_INFO %h, expected %h (%s)", info, record_info(rec), record_text(rec)));
+      else if (rec.has_addr && addr != rec.addr)
+        fail($sformatf("ERR_ADDR %h, expected %h (%s)", addr, rec.addr, record_text(rec)));
+      else $display("  record %s", record_text(rec));
+    endfunction
+
+    // One job of each error kind on ring r, in random order
+    task error_jobs(int r);
+      int order[6] = '{0, 1, 2, 3, 4, 5};
+      isk_ring ring = env.rings[r];
+      order.shuffle();
+      foreach (order[k]) begin
+        isk_job q[$];
+        isk_job job;
+        bit [63:0] slot = ring.sq_base + 64 * ring.prod[11:0];
+        case (order[k])
+          0: begin
+            job = env.make_job(secp256k1, OpFmul, 0);
+            q.push_back(job);
+            env.submit(r, q, 0);
+            env.mem.add_error(job.operand_addr[1] + 3, 1, RespSlverr, 1, 0);
+            job.allowed = 16'(1) << StBusError;
+          end
+          1: begin
+            job = env.make_job(secp256k1, OpFadd, 0);
+            q.push_back(job);
+            env.submit(r, q, 0);
+            env.mem.add_error(job.operand_addr[0], 1, RespDecerr, 1, 0);
+            job.allowed = 16'(1) << StBusError;
+          end
+          2: begin
+            job = env.make_job(secp256k1, OpFmul, 0);
+            q.push_back(job);
+            env.submit(r, q, 0);
+            env.mem.add_error(job.result_addr + 5, 1, $urandom_range(1) ? RespSlverr : RespDecerr,
+                              0, 1);
+            job.allowed = 16'(1) << StBusError;
+          end
+          3: begin
+            job = env.make_job(secp256k1, OpFsqr, 0);
+            job.allowed = 16'(1) << StDescError;
+            job.check_untouched = 0;
+            env.mem.add_error(slot + 16 * $urandom_range(3), 1,
+                              $urandom_range(1) ? RespSlverr : RespDecerr, 1, 0);
+            q.push_back(job);
+            env.submit(r, q, 0);
+          end
+          4: begin
+            job = env.make_job(secp256k1, OpFadd, 0);
+            job.skip_record = 1;
+            env.mem.add_error(ring.cq_base + 16 * ring.prod[11:0], 16,
+                              $urandom_range(1) ? RespSlverr : RespDecerr, 0, 1);
+            q.push_back(job);
+            env.submit(r, q, 0);
+          end
+          default: begin
+            job = env.make_job(secp256k1, OpFadd, 0, 0, GenQRange);
+            env.predict(job);
+            if (job.allowed != 16'(1) << StRange)
+              fail($sformatf("model predicts mask %h for an out-of-range operand", job.allowed));
+            q.push_back(job);
+            env.submit(r, q, 0);
+          end
+        endcase
+        kinds_seen[order[k]]++;
+
+        // A good job between the faulty ones
+        q.delete();
+        q.push_back(env.make_job(secp256k1, OpFmul, 0));
+        env.submit(r, q, 0);
+      end
+    endtask
+
+    // Every error kind on two rings, then the log fields against the model
+    task test_errlog_kinds();
+      int rings[2] = '{1, 6};
+      env.setup_ring(1, 16);
+      env.setup_ring(6, 16, 1);
+      load_field_context(1);
+      foreach (rings[i]) begin
+        model.arm_errors(rings[i], 1);
+        set_irq_enable(rings[i], 3'b111);
+      end
+      for (int round = 0; round < 2; round++) begin
+        $display("round %0d: one fault of each kind on rings 1 and 6", round);
+        foreach (rings[i]) error_jobs(rings[i]);
+        foreach (rings[i])
+        env.axil.write(env.rings[rings[i]].reg_addr(RingProd), 32'(env.rings[rings[i]].prod));
+        env.drain(8'b0100_0010);
+        env.mem.clear_errors();
+        foreach (rings[i]) begin
+          bit [31:0] irq;
+          env.axil.read(env.rings[rings[i]].reg_addr(RingIrq), irq);
+          if (!irq[2]) fail($sformatf("ring %0d: ERR not set after logged errors", rings[i]));
+          if (!irq[1]) fail($sformatf("ring %0d: CPL_ERR not set after a failed record write", rings[i]));
+          if (!axi_vif.irq[rings[i]]) fail($sformatf("irq[%0d] low with ERR set and enabled", rings[i]));
+        end
+        check_log();
+        foreach (rings[i]) begin
+          model.arm_errors(rings[i], round == 0);
+          env.axil.write(env.rings[rings[i]].reg_addr(RingIrq), 32'h7);
+        end
+      end
+      foreach (rings[i]) begin
+        env.axil.expect_reg(env.rings[rings[i]].reg_addr(RingIrq), 0, "IRQ after clearing", 32'h6);
+        if (axi_vif.irq[rings[i]]) fail($sformatf("irq[%0d] high after clearing", rings[i]));
+      end
+      $display("a POP of an empty log");
+      env.axil.write(RegErrCtrl, ErrPop);
+      env.axil.expect_reg(RegErrStatus, 0, "ERR_STATUS after a POP of an empty log");
+      foreach (kinds_seen[k]) require(kinds_seen[k] == 2, $sformatf("error kind %0d injected %0d times", k, kinds_seen[k]));
+    endtask
+
+    // Queue count descriptor reads that fail on ring r
+    task desc_errors(int r, int count);
+      isk_job q[$];
+      isk_ring ring = env.rings[r];
+      for (int i = 0; i < count; i++) begin
+        isk_job job = quick_job();
+        job.allowed = 16'(1) << StDescError;
+        job.check_untouched = 0;
+        q.push_back(job);
+      end
+      env.submit(r, q);
+    endtask
+
+    // Keep the records that fit after `held` records and drop the rest of a batch from the model
+    function int drop_lost(int r, int held, int batch);
+      int keep = LogDepth - held;
+      int lost = 0;
+      if (keep < 0) keep = 0;
+      while (model.expected[r].size() > held + keep) begin
+        void'(model.expected[r].pop_back());
+        lost++;
+      end
+      return lost;
+    endfunction
+
+    task test_errlog_overflow();
+      int r = 2;
+      int lost;
+      bit [31:0] status;
+      err_record_t popped[$];
+      err_record_t pushed_records[$];
+      int pop_count = 0;
+      env.setup_ring(r, 32);
+      model.arm_errors(r, 1);
+      set_irq_enable(r, 3'b100);
+      env.mem.add_error(env.rings[r].sq_base, 64 * 32, RespSlverr, 1, 0);
+
+      $display("20 descriptor errors into an empty log");
+      desc_errors(r, 20);
+      env.drain(1 << r);
+      lost = drop_lost(r, 0, 20);
+      env.axil.read(RegErrStatus, status);
+      if (status != {16'(lost), 7'd0, 1'b1, 8'd16})
+        fail($sformatf("ERR_STATUS %h after 20 errors, expected 16 records, OVERFLOW and %0d lost",
+                       status, lost));
+      if (!axi_vif.irq[r]) fail("irq low with ERR set and enabled");
+
+      $display("popping 3 records, then CLEAR");
+      for (int i = 0; i < 3; i++) pop_one_checked();
+      env.axil.expect_reg(RegErrStatus, {16'(lost), 7'd0, 1'b1, 8'd13}, "ERR_STATUS after 3 pops");
+      env.axil.write(RegErrCtrl, ErrClear);
+      env.axil.expect_reg(RegErrStatus, 32'd13, "ERR_STATUS after CLEAR");
+
+      $display("5 more errors into a log holding 13");
+      desc_errors(r, 5);
+      env.drain(1 << r);
+      lost = drop_lost(r, 13, 5);
+      env.axil.expect_reg(RegErrStatus, {16'(lost), 7'd0, 1'b1, 8'd16}, "ERR_STATUS after 5 more");
+      check_log(lost, 1);
+      env.axil.write(RegErrCtrl, ErrClear | ErrPop);
+      env.axil.expect_reg(RegErrStatus, 0, "ERR_STATUS after CLEAR and POP of an empty log");
+
+      $display("pops racing pushes into a full log");
+      desc_errors(r, 16);
+      env.drain(1 << r);
+      void'(drop_lost(r, 0, 16));
+      pushed_records = model.expected[r];
+      model.expected[r].delete();
+      traffic_on = 1;
+      fork
+        begin
+          for (int w = 0; w < 4; w++) begin
+            desc_errors(r, 12);
+            env.drain(1 << r);
+          end
+          traffic_on = 0;
+        end
+        begin
+          int saved_gap = env.axil.max_gap;
+          env.axil.max_gap = 0;
+          while (traffic_on) begin
+            bit [31:0] info;
+            bit [63:0] addr;
+            pop_one(0, info, addr);
+            popped.push_back('{info[12:0], info[18:16], info[23:20], info[25:24], info[26], info[27],
+                               info[28], addr, info[31]});
+            pop_count++;
+          end
+          env.axil.max_gap = saved_gap;
+        end
+      join
+      for (int i = 0; i < model.expected[r].size(); i++) pushed_records.push_back(model.expected[r][i]);
+      model.expected[r].delete();
+
+      // Drain the rest of the log, then match what was popped as a subsequence of what was pushed
+      env.axil.read(RegErrStatus, status);
+      for (int i = 0; i < status[4:0]; i++) begin
+        bit [31:0] info;
+        bit [63:0] addr;
+        pop_one(0, info, addr);
+        popped.push_back('{info[12:0], info[18:16], info[23:20], info[25:24], info[26], info[27],
+                           info[28], addr, info[31]});
+      end
+      begin
+        int next = 0;
+        int skipped = 0;
+        int empty_pops = 0;
+        foreach (popped[i]) begin
+          if (!popped[i].known) begin
+            empty_pops++;
+            continue;
+          end
+          while (next < pushed_records.size() && record_info(pushed_records[next]) != record_info(popped[i])) begin
+            next++;
+            skipped++;
+          end
+          if (next == pushed_records.size()) begin
+            fail($sformatf("popped record %s out of order or never pushed", record_text(popped[i])));
+            break;
+          end
+          if (popped[i].addr != pushed_records[next].addr)
+            fail($sformatf("popped record %s, expected address %h", record_text(popped[i]),
+                           pushed_records[next].addr));
+          next++;
+        end
+        skipped += pushed_records.size() - next;
+        $display("%0d records pushed, %0d popped, %0d pops of an empty log, %0d lost, lost count %0d",
+                 pushed_records.size(), popped.size() - empty_pops, empty_pops, skipped, status[31:16]);
+        if (status[31:16] != skipped)
+          fail($sformatf("lost count %0d, but %0d pushed records were never popped", status[31:16],
+                         skipped));
+      end
+      env.axil.write(RegErrCtrl, ErrClear);
+      env.axil.expect_reg(RegErrStatus, 0, "ERR_STATUS at the end");
+      env.mem.clear_errors();
+      model.arm_errors(r, 0);
+      env.axil.write(env.rings[r].reg_addr(RingIrq), 32'h7);
+      env.axil.expect_reg(env.rings[r].reg_addr(RingIrq), 0, "IRQ after clearing", 32'h7);
+    endtask
+
+    // Read or write one register in the first cycle after a reset
+    task first_cycle_read(bit [11:0] addr, bit [31:0] value, string what);
+      bit [31:0] data;
+      axi_vif.rst_n <= 0;
+      env.axil.idle();
+      repeat (4) @(posedge axi_vif.clk);
+      axi_vif.rst_n <= 1;
+      axil_vif.araddr <= addr;
+      axil_vif.arvalid <= 1;
+      @(posedge axi_vif.clk);
+      if (!axil_vif.arready) begin
+        @(posedge axi_vif.clk);
+        if (!axil_vif.arready) fail($sformatf("%s: read not accepted in the first cycle after reset", what));
+      end
+      while (!axil_vif.arready) @(posedge axi_vif.clk);
+      axil_vif.arvalid <= 0;
+      axil_vif.rready  <= 1;
+      do @(posedge axi_vif.clk); while (!axil_vif.rvalid);
+      data = axil_vif.rdata;
+      axil_vif.rready <= 0;
+      if (data != value) fail($sformatf("%s: read %h in the first cycle after reset, expected %h", what, data, value));
+      env.forget();
+    endtask
+
+    task check_coal_reset(bit [Rings-1:0] skip_enable = 0);
+      env.axil.expect_reg(RegCoalTick, CoalTickReset, "COAL_TICK after reset");
+      env.axil.expect_reg(RegErrStatus, 0, "ERR_STATUS after reset");
+      env.axil.expect_reg(RegErrInfo, 0, "ERR_INFO after reset");
+      for (int r = 0; r < Rings; r++) begin
+        env.axil.expect_reg(env.rings[r].reg_addr(RingCoal), CoalReset, "COAL after reset");
+        env.axil.expect_reg(env.rings[r].reg_addr(RingPending), 0, "PENDING after reset");
+        env.axil.expect_reg(env.rings[r].reg_addr(RingIrq), 0, "IRQ after reset");
+      end
+      if (axi_vif.irq != 0) fail($sformatf("irq %h after reset", axi_vif.irq));
+    endtask
+
+    // Reset with records in the log, timers running and traffic in flight
+    task test_reset_busy();
+      bit [31:0] status;
+      env.setup_ring(3, 32);
+      env.setup_ring(5, 32, 1);
+      env.axil.write(RegCoalTick, 100);
+      set_coal(3, 50, 40);
+      set_coal(5, 50, 40);
+      set_irq_enable(5, 3'b111);
+      model.arm_errors(3, 1);
+      model.arm_errors(5, 1);
+      env.mem.add_error(env.rings[3].sq_base, 64 * 32, RespDecerr, 1, 0);
+      desc_errors(3, 6);
+      env.drain(1 << 3);
+      env.axil.read(RegErrStatus, status);
+      if (status[4:0] != 6) fail($sformatf("ERR_STATUS %h before the reset, expected 6 records", status));
+      begin
+        isk_job q[$];
+        for (int i = 0; i < 20; i++) q.push_back(quick_job());
+        env.submit(5, q);
+      end
+      repeat ($urandom_range(20, 120)) @(posedge axi_vif.clk);
+      for (int r = 0; r < Rings; r++)
+      if (model.timer_on[r]) $display("ring %0d timer running with PENDING %0d", r, model.state[r].pending);
+      if (!model.timer_on[3]) fail("coverage: ring 3 timer not running at the reset");
+
+      $display("reset, then ERR_STATUS in the first cycle");
+      first_cycle_read(RegErrStatus, 0, "ERR_STATUS");
+      env.mem.clear_errors();
+      model.arm_errors(3, 0);
+      model.arm_errors(5, 0);
+      $display("reset, then COAL_TICK in the first cycle");
+      first_cycle_read(RegCoalTick, CoalTickReset, "COAL_TICK");
+      $display("reset, then the first-cycle ID read and IRQ_EN write");
+      first_cycle_access();
+      check_coal_reset();
+
+      $display("traffic on reset settings");
+      env.setup_ring(3, 16);
+      env.setup_ring(5, 16, 1);
+      set_irq_enable(3, 3'b001);
+      set_irq_enable(5, 3'b001);
+      traffic(8'b0010_1000, 4, 8, 400);
+      settle(8'b0010_1000);
+      model.summary("reset_busy");
+      require(model.count_sets[3] + model.count_sets[5] >= 4, "fewer than 4 CPL sets after reset");
+    endtask
+
+    function longint cycle_budget(string name);
+      case (name)
+        "coal_count", "coal_timeout", "coal_both", "coal_change", "coal_ack_race": return 3_000_000;
+        "errlog_kinds", "errlog_overflow", "reset_busy": return 3_000_000;
+        default: return super.cycle_budget(name);
+      endcase
+    endfunction
+
+    task run(string name);
+      if (!model_started) begin
+        model_started = 1;
+        fork
+          model.run();
+        join_none
+      end
+      case (name)
+        "coal_count": test_coal_count();
+        "coal_timeout": test_coal_timeout();
+        "coal_both": test_coal_both();
+        "coal_change": test_coal_change();
+        "coal_ack_race": test_coal_ack_race();
+        "errlog_kinds": test_errlog_kinds();
+        "errlog_overflow": test_errlog_overflow();
+        "reset_busy": test_reset_busy();
+        default: super.run(name);
+      endcase
+    endtask
+  endclass
+endpackage
