@@ -8,8 +8,6 @@ package isk_regs_model_pkg;
   localparam bit [11:0] RegErrAddrLo = 12'h038;
   localparam bit [11:0] RegErrAddrHi = 12'h03C;
   localparam bit [11:0] RegErrCtrl = 12'h040;
-  localparam bit [11:0] RegCoalTick = 12'h044;
-  localparam bit [11:0] RingCoal = 12'h30;
   localparam bit [11:0] RingPending = 12'h34;
 
   localparam bit [31:0] IrqCpl = 32'h1;
@@ -155,8 +153,9 @@ package isk_regs_model_pkg;
     longint fire_early[Rings];
     longint fire_late[Rings];
 
-    // Error log expectations
+    // Error log expectations and the cycle by which a pushed record has set ERR
     bit err_armed[Rings];
+    longint err_due[Rings];
     bit [12:0] comp_index[Rings];
     err_record_t expected[Rings][$];
     fault_t faults[$];
@@ -182,6 +181,7 @@ package isk_regs_model_pkg;
     int irq_rises[Rings];
     int checked_reads = 0;
     int report_limit = 20;
+    bit trace = 0;
     int reported = 0;
     bit [Rings-1:0] irq_seen = 0;
 
@@ -194,6 +194,7 @@ package isk_regs_model_pkg;
       this.env = env;
       axi_vif = env.axi_vif;
       axil_vif = env.axil_vif;
+      trace = $test$plusargs("REGS_TRACE");
       reset_state();
       for (int c = 0; c <= Lag; c++)
       foreach (state[r]) history[c][r] = '{0, Either, Either, Either, 3'b111};
@@ -213,6 +214,7 @@ package isk_regs_model_pkg;
         timeout[r] = 0;
         timer_on[r] = 0;
         timer_armed[r] = 0;
+        err_due[r] = -1;
         comp_index[r] = 0;
         expected[r].delete();
       end
@@ -384,13 +386,17 @@ package isk_regs_model_pkg;
       isk_ring ring = env.rings[r];
       done[r]++;
       completions[r]++;
+      if (trace) $display("[%0d] ring %0d record %h status %0d response %0d", now, r, index, status, resp);
       if (index != comp_index[r])
         complain($sformatf(
                  "ring %0d record written for index %h while COMP is at %h", r, index, comp_index[r]
                  ));
       comp_index[r] = ring.next(index);
+
+      // One record per completion, and a failed record write takes precedence over the job's fault
       if (status == StBusError || status == StDescError || status == StRangeCode) begin
-        expected[r].push_back(job_record(r, index, status));
+        err_record_t rec = job_record(r, index, status);
+        if (resp == RespOkay) expected[r].push_back(rec);
         pushed[r] = 1;
       end
       if (resp != RespOkay) begin
@@ -414,6 +420,7 @@ package isk_regs_model_pkg;
           level_t allowed = irq_level(history[0][r]);
           for (int c = 1; c <= Lag; c++) allowed = level_merge(allowed, irq_level(history[c][r]));
           if (axi_vif.irq[r] && !irq_seen[r]) irq_rises[r]++;
+          if (trace && axi_vif.irq[r] != irq_seen[r]) $display("[%0d] irq[%0d] %0d", now, r, axi_vif.irq[r]);
           if (allowed != Either && axi_vif.irq[r] != (allowed == High))
             complain($sformatf(
                      "irq[%0d] is %0d at cycle %0d, model expects %0d (PENDING %0d, CPL %s, CPL_ERR %s, ERR %s, IRQ_EN %b)",
@@ -474,6 +481,7 @@ package isk_regs_model_pkg;
         bit [31:0] data = axil_data.pop_front();
         bit [3:0] strb = axil_strb.pop_front();
         bit [31:0] mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+        if (trace) $display("[%0d] s_axil write %h data %h strobes %b", now, addr, data, strb);
         if (addr == RegCoalTick) begin
           tick_written = 1;
           tick_value   = 16'((coal_tick & ~mask) | (data & mask));
@@ -580,14 +588,24 @@ package isk_regs_model_pkg;
         end
         cpl_before = state[r].cpl;
         if (clear_bits[r][1]) state[r].cpl_err = Low;
-        if (clear_bits[r][2]) state[r].err = err_armed[r] ? Either : Low;
+        if (clear_bits[r][2]) begin
+          state[r].err = err_armed[r] || err_due[r] >= 0 ? Either : Low;
+          err_due[r] = -1;
+        end
+        if (err_due[r] >= 0 && now >= err_due[r]) begin
+          state[r].err = High;
+          err_due[r] = -1;
+        end
         if (done[r] > 0) begin
           if (state[r].pending == 0) start_timer(r);
           state[r].pending += done[r];
           if (state[r].pending > PendingMax) state[r].pending = PendingMax;
         end
         if (failed[r]) state[r].cpl_err = High;
-        if (pushed[r] && state[r].err != High) state[r].err = Either;
+        if (pushed[r] && state[r].err != High) begin
+          state[r].err = Either;
+          err_due[r]   = now + Lag;
+        end
 
         // Either setting may govern the cycle of a COAL write
         by_count = count_level(r, count[r]);

@@ -11,6 +11,7 @@ package isk_tb_pkg;
   localparam bit [11:0] RegCtxInval = 12'h018;
   localparam bit [11:0] RegCtxRefused = 12'h01C;
   localparam bit [11:0] RegIrqStatus = 12'h020;
+  localparam bit [11:0] RegCoalTick = 12'h044;
   localparam bit [11:0] RingBase = 12'h100;
   localparam bit [11:0] RingStride = 12'h040;
   localparam bit [11:0] RingSqBaseLo = 12'h00;
@@ -25,6 +26,7 @@ package isk_tb_pkg;
   localparam bit [11:0] RingStatus = 12'h24;
   localparam bit [11:0] RingIrq = 12'h28;
   localparam bit [11:0] RingIrqEn = 12'h2C;
+  localparam bit [11:0] RingCoal = 12'h30;
 
   localparam bit [31:0] IdValue = 32'h49534B50;
   localparam bit [31:0] VersionValue = 32'h00010000;

@@ -112,7 +112,7 @@ package isk_tests_pkg;
       for (int r = 0; r < Rings; r++)
         for (int offset = 0; offset < 'h40; offset += 4) begin
           bit [11:0] addr = RingBase + RingStride * r + offset;
-          bit [31:0] value = offset == RingSize ? 2 : 0;
+          bit [31:0] value = offset == RingSize ? 2 : offset == RingCoal ? 1 : 0;
           if (irq_enable_written && r == 0 && offset == RingIrqEn) value = 3;
           env.axil.expect_reg(addr, value, $sformatf("ring %0d register %02h", r, offset));
         end
@@ -125,8 +125,9 @@ package isk_tests_pkg;
       check_reset_values();
       $display("checking reserved and unmapped offsets");
       env.axil.expect_reg(12'h00C, 0, "unmapped offset");
+      env.axil.expect_reg(RegCoalTick, 449, "COAL_TICK");
       for (int addr = 'h24; addr < 'h100; addr += 4)
-        env.axil.expect_reg(12'(addr), 0, "reserved offset");
+        if (addr != RegCoalTick) env.axil.expect_reg(12'(addr), 0, "reserved offset");
       for (int addr = 'h300; addr < 'h1000; addr += 'h44)
         env.axil.expect_reg(12'(addr), 0, "unmapped offset");
       env.axil.write(12'hFFC, 32'hFFFF_FFFF);

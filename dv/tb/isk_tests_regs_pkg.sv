@@ -161,7 +161,7 @@ package isk_tests_regs_pkg;
         set_coal(r, count, 0);
         set_irq_enable(r, 3'b011);
       end
-      traffic(mask, 8, 12, 800);
+      traffic(mask, 12, 12, 800);
       settle(mask);
       model.summary("coal_count");
       require(model.count_sets.sum() >= 10, "fewer than 10 CPL sets by count");
@@ -183,7 +183,7 @@ package isk_tests_regs_pkg;
         set_coal(r, 13'h1FFF, timeout);
         set_irq_enable(r, 3'b001);
       end
-      traffic(mask, 8, 6, 1500);
+      traffic(mask, 16, 6, 1500);
       settle(mask);
       model.summary("coal_timeout");
       require(model.timer_windows.sum() >= 8, "fewer than 8 timer windows opened");
@@ -201,7 +201,7 @@ package isk_tests_regs_pkg;
       $display("COAL_TICK %0d", tick);
       for (int r = 0; r < Rings; r++)
       if (mask[r]) begin
-        int count = $urandom_range(0, 6);
+        int count = r == $clog2(mask & -mask) ? 0 : $urandom_range(2, 6);
         int timeout = $urandom_range(1, 3);
         $display("ring %0d: COUNT %0d, TIMEOUT %0d", r, count, timeout);
         set_coal(r, count, timeout);
@@ -274,7 +274,7 @@ package isk_tests_regs_pkg;
       for (int i = 0; i < Rings; i++) if (mask[i]) set_irq_enable(i, 3'b011);
       traffic_on = 1;
       fork
-        traffic(mask, 8, 12, 1000);
+        traffic(mask, 12, 12, 1000);
         change_settings(mask);
       join
       for (int i = 0; i < Rings; i++)
@@ -397,8 +397,9 @@ package isk_tests_regs_pkg;
       if (!rec.known) return;
       if ((info & mask) != record_info(rec))
         fail($sformatf("ERR_INFO %h, expected %h (%s)", info, record_info(rec), record_text(rec)));
-      else if (rec.has_addr && addr != rec.addr)
-        fail($sformatf("ERR_ADDR %h, expected %h (%s)", addr, rec.addr, record_text(rec)));
+      else if (addr != (rec.has_addr ? rec.addr : 64'd0))
+        fail($sformatf("ERR_ADDR %h, expected %h (%s)", addr, rec.has_addr ? rec.addr : 64'd0,
+                       record_text(rec)));
       else $display("  record %s", record_text(rec));
     endfunction
 
@@ -475,10 +476,7 @@ package isk_tests_regs_pkg;
       env.setup_ring(1, 16);
       env.setup_ring(6, 16, 1);
       load_field_context(1);
-      foreach (rings[i]) begin
-        model.arm_errors(rings[i], 1);
-        set_irq_enable(rings[i], 3'b111);
-      end
+      foreach (rings[i]) set_irq_enable(rings[i], 3'b111);
       for (int round = 0; round < 2; round++) begin
         $display("round %0d: one fault of each kind on rings 1 and 6", round);
         foreach (rings[i]) error_jobs(rings[i]);
@@ -494,10 +492,7 @@ package isk_tests_regs_pkg;
           if (!axi_vif.irq[rings[i]]) fail($sformatf("irq[%0d] low with ERR set and enabled", rings[i]));
         end
         check_log();
-        foreach (rings[i]) begin
-          model.arm_errors(rings[i], round == 0);
-          env.axil.write(env.rings[rings[i]].reg_addr(RingIrq), 32'h7);
-        end
+        foreach (rings[i]) env.axil.write(env.rings[rings[i]].reg_addr(RingIrq), 32'h7);
       end
       foreach (rings[i]) begin
         env.axil.expect_reg(env.rings[rings[i]].reg_addr(RingIrq), 0, "IRQ after clearing", 32'h6);
@@ -506,7 +501,7 @@ package isk_tests_regs_pkg;
       $display("a POP of an empty log");
       env.axil.write(RegErrCtrl, ErrPop);
       env.axil.expect_reg(RegErrStatus, 0, "ERR_STATUS after a POP of an empty log");
-      foreach (kinds_seen[k]) require(kinds_seen[k] == 2, $sformatf("error kind %0d injected %0d times", k, kinds_seen[k]));
+      foreach (kinds_seen[k]) require(kinds_seen[k] == 4, $sformatf("error kind %0d injected %0d times", k, kinds_seen[k]));
     endtask
 
     // Queue count descriptor reads that fail on ring r
@@ -542,7 +537,6 @@ package isk_tests_regs_pkg;
       err_record_t pushed_records[$];
       int pop_count = 0;
       env.setup_ring(r, 32);
-      model.arm_errors(r, 1);
       set_irq_enable(r, 3'b100);
       env.mem.add_error(env.rings[r].sq_base, 64 * 32, RespSlverr, 1, 0);
 
@@ -644,7 +638,6 @@ package isk_tests_regs_pkg;
       env.axil.write(RegErrCtrl, ErrClear);
       env.axil.expect_reg(RegErrStatus, 0, "ERR_STATUS at the end");
       env.mem.clear_errors();
-      model.arm_errors(r, 0);
       env.axil.write(env.rings[r].reg_addr(RingIrq), 32'h7);
       env.axil.expect_reg(env.rings[r].reg_addr(RingIrq), 0, "IRQ after clearing", 32'h7);
     endtask
@@ -694,8 +687,6 @@ package isk_tests_regs_pkg;
       set_coal(3, 50, 40);
       set_coal(5, 50, 40);
       set_irq_enable(5, 3'b111);
-      model.arm_errors(3, 1);
-      model.arm_errors(5, 1);
       env.mem.add_error(env.rings[3].sq_base, 64 * 32, RespDecerr, 1, 0);
       desc_errors(3, 6);
       env.drain(1 << 3);
@@ -714,8 +705,6 @@ package isk_tests_regs_pkg;
       $display("reset, then ERR_STATUS in the first cycle");
       first_cycle_read(RegErrStatus, 0, "ERR_STATUS");
       env.mem.clear_errors();
-      model.arm_errors(3, 0);
-      model.arm_errors(5, 0);
       $display("reset, then COAL_TICK in the first cycle");
       first_cycle_read(RegCoalTick, CoalTickReset, "COAL_TICK");
       $display("reset, then the first-cycle ID read and IRQ_EN write");
