@@ -122,6 +122,15 @@ package isk_regs_model_pkg;
     bit [15:0] strb[$];
   endclass
 
+  // A record write response waiting for its COMP advance
+  typedef struct {
+    longint due;
+    int ring;
+    bit [127:0] data;
+    bit [1:0] resp;
+    bit [63:0] addr;
+  } record_event_t;
+
   // An s_axil read waiting for its data, with the value the model allows
   typedef struct {
     bit [11:0] addr;
@@ -170,6 +179,10 @@ package isk_regs_model_pkg;
     bit [31:0] axil_data[$];
     bit [3:0] axil_strb[$];
     read_check_t read_checks[$];
+    record_event_t record_events[$];
+
+    // Cycles from a record's write response on m_axi to its COMP advance; the specification gives 0
+    int comp_latency = 0;
 
     // Coverage counts
     int completions[Rings];
@@ -195,6 +208,8 @@ package isk_regs_model_pkg;
       axi_vif = env.axi_vif;
       axil_vif = env.axil_vif;
       trace = $test$plusargs("REGS_TRACE");
+      void'($value$plusargs("COMP_LATENCY=%d", comp_latency));
+      if (comp_latency != 0) $display("model: COMP advances %0d cycles after the record's write response", comp_latency);
       reset_state();
       for (int c = 0; c <= Lag; c++)
       foreach (state[r]) history[c][r] = '{0, Either, Either, Either, 3'b111};
@@ -228,6 +243,7 @@ package isk_regs_model_pkg;
       axil_data.delete();
       axil_strb.delete();
       read_checks.delete();
+      record_events.delete();
     endfunction
 
     task run();
@@ -560,7 +576,7 @@ package isk_regs_model_pkg;
             foreach (b.data[i]) begin
               bit [63:0] base = (b.addr & ~64'hF) + 16 * i;
               if (base >= lo && base < hi && b.strb[i] != 0)
-                record_done(r, b.data[i], axi_vif.bresp, b.addr);
+                record_events.push_back('{now + comp_latency, r, b.data[i], axi_vif.bresp, b.addr});
             end
           end
           if (!record && axi_vif.bresp != RespOkay)
@@ -572,6 +588,11 @@ package isk_regs_model_pkg;
                 1'b1
             });
         end
+      end
+
+      while (record_events.size() > 0 && record_events[0].due <= now) begin
+        record_event_t e = record_events.pop_front();
+        record_done(e.ring, e.data, e.resp, e.addr);
       end
 
       // Move every ring one cycle on

@@ -266,7 +266,15 @@ package isk_tests_regs_pkg;
       if (axi_vif.irq[r]) fail("irq high long before a 1000-tick timeout");
       set_coal(r, 100, 1);
       repeat (Lag + 3) @(posedge axi_vif.clk);
-      if (!axi_vif.irq[r]) fail("irq low after TIMEOUT was shortened below the elapsed time");
+      if (!axi_vif.irq[r]) begin
+        longint start = env.cycle();
+        fail("irq low after TIMEOUT was shortened below the elapsed time");
+
+        // Tell a late timer from one that never fires
+        while (!axi_vif.irq[r] && env.cycle() - start < 3000) @(posedge axi_vif.clk);
+        if (axi_vif.irq[r]) $display("  irq rose %0d cycles later", env.cycle() - start);
+        else $display("  irq still low 3000 cycles later");
+      end
       env.axil.write(env.rings[r].reg_addr(RingIrq), IrqCpl);
       env.axil.expect_reg(env.rings[r].reg_addr(RingPending), 0, "PENDING after an acknowledgement");
 
