@@ -119,10 +119,10 @@ errlog_kinds       on two rings, twice: an operand read with SLVERR and one
                    ``CPL_ERR`` set; a POP of an empty log
 errlog_overflow    20 descriptor errors into an empty log keep the first 16
                    and count 4 lost with ``OVERFLOW``; POP and CLEAR; 5 more
-                   into a log of 13; then pops back to back against 48 pushes
-                   into a full log, where every popped record must follow
-                   push order and the lost count must equal the records never
-                   popped
+                   into a log of 13; then pops 0 to 40 cycles apart against
+                   48 pushes into a full log, where every popped record must
+                   follow push order, at least one record must be lost and
+                   the lost count must equal the records never popped
 reset_busy         reset with 6 records in the log, a timer running and jobs
                    in flight; ``ERR_STATUS`` and ``COAL_TICK`` read in the
                    first cycle after reset, the first-cycle ID read and

@@ -60,6 +60,10 @@ package isk_tests_regs_pkg;
             disable fork;
           end
         join
+        if ((axi_vif.irq & mask) != 0) begin
+          bit [31:0] status;
+          env.axil.read(RegIrqStatus, status);
+        end
         for (int r = 0; r < Rings; r++) begin
           isk_ring ring = env.rings[r];
           int queued = ring.pending.size();
@@ -589,17 +593,16 @@ package isk_tests_regs_pkg;
           traffic_on = 0;
         end
         begin
-          int saved_gap = env.axil.max_gap;
-          env.axil.max_gap = 0;
+          // Pop slower than descriptor errors arrive, so that the log stays full and loses records
           while (traffic_on) begin
             bit [31:0] info;
             bit [63:0] addr;
+            repeat ($urandom_range(40)) @(posedge axi_vif.clk);
             pop_one(0, info, addr);
             popped.push_back('{info[12:0], info[18:16], info[23:20], info[25:24], info[26], info[27],
                                info[28], addr, info[31]});
             pop_count++;
           end
-          env.axil.max_gap = saved_gap;
         end
       join
       for (int i = 0; i < model.expected[r].size(); i++) pushed_records.push_back(model.expected[r][i]);
@@ -639,6 +642,7 @@ package isk_tests_regs_pkg;
         skipped += pushed_records.size() - next;
         $display("%0d records pushed, %0d popped, %0d pops of an empty log, %0d lost, lost count %0d",
                  pushed_records.size(), popped.size() - empty_pops, empty_pops, skipped, status[31:16]);
+        require(skipped > 0, "no record lost while pops raced pushes into a full log");
         if (status[31:16] != skipped)
           fail($sformatf("lost count %0d, but %0d pushed records were never popped", status[31:16],
                          skipped));
