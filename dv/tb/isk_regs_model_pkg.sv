@@ -663,7 +663,14 @@ package isk_regs_model_pkg;
       end
 
       for (int c = Lag; c > 0; c--) history[c] = history[c-1];
-      foreach (state[r]) history[0][r] = state[r];
+      foreach (state[r]) begin
+        history[0][r] = state[r];
+
+        // A bit cleared and set again in one cycle may show low until the set arrives
+        if (clear_bits[r][0] && state[r].cpl == High) history[0][r].cpl = Either;
+        if (clear_bits[r][1] && state[r].cpl_err == High) history[0][r].cpl_err = Either;
+        if (clear_bits[r][2] && state[r].err == High) history[0][r].err = Either;
+      end
     endfunction
 
     // Every expected record of every ring
