@@ -22,7 +22,7 @@ package isk_regs_model_pkg;
   localparam int LostMax = 65535;
   localparam int StRangeCode = 2;
 
-  // The specification lets irq and the IRQ bits follow their cause by up to two cycles
+  // irq and the IRQ bits may follow their cause by up to two cycles
   localparam int Lag = 2;
 
   typedef enum bit [1:0] {
@@ -181,7 +181,7 @@ package isk_regs_model_pkg;
     read_check_t read_checks[$];
     record_event_t record_events[$];
 
-    // Cycles from a record's write response on m_axi to its COMP advance; the specification gives 0
+    // Cycles from a record's write response on m_axi to its COMP advance, 0 in every regular run
     int comp_latency = 0;
 
     // Coverage counts
@@ -209,10 +209,11 @@ package isk_regs_model_pkg;
       axil_vif = env.axil_vif;
       trace = $test$plusargs("REGS_TRACE");
       void'($value$plusargs("COMP_LATENCY=%d", comp_latency));
-      if (comp_latency != 0) $display("model: COMP advances %0d cycles after the record's write response", comp_latency);
+      if (comp_latency != 0)
+        $display("model: COMP advances %0d cycles after the record's write response", comp_latency);
       reset_state();
       for (int c = 0; c <= Lag; c++)
-      foreach (state[r]) history[c][r] = '{0, Either, Either, Either, 3'b111};
+        foreach (state[r]) history[c][r] = '{0, Either, Either, Either, 3'b111};
     endfunction
 
     function void complain(string msg);
@@ -369,8 +370,7 @@ package isk_regs_model_pkg;
           hit = !faults[f].write && faults[f].lo < slot + 64 && slot < faults[f].hi;
         end else if (job != null) begin
           if (faults[f].write)
-            hit = faults[f].lo < job.result_addr + job.result_len &&
-                job.result_addr < faults[f].hi;
+            hit = faults[f].lo < job.result_addr + job.result_len && job.result_addr < faults[f].hi;
           else
             for (int k = 0; k < 4; k++) begin
               int len = job.operand[k].len() / 2;
@@ -390,7 +390,10 @@ package isk_regs_model_pkg;
       end
       complain($sformatf(
                "model: ring %0d index %0d completed with status %0d, but no failed transfer of it was seen",
-               r, index[11:0], status));
+               r,
+               index[11:0],
+               status
+               ));
       rec.known = 0;
       return rec;
     endfunction
@@ -402,7 +405,8 @@ package isk_regs_model_pkg;
       isk_ring ring = env.rings[r];
       done[r]++;
       completions[r]++;
-      if (trace) $display("[%0d] ring %0d record %h status %0d response %0d", now, r, index, status, resp);
+      if (trace)
+        $display("[%0d] ring %0d record %h status %0d response %0d", now, r, index, status, resp);
       if (index != comp_index[r])
         complain($sformatf(
                  "ring %0d record written for index %h while COMP is at %h", r, index, comp_index[r]
@@ -416,7 +420,8 @@ package isk_regs_model_pkg;
         pushed[r] = 1;
       end
       if (resp != RespOkay) begin
-        expected[r].push_back('{index, 3'(r), 4'(status), resp, 1'b1, 1'b1, 1'b1, burst_addr, 1'b1});
+        expected[r].push_back('{index, 3'(r), 4'(status), resp, 1'b1, 1'b1, 1'b1, burst_addr, 1'b1
+                              });
         failed[r] = 1;
         pushed[r] = 1;
       end
@@ -433,25 +438,26 @@ package isk_regs_model_pkg;
 
       // Compare irq with the states of the last cycles
       for (int r = 0; r < Rings; r++) begin
-          level_t allowed = irq_level(history[0][r]);
-          for (int c = 1; c <= Lag; c++) allowed = level_merge(allowed, irq_level(history[c][r]));
-          if (axi_vif.irq[r] && !irq_seen[r]) irq_rises[r]++;
-          if (trace && axi_vif.irq[r] != irq_seen[r]) $display("[%0d] irq[%0d] %0d", now, r, axi_vif.irq[r]);
-          if (allowed != Either && axi_vif.irq[r] != (allowed == High))
-            complain($sformatf(
-                     "irq[%0d] is %0d at cycle %0d, model expects %0d (PENDING %0d, CPL %s, CPL_ERR %s, ERR %s, IRQ_EN %b)",
-                     r,
-                     axi_vif.irq[r],
-                     now,
-                     allowed == High,
-                     state[r].pending,
-                     state[r].cpl.name(),
-                     state[r].cpl_err.name(),
-                     state[r].err.name(),
-                     state[r].enable
-                     ));
-          irq_seen[r] = axi_vif.irq[r];
-        end
+        level_t allowed = irq_level(history[0][r]);
+        for (int c = 1; c <= Lag; c++) allowed = level_merge(allowed, irq_level(history[c][r]));
+        if (axi_vif.irq[r] && !irq_seen[r]) irq_rises[r]++;
+        if (trace && axi_vif.irq[r] != irq_seen[r])
+          $display("[%0d] irq[%0d] %0d", now, r, axi_vif.irq[r]);
+        if (allowed != Either && axi_vif.irq[r] != (allowed == High))
+          complain($sformatf(
+                   "irq[%0d] is %0d at cycle %0d, model expects %0d (PENDING %0d, CPL %s, CPL_ERR %s, ERR %s, IRQ_EN %b)",
+                   r,
+                   axi_vif.irq[r],
+                   now,
+                   allowed == High,
+                   state[r].pending,
+                   state[r].cpl.name(),
+                   state[r].cpl_err.name(),
+                   state[r].err.name(),
+                   state[r].enable
+                   ));
+        irq_seen[r] = axi_vif.irq[r];
+      end
 
       if (!axi_vif.rst_n) begin
         reset_state();
@@ -495,7 +501,7 @@ package isk_regs_model_pkg;
       while (axil_addr.size() > 0 && axil_data.size() > 0) begin
         bit [11:0] addr = axil_addr.pop_front();
         bit [31:0] data = axil_data.pop_front();
-        bit [3:0] strb = axil_strb.pop_front();
+        bit [ 3:0] strb = axil_strb.pop_front();
         bit [31:0] mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
         if (trace) $display("[%0d] s_axil write %h data %h strobes %b", now, addr, data, strb);
         if (addr == RegCoalTick) begin
@@ -505,14 +511,14 @@ package isk_regs_model_pkg;
           int r = (int'(addr) - int'(RingBase)) / int'(RingStride);
           bit [11:0] offset = addr & 12'h3F;
           case (offset)
-            RingIrq: clear_bits[r] = data[2:0] & {3{strb[0]}};
+            RingIrq:   clear_bits[r] = data[2:0] & {3{strb[0]}};
             RingIrqEn: if (strb[0]) state[r].enable = data[2:0];
             RingCoal: begin
               coal_written[r] = 1;
               coal_value[r]   = ({timeout[r], 3'd0, count[r]} & ~mask) | (data & mask);
             end
-            RingSize: comp_index[r] = 0;
-            default: ;
+            RingSize:  comp_index[r] = 0;
+            default:   ;
           endcase
         end
       end
@@ -520,13 +526,14 @@ package isk_regs_model_pkg;
       // Track read bursts and record their failed beats
       if (axi_vif.arvalid && axi_vif.arready) begin
         isk_seen_burst b = new();
-        b.id = axi_vif.arid;
+        b.id   = axi_vif.arid;
         b.addr = axi_vif.araddr;
-        b.len = axi_vif.arlen;
+        b.len  = axi_vif.arlen;
         reads[axi_vif.arid].push_back(b);
       end
       if (axi_vif.rvalid && axi_vif.rready) begin
-        if (reads[axi_vif.rid].size() == 0) complain($sformatf("read data for idle ID %0d", axi_vif.rid));
+        if (reads[axi_vif.rid].size() == 0)
+          complain($sformatf("read data for idle ID %0d", axi_vif.rid));
         else begin
           isk_seen_burst b = reads[axi_vif.rid][0];
           bit [63:0] base = (b.addr & ~64'hF) + 16 * b.beat;
@@ -542,9 +549,9 @@ package isk_regs_model_pkg;
       // Pair write beats with their bursts in address order
       if (axi_vif.awvalid && axi_vif.awready) begin
         isk_seen_burst b = new();
-        b.id = axi_vif.awid;
+        b.id   = axi_vif.awid;
         b.addr = axi_vif.awaddr;
-        b.len = axi_vif.awlen;
+        b.len  = axi_vif.awlen;
         writes.push_back(b);
       end
       if (axi_vif.wvalid && axi_vif.wready) begin
@@ -580,13 +587,8 @@ package isk_regs_model_pkg;
             end
           end
           if (!record && axi_vif.bresp != RespOkay)
-            faults.push_back('{
-                b.addr,
-                b.addr & ~64'hF,
-                (b.addr & ~64'hF) + 16 * (b.len + 1),
-                axi_vif.bresp,
-                1'b1
-            });
+            faults.push_back('{b.addr, b.addr & ~64'hF, (b.addr & ~64'hF) + 16 * (b.len + 1),
+                             axi_vif.bresp, 1'b1});
         end
       end
 
@@ -611,11 +613,11 @@ package isk_regs_model_pkg;
         if (clear_bits[r][1]) state[r].cpl_err = Low;
         if (clear_bits[r][2]) begin
           state[r].err = err_armed[r] || err_due[r] >= 0 ? Either : Low;
-          err_due[r] = -1;
+          err_due[r]   = -1;
         end
         if (err_due[r] >= 0 && now >= err_due[r]) begin
           state[r].err = High;
-          err_due[r] = -1;
+          err_due[r]   = -1;
         end
         if (done[r] > 0) begin
           if (state[r].pending == 0) start_timer(r);
@@ -637,9 +639,9 @@ package isk_regs_model_pkg;
           count[r] = coal_value[r][12:0];
           retime(r, coal_value[r][31:16]);
           timeout[r] = coal_value[r][31:16];
-          new_timer = timer_level(r);
-          by_count = level_merge(by_count, new_count);
-          by_timer = level_merge(by_timer, new_timer);
+          new_timer  = timer_level(r);
+          by_count   = level_merge(by_count, new_count);
+          by_timer   = level_merge(by_timer, new_timer);
         end
         state[r].cpl = level_or(state[r].cpl, level_or(by_count, by_timer));
         if (cpl_before != High && by_count == High) count_sets[r]++;

@@ -19,7 +19,9 @@ package isk_tests_regs_pkg;
 
     // Job that ends without a context: BAD_OPCODE or CTX_INVALID
     function isk_job quick_job();
-      case ($urandom_range(2))
+      case ($urandom_range(
+          2
+      ))
         0: return env.make_job(-1, 8'h00, 15);
         1: return env.make_job(-1, 8'hFF, 14);
         default: return env.make_job(-1, OpFmul, 15);
@@ -50,7 +52,9 @@ package isk_tests_regs_pkg;
     // Acknowledge raised rings and check their records until traffic stops and the rings drain
     task service(bit [Rings-1:0] mask, int poll = 400);
       longint last = env.cycle();
-      while (traffic_on || busy(mask)) begin
+      while (traffic_on || busy(
+          mask
+      )) begin
         fork
           begin
             fork
@@ -120,18 +124,18 @@ package isk_tests_regs_pkg;
     task setup_rings(bit [Rings-1:0] mask);
       int sizes[3] = '{8, 16, 32};
       for (int r = 0; r < Rings; r++)
-      if (mask[r])
-        env.setup_ring(r, sizes[$urandom_range(2)], $urandom_range(1), $urandom_range(1, 4),
-                       $urandom_range(2, 16));
+        if (mask[r])
+          env.setup_ring(r, sizes[$urandom_range(2)], $urandom_range(1), $urandom_range(1, 4),
+                         $urandom_range(2, 16));
     endtask
 
     // Wait out every timer, then acknowledge each ring and read its state twice
     task settle(bit [Rings-1:0] mask);
       longint wait_cycles = 0;
       for (int r = 0; r < Rings; r++)
-      if (mask[r] && model.timer_on[r] && model.timer_armed[r] && model.fire_late[r] > model.now)
-        if (model.fire_late[r] - model.now > wait_cycles)
-          wait_cycles = model.fire_late[r] - model.now;
+        if (mask[r] && model.timer_on[r] && model.timer_armed[r] && model.fire_late[r] > model.now)
+          if (model.fire_late[r] - model.now > wait_cycles)
+            wait_cycles = model.fire_late[r] - model.now;
       repeat (wait_cycles + 10) @(posedge axi_vif.clk);
       for (int r = 0; r < Rings; r++) begin
         bit [31:0] value;
@@ -139,8 +143,8 @@ package isk_tests_regs_pkg;
         env.axil.read(env.rings[r].reg_addr(RingPending), value);
         env.axil.read(env.rings[r].reg_addr(RingIrq), value);
         env.axil.write(env.rings[r].reg_addr(RingIrq), IrqCpl);
-        env.axil.expect_reg(env.rings[r].reg_addr(RingPending), 0, "PENDING after an acknowledgement"
-                            );
+        env.axil.expect_reg(env.rings[r].reg_addr(RingPending), 0,
+                            "PENDING after an acknowledgement");
       end
     endtask
 
@@ -159,12 +163,12 @@ package isk_tests_regs_pkg;
       bit [Rings-1:0] mask = pick_rings(3);
       setup_rings(mask);
       for (int r = 0; r < Rings; r++)
-      if (mask[r]) begin
-        int count = $urandom_range(1, 8);
-        $display("ring %0d: COUNT %0d, no timeout", r, count);
-        set_coal(r, count, 0);
-        set_irq_enable(r, 3'b011);
-      end
+        if (mask[r]) begin
+          int count = $urandom_range(1, 8);
+          $display("ring %0d: COUNT %0d, no timeout", r, count);
+          set_coal(r, count, 0);
+          set_irq_enable(r, 3'b011);
+        end
       traffic(mask, 12, 12, 800);
       settle(mask);
       model.summary("coal_count");
@@ -181,12 +185,12 @@ package isk_tests_regs_pkg;
       $display("COAL_TICK %0d", tick);
       env.axil.write(RegCoalTick, tick);
       for (int r = 0; r < Rings; r++)
-      if (mask[r]) begin
-        int timeout = $urandom_range(1, 4);
-        $display("ring %0d: COUNT 8191, TIMEOUT %0d", r, timeout);
-        set_coal(r, 13'h1FFF, timeout);
-        set_irq_enable(r, 3'b001);
-      end
+        if (mask[r]) begin
+          int timeout = $urandom_range(1, 4);
+          $display("ring %0d: COUNT 8191, TIMEOUT %0d", r, timeout);
+          set_coal(r, 13'h1FFF, timeout);
+          set_irq_enable(r, 3'b001);
+        end
       traffic(mask, 16, 6, 1500);
       settle(mask);
       model.summary("coal_timeout");
@@ -204,13 +208,13 @@ package isk_tests_regs_pkg;
       env.axil.write(RegCoalTick, tick);
       $display("COAL_TICK %0d", tick);
       for (int r = 0; r < Rings; r++)
-      if (mask[r]) begin
-        int count = r == $clog2(mask & -mask) ? 0 : $urandom_range(2, 6);
-        int timeout = $urandom_range(1, 3);
-        $display("ring %0d: COUNT %0d, TIMEOUT %0d", r, count, timeout);
-        set_coal(r, count, timeout);
-        set_irq_enable(r, 3'b011);
-      end
+        if (mask[r]) begin
+          int count = r == $clog2(mask & -mask) ? 0 : $urandom_range(2, 6);
+          int timeout = $urandom_range(1, 3);
+          $display("ring %0d: COUNT %0d, TIMEOUT %0d", r, count, timeout);
+          set_coal(r, count, timeout);
+          set_irq_enable(r, 3'b011);
+        end
       traffic(mask, 6, 10, 2000);
       settle(mask);
       model.summary("coal_both");
@@ -224,11 +228,14 @@ package isk_tests_regs_pkg;
         int r = $urandom_range(Rings - 1);
         repeat ($urandom_range(100, 1200)) @(posedge axi_vif.clk);
         if (!mask[r]) continue;
-        case ($urandom_range(5))
+        case ($urandom_range(
+            5
+        ))
           0: env.axil.write(RegCoalTick, $urandom_range(10, 60));
           1: set_irq_enable(r, $urandom_range(7));
           2: env.axil.write(env.rings[r].reg_addr(RingCoal), $urandom_range(15), 4'b0001);
-          3: env.axil.write(env.rings[r].reg_addr(RingCoal), {16'($urandom_range(4)), 16'd0}, 4'b1100);
+          3:
+          env.axil.write(env.rings[r].reg_addr(RingCoal), {16'($urandom_range(4)), 16'd0}, 4'b1100);
           default: set_coal(r, $urandom_range(0, 10), $urandom_range(0, 4));
         endcase
       end
@@ -280,7 +287,8 @@ package isk_tests_regs_pkg;
         else $display("  irq still low 3000 cycles later");
       end
       env.axil.write(env.rings[r].reg_addr(RingIrq), IrqCpl);
-      env.axil.expect_reg(env.rings[r].reg_addr(RingPending), 0, "PENDING after an acknowledgement");
+      env.axil.expect_reg(env.rings[r].reg_addr(RingPending), 0,
+                          "PENDING after an acknowledgement");
 
       $display("random traffic with settings changed on the fly");
       for (int i = 0; i < Rings; i++) if (mask[i]) set_irq_enable(i, 3'b011);
@@ -290,10 +298,10 @@ package isk_tests_regs_pkg;
         change_settings(mask);
       join
       for (int i = 0; i < Rings; i++)
-      if (mask[i]) begin
-        set_coal(i, 1, 0);
-        set_irq_enable(i, 3'b001);
-      end
+        if (mask[i]) begin
+          set_coal(i, 1, 0);
+          set_irq_enable(i, 3'b001);
+        end
       settle(mask);
       model.summary("coal_change");
       require(model.count_sets.sum() >= 5, "fewer than 5 CPL sets by count");
@@ -303,7 +311,11 @@ package isk_tests_regs_pkg;
     task hammer_acks(int r);
       int saved_gap = env.axil.max_gap;
       env.axil.max_gap = 0;
-      while (traffic_on) env.axil.write(env.rings[r].reg_addr(RingIrq), IrqCpl);
+      while (traffic_on) begin
+        bit [31:0] value;
+        env.axil.write(env.rings[r].reg_addr(RingIrq), IrqCpl);
+        if ($urandom_range(2) == 0) env.axil.read(env.rings[r].reg_addr(RingPending), value);
+      end
       env.axil.max_gap = saved_gap;
     endtask
 
@@ -368,11 +380,17 @@ package isk_tests_regs_pkg;
                           "ERR_STATUS once every record is popped");
       env.axil.expect_reg(RegErrInfo, 0, "ERR_INFO of an empty log");
       foreach (model.expected[r])
-      if (model.expected[r].size() > 0) begin
-        fail($sformatf("ring %0d: %0d expected records never logged, first %s", r,
-                       model.expected[r].size(), record_text(model.expected[r][0])));
-        model.expected[r].delete();
-      end
+        if (model.expected[r].size() > 0) begin
+          fail($sformatf(
+               "ring %0d: %0d expected records never logged, first %s",
+               r,
+               model.expected[r].size(),
+               record_text(
+                   model.expected[r][0]
+               )
+               ));
+          model.expected[r].delete();
+        end
     endtask
 
     // Read the oldest record and pop it, then compare it with the head of its ring's queue when asked
@@ -410,8 +428,10 @@ package isk_tests_regs_pkg;
       if ((info & mask) != record_info(rec))
         fail($sformatf("ERR_INFO %h, expected %h (%s)", info, record_info(rec), record_text(rec)));
       else if (addr != (rec.has_addr ? rec.addr : 64'd0))
-        fail($sformatf("ERR_ADDR %h, expected %h (%s)", addr, rec.has_addr ? rec.addr : 64'd0,
-                       record_text(rec)));
+        fail(
+            $sformatf(
+            "ERR_ADDR %h, expected %h (%s)", addr, rec.has_addr ? rec.addr : 64'd0, record_text(rec)
+            ));
       else $display("  record %s", record_text(rec));
     endfunction
 
@@ -451,16 +471,16 @@ package isk_tests_regs_pkg;
             job = env.make_job(secp256k1, OpFsqr, 0);
             job.allowed = 16'(1) << StDescError;
             job.check_untouched = 0;
-            env.mem.add_error(slot + 16 * $urandom_range(3), 1,
-                              $urandom_range(1) ? RespSlverr : RespDecerr, 1, 0);
+            env.mem.add_error(slot + 16 * $urandom_range(3), 1, $urandom_range(1
+                              ) ? RespSlverr : RespDecerr, 1, 0);
             q.push_back(job);
             env.submit(r, q, 0);
           end
           4: begin
             job = env.make_job(secp256k1, OpFadd, 0);
             job.skip_record = 1;
-            env.mem.add_error(ring.cq_base + 16 * ring.prod[11:0], 16,
-                              $urandom_range(1) ? RespSlverr : RespDecerr, 0, 1);
+            env.mem.add_error(ring.cq_base + 16 * ring.prod[11:0], 16, $urandom_range(1
+                              ) ? RespSlverr : RespDecerr, 0, 1);
             q.push_back(job);
             env.submit(r, q, 0);
           end
@@ -500,8 +520,10 @@ package isk_tests_regs_pkg;
           bit [31:0] irq;
           env.axil.read(env.rings[rings[i]].reg_addr(RingIrq), irq);
           if (!irq[2]) fail($sformatf("ring %0d: ERR not set after logged errors", rings[i]));
-          if (!irq[1]) fail($sformatf("ring %0d: CPL_ERR not set after a failed record write", rings[i]));
-          if (!axi_vif.irq[rings[i]]) fail($sformatf("irq[%0d] low with ERR set and enabled", rings[i]));
+          if (!irq[1])
+            fail($sformatf("ring %0d: CPL_ERR not set after a failed record write", rings[i]));
+          if (!axi_vif.irq[rings[i]])
+            fail($sformatf("irq[%0d] low with ERR set and enabled", rings[i]));
         end
         check_log();
         foreach (rings[i]) env.axil.write(env.rings[rings[i]].reg_addr(RingIrq), 32'h7);
@@ -513,7 +535,9 @@ package isk_tests_regs_pkg;
       $display("a POP of an empty log");
       env.axil.write(RegErrCtrl, ErrPop);
       env.axil.expect_reg(RegErrStatus, 0, "ERR_STATUS after a POP of an empty log");
-      foreach (kinds_seen[k]) require(kinds_seen[k] == 4, $sformatf("error kind %0d injected %0d times", k, kinds_seen[k]));
+      foreach (kinds_seen[k])
+        require(kinds_seen[k] == 4, $sformatf("error kind %0d injected %0d times", k, kinds_seen[k]
+                ));
     endtask
 
     // Queue count descriptor reads that fail on ring r
@@ -558,8 +582,11 @@ package isk_tests_regs_pkg;
       lost = drop_lost(r, 0, 20);
       env.axil.read(RegErrStatus, status);
       if (status != {16'(lost), 7'd0, 1'b1, 8'd16})
-        fail($sformatf("ERR_STATUS %h after 20 errors, expected 16 records, OVERFLOW and %0d lost",
-                       status, lost));
+        fail($sformatf(
+             "ERR_STATUS %h after 20 errors, expected 16 records, OVERFLOW and %0d lost",
+             status,
+             lost
+             ));
       if (!axi_vif.irq[r]) fail("irq low with ERR set and enabled");
 
       $display("popping 3 records, then CLEAR");
@@ -599,13 +626,14 @@ package isk_tests_regs_pkg;
             bit [63:0] addr;
             repeat ($urandom_range(40)) @(posedge axi_vif.clk);
             pop_one(0, info, addr);
-            popped.push_back('{info[12:0], info[18:16], info[23:20], info[25:24], info[26], info[27],
-                               info[28], addr, info[31]});
+            popped.push_back('{info[12:0], info[18:16], info[23:20], info[25:24], info[26],
+                             info[27], info[28], addr, info[31]});
             pop_count++;
           end
         end
       join
-      for (int i = 0; i < model.expected[r].size(); i++) pushed_records.push_back(model.expected[r][i]);
+      for (int i = 0; i < model.expected[r].size(); i++)
+        pushed_records.push_back(model.expected[r][i]);
       model.expected[r].delete();
 
       // Drain the rest of the log, then match what was popped as a subsequence of what was pushed
@@ -615,7 +643,7 @@ package isk_tests_regs_pkg;
         bit [63:0] addr;
         pop_one(0, info, addr);
         popped.push_back('{info[12:0], info[18:16], info[23:20], info[25:24], info[26], info[27],
-                           info[28], addr, info[31]});
+                         info[28], addr, info[31]});
       end
       begin
         int next = 0;
@@ -626,26 +654,37 @@ package isk_tests_regs_pkg;
             empty_pops++;
             continue;
           end
-          while (next < pushed_records.size() && record_info(pushed_records[next]) != record_info(popped[i])) begin
+          while (next < pushed_records.size() && record_info(
+              pushed_records[next]
+          ) != record_info(
+              popped[i]
+          )) begin
             next++;
             skipped++;
           end
           if (next == pushed_records.size()) begin
-            fail($sformatf("popped record %s out of order or never pushed", record_text(popped[i])));
+            fail($sformatf("popped record %s out of order or never pushed", record_text(popped[i])
+                 ));
             break;
           end
           if (popped[i].addr != pushed_records[next].addr)
-            fail($sformatf("popped record %s, expected address %h", record_text(popped[i]),
-                           pushed_records[next].addr));
+            fail($sformatf(
+                 "popped record %s, expected address %h",
+                 record_text(
+                     popped[i]
+                 ),
+                 pushed_records[next].addr
+                 ));
           next++;
         end
         skipped += pushed_records.size() - next;
-        $display("%0d records pushed, %0d popped, %0d pops of an empty log, %0d lost, lost count %0d",
-                 pushed_records.size(), popped.size() - empty_pops, empty_pops, skipped, status[31:16]);
+        $display(
+            "%0d records pushed, %0d popped, %0d pops of an empty log, %0d lost, lost count %0d",
+            pushed_records.size(), popped.size() - empty_pops, empty_pops, skipped, status[31:16]);
         require(skipped > 0, "no record lost while pops raced pushes into a full log");
         if (status[31:16] != skipped)
-          fail($sformatf("lost count %0d, but %0d pushed records were never popped", status[31:16],
-                         skipped));
+          fail($sformatf(
+               "lost count %0d, but %0d pushed records were never popped", status[31:16], skipped));
       end
       env.axil.write(RegErrCtrl, ErrClear);
       env.axil.expect_reg(RegErrStatus, 0, "ERR_STATUS at the end");
@@ -666,7 +705,8 @@ package isk_tests_regs_pkg;
       @(posedge axi_vif.clk);
       if (!axil_vif.arready) begin
         @(posedge axi_vif.clk);
-        if (!axil_vif.arready) fail($sformatf("%s: read not accepted in the first cycle after reset", what));
+        if (!axil_vif.arready)
+          fail($sformatf("%s: read not accepted in the first cycle after reset", what));
       end
       while (!axil_vif.arready) @(posedge axi_vif.clk);
       axil_vif.arvalid <= 0;
@@ -674,7 +714,9 @@ package isk_tests_regs_pkg;
       do @(posedge axi_vif.clk); while (!axil_vif.rvalid);
       data = axil_vif.rdata;
       axil_vif.rready <= 0;
-      if (data != value) fail($sformatf("%s: read %h in the first cycle after reset, expected %h", what, data, value));
+      if (data != value)
+        fail($sformatf("%s: read %h in the first cycle after reset, expected %h", what, data, value
+             ));
       env.forget();
     endtask
 
@@ -703,7 +745,8 @@ package isk_tests_regs_pkg;
       desc_errors(3, 6);
       env.drain(1 << 3);
       env.axil.read(RegErrStatus, status);
-      if (status[4:0] != 6) fail($sformatf("ERR_STATUS %h before the reset, expected 6 records", status));
+      if (status[4:0] != 6)
+        fail($sformatf("ERR_STATUS %h before the reset, expected 6 records", status));
       begin
         isk_job q[$];
         for (int i = 0; i < 20; i++) q.push_back(quick_job());
@@ -711,7 +754,8 @@ package isk_tests_regs_pkg;
       end
       repeat ($urandom_range(20, 120)) @(posedge axi_vif.clk);
       for (int r = 0; r < Rings; r++)
-      if (model.timer_on[r]) $display("ring %0d timer running with PENDING %0d", r, model.state[r].pending);
+        if (model.timer_on[r])
+          $display("ring %0d timer running with PENDING %0d", r, model.state[r].pending);
       if (!model.timer_on[3]) fail("coverage: ring 3 timer not running at the reset");
 
       $display("reset, then ERR_STATUS in the first cycle");
