@@ -3,8 +3,9 @@ package isk_tests_f_pkg;
   import isk_model_pkg::*;
   import isk_tb_pkg::*;
   import isk_tests_pkg::*;
+  import isk_tests_regs_pkg::*;
 
-  class isk_tests_f extends isk_tests;
+  class isk_tests_f extends isk_regs_tests;
     // Curves of the keyed tests; PART picks one, and the per-change run keeps those up to 256 bits
     string keyed_curves[$] = '{
         "secp160r1",

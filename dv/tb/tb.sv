@@ -4,6 +4,7 @@ module tb;
   import isk_tests_pkg::*;
   import isk_tests_f_pkg::*;
   import isk_model_pkg::*;
+  import isk_tests_regs_pkg::*;
 
   logic clk = 0;
   longint unsigned cycles = 0;
