@@ -179,11 +179,13 @@ Second review
      - medium
      - A message in progress at zeroize is discarded to its last word
        without writing or setting valid.
-     - Not built yet (build F); the rule is in the test plan
+     - ``test-key`` (zeroize in mid-message) and ``key_zeroize`` in
+       ``test-top-f``
    * - 22
      - Build F's blinded k P returns (k + n) P on curves where n is not the
        order of P.
      - medium
      - Build F runs the raw k P command on the variable-time path, whose
        scalar is public.
-     - Not built yet (build F); the rule is in the test plan
+     - ``pmul_even`` in ``test-top-f`` (k P on a random curve of even order
+       against OpenSSL)
