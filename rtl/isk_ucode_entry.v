@@ -20,77 +20,77 @@ module isk_ucode_entry (
     full_only_value = 1'b0;
     case (opcode)
       `ISK_OPC_CTX_LOAD: begin
-        entry_value = 11'd484;
+        entry_value = 11'd559;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_VERIFY: begin
-        entry_value = 11'd671;
+        entry_value = 11'd746;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_KEY_CHECK: begin
-        entry_value = 11'd1419;
+        entry_value = 11'd1494;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_DECOMPRESS: begin
-        entry_value = 11'd1566;
+        entry_value = 11'd1635;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_FADD: begin
-        entry_value = 11'd1294;
+        entry_value = 11'd1369;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_FSUB: begin
-        entry_value = 11'd1296;
+        entry_value = 11'd1371;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_FMUL: begin
-        entry_value = 11'd1298;
+        entry_value = 11'd1373;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_FSQR: begin
-        entry_value = 11'd1300;
+        entry_value = 11'd1375;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_FINV: begin
-        entry_value = 11'd1302;
+        entry_value = 11'd1377;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_FEXP: begin
-        entry_value = 11'd1304;
+        entry_value = 11'd1379;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_PADD: begin
-        entry_value = 11'd1446;
+        entry_value = 11'd1521;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_PDBL: begin
-        entry_value = 11'd1430;
+        entry_value = 11'd1505;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_PCHECK: begin
-        entry_value = 11'd1419;
+        entry_value = 11'd1494;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_PMUL: begin
-        entry_value = 11'd1476;
+        entry_value = 11'd1551;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_PMUL2: begin
-        entry_value = 11'd1495;
+        entry_value = 11'd1570;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end

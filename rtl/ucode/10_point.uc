@@ -296,6 +296,112 @@ ladder_any:
   brx aclass_m3, ladder_m3
   jmp ladder_gen
 
+# Raw point commands take points of any order. Their accumulator is at
+# infinity exactly when INF is set, and then az is zero, so that a table point
+# at infinity keeps a zero Z. These routines pick the a-class form per call,
+# because raw commands are not on the verification path.
+dbl_raw:
+  br inf, dbl_raw_done
+  call dbl_any
+  jmp point_raw_settle
+dbl_raw_done:
+  ret
+
+madd_raw:
+  br !inf, madd_raw_add
+  copy.p ax, bx
+  copy.p ay, by
+  cld.p az, field=ONE_P
+  setf inf=0
+  ret
+madd_raw_add:
+  call madd_any
+  jmp point_raw_settle
+
+# A Jacobian operand with zero Z is at infinity and leaves the sum unchanged
+jadd_raw:
+  cmp.p bz, bz
+  br zero, jadd_raw_done
+  br !inf, jadd_raw_add
+  copy.p ax, bx
+  copy.p ay, by
+  copy.p az, bz
+  setf inf=0
+jadd_raw_done:
+  ret
+jadd_raw_add:
+  call jadd_any
+  jmp point_raw_settle
+
+# Set INF for a zero Z, and clear Z for INF
+point_raw_settle:
+  br inf, point_raw_settle_clear
+  cmp.p az, az
+  br !zero, point_raw_settle_done
+  setf inf=1
+point_raw_settle_clear:
+  seti.p az, value=0
+point_raw_settle_done:
+  ret
+
+# Odd multiples of affine (bx, by) into r16..r27, any of them possibly at infinity
+qtab_raw:
+  copy.p ax, bx
+  copy.p ay, by
+  cld.p az, field=ONE_P
+  copy.p r16, bx
+  copy.p r20, by
+  cld.p r24, field=ONE_P
+  setf inf=0
+  call dbl_raw
+  copy.p r28, ax
+  copy.p r29, ay
+  copy.p r30, az
+  call madd_raw
+  copy.p r17, ax
+  copy.p r21, ay
+  copy.p r25, az
+  copy.p bx, r28
+  copy.p by, r29
+  copy.p bz, r30
+  call jadd_raw
+  copy.p r18, ax
+  copy.p r22, ay
+  copy.p r26, az
+  call jadd_raw
+  copy.p r19, ax
+  copy.p r23, ay
+  copy.p r27, az
+  ret
+
+# Digit loop of the raw commands, as ladder_CLASS
+ladder_raw:
+  setf inf=1
+ladder_raw_digit:
+  nextd stream=0
+  br dend, ladder_raw_done
+  call dbl_raw
+  br dzero, ladder_raw_q
+  cld.p bx, field=TAB_X+idx0
+  cld.p by, field=TAB_Y+idx0
+  br !dsign, ladder_raw_gpos
+  mneg.p by, by
+ladder_raw_gpos:
+  call madd_raw
+ladder_raw_q:
+  nextd stream=1
+  br dzero, ladder_raw_digit
+  copy.p bx, r16+idx1
+  copy.p by, r20+idx1
+  copy.p bz, r24+idx1
+  br !dsign, ladder_raw_qpos
+  mneg.p by, by
+ladder_raw_qpos:
+  call jadd_raw
+  jmp ladder_raw_digit
+ladder_raw_done:
+  ret
+
 # Square and multiply over stream 0, eacc = eacc^(2^k) * ebase^digits
 .macro exp_body m
 exp_{m}:

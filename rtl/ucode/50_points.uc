@@ -33,7 +33,7 @@ point_double:
   copy.p ay, by
   cld.p az, field=ONE_P
   setf inf=0
-  call dbl_any
+  call dbl_raw
   jmp point_store
 
 point_add:
@@ -49,7 +49,7 @@ point_add:
   copy.p bx, r28
   copy.p by, r29
   setf inf=0
-  call madd_any
+  call madd_raw
   jmp point_store
 
   # Run s P as 0 G + s P, so the stream-0 digits are all zero
@@ -62,8 +62,8 @@ point_multiply:
   seti.n r11, value=0
   wnaf.n r11, stream=0, win=6
   wnaf.n r10, stream=1, win=4
-  call qtab_any
-  call ladder_any
+  call qtab_raw
+  call ladder_raw
   jmp point_store
 
   # Keep s P as affine Montgomery (eacc, ebase) and its infinity in r31 while t Q runs
@@ -81,8 +81,8 @@ point_multiply2:
   seti.n r11, value=0
   wnaf.n r11, stream=0, win=6
   wnaf.n r10, stream=1, win=4
-  call qtab_any
-  call ladder_any
+  call qtab_raw
+  call ladder_raw
   seti.p r31, value=1
   br inf, point_multiply2_second
   seti.p r31, value=0
@@ -98,20 +98,13 @@ point_multiply2_second:
   seti.n r11, value=0
   wnaf.n r11, stream=0, win=6
   wnaf.n r9, stream=1, win=4
-  call qtab_any
-  call ladder_any
+  call qtab_raw
+  call ladder_raw
   cmp.p r31, r31
   br !zero, point_store
   copy.p bx, eacc
   copy.p by, ebase
-  br !inf, point_multiply2_sum
-  copy.p ax, bx
-  copy.p ay, by
-  cld.p az, field=ONE_P
-  setf inf=0
-  jmp point_store
-point_multiply2_sum:
-  call madd_any
+  call madd_raw
 
 point_store:
   call to_affine

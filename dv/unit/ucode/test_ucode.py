@@ -429,6 +429,106 @@ class Runner:
                         2, length=curve.size)
 
 
+    # Curves of even order over the same prime: b = -x0^3 - a x0 puts T = (x0, 0) on the curve
+    def even_order_suite(self, named, rng):
+        p = named.p
+        for a in (0, p - 3, rng.randrange(1, p - 3)):
+            x0 = rng.randrange(1, p)
+            b = (-x0 * x0 * x0 - a * x0) % p
+            if (4 * a * a * a + 27 * b * b) % p == 0:
+                continue
+            probe = Curve(named.name, p, a, b, 0, 0, 0)
+            q = random_point(probe, rng)
+            g = random_point(probe, rng)
+            n = p - 2 * rng.randrange(1, 1 << 20)
+            curve = Curve("%s even a=%s" % (named.name, "0" if a == 0 else "-3" if a == p - 3
+                                            else "random"), p, a, b, g[0], g[1], n)
+            context = self.context_load(curve)
+            if context is None:
+                continue
+            self.even_order_points(curve, context, rng, (x0, 0), q)
+
+    def even_order_points(self, curve, context, rng, t, q):
+        n, size = curve.n, curve.size
+
+        def pbytes(point):
+            return curve.elem(point[0]) + curve.elem(point[1])
+
+        def scalar(value):
+            return value.to_bytes(curve.nsize, "big")
+
+        def expect_point(label, opcode, operands, point):
+            if point is None:
+                self.expect("%s %s" % (curve.name, label), opcode, context, operands, "INFINITY")
+            else:
+                self.expect("%s %s" % (curve.name, label), opcode, context, operands, "OK",
+                            pbytes(point), 2, length=size)
+
+        p_sum = curve.add(q, t)
+        even = 2 * rng.randrange(1, n // 2)
+        odd = even - 1
+        expect_point("PDBL T", "PDBL", [pbytes(t)], None)
+        expect_point("PADD T + T", "PADD", [pbytes(t), pbytes(t)], None)
+        expect_point("PADD Q + T", "PADD", [pbytes(q), pbytes(t)], p_sum)
+        expect_point("PADD T + Q", "PADD", [pbytes(t), pbytes(q)], p_sum)
+        expect_point("PADD (Q + T) + T", "PADD", [pbytes(p_sum), pbytes(t)], q)
+        expect_point("PDBL Q + T", "PDBL", [pbytes(p_sum)], curve.add(q, q))
+        for label, k in (("1", 1), ("2", 2), ("3", 3), ("even", even), ("odd", odd),
+                         ("n - 1", n - 1)):
+            expect_point("PMUL k = %s, T" % label, "PMUL", [pbytes(t), scalar(k)],
+                         curve.mul(k, t))
+            expect_point("PMUL k = %s, Q + T" % label, "PMUL", [pbytes(p_sum), scalar(k)],
+                         curve.mul(k, p_sum))
+        s_even, t_even = 2 * rng.randrange(1, n // 2), 2 * rng.randrange(1, n // 2)
+        s_odd, t_odd = s_even - 1, t_even - 1
+        mixes = [("s T + t Q", t, s_odd, q, t_even), ("s T + t Q, s even", t, s_even, q, t_odd),
+                 ("s (Q + T) + t T", p_sum, s_even, t, t_odd),
+                 ("s (Q + T) + t T, both odd", p_sum, s_odd, t, t_odd),
+                 ("s T + t T, sum even", t, s_odd, t, t_odd),
+                 ("s T + t T, sum odd", t, s_even, t, t_odd),
+                 ("s (Q + T) + t (Q + T)", p_sum, s_odd, p_sum, t_even),
+                 ("s (Q + T) - s (Q + T)", p_sum, s_odd, p_sum, n - s_odd)]
+        for label, one, s_value, two, t_value in mixes:
+            expect_point("PMUL2 %s" % label, "PMUL2",
+                         [pbytes(one), scalar(s_value), pbytes(two), scalar(t_value)],
+                         curve.add(curve.mul(s_value, one), curve.mul(t_value, two)))
+
+
+def square_root(value, p):
+    # Tonelli-Shanks, None when value is not a square
+    value %= p
+    if value == 0:
+        return 0
+    if pow(value, (p - 1) // 2, p) != 1:
+        return None
+    if p % 4 == 3:
+        return pow(value, (p + 1) // 4, p)
+    odd, twos = p - 1, 0
+    while odd % 2 == 0:
+        odd //= 2
+        twos += 1
+    z = 2
+    while pow(z, (p - 1) // 2, p) != p - 1:
+        z += 1
+    c, root, t, m = pow(z, odd, p), pow(value, (odd + 1) // 2, p), pow(value, odd, p), twos
+    while t != 1:
+        i, t2 = 0, t
+        while t2 != 1:
+            t2 = t2 * t2 % p
+            i += 1
+        b = pow(c, 1 << (m - i - 1), p)
+        root, c, t, m = root * b % p, b * b % p, t * b * b % p, i
+    return root
+
+
+def random_point(curve, rng):
+    while True:
+        x = rng.randrange(curve.p)
+        y = square_root(x * x * x + curve.a * x + curve.b, curve.p)
+        if y:
+            return (x, y if rng.randrange(2) else curve.p - y)
+
+
 def progress(name, runner, what):
     print("curve %s: %s, %d passed, %d failed so far" % (name, what, runner.passed, runner.failed))
     sys.stdout.flush()
@@ -458,6 +558,9 @@ def run_curve(job):
         runner.field_suite(curve, context, rng)
         progress(name, runner, "field commands done")
         runner.point_suite(curve, context, rng)
+        progress(name, runner, "point commands done")
+        runner.even_order_suite(curve, rng)
+        progress(name, runner, "points of order 2 done")
     return name, runner.passed, runner.failed, runner.log, counts
 
 
