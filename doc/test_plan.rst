@@ -30,7 +30,11 @@ test-scal      wNAF and fixed-window recoding, digest truncation for 20- to
 test-pre       m', R mod m, bit length and rejections for every width
 test-ctx       context states, reference counts, invalidation, CLD and CST
 test-dma       loads and stores of every length and alignment, digests,
-               descriptor fetch, completion writes, SLVERR and DECERR
+               descriptor fetch, completion writes, SLVERR and DECERR;
+               loads and stores that cross a 4 KB boundary from every
+               offset up to 96 bytes before it, where every AR and AW must
+               start at the next beat and run to the end of the operand,
+               16 beats or the page end, whichever comes first
 test-ring      ring order and exactly-once completion, the CTX_LOAD fence,
                aborts with slow descriptor reads, priority and weights,
                descriptor and completion errors

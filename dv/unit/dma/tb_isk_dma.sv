@@ -208,6 +208,65 @@ module tb_isk_dma;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // watched spans: the bursts of one load or store, one per 16 KB base
+  localparam longint unsigned REGION_MASK = 64'h3fff;
+
+  longint unsigned span_next[2][longint unsigned];
+  longint unsigned span_end[2][longint unsigned];
+  string span_name[2][longint unsigned];
+
+  // expect bursts over the beats of [a, a+bytes)
+  function automatic void watch_span(bit write, longint unsigned a, int bytes, string name);
+    longint unsigned base = a & ~REGION_MASK;
+    if (span_next[write].exists(base)) fail($sformatf("%s: base %h watched twice", name, base));
+    span_next[write][base] = a & ~64'hf;
+    span_end[write][base] = (bytes == 0) ? (a & ~64'hf) : ((a + bytes - 1) & ~64'hf) + 16;
+    span_name[write][base] = name;
+  endfunction
+
+  // each burst starts at the next beat and runs to the span end, 16 beats or the page end
+  function automatic void check_burst(bit write, longint unsigned addr, int len);
+    longint unsigned base = addr & ~REGION_MASK;
+    longint unsigned left;
+    longint unsigned to_page;
+    longint unsigned want;
+    string what = write ? "AW" : "AR";
+    if (!span_next[write].exists(base)) return;
+    left = (span_end[write][base] - span_next[write][base]) / 16;
+    to_page = (4096 - (span_next[write][base] & 64'hfff)) / 16;
+    want = (left < 16) ? left : 16;
+    if (to_page < want) want = to_page;
+    if (addr != span_next[write][base]) begin
+      fail($sformatf("%s: %s at %h, expected %h", span_name[write][base], what, addr,
+                     span_next[write][base]));
+    end else if (len != int'(want)) begin
+      fail($sformatf("%s: %s at %h of %0d beats, expected %0d", span_name[write][base], what,
+                     addr, len, want));
+    end else if ((addr & 64'hfff) + 16 * len > 4096) begin
+      fail($sformatf("%s: %s at %h of %0d beats crosses 4 KB", span_name[write][base], what,
+                     addr, len));
+    end
+    span_next[write][base] = addr + 16 * len;
+  endfunction
+
+  // every watched span fully requested
+  function automatic void close_spans();
+    for (int write = 0; write < 2; write++) begin
+      foreach (span_next[write][base]) begin
+        if (span_next[write][base] != span_end[write][base]) begin
+          fail($sformatf("%s: bursts stopped at %h before %h", span_name[write][base],
+                         span_next[write][base], span_end[write][base]));
+        end else begin
+          passed++;
+        end
+      end
+      span_next[write].delete();
+      span_end[write].delete();
+      span_name[write].delete();
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // AXI read slave: per-id queues, random interleave and latency
   typedef struct {
     longint unsigned addr;
@@ -237,6 +296,7 @@ module tb_isk_dma;
         rq[arid].push_back(bt);
         if ((araddr & 64'hfff) + 16 * bt.len > 4096)
           fail($sformatf("read burst at %h crosses 4 KB", araddr));
+        check_burst(0, araddr, bt.len);
       end
       take = !rvalid || rready;
       if (rvalid && rready) begin
@@ -294,6 +354,7 @@ module tb_isk_dma;
         awq.push_back(bt);
         if ((awaddr & 64'hfff) + 16 * bt.len > 4096)
           fail($sformatf("write burst at %h crosses 4 KB", awaddr));
+        check_burst(1, awaddr, bt.len);
       end
       if (wvalid && wready) begin
         if (awq.size() == 0) begin
@@ -862,6 +923,72 @@ module tb_isk_dma;
     wait_idle();
   endtask
 
+  // loads and stores across a 4 KB boundary, each burst checked
+  task automatic test_page_cross();
+    int count = 0;
+    $display("[%0d] page crossing: loads and stores at every offset before a 4 KB boundary",
+             cycle);
+
+    // load each kind and part at 1 to 96 bytes before the page end
+    for (int gap = 1; gap <= 96; gap++) begin
+      for (int pick = 0; pick < 3; pick++) begin
+        int kind = (gap + pick) % 4;
+        int part = (pick == 2) ? 1 + gap % 2 : 0;
+        int bits = (kind == 1) ? 160 + $urandom_range(361) : 64 * $urandom_range(3, 9) - $urandom_range(63);
+        int nw = nw_of(bits);
+        int width = (kind == 2) ? 72 : 8 * nw;
+        int len;
+        int off;
+        int hl;
+        int keep;
+        longint unsigned a;
+        string name;
+        case (pick)
+          0: len = gap + 1;
+          1: len = gap + 1 + $urandom_range(79);
+          default: len = 2 * (gap + 1 + $urandom_range(40));
+        endcase
+        if (kind == 1 && part == 0) len = gap + 1 + $urandom_range(bits / 8 - 1);
+        if (gap % 16 == 5 && pick == 1) len = gap + 17 + $urandom_range(4000);
+        hl = (part != 0) ? len / 2 : len;
+        off = (part == 2) ? len / 2 : 0;
+        a = next_region() + 64'h2000 - gap - off;
+        keep = (kind == 1 && hl > (bits + 7) / 8) ? (bits + 7) / 8 : hl;
+        fill(a, len, len - width, 0);
+        if (part != 0) begin
+          fill(a, hl, hl - width, 0);
+          fill(a + hl, hl, hl - width, 0);
+        end
+        name = $sformatf("page load a=%h len=%0d part=%0d kind=%0d", a, len, part, kind);
+        watch_span(0, a + off, keep, name);
+        issue_load(a, len, $urandom_range(3), part, kind, nw, bits, "page");
+        count++;
+      end
+    end
+
+    // store each width at 1 to width - 1 bytes before the page end
+    for (int bytes = 20; bytes <= 66; bytes++) begin
+      for (int pick = 0; pick < 4; pick++) begin
+        int bits = 8 * bytes - $urandom_range(7);
+        int elem = $urandom_range(15);
+        int len;
+        int gap;
+        longint unsigned page;
+        if (bits < 160) bits = 160;
+        if (bits > 521) bits = 521;
+        len = (bits + 7) / 8;
+        gap = (pick == 0) ? 1 : (pick == 1) ? len - 1 : $urandom_range(1, len - 1);
+        page = next_region() + 64'h2000;
+        watch_span(1, page - gap, len, $sformatf("page store d=%h bits=%0d", page - gap, bits));
+        issue_store(page - gap - elem * len, elem, bits, $urandom_range(1), "page");
+        count++;
+      end
+    end
+    wait_idle();
+    close_spans();
+    $display("[%0d] page crossing: %0d operations", cycle, count);
+  endtask
+
   task automatic test_digest();
     int bl  [ 5] = '{160, 161, 256, 384, 521};
     int lens[14] = '{0, 1, 19, 20, 21, 28, 32, 33, 48, 64, 65, 66, 67, 80};
@@ -1042,6 +1169,7 @@ module tb_isk_dma;
         test_load_sweep();
         test_store_sweep();
       end
+      test_page_cross();
       test_digest();
       test_range();
       test_fetch_cpl();

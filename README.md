@@ -121,8 +121,6 @@ that does not pass, with its reason.
 - Only the multiplier lane has been synthesized. `make synth` for the whole
   builds, `make pnr` and the gate-level reset test are not set up.
 - `make coverage` is not set up.
-- The DMA unit test does not show the 4 KB rule on read bursts: a copy with
-  the read page limit removed still passed.
 - The verify program's Q table and the point routines assume points of
   prime order: a doubling that meets y = 0 inside a table build is not
   caught before the final affine conversion.
