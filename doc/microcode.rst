@@ -123,7 +123,7 @@ KEY_CHECK   point_check       range and curve check of a public key
 DECOMPRESS  decompress        square root by exponent (p + 1) / 4
 FADD..FEXP  fadd..fexp        raw field commands, mod n when MOD_N is set
 PADD        point_add         affine sum, INFINITY when the sum is at infinity
-PDBL        point_double      affine double
+PDBL        point_double      affine double, INFINITY when y = 0
 PCHECK      point_check       same program as KEY_CHECK
 PMUL        point_multiply    k P by width-4 wNAF
 PMUL2       point_multiply2   s P + t Q, as two ladders and one addition
@@ -161,6 +161,13 @@ inv_p/inv_n   Fermat inversion of r15 into r14 with one-bit windows
 to_affine     converts the accumulator to plain affine, or fails INFINITY
 on_curve      checks Montgomery (r3, r4) against the curve, or fails
               NOT_ON_CURVE; the term a x is left out when a = 0
+dbl_raw       doubles the accumulator, which may be at infinity
+madd_raw      adds the affine operand (r3, r4) to an accumulator that may be
+              at infinity
+jadd_raw      adds the Jacobian operand (r3, r4, r5), either of them possibly
+              at infinity
+qtab_raw      builds Q, 3Q, 5Q, 7Q, any of them possibly at infinity
+ladder_raw    runs the digits as ``ladder_CLASS`` with the routines above
 ============  ================================================================
 
 CLASS is ``zero``, ``m3`` or ``gen``, and the ``_any`` forms pick one by the
@@ -177,6 +184,19 @@ the converted point (NOT_ON_CURVE). The scalars k, s and t are loaded as
 elements mod n and compared with n by CMPM, so a scalar of n or more is RANGE.
 PMUL2 loads Q a second time for its second ladder and does not check it
 again.
+
+PADD, PDBL, PMUL and PMUL2 run the ``_raw`` routines, so they take points of
+any order. A point of order two, such as (x0, 0) on a curve whose order is
+even, gives the correct sum, or INFINITY when the result is the point at
+infinity. In these routines the accumulator is at infinity exactly when INF is
+set, and its Z is then zero. After each doubling or addition,
+``point_raw_settle`` sets INF when Z is zero (a doubling of a point with y = 0,
+or P = Q in an addition of such a point) and clears Z when INF is set (P = -Q).
+An addition to an accumulator at infinity loads the operand, and a Jacobian
+operand with zero Z, which is how ``qtab_raw`` stores a multiple at infinity,
+leaves the accumulator unchanged. The ``_raw`` routines pick the a-class form
+at every call. That costs a few control micro-ops per point operation, so
+VERIFY and CTX_LOAD keep the routines without these checks.
 
 CTX_LOAD
 ~~~~~~~~
@@ -254,9 +274,10 @@ the woven part is not measured here.
 Limits
 ------
 
-The point routines assume that n is prime and that no point of small order
-occurs. A doubling of a point with y = 0 gives Z = 0 without setting INF, which
-only ``to_affine`` catches. The CTX_LOAD table build assumes that no sum in the
+The routines of VERIFY and CTX_LOAD assume that n is prime and that no point
+of small order occurs. There, a doubling of a point with y = 0 gives Z = 0
+without setting INF, which only ``to_affine`` catches. The CTX_LOAD table
+build assumes that no sum in the
 batch meets P = -Q, which holds for a prime n above 32, and the Q table of
 VERIFY makes the same assumption for 2Q, 3Q and 5Q. FEXP loads e with kind
 elem, so it takes any e that fits ``nw`` words of m, and a wider e is RANGE.

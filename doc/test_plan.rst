@@ -42,7 +42,11 @@ test-regs      reset values, access semantics, clamps, interrupts, reset in
                mid-transfer and an access in the first cycle after reset
 test-ucode     the microcode on an instruction-level model: context loads
                with the G table checked, verifications including forged and
-               degenerate cases, raw field and point commands
+               degenerate cases, raw field and point commands; raw point
+               commands on curves of even order over each named prime (a = 0,
+               -3 and random, b = -x0^3 - a x0) with the point T = (x0, 0) of
+               order two, Q + T, 2T, T + T, k T and k (Q + T) for even and odd
+               k, and s P + t Q mixes of them
 =============  ================================================================
 
 Top-level tests
@@ -54,9 +58,15 @@ tests on the wider curves. The tests are ``reg_reset``, ``reg_access``,
 ``reset_first_cycle``, ``ctx_load``, ``verify``, ``ring_order``,
 ``ctx_inval``, ``ctx_fence``, ``ctx_reload_traffic``, ``abort``,
 ``abort_desc_read``, ``desc_error``, ``bus_error``, ``ctx_load_killed``,
-``field_raw``, ``reset_traffic`` and ``random``. A result checker bound in the
-core recomputes every multiplier and ALU result from the operands at issue
-and checks every digit the scalar unit returns.
+``field_raw``, ``even_order``, ``reset_traffic`` and ``random``. A result
+checker bound in the core recomputes every multiplier and ALU result from the
+operands at issue and checks every digit the scalar unit returns.
+
+``even_order`` loads three curves of even order (a = 0, -3 and random) over
+each of secp160r1's, secp224r1's, secp256k1's and P-256's primes, one prime
+per part, and runs PADD, PDBL, PMUL and PMUL2 with P = Q = T, with P = kG + T
+and Q = T, and with P = T and Q = kG + T, where T has order two. The
+reference model computes the results on a group with no order set.
 
 Proofs and mutants
 ------------------

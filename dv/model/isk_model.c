@@ -70,7 +70,10 @@ enum {
   GEN_SAME = 19,
   GEN_NEGATED = 20,
   GEN_WIDE = 21,
-  GEN_KINDS = 22
+  GEN_KINDS = 22,
+  GEN_TWO = 22,
+  GEN_PLUS_TWO = 23,
+  GEN_TWO_PLUS = 24
 };
 
 #define MAX_CURVES 512
@@ -80,6 +83,7 @@ enum {
 typedef struct {
   EC_GROUP *group;
   BIGNUM *p, *a, *b, *gx, *gy, *n;
+  BIGNUM *tx;
   int nid;
 } curve_t;
 
@@ -228,6 +232,7 @@ static int curve_add(BIGNUM *p, BIGNUM *a, BIGNUM *b, BIGNUM *gx, BIGNUM *gy, BI
   c->gy = gy;
   c->n = n;
   c->nid = nid;
+  c->tx = NULL;
   c->group = EC_GROUP_new_curve_GFp(p, a, b, ctx());
   return curve_total++;
 }
@@ -311,6 +316,60 @@ int isk_model_curve_random(int idx) {
   BN_set_bit(n, 0);
   BN_free(t);
   return curve_add(p, a, b, gx, gy, n, 0);
+}
+
+// Curve of even order over the prime of named curve idx: a is 0, -3 or random by a_class,
+// b = -x0^3 - a x0 puts T = (x0, 0) of order two on it, G is random and n an odd number of p's length
+int isk_model_curve_even(int idx, int a_class) {
+  int base = isk_model_curve_named(idx);
+  if (base < 0) return -1;
+  BIGNUM *p = BN_dup(curves[base].p), *a = BN_new(), *b = BN_new(), *tx = NULL;
+  BIGNUM *t = BN_new(), *u = BN_new(), *gx = NULL, *gy = BN_new();
+  if (a_class == 0) {
+    BN_zero(a);
+  } else if (a_class == 1) {
+    BN_copy(a, p);
+    BN_sub_word(a, 3);
+  } else {
+    BN_free(a);
+    a = rand_nonzero_below(p);
+  }
+
+  // Draw x0 until the curve is not singular
+  do {
+    BN_free(tx);
+    tx = rand_nonzero_below(p);
+    BN_mod_sqr(t, tx, p, ctx());
+    BN_mod_add(t, t, a, p, ctx());
+    BN_mod_mul(t, t, tx, p, ctx());
+    BN_mod_sub(b, p, t, p, ctx());
+    BN_mod_sqr(t, a, p, ctx());
+    BN_mod_mul(t, t, a, p, ctx());
+    BN_mul_word(t, 4);
+    BN_mod_sqr(u, b, p, ctx());
+    BN_mul_word(u, 27);
+    BN_add(t, t, u);
+    BN_nnmod(t, t, p, ctx());
+  } while (BN_is_zero(t));
+
+  // Draw G until x^3 + a x + b has a root
+  do {
+    BN_free(gx);
+    gx = rand_below(p);
+    BN_mod_sqr(t, gx, p, ctx());
+    BN_mod_add(t, t, a, p, ctx());
+    BN_mod_mul(t, t, gx, p, ctx());
+    BN_mod_add(t, t, b, p, ctx());
+  } while (BN_is_zero(t) || !BN_mod_sqrt(gy, t, p, ctx()));
+
+  BIGNUM *n = rand_below(p);
+  BN_set_bit(n, BN_num_bits(p) - 1);
+  BN_set_bit(n, 0);
+  BN_free(t);
+  BN_free(u);
+  int handle = curve_add(p, a, b, gx, gy, n, 0);
+  curves[handle].tx = tx;
+  return handle;
 }
 
 // Field k of a curve as a hex string: p, a, b, Gx, Gy, n
@@ -842,6 +901,18 @@ static void gen_point_operands(const curve_t *c, int opcode, int kind) {
   }
   if (EC_POINT_is_at_infinity(c->group, p)) EC_POINT_copy(p, g);
   if (EC_POINT_is_at_infinity(c->group, q)) EC_POINT_copy(q, g);
+
+  // Mix in the point of order two
+  if (c->tx && (kind == GEN_TWO || kind == GEN_PLUS_TWO || kind == GEN_TWO_PLUS)) {
+    EC_POINT *two = EC_POINT_new(c->group);
+    BN_zero(y);
+    EC_POINT_set_affine_coordinates(c->group, two, c->tx, y, ctx());
+    if (kind == GEN_PLUS_TWO) EC_POINT_add(c->group, p, p, two, ctx());
+    else EC_POINT_copy(p, two);
+    if (kind == GEN_TWO_PLUS) EC_POINT_add(c->group, q, q, two, ctx());
+    else EC_POINT_copy(q, two);
+    EC_POINT_free(two);
+  }
   int has_q = opcode == OPC_PADD || opcode == OPC_PMUL2;
   int has_scalar = opcode == OPC_PMUL || opcode == OPC_PMUL2;
   int fault_q = has_q && isk_model_urandom(2);
@@ -1199,6 +1270,22 @@ int main(void) {
          "G off curve", "prime256v1", 0);
   free(bad_g);
   expect(isk_model_predict(h, 0x30, 0, "", "", "", "") == ST_BAD_OPCODE, "bad opcode", "prime256v1", 0);
+
+  // Points of order two on curves of even order
+  for (int a_class = 0; a_class < 3; a_class++) {
+    int e = isk_model_curve_even(isk_model_curve_index("secp256k1"), a_class);
+    isk_model_gen(e, OPC_PDBL, 0, GEN_TWO, 0);
+    expect(isk_model_predict(e, OPC_PDBL, 0, gen_operand[0], "", "", "") == ST_INFINITY, "2 T", "even", a_class);
+    isk_model_gen(e, OPC_PADD, 0, GEN_TWO, 0);
+    expect(isk_model_predict(e, OPC_PADD, 0, gen_operand[0], gen_operand[1], "", "") == ST_INFINITY, "T + T",
+           "even", a_class);
+    isk_model_gen(e, OPC_PMUL, 0, GEN_TWO, 0);
+    operand_t k = parse_operand(gen_operand[1], 1);
+    int st = isk_model_predict(e, OPC_PMUL, 0, gen_operand[0], gen_operand[1], "", "");
+    expect(BN_is_odd(k.value[0]) ? st == ST_OK && !strcmp(result_hex, gen_operand[0]) : st == ST_INFINITY, "k T",
+           "even", a_class);
+    free_operand(&k);
+  }
   printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;
 }

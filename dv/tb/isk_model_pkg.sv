@@ -7,6 +7,10 @@ package isk_model_pkg;
   import "DPI-C" function string isk_model_curve_name(input int idx);
   import "DPI-C" function int isk_model_curve_named(input int idx);
   import "DPI-C" function int isk_model_curve_random(input int idx);
+  import "DPI-C" function int isk_model_curve_even(
+    input int idx,
+    input int a_class
+  );
   import "DPI-C" function string isk_model_curve_field(
     input int handle,
     input int field
@@ -65,4 +69,10 @@ package isk_model_pkg;
   localparam int GenNegated = 20;
   localparam int GenWide = 21;
   localparam int GenKinds = 22;
+
+  // Kinds for a curve of even order, outside the random draw: P = T and Q = T, P = G k + T and
+  // Q = T, P = T and Q = G k + T, where T has order two
+  localparam int GenTwo = 22;
+  localparam int GenPlusTwo = 23;
+  localparam int GenTwoPlus = 24;
 endpackage

@@ -885,6 +885,36 @@ package isk_tests_pkg;
       end
     endtask
 
+    // Raw point commands on curves of even order, with the point T of order two and sums with it
+    task test_even_order();
+      string primes[$] = '{"secp160r1", "secp224r1", "secp256k1", "prime256v1"};
+      int point_ops[$] = '{OpPadd, OpPdbl, OpPmul, OpPmul2};
+      int point_kinds[$] = '{GenTwo, GenPlusTwo, GenTwoPlus};
+      env.setup_ring(7, 128, 0, 1, 16);
+      foreach (primes[c]) begin
+        int idx;
+        if (part >= 0 && c != part) continue;
+        idx = isk_model_curve_index(primes[c]);
+        if (idx < 0) begin
+          fail($sformatf("OpenSSL has no curve %s", primes[c]));
+          continue;
+        end
+        for (int a_class = 0; a_class < 3; a_class++) begin
+          int handle = isk_model_curve_even(idx, a_class);
+          isk_job q[$];
+          $display("raw point commands on a curve of even order over %s, a class %0d", primes[c],
+                   a_class);
+          env.load_curve(7, 8 + a_class, handle);
+          foreach (point_ops[o])
+          foreach (point_kinds[k])
+          for (int i = 0; i < 4; i++)
+          q.push_back(env.make_job(handle, point_ops[o], 8 + a_class, 0, point_kinds[k]));
+          env.submit(7, q);
+          env.drain(1 << 7);
+        end
+      end
+    endtask
+
     // Reset in mid-traffic, then fresh traffic
     task test_reset_traffic();
       isk_job q[$];
@@ -1068,7 +1098,7 @@ package isk_tests_pkg;
     function longint cycle_budget(string name);
       case (name)
         "reg_reset", "reg_access", "reset_first_cycle": return 200_000;
-        "ctx_load", "verify", "field_raw", "abort": return 3_000_000;
+        "ctx_load", "verify", "field_raw", "even_order", "abort": return 3_000_000;
         "perf": return 4_000_000;
         "perf_width": return 400_000_000;
         "random": return 5_000_000;
@@ -1094,6 +1124,7 @@ package isk_tests_pkg;
         "bus_error": test_bus_error();
         "ctx_load_killed": test_ctx_load_killed();
         "field_raw": test_field_raw();
+        "even_order": test_even_order();
         "reset_traffic": test_reset_traffic();
         "random": test_random();
         "perf": test_perf();

@@ -7,7 +7,8 @@ TOP_C_SRC := dv/model/isk_model.c
 # Runs are test.seed or test.seed.part; the longest go first so that parallel runs finish together
 TOP_RUNS ?= random.1 random.2 random.3 ctx_load.1.0 ctx_load.1.1 ctx_load.1.2 ctx_load.1.3 \
 	abort.1 ring_order.1 ctx_reload_traffic.1 ctx_fence.1 verify.1.0 verify.1.1 verify.1.2 \
-	verify.2.0 field_raw.1.0 field_raw.1.1 field_raw.1.2 field_raw.1.3 ctx_inval.1 reset_traffic.1 \
+	verify.2.0 field_raw.1.0 field_raw.1.1 field_raw.1.2 field_raw.1.3 even_order.1.0 even_order.1.1 \
+	even_order.1.2 even_order.1.3 ctx_inval.1 reset_traffic.1 \
 	bus_error.1 desc_error.1 abort_desc_read.1 ctx_load_killed.1 reg_reset.1 reg_access.1 \
 	reset_first_cycle.1
 # Curves wider than 256 bits take millions of cycles per job alone, so they run apart

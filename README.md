@@ -121,9 +121,6 @@ that does not pass, with its reason.
 - Only the multiplier lane has been synthesized. `make synth` for the whole
   builds, `make pnr` and the gate-level reset test are not set up.
 - `make coverage` is not set up.
-- The verify program's Q table and the point routines assume points of
-  prime order: a doubling that meets y = 0 inside a table build is not
-  caught before the final affine conversion.
 - A NEXTD can wait behind a queued recoding in the scalar unit, because both
   share one issue port and one operand queue.
 - Mutant M04 (which idle lane takes a new product) survives and is waived in
