@@ -144,6 +144,8 @@ module tb_isk_mmul;
   typedef struct {
     bit [`ISK_REG_W-1:0] expect_value;
     bit [`ISK_REG_W-1:0] modulus;
+    bit [`ISK_REG_W-1:0] a;
+    bit [`ISK_REG_W-1:0] b;
     int nw;
     int issue_cycle;
   } pending_t;
@@ -172,6 +174,33 @@ module tb_isk_mmul;
     return (nw + 3) / 4;
   endfunction
 
+  // Last result of each lane, for the product assertion one cycle later
+  bit product_seen[LANES];
+  bit [`ISK_REG_W-1:0] product_value[LANES];
+  bit [`ISK_REG_W-1:0] product_a[LANES];
+  bit [`ISK_REG_W-1:0] product_b[LANES];
+  bit [`ISK_REG_W-1:0] product_m[LANES];
+  int product_nw[LANES];
+
+  // Multiply, then reduce: value R = a b mod m with R = 2^(64 nw), value below m
+  function automatic bit product_ok(bit [`ISK_REG_W-1:0] value, bit [`ISK_REG_W-1:0] a,
+                                    bit [`ISK_REG_W-1:0] b, bit [`ISK_REG_W-1:0] m, int nw);
+    bit [2*`ISK_REG_W-1:0] wide_m;
+    bit [2*`ISK_REG_W-1:0] shifted;
+    bit [2*`ISK_REG_W-1:0] product;
+    wide_m = {{`ISK_REG_W{1'b0}}, m};
+    shifted = {{`ISK_REG_W{1'b0}}, value} << (64 * nw);
+    product = {{`ISK_REG_W{1'b0}}, a} * {{`ISK_REG_W{1'b0}}, b};
+    return value < m && shifted % wide_m == product % wide_m;
+  endfunction
+
+  for (genvar l = 0; l < LANES; l++) begin : g_product
+    a_product :
+    assert property (@(posedge clk) disable iff (!rst_n) product_seen[l] |->
+        product_ok(product_value[l], product_a[l], product_b[l], product_m[l], product_nw[l]))
+    else $error("lane %0d result is not a b R^-1 mod m", l);
+  end
+
   function automatic void fail(string what);
     failed++;
     $display("FAIL: %s (cycle %0d)", what, cycle);
@@ -189,6 +218,7 @@ module tb_isk_mmul;
     end
     for (int l = 0; l < LANES; l++) begin
       bit granted;
+      product_seen[l] = 0;
       granted = m_rd_valid[l] && m_rd_ready[l];
       for (int s = RD_LAT - 1; s > 0; s--) begin
         rd_pipe[l][s] <= rd_pipe[l][s-1];
@@ -208,7 +238,7 @@ module tb_isk_mmul;
         if (m_wr_final[l]) begin
           final_grants[l]++;
           last_final_cycle = cycle;
-          check_result(slot, register, beat);
+          check_result(l, slot, register, beat);
         end
       end
       if (m_done_valid[l]) begin
@@ -253,7 +283,7 @@ module tb_isk_mmul;
   endfunction
 
   // Compare a finished register with the reference product
-  function automatic void check_result(int slot, int register, int beat);
+  function automatic void check_result(int lane, int slot, int register, int beat);
     pending_t p;
     bit [`ISK_REG_W-1:0] got;
     bit [`ISK_REG_W-1:0] mask;
@@ -271,6 +301,12 @@ module tb_isk_mmul;
     mask = '0;
     for (int w = 0; w < 4 * chunks(p.nw) && w < `ISK_WORDS; w++) mask[w*64+:64] = '1;
     got = regs[slot][register] & mask;
+    product_seen[lane] = 1;
+    product_value[lane] = got;
+    product_a[lane] = p.a;
+    product_b[lane] = p.b;
+    product_m[lane] = p.modulus;
+    product_nw[lane] = p.nw;
     if (got != p.expect_value) begin
       fail($sformatf(
            "slot %0d reg %0d nw %0d: got %h expected %h", slot, register, p.nw, got, p.expect_value
@@ -355,6 +391,8 @@ module tb_isk_mmul;
     b = masked(regs[slot][srcb], nw);
     isk_ref_mont_mul(a, b, tab_m[ctx][msel], nw, r);
     p.expect_value = r;
+    p.a = a;
+    p.b = b;
     p.modulus = tab_m[ctx][msel];
     p.nw = nw;
     p.issue_cycle = int'(cycle);
