@@ -31,7 +31,11 @@ test-pre       m', R mod m, bit length and rejections for every width
 test-ctx       context states, reference counts, invalidation, CLD and CST
 test-dma       loads and stores of every length and alignment, digests,
                descriptor fetch, completion writes, SLVERR and DECERR, the
-               burst and response of every failing transfer
+               burst and response of every failing transfer, and loads and
+               stores that cross a 4 KB boundary from every offset up to 96
+               bytes before it, where every AR and AW must start at the next
+               beat and run to the end of the operand, 16 beats or the page
+               end, whichever comes first
 test-ring      ring order and exactly-once completion, the CTX_LOAD fence,
                aborts with slow descriptor reads, priority and weights,
                descriptor and completion errors, the error record of every
@@ -45,7 +49,11 @@ test-regs      reset values, access semantics, clamps, interrupts,
                access in the first cycle after reset
 test-ucode     the microcode on an instruction-level model: context loads
                with the G table checked, verifications including forged and
-               degenerate cases, raw field and point commands
+               degenerate cases, raw field and point commands; raw point
+               commands on curves of even order over each named prime (a = 0,
+               -3 and random, b = -x0^3 - a x0) with the point T = (x0, 0) of
+               order two, Q + T, 2T, T + T, k T and k (Q + T) for even and odd
+               k, and s P + t Q mixes of them
 =============  ================================================================
 
 Top-level tests
@@ -57,10 +65,16 @@ tests on the wider curves. The tests are ``reg_reset``, ``reg_access``,
 ``reset_first_cycle``, ``ctx_load``, ``verify``, ``ring_order``,
 ``ctx_inval``, ``ctx_fence``, ``ctx_reload_traffic``, ``abort``,
 ``abort_desc_read``, ``desc_error``, ``bus_error``, ``ctx_load_killed``,
-``field_raw``, ``reset_traffic`` and ``random``. A result checker bound in the
+``field_raw``, ``even_order``, ``reset_traffic`` and ``random``. A result checker bound in the
 core recomputes every multiplier and ALU result from the operands at issue
 and checks every digit the scalar unit returns. A run fails when the checker
 reports an error, even when the test itself passed.
+
+``even_order`` loads three curves of even order (a = 0, -3 and random) over
+each of secp160r1's, secp224r1's, secp256k1's and P-256's primes, one prime
+per part, and runs PADD, PDBL, PMUL and PMUL2 with P = Q = T, with P = kG + T
+and Q = T, and with P = T and Q = kG + T, where T has order two. The
+reference model computes the results on a group with no order set.
 
 Interrupt coalescing and the error log
 --------------------------------------
@@ -96,51 +110,7 @@ run you can move it N cycles later with ``+COMP_LATENCY=N`` on the simulator
 command line, and no run of ``test-top`` sets it. ``+REGS_TRACE`` prints every
 s_axil write, record and ``irq`` change the model sees.
 
-=================  ============================================================
-Test               What it checks
-=================  ============================================================
-coal_count         three random rings with ``COUNT`` 1 to 8 and no timeout,
-                   waves of quick jobs (BAD_OPCODE, CTX_INVALID); software
-                   acknowledges on ``irq``; at least 10 ``CPL`` sets by count
-                   and no timer window
-coal_timeout       ``COUNT`` 8,191 (never reached) and ``TIMEOUT`` 1 to 4 with
-                   ``COAL_TICK`` 15 to 40; at least 8 timer windows and no
-                   set by count
-coal_both          four rings with ``COUNT`` 0 (acts as 1) or 2 to 6 and
-                   ``TIMEOUT`` 1 to 3, with raw field commands on secp256k1
-                   mixed in for varied latency
-coal_change        ``COUNT`` lowered below ``PENDING`` sets ``CPL`` at once;
-                   ``TIMEOUT`` shortened below the elapsed time fires at once;
-                   then random traffic while ``COAL`` (also with byte
-                   strobes), ``COAL_TICK`` and ``IRQ_EN`` change every 100 to
-                   1,200 cycles
-coal_ack_race      acknowledgements back to back while completions stream in,
-                   with ``COUNT`` 1 and then ``COUNT`` 3 with a timeout; at
-                   least 3 acknowledgements meet a completion in one cycle,
-                   and ``PENDING`` is exact after each
-errlog_kinds       on two rings, twice: an operand read with SLVERR and one
-                   with DECERR, a result write error, a descriptor read error,
-                   a completion record write error and an operand out of
-                   range, each followed by a good job; every record's ring,
-                   index, status, response, write and CPL flags, ``ADDR``
-                   flag and address against the model; ``ERR`` and
-                   ``CPL_ERR`` set; a POP of an empty log
-errlog_overflow    20 descriptor errors into an empty log keep the first 16
-                   and count 4 lost with ``OVERFLOW``; POP and CLEAR; 5 more
-                   into a log of 13; then pops 0 to 40 cycles apart against
-                   48 pushes into a full log, where every popped record must
-                   follow push order, at least one record must be lost and
-                   the lost count must equal the records never popped
-reset_busy         reset with 6 records in the log, a timer running and jobs
-                   in flight; ``ERR_STATUS`` and ``COAL_TICK`` read in the
-                   first cycle after reset, the first-cycle ID read and
-                   ``IRQ_EN`` write, every coalescing register at its reset
-                   value, then traffic on the reset settings
-=================  ============================================================
-
-The saturation of the lost count at 65,535 is not tested, because it takes
-more than 65,000 failed completions.
-
+=================  =====================================================
 Proofs and mutants
 ------------------
 

@@ -420,7 +420,7 @@ package isk_tests_f_pkg;
       int point_ops[4] = '{OpPmul, OpPmul, OpPmul2, OpPadd};
       env.setup_ring(2, 64, 0, 1, 16);
       foreach (curves[c]) begin
-        int handle = isk_model_curve_even(isk_model_curve_index(curves[c]));
+        int handle = isk_model_curve_even(isk_model_curve_index(curves[c]), $urandom_range(0, 2));
         isk_job q[$];
         $display("k P on a curve of even order over the prime of %s", curves[c]);
         env.load_curve(2, 4 + c, handle);
