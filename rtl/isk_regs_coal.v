@@ -28,12 +28,12 @@ module isk_regs_coal #(
 
   localparam integer COUNT_W = 13;
   localparam integer TIMEOUT_W = 16;
+  localparam integer TIMER_W = TIMEOUT_W + 1;
   localparam integer TICK_W = 16;
 
   localparam [TICK_W-1:0] TICK_RESET = 16'd449;
   localparam [COUNT_W-1:0] COUNT_RESET = 13'd1;
   localparam [COUNT_W-1:0] PENDING_MAX = 13'd4096;
-  localparam [TIMEOUT_W-1:0] TIMER_MAX = 16'hFFFF;
 
   // Shared prescaler
   reg [TICK_W-1:0] tick_div_reg;
@@ -70,22 +70,32 @@ module isk_regs_coal #(
       reg [COUNT_W-1:0] count_reg;
       reg [TIMEOUT_W-1:0] timeout_reg;
       reg [COUNT_W-1:0] pending_reg;
-      reg [TIMEOUT_W-1:0] timer_reg;
+      reg [TIMER_W-1:0] timer_reg;
 
-      // Compare the registered count and timer
-      wire count_hit = (pending_reg != {COUNT_W{1'b0}}) && (pending_reg >= count_reg);
-      wire time_hit = (pending_reg != {COUNT_W{1'b0}}) && (timeout_reg != {TIMEOUT_W{1'b0}}) &&
-          tick_reg && (timer_reg >= timeout_reg);
+      // Include the completion whose COMP advance took effect at the start of this cycle
+      wire [COUNT_W-1:0] pending_now = (cpl_event[gr] && (pending_reg != PENDING_MAX)) ?
+          pending_reg + 1'b1 : pending_reg;
+      wire active = pending_now != {COUNT_W{1'b0}};
 
-      // An acknowledgement in this cycle clears the state both hits were taken from.
-      assign cpl_set[gr] = (count_hit || time_hit) && !cpl_ack[gr];
+      // Compare the count and timer every cycle
+      wire count_hit = active && (pending_now >= count_reg);
+
+      // The timer counts the ticks seen since PENDING rose from zero and fires once it has seen
+      // TIMEOUT + 1 of them. Its extra top bit saturates it above any TIMEOUT.
+      wire time_hit = active && (timeout_reg != {TIMEOUT_W{1'b0}}) &&
+          (timer_reg > {1'b0, timeout_reg});
+
+      // Set CPL in an acknowledgement cycle only for a completion counted after it
+      wire ack_hit = cpl_event[gr] && (count_reg[COUNT_W-1:1] == {(COUNT_W - 1) {1'b0}});
+
+      assign cpl_set[gr] = cpl_ack[gr] ? ack_hit : (count_hit || time_hit);
 
       always @(posedge clk) begin
         if (!rst_n) begin
           count_reg   <= COUNT_RESET;
           timeout_reg <= {TIMEOUT_W{1'b0}};
           pending_reg <= {COUNT_W{1'b0}};
-          timer_reg   <= {TIMEOUT_W{1'b0}};
+          timer_reg   <= {TIMER_W{1'b0}};
         end else begin
           // Take new settings
           if (coal_wr_valid[gr]) begin
@@ -93,15 +103,13 @@ module isk_regs_coal #(
             timeout_reg <= coal_wr_value[31:16];
           end
 
-          // Count completions after an acknowledgement of the same cycle
+          // Keep the completion of an acknowledgement cycle and restart the timer
           if (cpl_ack[gr]) begin
             pending_reg <= {{(COUNT_W - 1) {1'b0}}, cpl_event[gr]};
-            timer_reg   <= {TIMEOUT_W{1'b0}};
+            timer_reg   <= {TIMER_W{1'b0}};
           end else begin
-            if (cpl_event[gr] && (pending_reg != PENDING_MAX)) begin
-              pending_reg <= pending_reg + 1'b1;
-            end
-            if ((pending_reg != {COUNT_W{1'b0}}) && tick_reg && (timer_reg != TIMER_MAX)) begin
+            pending_reg <= pending_now;
+            if (active && tick_reg && !timer_reg[TIMER_W-1]) begin
               timer_reg <= timer_reg + 1'b1;
             end
           end
@@ -109,7 +117,7 @@ module isk_regs_coal #(
       end
 
       assign coal_value[gr*32+:32]              = {timeout_reg, 3'd0, count_reg};
-      assign pending_value[gr*COUNT_W+:COUNT_W] = pending_reg;
+      assign pending_value[gr*COUNT_W+:COUNT_W] = pending_now;
     end
   endgenerate
 

@@ -212,24 +212,23 @@ module isk_regs_coal_chk #(
       pending_q <= pending;
     end
 
-    wire [12:0] pending_counted = (pending_q == 13'd4096) ? pending_q : pending_q + 13'd1;
+    // PENDING shows the completion of its own cycle, counted after an acknowledgement of the last
+    wire [12:0] pending_base = ack_q ? 13'(event_q) : pending_q;
+    wire [12:0] pending_expected = (cpl_event[r] && pending_base != 13'd4096) ?
+        pending_base + 13'd1 : pending_base;
 
-    // Count after an acknowledgement of the same cycle and saturate at 4,096
-    a_ack_race :
-    assert property (@(posedge clk) checked && ack_q |-> pending == 13'(event_q));
-    a_count_up :
-    assert property (@(posedge clk) checked && !ack_q && event_q |-> pending == pending_counted);
-    a_hold :
-    assert property (@(posedge clk) checked && !ack_q && !event_q |-> pending == pending_q);
+    a_count :
+    assert property (@(posedge clk) checked |-> pending == pending_expected);
     a_bound :
     assert property (@(posedge clk) disable iff (!rst_n) pending <= 13'd4096);
 
-    // Set CPL at the count, never from state an acknowledgement clears
+    // Set CPL at the count, and in an acknowledgement cycle only for its own completion
     a_count_sets :
     assert property (@(posedge clk) disable iff (!rst_n) !cpl_ack[r] && pending != 0 &&
         pending >= count |-> cpl_set[r]);
-    a_ack_no_set :
-    assert property (@(posedge clk) disable iff (!rst_n) cpl_ack[r] |-> !cpl_set[r]);
+    a_ack_set :
+    assert property (@(posedge clk) disable iff (!rst_n) cpl_ack[r] |->
+        cpl_set[r] == (cpl_event[r] && count <= 13'd1));
     a_empty_no_set :
     assert property (@(posedge clk) disable iff (!rst_n) pending == 0 |-> !cpl_set[r]);
   end

@@ -738,8 +738,8 @@ module isk_regs_tb;
       @(posedge clk);
       cycles++;
     end
-    check($sformatf("lowering TIMEOUT under the running timer fires at the next tick (%0d)", cycles
-          ), irq[7] && cycles <= 13);
+    check($sformatf("lowering TIMEOUT under the running timer fires without a tick (%0d)", cycles),
+          irq[7] && cycles <= 2);
     ack(7);
 
     model_write(7, 'h30, 32'h0005_0100, 4'hF);
