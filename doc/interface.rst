@@ -194,33 +194,47 @@ Interrupt coalescing
 ~~~~~~~~~~~~~~~~~~~~
 
 Every completion record that a ring writes, successful or not and including
-the records of an abort, adds one to the ring's ``PENDING`` count in the
-cycle its write response returns (when ``COMP`` advances). ``CPL`` is set
-when ``PENDING`` reaches ``COUNT``, or when ``TIMEOUT`` ticks have passed
-since ``PENDING`` last rose from zero and ``PENDING`` is still nonzero. A
-tick is ``COAL_TICK`` + 1 clock cycles, counted by one free-running
-prescaler shared by all rings. With the reset values (``COUNT`` 1,
-``TIMEOUT`` 0) ``CPL`` is set by every completion.
+the records of an abort, adds one to the ring's ``PENDING`` count. ``CPL`` is
+set when ``PENDING`` reaches ``COUNT``, or when ``TIMEOUT`` ticks have passed
+since ``PENDING`` last rose from zero and ``PENDING`` is still nonzero. A tick
+is ``COAL_TICK`` + 1 clock cycles, counted by one free-running prescaler
+shared by all rings. With the reset values (``COUNT`` 1, ``TIMEOUT`` 0)
+``CPL`` is set by every completion.
 
-You acknowledge by writing 1 to ``CPL``. That clears ``CPL``, sets
-``PENDING`` to zero and stops the ring's timer. A completion in the same
-cycle as the acknowledgement counts after it, so ``PENDING`` becomes 1 and
-the timer starts again. Completions keep adding to ``PENDING`` while
-``CPL`` is set.
+In the timing rules below, cycle n is the clock cycle that begins at rising
+edge n. When the write response of a record is accepted on m_axi at edge n,
+the ring's ``COMP`` advances and the completion counts in cycle n + 1. An
+s_axil read of ``PENDING`` or ``COMP`` accepted at edge n + 2 or later
+includes it, and one accepted at edge n + 1 or earlier does not. The
+comparison with ``COUNT`` and the start of the timer take the completion in
+the same cycle n + 1.
 
-A write to ``COAL`` takes effect in the next cycle: ``CPL`` is set at once
-when ``PENDING`` is not below the new ``COUNT``, and a running timer is
-compared with the new ``TIMEOUT``. An abort changes nothing in the count
-except that its records are completions like any other. Reset clears
-``PENDING``, ``CPL`` and every timer, and restarts the prescaler.
+You acknowledge by writing 1 to ``CPL``. A register write acts in the cycle
+that begins at the edge where s_axil has taken both its address and its data,
+or later while the response to the previous write is still waiting for
+``s_axil_bready``. Its result shows in the next cycle. The acknowledgement
+clears ``CPL``, sets ``PENDING`` to zero and stops the ring's timer. A
+completion that counts in the same cycle as the acknowledgement counts after
+it, so ``PENDING`` becomes 1, the timer starts again and, with ``COUNT`` 0 or
+1, ``CPL`` is set again. Completions keep adding to ``PENDING`` while ``CPL``
+is set.
+
+From the cycle after a ``COAL`` write acts, ``CPL`` is set at once when
+``PENDING`` is not below the new ``COUNT``. A running timer is compared with
+``TIMEOUT`` in every cycle, so a ``TIMEOUT`` lowered below the time already
+elapsed sets ``CPL`` in that cycle without waiting for a tick. An abort
+changes nothing in the count except that its records are completions like any
+other. Reset clears ``PENDING``, ``CPL`` and every timer, and restarts the
+prescaler.
 
 The timer of a ring sets ``CPL`` more than ``TIMEOUT`` and at most
 ``TIMEOUT`` + 1 ticks after ``PENDING`` rose from zero, so the interrupt
 rises between ``TIMEOUT`` x (``COAL_TICK`` + 1) and (``TIMEOUT`` + 1) x
-(``COAL_TICK`` + 1) + 2 cycles after the completion that started it. When the count reaches ``COUNT``,
-``irq`` rises at most 2 cycles after that completion's ``COMP`` advance.
-Because ``PENDING`` saturates at 4,096, a ``COUNT`` above 4,096 is never
-reached and only the timeout sets ``CPL``.
+(``COAL_TICK`` + 1) + 2 cycles after the cycle in which the completion that
+started it counted. When the count reaches ``COUNT``, ``irq`` rises at most 2
+cycles after the cycle in which that completion counted. Because ``PENDING``
+saturates at 4,096, a ``COUNT`` above 4,096 is never reached and only the
+timeout sets ``CPL``.
 
 Error log
 ~~~~~~~~~

@@ -90,10 +90,11 @@ after the record's ``COMP`` advance. Where the outcome depends on a choice
 the specification leaves free, the model accepts either value until the next
 acknowledgement settles it.
 
-The model places a record's ``COMP`` advance at the edge that takes its write
-response on m_axi, since ``PENDING`` counts it in that cycle. For a diagnosis
-run you can move it N cycles later with ``+COMP_LATENCY=N`` on the simulator
-command line, and no run of ``test-top`` sets it. ``+REGS_TRACE`` prints every
+The model places a record's ``COMP`` advance one edge after the edge that
+takes its write response on m_axi, where the interface specification counts
+the completion. For a diagnosis run you can place it N edges after the
+response with ``+COMP_LATENCY=N`` on the simulator command line, and no run of
+``test-top`` sets it. ``+REGS_TRACE`` prints every
 s_axil write, record and ``irq`` change the model sees.
 
 =================  ============================================================

@@ -181,8 +181,8 @@ package isk_regs_model_pkg;
     read_check_t read_checks[$];
     record_event_t record_events[$];
 
-    // Cycles from a record's write response on m_axi to its COMP advance, 0 in every regular run
-    int comp_latency = 0;
+    // Cycles from a record's write response on m_axi to its COMP advance, 1 in every regular run
+    int comp_latency = 1;
 
     // Coverage counts
     int completions[Rings];
