@@ -22,13 +22,16 @@ mkdir -p "$build/mutants"
 
 # Run one mutant in a copy of the tracked tree
 run_one() {
-  local id=$1 file=$2 old=$3 new=$4 test=$5
+  local id=$1 file=$2 drawn=$3 old=$4 new=$5 test=$6
   local dir=$build/mutants/$id
   rm -rf "$dir"
   mkdir -p "$dir"
   git ls-files -z | xargs -0 cp --parents -t "$dir"
+  # Pick the matching line nearest the drawn one, since edits above it move it
   local line
-  line=$(grep -n -F -- "$old" "$dir/$file" | head -1 | cut -d: -f1)
+  line=$(grep -n -F -- "$old" "$dir/$file" | cut -d: -f1 |
+    awk -v want="$drawn" '{d = $1 - want; if (d < 0) d = -d; if (best == "" || d < bestd) {best = $1; bestd = d}}
+      END {print best}')
   if [[ -z $line ]]; then
     printf '%s\t%s\tline gone\n' "$id" "$test"
     return
@@ -61,9 +64,9 @@ export build
 # Select the rows whose unit test is enabled
 grep -v '^#' "$table" | while IFS=$'\t' read -r id file line kind op old new test; do
   if grep -qx "$test" "$enabled" && [[ $only == "  " || $only == *" $id "* ]]; then
-    printf '%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$old" "$new" "$test"
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
   fi
-done | xargs -0 -n 5 -P "$jobs" bash -c 'run_one "$@"' _ | sort >>"$report"
+done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort >>"$report"
 
 # Survivors pass only when proved equivalent or waived
 equivalent=dv/mutants/equivalent.txt
