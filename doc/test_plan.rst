@@ -73,7 +73,43 @@ Proofs and mutants
 
 ``make formal`` proves ring order, exactly-once completion and slot safety
 for two rings and four slots by induction, the bounded grant of the issue
-arbiters, and the equivalence of the surviving mutants. ``make mutants``
+arbiters, and the equivalence of the surviving mutants.
+
+``make formal-mmul`` checks one multiplier lane built with 8-bit words, one
+word per chunk and two-word moduli, so R is 2^16. The harness issues one
+multiplication after reset, serves the operand reads three cycles and the
+modulus two cycles after their grants, with free values on the buses at any
+other time, and takes the result write. Its tasks are these:
+
+=======  ====================================================================
+Task     What it shows
+=======  ====================================================================
+digit    with m m' = -1 mod 2^8, t + m (t m' mod 2^8) = 0 mod 2^8 for every
+         8-bit t, m and m'
+array    the two rows that leave the array's tree sum to x y with no carry
+         out, for any x and y, by induction at depth 4
+control  bounded at 67 steps, for any a, b, m and sources: the reads name the
+         issued slot and sources, the result goes to the issued slot and
+         register in two beats, and the final write comes at most 64 cycles
+         after the issue (58 for a square)
+cover    the final write of a square and of a product
+lane     bounded at 67 steps, for any odd two-word m with its m' and any
+         a, b < m: each step's words, each accumulator value, each dropped
+         low word, and result R + c m R = a b + q m with c of 0 or 1 and q
+         the lane's quotient words, with result < m, which for odd m is
+         result = a b R^-1 mod m; it takes the digit and array results as
+         assumptions
+=======  ====================================================================
+
+The ``lane`` task does not finish within its 420-second limit with
+bitwuzla, which stops at step 38, the first dropped low word, so
+``formal-mmul`` fails and is listed in ``dv/known_failures.txt``. Runs with
+one fixed modulus (257 or 0xFFF1) or with m below 2^9 were stopped after two
+to eight minutes without a result, so no reduced modulus set is proved.
+
+The multiplier unit test asserts the same product property in simulation,
+as result R mod m = a b mod m with result < m, for every result at 64-bit
+words and every width from 160 to 521 bits. ``make mutants``
 applies the 30 one-line faults of ``dv/mutants/mutants.tsv`` to copies of the
 tree and runs each against its unit test.
 

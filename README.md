@@ -121,6 +121,11 @@ that does not pass, with its reason.
 - Only the multiplier lane has been synthesized. `make synth` for the whole
   builds, `make pnr` and the gate-level reset test are not set up.
 - `make coverage` is not set up.
+- The product proof of one multiplier lane (the `lane` task of `make
+  formal-mmul`) does not finish within its time limit, and runs with one
+  fixed modulus were stopped without a result; the digit, array, control
+  and cover tasks pass.
+  The product is checked in simulation by `make test-mmul`.
 - A NEXTD can wait behind a queued recoding in the scalar unit, because both
   share one issue port and one operand queue.
 - Mutant M04 (which idle lane takes a new product) survives and is waived in
