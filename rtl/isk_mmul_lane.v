@@ -81,61 +81,101 @@ module isk_mmul_lane #(
   localparam integer TAG_W = 1 + BUF_W + SLOT_W + REG_IDX_W + BEAT_IDX_W;
   localparam integer LAST_PHASE = PHASES - 1;
   localparam [PHASE_W:0] PHASE_COUNT = PHASES[PHASE_W:0];
+  // Turns from accept to the last operand beat, for k beats to read per source, ahead and own
+  localparam integer LEAD_1 = (RD_LAT + 2) % PHASES;
+  localparam integer LEAD_2 = (RD_LAT + 4) % PHASES;
+  localparam integer LEAD_3 = (RD_LAT + 6) % PHASES;
+  localparam integer LEAD_4 = (RD_LAT + 8) % PHASES;
+  localparam integer LEAD_6 = (RD_LAT + 12) % PHASES;
+  localparam integer LEAD_9 = (RD_LAT + 18) % PHASES;
 
   // Phase state: running multiplication
-  reg                       cur_valid_reg     [0:PHASES-1];
-  reg     [     SLOT_W-1:0] cur_slot_reg      [0:PHASES-1];
-  reg     [  REG_IDX_W-1:0] cur_dst_reg       [0:PHASES-1];
-  reg     [       NW_W-1:0] cur_nw_reg        [0:PHASES-1];
-  reg     [CHUNK_IDX_W-1:0] cur_last_chunk_reg[0:PHASES-1];
-  reg                       cur_buf_reg       [0:PHASES-1];
-  reg                       cur_mod_reg       [0:PHASES-1];
-  reg     [       NW_W-1:0] cur_iter_reg      [0:PHASES-1];
-  reg                       cur_kind_reg      [0:PHASES-1];
-  reg     [CHUNK_IDX_W-1:0] cur_chunk_reg     [0:PHASES-1];
+  reg                   cur_valid_reg     [0:PHASES-1];
+  reg [     SLOT_W-1:0] cur_slot_reg      [0:PHASES-1];
+  reg [  REG_IDX_W-1:0] cur_dst_reg       [0:PHASES-1];
+  reg [       NW_W-1:0] cur_nw_reg        [0:PHASES-1];
+  reg [CHUNK_IDX_W-1:0] cur_last_chunk_reg[0:PHASES-1];
+  reg                   cur_buf_reg       [0:PHASES-1];
+  reg                   cur_mod_reg       [0:PHASES-1];
+  reg [       NW_W-1:0] cur_iter_reg      [0:PHASES-1];
+  reg                   cur_kind_reg      [0:PHASES-1];
+  reg [CHUNK_IDX_W-1:0] cur_chunk_reg     [0:PHASES-1];
 
   // Phase state: next multiplication
-  reg                       nxt_valid_reg     [0:PHASES-1];
-  reg     [     SLOT_W-1:0] nxt_slot_reg      [0:PHASES-1];
-  reg     [  REG_IDX_W-1:0] nxt_dst_reg       [0:PHASES-1];
-  reg     [       NW_W-1:0] nxt_nw_reg        [0:PHASES-1];
-  reg     [CHUNK_IDX_W-1:0] nxt_last_chunk_reg[0:PHASES-1];
-  reg     [  REG_IDX_W-1:0] nxt_srca_reg      [0:PHASES-1];
-  reg     [  REG_IDX_W-1:0] nxt_srcb_reg      [0:PHASES-1];
-  reg     [      CTX_W-1:0] nxt_ctx_reg       [0:PHASES-1];
-  reg                       nxt_msel_reg      [0:PHASES-1];
-  reg     [      GEN_W-1:0] nxt_gen_reg       [0:PHASES-1];
-  reg                       nxt_mod_reg       [0:PHASES-1];
-  reg                       nxt_fetch_reg     [0:PHASES-1];
-  reg                       nxt_read_wait_reg [0:PHASES-1];
-  reg                       nxt_fetch_wait_reg[0:PHASES-1];
+  reg                   nxt_valid_reg     [0:PHASES-1];
+  reg [     SLOT_W-1:0] nxt_slot_reg      [0:PHASES-1];
+  reg [  REG_IDX_W-1:0] nxt_dst_reg       [0:PHASES-1];
+  reg [       NW_W-1:0] nxt_nw_reg        [0:PHASES-1];
+  reg [CHUNK_IDX_W-1:0] nxt_last_chunk_reg[0:PHASES-1];
+  reg [  REG_IDX_W-1:0] nxt_srca_reg      [0:PHASES-1];
+  reg [  REG_IDX_W-1:0] nxt_srcb_reg      [0:PHASES-1];
+  reg [      CTX_W-1:0] nxt_ctx_reg       [0:PHASES-1];
+  reg                   nxt_msel_reg      [0:PHASES-1];
+  reg [      GEN_W-1:0] nxt_gen_reg       [0:PHASES-1];
+  reg                   nxt_mod_reg       [0:PHASES-1];
+  reg                   nxt_fetch_reg     [0:PHASES-1];
+  reg                   nxt_read_wait_reg [0:PHASES-1];
+  reg                   nxt_fetch_wait_reg[0:PHASES-1];
 
   // Modulus entries, two per phase
-  reg                       mod_valid_reg     [  0:BUFS-1];
-  reg     [      CTX_W-1:0] mod_ctx_reg       [  0:BUFS-1];
-  reg                       mod_msel_reg      [  0:BUFS-1];
-  reg     [      GEN_W-1:0] mod_gen_reg       [  0:BUFS-1];
-  reg     [      MOD_W-1:0] mod_m_reg         [  0:BUFS-1];
-  reg     [     WORD_W-1:0] mod_mprime_reg    [  0:BUFS-1];
+  reg                   mod_valid_reg     [  0:BUFS-1];
+  reg [      CTX_W-1:0] mod_ctx_reg       [  0:BUFS-1];
+  reg                   mod_msel_reg      [  0:BUFS-1];
+  reg [      GEN_W-1:0] mod_gen_reg       [  0:BUFS-1];
+  reg [      MOD_W-1:0] mod_m_reg         [  0:BUFS-1];
+  reg [     WORD_W-1:0] mod_mprime_reg    [  0:BUFS-1];
 
   // Operand buffers, two per phase
-  reg     [      MOD_W-1:0] opa_reg           [  0:BUFS-1];
-  reg     [      MOD_W-1:0] opb_reg           [  0:BUFS-1];
-  reg     [     WORD_W-1:0] mi_reg            [0:PHASES-1];
+  reg [      MOD_W-1:0] opa_reg           [  0:BUFS-1];
+  reg [      MOD_W-1:0] opb_reg           [  0:BUFS-1];
+  reg [     WORD_W-1:0] mi_reg            [0:PHASES-1];
 
-  reg     [    PHASE_W-1:0] dec_phase_reg;
+  reg [    PHASE_W-1:0] dec_phase_reg;
+
+  function automatic [PHASE_W-1:0] phase_ahead(input [PHASE_W-1:0] base, input [PHASE_W:0] ahead);
+    reg [PHASE_W:0] sum;
+    begin
+      sum = {1'b0, base} + ahead;
+      if (sum >= PHASE_COUNT) sum = sum - PHASE_COUNT;
+      phase_ahead = sum[PHASE_W-1:0];
+    end
+  endfunction
 
   integer                   q;
   integer                   e;
   integer                   w;
 
+  // Only the chunk bits of nw - 1 give the last chunk
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [       NW_W-1:0] uop_nw_less = s_uop_nw - 1'b1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [CHUNK_IDX_W-1:0] uop_last_chunk = uop_nw_less[CHUNK_SHIFT+:CHUNK_IDX_W];
+
+  // Aim at the phase whose turn comes as the operands land
+  // Reads start a cycle after accept and take two per beat for this and each queued load ahead.
+  reg     [     LQ_PTR_W:0] lq_fill_reg;
+  wire    [            1:0] aim_loads = (lq_fill_reg > 4'd2) ? 2'd3 : lq_fill_reg[1:0] + 2'd1;
+  reg     [    PHASE_W-1:0] aim_phase;
+  always @* begin
+    case ({
+      uop_last_chunk, aim_loads
+    })
+      4'b00_01: aim_phase = phase_ahead(dec_phase_reg, LEAD_1[PHASE_W:0]);
+      4'b00_10, 4'b01_01: aim_phase = phase_ahead(dec_phase_reg, LEAD_2[PHASE_W:0]);
+      4'b00_11, 4'b10_01: aim_phase = phase_ahead(dec_phase_reg, LEAD_3[PHASE_W:0]);
+      4'b01_10: aim_phase = phase_ahead(dec_phase_reg, LEAD_4[PHASE_W:0]);
+      4'b01_11, 4'b10_10: aim_phase = phase_ahead(dec_phase_reg, LEAD_6[PHASE_W:0]);
+      default: aim_phase = phase_ahead(dec_phase_reg, LEAD_9[PHASE_W:0]);
+    endcase
+  end
+
   // Pick a phase for a new multiplication, idle ones first
-  reg     [    PHASE_W-1:0] pick_phase;
-  reg                       pick_found_idle;
-  reg                       pick_found_free;
-  reg                       any_free;
-  reg                       any_idle;
-  reg     [      PHASE_W:0] probe;
+  reg [PHASE_W-1:0] pick_phase;
+  reg               pick_found_idle;
+  reg               pick_found_free;
+  reg               any_free;
+  reg               any_idle;
+  reg [  PHASE_W:0] probe;
   always @* begin
     pick_phase = {PHASE_W{1'b0}};
     pick_found_idle = 1'b0;
@@ -143,7 +183,7 @@ module isk_mmul_lane #(
     any_free = 1'b0;
     any_idle = 1'b0;
     for (q = 0; q < PHASES; q = q + 1) begin
-      probe = {1'b0, dec_phase_reg} + q[PHASE_W:0];
+      probe = {1'b0, aim_phase} + q[PHASE_W:0];
       if (probe >= PHASE_COUNT) probe = probe - PHASE_COUNT;
       if (!nxt_valid_reg[probe[PHASE_W-1:0]]) begin
         any_free = 1'b1;
@@ -174,17 +214,11 @@ module isk_mmul_lane #(
       mod_msel_reg[pick_entry1] == s_uop_msel && mod_gen_reg[pick_entry1] == uop_gen;
   wire pick_mod = hit0 ? 1'b0 : hit1 ? 1'b1 : !cur_mod_reg[pick_phase];
   wire pick_fetch = !(hit0 || hit1);
-  // Only the chunk bits of nw - 1 give the last chunk
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [NW_W-1:0] uop_nw_less = s_uop_nw - 1'b1;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [CHUNK_IDX_W-1:0] uop_last_chunk = uop_nw_less[CHUNK_SHIFT+:CHUNK_IDX_W];
 
   // Load queue of phases waiting for operands
   reg [PHASE_W-1:0] lq_phase_reg[0:LQ_DEPTH-1];
   reg [LQ_PTR_W-1:0] lq_wr_reg;
   reg [LQ_PTR_W-1:0] lq_rd_reg;
-  reg [LQ_PTR_W:0] lq_fill_reg;
   reg rd_second_reg;
   reg [BEAT_IDX_W-1:0] rd_beat_reg;
   reg rd_done_reg;
@@ -337,8 +371,12 @@ module isk_mmul_lane #(
       cur_chunk_reg[dq] == cur_last_chunk_reg[dq];
   wire credit_ok;
   wire issue_run = dq_run && (!dq_last || credit_ok);
-  wire issue_start = !dq_run && nxt_valid_reg[dq] && !nxt_read_wait_reg[dq] &&
-      !nxt_fetch_wait_reg[dq];
+
+  // Start as the last operand beat or the modulus lands, because the step reads them a cycle later
+  wire dq_read_ready = !nxt_read_wait_reg[dq] ||
+      (rsp_valid && rsp_last_reg[RD_LAT-1] && rsp_phase == dq);
+  wire dq_fetch_ready = !nxt_fetch_wait_reg[dq] || (fetch_valid && fetch_phase == dq);
+  wire issue_start = !dq_run && nxt_valid_reg[dq] && dq_read_ready && dq_fetch_ready;
   wire credit_take = issue_run && dq_last;
 
   wire [NW_W-1:0] step_iter = issue_start ? {NW_W{1'b0}} : cur_iter_reg[dq];

@@ -159,8 +159,13 @@ module isk_mmul_out #(
   reg [BEAT_IDX_W-1:0] beat_reg;
   reg [COUNT_W-1:0] credit_reg;
 
-  wire head_valid = fill_reg != {COUNT_W{1'b0}};
-  wire head_last = beat_reg == buf_last_beat_reg[rd_ptr_reg];
+  // Offer a result straight from the resolve stage while the buffer is empty
+  wire held = fill_reg != {COUNT_W{1'b0}};
+  wire pass = !held && o1_valid_reg;
+  wire [SLOT_W-1:0] head_slot = pass ? o1_slot_reg : buf_slot_reg[rd_ptr_reg];
+  wire [REG_IDX_W-1:0] head_dst = pass ? o1_dst_reg : buf_dst_reg[rd_ptr_reg];
+  wire [BEAT_IDX_W-1:0] head_last_beat = pass ? o1_last_beat_reg : buf_last_beat_reg[rd_ptr_reg];
+  wire head_last = beat_reg == head_last_beat;
   wire beat_done = m_wr_valid && m_wr_ready;
   wire pop = beat_done && head_last;
 
@@ -197,7 +202,7 @@ module isk_mmul_out #(
           {{(COUNT_W - 1) {1'b0}}, pop};
       m_done_valid <= pop;
     end
-    m_done_slot <= buf_slot_reg[rd_ptr_reg];
+    m_done_slot <= head_slot;
   end
 
   assign credit_ok = credit_reg != {COUNT_W{1'b0}};
@@ -208,16 +213,16 @@ module isk_mmul_out #(
   integer b;
   always @* begin
     head_wide = {MAX_CHUNKS * CHUNK_W{1'b0}};
-    head_wide[MOD_W-1:0] = buf_data_reg[rd_ptr_reg];
+    head_wide[MOD_W-1:0] = pass ? result : buf_data_reg[rd_ptr_reg];
     head_beat = {CHUNK_W{1'b0}};
     for (b = 0; b < MAX_CHUNKS; b = b + 1) begin
       if (beat_reg == b[BEAT_IDX_W-1:0]) head_beat = head_wide[b*CHUNK_W+:CHUNK_W];
     end
   end
 
-  assign m_wr_valid = head_valid;
-  assign m_wr_slot  = buf_slot_reg[rd_ptr_reg];
-  assign m_wr_reg   = buf_dst_reg[rd_ptr_reg];
+  assign m_wr_valid = held || o1_valid_reg;
+  assign m_wr_slot  = head_slot;
+  assign m_wr_reg   = head_dst;
   assign m_wr_beat  = beat_reg;
   assign m_wr_data  = head_beat;
   assign m_wr_final = head_last;
