@@ -42,6 +42,8 @@ module isk_opm #(
   localparam integer MAIN_ADDR_W = 8;
   localparam integer TOP_DEPTH = 128;
   localparam integer TOP_ADDR_W = 7;
+  localparam [RPORTS-1:0] ALU_READS = ({{(RPORTS - 1) {1'b0}}, 1'b1} << (`ISK_OPM_P_ALU_RA - WPORTS)) |
+      ({{(RPORTS - 1) {1'b0}}, 1'b1} << (`ISK_OPM_P_ALU_RB - WPORTS));
 
   wire [PORTS*BANKS-1:0] grant_flat;
   wire [BANKS*PORTS-1:0] req_flat;
@@ -62,12 +64,19 @@ module isk_opm #(
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
       wire    [     WPORTS-1:0] wr_req;
       wire    [     RPORTS-1:0] rd_req;
+      wire    [     WPORTS-1:0] wr_grant_raw;
       wire    [     WPORTS-1:0] wr_grant;
+      wire    [     RPORTS-1:0] rd_pick;
       wire    [     RPORTS-1:0] rd_grant_raw;
       wire    [     RPORTS-1:0] rd_grant;
       wire    [      PORTS-1:0] grant;
       wire                      any_write;
       wire                      any_read;
+      wire                      alu_read;
+      wire                      alu_only;
+      wire                      write_go;
+      reg                       write_held_reg;
+      reg                       read_held_reg;
 
       reg                       sel_we;
       reg     [     SLOT_W-1:0] sel_slot;
@@ -101,15 +110,23 @@ module isk_opm #(
       assign any_write = |wr_req;
       assign any_read = |rd_req;
 
-      // Arbitrate writes first, round-robin within each group
+      // Put ALU reads first, except after one has kept a write or another read waiting
+      // A refused ALU read holds every ALU micro-op queued behind it. A write passed over for an
+      // ALU read wins the next cycle, and another read passed over takes its round-robin turn.
+      assign alu_read = |(rd_req & ALU_READS);
+      assign alu_only = alu_read && !read_held_reg;
+      assign write_go = any_write && (write_held_reg || !alu_read);
+      assign rd_pick = alu_only ? (rd_req & ALU_READS) : rd_req;
+
+      // Arbitrate writes before the other reads, round-robin within each group
       isk_opm_arb #(
           .N(WPORTS)
       ) u_wr_arb (
           .clk    (clk),
           .rst_n  (rst_n),
           .req    (wr_req),
-          .advance(any_write),
-          .grant  (wr_grant)
+          .advance(write_go),
+          .grant  (wr_grant_raw)
       );
 
       isk_opm_arb #(
@@ -117,18 +134,19 @@ module isk_opm #(
       ) u_rd_arb (
           .clk    (clk),
           .rst_n  (rst_n),
-          .req    (rd_req),
-          .advance(any_read && !any_write),
+          .req    (rd_pick),
+          .advance(any_read && !write_go),
           .grant  (rd_grant_raw)
       );
 
-      assign rd_grant = any_write ? {RPORTS{1'b0}} : rd_grant_raw;
+      assign wr_grant = write_go ? wr_grant_raw : {WPORTS{1'b0}};
+      assign rd_grant = write_go ? {RPORTS{1'b0}} : rd_grant_raw;
       assign grant = {rd_grant, wr_grant};
       assign grant_flat[b*PORTS+:PORTS] = grant;
 
       // Select the granted request
       always @(*) begin
-        sel_we    = any_write;
+        sel_we    = write_go;
         sel_slot  = {SLOT_W{1'b0}};
         sel_reg   = {REG_W{1'b0}};
         sel_beat  = {BEAT_IDX_W{1'b0}};
@@ -159,10 +177,14 @@ module isk_opm #(
       always @(posedge clk) begin
         if (!rst_n) begin
           s1_valid_reg <= 1'b0;
-          s2_read_reg  <= 1'b0;
+          s2_read_reg <= 1'b0;
+          write_held_reg <= 1'b0;
+          read_held_reg <= 1'b0;
         end else begin
           s1_valid_reg <= any_write || any_read;
-          s2_read_reg  <= s1_valid_reg && !s1_we_reg;
+          s2_read_reg <= s1_valid_reg && !s1_we_reg;
+          write_held_reg <= any_write && !write_go;
+          read_held_reg <= alu_only && !write_go && |(rd_req & ~ALU_READS);
         end
       end
 

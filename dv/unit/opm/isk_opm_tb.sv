@@ -81,6 +81,9 @@ module isk_opm_tb;
   bit                   draining = 1'b0;
   bit                   filling = 1'b0;
   bit                   took               [PORTS];
+  bit                   write_held         [BANKS];
+  bit                   read_held          [BANKS];
+  longint               alu_passes = 0;
 
   function automatic int key(input logic [SLOT_W-1:0] slot, input logic [REG_W-1:0] register,
                              input logic [BEAT_IDX_W-1:0] beat);
@@ -150,12 +153,45 @@ module isk_opm_tb;
           error($sformatf("bank %0d event payload wrong", b));
       end
 
-      // Check writes before reads on a bank
-      for (int p = WPORTS; p < PORTS; p++) begin
-        if (!(s_req_valid[p] && s_req_ready[p])) continue;
-        for (int w = 0; w < WPORTS; w++)
-        if (s_req_valid[w] && s_req_reg[w*REG_W+:2] == s_req_reg[p*REG_W+:2])
-          error($sformatf("read port %0d granted over write port %0d", p, w));
+      // Check the bank order: ALU reads, writes, other reads, unless a write or another read
+      // was refused on the bank in the last cycle
+      for (int b = 0; b < BANKS; b++) begin
+        bit alu_wants = 1'b0;
+        bit write_wants = 1'b0;
+        int winner = -1;
+        for (int p = 0; p < PORTS; p++) begin
+          if (!s_req_valid[p] || s_req_reg[p*REG_W+:2] != b) continue;
+          if (s_req_ready[p]) winner = p;
+          if (p < WPORTS) write_wants = 1'b1;
+          if (p == `ISK_OPM_P_ALU_RA || p == `ISK_OPM_P_ALU_RB) alu_wants = 1'b1;
+        end
+        if (winner >= WPORTS && write_wants) begin
+          if (!alu_wants || write_held[b])
+            error($sformatf("read port %0d granted over a write on bank %0d", winner, b));
+          else alu_passes++;
+        end
+        if (winner >= 0 && winner < WPORTS && alu_wants && !write_held[b])
+          error($sformatf("write port %0d granted over an ALU read on bank %0d", winner, b));
+        if (winner >= WPORTS && winner != `ISK_OPM_P_ALU_RA && winner != `ISK_OPM_P_ALU_RB &&
+            alu_wants && !read_held[b])
+          error($sformatf("read port %0d granted over an ALU read on bank %0d", winner, b));
+      end
+
+      // Note the banks where a read kept a write waiting, or an ALU read kept another read waiting
+      for (int b = 0; b < BANKS; b++) begin
+        bit write_wants = 1'b0;
+        bit other_wants = 1'b0;
+        bit alu_won = 1'b0;
+        bit read_won = 1'b0;
+        for (int p = 0; p < PORTS; p++) begin
+          if (!s_req_valid[p] || s_req_reg[p*REG_W+:2] != b) continue;
+          if (p < WPORTS) write_wants = 1'b1;
+          else if (p == `ISK_OPM_P_ALU_RA || p == `ISK_OPM_P_ALU_RB) alu_won |= s_req_ready[p];
+          else other_wants = 1'b1;
+          if (p >= WPORTS) read_won |= s_req_ready[p];
+        end
+        write_held[b] = read_won && write_wants;
+        read_held[b]  = alu_won && other_wants && !read_held[b];
       end
 
       // Apply grants to the model
@@ -212,7 +248,8 @@ module isk_opm_tb;
         end
       end
       for (int p = 0; p < PORTS; p++) begin
-        if (p < WPORTS && wait_now[p] >= WPORTS) error($sformatf("write port %0d starved", p));
+        // A write can lose every other cycle to an ALU read
+        if (p < WPORTS && wait_now[p] >= 2 * WPORTS) error($sformatf("write port %0d starved", p));
         if (p >= WPORTS && wait_now[p] > READ_WAIT_LIMIT)
           error($sformatf("read port %0d starved", p));
       end
@@ -294,6 +331,8 @@ module isk_opm_tb;
     end
     $display("reads checked %0d, conflict bank-cycles %0d", checked_reads, conflicts);
     $display("max wait: write %0d cycles, read %0d cycles", max_write_wait, max_read_wait);
+    $display("ALU reads granted over a write %0d times", alu_passes);
+    check("ALU reads granted over writes", alu_passes > 0);
     check("reads checked", checked_reads > 10000);
     if (errors != 0) failed++;
     $display("%0d passed, %0d failed", passed, failed);
