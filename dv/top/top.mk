@@ -4,6 +4,7 @@ TOP_BUILD := $(BUILD)/top
 TOP_TB_SRC := dv/tb/isk_model_pkg.sv dv/tb/isk_tb_pkg.sv dv/tb/isk_tests_pkg.sv dv/tb/isk_axil_if.sv \
 	dv/tb/isk_axi_if.sv $(sort $(wildcard dv/chk/isk_*_chk.sv)) dv/tb/tb.sv
 TOP_C_SRC := dv/model/isk_model.c
+RTL_V := $(filter %.v,$(shell cat rtl/isk_v.f))
 # Runs are test.seed or test.seed.part; the longest go first so that parallel runs finish together
 TOP_RUNS ?= random.1 random.2 random.3 ctx_load.1.0 ctx_load.1.1 ctx_load.1.2 ctx_load.1.3 \
 	abort.1 ring_order.1 ctx_reload_traffic.1 ctx_fence.1 verify.1.0 verify.1.1 verify.1.2 \
