@@ -100,9 +100,10 @@ module isk_opm #(
       wire    [     BEAT_W-1:0] main_rdata;
       wire    [     WORD_W-1:0] top_rdata;
 
-      // Split the requests of this bank
+      // Split the requests of this bank, register plus slot mod 4
       for (p = 0; p < PORTS; p = p + 1) begin : g_req
-        assign req_flat[b*PORTS+p] = s_req_valid[p] && (s_req_reg[p*REG_W+:2] == b);
+        wire [1:0] home_bank = s_req_reg[p*REG_W+:2] + s_req_slot[p*SLOT_W+:2];
+        assign req_flat[b*PORTS+p] = s_req_valid[p] && (home_bank == b);
       end
 
       assign wr_req = req_flat[b*PORTS+:WPORTS];

@@ -224,7 +224,7 @@ module isk_seq #(
       wire [`ISK_NREGS-1:0] write_hits;
       wire [`ISK_NREGS-1:0] read_hits;
       for (b = 0; b < `ISK_NREGS; b = b + 1) begin : g_reg
-        localparam integer BANK = b % `ISK_BANKS;
+        localparam integer BANK = (b + j) % `ISK_BANKS;
         wire hit = s_ev_valid[BANK] &&
             s_ev_slot[BANK*`ISK_SLOT_W+:`ISK_SLOT_W] == j &&
             s_ev_reg[BANK*`ISK_REG_IDX_W+:`ISK_REG_IDX_W] == b;

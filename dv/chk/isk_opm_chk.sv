@@ -76,7 +76,7 @@ module isk_opm_chk #(
       logic [PORTS-1:0] bank_grant;
       for (p = 0; p < PORTS; p = p + 1) begin : g_bit
         assign bank_grant[p] = s_req_valid[p] && s_req_ready[p] &&
-            (s_req_reg[p*`ISK_REG_IDX_W+:2] == b);
+            (2'(s_req_reg[p*`ISK_REG_IDX_W+:2] + s_req_slot[p*`ISK_SLOT_W+:2]) == b);
       end
 
       a_one_grant :

@@ -90,6 +90,11 @@ module isk_opm_tb;
     return {slot, register, beat};
   endfunction
 
+  // Register r of slot s lives in bank (r + s) mod 4
+  function automatic int bank_of(input int port);
+    return int'(2'(s_req_reg[port*REG_W+:2] + s_req_slot[port*SLOT_W+:2]));
+  endfunction
+
   function automatic logic [BEAT_W-1:0] stored(input int port, input logic [BEAT_W-1:0] data);
     if (s_req_beat[port*BEAT_IDX_W+:BEAT_IDX_W] == 2'd2) return {192'b0, data[63:0]};
     return data;
@@ -132,7 +137,7 @@ module isk_opm_tb;
         logic [REG_W-1:0] exp_reg = '0;
         bit waiting = 1'b0;
         for (int p = 0; p < PORTS; p++) begin
-          if (!s_req_valid[p] || s_req_reg[p*REG_W+:2] != b) continue;
+          if (!s_req_valid[p] || bank_of(p) != b) continue;
           if (!s_req_ready[p]) begin
             waiting = 1'b1;
             continue;
@@ -160,7 +165,7 @@ module isk_opm_tb;
         bit write_wants = 1'b0;
         int winner = -1;
         for (int p = 0; p < PORTS; p++) begin
-          if (!s_req_valid[p] || s_req_reg[p*REG_W+:2] != b) continue;
+          if (!s_req_valid[p] || bank_of(p) != b) continue;
           if (s_req_ready[p]) winner = p;
           if (p < WPORTS) write_wants = 1'b1;
           if (p == `ISK_OPM_P_ALU_RA || p == `ISK_OPM_P_ALU_RB) alu_wants = 1'b1;
@@ -184,7 +189,7 @@ module isk_opm_tb;
         bit alu_won = 1'b0;
         bit read_won = 1'b0;
         for (int p = 0; p < PORTS; p++) begin
-          if (!s_req_valid[p] || s_req_reg[p*REG_W+:2] != b) continue;
+          if (!s_req_valid[p] || bank_of(p) != b) continue;
           if (p < WPORTS) write_wants = 1'b1;
           else if (p == `ISK_OPM_P_ALU_RA || p == `ISK_OPM_P_ALU_RB) alu_won |= s_req_ready[p];
           else other_wants = 1'b1;

@@ -262,7 +262,7 @@ module tb_isk_seq;
       // Writes first
       if (ops[i].wr && !ops[i].wrote && ops[i].read_a && ops[i].read_b && cyc >= ops[i].t_w &&
           !(ops[i].op == LOAD && ops[i].imm == LOAD_FAULT)) begin
-        bk = ops[i].dst % 4;
+        bk = (ops[i].dst + ops[i].slot) % 4;
         if (!bank_used[bk]) begin
           bank_used[bk] = 1;
           s_ev_valid[bk] = 1;
@@ -280,7 +280,7 @@ module tb_isk_seq;
     for (int i = 0; i < ops.size(); i++) begin
       int bk;
       if (!ops[i].read_a && cyc >= ops[i].t_a) begin
-        bk = ops[i].a % 4;
+        bk = (ops[i].a + ops[i].slot) % 4;
         if (!bank_used[bk]) begin
           bank_used[bk] = 1;
           s_ev_valid[bk] = 1;
@@ -295,7 +295,7 @@ module tb_isk_seq;
         end
       end
       if (!ops[i].read_b && cyc >= ops[i].t_b) begin
-        bk = ops[i].b % 4;
+        bk = (ops[i].b + ops[i].slot) % 4;
         if (!bank_used[bk]) begin
           bank_used[bk] = 1;
           s_ev_valid[bk] = 1;
