@@ -73,11 +73,18 @@ Operand memory protocol
 slot, register, beat, write data (write ports only) and ``final``. The request
 is held until ``ready``; ready may depend on valid. Read data returns on the
 port's response bus exactly ``ISK_OPM_RD_LAT`` cycles after the grant cycle,
-with ``rsp_valid``. Register r lives in bank r mod 4. A bank grants one access
-per cycle; writes win over reads, and round-robin order applies within the
-writes and within the reads. Each bank reports every granted request with
-``final`` set on its event port in the grant cycle (valid, write, slot,
-register).
+with ``rsp_valid``. Register r of slot s lives in bank (r + s) mod 4, so that
+the registers every program uses most are spread over the banks across the
+jobs. Each bank reports every granted request with ``final`` set on its event
+port in the grant cycle (valid, write, slot, register).
+
+A bank grants one access per cycle, to the ALU's two read ports first, then to
+the writes and then to the other reads, in round-robin order within each
+group. The ALU holds its queue until both sources of its oldest micro-op are
+read, so a refused ALU read stalls every ALU micro-op behind it. Two rules keep
+the others moving. In the cycle after a read took a bank from a waiting write,
+the writes go first. In the cycle after an ALU read took a bank from another
+waiting read, all reads share one round-robin order.
 
 A writer sets ``final`` on the last beat of a micro-op's destination write. A
 reader sets ``final`` on the last beat of each source it reads for a micro-op.
@@ -111,6 +118,38 @@ micro-op with an index mode (it would replace the index that micro-op still
 has to read), two flag writers never pass each other, nothing passes an
 older PRE, and a CST and a CLD never pass each other. Only one SCAL micro-op
 of a job is in flight at a time.
+
+Multiplier lanes
+----------------
+
+``isk_mmul`` gives each MMUL to one of four lanes, a lane with an idle phase
+first. A lane interleaves six products in six phases and gives each phase one
+step every six cycles, so a product of ``nw`` words occupies its phase for
+``2 nw ceil(nw/4)`` turns. Each phase holds a running product and one waiting
+product, each with its own operand buffers.
+
+A lane binds a new product to a phase when it accepts it, and reads the sources
+of its waiting products one beat per cycle in accept order. It takes the first
+free phase, idle ones first, counting from the phase whose turn comes as the
+last operand beat lands when every read is granted at once (two cycles per beat
+of each load queued ahead and of the new product). A waiting product starts in
+the turn in which its last operand beat or its modulus arrives, because the
+first step reads them a cycle later. A finished product is resolved in one
+stage and offered to the operand memory from that stage when the lane's result
+buffer is empty.
+
+With every request granted at once, the latencies are as follows; the first
+step is the cycle in which the step enters the array (``lane_busy``).
+
+====================================  ==========  ==========  ======
+Interval                              nw 3 to 4   nw 5 to 8   nw 9
+====================================  ==========  ==========  ======
+MMUL accepted to first step           6           8           10
+Last step to final result write grant 6           7           8
+====================================  ==========  ==========  ======
+
+``make test-mmul`` prints both and fails when the second exceeds
+``6 + ceil(nw/4)``.
 
 Micro-op word
 -------------

@@ -75,6 +75,63 @@ module tb;
     lane_busy_total <= lane_busy_total + longint'($countones(
         dut.u_core.u_mmul.lane_busy
     ));
+
+  // Time each multiplication from lane accept to first step and from last step to write grant
+  longint probe_products[4];
+  longint probe_to_first[4];
+  longint probe_to_write[4];
+  longint probe_read_stalls[4];
+  for (genvar l = 0; l < 4; l++) begin : g_lane_probe
+    longint accept_at[6];
+    longint last_at[$];
+    initial begin
+      probe_products[l] = 0;
+      probe_to_first[l] = 0;
+      probe_to_write[l] = 0;
+      probe_read_stalls[l] = 0;
+    end
+    always @(posedge clk) begin
+      if (dut.u_core.u_mmul.g_lane[l].u_lane.accept)
+        accept_at[dut.u_core.u_mmul.g_lane[l].u_lane.pick_phase] = cycles;
+      if (dut.u_core.u_mmul.g_lane[l].u_lane.issue_start)
+        probe_to_first[l] += cycles + 1 - accept_at[dut.u_core.u_mmul.g_lane[l].u_lane.dq];
+      if (dut.u_core.u_mmul.g_lane[l].u_lane.credit_take) last_at.push_back(cycles + 1);
+      if (dut.u_core.u_mmul.m_wr_valid[l] && dut.u_core.u_mmul.m_wr_ready[l] &&
+          dut.u_core.u_mmul.m_wr_final[l]) begin
+        probe_to_write[l] += cycles - last_at.pop_front();
+        probe_products[l]++;
+      end
+      if (dut.u_core.u_mmul.m_rd_valid[l] && !dut.u_core.u_mmul.m_rd_ready[l])
+        probe_read_stalls[l]++;
+    end
+  end
+
+  // Count refused ALU issues and bank conflicts
+  longint probe_alu_stalls = 0;
+  longint probe_conflicts = 0;
+  always @(posedge clk) begin
+    if (dut.u_core.u_seq.m_alu_valid && !dut.u_core.u_seq.m_alu_ready) probe_alu_stalls++;
+    probe_conflicts += $countones(dut.u_core.u_opm.bank_conflict);
+  end
+
+  // Report the whole run, context loads included
+  final begin
+    longint products = 0;
+    longint to_first = 0;
+    longint to_write = 0;
+    longint read_stalls = 0;
+    for (int l = 0; l < 4; l++) begin
+      products += probe_products[l];
+      to_first += probe_to_first[l];
+      to_write += probe_to_write[l];
+      read_stalls += probe_read_stalls[l];
+    end
+    if (products != 0)
+      $display("probe: %0d products, accept to first step %0.2f, last step to write grant %0.2f cycles",
+               products, 1.0 * to_first / products, 1.0 * to_write / products);
+    $display("probe: lane read stalls %0d, ALU issue stalls %0d, bank conflict cycles %0d", read_stalls,
+             probe_alu_stalls, probe_conflicts);
+  end
 `endif
 
   isk_env env;
