@@ -1,0 +1,118 @@
+#!/usr/bin/env python3
+# Ishikawa-PKA synthesis checks and summary
+
+import argparse
+import os
+import re
+import sys
+
+LATCH_MAPPED = re.compile(r"for cells of type \$(?:_DLATCH|_SR_|dlatch|adlatch|sr\b)", re.IGNORECASE)
+LATCH_CELLS = re.compile(r"\$_DLATCH|\$_SR_|\bD[HL]Lx\d+_ASAP7")
+LOOP = re.compile(r"found logic loop", re.IGNORECASE)
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not os.path.isfile(path):
+        raise ReportError(f"missing file {path}")
+    with open(path, errors="replace") as handle:
+        return handle.read()
+
+
+def check_synth(args):
+    problems = []
+
+    # Scan the synthesis logs and the cell statistics
+    for name in ("1_1_yosys_canonicalize.log", "1_2_yosys.log"):
+        text = read(os.path.join(args.logs, name))
+        print(f"check: scanning {name}")
+        for line in text.splitlines():
+            if LOOP.search(line):
+                problems.append(f"{name}: {line.strip()}")
+            elif LATCH_MAPPED.search(line):
+                problems.append(f"{name}: {line.strip()}")
+    stat = read(os.path.join(args.reports, "synth_stat.txt"))
+    print("check: scanning synth_stat.txt")
+    for line in stat.splitlines():
+        if LATCH_CELLS.search(line):
+            problems.append(f"synth_stat.txt: {line.strip()}")
+
+    if problems:
+        print("check: synthesis inferred latches or combinational loops:")
+        for problem in problems[:40]:
+            print(f"  {problem}")
+        return 1
+    print("check: no latch and no combinational loop after synthesis")
+    return 0
+
+
+def synth_size(reports):
+    stat = read(os.path.join(reports, "synth_stat.txt"))
+    area = re.findall(r"Chip area for (?:top )?module '\\?[^']*':\s*([0-9.]+)", stat)
+    cells = re.findall(r"Number of cells:\s*(\d+)", stat)
+    if not cells:
+        cells = re.findall(r"^\s*(\d+)\s+[0-9.E+-]*\s*cells\s*$", stat, re.MULTILINE)
+    if not area or not cells:
+        raise ReportError("synth_stat.txt has no cell count or chip area")
+    return int(cells[-1]), float(area[-1])
+
+
+def summary(args):
+    cells, area = synth_size(args.reports)
+
+    # Collect the metrics the timing script printed
+    metrics = {}
+    for line in read(args.timing_log).splitlines():
+        match = re.match(r"isk_metric (\w+) (-?[0-9.]+)$", line.strip())
+        if match:
+            metrics[match.group(1)] = float(match.group(2))
+    names = ["setup_ws_ps", "setup_tns_ps"]
+    names += [f"flops_{unit}" for unit in args.units + ["top"]]
+    names += [f"failing_{unit}" for unit in args.units + ["top"]]
+    missing = [name for name in names if name not in metrics]
+    if missing:
+        raise ReportError("timing log lacks " + ", ".join(missing))
+
+    rows = [
+        ("worst setup slack, slow corner", f"{metrics['setup_ws_ps']:,.0f} ps"),
+        ("total negative slack, slow corner", f"{metrics['setup_tns_ps']:,.0f} ps"),
+        ("cells after synthesis", f"{cells:,}"),
+        ("area after synthesis", f"{area:,.0f} um2"),
+    ]
+    width = max(len(label) for label, _ in rows)
+    print(f"\n{args.design} at {args.period} ps")
+    for label, value in rows:
+        print(f"  {label:<{width}}  {value:>14}")
+    print(f"\n  {'unit':<8} {'flops':>9} {'failing endpoints':>18}")
+    for unit in args.units + ["top"]:
+        print(f"  {unit:<8} {int(metrics['flops_' + unit]):>9,} {int(metrics['failing_' + unit]):>18,}")
+    total = sum(int(metrics["flops_" + unit]) for unit in args.units + ["top"])
+    print(f"  {'total':<8} {total:>9,}")
+    print(f"\nworst paths by unit: {os.path.join(args.reports, 'isk_timing.txt')}")
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("mode", choices=("check", "summary"))
+    parser.add_argument("--logs", required=True)
+    parser.add_argument("--reports", required=True)
+    parser.add_argument("--timing-log")
+    parser.add_argument("--design", default="")
+    parser.add_argument("--period", default="")
+    parser.add_argument("--units", nargs="*", default=[])
+    args = parser.parse_args()
+    try:
+        if args.mode == "check":
+            return check_synth(args)
+        return summary(args)
+    except ReportError as error:
+        print(f"{args.mode}: {error}")
+        return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
