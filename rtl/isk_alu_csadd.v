@@ -37,13 +37,20 @@ module isk_alu_csadd #(
   assign save_carry = {{(PAD_W - WIDTH) {1'b0}}, majority[WIDTH-2:0], 1'b0};
 
   // Add each segment for both carry-ins
+  // The carry-in of one is set as a low bit of both operands, so the high sum
+  // is one prefix adder wide rather than an adder followed by an incrementer.
   generate
     for (s = 0; s < SEGS; s = s + 1) begin : g_seg
+      // The low bit of the high sum is always zero.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [SEG_W+1:0] high_sum = {1'b0, save_sum[s*SEG_W+:SEG_W], 1'b1} +
+          {1'b0, save_carry[s*SEG_W+:SEG_W], 1'b1};
+      /* verilator lint_on UNUSEDSIGNAL */
+
       always @(posedge clk) begin
-        low_reg[s*(SEG_W+1)+:SEG_W+1] <= {1'b0, save_sum[s*SEG_W+:SEG_W]} +
+        low_reg[s*(SEG_W+1)+:SEG_W+1]  <= {1'b0, save_sum[s*SEG_W+:SEG_W]} +
             {1'b0, save_carry[s*SEG_W+:SEG_W]};
-        high_reg[s*(SEG_W+1)+:SEG_W+1] <= {1'b0, save_sum[s*SEG_W+:SEG_W]} +
-            {1'b0, save_carry[s*SEG_W+:SEG_W]} + {{SEG_W{1'b0}}, 1'b1};
+        high_reg[s*(SEG_W+1)+:SEG_W+1] <= high_sum[SEG_W+1:1];
       end
     end
   endgenerate
