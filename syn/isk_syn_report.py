@@ -49,27 +49,14 @@ def check_synth(args):
     return 0
 
 
-def synth_size(reports):
-    stat = read(os.path.join(reports, "synth_stat.txt"))
-    area = re.findall(r"Chip area for (?:top )?module '\\?[^']*':\s*([0-9.]+)", stat)
-    cells = re.findall(r"Number of cells:\s*(\d+)", stat)
-    if not cells:
-        cells = re.findall(r"^\s*(\d+)\s+[0-9.E+-]*\s*cells\s*$", stat, re.MULTILINE)
-    if not area or not cells:
-        raise ReportError("synth_stat.txt has no cell count or chip area")
-    return int(cells[-1]), float(area[-1])
-
-
 def summary(args):
-    cells, area = synth_size(args.reports)
-
     # Collect the metrics the timing script printed
     metrics = {}
     for line in read(args.timing_log).splitlines():
         match = re.match(r"isk_metric (\w+) (-?[0-9.]+)$", line.strip())
         if match:
             metrics[match.group(1)] = float(match.group(2))
-    names = ["setup_ws_ps", "setup_tns_ps"]
+    names = ["setup_ws_ps", "setup_tns_ps", "cells", "area_um2"]
     names += [f"flops_{unit}" for unit in args.units + ["top"]]
     names += [f"failing_{unit}" for unit in args.units + ["top"]]
     missing = [name for name in names if name not in metrics]
@@ -79,8 +66,8 @@ def summary(args):
     rows = [
         ("worst setup slack, slow corner", f"{metrics['setup_ws_ps']:,.0f} ps"),
         ("total negative slack, slow corner", f"{metrics['setup_tns_ps']:,.0f} ps"),
-        ("cells after synthesis", f"{cells:,}"),
-        ("area after synthesis", f"{area:,.0f} um2"),
+        ("cells after floorplan", f"{int(metrics['cells']):,}"),
+        ("cell area after floorplan", f"{metrics['area_um2']:,.0f} um2"),
     ]
     width = max(len(label) for label, _ in rows)
     print(f"\n{args.design} at {args.period} ps")
@@ -98,7 +85,7 @@ def summary(args):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("mode", choices=("check", "summary"))
-    parser.add_argument("--logs", required=True)
+    parser.add_argument("--logs")
     parser.add_argument("--reports", required=True)
     parser.add_argument("--timing-log")
     parser.add_argument("--design", default="")
@@ -107,6 +94,8 @@ def main():
     args = parser.parse_args()
     try:
         if args.mode == "check":
+            if not args.logs:
+                raise ReportError("no log folder given")
             return check_synth(args)
         return summary(args)
     except ReportError as error:

@@ -1,7 +1,13 @@
 # Slow-corner timing by unit
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 2_1_floorplan.odb 2_1_floorplan.sdc
+
+# Time the floorplan unless another stage is named
+set stage 2_1_floorplan
+if { [info exists ::env(ISK_TIMING_STAGE)] } {
+  set stage $::env(ISK_TIMING_STAGE)
+}
+load_design $stage.odb $stage.sdc
 
 set corner $::env(ISK_SETUP_CORNER)
 set core $::env(ISK_CORE_INST)
@@ -48,6 +54,18 @@ puts "isk_metric setup_ws_ps [format %.1f $ws]"
 puts "isk_metric setup_tns_ps [format %.1f $tns]"
 puts $report "worst setup slack at $corner: [format %.1f $ws] ps"
 puts $report "total negative slack at $corner: [format %.1f $tns] ps"
+
+# Measure the size after timing repair
+set cells 0
+set area 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  incr cells
+  set area [expr { $area + [$master getWidth] * [$master getHeight] }]
+}
+set micron [[ord::get_db_tech] getDbUnitsPerMicron]
+puts "isk_metric cells $cells"
+puts "isk_metric area_um2 [format %.1f [expr { $area / double($micron * $micron) }]]"
 
 # Sort the registers and macros by unit
 puts "sorting registers by unit"

@@ -9,7 +9,7 @@ SYNTH_UNITS := u_regs u_ring u_dma u_seq u_ctx u_pre u_scal u_mmul u_alu u_opm
 SYNTH_PERIOD_PS := 2222
 SYNTH_PATHS_PER_UNIT ?= 10
 
-# Keep a whole-build run within this much virtual memory (KiB)
+# Keep each flow run within this much virtual memory (KiB)
 SYNTH_MEMORY_KB ?= 14680064
 
 .PHONY: syn-lane synth
@@ -27,26 +27,41 @@ syn-lane:
 
 synth: $(addprefix synth-,$(SYNTH_BUILDS))
 
+# The lane is synthesized once and the core around it with the lane as a
+# black box; the two netlists are then joined for the floorplan and timing.
+# This holds only while the parameter defaults of isk_mmul_lane equal the
+# values isk_mmul passes to it. The flow's floorplan metrics are skipped
+# because they take longer than the floorplan itself at this size, and
+# isk_timing.tcl reports the figures instead.
+synth-%: SYN_CORE_WORK = $(abspath $(BUILD))/syn_core_$*
+synth-%: SYN_TOP_WORK = $(abspath $(BUILD))/syn_top_$*
+synth-%: SYN_TOP_ARGS = $(SYN_FLOW_ARGS) DESIGN_CONFIG=$(CURDIR)/syn/top_v/config.mk ISK_BUILD=$*
 synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@test -f rtl/isk_$*.f || { echo "synth: rtl/isk_$*.f is missing"; exit 1; }
-	@echo "synth: synthesizing $(TOP_$*) for ASAP7 at $(SYNTH_PERIOD_PS) ps"
-	ulimit -v $(SYNTH_MEMORY_KB) && $(MAKE) $(SYN_FLOW_ARGS) DESIGN_CONFIG=$(CURDIR)/syn/top_v/config.mk \
-		ISK_BUILD=$* WORK_HOME=$(abspath $(BUILD))/syn_top synth
+	@echo "synth: synthesizing the multiplier lane"
+	ulimit -v $(SYNTH_MEMORY_KB) && $(MAKE) $(SYN_FLOW_ARGS) DESIGN_CONFIG=$(CURDIR)/syn/lane/config.mk \
+		WORK_HOME=$(SYN_LANE_WORK) synth
 	@python3 syn/isk_syn_report.py check \
-		--logs $(abspath $(BUILD))/syn_top/logs/asap7/$(TOP_$*)/base \
-		--reports $(abspath $(BUILD))/syn_top/reports/asap7/$(TOP_$*)/base
-	@echo "synth: floorplan and timing repair of $(TOP_$*)"
-	ulimit -v $(SYNTH_MEMORY_KB) && $(MAKE) $(SYN_FLOW_ARGS) DESIGN_CONFIG=$(CURDIR)/syn/top_v/config.mk \
-		ISK_BUILD=$* WORK_HOME=$(abspath $(BUILD))/syn_top floorplan
+		--logs $(SYN_LANE_WORK)/logs/asap7/isk_mmul_lane/base \
+		--reports $(SYN_LANE_WORK)/reports/asap7/isk_mmul_lane/base
+	@echo "synth: synthesizing $(TOP_$*) around the lanes for ASAP7 at $(SYNTH_PERIOD_PS) ps"
+	ulimit -v $(SYNTH_MEMORY_KB) && $(MAKE) $(SYN_TOP_ARGS) WORK_HOME=$(SYN_CORE_WORK) \
+		SYNTH_BLACKBOXES=isk_mmul_lane SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/top_v/lane_box.tcl synth
+	@python3 syn/isk_syn_report.py check \
+		--logs $(SYN_CORE_WORK)/logs/asap7/$(TOP_$*)/base \
+		--reports $(SYN_CORE_WORK)/reports/asap7/$(TOP_$*)/base
+	@echo "synth: joining the netlists, floorplan and timing repair of $(TOP_$*)"
+	ulimit -v $(SYNTH_MEMORY_KB) && $(MAKE) $(SYN_TOP_ARGS) WORK_HOME=$(SYN_TOP_WORK) SKIP_REPORT_METRICS=1 \
+		SYNTH_NETLIST_FILES="$(SYN_CORE_WORK)/results/asap7/$(TOP_$*)/base/1_2_yosys.v \
+		$(SYN_LANE_WORK)/results/asap7/isk_mmul_lane/base/1_2_yosys.v" \
+		$(SYN_TOP_WORK)/results/asap7/$(TOP_$*)/base/2_1_floorplan.odb
 	@echo "synth: timing $(TOP_$*) by unit at the slow corner"
-	ulimit -v $(SYNTH_MEMORY_KB) && $(MAKE) --no-print-directory $(SYN_FLOW_ARGS) \
-		DESIGN_CONFIG=$(CURDIR)/syn/top_v/config.mk ISK_BUILD=$* WORK_HOME=$(abspath $(BUILD))/syn_top \
+	ulimit -v $(SYNTH_MEMORY_KB) && $(MAKE) --no-print-directory $(SYN_TOP_ARGS) WORK_HOME=$(SYN_TOP_WORK) \
 		ISK_SETUP_CORNER=WC ISK_CORE_INST=u_core ISK_UNITS="$(SYNTH_UNITS)" \
 		ISK_PATHS_PER_UNIT=$(SYNTH_PATHS_PER_UNIT) \
 		RUN_SCRIPT=$(CURDIR)/syn/isk_timing.tcl RUN_LOG_NAME_STEM=isk_timing run
 	@python3 syn/isk_syn_report.py summary \
-		--logs $(abspath $(BUILD))/syn_top/logs/asap7/$(TOP_$*)/base \
-		--reports $(abspath $(BUILD))/syn_top/reports/asap7/$(TOP_$*)/base \
-		--timing-log $(abspath $(BUILD))/syn_top/logs/asap7/$(TOP_$*)/base/isk_timing.log \
+		--reports $(SYN_TOP_WORK)/reports/asap7/$(TOP_$*)/base \
+		--timing-log $(SYN_TOP_WORK)/logs/asap7/$(TOP_$*)/base/isk_timing.log \
 		--design $(TOP_$*) --period $(SYNTH_PERIOD_PS) --units $(SYNTH_UNITS)

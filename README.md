@@ -43,7 +43,11 @@ the equivalence proofs of surviving mutants, and `make mutants` runs the
 table of deliberate one-line faults in `dv/mutants/mutants.tsv` against the
 unit tests. Outside this run, `make test-top-long` runs the top-level tests
 on curves wider than 256 bits, `make perf` measures cycles per verification,
-and `make syn-lane` synthesizes one multiplier lane with the OpenROAD flow.
+`make syn-lane` synthesizes one multiplier lane with the OpenROAD flow, and
+`make synth` synthesizes each whole build and times it after the floorplan.
+`make synth` fails on a latch or combinational loop in the synthesis logs and
+on any figure missing from its report, and lists the worst failing paths of
+each unit in `build/syn_top_v/reports/asap7/isk_top_v/base/isk_timing.txt`.
 The test plan is in `doc/test_plan.rst`.
 
 ## Features
@@ -118,8 +122,20 @@ that does not pass, with its reason.
   450 MHz are not measured.
 - A multiplier lane holds about 21,000 flops of per-phase operand and
   modulus buffers; a shared operand pool would roughly halve that.
-- Only the multiplier lane has been synthesized. `make synth` for the whole
-  builds, `make pnr` and the gate-level reset test are not set up.
+- `make synth` does not synthesize the whole build flat. A flat run of
+  build V was stopped after more than 25 minutes in one coarse pass of Yosys
+  (SHARE). A run that kept every module reached technology mapping after
+  about 30 minutes and was stopped there, because elaboration gives each of
+  the four lanes its own module and mapping them one after another was
+  estimated at over an hour on this machine. The target therefore
+  synthesizes the lane once, synthesizes the rest of the build module by
+  module with the lane as a black box, and joins the two netlists for the
+  floorplan. Logic is not optimized across module boundaries.
+- The modulus table (32 x 576 bits, four read ports at once) and the ALU
+  result queue (10 x 576 bits) are flop banks rather than macros, so `make
+  synth` allows inferred arrays up to the 86,016-bit microcode ROM instead of
+  the 4,096 bits the RAM wrapper is meant for.
+- `make pnr` and the gate-level reset test are not set up.
 - `make coverage` is not set up.
 - The DMA unit test does not show the 4 KB rule on read bursts: a copy with
   the read page limit removed still passed.
