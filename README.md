@@ -122,12 +122,18 @@ that does not pass, with its reason.
   450 MHz are not measured.
 - A multiplier lane holds about 21,000 flops of per-phase operand and
   modulus buffers; a shared operand pool would roughly halve that.
+- The whole-build figures are not measured: `make synth` has not yet run to
+  the end on build V. Its lane synthesis passed the latch and loop check
+  (292,241 cells, as in `make syn-lane`), but the synthesis of the rest of
+  the build was still in technology mapping when this list was written, so the
+  joined netlist, its floorplan timing and the failing paths by unit are
+  still to come.
 - `make synth` does not synthesize the whole build flat. A flat run of
   build V was stopped after more than 25 minutes in one coarse pass of Yosys
   (SHARE). A run that kept every module reached technology mapping after
   about 30 minutes and was stopped there, because elaboration gives each of
-  the four lanes its own module and mapping them one after another was
-  estimated at over an hour on this machine. The target therefore
+  the four lanes its own module and one lane alone took 43 minutes to
+  synthesize on the same shared machine. The target therefore
   synthesizes the lane once, synthesizes the rest of the build module by
   module with the lane as a black box, and joins the two netlists for the
   floorplan. Logic is not optimized across module boundaries.
