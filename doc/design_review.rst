@@ -114,10 +114,10 @@ First review
        P-256.
      - high
      - Four-entry issue window, fused small multiples, pending writes
-       cleared at the write grant, the latency budget, and interleaving of
-       the inversion chain.
-     - ``perf`` and ``perf-widths`` at every width; 192 bits reaches 58.5%
-       and is listed as a known issue
+       cleared at the write grant, the latency budget, interleaving of the
+       inversion chain, ALU reads first at the operand memory banks, and
+       banks offset by slot.
+     - ``perf`` and ``perf-widths`` at every width; 192 bits reaches 65.7%
    * - 15
      - Unpacked wNAF digits for 16 jobs needed 84 kbit against 20 kbit.
      - high

@@ -68,19 +68,19 @@ The test plan is in `doc/test_plan.rst`.
 
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
-| secp256k1 verify, 64 queued on one ring, amortized | 9,827 cycles | at most 11,250 | `make perf` |
-| P-256 verify, 64 queued on one ring, amortized | 9,954 cycles | at most 11,250 | `make perf` |
-| Multiplier lanes busy, secp256k1 / P-256 | 69.2% / 73.4% | at least 65% | `make perf` |
+| secp256k1 verify, 64 queued on one ring, amortized | 9,089 cycles | at most 11,250 | `make perf` |
+| P-256 verify, 64 queued on one ring, amortized | 9,566 cycles | at most 11,250 | `make perf` |
+| Multiplier lanes busy, secp256k1 / P-256 | 74.8% / 76.4% | at least 65% | `make perf` |
 | Multiplier lane worst setup slack, ASAP7 slow corner, 450 MHz, after floorplan | +1,036 ps | 0 ps or more | `make syn-lane` |
 | Multiplier lane size after synthesis | 292,241 cells, 40,586 um2 | none | `make syn-lane` |
-| Multiplier lanes busy, 16 in flight, 192 bits (prime192v1) | 58.5% | at least 65% | `make perf-widths` |
-| Multiplier lanes busy, 224 bits (secp224r1) | 72.8% | at least 65% | `make perf-widths` |
-| Multiplier lanes busy, 256 bits (secp256k1) | 68.6% | at least 65% | `make perf-widths` |
-| Multiplier lanes busy, 320 bits (brainpoolP320r1) | 84.6% | at least 65% | `make perf-widths` |
-| Multiplier lanes busy, 384 bits (secp384r1) | 86.4% | at least 65% | `make perf-widths` |
-| Multiplier lanes busy, 512 bits (brainpoolP512r1) | 89.8% | at least 65% | `make perf-widths` |
-| Multiplier lanes busy, 521 bits (secp521r1) | 89.6% | at least 65% | `make perf-widths` |
-| One lane fed continuously, 256 / 521 bits | 99.6% / 99.9% busy | none | `make test-mmul` |
+| Multiplier lanes busy, 16 in flight, 192 bits (prime192v1) | 65.7% | at least 65% | `make perf-widths` |
+| Multiplier lanes busy, 224 bits (secp224r1) | 75.6% | at least 65% | `make perf-widths` |
+| Multiplier lanes busy, 256 bits (secp256k1) | 74.2% | at least 65% | `make perf-widths` |
+| Multiplier lanes busy, 320 bits (brainpoolP320r1) | 87.0% | at least 65% | `make perf-widths` |
+| Multiplier lanes busy, 384 bits (secp384r1) | 88.1% | at least 65% | `make perf-widths` |
+| Multiplier lanes busy, 512 bits (brainpoolP512r1) | 90.4% | at least 65% | `make perf-widths` |
+| Multiplier lanes busy, 521 bits (secp521r1) | 91.2% | at least 65% | `make perf-widths` |
+| One lane fed continuously, 256 / 521 bits | 100.0% / 100.0% busy | none | `make test-mmul` |
 
 `make perf-widths` loads each curve and runs 32 verifications with 16 in
 flight on one ring; every result is checked against the reference model.
@@ -99,10 +99,21 @@ that does not pass, with its reason.
   message and for raw k P in build F are in `doc/design_review.rst`.
 - The error log and interrupt coalescing by count and timeout are not built;
   their register offsets are reserved and read as zero.
-- The 65% lane-use target is missed at 192 bits: 58.5% measured by `make
-  perf-widths` (every other width meets it). At N = 3 a product occupies a
-  lane for only six cycles, so 16 jobs do not keep enough products in
-  flight; no change has been tried yet.
+- The 65% lane-use target is met at 192 bits with little margin: 65.7% by
+  `make perf-widths`. At this width the ALU rather than the lanes limits the
+  rate, so a doubling reordered to save one ALU step on its dependent chain
+  at the cost of one more ALU micro-op lowered lane use (62.6% against 64.5%
+  in the 192-bit run of `make perf-widths`, before the banks were offset by
+  slot) and was not kept.
+- A lane takes 6 cycles from accepting an MMUL to its first step at nw <= 4
+  (`make test-mmul`) against the plan's 4, because it reads both sources
+  through one read port with a read latency of 3 cycles.
+- `make syn-lane` has not been run since the lane started a product as its
+  last operand beat lands and offered results from its resolve stage, which
+  puts the result select in the write data path; the slack and size above
+  are from the lane before that change. The bank order and the slot offset
+  in the operand memory add logic ahead of its arbiters, and the operand
+  memory has no synthesis run.
 - Curves wider than 256 bits run in `make test-top-long`, outside the
   per-change test run, because a single job on them takes millions of
   simulated cycles (a lane interleaves six products, so one dependent chain
