@@ -6,6 +6,10 @@
 // the final write means the unit computed a wrong value or an operand changed
 // between issue and read. Issue of a micro-op whose source still waits for an
 // older result is reported as a read-after-write violation.
+//
+// The blinding factor of a SCAL BLIND stream is not observed, so its digits
+// are not predicted. The checker checks the stream's shape instead and
+// rebuilds k' from the digits read, which must equal the scalar mod n.
 `include "isk_defs.vh"
 
 module isk_core_chk
@@ -81,6 +85,7 @@ module isk_core_chk
   localparam int LanePorts = 4;
 
   typedef bit [575:0] value_t;
+  typedef bit [767:0] wide_t;
 
   value_t shadow[Slots][Regs];
   value_t modulus[`ISK_CTXS][2];
@@ -97,6 +102,14 @@ module isk_core_chk
   int next_digit[Slots];
   bit next_digit_valid[Slots];
   bit next_digit_stream[Slots];
+  bit regular[Slots][2];
+  int regular_width[Slots][2];
+  int regular_total[Slots][2];
+  int regular_read[Slots][2];
+  int regular_bits[Slots][2];
+  value_t regular_scalar[Slots][2];
+  value_t regular_order[Slots][2];
+  wide_t regular_value[Slots][2];
   int errors = 0;
   int checked = 0;
 
@@ -169,6 +182,47 @@ module isk_core_chk
     end
     for (int i = lsb_first.size() - 1; i >= 0; i--) digits[slot][stream].push_back(lsb_first[i]);
     digits_wnaf[slot][stream] = wnaf;
+  endfunction
+
+  // Check one NEXTD result of a regular stream and, at its end, the value it encodes
+  function automatic void check_regular(int slot, int stream, bit [`ISK_FLAGS_W-1:0] flags,
+                                        bit [`ISK_IDX_W-1:0] index);
+    int width;
+    int total;
+    int read;
+    int magnitude;
+    wide_t order;
+    width = regular_width[slot][stream];
+    total = regular_total[slot][stream];
+    read = regular_read[slot][stream];
+    order = wide_t'(regular_order[slot][stream]);
+    if (read == total) begin
+      wide_t value;
+      value = regular_value[slot][stream];
+      if (!flags[`ISK_FLAG_DEND])
+        report($sformatf("slot %0d stream %0d: stream end not flagged after %0d regular digits", slot,
+                         stream, total));
+      else if (!value[0] || bit_length(value_t'(value)) > regular_bits[slot][stream] + 65 ||
+               value[767:576] != 0)
+        report($sformatf("slot %0d stream %0d: blinded scalar %0h is even or too wide", slot, stream,
+                         value));
+      else if (order != 0 && value % order != wide_t'(regular_scalar[slot][stream]) % order)
+        report($sformatf("slot %0d stream %0d: blinded scalar %0h is not %0h mod n", slot, stream,
+                         value, regular_scalar[slot][stream]));
+      else checked++;
+      regular[slot][stream] = 1'b0;
+      return;
+    end
+    magnitude = 2 * int'(index) + 1;
+    if (flags[`ISK_FLAG_DEND] || flags[`ISK_FLAG_DZERO] || magnitude > (1 << width) - 1 ||
+        (read == 0 && (flags[`ISK_FLAG_DSIGN] || magnitude != 1)))
+      report($sformatf("slot %0d stream %0d: regular digit %0d of %0d seen with flags %0h index %0d",
+                       slot, stream, read, total, flags, index));
+    else checked++;
+    if (flags[`ISK_FLAG_DSIGN])
+      regular_value[slot][stream] = (regular_value[slot][stream] << width) - wide_t'(magnitude);
+    else regular_value[slot][stream] = (regular_value[slot][stream] << width) + wide_t'(magnitude);
+    regular_read[slot][stream] = read + 1;
   endfunction
 
   // Track operand memory writes and compare final beats
@@ -260,6 +314,9 @@ module isk_core_chk
         sub = int'(aux_imm[3:0]);
         case (aux_op)
           `ISK_UOP_LOAD: expect_any(aux_slot, aux_dst, "LOAD");
+          `ISK_UOP_RND: expect_any(aux_slot, aux_dst, "RND");
+          `ISK_UOP_KLD: expect_any(aux_slot, aux_dst, "KLD");
+          `ISK_UOP_KST: check_source(aux_slot, aux_srca, "KST");
           `ISK_UOP_STORE: check_source(aux_slot, aux_srca, "STORE");
           `ISK_UOP_CST: begin
             check_source(aux_slot, aux_srca, "CST");
@@ -276,15 +333,35 @@ module isk_core_chk
             if (sub != 4) check_source(aux_slot, aux_srca, "SCAL");
             case (sub)
               0: expect_any(aux_slot, aux_dst, "SCAL DIGEST");
-              2:
-              recode(aux_slot, aux_imm[4], a, int'(aux_imm[7:5]), 1'b1,
-                     bit_length(modulus[aux_ctx][1]) + 1);
+              2: begin
+                regular[aux_slot][aux_imm[4]] = 1'b0;
+                recode(aux_slot, aux_imm[4], a, int'(aux_imm[7:5]), 1'b1,
+                       bit_length(modulus[aux_ctx][1]) + 1);
+              end
               3: begin
                 int bits;
                 int width;
                 bits = bit_length(modulus[aux_ctx][aux_msel]);
                 width = int'(aux_imm[7:5]);
+                regular[aux_slot][aux_imm[4]] = 1'b0;
                 recode(aux_slot, aux_imm[4], a, width, 1'b0, (bits + width - 1) / width);
+              end
+              5: begin
+                int stream;
+                int width;
+                stream = aux_imm[4];
+                width = int'(aux_imm[7:5]);
+                digits[aux_slot][stream].delete();
+                regular[aux_slot][stream] = width >= 1 && width <= 5;
+                regular_width[aux_slot][stream] = width;
+                regular_bits[aux_slot][stream] = bit_length(modulus[aux_ctx][1]);
+                if (width >= 1 && width <= 5)
+                  regular_total[aux_slot][stream] = (regular_bits[aux_slot][stream] + 65 + width - 1) /
+                      width + 1;
+                regular_read[aux_slot][stream] = 0;
+                regular_scalar[aux_slot][stream] = a;
+                regular_order[aux_slot][stream] = modulus[aux_ctx][1];
+                regular_value[aux_slot][stream] = '0;
               end
               4: begin
                 int stream;
@@ -311,6 +388,8 @@ module isk_core_chk
         if (!next_digit_valid[scal_done_slot]) report("digit without NEXTD");
         else if (scal_done_idx_stream != next_digit_stream[scal_done_slot])
           report($sformatf("slot %0d: digit of the wrong stream", scal_done_slot));
+        else if (regular[scal_done_slot][scal_done_idx_stream])
+          check_regular(scal_done_slot, scal_done_idx_stream, scal_done_fval, scal_done_idx);
         else if (d == 'h7fffffff) begin
           if (!scal_done_fval[`ISK_FLAG_DEND])
             report($sformatf("slot %0d: stream end not flagged", scal_done_slot));
