@@ -102,6 +102,8 @@ module isk_alu_tb;
   int     op_count = 0;
   longint max_latency = 0;
   bit     measure_latency = 1'b0;
+  longint last_done_latency = -1;
+  longint last_write_latency = -1;
   int     reg_busy               [16] [32];
 
   task automatic error(input string text);
@@ -184,6 +186,8 @@ module isk_alu_tb;
           bit writes = !(o.op == `ISK_UOP_CMP || o.op == `ISK_UOP_CMPM);
           isk_val_t span = '0;
           outstanding.delete(idx);
+          last_done_latency  = cycle - o.issue_cycle;
+          last_write_latency = writes ? o.first_write - o.issue_cycle : -1;
           reg_busy[o.slot][o.dst]--;
           reg_busy[o.slot][o.srca]--;
           reg_busy[o.slot][o.srcb]--;
@@ -249,11 +253,31 @@ module isk_alu_tb;
   int next_mod = 0;
 
   task automatic issue(input int op, input isk_val_t m, input int nw, input bit same);
+    isk_val_t a, b;
+    int imm;
+    bit modular;
+    modular = (op inside {`ISK_UOP_MADD, `ISK_UOP_MSUB, `ISK_UOP_MHALF, `ISK_UOP_MSML,
+                          `ISK_UOP_MNEG});
+    if (modular || $urandom_range(1)) begin
+      a = rand_below(m);
+      b = rand_below(m);
+    end else begin
+      a = rand_words(nw);
+      b = rand_words(nw);
+    end
+    if (op == `ISK_UOP_CMPM && $urandom_range(3) == 0) a = m;
+    if ((op == `ISK_UOP_CMP || op == `ISK_UOP_SUB) && $urandom_range(3) == 0) b = a;
+    imm = $urandom & 24'hffffff;
+    if (op == `ISK_UOP_MSML) imm = imm & 3;
+    issue_values(op, m, nw, same, a, b, imm);
+  endtask
+
+  task automatic issue_values(input int op, input isk_val_t m, input int nw, input bit same,
+                              input isk_val_t a, input isk_val_t b, input int imm);
     op_t o;
-    isk_val_t a, b, r;
+    isk_val_t r;
     int flags;
     int entry;
-    int imm;
     bit modular;
     while (outstanding.size() + drive_q.size() >= MAX_IN_FLIGHT) @(posedge clk);
 
@@ -273,18 +297,7 @@ module isk_alu_tb;
     // Make operands
     modular = (op inside {`ISK_UOP_MADD, `ISK_UOP_MSUB, `ISK_UOP_MHALF, `ISK_UOP_MSML,
                           `ISK_UOP_MNEG});
-    if (modular || $urandom_range(1)) begin
-      a = rand_below(m);
-      b = rand_below(m);
-    end else begin
-      a = rand_words(nw);
-      b = rand_words(nw);
-    end
-    if (op == `ISK_UOP_CMPM && $urandom_range(3) == 0) a = m;
-    if ((op == `ISK_UOP_CMP || op == `ISK_UOP_SUB) && $urandom_range(3) == 0) b = a;
     if (same) b = a;
-    imm = $urandom & 24'hffffff;
-    if (op == `ISK_UOP_MSML) imm = imm & 3;
     isk_ref_alu(op, a, b, m, nw, imm, r, flags);
 
     entry = next_mod;
@@ -365,6 +378,82 @@ module isk_alu_tb;
   task automatic run_modulus(input isk_val_t m, input int bits, input int reps);
     int nw = (bits + 63) / 64;
     for (int r = 0; r < reps; r++) foreach (ops[i]) issue(ops[i], m, nw, $urandom_range(7) == 0);
+  endtask
+
+  // Take a from the low or the high end of [0, m)
+  function automatic isk_val_t pick_end(input isk_val_t m, input bit high);
+    isk_val_t r;
+    isk_ref_rand_below(m >> 3, r);
+    return high ? m - 1 - r : r;
+  endfunction
+
+  // Each modular operation takes the same cycles whichever correction its operands need
+  task automatic test_path_latency();
+    int path_ops[6] = '{`ISK_UOP_MADD, `ISK_UOP_MSUB, `ISK_UOP_MHALF, `ISK_UOP_MSML,
+                        `ISK_UOP_MNEG, `ISK_UOP_SEL};
+    int nws[2] = '{4, 9};
+    isk_val_t m;
+    rd_pct = 100;
+    wr_pct = 100;
+    foreach (nws[k])
+    foreach (path_ops[i]) begin
+      longint done_seen[2];
+      longint write_seen[2];
+      bit mismatch = 1'b0;
+      done_seen = '{-1, -1};
+      write_seen = '{-1, -1};
+      isk_ref_rand_modulus(64 * nws[k] - 1 - $urandom_range(30), m);
+      for (int r = 0; r < 16; r++) begin
+        bit path = r[0];
+        isk_val_t a;
+        isk_val_t b;
+        int imm = 0;
+        case (path_ops[i])
+          `ISK_UOP_MADD: begin
+            a = pick_end(m, path);
+            b = pick_end(m, path);
+          end
+          `ISK_UOP_MSUB: begin
+            a = pick_end(m, !path);
+            b = pick_end(m, path);
+          end
+          `ISK_UOP_MHALF: begin
+            a = pick_end(m, r[1]);
+            a[0] = path;
+            b = '0;
+          end
+          `ISK_UOP_MSML: begin
+            a = pick_end(m, path);
+            b = '0;
+            imm = r >> 2 & 3;
+          end
+          `ISK_UOP_MNEG: begin
+            a = path ? pick_end(m, r[1]) : '0;
+            b = '0;
+          end
+          default: begin
+            a = pick_end(m, 1'b0);
+            b = pick_end(m, 1'b1);
+            imm = path ? 24'h000100 : 24'h000000;
+          end
+        endcase
+        issue_values(path_ops[i], m, nws[k], 1'b0, a, b, imm);
+        drain();
+        repeat (4) @(posedge clk);
+        if (done_seen[path] < 0) begin
+          done_seen[path]  = last_done_latency;
+          write_seen[path] = last_write_latency;
+        end else if (done_seen[path] != last_done_latency ||
+                     write_seen[path] != last_write_latency) begin
+          mismatch = 1'b1;
+        end
+      end
+      if (done_seen[0] != done_seen[1] || write_seen[0] != write_seen[1]) mismatch = 1'b1;
+      $display("op %02h nw %0d: issue to write %0d and %0d, to done %0d and %0d cycles by path",
+               path_ops[i], nws[k], write_seen[0], write_seen[1], done_seen[0], done_seen[1]);
+      check($sformatf("op %02h nw %0d latency independent of the operands", path_ops[i], nws[k]),
+            !mismatch);
+    end
   endtask
 
   initial begin
@@ -449,6 +538,11 @@ module isk_alu_tb;
     join
     drain();
     check("single-beat ops accepted without stalls", streak >= 12);
+
+    // Operand-dependent paths
+    errors_before = errors;
+    test_path_latency();
+    check("path latency results", errors == errors_before);
 
     $display("%0d ops checked", op_count);
     if (errors != 0) failed++;
