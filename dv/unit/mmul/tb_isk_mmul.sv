@@ -353,7 +353,8 @@ module tb_isk_mmul;
   endfunction
 
   // Issue one multiplication on a slot when a destination is free, or on dst_pick
-  task automatic issue(int slot, int gap_pct, int dst_pick = -1);
+  task automatic issue(int slot, int gap_pct, int dst_pick = -1, int srca_pick = -1,
+                       int srcb_pick = -1);
     int ctx;
     int msel;
     int nw;
@@ -387,6 +388,8 @@ module tb_isk_mmul;
     end
     srca = $urandom_range(SRC_REGS - 1);
     srcb = ($urandom_range(3) == 0) ? srca : $urandom_range(SRC_REGS - 1);
+    if (srca_pick >= 0) srca = srca_pick;
+    if (srcb_pick >= 0) srcb = srcb_pick;
     a = masked(regs[slot][srca], nw);
     b = masked(regs[slot][srcb], nw);
     isk_ref_mont_mul(a, b, tab_m[ctx][msel], nw, r);
@@ -619,6 +622,68 @@ module tb_isk_mmul;
     end
   endtask
 
+  // Tell whether a b R^-1 mod m needs the final subtraction, from the integer definition
+  function automatic bit needs_subtract(bit [`ISK_REG_W-1:0] a, bit [`ISK_REG_W-1:0] b,
+                                        bit [`ISK_REG_W-1:0] m, int nw);
+    localparam int WIDE = 3 * `ISK_REG_W;
+    bit [WIDE-1:0] r_mask;
+    bit [WIDE-1:0] inverse;
+    bit [WIDE-1:0] product;
+    bit [WIDE-1:0] quotient;
+    bit [WIDE-1:0] total;
+    r_mask = ({WIDE{1'b0}} | 1'b1) << (64 * nw);
+    r_mask = r_mask - 1;
+    inverse = WIDE'(m);
+    repeat (10) inverse = (inverse * (WIDE'(2) - WIDE'(m) * inverse)) & r_mask;
+    product = WIDE'(a) * WIDE'(b);
+    quotient = ((~(product * inverse)) + 1) & r_mask;
+    total = (product + quotient * WIDE'(m)) >> (64 * nw);
+    return total >= WIDE'(m);
+  endfunction
+
+  // Each product takes the same cycles from its first step to its final write grant, whether or
+  // not the output stage subtracts the modulus
+  task automatic test_path_latency();
+    bit [`ISK_REG_W-1:0] m;
+    rd_ready_pct = 100;
+    wr_ready_pct = 100;
+    for (int nw = 3; nw <= 9; nw++) begin
+      longint seen[2];
+      int count[2];
+      bit mismatch;
+      seen = '{-1, -1};
+      count = '{0, 0};
+      mismatch = 0;
+      isk_ref_rand_modulus(64 * nw - 1, m);
+      load_context(5, 0, m);
+      bind_slot(0, 5, 0);
+      for (int t = 0; t < 200 && (count[0] < 4 || count[1] < 4); t++) begin
+        bit [`ISK_REG_W-1:0] a;
+        bit [`ISK_REG_W-1:0] b;
+        bit path;
+        isk_ref_rand_below(m, a);
+        isk_ref_rand_below(m, b);
+        regs[0][0] = a;
+        regs[0][1] = b;
+        path = needs_subtract(a, b, m, nw);
+        repeat (10) @(posedge clk);
+        first_busy_cycle = -1;
+        last_final_cycle = -1;
+        issue(0, 0, -1, 0, 1);
+        while (last_final_cycle < 0) @(posedge clk);
+        count[path]++;
+        if (seen[path] < 0) seen[path] = last_final_cycle - first_busy_cycle;
+        else if (seen[path] != last_final_cycle - first_busy_cycle) mismatch = 1;
+        drain($sformatf("path latency nw %0d", nw));
+      end
+      $display("path latency nw %0d: first step to final write grant %0d cycles without and %0d with the subtraction (%0d and %0d products)",
+               nw, seen[0], seen[1], count[0], count[1]);
+      if (count[0] == 0 || count[1] == 0) fail($sformatf("nw %0d: a path was never taken", nw));
+      else if (mismatch || seen[0] != seen[1]) fail($sformatf("nw %0d: latency depends on the product", nw));
+      else passed++;
+    end
+  endtask
+
   initial begin
     s_uop_valid = 0;
     ctx_gen = '0;
@@ -636,6 +701,7 @@ module tb_isk_mmul;
     repeat (2) @(posedge clk);
     $display("reset done, starting tests");
     test_latency();
+    test_path_latency();
     test_reload();
     test_throughput(256);
     test_throughput(521);
