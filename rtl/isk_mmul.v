@@ -93,11 +93,38 @@ module isk_mmul #(
 
   assign s_uop_ready = |lane_ready;
 
+  // Count multiplications from issue to completion
+  localparam integer FLIGHT_W = $clog2(LANES * 16 + 1);
+  reg [FLIGHT_W-1:0] flight_reg;
+  reg [FLIGHT_W-1:0] done_count;
+  integer d;
+  always @* begin
+    done_count = {FLIGHT_W{1'b0}};
+    for (d = 0; d < LANES; d = d + 1) begin
+      done_count = done_count + {{(FLIGHT_W - 1) {1'b0}}, m_done_valid[d]};
+    end
+  end
+
+  wire issue_take = s_uop_valid && s_uop_ready;
+  wire pool_empty = flight_reg == {FLIGHT_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flight_reg <= {FLIGHT_W{1'b0}};
+    end else begin
+      flight_reg <= flight_reg + {{(FLIGHT_W - 1) {1'b0}}, issue_take} - done_count;
+    end
+  end
+
+  // Restart the pointer whenever the pool drains, so that the lane order of a job does not
+  // depend on the work before it
   always @(posedge clk) begin
     if (!rst_n) begin
       issue_ptr_reg <= {LANE_W{1'b0}};
-    end else if (s_uop_valid && s_uop_ready) begin
+    end else if (issue_take) begin
       issue_ptr_reg <= (pick_index == LAST_LANE[LANE_W-1:0]) ? {LANE_W{1'b0}} : pick_index + 1'b1;
+    end else if (pool_empty) begin
+      issue_ptr_reg <= {LANE_W{1'b0}};
     end
   end
 
@@ -132,6 +159,8 @@ module isk_mmul #(
       mod_ptr_reg  <= (mod_grant_index == LAST_LANE[LANE_W-1:0]) ? {LANE_W{1'b0}} : mod_grant_index + 1'b1;
       mod_ctx_reg <= lane_mod_ctx[mod_grant_index*`ISK_CTX_W+:`ISK_CTX_W];
       mod_msel_reg <= lane_mod_msel[mod_grant_index];
+    end else if (pool_empty) begin
+      mod_ptr_reg <= {LANE_W{1'b0}};
     end
   end
 

@@ -121,3 +121,37 @@ module isk_mmul_chk #(
   else $error("completion before the final write grant");
 
 endmodule
+
+// Multiplier pool checker
+module isk_mmul_pool_chk #(
+    parameter integer LANES = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic issue_take,
+    input logic pool_empty,
+    input logic [LANES-1:0] m_done_valid,
+    input logic [$clog2(LANES * 16 + 1)-1:0] flight_reg,
+    input logic [((LANES > 1) ? $clog2(LANES) : 1)-1:0] issue_ptr_reg
+);
+
+  // Never more completions than multiplications in flight
+  a_flight_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $countones(m_done_valid) <= int'(flight_reg) + int'(issue_take))
+  else $error("completion without a multiplication in flight");
+
+  // Six phases of two multiplications each, and two results waiting, per lane
+  a_flight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(flight_reg) <= LANES * 14)
+  else $error("more multiplications in flight than the lanes hold");
+
+  // A drained pool starts the next job from lane 0
+  a_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pool_empty && !issue_take |=> issue_ptr_reg == '0)
+  else $error("lane pointer kept across an empty pool");
+
+endmodule
+
+bind isk_mmul isk_mmul_pool_chk #(.LANES(LANES)) u_pool_chk (.*);
