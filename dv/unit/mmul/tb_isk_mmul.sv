@@ -684,6 +684,34 @@ module tb_isk_mmul;
     end
   endtask
 
+  // A lone multiplication after a drained pool takes lane 0 whatever ran before it
+  task automatic test_restart();
+    bit [`ISK_REG_W-1:0] m;
+    int lane_seen;
+    rd_ready_pct = 100;
+    wr_ready_pct = 100;
+    isk_ref_rand_modulus(255, m);
+    load_context(5, 0, m);
+    bind_slot(0, 5, 0);
+    for (int round = 0; round < 8; round++) begin
+      repeat (round % 4 + 1) issue(0, 0);
+      drain($sformatf("restart round %0d warm-up", round));
+      lane_seen = -1;
+      fork
+        issue(0, 0);
+        begin
+          while (lane_seen < 0) begin
+            @(posedge clk);
+            for (int l = 0; l < LANES; l++) if (lane_busy[l] && lane_seen < 0) lane_seen = l;
+          end
+        end
+      join
+      drain($sformatf("restart round %0d", round));
+      if (lane_seen != 0) fail($sformatf("round %0d: lone multiplication took lane %0d", round, lane_seen));
+      else passed++;
+    end
+  endtask
+
   initial begin
     s_uop_valid = 0;
     ctx_gen = '0;
@@ -702,6 +730,7 @@ module tb_isk_mmul;
     $display("reset done, starting tests");
     test_latency();
     test_path_latency();
+    test_restart();
     test_reload();
     test_throughput(256);
     test_throughput(521);
