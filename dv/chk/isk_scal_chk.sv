@@ -176,8 +176,10 @@ module isk_scal_ent_chk (
   assert property (isk_scal_ent.queue_count_reg <= 5'd16);
   a_ent_queue_push :
   assert property (s_uop_valid |-> s_uop_ready);
+  // The bit count is loaded with each request, so it is bounded only while the recoder runs
   a_ent_stream_bits :
-  assert property (isk_scal_ent.u_regular.bits_reg <= 10'd640);
+  assert property (isk_scal_ent.u_regular.state_reg != 3'd0 |->
+      isk_scal_ent.u_regular.bits_reg <= 10'd640);
   a_ent_carry_word :
   assert property (isk_scal_ent.state_reg == 4'd12 && isk_scal_ent.nw_reg == 4'd9 |->
       isk_scal_ent.carry_reg == 2'd0);
