@@ -9,6 +9,8 @@ module isk_secret_chk #(
     input logic [`ISK_AUX_UNITS-1:0] aux_valid,
     input logic [`ISK_AUX_UNITS-1:0] aux_ready,
     input logic [`ISK_UOP_OP_W-1:0] aux_op,
+    input logic [`ISK_SLOT_W-1:0] aux_slot,
+    input logic [`ISK_UOP_IMM_W-1:0] aux_imm,
     input logic [`ISK_OPM_PORTS-1:0] opm_valid,
     input logic [`ISK_OPM_PORTS-1:0] opm_ready,
     input logic [`ISK_OPM_PORTS*`ISK_SLOT_W-1:0] opm_slot,
@@ -41,6 +43,38 @@ module isk_secret_chk #(
         end
       end
 
+      // Count the SCRUB beats of each slot whose job read a key or drew entropy
+      logic [Slots-1:0] touched;
+      logic [7:0] scrub_beats[Slots];
+      wire aux_take = |(aux_valid & aux_ready);
+      wire aux_secret = aux_op == `ISK_UOP_KLD || aux_op == `ISK_UOP_KST || aux_op == `ISK_UOP_RND ||
+          (aux_op == `ISK_UOP_SCAL && aux_imm[3:0] == `ISK_SC_BLIND);
+      wire [`ISK_SLOT_W-1:0] scrub_slot = opm_slot[`ISK_OPM_P_KEY_W*`ISK_SLOT_W+:`ISK_SLOT_W];
+      wire scrub_write = opm_valid[`ISK_OPM_P_KEY_W] && opm_ready[`ISK_OPM_P_KEY_W] &&
+          key_op == `ISK_UOP_SCRUB;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          touched <= '0;
+          for (int s = 0; s < Slots; s++) scrub_beats[s] <= '0;
+        end else begin
+          for (int s = 0; s < Slots; s++) begin
+            if (job_done_valid && job_done_slot == s) begin
+              touched[s] <= 1'b0;
+              scrub_beats[s] <= '0;
+            end else begin
+              if (aux_take && aux_secret && aux_slot == s) touched[s] <= 1'b1;
+              if (scrub_write && scrub_slot == s) scrub_beats[s] <= scrub_beats[s] + 8'd1;
+            end
+          end
+        end
+      end
+
+      // Complete a job that touched secrets only after a whole SCRUB of its slot
+      a_done_after_full_scrub :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          job_done_valid && touched[job_done_slot] |-> scrub_beats[job_done_slot] == 8'd96);
+
       // Read nothing secret for a STORE
       wire [`ISK_SLOT_W-1:0] store_slot = opm_slot[`ISK_OPM_P_DMA_R*`ISK_SLOT_W+:`ISK_SLOT_W];
       wire [`ISK_REG_IDX_W-1:0] store_reg =
@@ -68,6 +102,8 @@ bind isk_core isk_secret_chk #(
     .aux_valid     (aux_valid),
     .aux_ready     (aux_ready),
     .aux_op        (aux_op),
+    .aux_slot      (aux_slot),
+    .aux_imm       (aux_imm),
     .opm_valid     (opm_valid),
     .opm_ready     (opm_ready),
     .opm_slot      (opm_slot),
