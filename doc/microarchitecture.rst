@@ -170,12 +170,12 @@ buffer is empty.
 With every request granted at once, the latencies are as follows; the first
 step is the cycle in which the step enters the array (``lane_busy``).
 
-====================================  ==========  ==========  ======
-Interval                              nw 3 to 4   nw 5 to 8   nw 9
-====================================  ==========  ==========  ======
-MMUL accepted to first step           6           8           10
-Last step to final result write grant 6           7           8
-====================================  ==========  ==========  ======
+======================================  ==========  ==========  ======
+Interval                                nw 3 to 4   nw 5 to 8   nw 9
+======================================  ==========  ==========  ======
+MMUL accepted to first step             6           8           10
+Last step to final result write grant   6           7           8
+======================================  ==========  ==========  ======
 
 ``make test-mmul`` prints both and fails when the second exceeds
 ``6 + ceil(nw/4)``.

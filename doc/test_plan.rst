@@ -111,7 +111,51 @@ response with ``+COMP_LATENCY=N`` on the simulator command line, and no run of
 ``test-top`` sets it. ``+REGS_TRACE`` prints every
 s_axil write, record and ``irq`` change the model sees.
 
-=================  =====================================================
+=================  ============================================================
+Test               What it checks
+=================  ============================================================
+coal_count         three random rings with ``COUNT`` 1 to 8 and no timeout,
+                   waves of quick jobs (BAD_OPCODE, CTX_INVALID); software
+                   acknowledges on ``irq``; at least 10 ``CPL`` sets by count
+                   and no timer window
+coal_timeout       ``COUNT`` 8,191 (never reached) and ``TIMEOUT`` 1 to 4 with
+                   ``COAL_TICK`` 15 to 40; at least 8 timer windows and no
+                   set by count
+coal_both          four rings with ``COUNT`` 0 (acts as 1) or 2 to 6 and
+                   ``TIMEOUT`` 1 to 3, with raw field commands on secp256k1
+                   mixed in for varied latency
+coal_change        ``COUNT`` lowered below ``PENDING`` sets ``CPL`` at once;
+                   ``TIMEOUT`` shortened below the elapsed time fires at once;
+                   then random traffic while ``COAL`` (also with byte
+                   strobes), ``COAL_TICK`` and ``IRQ_EN`` change every 100 to
+                   1,200 cycles
+coal_ack_race      acknowledgements back to back while completions stream in,
+                   with ``COUNT`` 1 and then ``COUNT`` 3 with a timeout; at
+                   least 3 acknowledgements meet a completion in one cycle,
+                   and ``PENDING`` is exact after each
+errlog_kinds       on two rings, twice: an operand read with SLVERR and one
+                   with DECERR, a result write error, a descriptor read error,
+                   a completion record write error and an operand out of
+                   range, each followed by a good job; every record's ring,
+                   index, status, response, write and CPL flags, ``ADDR``
+                   flag and address against the model; ``ERR`` and
+                   ``CPL_ERR`` set; a POP of an empty log
+errlog_overflow    20 descriptor errors into an empty log keep the first 16
+                   and count 4 lost with ``OVERFLOW``; POP and CLEAR; 5 more
+                   into a log of 13; then pops 0 to 40 cycles apart against
+                   48 pushes into a full log, where every popped record must
+                   follow push order, at least one record must be lost and
+                   the lost count must equal the records never popped
+reset_busy         reset with 6 records in the log, a timer running and jobs
+                   in flight; ``ERR_STATUS`` and ``COAL_TICK`` read in the
+                   first cycle after reset, the first-cycle ID read and
+                   ``IRQ_EN`` write, every coalescing register at its reset
+                   value, then traffic on the reset settings
+=================  ============================================================
+
+The saturation of the lost count at 65,535 is not tested, because it takes
+more than 65,000 failed completions.
+
 Proofs and mutants
 ------------------
 

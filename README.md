@@ -5,9 +5,11 @@ curves over prime fields of 160 to 521 bits. Curve parameters are loaded at
 run time into one of 16 contexts. Software submits 64-byte descriptors on up
 to eight rings in host memory, and the engine runs up to 16 jobs at once on
 four Montgomery multiplier lanes, writing a completion record per descriptor
-in ring order. This repository holds build V (ECDSA verification and the raw
-field and point commands) in Verilog-2005, with a SystemVerilog testbench,
-bound checkers and an OpenSSL reference model.
+in ring order. Build V verifies ECDSA signatures and runs raw field and
+point commands. Build F adds signing, key agreement and key generation in
+constant time, with a key store fed by a root of trust and an entropy input.
+The RTL is Verilog-2005, with a SystemVerilog testbench, bound checkers and
+an OpenSSL reference model.
 
 ```
  s_axil --> isk_regs --> isk_ring --(slot, descriptor)--> isk_seq --+-- MUL --> isk_mmul (4 lanes)
@@ -15,6 +17,8 @@ bound checkers and an OpenSSL reference model.
                |             v                             |        +-- AUX --> isk_dma, isk_ctx,
  m_axi <-------+-------> isk_dma <------ operands -------> |                    isk_pre, isk_scal
                                            isk_opm (16 slots x 32 registers x 576 bits, 4 banks)
+ s_key --> isk_key (build F: 32 key slots, KLD/KST, zeroize, slot scrub)
+ s_rng --> isk_scal (build F: entropy queue, random draws, blinding, regular recoding)
 ```
 
 ## Documents
@@ -36,13 +40,17 @@ OpenSSL 3 with its headers (Debian's libssl-dev). The test command is:
 `make lint` runs Verilator -Wall and slang on each build, and `make elab`
 elaborates each build in Yosys and rejects latches, combinational loops and
 undriven or multiply driven nets. `make test` runs every unit test and the
-top-level tests (curves up to 256 bits) on fixed seeds, `nproc` at a time,
-and prints the totals; `dv/known_failures.txt` lists any test that fails
-today without failing the run. `make formal` runs the SymbiYosys proofs and
+top-level tests of both builds (curves up to 256 bits) on fixed seeds,
+`nproc` at a time, and a short constant-time run on P-256 (`ct-short`), and
+prints the totals; `dv/known_failures.txt` lists any test or top-level run
+that fails today without failing the run. `make formal` runs the SymbiYosys proofs and
 the equivalence proofs of surviving mutants, and `make mutants` runs the
 table of deliberate one-line faults in `dv/mutants/mutants.tsv` against the
 unit tests. Outside this run, `make test-top-long` runs the top-level tests
-on curves wider than 256 bits, `make perf` measures cycles per verification,
+on curves wider than 256 bits (and every build V test on build F), `make ct`
+compares the cycles of SIGN, ECDH and KEYGEN over many keys and nonces per
+curve, `make perf` measures cycles per verification, `make perf-widths`
+measures lane use at every width,
 `make syn-lane` synthesizes one multiplier lane with the OpenROAD flow, and
 `make synth` synthesizes each whole build and times it after the floorplan.
 `make synth` fails on a latch or combinational loop in the synthesis logs and
@@ -56,19 +64,21 @@ The test plan is in `doc/test_plan.rst`.
   for p = 3 mod 4, context load, raw field commands mod p or n (add,
   subtract, multiply, square, invert, exponentiate) and raw point commands
   (add, double, on-curve check, k P, s P + t Q).
-- Build F (`isk_top_f`, file list `rtl/isk_f.f`) adds the ports `s_key_data`
-  (64 bits), `s_key_last`, `s_key_valid` and `s_key_ready` for key messages
-  from a root of trust, and `s_rng_data` (64 bits), `s_rng_valid` and
-  `s_rng_ready` for entropy words. It adds a store of 32 keys of up to 576
-  bits with zeroize on command and on reset, signing, key agreement and key
-  generation, and scrubs a job slot's registers after every job that read a
-  key or drew entropy.
+- Build F (`isk_top_f`, file list `rtl/isk_f.f`) adds ECDSA signing, ECDH
+  and key generation, a store of 32 keys of up to 576 bits loaded through
+  `s_key` from a root of trust or by key generation and zeroized on command
+  and on reset, and an entropy input `s_rng`. Secret scalars are blinded by a
+  random multiple of n and recoded into regular signed windows, points are
+  added with complete projective formulas from a random projective Z, tables
+  are read whole and picked by selects, and a job slot's registers are
+  scrubbed after every job that read a key or drew entropy.
 - Curves over any prime of 160 to 521 bits, loaded at run time into 16
   contexts; the engine derives the Montgomery constants, checks the
   parameters and builds a 16-point table of G.
 - Eight rings of 2 to 4,096 descriptors with two priority levels and
   weighted round-robin, per-ring in-flight limits, in-order completion and
-  per-ring abort; one level interrupt per ring.
+  per-ring abort; one level interrupt per ring, coalesced by count and
+  timeout; a 16-record error log of failed jobs and record writes.
 - 16 jobs in flight on a microcoded sequencer with a per-job four-entry
   issue window and scoreboard, four CIOS Montgomery lanes of 256x64 bits per
   cycle, a modular ALU, and an operand memory of four one-port banks.
