@@ -231,10 +231,9 @@ KEYGEN   Q on the curve and, when the job ran alone, Q = d G for the draw d
          at some entropy offset. A later SIGN with the slot is verified.
 =======  =====================================================================
 
-A draw is taken to be ``ceil((bitlen(n) + 64) / 64)`` whole words, the first
-word least significant, with the bits above bitlen(n) + 64 dropped, and then
-reduced mod n. The interface specification fixes the bit count but not the
-word order, so this is the testbench's reading. A job that ran alone starts
+A draw is ``ceil((bitlen(n) + 64) / 64)`` whole words, the first word least
+significant, with the bits above bitlen(n) + 64 dropped, and then reduced mod
+n, as the interface specification states. A job that ran alone starts
 drawing no earlier than six words before the count of words taken when it
 was submitted, because the queue holds four. Jobs that share the engine
 draw in an order the model cannot know, so their results are only
@@ -323,8 +322,10 @@ a 256-bit curve takes hundreds of thousands of cycles, so the default
 ``make ct`` runs for days; set ``CT_N`` for a shorter run.
 
 The fourth job repeats the second job's key, operand and entropy words. When
-the two differ, the difference comes from state the engine carried over
-from earlier work, not from the data, and the run says so.
+the two agree but differ from other jobs, the difference may still come from
+state that the engine carries from one job to the next and that repeats
+every second job, so the run names the first differing micro-op rather than
+a cause.
 
 A scalar blinded into an even value (k + lambda n, before the engine adds n)
 is not forced: the specification does not say where lambda lies in the
@@ -333,11 +334,8 @@ entropy stream. About half the random jobs take that path.
 Status
 ~~~~~~
 
-Every build F run needs ``rtl/isk_f.f`` and ``isk_top_f``. Until those
-exist, ``test-top-f``, ``test-top-long-f``, ``ct`` and ``ct-short`` fail at
-the simulator build. ``make top-tb-stub-f`` builds the testbench against a
-port-only ``isk_top_f`` made from the ports of the interface specification.
-The cases depend on these design parts:
+``make top-tb-stub-f`` builds the testbench against a port-only
+``isk_top_f`` made from the ports of the interface specification. The cases depend on these design parts:
 
 =====================================  =======================================
 Cases                                  Design parts
