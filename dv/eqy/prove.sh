@@ -24,7 +24,7 @@ fail() {
 # Find the row and its proof
 row=$(awk -F '\t' -v id="$id" '$1 == id' dv/mutants/mutants.tsv)
 [[ -n $row ]] || fail "no row in mutants.tsv"
-IFS=$'\t' read -r _ file _ _ _ old new _ <<<"$row"
+IFS=$'\t' read -r _ file drawn _ _ old new _ <<<"$row"
 proof=$(awk -F '\t' -v id="$id" '$1 == id {print $2}' dv/mutants/equivalent.txt)
 [[ -n $proof && -f $proof ]] || fail "no proof listed in equivalent.txt"
 
@@ -33,7 +33,9 @@ for side in gold gate; do
   cp rtl/*.v rtl/*.vh "$dir/$side/"
 done
 gate=$dir/gate/$(basename "$file")
-line=$(grep -n -F -- "$old" "$gate" | head -1 | cut -d: -f1)
+line=$(grep -n -F -- "$old" "$gate" | cut -d: -f1 |
+  awk -v want="$drawn" '{d = $1 - want; if (d < 0) d = -d; if (best == "" || d < bestd) {best = $1; bestd = d}}
+    END {print best}')
 [[ -n $line ]] || fail "line gone"
 indent=$(sed -n "${line}p" "$gate" | sed -E 's/^(\s*).*/\1/')
 python3 -c 'import sys; p, n, t = sys.argv[1], int(sys.argv[2]), sys.argv[3]
