@@ -209,6 +209,7 @@ package isk_tests_f_pkg;
       axi_vif.rst_n <= 0;
       env.axil.idle();
       env.keys.abandon = 1;
+      env.keys.hold = 0;
       repeat (6) @(posedge axi_vif.clk);
       env.forget();
       env.keys.first_accept = -1;
