@@ -3,6 +3,9 @@
 SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= $(shell nproc)
+# A nested run shares its parent's job slots, so that suites started side by side never run more than
+# JOBS simulations between them
+SUB_J = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
 VERILATOR ?= verilator
 YOSYS ?= yosys
 SLANG ?= slang

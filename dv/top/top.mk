@@ -114,7 +114,7 @@ $(TOP_BUILD)/runs/model.log: $(TOP_BUILD)/isk_model_selftest
 test-top:
 	@rm -rf $(TOP_BUILD)/runs; mkdir -p $(TOP_BUILD)/runs
 	@begin=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(TOP_BUILD)/runs/,$(addsuffix .log,model $(TOP_RUNS))); \
+	$(MAKE) --no-print-directory -k $(SUB_J) $(addprefix $(TOP_BUILD)/runs/,$(addsuffix .log,model $(TOP_RUNS))); \
 	$(call top_tally,$(TOP_BUILD)/runs,model $(TOP_RUNS)); \
 	echo "test-top took $$(( $$(date +%s) - begin )) s"; \
 	echo "$$passed passed, $$failed failed"; \
@@ -124,7 +124,7 @@ test-top:
 test-top-long:
 	@rm -rf $(TOP_BUILD)/long; mkdir -p $(TOP_BUILD)/long
 	@passed=0; failed=0; \
-	$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(TOP_BUILD)/long/,$(addsuffix .log,$(TOP_LONG_RUNS))); \
+	$(MAKE) --no-print-directory -k $(SUB_J) $(addprefix $(TOP_BUILD)/long/,$(addsuffix .log,$(TOP_LONG_RUNS))); \
 	for run in $(TOP_LONG_RUNS); do \
 		if grep -qx PASS $(TOP_BUILD)/long/$$run.result 2>/dev/null; then passed=$$((passed + 1)); \
 		else failed=$$((failed + 1)); echo "FAIL $$run"; fi; \
@@ -182,7 +182,7 @@ endef
 test-top-f:
 	@rm -rf $(TOP_BUILD)/runsf; mkdir -p $(TOP_BUILD)/runsf
 	@begin=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(TOP_BUILD)/runsf/,$(addsuffix .log,$(TOP_F_RUNS) $(TOP_F_V_RUNS))); \
+	$(MAKE) --no-print-directory -k $(SUB_J) $(addprefix $(TOP_BUILD)/runsf/,$(addsuffix .log,$(TOP_F_RUNS) $(TOP_F_V_RUNS))); \
 	$(call top_tally,$(TOP_BUILD)/runsf,$(TOP_F_RUNS) $(TOP_F_V_RUNS)); \
 	echo "test-top-f took $$(( $$(date +%s) - begin )) s"; \
 	echo "$$passed passed, $$failed failed"; \
@@ -192,7 +192,7 @@ TESTS += test-top-f
 # The other keyed curves, every build V test and the long build V runs, on isk_top_f
 test-top-long-f:
 	@rm -rf $(TOP_BUILD)/longf; mkdir -p $(TOP_BUILD)/longf
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(TOP_BUILD)/longf/,$(addsuffix .log,$(TOP_F_LONG_RUNS))); \
+	@$(MAKE) --no-print-directory -k $(SUB_J) $(addprefix $(TOP_BUILD)/longf/,$(addsuffix .log,$(TOP_F_LONG_RUNS))); \
 	$(call top_tally,$(TOP_BUILD)/longf,$(TOP_F_LONG_RUNS)); \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
@@ -221,7 +221,7 @@ $(CT_DIR)/%.log: $(TOP_BUILD)/ctsim/Vtb
 
 ct:
 	@rm -rf $(CT_DIR); mkdir -p $(CT_DIR)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(CT_DIR)/,$(addsuffix .log,$(CT_RUNS))); \
+	@$(MAKE) --no-print-directory -k $(SUB_J) $(addprefix $(CT_DIR)/,$(addsuffix .log,$(CT_RUNS))); \
 	$(call top_tally,$(CT_DIR),$(CT_RUNS)); \
 	echo "ct: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0

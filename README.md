@@ -89,90 +89,110 @@ The test plan is in `doc/test_plan.rst`.
 
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
-| secp256k1 verify, 64 queued on one ring, amortized | 9,762 cycles | at most 11,250 | `make perf` |
-| P-256 verify, 64 queued on one ring, amortized | 9,869 cycles | at most 11,250 | `make perf` |
-| Multiplier lanes busy, secp256k1 / P-256 | 69.7% / 74.0% | at least 65% | `make perf` |
+| secp256k1 verify, 64 queued on one ring, amortized | PERF_K1 cycles | at most 11,250 | `make perf` |
+| P-256 verify, 64 queued on one ring, amortized | PERF_P256 cycles | at most 11,250 | `make perf` |
+| Multiplier lanes busy, secp256k1 / P-256 | PERF_LANES | at least 65% | `make perf` |
+| Multiplier lanes busy, 16 in flight, 192 bits (prime192v1) | 65.7% | at least 65% | `make perf-widths` |
+| Multiplier lanes busy, 224 bits (secp224r1) | 75.6% | at least 65% | `make perf-widths` |
+| Multiplier lanes busy, 256 bits (secp256k1) | 74.2% | at least 65% | `make perf-widths` |
+| Multiplier lanes busy, 320 bits (brainpoolP320r1) | 87.0% | at least 65% | `make perf-widths` |
+| Multiplier lanes busy, 384 bits (secp384r1) | 88.1% | at least 65% | `make perf-widths` |
+| Multiplier lanes busy, 512 bits (brainpoolP512r1) | 90.4% | at least 65% | `make perf-widths` |
+| Multiplier lanes busy, 521 bits (secp521r1) | 91.2% | at least 65% | `make perf-widths` |
+| One lane fed continuously, 256 / 521 bits | 100.0% / 100.0% busy | none | `make test-mmul` |
+| SIGN on P-256, one job in flight, 4 jobs | CT_SIGN | identical counts | `make ct-short` |
+| KEYGEN on P-256, one job in flight, 4 jobs | CT_KEYGEN | identical counts | `make ct-short` |
+| ECDH on P-256, one job in flight, 4 jobs | CT_ECDH | identical counts | `make ct-short` |
 | Multiplier lane worst setup slack, ASAP7 slow corner, 450 MHz, after floorplan | +1,036 ps | 0 ps or more | `make syn-lane` |
 | Multiplier lane size after synthesis | 292,241 cells, 40,586 um2 | none | `make syn-lane` |
-| Multiplier lanes busy, 16 in flight, 192 bits (prime192v1) | 58.5% | at least 65% | `make perf-widths` |
-| Multiplier lanes busy, 224 bits (secp224r1) | 72.8% | at least 65% | `make perf-widths` |
-| Multiplier lanes busy, 256 bits (secp256k1) | 68.6% | at least 65% | `make perf-widths` |
-| Multiplier lanes busy, 320 bits (brainpoolP320r1) | 84.6% | at least 65% | `make perf-widths` |
-| Multiplier lanes busy, 384 bits (secp384r1) | 86.4% | at least 65% | `make perf-widths` |
-| Multiplier lanes busy, 512 bits (brainpoolP512r1) | 89.8% | at least 65% | `make perf-widths` |
-| Multiplier lanes busy, 521 bits (secp521r1) | 89.6% | at least 65% | `make perf-widths` |
-| One lane fed continuously, 256 / 521 bits | 99.6% / 99.9% busy | none | `make test-mmul` |
 
 `make perf-widths` loads each curve and runs 32 verifications with 16 in
-flight on one ring; every result is checked against the reference model.
+flight on one ring, and every result is checked against the reference
+model. Its figures were taken after the lane and operand-memory changes but
+before the build F units and the multiplier pointer reset were merged, and
+`make perf` was run again on the merged design. `make ct-short` runs five
+jobs per operation; the fifth forces a nonce redraw and is reported apart.
 
-The lane figure is from synthesis and floorplan only: no placement, an ideal
-clock and no wire load, so it is no sign-off result.
+The lane figures are from synthesis and floorplan only (no placement, an
+ideal clock and no wire load), so they are no sign-off result, and they
+predate the lane latency changes listed below.
+
+`make test-top-long` ran to the end on the design as it stood before the
+build F merge: all 13 runs passed, among them verification, raw field
+commands and the mid-job abort on secp521r1 and raw field commands on
+brainpoolP512r1, the longest taking 5,300 s of wall time on a loaded
+machine with three runs at a time. `test-top-long-f` (the keyed tests above
+256 bits and every build V test on build F) has not been run.
 
 ## Known issues
 
 Each line is a missing feature, a missed or unmeasured target, or a test
 that does not pass, with its reason.
 
-- Build F is not built: ECDSA signing, ECDH, key generation, the key store,
-  the s_key and s_rng ports, the constant-time routines and blinding. Its
-  opcodes complete with BAD_OPCODE. The rules for a zeroize during an s_key
-  message and for raw k P in build F are in `doc/design_review.rst`.
-- The error log and interrupt coalescing are checked by the unit tests of
-  `isk_regs`, `isk_ring` and `isk_dma` only; no top-level test reads the
-  error log or measures coalescing yet.
-- The 65% lane-use target is missed at 192 bits: 58.5% measured by `make
-  perf-widths` (every other width meets it). At N = 3 a product occupies a
-  lane for only six cycles, so 16 jobs do not keep enough products in
-  flight; no change has been tried yet.
-- Curves wider than 256 bits run in `make test-top-long`, outside the
-  per-change test run, because a single job on them takes millions of
-  simulated cycles (a lane interleaves six products, so one dependent chain
-  advances one step every six cycles). Of those runs, verification on
-  secp384r1 and brainpoolP320r1, raw commands on brainpoolP320r1 and the
-  random mix with secp384r1 passed; the P-521 and brainpoolP512r1 runs of
-  `make test-top-long` and its mid-job abort on P-521 were started but not
-  run to the end. Context loads and 32 verifications each on
-  brainpoolP320r1, secp384r1, brainpoolP512r1 and secp521r1 passed in
-  `make perf-widths`.
-- The ALU gathers all beats of an operand and computes at full width rather
-  than one beat per cycle with carries between beats; its timing and area at
-  450 MHz are not measured.
-- A multiplier lane holds about 21,000 flops of per-phase operand and
-  modulus buffers; a shared operand pool would roughly halve that.
-- The whole-build figures are not measured: `make synth` has not yet run to
-  the end on build V. Its lane synthesis passed the latch and loop check
-  (292,241 cells, as in `make syn-lane`), but the synthesis of the rest of
-  the build was still in technology mapping when this list was written, so the
-  joined netlist, its floorplan timing and the failing paths by unit are
-  still to come.
-- `make synth` does not synthesize the whole build flat. A flat run of
-  build V was stopped after more than 25 minutes in one coarse pass of Yosys
-  (SHARE). A run that kept every module reached technology mapping after
-  about 30 minutes and was stopped there, because elaboration gives each of
-  the four lanes its own module and one lane alone took 43 minutes to
-  synthesize on the same shared machine. The target therefore
-  synthesizes the lane once, synthesizes the rest of the build module by
-  module with the lane as a black box, and joins the two netlists for the
-  floorplan. Logic is not optimized across module boundaries.
+- ECDH is not yet constant-time: in `make ct-short` one P-256 ECDH job takes
+  one cycle more than the others. Its first ALU micro-op after the two loads
+  of the peer point waits one cycle longer, from state that the DMA or bus
+  path carries from one job to the next. SIGN and KEYGEN take identical
+  cycles. `ct-short` is listed in `dv/known_failures.txt`.
+- `make ct` has been run only as `ct-short` (P-256, five jobs per
+  operation). The runs of 1,000 keys and nonces per curve on secp256k1,
+  P-256, P-384, P-521 and the Brainpool curves have not been run; at about
+  230,000 cycles per P-256 job they take days of simulation.
+- Other state also carries from one job to the next and is not reset when
+  its unit is idle: the lanes' modulus caches, the operand-memory
+  round-robin pointers and the read and write alternation of the scalar
+  unit's build F ports. None of them changed a cycle count in `ct-short`,
+  but nothing guarantees that on other curves.
+- The scalar unit has no kill input. An aborted job whose RND or SCAL BLIND
+  waits for entropy stays in flight until entropy arrives, so with a dead
+  `s_rng` the abort never completes.
+- The r = 0 redraw of SIGN cannot be forced and is not exercised; the
+  s = 0 redraw is (`make test-ucode`, `make ct-short`). An even blinded
+  scalar is forced only in `make test-ucode`; the top-level tests reach it
+  at random.
+- The secret-register checker tracks only registers that a KLD wrote.
+  Copies of key-derived values, nonces and KEYGEN's key are covered only by
+  the check that a whole SCRUB of the slot precedes the completion.
+- The whole-build figures are not measured: `make synth` has not run to the
+  end. A flat synthesis of build V was stopped after more than 25 minutes in
+  one coarse pass of Yosys, and a run that kept every module was stopped in
+  technology mapping after about 30 minutes (each of the four lanes becomes
+  its own module, and one lane alone takes about 43 minutes on a loaded
+  machine). The target therefore synthesizes the lane once and the rest of
+  the build around it as a black box and joins the netlists for the
+  floorplan, but that join has not run yet. An ALU adder path that failed at
+  450 MHz in a synthesis of the ALU alone was restructured.
 - The modulus table (32 x 576 bits, four read ports at once) and the ALU
   result queue (10 x 576 bits) are flop banks rather than macros, so `make
-  synth` allows inferred arrays up to the 86,016-bit microcode ROM instead of
-  the 4,096 bits the RAM wrapper is meant for.
-- `make pnr` and the gate-level reset test are not set up.
-- `make coverage` is not set up.
+  synth` allows inferred arrays up to the size of the microcode ROM.
+- `make syn-lane` has not been run since the lane started a product as its
+  last operand beat lands and offered results from its resolve stage, and
+  the operand memory's bank order and slot offset have no synthesis run.
+- A lane takes 6 cycles from accepting an MMUL to its first step at
+  nw <= 4 against the plan's 4, because it reads both sources through one
+  read port, and the ALU takes about 14.5 cycles from issue to done under
+  load against the plan's 8. At 192 bits the ALU limits the rate, so the
+  65% lane-use target is met there with little margin.
+- `make pnr`, the gate-level reset test and `make coverage` are not set up.
 - The product proof of one multiplier lane (the `lane` task of `make
   formal-mmul`) does not finish within its time limit, and runs with one
   fixed modulus were stopped without a result; the digit, array, control
-  and cover tasks pass.
-  The product is checked in simulation by `make test-mmul`.
-- A NEXTD can wait behind a queued recoding in the scalar unit, because both
-  share one issue port and one operand queue.
+  and cover tasks pass, and `make test-mmul` asserts the product property in
+  simulation. `formal-mmul` is listed in `dv/known_failures.txt`.
+- The ALU gathers all beats of an operand and computes at full width rather
+  than one beat per cycle with carries between beats.
+- A multiplier lane holds about 21,000 flops of per-phase operand and
+  modulus buffers; a shared operand pool would roughly halve that.
+- VERIFY and CTX_LOAD assume points of prime order; the raw point commands
+  handle points of even order.
+- The saturation of the error log's lost count at 65,535 is not tested.
+  The coalescing model in the testbench applies a register write one cycle
+  earlier than the design and does not model a held write response; no test
+  issues a read that would expose either.
 - Mutant M04 (which idle lane takes a new product) survives and is waived in
-  `dv/mutants/waivers.txt`: the choice is free by design. Five survivors are
+  `dv/mutants/waivers.txt`: the choice is free by design. Six survivors are
   proved equivalent in `dv/eqy`.
 - The unit testbenches of the context store, preparation and scalar units
   each carry their own operand-memory model; one shared model would remove
   the repetition.
-- The run of `make lint elab test formal mutants` took about 30 minutes on 8
-  cores; on a 2-core machine it would take roughly three times as long.
+- CI_TIME
