@@ -89,9 +89,9 @@ The test plan is in `doc/test_plan.rst`.
 
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
-| secp256k1 verify, 64 queued on one ring, amortized | PERF_K1 cycles | at most 11,250 | `make perf` |
-| P-256 verify, 64 queued on one ring, amortized | PERF_P256 cycles | at most 11,250 | `make perf` |
-| Multiplier lanes busy, secp256k1 / P-256 | PERF_LANES | at least 65% | `make perf` |
+| secp256k1 verify, 64 queued on one ring, amortized | 9,020 cycles | at most 11,250 | `make perf` |
+| P-256 verify, 64 queued on one ring, amortized | 9,482 cycles | at most 11,250 | `make perf` |
+| Multiplier lanes busy, secp256k1 / P-256 | 75.4% / 77.0% | at least 65% | `make perf` |
 | Multiplier lanes busy, 16 in flight, 192 bits (prime192v1) | 65.7% | at least 65% | `make perf-widths` |
 | Multiplier lanes busy, 224 bits (secp224r1) | 75.6% | at least 65% | `make perf-widths` |
 | Multiplier lanes busy, 256 bits (secp256k1) | 74.2% | at least 65% | `make perf-widths` |
@@ -100,9 +100,9 @@ The test plan is in `doc/test_plan.rst`.
 | Multiplier lanes busy, 512 bits (brainpoolP512r1) | 90.4% | at least 65% | `make perf-widths` |
 | Multiplier lanes busy, 521 bits (secp521r1) | 91.2% | at least 65% | `make perf-widths` |
 | One lane fed continuously, 256 / 521 bits | 100.0% / 100.0% busy | none | `make test-mmul` |
-| SIGN on P-256, one job in flight, 4 jobs | CT_SIGN | identical counts | `make ct-short` |
-| KEYGEN on P-256, one job in flight, 4 jobs | CT_KEYGEN | identical counts | `make ct-short` |
-| ECDH on P-256, one job in flight, 4 jobs | CT_ECDH | identical counts | `make ct-short` |
+| SIGN on P-256, one job in flight, 4 jobs | 226,256 cycles each | identical counts | `make ct-short` |
+| KEYGEN on P-256, one job in flight, 4 jobs | 201,917 cycles each | identical counts | `make ct-short` |
+| ECDH on P-256, one job in flight, 5 jobs | 227,840 to 227,844 cycles (miss) | identical counts | `make ct-short` |
 | Multiplier lane worst setup slack, ASAP7 slow corner, 450 MHz, after floorplan | +1,036 ps | 0 ps or more | `make syn-lane` |
 | Multiplier lane size after synthesis | 292,241 cells, 40,586 um2 | none | `make syn-lane` |
 
@@ -111,7 +111,9 @@ flight on one ring, and every result is checked against the reference
 model. Its figures were taken after the lane and operand-memory changes but
 before the build F units and the multiplier pointer reset were merged, and
 `make perf` was run again on the merged design. `make ct-short` runs five
-jobs per operation; the fifth forces a nonce redraw and is reported apart.
+jobs per operation and counts cycles from a job's first to its last issued
+micro-op; in SIGN and KEYGEN the fifth job forces a redraw and is reported
+apart (226,587 and 202,248 cycles).
 
 The lane figures are from synthesis and floorplan only (no placement, an
 ideal clock and no wire load), so they are no sign-off result, and they
@@ -129,11 +131,13 @@ machine with three runs at a time. `test-top-long-f` (the keyed tests above
 Each line is a missing feature, a missed or unmeasured target, or a test
 that does not pass, with its reason.
 
-- ECDH is not yet constant-time: in `make ct-short` one P-256 ECDH job takes
-  one cycle more than the others. Its first ALU micro-op after the two loads
-  of the peer point waits one cycle longer, from state that the DMA or bus
-  path carries from one job to the next. SIGN and KEYGEN take identical
-  cycles. `ct-short` is listed in `dv/known_failures.txt`.
+- ECDH is not yet constant-time in `make ct-short`: on P-256 its jobs take
+  227,840 to 227,844 cycles. The difference arises before any secret is
+  read: the first CMPM after the two loads of the public peer point issues 16
+  to 20 cycles after the job's first micro-op, depending on what ran before
+  (the first job is the slowest), and each job's total differs by that same
+  amount. SIGN and KEYGEN take identical cycles in every job. `ct-short` is
+  listed in `dv/known_failures.txt`.
 - `make ct` has been run only as `ct-short` (P-256, five jobs per
   operation). The runs of 1,000 keys and nonces per curve on secp256k1,
   P-256, P-384, P-521 and the Brainpool curves have not been run; at about
