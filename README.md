@@ -145,8 +145,8 @@ that does not pass, with its reason.
 - Other state also carries from one job to the next and is not reset when
   its unit is idle: the lanes' modulus caches, the operand-memory
   round-robin pointers and the read and write alternation of the scalar
-  unit's build F ports. None of them changed a cycle count in `ct-short`,
-  but nothing guarantees that on other curves.
+  unit's build F ports. Any of them may lie behind the ECDH difference
+  above, and nothing yet rules them out on other curves.
 - The scalar unit has no kill input. An aborted job whose RND or SCAL BLIND
   waits for entropy stays in flight until entropy arrives, so with a dead
   `s_rng` the abort never completes.
