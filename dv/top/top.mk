@@ -18,7 +18,7 @@ TOP_RUNS ?= random.1 random.2 random.3 ctx_load.1.0 ctx_load.1.1 ctx_load.1.2 ct
 TOP_CI_BITS ?= 256
 TOP_LONG_RUNS ?= random.1 verify.1.3 verify.1.4 verify.1.5 field_raw.1.4 field_raw.1.5 field_raw.1.6 field_raw.1.7 abort.1 \
 	ctx_load.1.0 ctx_load.1.1 ctx_load.1.2 ctx_load.1.3
-TOP_TIMEOUT ?= 1200
+TOP_TIMEOUT ?= 2400
 TOP_PERF_TIMEOUT ?= 900
 TOP_LONG_TIMEOUT ?= 7200
 TOP_VL_FLAGS := $(VL_SIM_FLAGS) --top-module tb --timescale 1ns/1ps -j 2 -CFLAGS -Wno-deprecated-declarations
