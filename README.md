@@ -199,4 +199,8 @@ that does not pass, with its reason.
 - The unit testbenches of the context store, preparation and scalar units
   each carry their own operand-memory model; one shared model would remove
   the repetition.
-- CI_TIME
+- `make lint elab test formal mutants` has not been timed on an idle
+  machine since build F joined it. The slowest top-level run (the random
+  mix) simulates about 4,500 cycles per second and needs about 1,100 s
+  alone, so each top-level run has a 2,400 s wall-clock limit; on a 2-core
+  machine the whole run would take several times longer than on 8 cores.
