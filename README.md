@@ -203,9 +203,11 @@ that does not pass, with its reason.
   The coalescing model in the testbench applies a register write one cycle
   earlier than the design and does not model a held write response; no test
   issues a read that would expose either.
-- Mutant M04 (which idle lane takes a new product) survives and is waived in
-  `dv/mutants/waivers.txt`: the choice is free by design. Six survivors are
-  proved equivalent in `dv/eqy`.
+- Of the 38 rows of the mutant table, `make mutants` kills 32 and six
+  survivors (M10, M19, M27, M29, M30, M37) are proved equivalent in
+  `dv/eqy`. M04 (which idle lane takes a new product) is still waived in
+  `dv/mutants/waivers.txt`, although the lane-order test added with the
+  multiplier pointer reset now kills it.
 - The unit testbenches of the context store, preparation and scalar units
   each carry their own operand-memory model; one shared model would remove
   the repetition.
