@@ -70,6 +70,16 @@ core recomputes every multiplier and ALU result from the operands at issue
 and checks every digit the scalar unit returns. A run fails when the checker
 reports an error, even when the test itself passed.
 
+A progress watchdog runs beside every test. When jobs are pending on any ring
+and no completion record has been checked for the hang limit (300,000
+cycles, raised by the tests of wide curves and keyed jobs and by
+``+HANG_CYCLES=N``), the run fails whatever the test waits on, and it prints
+the pending jobs of each ring (index and opcode), the ring registers read
+over s_axil, and the engine's ring pointers, job slots, bus and scalar unit
+queues and coalescing state. The simulators of ``test-top`` and
+``test-top-f`` read the engine state through hierarchical references built
+in with ``ISK_HANG_PROBE``. A run that reaches its cycle limit fails as well.
+
 ``even_order`` loads three curves of even order (a = 0, -3 and random) over
 each of secp160r1's, secp224r1's, secp256k1's and P-256's primes, one prime
 per part, and runs PADD, PDBL, PMUL and PMUL2 with P = Q = T, with P = kG + T

@@ -3,12 +3,10 @@ package isk_regs_model_pkg;
   import isk_tb_pkg::*;
 
   // Registers of the error log and coalescing
-  localparam bit [11:0] RegErrStatus = 12'h030;
   localparam bit [11:0] RegErrInfo = 12'h034;
   localparam bit [11:0] RegErrAddrLo = 12'h038;
   localparam bit [11:0] RegErrAddrHi = 12'h03C;
   localparam bit [11:0] RegErrCtrl = 12'h040;
-  localparam bit [11:0] RingPending = 12'h34;
 
   localparam bit [31:0] IrqCpl = 32'h1;
   localparam bit [31:0] IrqCplErr = 32'h2;

@@ -11,6 +11,7 @@ package isk_tb_pkg;
   localparam bit [11:0] RegCtxInval = 12'h018;
   localparam bit [11:0] RegCtxRefused = 12'h01C;
   localparam bit [11:0] RegIrqStatus = 12'h020;
+  localparam bit [11:0] RegErrStatus = 12'h030;
   localparam bit [11:0] RegCoalTick = 12'h044;
   localparam bit [11:0] RegKeyValid = 12'h050;
   localparam bit [11:0] RegKeyCtrl = 12'h054;
@@ -30,6 +31,7 @@ package isk_tb_pkg;
   localparam bit [11:0] RingIrq = 12'h28;
   localparam bit [11:0] RingIrqEn = 12'h2C;
   localparam bit [11:0] RingCoal = 12'h30;
+  localparam bit [11:0] RingPending = 12'h34;
 
   localparam bit [31:0] IdValue = 32'h49534B50;
   localparam bit [31:0] VersionValue = 32'h00010000;
@@ -125,6 +127,10 @@ package isk_tb_pkg;
     if (!write && addr >= watch_sq_lo && addr < watch_sq_hi && watch_fetch < 0) watch_fetch = cycle;
     if (write && addr >= watch_cq_lo && addr < watch_cq_hi) watch_record = cycle;
   endfunction
+
+  // Engine state printed by the top module at a hang report, when the hang probe is built in
+  bit hang_probe = 0;
+  bit hang_probe_ask = 0;
 
   // Multiplier lane use, summed by the top module when the probe is built in
   longint lane_busy_total = 0;
@@ -525,6 +531,12 @@ package isk_tb_pkg;
 
     task read(bit [11:0] addr, output bit [31:0] data);
       lock.get();
+      read_held(addr, data);
+      lock.put();
+    endtask
+
+    // Read while the caller holds the lock
+    task read_held(bit [11:0] addr, output bit [31:0] data);
       repeat ($urandom_range(max_gap)) @(posedge vif.clk);
       vif.araddr  <= addr;
       vif.arvalid <= 1;
@@ -535,8 +547,32 @@ package isk_tb_pkg;
       data = vif.rdata;
       if (vif.rresp != RespOkay) fail($sformatf("s_axil read %h response %0d", addr, vif.rresp));
       vif.rready <= 0;
-      lock.put();
     endtask
+
+    // Take the lock within a number of cycles, so that a report never waits on a hung access
+    task try_lock(int cycles, output bit got);
+      got = lock.try_get();
+      for (int i = 0; i < cycles && !got; i++) begin
+        @(posedge vif.clk);
+        got = lock.try_get();
+      end
+    endtask
+
+    function string levels();
+      return $sformatf(
+          "valid/ready aw %0b/%0b w %0b/%0b b %0b/%0b ar %0b/%0b r %0b/%0b",
+          vif.awvalid,
+          vif.awready,
+          vif.wvalid,
+          vif.wready,
+          vif.bvalid,
+          vif.bready,
+          vif.arvalid,
+          vif.arready,
+          vif.rvalid,
+          vif.rready
+      );
+    endfunction
 
     task expect_reg(bit [11:0] addr, bit [31:0] value, string what, bit [31:0] mask = '1);
       bit [31:0] data;
@@ -888,6 +924,9 @@ package isk_tb_pkg;
     bit [63:0] heap_end;
     longint last_progress;
     longint hang_cycles = 300000;
+
+    // Cycle of the last checked record, or of the last time no job was pending
+    longint progress_at = 0;
     int jobs_checked = 0;
     bit use_irq = 0;
     int tag_next = 1;
@@ -1110,6 +1149,7 @@ package isk_tb_pkg;
             stop_after_hang();
           end
         end
+        if (jobs_pending() == 0) progress_at = cycle();
         job.ring  = r;
         job.index = ring.prod;
         if (job.tag == 0) job.tag = {32'(r), 32'(tag_next++)};
@@ -1141,6 +1181,7 @@ package isk_tb_pkg;
       job.status = st;
       jobs_checked++;
       last_progress = cycle();
+      progress_at = cycle();
       ring.completed++;
       if (job.skip_record) begin
         ring.comp = ring.next(ring.comp);
@@ -1320,21 +1361,92 @@ package isk_tb_pkg;
       $fatal(1, "hang");
     endfunction
 
-    // Print ring and context registers
+    function int jobs_pending();
+      int total = 0;
+      foreach (rings[r]) total += rings[r].pending.size();
+      return total;
+    endfunction
+
+    // Fail the run when jobs are pending and no record has been checked for hang_cycles, whatever
+    // the test waits on
+    task watch();
+      forever begin
+        repeat (1000) @(posedge axi_vif.clk);
+        if (!axi_vif.rst_n || jobs_pending() == 0) begin
+          progress_at = cycle();
+          continue;
+        end
+        if (cycle() - progress_at <= hang_cycles) continue;
+        fail($sformatf(
+             "hang: %0d jobs pending and no record checked for %0d cycles, since cycle %0d",
+             jobs_pending(),
+             cycle() - progress_at,
+             progress_at
+             ));
+        report_rings();
+        stop_after_hang();
+      end
+    endtask
+
+    // Print the pending jobs, the ring and context registers and, when probed, the engine state
     task report_rings();
+      int shown = 32;
+      bit got;
       bit [31:0] value;
-      axil.read(RegCtxState, value);
-      $display("  CTX_STATE %h", value);
-      axil.read(RegCtxBusy, value);
-      $display("  CTX_BUSY %h", value);
+      $display("  stall report at cycle %0d: %0d jobs checked, watchdog counting since cycle %0d",
+               cycle(), jobs_checked, progress_at);
+
+      // List pending jobs by ring
       foreach (rings[r]) begin
-        bit [31:0] fetch, comp, status;
+        string line = "";
         if (rings[r].pending.size() == 0) continue;
-        axil.read(rings[r].reg_addr(RingFetch), fetch);
-        axil.read(rings[r].reg_addr(RingComp), comp);
-        axil.read(rings[r].reg_addr(RingStatus), status);
-        $display("  ring %0d PROD %h FETCH %h COMP %h STATUS %h", r, rings[r].prod, fetch, comp,
-                 status);
+        foreach (rings[r].pending[i]) begin
+          if (i == shown) break;
+          line = {line, $sformatf(" %0d:%0d/%02h", rings[r].pending[i].index[12],
+                                  rings[r].pending[i].index[11:0], rings[r].pending[i].opcode)};
+        end
+        if (rings[r].pending.size() > shown)
+          line = {line, $sformatf(" and %0d more", rings[r].pending.size() - shown)};
+        $display("  ring %0d: size %0d, %0d pending (wrap:index/opcode, oldest first):%s", r,
+                 rings[r].size, rings[r].pending.size(), line);
+      end
+
+      // Read the registers unless an access holds the bus
+      axil.try_lock(2000, got);
+      if (!got) begin
+        $display("  s_axil held by an access for 2000 cycles, registers not read: %s", axil.levels());
+      end else begin
+        axil.read_held(RegCtxState, value);
+        $display("  CTX_STATE %h", value);
+        axil.read_held(RegCtxBusy, value);
+        $display("  CTX_BUSY %h", value);
+        axil.read_held(RegIrqStatus, value);
+        $display("  IRQ_STATUS %h, irq %b", value, axi_vif.irq);
+        axil.read_held(RegErrStatus, value);
+        $display("  ERR_STATUS %h", value);
+        foreach (rings[r]) begin
+          bit [31:0] fetch, comp, status, ctrl, irq, pending;
+          if (rings[r].pending.size() == 0) continue;
+          axil.read_held(rings[r].reg_addr(RingFetch), fetch);
+          axil.read_held(rings[r].reg_addr(RingComp), comp);
+          axil.read_held(rings[r].reg_addr(RingStatus), status);
+          axil.read_held(rings[r].reg_addr(RingCtrl), ctrl);
+          axil.read_held(rings[r].reg_addr(RingIrq), irq);
+          axil.read_held(rings[r].reg_addr(RingPending), pending);
+          $display("  ring %0d PROD %h FETCH %h COMP %h STATUS %h CTRL %h IRQ %h PENDING %h, checked to %h", r,
+                   rings[r].prod, fetch, comp, status, ctrl, irq, pending, rings[r].comp);
+        end
+        axil.lock.put();
+      end
+      $display("  m_axi reads outstanding %0d, writes outstanding %0d", slave.reads_out,
+               slave.writes_out);
+
+      // Let the top module print the engine state
+      if (hang_probe) begin
+        hang_probe_ask = 1;
+        while (hang_probe_ask) @(posedge axi_vif.clk);
+      end else begin
+        $display("  engine state not probed in this build");
       end
     endtask
 
@@ -1346,6 +1458,7 @@ package isk_tb_pkg;
         rings[r].comp = 0;
       end
       foreach (ctx_handle[k]) ctx_handle[k] = -1;
+      progress_at = cycle();
       isk_model_key_clear();
       rng_floor = isk_model_rng_count();
     endfunction

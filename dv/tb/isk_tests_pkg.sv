@@ -1004,16 +1004,21 @@ package isk_tests_pkg;
           end
           submit_queue[r] = q;
         end
+
+        // Wait inside a guard process, whose only children are the submissions, so that the wait does
+        // not also take in processes that the test's caller left running
         fork
-          for (int r = 0; r < Rings; r++) begin
-            automatic int ring = r;
-            if (used[ring])
-              fork
-                env.submit(ring, submit_queue[ring]);
-              join_none
+          begin
+            for (int r = 0; r < Rings; r++) begin
+              automatic int ring = r;
+              if (used[ring])
+                fork
+                  env.submit(ring, submit_queue[ring]);
+                join_none
+            end
+            wait fork;
           end
         join
-        wait fork;
         env.drain();
       end
       env.slave.set_speed(70, 80, 30);

@@ -7,7 +7,6 @@ package isk_tests_regs_pkg;
 
   class isk_regs_tests extends isk_tests;
     isk_regs_model model;
-    bit model_started = 0;
     bit traffic_on = 0;
     bit field_jobs = 0;
     int kinds_seen[6] = '{0, 0, 0, 0, 0, 0};
@@ -786,13 +785,13 @@ package isk_tests_regs_pkg;
       endcase
     endfunction
 
+    // Check the coalescing and error log registers every cycle. The top module calls this from a
+    // process of its own, since a model forked by the test would be caught by a test's wait fork.
+    task run_model();
+      model.run();
+    endtask
+
     task run(string name);
-      if (!model_started) begin
-        model_started = 1;
-        fork
-          model.run();
-        join_none
-      end
       case (name)
         "coal_count": test_coal_count();
         "coal_timeout": test_coal_timeout();

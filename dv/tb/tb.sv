@@ -180,6 +180,117 @@ module tb;
   end
 `endif
 
+`ifdef ISK_HANG_PROBE
+  // Engine state for hang reports
+  localparam int Slots = `ISK_SLOTS;
+  localparam int RingCount = `ISK_RINGS;
+  initial hang_probe = 1;
+
+  logic [Slots-1:0] job_active;
+  logic [Slots-1:0] job_ended;
+  logic [Slots-1:0] job_killed;
+  logic [Slots-1:0] job_stop;
+  logic [Slots-1:0] job_secret;
+  logic [Slots-1:0] job_scrubbed;
+  logic [Slots-1:0] job_scal_busy;
+  logic [11:0] job_pc[Slots];
+  logic [5:0] job_inflight[Slots];
+  logic [3:0] job_status[Slots];
+  logic [3:0] job_window[Slots];
+  logic [12:0] coal_pending[RingCount];
+  logic [16:0] coal_timer[RingCount];
+  logic [12:0] coal_count[RingCount];
+  logic [15:0] coal_timeout[RingCount];
+
+  for (genvar s = 0; s < Slots; s++) begin : g_job_probe
+    assign job_active[s] = dut.u_core.u_seq.g_job[s].u_job.active_reg;
+    assign job_ended[s] = dut.u_core.u_seq.g_job[s].u_job.ended_reg;
+    assign job_killed[s] = dut.u_core.u_seq.g_job[s].u_job.killed_reg;
+    assign job_stop[s] = dut.u_core.u_seq.g_job[s].u_job.stop_reg;
+    assign job_secret[s] = dut.u_core.u_seq.g_job[s].u_job.secret_reg;
+    assign job_scrubbed[s] = dut.u_core.u_seq.g_job[s].u_job.scrub_issued_reg;
+    assign job_scal_busy[s] = dut.u_core.u_seq.g_job[s].u_job.scal_busy_reg;
+    assign job_pc[s] = 12'(dut.u_core.u_seq.g_job[s].u_job.fpc_reg);
+    assign job_inflight[s] = 6'(dut.u_core.u_seq.g_job[s].u_job.inflight_reg);
+    assign job_status[s] = 4'(dut.u_core.u_seq.g_job[s].u_job.status_reg);
+    assign job_window[s] = 4'(dut.u_core.u_seq.g_job[s].u_job.occ_reg);
+  end
+
+  for (genvar r = 0; r < RingCount; r++) begin : g_coal_probe
+    assign coal_pending[r] = 13'(dut.u_core.u_regs.u_coal.g_ring[r].pending_reg);
+    assign coal_timer[r] = 17'(dut.u_core.u_regs.u_coal.g_ring[r].timer_reg);
+    assign coal_count[r] = 13'(dut.u_core.u_regs.u_coal.g_ring[r].count_reg);
+    assign coal_timeout[r] = 16'(dut.u_core.u_regs.u_coal.g_ring[r].timeout_reg);
+  end
+
+  always @(posedge clk)
+    if (hang_probe_ask) begin
+      // Print the ring pointers and slot bookkeeping
+      $display("  engine at cycle %0d:", cycles);
+      for (int r = 0; r < RingCount; r++) begin
+        $write("  isk_ring %0d: state %0d fetch %h issue %h comp %h count %0d", r,
+               dut.u_core.u_ring.state_reg[r], dut.u_core.u_ring.fetch_reg[r],
+               dut.u_core.u_ring.issue_reg[r], dut.u_core.u_ring.comp_reg[r],
+               dut.u_core.u_ring.count_reg[r]);
+        $display(" head %0d start %0d tail %0d fence %0b cpl_busy %0b", dut.u_core.u_ring.head_reg[r],
+                 dut.u_core.u_ring.start_reg[r], dut.u_core.u_ring.tail_reg[r],
+                 dut.u_core.u_ring.fence_reg[r], dut.u_core.u_ring.cpl_busy_reg[r]);
+        $display("  isk_regs ring %0d: irq %b irq_en %b, coalescing pending %0d count %0d timeout %0d timer %0d",
+                 r, dut.u_core.u_regs.irq_reg[r], dut.u_core.u_regs.irq_en_reg[r], coal_pending[r],
+                 coal_count[r], coal_timeout[r], coal_timer[r]);
+      end
+      $display("  isk_ring slots: busy %b fetched %b issued %b started %b done %b desc_error %b",
+               dut.u_core.u_ring.slot_busy_reg, dut.u_core.u_ring.slot_fetched_reg,
+               dut.u_core.u_ring.slot_issued_reg, dut.u_core.u_ring.slot_started_reg,
+               dut.u_core.u_ring.slot_done_reg, dut.u_core.u_ring.slot_desc_error_reg);
+      $display("  isk_ring stages: fetch %0b/%0b start %0b completion %0b/%0b kill %b",
+               dut.u_core.u_ring.fa_valid_reg, dut.u_core.u_ring.fb_valid_reg,
+               dut.u_core.u_ring.sv_valid_reg, dut.u_core.u_ring.ca_valid_reg,
+               dut.u_core.u_ring.cb_valid_reg, dut.u_core.u_ring.kill_mask_reg);
+
+      // Print every job slot that holds a job
+      for (int s = 0; s < Slots; s++)
+        if (dut.u_core.u_ring.slot_busy_reg[s] || job_active[s]) begin
+          $write("  slot %0d: ring %0d, isk_seq active %0b ended %0b killed %0b stop %0b pc %h", s,
+                 dut.u_core.u_ring.slot_ring_reg[s], job_active[s], job_ended[s], job_killed[s],
+                 job_stop[s], job_pc[s]);
+          $display(" in flight %0d window %b status %0d secret %0b scrubbed %0b scalar busy %0b",
+                   job_inflight[s], job_window[s], job_status[s], job_secret[s], job_scrubbed[s],
+                   job_scal_busy[s]);
+        end
+
+      // Print the bus and scalar unit queues
+      $display("  isk_dma: stages %0b%0b%0b%0b%0b, load credit %0d, store credit %0d",
+               dut.u_core.u_dma.a_valid_reg, dut.u_core.u_dma.r_valid_reg, dut.u_core.u_dma.b_valid_reg,
+               dut.u_core.u_dma.c_valid_reg, dut.u_core.u_dma.d_valid_reg, dut.u_core.u_dma.ld_credit_reg,
+               dut.u_core.u_dma.st_credit_reg);
+      $display("  isk_dma_rd: load contexts %0d %0d %0d %0d, fetches %b, reads %0d, ar %0b",
+               dut.u_core.u_dma.u_rd.ctx_state_reg[0], dut.u_core.u_dma.u_rd.ctx_state_reg[1],
+               dut.u_core.u_dma.u_rd.ctx_state_reg[2], dut.u_core.u_dma.u_rd.ctx_state_reg[3],
+               dut.u_core.u_dma.u_rd.fetch_busy_reg, dut.u_core.u_dma.u_rd.reads_reg,
+               dut.u_core.u_dma.u_rd.ar_valid_reg);
+      $display("  isk_dma_wr: queue %0d, job %0d, record pending %0b, writes %0d, ids %b, aw %0b w %0b",
+               dut.u_core.u_dma.u_wr.q_count_reg, dut.u_core.u_dma.u_wr.job_reg,
+               dut.u_core.u_dma.u_wr.cpl_pend_reg, dut.u_core.u_dma.u_wr.writes_reg,
+               dut.u_core.u_dma.u_wr.id_busy_reg, dut.u_core.u_dma.u_wr.aw_valid_reg,
+               dut.u_core.u_dma.u_wr.w_valid_reg);
+      $display("  isk_scal: operand queue %0d, NEXTD queue %0d, state %0d, slot %0d",
+               dut.u_core.u_scal.opq_count_reg, dut.u_core.u_scal.ndq_count_reg,
+               dut.u_core.u_scal.state_reg, dut.u_core.u_scal.slot_reg);
+`ifdef ISK_BUILD_F
+      $display("  isk_scal entropy: words queued %0d, draws queued %0d, state %0d, slot %0d",
+               dut.u_core.u_scal.g_entropy.u_full.u_rng.count_reg,
+               dut.u_core.u_scal.g_entropy.u_full.u_ent.queue_count_reg,
+               dut.u_core.u_scal.g_entropy.u_full.u_ent.state_reg,
+               dut.u_core.u_scal.g_entropy.u_full.u_ent.slot_reg);
+`endif
+      $display("  m_axi valid/ready: ar %0b/%0b r %0b/%0b aw %0b/%0b w %0b/%0b b %0b/%0b", axi.arvalid,
+               axi.arready, axi.rvalid, axi.rready, axi.awvalid, axi.awready, axi.wvalid, axi.wready,
+               axi.bvalid, axi.bready);
+      hang_probe_ask = 0;
+    end
+`endif
+
   // Time the watched ring's descriptor fetches and record writes
   always @(posedge clk) begin
     if (axi.rst_n && axi.arvalid && axi.arready) watch_bus(cycles, axi.araddr, 0);
@@ -187,7 +298,9 @@ module tb;
   end
 
   isk_env env;
+  isk_tests_f tests_f;
   bit env_ready = 0;
+  bit test_started = 0;
 
   // Run the memory model in its own process so that a test's disable fork never reaches it
   initial begin
@@ -195,17 +308,24 @@ module tb;
     env.slave.run();
   end
 
-  // Run the stream drivers and the key search the same way
+  // Run the stream drivers, the key search and the progress watchdog the same way
   initial begin
     wait (env_ready);
     fork
       env.leaks.run();
       env.keys.count_cycles();
+      env.watch();
     join_none
     if (full_build)
       fork
         env.rng.run();
       join_none
+  end
+
+  // Run the register model from the first cycle of the test, apart from the test's own processes
+  initial begin
+    wait (test_started);
+    tests_f.run_model();
   end
 
   // Flush the log now and then so that progress shows while a test runs
@@ -228,7 +348,6 @@ module tb;
   initial begin
     string name = "reg_reset";
     longint seed = 1;
-    isk_tests_f tests_f;
     void'($value$plusargs("TEST=%s", name));
     void'($value$plusargs("SEED=%d", seed));
     process::self().srandom(int'(seed));
@@ -259,6 +378,7 @@ module tb;
     axi.rst_n <= 1;
     @(posedge clk);
 
+    test_started = 1;
     tests_f.run(name);
     repeat (20) @(posedge clk);
     $display("test %s: %0d jobs checked, %0d errors, peak %0d reads and %0d writes outstanding",

@@ -22,6 +22,8 @@ TOP_TIMEOUT ?= 2400
 TOP_PERF_TIMEOUT ?= 900
 TOP_LONG_TIMEOUT ?= 7200
 TOP_VL_FLAGS := $(VL_SIM_FLAGS) --top-module tb --timescale 1ns/1ps -j 2 -CFLAGS -Wno-deprecated-declarations
+# Simulators of the whole engine print its internal state in a hang report; the port-only stubs cannot
+TOP_SIM_FLAGS := $(TOP_VL_FLAGS) +define+ISK_HANG_PROBE
 TOP_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$$seed +SEED=$$seed
 
 .PHONY: test-top test-top-long perf perf-widths top-model top-tb-stub top-tb-stub-f test-top-f test-top-long-f ct \
@@ -36,12 +38,12 @@ top-model: $(TOP_BUILD)/isk_model_selftest
 
 $(TOP_BUILD)/sim/Vtb: $(TOP_TB_SRC) $(TOP_C_SRC) $(REF_SRC) $(RTL_V) rtl/isk_defs.vh rtl/isk_v.f
 	@mkdir -p $(@D)
-	$(VERILATOR) $(TOP_VL_FLAGS) -Mdir $(@D) -f rtl/isk_v.f $(REF_SRC) $(TOP_TB_SRC) $(TOP_C_SRC) -o Vtb \
+	$(VERILATOR) $(TOP_SIM_FLAGS) -Mdir $(@D) -f rtl/isk_v.f $(REF_SRC) $(TOP_TB_SRC) $(TOP_C_SRC) -o Vtb \
 		> $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 $(TOP_BUILD)/perf/Vtb: $(TOP_TB_SRC) $(TOP_C_SRC) $(REF_SRC) $(RTL_V) rtl/isk_defs.vh rtl/isk_v.f
 	@mkdir -p $(@D)
-	$(VERILATOR) $(TOP_VL_FLAGS) +define+ISK_LANE_PROBE -Mdir $(@D) -f rtl/isk_v.f $(REF_SRC) $(TOP_TB_SRC) \
+	$(VERILATOR) $(TOP_SIM_FLAGS) +define+ISK_LANE_PROBE -Mdir $(@D) -f rtl/isk_v.f $(REF_SRC) $(TOP_TB_SRC) \
 		$(TOP_C_SRC) -o Vtb > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 # Build the testbench against the top's port list alone, with every output left undriven
@@ -58,12 +60,12 @@ top-tb-stub:
 # Build F: the same testbench over isk_top_f, and a copy with the sequencer issue probe for make ct
 $(TOP_BUILD)/simf/Vtb: $(TOP_TB_SRC) $(TOP_C_SRC) $(REF_SRC) $(wildcard rtl/*.v) rtl/isk_defs.vh rtl/isk_f.f
 	@mkdir -p $(@D)
-	$(VERILATOR) $(TOP_VL_FLAGS) +define+ISK_BUILD_F -Mdir $(@D) -f rtl/isk_f.f $(REF_SRC) $(TOP_TB_SRC) \
+	$(VERILATOR) $(TOP_SIM_FLAGS) +define+ISK_BUILD_F -Mdir $(@D) -f rtl/isk_f.f $(REF_SRC) $(TOP_TB_SRC) \
 		$(TOP_C_SRC) -o Vtb > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 $(TOP_BUILD)/ctsim/Vtb: $(TOP_TB_SRC) $(TOP_C_SRC) $(REF_SRC) $(wildcard rtl/*.v) rtl/isk_defs.vh rtl/isk_f.f
 	@mkdir -p $(@D)
-	$(VERILATOR) $(TOP_VL_FLAGS) +define+ISK_BUILD_F +define+ISK_CT_PROBE -Mdir $(@D) -f rtl/isk_f.f $(REF_SRC) \
+	$(VERILATOR) $(TOP_SIM_FLAGS) +define+ISK_BUILD_F +define+ISK_CT_PROBE -Mdir $(@D) -f rtl/isk_f.f $(REF_SRC) \
 		$(TOP_TB_SRC) $(TOP_C_SRC) -o Vtb > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 # Build the build F testbench against the ports of the interface specification, with a port-only top
