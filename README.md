@@ -131,16 +131,6 @@ machine with three runs at a time. `test-top-long-f` (the keyed tests above
 Each line is a missing feature, a missed or unmeasured target, or a test
 that does not pass, with its reason.
 
-- The random top-level mix (`random.1` to `random.3` in `test-top`) stops
-  making progress on this design: with seed 1 the last bus transfer is at
-  cycle 611,120, and the run reaches its cycle limit without the hang
-  watchdog firing, which only watches full rings. It passed before the
-  register periphery, build F and the even-order point routines were merged
-  (`make test-top-long` above ran it to the end), and a tree with those
-  merged but without the multiplier and operand-memory changes stops as
-  well. Whether the engine or the testbench waits is not yet known, so this
-  may be a hang of the design. The three runs are listed in
-  `dv/known_failures.txt`.
 - ECDH is not yet constant-time in `make ct-short`: on P-256 its jobs take
   227,840 to 227,844 cycles. The difference arises before any secret is
   read: the first CMPM after the two loads of the public peer point issues 16
