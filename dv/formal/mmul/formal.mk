@@ -2,7 +2,7 @@
 
 SBY ?= sby
 FORMAL_MMUL_BUILD := $(BUILD)/formal_mmul
-FORMAL_MMUL_TASKS := digit array control cover lane
+FORMAL_MMUL_TASKS := digit array mi cios_low cios cios_bound control cover lane
 FORMAL_MMUL_TIMEOUT ?= 420
 
 FORMAL += formal-mmul
@@ -10,7 +10,7 @@ FORMAL += formal-mmul
 .PHONY: formal-mmul
 formal-mmul:
 	@mkdir -p $(FORMAL_MMUL_BUILD)
-	@echo "formal-mmul: one lane, 8-bit words, two-word moduli; digit and array facts, then control, cover and product bounded at 67 steps"
+	@echo "formal-mmul: one lane, 8-bit words, two-word moduli; digit, array, quotient and recurrence facts, then control, cover and lane bounded at 67 steps"
 	@pass=0; fail=0; \
 	for task in $(FORMAL_MMUL_TASKS); do \
 		echo "formal-mmul: $$task started"; \

@@ -1,20 +1,43 @@
 # One lane with 8-bit words, one word per chunk and two-word moduli (R = 2^16).
-# digit and array prove the two facts that lane takes as assumptions: the
-# Montgomery digit clears the low word, and the array rows sum to x y. The
-# control, cover and lane tasks are bounded at 67 steps: reset, the issue,
-# at most 64 cycles to the final result write, and two more.
+# The product proof is split so that no task reasons about a multiplier:
+#   digit     m m' = -1 mod 2^8 makes t + m (t m' mod 2^8) = 0 mod 2^8, any t
+#   array     the tree rows sum to x y three cycles after x and y enter (induction, depth 4)
+#   mi        each quotient launch gives ((t + a0 b) m') mod 2^8 five cycles later
+#             and nothing else does (induction, depth 7)
+#   cios_low  the reference recurrence clears both dropped low words, for every odd
+#             two-word m with its m' and every a, b < m (combinational)
+#   cios      with those low words zero, the recurrence's result t has
+#             (t + c m) R = a b + q m, c the final subtraction, and t < m, where
+#             a b and q m are summed from their 8 by 8 word products (combinational)
+#   control   reads, write place and latency, bounded at 67 steps
+#   cover     the final write of a square and of a product
+#   lane      bounded at 67 steps, for every odd two-word m with its m' and every
+#             a, b < m and sources: each step's words, each quotient launch and
+#             each accumulator value match the reference recurrence, and the
+#             written result equals its t. It takes the array, mi and cios_low
+#             results as assumptions.
+# The control, cover and lane bound is reset, the issue, at most 64 cycles to the
+# final result write, and two more.
 [tasks]
-digit
-array
-control control_model
-cover control_model
-lane
+digit bitwuzla
+array bitwuzla
+mi bitwuzla
+cios_low cios_model bitwuzla
+cios cios_model yices
+cios_bound cios_model bitwuzla
+control control_model bitwuzla
+cover control_model bitwuzla
+lane yices
 
 [options]
 digit: mode bmc
 digit: depth 1
 array: mode prove
 array: depth 4
+mi: mode prove
+mi: depth 7
+cios_model: mode bmc
+cios_model: depth 1
 control: mode bmc
 control: depth 67
 lane: mode bmc
@@ -24,18 +47,25 @@ cover: depth 67
 cover: vcd off
 
 [engines]
-smtbmc bitwuzla
+bitwuzla: smtbmc bitwuzla
+yices: smtbmc yices
 
 [script]
 digit: read_slang isk_mmul_digit_formal.sv --top isk_mmul_digit_formal
 digit: prep -top isk_mmul_digit_formal
 array: read_slang -I . isk_mmul_tree.v isk_mmul_array.v isk_mmul_array_formal.sv --top isk_mmul_array_formal
 array: prep -top isk_mmul_array_formal
-control_model: read_slang -I . isk_mmul_tree.v isk_mmul_mi.v isk_mmul_array.v isk_mmul_out.v isk_mmul_lane.v isk_mmul_lane_formal.sv --top isk_mmul_lane_formal -G DATA_CHECKS=0
-lane: read_slang -I . isk_mmul_tree.v isk_mmul_mi.v isk_mmul_array.v isk_mmul_out.v isk_mmul_lane.v isk_mmul_lane_formal.sv --top isk_mmul_lane_formal
+mi: read_slang -I . isk_mmul_tree.v isk_mmul_mi.v isk_mmul_mi_formal.sv --top isk_mmul_mi_formal
+mi: prep -top isk_mmul_mi_formal
+cios_low: read_slang isk_mmul_cios_model.sv isk_mmul_cios_formal.sv --top isk_mmul_cios_formal
+cios: read_slang isk_mmul_cios_model.sv isk_mmul_cios_formal.sv --top isk_mmul_cios_formal -G PART=1
+cios_bound: read_slang isk_mmul_cios_model.sv isk_mmul_cios_formal.sv --top isk_mmul_cios_formal -G PART=2
+cios_model: prep -top isk_mmul_cios_formal
+control_model: read_slang -I . isk_mmul_tree.v isk_mmul_mi.v isk_mmul_array.v isk_mmul_out.v isk_mmul_lane.v isk_mmul_cios_model.sv isk_mmul_lane_formal.sv --top isk_mmul_lane_formal -G DATA_CHECKS=0
+lane: read_slang -I . isk_mmul_tree.v isk_mmul_mi.v isk_mmul_array.v isk_mmul_out.v isk_mmul_lane.v isk_mmul_cios_model.sv isk_mmul_lane_formal.sv --top isk_mmul_lane_formal
 control_model: prep -top isk_mmul_lane_formal
 lane: prep -top isk_mmul_lane_formal
-# Map the phase arrays to flip-flops, as for the ring proof
+# Map the phase and step arrays to flip-flops, as for the ring proof
 memory_map
 
 [files]
@@ -46,4 +76,7 @@ rtl/isk_mmul_out.v
 rtl/isk_mmul_lane.v
 dv/formal/mmul/isk_mmul_digit_formal.sv
 dv/formal/mmul/isk_mmul_array_formal.sv
+dv/formal/mmul/isk_mmul_mi_formal.sv
+dv/formal/mmul/isk_mmul_cios_model.sv
+dv/formal/mmul/isk_mmul_cios_formal.sv
 dv/formal/mmul/isk_mmul_lane_formal.sv

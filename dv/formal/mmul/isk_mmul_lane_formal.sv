@@ -31,7 +31,6 @@ module isk_mmul_lane_formal #(
   localparam int COUNT_W = 8;
   localparam int PROD_W = 2 * WORD_W;
   localparam int ACC_W = WORD_W * (WORDS + 1) + 2;
-  localparam int SUM_W = 2 * MOD_W + WORD_W;
 
   // Hold reset for the first cycle
   logic started = 1'b0;
@@ -180,100 +179,121 @@ module isk_mmul_lane_formal #(
       .lane_busy     (lane_busy)
   );
 
-  // Record the quotient word of each iteration
-  logic [WORD_W-1:0] quotient[WORDS];
-  logic [1:0] quotient_count;
-  always_ff @(posedge clk) begin
-    if (!rst_n) quotient_count <= '0;
-    else if (dut.u_mi.mi_valid) quotient_count <= quotient_count + 1'b1;
-    if (dut.u_mi.mi_valid) quotient[quotient_count[0]] <= dut.u_mi.mi_value;
-  end
+  // Run the reference recurrence on the picked words and hold its values.
+  // The values are registered so that each product is formed once, in the reset
+  // cycle, instead of once per step of the unrolled trace.
+  localparam int STEPS = 4 * WORDS;
+  logic [WORD_W-1:0] pick_x[STEPS];
+  logic [WORD_W-1:0] pick_y[STEPS];
+  logic [PROD_W-1:0] pick_product[STEPS];
+  logic [WORD_W-1:0] pick_quotient[WORDS];
+  logic [ACC_W-1:0] pick_acc[STEPS];
+  logic [MOD_W:0] pick_final;
+  logic [MOD_W-1:0] pick_result;
 
-  // Count the steps as they enter the array
-  localparam int STEPS = 8;
-  logic [3:0] enter_count;
-  always_ff @(posedge clk) begin
-    if (!rst_n) enter_count <= '0;
-    else if (dut.s2_valid_reg) enter_count <= enter_count + 1'b1;
-  end
-
-  // Steps run A then M, chunk 0 then 1, for each iteration
-  function automatic logic [WORD_W-1:0] word_of(logic [MOD_W-1:0] value, int index);
-    return value[index*WORD_W+:WORD_W];
-  endfunction
+  isk_mmul_cios_model #(
+      .WORD_W(WORD_W)
+  ) model (
+      .a           (a_pick),
+      .b           (b_pick),
+      .m           (m_pick),
+      .mprime      (mprime_pick),
+      .step_x      (pick_x),
+      .step_y      (pick_y),
+      .step_product(pick_product),
+      .quotient    (pick_quotient),
+      .step_acc    (pick_acc),
+      .final_value (pick_final),
+      .result      (pick_result)
+  );
 
   logic [WORD_W-1:0] want_x[STEPS];
   logic [WORD_W-1:0] want_y[STEPS];
-  always_comb begin
-    for (int k = 0; k < STEPS; k++) begin
-      want_x[k] = (k % 4 < 2) ? word_of(a_value, k % 2) : word_of(m_value, k % 2);
-      want_y[k] = (k % 4 < 2) ? word_of(b_value, k / 4) : quotient[k/4];
-    end
-  end
-
-  // Record the row sum of each step as it leaves the array
-  logic [PROD_W:0] step_rows[STEPS];
-  logic [3:0] leave_count;
-  wire [PROD_W:0] leave_rows = (PROD_W + 1)'(dut.u_array.a4_sum_reg) +
-      (PROD_W + 1)'(dut.u_array.a4_carry_reg);
+  logic [PROD_W-1:0] want_product[STEPS];
+  logic [WORD_W-1:0] want_quotient[WORDS];
+  logic [ACC_W-1:0] want_acc[STEPS];
+  logic [MOD_W-1:0] want_result;
   always_ff @(posedge clk) begin
-    if (!rst_n) leave_count <= '0;
-    else if (dut.u_array.a4_valid_reg) leave_count <= leave_count + 1'b1;
-    if (dut.u_array.a4_valid_reg) step_rows[leave_count[2:0]] <= leave_rows;
-  end
-
-  // Take the row sum as the product of the step's words, which isk_mmul_array_formal
-  // and a_operands three cycles earlier prove
-  wire [PROD_W-1:0] leave_product = PROD_W'(want_x[leave_count[2:0]]) *
-      PROD_W'(want_y[leave_count[2:0]]);
-  always_comb begin
-    if (DATA_CHECKS != 0 && rst_n && dut.u_array.a4_valid_reg) begin
-      assume (leave_rows == (PROD_W + 1)'(leave_product));
-    end
-  end
-
-  // Expect the accumulator after each step from the row sums
-  logic [ACC_W-1:0] expected_step[STEPS];
-  always_comb begin
-    for (int k = 0; k < STEPS; k++) begin
-      expected_step[k] = ACC_W'(step_rows[k]) << (WORD_W * (k % 2));
-      if (k % 4 != 0) expected_step[k] = expected_step[k] + expected_step[k-1];
-      else if (k != 0) expected_step[k] = expected_step[k] + (expected_step[k-1] >> WORD_W);
-    end
-  end
-
-  // Expect each quotient word from the low accumulator word, a0 b_i and m'
-  logic [WORD_W-1:0] digit_base[WORDS];
-  logic [WORD_W-1:0] digit_want[WORDS];
-  always_comb begin
-    for (int i = 0; i < WORDS; i++) begin
-      digit_base[i] = WORD_W'(PROD_W'(a_value[WORD_W-1:0]) * PROD_W'(word_of(b_value, i)));
-      if (i != 0)
-        digit_base[i] = digit_base[i] + word_of(MOD_W'(expected_step[4*i-1] >> WORD_W), 0);
-      digit_want[i] = digit_base[i] * mprime_value;
-    end
-  end
-  wire [WORD_W-1:0] quotient_want = digit_want[quotient_count[0]];
-
-  // Take t + m0 q = 0 mod 2^8 for each recorded q, which isk_mmul_digit_formal and
-  // a_quotient at the recording prove
-  always_comb begin
-    for (int i = 0; i < WORDS; i++) begin
-      if (DATA_CHECKS != 0 && rst_n && quotient_count > i) begin
-        assume (WORD_W'(digit_base[i] + WORD_W'(PROD_W'(m_value[WORD_W-1:0]) *
-                                                PROD_W'(quotient[i]))) == '0);
+    if (!started) begin
+      for (int k = 0; k < STEPS; k++) begin
+        want_x[k] <= pick_x[k];
+        want_y[k] <= pick_y[k];
+        want_product[k] <= pick_product[k];
+        want_acc[k] <= pick_acc[k];
       end
+      for (int i = 0; i < WORDS; i++) want_quotient[i] <= pick_quotient[i];
+      want_result <= pick_result;
     end
   end
 
+  // Take the dropped low words as zero, which the cios task proves
+  always_comb begin
+    if (DATA_CHECKS != 0 && started) begin
+      for (int i = 0; i < WORDS; i++) assume (want_acc[4*i+3][WORD_W-1:0] == '0);
+    end
+  end
+
+  // Count the quotient launches and results
+  wire launch_valid = dut.u_mi.launch_valid;
+  logic [1:0] launch_count;
+  logic [1:0] quotient_count;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      launch_count   <= '0;
+      quotient_count <= '0;
+    end else begin
+      if (launch_valid) launch_count <= launch_count + 1'b1;
+      if (dut.u_mi.mi_valid) quotient_count <= quotient_count + 1'b1;
+    end
+  end
+
+  // Expect a launch to carry a0, b_i, m' and the low word left by the last iteration
+  wire [WORD_W-1:0] launch_low = dut.u_mi.launch_t_sum + dut.u_mi.launch_t_carry +
+      WORD_W'(dut.u_mi.launch_t_cin);
+  wire [WORD_W-1:0] launch_want_low = (launch_count == 2'd1) ? want_acc[3][2*WORD_W-1:WORD_W] : '0;
+  wire [WORD_W-1:0] launch_want_b = (launch_count == 2'd1) ? b_value[2*WORD_W-1:WORD_W] :
+      b_value[WORD_W-1:0];
+  wire launch_ok = launch_count < WORDS && dut.u_mi.launch_first == (launch_count == 2'd0) &&
+      dut.u_mi.launch_a0 == a_value[WORD_W-1:0] && dut.u_mi.launch_b == launch_want_b &&
+      dut.u_mi.launch_mprime == mprime_value &&
+      (dut.u_mi.launch_first || launch_low == launch_want_low);
+
+  // Take each quotient word as the recurrence's, which the mi task proves from the
+  // launch values that a_launch checks five cycles earlier
+  always_comb begin
+    if (DATA_CHECKS != 0 && rst_n && dut.u_mi.mi_valid && quotient_count < WORDS) begin
+      assume (dut.u_mi.mi_value == want_quotient[quotient_count[0]]);
+    end
+  end
+
+  // Count the steps as they enter and leave the array
+  logic [3:0] enter_count;
+  logic [3:0] leave_count;
   logic [3:0] tap_count;
   always_ff @(posedge clk) begin
-    if (!rst_n) tap_count <= '0;
-    else if (dut.tap_valid) tap_count <= tap_count + 1'b1;
+    if (!rst_n) begin
+      enter_count <= '0;
+      leave_count <= '0;
+      tap_count   <= '0;
+    end else begin
+      if (dut.s2_valid_reg) enter_count <= enter_count + 1'b1;
+      if (dut.u_array.a4_valid_reg) leave_count <= leave_count + 1'b1;
+      if (dut.tap_valid) tap_count <= tap_count + 1'b1;
+    end
+  end
+
+  // Take the row sum as the product of the step's words, which the array task
+  // proves from the words that a_operands checks three cycles earlier
+  wire [PROD_W:0] leave_rows = (PROD_W + 1)'(dut.u_array.a4_sum_reg) +
+      (PROD_W + 1)'(dut.u_array.a4_carry_reg);
+  always_comb begin
+    if (DATA_CHECKS != 0 && rst_n && dut.u_array.a4_valid_reg && leave_count < STEPS) begin
+      assume (leave_rows == (PROD_W + 1)'(want_product[leave_count[2:0]]));
+    end
   end
 
   wire [ACC_W-1:0] tap_value = dut.tap_sum + dut.tap_carry;
-  wire [ACC_W-1:0] tap_expected = expected_step[tap_count[2:0]];
+  wire [ACC_W-1:0] tap_expected = want_acc[tap_count[2:0]];
   wire [WORD_W-1:0] enter_want_x = want_x[enter_count[2:0]];
   wire [WORD_W-1:0] enter_want_y = want_y[enter_count[2:0]];
 
@@ -294,41 +314,26 @@ module isk_mmul_lane_formal #(
     if (write_beat) written[m_wr_beat[0]*WORD_W+:WORD_W] <= m_wr_data;
   end
 
-  wire  [MOD_W-1:0] result = {m_wr_data, written[WORD_W-1:0]};
+  wire [MOD_W-1:0] result = {m_wr_data, written[WORD_W-1:0]};
 
-  // Sum the row sums, which are the products of the words a_operands checks: a b + q m
-  logic [SUM_W-1:0] certified;
-  always_comb begin
-    certified = '0;
-    for (int k = 0; k < STEPS; k++) begin
-      certified = certified + (SUM_W'(step_rows[k]) << (WORD_W * (k % 2 + k / 4)));
-    end
-  end
-
-  // result R = a b + q m - c m R with c 0 or 1 makes result R = a b mod m
-  wire [SUM_W-1:0] scaled = SUM_W'(result) << MOD_W;
-  wire [SUM_W-1:0] scaled_more = scaled + (SUM_W'(m_value) << MOD_W);
-  wire result_ok = result < m_value && (scaled == certified || scaled_more == certified);
-
-  // Check each step's words, its sum, the dropped low words and the result
+  // Check each step's words, each launch, each accumulator value and the result
   if (DATA_CHECKS != 0) begin : g_data
     a_operands :
     assert property (@(posedge clk) !(rst_n && dut.s2_valid_reg) ||
         (enter_count < STEPS && dut.s2_x_reg == enter_want_x && dut.s2_y_reg == enter_want_y));
 
+    a_launch :
+    assert property (@(posedge clk) !(rst_n && launch_valid) || launch_ok);
+
     a_quotient :
-    assert property (@(posedge clk) !(rst_n && dut.u_mi.mi_valid) ||
-        (quotient_count < WORDS && dut.u_mi.mi_value == quotient_want));
+    assert property (@(posedge clk) !(rst_n && dut.u_mi.mi_valid) || quotient_count < WORDS);
 
     a_accumulator :
-    assert property (@(posedge clk) !(rst_n && dut.tap_valid) || tap_value == tap_expected);
+    assert property (@(posedge clk) !(rst_n && dut.tap_valid) ||
+        (tap_count < STEPS && tap_value == tap_expected));
 
-    a_low_word :
-    assert property (@(posedge clk) !(rst_n && dut.tap_valid && tap_count[1:0] == 2'd3) ||
-        tap_expected[WORD_W-1:0] == '0);
-
-    a_product :
-    assert property (@(posedge clk) !(rst_n && write_last) || result_ok);
+    a_result :
+    assert property (@(posedge clk) !(rst_n && write_last) || result == want_result);
   end
 
   // Check the result's place, the reads and the latency from issue to the final write
