@@ -26,8 +26,8 @@ cios_low cios_model bitwuzla
 cios cios_model yices
 cios_bound cios_model bitwuzla
 control control_model bitwuzla
-cover control_model bitwuzla
-lane yices
+cover lane_model bitwuzla
+lane lane_model yices
 
 [options]
 digit: mode bmc
@@ -35,7 +35,7 @@ digit: depth 1
 array: mode prove
 array: depth 4
 mi: mode prove
-mi: depth 7
+mi: depth 8
 cios_model: mode bmc
 cios_model: depth 1
 control: mode bmc
@@ -62,9 +62,9 @@ cios: read_slang isk_mmul_cios_model.sv isk_mmul_cios_formal.sv --top isk_mmul_c
 cios_bound: read_slang isk_mmul_cios_model.sv isk_mmul_cios_formal.sv --top isk_mmul_cios_formal -G PART=2
 cios_model: prep -top isk_mmul_cios_formal
 control_model: read_slang -I . isk_mmul_tree.v isk_mmul_mi.v isk_mmul_array.v isk_mmul_out.v isk_mmul_lane.v isk_mmul_cios_model.sv isk_mmul_lane_formal.sv --top isk_mmul_lane_formal -G DATA_CHECKS=0
-lane: read_slang -I . isk_mmul_tree.v isk_mmul_mi.v isk_mmul_array.v isk_mmul_out.v isk_mmul_lane.v isk_mmul_cios_model.sv isk_mmul_lane_formal.sv --top isk_mmul_lane_formal
+lane_model: read_slang -I . isk_mmul_tree.v isk_mmul_mi.v isk_mmul_array.v isk_mmul_out.v isk_mmul_lane.v isk_mmul_cios_model.sv isk_mmul_lane_formal.sv --top isk_mmul_lane_formal
 control_model: prep -top isk_mmul_lane_formal
-lane: prep -top isk_mmul_lane_formal
+lane_model: prep -top isk_mmul_lane_formal
 # Map the phase and step arrays to flip-flops, as for the ring proof
 memory_map
 
