@@ -2,7 +2,7 @@
 
 module isk_mmul_cios_formal #(
     parameter int WORD_W = 8,
-    parameter int PART = 0
+    parameter int PART   = 0
 ) (
     input logic [2*WORD_W-1:0] a,
     input logic [2*WORD_W-1:0] b,

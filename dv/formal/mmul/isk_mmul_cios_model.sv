@@ -14,11 +14,11 @@ module isk_mmul_cios_model #(
     output logic [2*WORD_W-1:0] step_product[8],
 
     // quotient words and the accumulator after each step
-    output logic [WORD_W-1:0] quotient[2],
+    output logic [  WORD_W-1:0] quotient[2],
     output logic [WORD_W*3+1:0] step_acc[8],
 
     // T before the final subtraction, and the result
-    output logic [2*WORD_W:0] final_value,
+    output logic [  2*WORD_W:0] final_value,
     output logic [2*WORD_W-1:0] result
 );
 
@@ -46,7 +46,8 @@ module isk_mmul_cios_model #(
       end
 
       // Choose the quotient word that clears the low word
-      digit_base[i] = WORD_W'(carried[i]) + WORD_W'(PROD_W'(word_of(a, 0)) * PROD_W'(word_of(b, i)));
+      digit_base[i] = WORD_W'(carried[i]) +
+          WORD_W'(PROD_W'(word_of(a, 0)) * PROD_W'(word_of(b, i)));
       quotient[i] = digit_base[i] * mprime;
 
       // Run the M-steps
