@@ -164,36 +164,93 @@ for two rings and four slots by induction, the bounded grant of the issue
 arbiters, and the equivalence of the surviving mutants.
 
 ``make formal-mmul`` checks one multiplier lane built with 8-bit words, one
-word per chunk and two-word moduli, so R is 2^16. The harness issues one
+word per chunk and two-word moduli, so R is 2^16. The lane harness issues one
 multiplication after reset, serves the operand reads three cycles and the
 modulus two cycles after their grants, with free values on the buses at any
-other time, and takes the result write. Its tasks are these:
+other time, and takes the result write.
 
-=======  ====================================================================
-Task     What it shows
-=======  ====================================================================
-digit    with m m' = -1 mod 2^8, t + m (t m' mod 2^8) = 0 mod 2^8 for every
-         8-bit t, m and m'
-array    the two rows that leave the array's tree sum to x y with no carry
-         out, for any x and y, by induction at depth 4
-control  bounded at 67 steps, for any a, b, m and sources: the reads name the
-         issued slot and sources, the result goes to the issued slot and
-         register in two beats, and the final write comes at most 64 cycles
-         after the issue (58 for a square)
-cover    the final write of a square and of a product
-lane     bounded at 67 steps, for any odd two-word m with its m' and any
-         a, b < m: each step's words, each accumulator value, each dropped
-         low word, and result R + c m R = a b + q m with c of 0 or 1 and q
-         the lane's quotient words, with result < m, which for odd m is
-         result = a b R^-1 mod m; it takes the digit and array results as
-         assumptions
-=======  ====================================================================
+The product proof meets in the middle at a reference recurrence
+(``dv/formal/mmul/isk_mmul_cios_model.sv``). From the words of a, b, m and m'
+it computes the CIOS steps in the lane's order (A then M, chunk 0 then 1, for
+each iteration): each step's words and product, the quotient words q0 and
+q1, the accumulator after each step and the result t after the final
+subtraction. The ``lane`` task shows that the lane follows this recurrence
+step by step and writes its t, and the ``cios`` tasks show, without the lane,
+that t is a b R^-1 mod m. No task reasons about a multiplier against another
+multiplier. The lane task takes each product from the ``array`` and ``mi``
+tasks, and the recurrence tasks compare sums of the same word products.
 
-The ``lane`` task does not finish within its 420-second limit with
-bitwuzla, which stops at step 38, the first dropped low word, so
-``formal-mmul`` fails and is listed in ``dv/known_failures.txt``. Runs with
-one fixed modulus (257 or 0xFFF1) or with m below 2^9 were stopped after two
-to eight minutes without a result, so no reduced modulus set is proved.
+The tasks cover every input of their domain, and each row gives the depth:
+
+==========  ===============  ===============================================
+Task        Depth            What it shows
+==========  ===============  ===============================================
+digit       combinational    with m m' = -1 mod 2^8, t + m (t m' mod 2^8) =
+                             0 mod 2^8 for every 8-bit t, m and m'
+array       induction, 4     the two rows that leave the array's tree sum to
+                             x y with no carry out, for any x and y entering
+                             three cycles earlier
+mi          induction, 8     each quotient launch gives
+                             ((t + a0 b) m') mod 2^8 five cycles later, where
+                             t is the low accumulator word (zero on the first
+                             iteration), and no quotient comes without a
+                             launch
+cios_low    combinational    for every odd two-word m with its m' and every
+                             a, b < m, the recurrence's quotient words clear
+                             both dropped low words
+cios        combinational    for the same inputs, (t + c m) R = a b + q m,
+                             where c is 1 when the final subtraction is taken
+                             and q = q0 + q1 2^8; it takes the cios_low result
+                             as an assumption
+cios_bound  combinational    for the same inputs, t < m
+control     bounded, 67      for any a, b, m and sources: the reads name the
+                             issued slot and sources, the result goes to the
+                             issued slot and register in two beats, and the
+                             final write comes at most 64 cycles after the
+                             issue (58 for a square)
+cover       bounded, 67      the final write of a square and of a product,
+                             under the assumptions of the lane task
+lane        bounded, 67      for every odd two-word m with its m' and every
+                             a, b < m and sources: each step's words, each
+                             quotient launch (a0, b_i, m' and the low
+                             accumulator word), each accumulator value and
+                             the written result equal the recurrence's
+==========  ===============  ===============================================
+
+The lane task takes three results as assumptions: the row sum of each step
+is the product of that step's recurrence words (array), each quotient word is
+the recurrence's (mi), and the dropped low words of the recurrence are zero
+(cios_low). The inputs of the first two are the step words and launch values
+that the lane task itself checks three and five cycles earlier. Together the
+tasks give result = t with (t + c m) R = a b + q m and t < m, which for odd m
+is result = a b R^-1 mod m. The bound of 67 steps is reset, the issue, at
+most 64 cycles to the final result write, and two more.
+
+In the cios task, a b and q m are written as the sums of their 8 by 8 word
+products, each shifted to its place. That such a sum equals the integer
+product is the distributive law, and no task proves it. Bitwuzla, yices and
+boolector each ran five minutes on it for two 16-bit factors without a
+result.
+
+The lane and cios tasks use yices, and the others bitwuzla. With bitwuzla
+the lane task stayed at step 21, the second accumulator value, for two
+minutes before it was stopped, and the cios check took 51 s against 23 s with
+yices, one run each. ``make formal-mmul`` gives each task 420 s and took
+these times, 6 min 45 s in all, on the shared 8-core machine:
+
+==========  ========
+Task        Time (s)
+==========  ========
+digit              2
+array             33
+mi                37
+cios_low           5
+cios             118
+cios_bound         3
+control           42
+cover             59
+lane             105
+==========  ========
 
 The multiplier unit test asserts the same product property in simulation,
 as result R mod m = a b mod m with result < m, for every result at 64-bit

@@ -179,16 +179,13 @@ module isk_mmul_lane_formal #(
       .lane_busy     (lane_busy)
   );
 
-  // Run the reference recurrence on the picked words and hold its values.
-  // The values are registered so that each product is formed once, in the reset
-  // cycle, instead of once per step of the unrolled trace.
+  // Run the reference recurrence on the picked words
   localparam int STEPS = 4 * WORDS;
   logic [WORD_W-1:0] pick_x[STEPS];
   logic [WORD_W-1:0] pick_y[STEPS];
   logic [PROD_W-1:0] pick_product[STEPS];
   logic [WORD_W-1:0] pick_quotient[WORDS];
   logic [ACC_W-1:0] pick_acc[STEPS];
-  logic [MOD_W:0] pick_final;
   logic [MOD_W-1:0] pick_result;
 
   isk_mmul_cios_model #(
@@ -203,10 +200,12 @@ module isk_mmul_lane_formal #(
       .step_product(pick_product),
       .quotient    (pick_quotient),
       .step_acc    (pick_acc),
-      .final_value (pick_final),
+      .final_value (),
       .result      (pick_result)
   );
 
+  // Hold its values from the reset cycle. Registering them forms each product once
+  // in the unrolled trace instead of once per step, which the solver needs.
   logic [WORD_W-1:0] want_x[STEPS];
   logic [WORD_W-1:0] want_y[STEPS];
   logic [PROD_W-1:0] want_product[STEPS];
@@ -226,7 +225,7 @@ module isk_mmul_lane_formal #(
     end
   end
 
-  // Take the dropped low words as zero, which the cios task proves
+  // Take the dropped low words as zero, which the cios_low task proves
   always_comb begin
     if (DATA_CHECKS != 0 && started) begin
       for (int i = 0; i < WORDS; i++) assume (want_acc[4*i+3][WORD_W-1:0] == '0);

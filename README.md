@@ -188,11 +188,12 @@ that does not pass, with its reason.
   load against the plan's 8. At 192 bits the ALU limits the rate, so the
   65% lane-use target is met there with little margin.
 - `make pnr`, the gate-level reset test and `make coverage` are not set up.
-- The product proof of one multiplier lane (the `lane` task of `make
-  formal-mmul`) does not finish within its time limit, and runs with one
-  fixed modulus were stopped without a result; the digit, array, control
-  and cover tasks pass, and `make test-mmul` asserts the product property in
-  simulation. `formal-mmul` is listed in `dv/known_failures.txt`.
+- The product proof of one multiplier lane (`make formal-mmul`) covers
+  8-bit words and two-word moduli, one multiplication after reset, bounded
+  at 67 steps. Its recurrence tasks write a b and q m as sums of 8 by 8 word
+  products, and that such a sum equals the integer product is not proved by
+  a tool. `make test-mmul` asserts the product property in simulation at
+  64-bit words.
 - The ALU gathers all beats of an operand and computes at full width rather
   than one beat per cycle with carries between beats.
 - A multiplier lane holds about 21,000 flops of per-phase operand and
