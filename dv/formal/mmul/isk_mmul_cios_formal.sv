@@ -46,6 +46,8 @@ module isk_mmul_cios_formal #(
       for (int j = 0; j < 2; j++) begin
         expanded = expanded + (SUM_W'(MOD_W'(a[j*WORD_W+:WORD_W]) * MOD_W'(b[i*WORD_W+:WORD_W]))
             << (WORD_W * (i + j)));
+      end
+      for (int j = 0; j < 2; j++) begin
         expanded = expanded + (SUM_W'(MOD_W'(m[j*WORD_W+:WORD_W]) * MOD_W'(quotient[i]))
             << (WORD_W * (i + j)));
       end
