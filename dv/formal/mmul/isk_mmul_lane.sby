@@ -1,23 +1,28 @@
 # One lane with 8-bit words, one word per chunk and two-word moduli (R = 2^16).
 # The product proof is split so that no task reasons about a multiplier:
-#   digit     m m' = -1 mod 2^8 makes t + m (t m' mod 2^8) = 0 mod 2^8, any t
-#   array     the tree rows sum to x y three cycles after x and y enter (induction, depth 4)
-#   mi        each quotient launch gives ((t + a0 b) m') mod 2^8 five cycles later
-#             and nothing else does (induction, depth 7)
-#   cios_low  the reference recurrence clears both dropped low words, for every odd
-#             two-word m with its m' and every a, b < m (combinational)
-#   cios      with those low words zero, the recurrence's result t has
-#             (t + c m) R = a b + q m, c the final subtraction, and t < m, where
-#             a b and q m are summed from their 8 by 8 word products (combinational)
-#   control   reads, write place and latency, bounded at 67 steps
-#   cover     the final write of a square and of a product
-#   lane      bounded at 67 steps, for every odd two-word m with its m' and every
-#             a, b < m and sources: each step's words, each quotient launch and
-#             each accumulator value match the reference recurrence, and the
-#             written result equals its t. It takes the array, mi and cios_low
-#             results as assumptions.
-# The control, cover and lane bound is reset, the issue, at most 64 cycles to the
-# final result write, and two more.
+#   digit       m m' = -1 mod 2^8 makes t + m (t m' mod 2^8) = 0 mod 2^8, any t
+#               (combinational)
+#   array       the tree rows sum to x y three cycles after x and y enter
+#               (induction, depth 4)
+#   mi          each quotient launch gives ((t + a0 b) m') mod 2^8 five cycles
+#               later and nothing else does (induction, depth 8)
+#   cios_low    the reference recurrence clears both dropped low words, for every
+#               odd two-word m with its m' and every a, b < m (combinational)
+#   cios        with those low words zero, the recurrence's result t has
+#               (t + c m) R = a b + q m, c the final subtraction, where a b and
+#               q m are summed from their 8 by 8 word products (combinational)
+#   cios_bound  t < m for the same inputs (combinational)
+#   control     reads, write place and latency, bounded at 67 steps
+#   cover       the final write of a square and of a product under the lane
+#               task's assumptions, bounded at 67 steps
+#   lane        bounded at 67 steps, for every odd two-word m with its m' and
+#               every a, b < m and sources: each step's words, each quotient
+#               launch and each accumulator value match the reference
+#               recurrence, and the written result equals its t. It takes the
+#               array, mi and cios_low results as assumptions.
+# The bound of 67 steps is reset, the issue, at most 64 cycles to the final
+# result write, and two more. The cios and lane tasks run with yices, because
+# bitwuzla is slower on cios and stalls at the lane's second accumulator value.
 [tasks]
 digit bitwuzla
 array bitwuzla
