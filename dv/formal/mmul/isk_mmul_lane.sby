@@ -21,8 +21,9 @@
 #               recurrence, and the written result equals its t. It takes the
 #               array, mi and cios_low results as assumptions.
 # The bound of 67 steps is reset, the issue, at most 64 cycles to the final
-# result write, and two more. The cios and lane tasks run with yices, because
-# bitwuzla is slower on cios and stalls at the lane's second accumulator value.
+# result write, and two more. The cios, control and lane tasks run with yices,
+# which is faster on them and alone gets the lane task past its second
+# accumulator value; the others run with bitwuzla, which is faster on mi.
 [tasks]
 digit bitwuzla
 array bitwuzla
@@ -30,7 +31,7 @@ mi bitwuzla
 cios_low cios_model bitwuzla
 cios cios_model yices
 cios_bound cios_model bitwuzla
-control control_model bitwuzla
+control control_model yices
 cover lane_model bitwuzla
 lane lane_model yices
 
