@@ -232,25 +232,28 @@ product is the distributive law, and no task proves it. Bitwuzla, yices and
 boolector each ran five minutes on it for two 16-bit factors without a
 result.
 
-The lane and cios tasks use yices, and the others bitwuzla. With bitwuzla
-the lane task stayed at step 21, the second accumulator value, for two
-minutes before it was stopped, and the cios check took 51 s against 23 s with
-yices, one run each. ``make formal-mmul`` gives each task 420 s and took
-these times, 6 min 45 s in all, on the shared 8-core machine:
+The cios, control and lane tasks use yices, and the others bitwuzla, which
+is the faster of the two on mi. With bitwuzla the lane task stayed at step 21,
+the second accumulator value, for two minutes before it was stopped.
+``make formal-mmul`` gives each task 420 s and took these times, 2 min 12 s
+in all, on the shared 8-core machine:
 
 ==========  ========
 Task        Time (s)
 ==========  ========
 digit              2
-array             33
-mi                37
-cios_low           5
-cios             118
-cios_bound         3
-control           42
-cover             59
-lane             105
+array              9
+mi                16
+cios_low           1
+cios               3
+cios_bound         1
+control           11
+cover             29
+lane              60
 ==========  ========
+
+The times grow with the load on the machine. In a ``make formal`` run beside
+the other proofs and other users' jobs, the lane task took 257 s.
 
 The multiplier unit test asserts the same product property in simulation,
 as result R mod m = a b mod m with result < m, for every result at 64-bit
