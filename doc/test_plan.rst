@@ -176,9 +176,10 @@ each iteration): each step's words and product, the quotient words q0 and
 q1, the accumulator after each step and the result t after the final
 subtraction. The ``lane`` task shows that the lane follows this recurrence
 step by step and writes its t, and the ``cios`` tasks show, without the lane,
-that t is a b R^-1 mod m. No task reasons about a multiplier against another
-multiplier. The lane task takes each product from the ``array`` and ``mi``
-tasks, and the recurrence tasks compare sums of the same word products.
+that t is a b R^-1 mod m. Only the ``array`` and ``mi`` tasks compare the
+lane's multiplier trees with products, at 8 by 8 bits. The lane task takes
+each product from them, and the recurrence tasks compare sums of the same
+word products.
 
 The tasks cover every input of their domain, and each row gives the depth:
 
@@ -200,8 +201,8 @@ cios_low    combinational    for every odd two-word m with its m' and every
                              both dropped low words
 cios        combinational    for the same inputs, (t + c m) R = a b + q m,
                              where c is 1 when the final subtraction is taken
-                             and q = q0 + q1 2^8; it takes the cios_low result
-                             as an assumption
+                             and q = q0 + q1 2^8. It takes the cios_low
+                             result as an assumption.
 cios_bound  combinational    for the same inputs, t < m
 control     bounded, 67      for any a, b, m and sources: the reads name the
                              issued slot and sources, the result goes to the

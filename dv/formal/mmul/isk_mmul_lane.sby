@@ -1,5 +1,6 @@
 # One lane with 8-bit words, one word per chunk and two-word moduli (R = 2^16).
-# The product proof is split so that no task reasons about a multiplier:
+# The product proof is split so that only array and mi compare multiplier trees
+# with products, at 8 by 8 bits:
 #   digit       m m' = -1 mod 2^8 makes t + m (t m' mod 2^8) = 0 mod 2^8, any t
 #               (combinational)
 #   array       the tree rows sum to x y three cycles after x and y enter
