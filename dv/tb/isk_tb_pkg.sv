@@ -216,6 +216,8 @@ package isk_tb_pkg;
     int ready_percent = 70;
     int valid_percent = 80;
     int max_latency = 30;
+    // Return reads and write responses oldest first across IDs rather than in a random order
+    bit in_order = 0;
     longint cycle = 0;
     int reads_out = 0;
     int writes_out = 0;
@@ -346,6 +348,7 @@ package isk_tb_pkg;
         seen[reads[i].id] = 1;
       end
       if (candidates.size() == 0) return -1;
+      if (in_order) return candidates[0];
       return candidates[$urandom_range(candidates.size()-1)];
     endfunction
 
@@ -468,7 +471,7 @@ package isk_tb_pkg;
             seen[responses[i].id] = 1;
           end
           if (candidates.size() > 0 && chance(valid_percent)) begin
-            current = candidates[$urandom_range(candidates.size()-1)];
+            current = in_order ? candidates[0] : candidates[$urandom_range(candidates.size()-1)];
             vif.bid <= responses[current].id;
             vif.bresp <= responses[current].resp;
             vif.bvalid <= 1;

@@ -559,6 +559,7 @@ package isk_tests_f_pkg;
 
       // Deterministic bus, register and stream timing
       env.slave.set_speed(100, 100, 0);
+      env.slave.in_order = 1;
       env.axil.max_gap = 0;
       env.keys.stall_percent = 0;
       env.rng.stall_percent = 0;
