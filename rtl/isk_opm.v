@@ -51,6 +51,10 @@ module isk_opm #(
   genvar b;
   genvar p;
 
+  // Restart every round-robin order while no port requests, so that the grants of a job that runs
+  // alone do not depend on the traffic of the jobs before it
+  wire idle = ~|s_req_valid;
+
   // Read response registers
   reg [RPORTS-1:0] rsp_valid_reg;
   reg [RPORTS*BEAT_W-1:0] rsp_data_reg;
@@ -127,6 +131,7 @@ module isk_opm #(
           .rst_n  (rst_n),
           .req    (wr_req),
           .advance(write_go),
+          .restart(idle),
           .grant  (wr_grant_raw)
       );
 
@@ -137,6 +142,7 @@ module isk_opm #(
           .rst_n  (rst_n),
           .req    (rd_pick),
           .advance(any_read && !write_go),
+          .restart(idle),
           .grant  (rd_grant_raw)
       );
 

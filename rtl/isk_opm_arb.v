@@ -6,6 +6,7 @@ module isk_opm_arb #(
     input  wire         rst_n,
     input  wire [N-1:0] req,
     input  wire         advance,
+    input  wire         restart,
     output reg  [N-1:0] grant
 );
 
@@ -50,6 +51,8 @@ module isk_opm_arb #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      above_reg <= {N{1'b0}};
+    end else if (restart) begin
       above_reg <= {N{1'b0}};
     end else if (advance) begin
       above_reg <= above_next;

@@ -281,6 +281,44 @@ module isk_opm_tb;
     check(name, errors == errors_before);
   endtask
 
+  // Put a request on bank 0 at port p, slot 0, register 0
+  task automatic request(input int port);
+    s_req_valid[port] = 1'b1;
+    s_req_slot[port*SLOT_W+:SLOT_W] = '0;
+    s_req_reg[port*REG_W+:REG_W] = '0;
+    s_req_beat[port*BEAT_IDX_W+:BEAT_IDX_W] = '0;
+    s_req_final[port] = 1'b1;
+    for (int w = 0; w < BEAT_W / 32; w++) s_req_wdata[port*BEAT_W+w*32+:32] = $urandom;
+    issued[port]++;
+  endtask
+
+  task automatic release_port(input int port);
+    s_req_valid[port] = 1'b0;
+    took[port] = 1'b0;
+  endtask
+
+  // Grant the low port alone, leave the memory idle for a cycle, then request the low and the high
+  // port at once: the round-robin order has restarted, so the low port must win again
+  task automatic restart_order(input int low, input int high, output bit ok);
+    @(negedge clk);
+    request(low);
+    @(negedge clk);
+    ok = took[low];
+    release_port(low);
+    @(negedge clk);
+    request(low);
+    request(high);
+    @(negedge clk);
+    ok = ok && took[low] && !took[high];
+    $display("restart: port %0d granted alone, then ports %0d and %0d after an idle cycle: port %0d won",
+             low, low, high, took[low] ? low : high);
+    release_port(low);
+    if (!took[high]) @(negedge clk);
+    ok = ok && took[high];
+    release_port(high);
+    @(negedge clk);
+  endtask
+
   initial begin
     s_req_valid = '0;
     s_req_slot  = '0;
@@ -334,6 +372,20 @@ module isk_opm_tb;
       end
       check("every request granted once and answered once", ok);
     end
+
+    // Restart of the round-robin orders after an idle cycle, for writes and for other reads
+    filling = 1'b1;
+    begin
+      int reads[$];
+      bit ok;
+      for (int p = WPORTS; p < PORTS; p++)
+      if (p != `ISK_OPM_P_ALU_RA && p != `ISK_OPM_P_ALU_RB) reads.push_back(p);
+      restart_order(1, WPORTS - 1, ok);
+      check("write order restarts when idle", ok);
+      restart_order(reads[1], reads[reads.size()-1], ok);
+      check("read order restarts when idle", ok);
+    end
+    filling = 1'b0;
     $display("reads checked %0d, conflict bank-cycles %0d", checked_reads, conflicts);
     $display("max wait: write %0d cycles, read %0d cycles", max_write_wait, max_read_wait);
     $display("ALU reads granted over a write %0d times", alu_passes);
