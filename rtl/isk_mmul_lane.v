@@ -204,13 +204,24 @@ module isk_mmul_lane #(
   assign s_uop_ready = any_free;
   assign lane_idle   = any_idle;
 
+  // The lane is empty when no phase holds a running or a waiting multiplication. A product that an
+  // empty lane accepts always fetches its modulus, and an empty lane drops every cached modulus, so
+  // that the first products of a job that runs alone meet the same cache whatever ran before.
+  reg lane_empty;
+  always @* begin
+    lane_empty = 1'b1;
+    for (q = 0; q < PHASES; q = q + 1) begin
+      if (cur_valid_reg[q] || nxt_valid_reg[q]) lane_empty = 1'b0;
+    end
+  end
+
   wire accept = s_uop_valid && any_free;
   wire [GEN_W-1:0] uop_gen = ctx_gen[s_uop_ctx*GEN_W+:GEN_W];
   wire [BUF_W-1:0] pick_entry0 = {pick_phase, 1'b0};
   wire [BUF_W-1:0] pick_entry1 = {pick_phase, 1'b1};
-  wire hit0 = mod_valid_reg[pick_entry0] && mod_ctx_reg[pick_entry0] == s_uop_ctx &&
+  wire hit0 = !lane_empty && mod_valid_reg[pick_entry0] && mod_ctx_reg[pick_entry0] == s_uop_ctx &&
       mod_msel_reg[pick_entry0] == s_uop_msel && mod_gen_reg[pick_entry0] == uop_gen;
-  wire hit1 = mod_valid_reg[pick_entry1] && mod_ctx_reg[pick_entry1] == s_uop_ctx &&
+  wire hit1 = !lane_empty && mod_valid_reg[pick_entry1] && mod_ctx_reg[pick_entry1] == s_uop_ctx &&
       mod_msel_reg[pick_entry1] == s_uop_msel && mod_gen_reg[pick_entry1] == uop_gen;
   wire pick_mod = hit0 ? 1'b0 : hit1 ? 1'b1 : !cur_mod_reg[pick_phase];
   wire pick_fetch = !(hit0 || hit1);
@@ -438,9 +449,11 @@ module isk_mmul_lane #(
       end
       for (e = 0; e < BUFS; e = e + 1) mod_valid_reg[e] <= 1'b0;
     end else begin
-      // Drop entries whose context was reloaded
+      // Drop entries whose context was reloaded, and every entry while the lane is empty
+      // The modulus words stay, since the output stage may still resolve the last product with them.
       for (e = 0; e < BUFS; e = e + 1) begin
         if (ctx_gen[mod_ctx_reg[e]*GEN_W+:GEN_W] != mod_gen_reg[e]) mod_valid_reg[e] <= 1'b0;
+        if (lane_empty) mod_valid_reg[e] <= 1'b0;
       end
 
       // Advance the phase in turn

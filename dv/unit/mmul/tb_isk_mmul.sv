@@ -712,6 +712,53 @@ module tb_isk_mmul;
     end
   endtask
 
+  // Count modulus fetches of every lane
+  wire [LANES-1:0] fetch_taken;
+  longint fetch_count = 0;
+  for (genvar l = 0; l < LANES; l++) begin : g_fetch
+    assign fetch_taken[l] = dut.g_lane[l].u_lane.m_mod_valid && dut.g_lane[l].u_lane.m_mod_ready;
+  end
+  always @(posedge clk) fetch_count <= fetch_count + $countones(fetch_taken);
+
+  // A lone multiplication after a drained pool fetches its modulus and takes the same cycles to its
+  // first step, whatever the products before it left in the modulus caches
+  task automatic test_cache_restart();
+    bit [`ISK_REG_W-1:0] m;
+    longint fetches_before;
+    longint lead;
+    longint lead_first = -1;
+    rd_ready_pct = 100;
+    wr_ready_pct = 100;
+    isk_ref_rand_modulus(255, m);
+    load_context(5, 0, m);
+    isk_ref_rand_modulus(254, m);
+    load_context(6, 0, m);
+    bind_slot(0, 5, 0);
+    bind_slot(1, 6, 0);
+    for (int round = 0; round < 8; round++) begin
+      repeat (round % 3 + 2) issue(round % 2, 0);
+      repeat (round % 4) issue(0, 0);
+      drain($sformatf("cache restart round %0d warm-up", round));
+      repeat (round) @(posedge clk);
+      fetches_before = fetch_count;
+      first_busy_cycle = -1;
+      last_final_cycle = -1;
+      issue(0, 0);
+      while (last_final_cycle < 0) @(posedge clk);
+      lead = first_busy_cycle - accept_cycle;
+      if (lead_first < 0) lead_first = lead;
+      $display("cache restart round %0d: %0d fetches, issue to first step %0d", round,
+               fetch_count - fetches_before, lead);
+      drain($sformatf("cache restart round %0d", round));
+      if (fetch_count - fetches_before != 1)
+        fail($sformatf("round %0d: lone multiplication made %0d modulus fetches", round,
+                       fetch_count - fetches_before));
+      else if (lead != lead_first)
+        fail($sformatf("round %0d: %0d cycles to the first step against %0d", round, lead, lead_first));
+      else passed++;
+    end
+  endtask
+
   initial begin
     s_uop_valid = 0;
     ctx_gen = '0;
@@ -731,6 +778,7 @@ module tb_isk_mmul;
     test_latency();
     test_path_latency();
     test_restart();
+    test_cache_restart();
     test_reload();
     test_throughput(256);
     test_throughput(521);
