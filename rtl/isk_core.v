@@ -845,6 +845,8 @@ module isk_core #(
       .s_uop_srca       (aux_srca),
       .s_uop_msel       (aux_msel),
       .s_uop_imm        (aux_imm),
+      .kill_valid       (kill_valid),
+      .kill_mask        (kill_mask),
       .ctx_bitlen_p     (ctx_bitlen_p),
       .ctx_bitlen_n     (ctx_bitlen_n),
       .s_rng_data       (s_rng_data),

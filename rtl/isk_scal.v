@@ -19,6 +19,10 @@ module isk_scal #(
     input  wire                      s_uop_msel,
     input  wire [`ISK_UOP_IMM_W-1:0] s_uop_imm,
 
+    // ring abort
+    input wire                  kill_valid,
+    input wire [`ISK_SLOTS-1:0] kill_mask,
+
     // context bit lengths
     input wire [`ISK_CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_p,
     input wire [`ISK_CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_n,
@@ -509,6 +513,8 @@ module isk_scal #(
           .s_uop_blind      (is_blind),
           .s_uop_stream     (s_uop_imm[`ISK_SC_STREAM]),
           .s_uop_width      (s_uop_imm[`ISK_SC_WIN]),
+          .kill_valid       (kill_valid),
+          .kill_mask        (kill_mask),
           .ctx_bitlen_p     (ctx_bitlen_p),
           .ctx_bitlen_n     (ctx_bitlen_n),
           .s_rng_data       (s_rng_data),
@@ -580,7 +586,8 @@ module isk_scal #(
           .m_done_status    (ent_done_status)
       );
     end else begin : g_no_entropy
-      wire unused_entropy = ^{s_rng_data, s_rng_valid, ent_push, is_blind, ent_done_ready};
+      wire unused_entropy = ^{s_rng_data, s_rng_valid, ent_push, is_blind, ent_done_ready, kill_valid,
+          kill_mask};
 
       assign s_rng_ready        = 1'b0;
       assign ent_ready          = 1'b1;

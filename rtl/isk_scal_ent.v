@@ -18,6 +18,10 @@ module isk_scal_ent (
     input  wire                      s_uop_stream,
     input  wire [               2:0] s_uop_width,
 
+    // ring abort
+    input wire                  kill_valid,
+    input wire [`ISK_SLOTS-1:0] kill_mask,
+
     // context bit lengths
     input wire [`ISK_CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_p,
     input wire [`ISK_CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_n,
@@ -154,6 +158,83 @@ module isk_scal_ent (
   wire queue_push = s_uop_valid && s_uop_ready;
   wire queue_pop = (state_reg == ST_IDLE) && (queue_count_reg != 0);
 
+  // Killed entries: an entry whose job was killed owes a reply without entropy, and an entry
+  // already answered out of order is dropped when it reaches the head
+  reg [QUEUE_DEPTH-1:0] queue_killed_reg;
+  reg [QUEUE_DEPTH-1:0] queue_answered_reg;
+  reg [QUEUE_DEPTH-1:0] queue_live;
+  reg [QUEUE_DEPTH-1:0] queue_hit;
+  reg [QUEUE_PTR_W-1:0] answer_index;
+  reg answer_found;
+  reg [QUEUE_PTR_W:0] age;
+  integer n;
+
+  always @* begin
+    queue_live = {QUEUE_DEPTH{1'b0}};
+    queue_hit  = {QUEUE_DEPTH{1'b0}};
+    for (n = 0; n < QUEUE_DEPTH; n = n + 1) begin
+      age = {1'b0, n[QUEUE_PTR_W-1:0] - queue_head_reg};
+      queue_live[n] = age < queue_count_reg;
+      queue_hit[n] = queue_live[n] && kill_valid && kill_mask[queue_slot_reg[n]];
+    end
+  end
+
+  // Answer a killed entry behind the head while the engine works on another operation
+  wire answer_window = (state_reg != ST_IDLE) && (state_reg != ST_REPLY);
+  always @* begin
+    answer_index = {QUEUE_PTR_W{1'b0}};
+    answer_found = 1'b0;
+    for (n = 0; n < QUEUE_DEPTH; n = n + 1) begin
+      if (queue_killed_reg[n] && !answer_found) begin
+        answer_index = n[QUEUE_PTR_W-1:0];
+        answer_found = 1'b1;
+      end
+    end
+  end
+
+  // An answer left waiting keeps the done port, and the engine's own reply waits behind it
+  reg answer_hold_reg;
+  reg [QUEUE_PTR_W-1:0] answer_held_reg;
+  wire [QUEUE_PTR_W-1:0] answer_pick = answer_hold_reg ? answer_held_reg : answer_index;
+  wire answer_valid = answer_hold_reg || (answer_window && answer_found);
+  wire answer_take = answer_valid && m_done_ready;
+  wire reply_take = (state_reg == ST_REPLY) && m_done_ready && !answer_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      answer_hold_reg <= 1'b0;
+    end else begin
+      answer_hold_reg <= answer_valid && !m_done_ready;
+    end
+    answer_held_reg <= answer_pick;
+  end
+
+  // Mark entries as their jobs are killed, answered and popped
+  wire head_killed = queue_killed_reg[queue_head_reg] || queue_hit[queue_head_reg];
+  wire head_answered = queue_answered_reg[queue_head_reg];
+  wire push_killed = kill_valid && kill_mask[s_uop_slot];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queue_killed_reg   <= {QUEUE_DEPTH{1'b0}};
+      queue_answered_reg <= {QUEUE_DEPTH{1'b0}};
+    end else begin
+      queue_killed_reg <= (queue_killed_reg | queue_hit) & ~queue_answered_reg;
+      if (answer_take) begin
+        queue_killed_reg[answer_pick]   <= 1'b0;
+        queue_answered_reg[answer_pick] <= 1'b1;
+      end
+      if (queue_pop) begin
+        queue_killed_reg[queue_head_reg]   <= 1'b0;
+        queue_answered_reg[queue_head_reg] <= 1'b0;
+      end
+      if (queue_push) begin
+        queue_killed_reg[queue_tail_reg]   <= push_killed;
+        queue_answered_reg[queue_tail_reg] <= 1'b0;
+      end
+    end
+  end
+
   assign s_uop_ready = (queue_count_reg != QUEUE_FULL);
 
   always @(posedge clk) begin
@@ -222,6 +303,17 @@ module isk_scal_ent (
   reg [3:0] feed_index_reg;
   reg [3:0] out_index_reg;
 
+  // A killed operation that waits for entropy stops waiting and answers at once
+  reg run_killed_reg;
+  wire run_hit = kill_valid && kill_mask[slot_reg] && (state_reg != ST_IDLE);
+  wire run_stop = run_killed_reg && ((state_reg == ST_DRAW) || (state_reg == ST_LAMBDA));
+
+  always @(posedge clk) begin
+    if (!rst_n) run_killed_reg <= 1'b0;
+    else if (queue_pop) run_killed_reg <= 1'b0;
+    else if (run_hit) run_killed_reg <= 1'b1;
+  end
+
   wire rd_grant = m_rd_valid && m_rd_ready;
   wire wr_grant = m_wr_valid && m_wr_ready;
   wire rng_take = s_rng_valid && s_rng_ready;
@@ -252,10 +344,16 @@ module isk_scal_ent (
       state_reg <= ST_IDLE;
     end else begin
       case (state_reg)
-        ST_IDLE: if (queue_pop) state_reg <= head_bad ? ST_REPLY : ST_MOD;
+        ST_IDLE: begin
+          if (queue_pop && !head_answered)
+            state_reg <= (head_bad || head_killed) ? ST_REPLY : ST_MOD;
+        end
         ST_MOD: if (m_mod_ready) state_reg <= ST_MOD_TAKE;
         ST_MOD_TAKE: state_reg <= blind_reg ? ST_READ : ST_DRAW;
-        ST_DRAW: if (rng_take && (word_reg == nw_reg)) state_reg <= ST_START;
+        ST_DRAW: begin
+          if (run_stop) state_reg <= ST_REPLY;
+          else if (rng_take && (word_reg == nw_reg)) state_reg <= ST_START;
+        end
         ST_START: state_reg <= ST_LOOP;
         ST_LOOP: if (word_reg == last_word) state_reg <= ST_SELECT;
         ST_SELECT: begin
@@ -265,12 +363,15 @@ module isk_scal_ent (
         ST_WRITE: if (wr_grant && m_wr_final) state_reg <= ST_REPLY;
         ST_READ: if (rd_grant && m_rd_final) state_reg <= ST_WAIT;
         ST_WAIT: if (m_rd_rsp_valid && (rsp_beat_reg == last_reg)) state_reg <= ST_LAMBDA;
-        ST_LAMBDA: if (rng_take) state_reg <= ST_MAC;
+        ST_LAMBDA: begin
+          if (run_stop) state_reg <= ST_REPLY;
+          else if (rng_take) state_reg <= ST_MAC;
+        end
         ST_MAC: if (mac_last) state_reg <= ST_CARRY;
         ST_CARRY: state_reg <= ST_RECODE;
         ST_RECODE: if (recode_ready) state_reg <= ST_RECODE_WAIT;
         ST_RECODE_WAIT: if (recode_done) state_reg <= ST_REPLY;
-        ST_REPLY: if (m_done_ready) state_reg <= ST_IDLE;
+        ST_REPLY: if (reply_take) state_reg <= ST_IDLE;
         default: state_reg <= ST_IDLE;
       endcase
     end
@@ -290,7 +391,9 @@ module isk_scal_ent (
       width_reg  <= head_width;
       bitlen_reg <= head_bitlen;
       last_reg   <= last_beat(queue_nw_reg[queue_head_reg]);
-      status_reg <= head_bad ? `ISK_ST_BAD_OPCODE : `ISK_ST_OK;
+      status_reg <= head_killed ? `ISK_ST_ABORTED : head_bad ? `ISK_ST_BAD_OPCODE : `ISK_ST_OK;
+    end else if (run_stop) begin
+      status_reg <= `ISK_ST_ABORTED;
     end
   end
 
@@ -374,7 +477,7 @@ module isk_scal_ent (
   end
 
   // Entropy words
-  assign s_rng_ready = (state_reg == ST_DRAW) || (state_reg == ST_LAMBDA);
+  assign s_rng_ready = ((state_reg == ST_DRAW) || (state_reg == ST_LAMBDA)) && !run_killed_reg;
 
   // Modulus
   assign m_mod_valid = (state_reg == ST_MOD);
@@ -522,10 +625,10 @@ module isk_scal_ent (
       {{(BEAT_W - WORD_W) {1'b0}}, value_reg[2*BEAT_W+:WORD_W]} :
       value_reg[wr_beat_reg[0]*BEAT_W+:BEAT_W];
 
-  // Reply
-  assign m_done_valid = (state_reg == ST_REPLY);
-  assign m_done_slot = slot_reg;
-  assign m_done_status = status_reg;
+  // Reply, or answer a killed entry out of order
+  assign m_done_valid = (state_reg == ST_REPLY) || answer_valid;
+  assign m_done_slot = answer_valid ? queue_slot_reg[answer_pick] : slot_reg;
+  assign m_done_status = answer_valid ? `ISK_ST_ABORTED : status_reg;
 
   wire unused_ent = ^{save_major1[WORD_W+1], save_major2[WORD_W+1]};
 

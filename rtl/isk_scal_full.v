@@ -18,6 +18,10 @@ module isk_scal_full (
     input  wire                      s_uop_stream,
     input  wire [               2:0] s_uop_width,
 
+    // ring abort
+    input wire                  kill_valid,
+    input wire [`ISK_SLOTS-1:0] kill_mask,
+
     // context bit lengths
     input wire [`ISK_CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_p,
     input wire [`ISK_CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_n,
@@ -167,6 +171,8 @@ module isk_scal_full (
       .s_uop_blind   (s_uop_blind),
       .s_uop_stream  (s_uop_stream),
       .s_uop_width   (s_uop_width),
+      .kill_valid    (kill_valid),
+      .kill_mask     (kill_mask),
       .ctx_bitlen_p  (ctx_bitlen_p),
       .ctx_bitlen_n  (ctx_bitlen_n),
       .s_rng_valid   (rng_valid),
@@ -212,6 +218,8 @@ module isk_scal_full (
   assign m_mod_msel = ent_mod_grant ? ent_mod_msel : s_op_mod_msel;
 
   // Read port: a request left waiting keeps its owner, otherwise the engines alternate
+  // The alternation restarts whenever neither engine requests, so that the grants of a job that
+  // runs alone do not depend on the jobs before it.
   reg rd_hold_reg;
   reg rd_owner_reg;
   reg rd_last_reg;
@@ -240,6 +248,7 @@ module isk_scal_full (
       rd_hold_reg  <= m_rd_valid && !m_rd_ready;
       rd_owner_reg <= rd_pick_ent;
       if (m_rd_valid && m_rd_ready) rd_last_reg <= rd_pick_ent;
+      else if (!s_op_rd_valid && !ent_rd_valid) rd_last_reg <= 1'b0;
       rd_tag_reg <= {rd_tag_reg[1:0], m_rd_valid && m_rd_ready && rd_pick_ent};
     end
   end
@@ -268,6 +277,7 @@ module isk_scal_full (
       wr_hold_reg  <= m_wr_valid && !m_wr_ready;
       wr_owner_reg <= wr_pick_ent;
       if (m_wr_valid && m_wr_ready) wr_last_reg <= wr_pick_ent;
+      else if (!s_op_wr_valid && !ent_wr_valid) wr_last_reg <= 1'b0;
     end
   end
 

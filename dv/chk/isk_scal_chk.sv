@@ -7,6 +7,8 @@ module isk_scal_chk (
     input logic s_uop_valid,
     input logic s_uop_ready,
     input logic [3:0] s_uop_slot,
+    input logic kill_valid,
+    input logic [15:0] kill_mask,
     input logic s_rng_valid,
     input logic s_rng_ready,
     input logic m_rd_valid,
@@ -78,6 +80,12 @@ module isk_scal_chk (
   a_done_owed :
   assert property (m_done_valid |-> owed_reg[m_done_slot] != 5'd0);
 
+  // A killed slot is owed at most one completion, since its job has one SCAL micro-op in flight
+  for (genvar s = 0; s < 16; s++) begin : g_killed
+    a_killed_one :
+    assert property (kill_valid && kill_mask[s] |-> owed_reg[s] <= 5'd1);
+  end
+
   wire unused_chk = s_rng_valid;
 
 endmodule
@@ -127,6 +135,9 @@ module isk_scal_ent_chk (
     input logic rst_n,
     input logic s_uop_valid,
     input logic s_uop_ready,
+    input logic [3:0] s_uop_slot,
+    input logic kill_valid,
+    input logic [15:0] kill_mask,
     input logic s_rng_valid,
     input logic s_rng_ready,
     input logic m_mod_valid,
@@ -147,7 +158,8 @@ module isk_scal_ent_chk (
     input logic [9:0] m_init_left,
     input logic m_done_valid,
     input logic m_done_ready,
-    input logic [3:0] m_done_slot
+    input logic [3:0] m_done_slot,
+    input logic [3:0] m_done_status
 );
 
   default clocking cb @(posedge clk);
@@ -169,13 +181,39 @@ module isk_scal_ent_chk (
   assert property (m_done_valid && !m_done_ready |=> m_done_valid && $stable(m_done_slot));
 
   // One request at a time: entropy, modulus, operand memory or digit store
+  wire own_reply = isk_scal_ent.state_reg == 4'd15;
   a_ent_one_request :
-  assert property ($onehot0({s_rng_ready, m_mod_valid, m_rd_valid, m_wr_valid, m_done_valid}));
+  assert property ($onehot0({s_rng_ready, m_mod_valid, m_rd_valid, m_wr_valid, own_reply}));
 
+  // The queue has one entry per job slot, so it fills only while an entry answered out of order
+  // still waits for its turn at the head
   a_ent_queue_bound :
   assert property (isk_scal_ent.queue_count_reg <= 5'd16);
   a_ent_queue_push :
-  assert property (s_uop_valid |-> s_uop_ready);
+  assert property (s_uop_valid && isk_scal_ent.queue_answered_reg == 16'd0 |-> s_uop_ready);
+
+  // Kill: a killed operation takes no entropy word and stops waiting for one at once
+  a_ent_kill_no_entropy :
+  assert property (isk_scal_ent.run_killed_reg |-> !s_rng_ready);
+  a_ent_kill_stops :
+  assert property (isk_scal_ent.run_killed_reg &&
+      (isk_scal_ent.state_reg == 4'd3 || isk_scal_ent.state_reg == 4'd10) |=>
+      isk_scal_ent.state_reg == 4'd15 && m_done_status == `ISK_ST_ABORTED);
+
+  // A killed entry is answered once, with ABORTED, and never starts
+  a_ent_kill_answer_once :
+  assert property ((isk_scal_ent.queue_killed_reg & isk_scal_ent.queue_answered_reg) == 16'd0);
+  a_ent_kill_answer_status :
+  assert property (isk_scal_ent.answer_valid |-> m_done_status == `ISK_ST_ABORTED &&
+      isk_scal_ent.queue_killed_reg[isk_scal_ent.answer_pick]);
+  a_ent_kill_no_start :
+  assert property (isk_scal_ent.queue_pop && isk_scal_ent.head_killed |=>
+      isk_scal_ent.state_reg == 4'd0 || isk_scal_ent.state_reg == 4'd15);
+
+  // A micro-op accepted in the cycle of its slot's kill is queued as killed
+  a_ent_kill_push :
+  assert property (s_uop_valid && s_uop_ready && kill_valid && kill_mask[s_uop_slot] |=>
+      isk_scal_ent.queue_killed_reg[$past(isk_scal_ent.queue_tail_reg)]);
   // The bit count is loaded with each request, so it is bounded only while the recoder runs
   a_ent_stream_bits :
   assert property (isk_scal_ent.u_regular.state_reg != 3'd0 |->

@@ -47,6 +47,9 @@ module tb_scal #(
   logic s_rng_valid = 0;
   wire s_rng_ready;
 
+  logic kill_valid = 0;
+  logic [15:0] kill_mask = 0;
+
   wire m_rd_valid;
   logic m_rd_ready;
   wire [3:0] m_rd_slot;
@@ -555,6 +558,93 @@ module tb_scal #(
     check(d.status == `ISK_ST_OK && regs[9][12] == expect_r, "RND after an entropy stall");
   endtask
 
+  // Kill the slots of a mask for one cycle, as a ring abort does
+  task automatic kill(input bit [15:0] mask);
+    @(negedge clk);
+    kill_valid = 1;
+    kill_mask  = mask;
+    @(negedge clk);
+    kill_valid = 0;
+    kill_mask  = 0;
+  endtask
+
+  // Wait for a slot's completion for at most a few cycles
+  task automatic wait_done_soon(input int slot, input int limit, output done_t d, output bit seen);
+    for (int t = 0; t < limit && dones[slot].size() == 0; t++) @(posedge clk);
+    seen = dones[slot].size() != 0;
+    if (seen) d = dones[slot].pop_front();
+  endtask
+
+  // With entropy stopped, killed RND and BLIND micro-ops end at once with ABORTED, whether they
+  // run, wait behind one that still waits, or wait for lambda; the others keep waiting, no killed
+  // operation takes a word, and the slots work again afterwards
+  task automatic test_kill();
+    done_t d;
+    bit seen;
+    int sent_at_kill;
+    longint cycles;
+    set_curve(9, 521, 521);
+    set_curve(10, 256, 256);
+    set_curve(11, 384, 384);
+    set_curve(12, 256, 256);
+    set_curve(15, 521, 521);
+    regs[10][13] = 5;
+    regs[12][13] = 7;
+    repeat (20) @(posedge clk);
+    rng_hold = 1;
+    repeat (10) @(posedge clk);
+
+    // A running RND, a BLIND and an RND of other jobs behind it, and an RND that is not killed
+    issue_op(`ISK_UOP_RND, 9, 9, 9, 0, 0, 12, 0);
+    issue_op(`ISK_UOP_SCAL, 10, 10, 4, 1, 13, 0, `ISK_SC_BLIND | (5 << 5));
+    issue_op(`ISK_UOP_RND, 11, 11, 6, 1, 0, 12, 0);
+    issue_op(`ISK_UOP_RND, 15, 15, 9, 0, 0, 12, 0);
+    repeat (200) @(posedge clk);
+    check(dones[9].size() == 0 && dones[10].size() == 0 && dones[11].size() == 0 &&
+          dones[15].size() == 0, "kill: RND and BLIND wait while entropy is stopped");
+
+    kill(16'h0400);
+    wait_done_soon(10, 20, d, seen);
+    check(seen && d.status == `ISK_ST_ABORTED && d.fmask == 0, $sformatf(
+          "kill: queued BLIND behind a waiting RND answered %0d with status %0d", seen, d.status));
+    check(dones[9].size() == 0 && dones[11].size() == 0, "kill: other slots keep waiting");
+
+    sent_at_kill = ent_sent;
+    kill(16'h0a00);
+    wait_done_soon(9, 20, d, seen);
+    check(seen && d.status == `ISK_ST_ABORTED, $sformatf(
+          "kill: RND waiting for entropy answered %0d with status %0d", seen, d.status));
+    wait_done_soon(11, 20, d, seen);
+    check(seen && d.status == `ISK_ST_ABORTED, $sformatf(
+          "kill: queued RND answered %0d with status %0d", seen, d.status));
+    repeat (50) @(posedge clk);
+    check(dones[15].size() == 0, "kill: an RND that was not killed keeps waiting");
+
+    // Kill the last RND as it waits in turn, then a BLIND waiting for lambda
+    kill(16'h8000);
+    wait_done_soon(15, 20, d, seen);
+    check(seen && d.status == `ISK_ST_ABORTED, "kill: second waiting RND");
+    issue_op(`ISK_UOP_SCAL, 12, 12, 4, 1, 13, 0, `ISK_SC_BLIND | (3 << 5));
+    repeat (40) @(posedge clk);
+    check(dones[12].size() == 0, "kill: BLIND waits for lambda");
+    kill(16'h1000);
+    wait_done_soon(12, 20, d, seen);
+    check(seen && d.status == `ISK_ST_ABORTED, "kill: BLIND waiting for lambda");
+    check(ent_sent == sent_at_kill, "kill: no entropy word offered while stopped");
+
+    // Every word sent so far went to the first RND; the queue refills and nothing drains it
+    ent_used = ent_sent;
+    rng_hold = 0;
+    repeat (100) @(posedge clk);
+    check(ent_sent == ent_used + 4, $sformatf(
+          "kill: killed operations took %0d words after the restart", ent_used + 4 - ent_sent));
+
+    // The killed slots serve new micro-ops
+    test_rnd(9, 9, 0, 0, cycles);
+    test_blind(10, 10, 5, 0, -1, 1, cycles);
+    test_rnd(15, 15, 1, 0, cycles);
+  endtask
+
   int widths[] = '{160, 161, 192, 224, 255, 256, 320, 384, 448, 512, 521};
   int digest_bits[] = '{160, 161, 256, 384, 521};
   int digest_lens[] = '{20, 32, 48, 64, 66, 80};
@@ -693,6 +783,9 @@ module tb_scal #(
       foreach (timing_bits[i]) test_timing(timing_bits[i]);
       check(ent_sent >= ent_used && ent_sent <= ent_used + 4, $sformatf(
             "entropy words sent %0d used %0d", ent_sent, ent_used));
+
+      $display("scal: kill of RND and BLIND with entropy stopped");
+      test_kill();
     end else begin
       done_t d;
       $display("scal: build V has no entropy path");
