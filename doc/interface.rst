@@ -545,9 +545,10 @@ KEY_INVALID. Neither writes a result.
 Sign, ECDH and key generation take a number of cycles that does not depend on
 the private key, the nonce or any value drawn from the entropy input, when
 one job is in flight. Only the redraw of a zero nonce, a zero r or a zero s,
-and the wait for entropy words, change the count. The engine blinds each
-secret scalar by a random multiple of n and starts each scalar
-multiplication from a random projective Z.
+the wait for entropy words and the bus timing of the job's own transfers
+(the latency and order of the read data and write responses) change the
+count. The engine blinds each secret scalar by a random multiple of n and
+starts each scalar multiplication from a random projective Z.
 
 The raw k P and s P + t Q commands take their scalars from the descriptor,
 which software can read anyway, so they run on the same variable-time path as
@@ -625,6 +626,8 @@ order and again for every redraw. ECDH draws lambda and Z. KEYGEN draws d mod
 n, lambda and Z. Only
 that job waits, and other jobs go on. A slow or paused ``s_rng`` only delays
 the jobs that draw from it. ``s_rng_ready`` is low while ``rst_n`` is low.
+An abort ends a job that waits for entropy without waiting further, so the
+abort completes even while ``s_rng`` delivers nothing.
 
 Secret data
 ~~~~~~~~~~~

@@ -115,6 +115,10 @@ the others moving. In the cycle after a read took a bank from a waiting write,
 the writes go first. In the cycle after an ALU read took a bank from another
 waiting read, all reads share one round-robin order.
 
+Both round-robin orders of every bank restart at the lowest port in any cycle
+in which no port requests, so a job that runs alone meets the same order
+whatever ran before it.
+
 A writer sets ``final`` on the last beat of a micro-op's destination write. A
 reader sets ``final`` on the last beat of each source it reads for a micro-op.
 When both sources of a micro-op name the same register, the unit reads it
@@ -309,7 +313,10 @@ context: the named fields of ``ISK_CF_*`` and, from field 32, the G table as
 
 The multiplier lanes keep the modulus per phase under a tag of context,
 modulus select and load generation, so a reloaded context is never served
-from a stale copy.
+from a stale copy. A lane in which no phase holds a running or a waiting
+product drops every cached modulus, and a product that such a lane accepts
+fetches its modulus, so the first products of a job that runs alone meet
+the same cache whatever ran before it.
 
 Build F
 -------
@@ -482,9 +489,25 @@ The entropy engine shares the unit's operand memory read and write ports
 with the operand engine request by request. A request left waiting keeps the
 port, the two engines take turns when both wait, and each read response goes
 to the engine whose request was granted ``ISK_OPM_RD_LAT`` cycles before.
+The turn returns to the entropy engine in any cycle in which neither engine
+requests the port.
 The engine uses the modulus table port only while the operand engine is not
 reading its modulus, and writes blinded streams into the digit store behind
 NEXTD reads and ahead of the recoder.
+
+The ring abort's kill (``kill_valid`` with its slot mask) also goes to
+``isk_scal``, where only the entropy engine acts on it, since every other
+operation of the unit ends without entropy. A killed RND or SCAL BLIND that
+waits for an entropy word stops waiting, takes no further word and
+completes with ABORTED. One that is past its draw runs to its end. A killed
+operation still in the queue completes with ABORTED without starting, when
+it reaches the head or, while the engine serves another operation that may
+itself wait for entropy, out of order. An operation answered out of order
+leaves its entry in the queue, and the entry is dropped when it reaches the
+head. So every killed job gets its one completion and its slot frees even
+when ``s_rng`` delivers nothing. A job killed by a unit's failing status
+rather than by an abort is not seen by ``isk_scal`` and still waits for its
+entropy words.
 
 These are the cycles from issue to completion, with operand memory always
 ready and an entropy source that never pauses, as ``make test-scal`` measures

@@ -89,9 +89,9 @@ The test plan is in `doc/test_plan.rst`.
 
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
-| secp256k1 verify, 64 queued on one ring, amortized | 9,020 cycles | at most 11,250 | `make perf` |
-| P-256 verify, 64 queued on one ring, amortized | 9,482 cycles | at most 11,250 | `make perf` |
-| Multiplier lanes busy, secp256k1 / P-256 | 75.4% / 77.0% | at least 65% | `make perf` |
+| secp256k1 verify, 64 queued on one ring, amortized | 9,055 cycles | at most 11,250 | `make perf` |
+| P-256 verify, 64 queued on one ring, amortized | 9,502 cycles | at most 11,250 | `make perf` |
+| Multiplier lanes busy, secp256k1 / P-256 | 75.1% / 76.9% | at least 65% | `make perf` |
 | Multiplier lanes busy, 16 in flight, 192 bits (prime192v1) | 65.7% | at least 65% | `make perf-widths` |
 | Multiplier lanes busy, 224 bits (secp224r1) | 75.6% | at least 65% | `make perf-widths` |
 | Multiplier lanes busy, 256 bits (secp256k1) | 74.2% | at least 65% | `make perf-widths` |
@@ -100,9 +100,9 @@ The test plan is in `doc/test_plan.rst`.
 | Multiplier lanes busy, 512 bits (brainpoolP512r1) | 90.4% | at least 65% | `make perf-widths` |
 | Multiplier lanes busy, 521 bits (secp521r1) | 91.2% | at least 65% | `make perf-widths` |
 | One lane fed continuously, 256 / 521 bits | 100.0% / 100.0% busy | none | `make test-mmul` |
-| SIGN on P-256, one job in flight, 4 jobs | 226,256 cycles each | identical counts | `make ct-short` |
-| KEYGEN on P-256, one job in flight, 4 jobs | 201,917 cycles each | identical counts | `make ct-short` |
-| ECDH on P-256, one job in flight, 5 jobs | 227,840 to 227,844 cycles (miss) | identical counts | `make ct-short` |
+| SIGN on P-256, one job in flight, 4 jobs | 226,191 cycles each | identical counts | `make ct-short` |
+| KEYGEN on P-256, one job in flight, 4 jobs | 201,852 cycles each | identical counts | `make ct-short` |
+| ECDH on P-256, one job in flight, 5 jobs | 227,730 cycles each | identical counts | `make ct-short` |
 | Multiplier lane worst setup slack, ASAP7 slow corner, 450 MHz, after floorplan | +1,036 ps | 0 ps or more | `make syn-lane` |
 | Multiplier lane size after synthesis | 292,241 cells, 40,586 um2 | none | `make syn-lane` |
 
@@ -110,10 +110,16 @@ The test plan is in `doc/test_plan.rst`.
 flight on one ring, and every result is checked against the reference
 model. Its figures were taken after the lane and operand-memory changes but
 before the build F units and the multiplier pointer reset were merged, and
-`make perf` was run again on the merged design. `make ct-short` runs five
-jobs per operation and counts cycles from a job's first to its last issued
-micro-op; in SIGN and KEYGEN the fifth job forces a redraw and is reported
-apart (226,587 and 202,248 cycles).
+`make perf` was run again on the merged design, last after the idle
+restarts of the lanes' modulus caches and the operand-memory round-robin
+orders. `make ct-short` runs five jobs per operation and counts cycles from
+a job's first to its last issued micro-op; in SIGN and KEYGEN the fifth job
+forces a redraw and is reported apart (226,522 and 202,183 cycles).
+Its AXI slave answers reads and write responses oldest first. The 4-cycle
+spread that ECDH showed before came from the slave alone: at full speed it
+still interleaved the beats of the two peer-point reads (two AXI IDs) in a
+random order, which moved the first compare after the loads by up to 4
+cycles. Engine state did not cause it.
 
 The lane figures are from synthesis and floorplan only (no placement, an
 ideal clock and no wire load), so they are no sign-off result, and they
@@ -141,25 +147,22 @@ that does not pass, with its reason.
   well. Whether the engine or the testbench waits is not yet known, so this
   may be a hang of the design. The three runs are listed in
   `dv/known_failures.txt`.
-- ECDH is not yet constant-time in `make ct-short`: on P-256 its jobs take
-  227,840 to 227,844 cycles. The difference arises before any secret is
-  read: the first CMPM after the two loads of the public peer point issues 16
-  to 20 cycles after the job's first micro-op, depending on what ran before
-  (the first job is the slowest), and each job's total differs by that same
-  amount. SIGN and KEYGEN take identical cycles in every job. `ct-short` is
-  listed in `dv/known_failures.txt`.
 - `make ct` has been run only as `ct-short` (P-256, five jobs per
   operation). The runs of 1,000 keys and nonces per curve on secp256k1,
   P-256, P-384, P-521 and the Brainpool curves have not been run; at about
   230,000 cycles per P-256 job they take days of simulation.
-- Other state also carries from one job to the next and is not reset when
-  its unit is idle: the lanes' modulus caches, the operand-memory
-  round-robin pointers and the read and write alternation of the scalar
-  unit's build F ports. Any of them may lie behind the ECDH difference
-  above, and nothing yet rules them out on other curves.
-- The scalar unit has no kill input. An aborted job whose RND or SCAL BLIND
-  waits for entropy stays in flight until entropy arrives, so with a dead
-  `s_rng` the abort never completes.
+- Some state still carries from one job to the next: the DMA's AR
+  round-robin pointer and its choice of load context, and each lane's
+  free-running phase counter, against which the lane aims a new product.
+  `make ct-short` finds no effect of them on P-256, but nothing rules them
+  out on other curves.
+- Only the ring abort's kill reaches the scalar unit. A job killed by
+  another unit's failing status while its RND or SCAL BLIND waits for
+  entropy still waits for entropy words before it completes. The abort of
+  such a job ends the wait.
+- The kill of the scalar unit is tested in `make test-scal` and by the
+  checker's assertions, but no top-level test aborts a job while `s_rng`
+  delivers nothing.
 - The r = 0 redraw of SIGN cannot be forced and is not exercised; the
   s = 0 redraw is (`make test-ucode`, `make ct-short`). An even blinded
   scalar is forced only in `make test-ucode`; the top-level tests reach it
