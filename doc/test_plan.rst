@@ -17,16 +17,22 @@ test-mmul      Montgomery products at every modulus width from 160 to 521 bits
                and for the named curves' p and n, against OpenSSL; results
                below the modulus; steps per product; interleaving from many
                jobs with operand-memory backpressure; a context reload with a
-               new load generation; adjacent destinations
+               new load generation; adjacent destinations; a lone product
+               after a drained pool takes lane 0, fetches its modulus once
+               and reaches its first step in the same cycles every time
 test-alu       every ALU operation and its flags at every word count
 test-opm       20 random requesters: nothing lost, duplicated or reordered,
-               read-after-write data, bounded waits, scoreboard events
+               read-after-write data, bounded waits, scoreboard events; the
+               write and read round-robin orders restart after an idle cycle
 test-seq       hazards (two readers then a writer, a held operand read),
                flag and digit-stream waits, index modes including a digit
                read behind an older index user, kill and drain, start
                rejects and context races, issue rate, bounded grants
 test-scal      wNAF and fixed-window recoding, digest truncation for 20- to
-               80-byte digests, r and s range checks
+               80-byte digests, r and s range checks; in build F, killed RND
+               and SCAL BLIND micro-ops with entropy stopped (running, waiting
+               for lambda, and queued behind one that still waits) complete
+               once with ABORTED and take no entropy word
 test-pre       m', R mod m, bit length and rejections for every width
 test-ctx       context states, reference counts, invalidation, CLD and CST
 test-dma       loads and stores of every length and alignment, digests,
@@ -287,6 +293,10 @@ Test               What it checks
                    verifications on another ring complete; then pauses of
                    2,000 to 20,000 cycles under traffic, and single jobs
                    checked against the entropy
+``rng_abort``      with ``s_rng`` stopped, two SIGN and a KEYGEN wait for
+                   entropy, and an abort of their ring completes them with
+                   ABORTED while ``s_rng`` stays stopped; then SIGN and
+                   KEYGEN run again with entropy
 ``pmul_even``      raw k P, s P + t Q, P + Q and 2 P on random curves of even
                    order over the primes of secp256k1 and P-256, against
                    OpenSSL, on the variable-time path
@@ -300,7 +310,8 @@ KEYGEN on secp256k1, P-256, P-384, P-521, brainpoolP256r1, brainpoolP384r1
 and brainpoolP512r1), ``JOBS`` at a time, from a simulator built with
 ``+define+ISK_CT_PROBE``. Each runs ``CT_N`` jobs (1,000 by default) one at a
 time with a new random key (SIGN, ECDH) and new entropy, with the bus model,
-register driver and both streams at full speed and every buffer at the same
+register driver and both streams at full speed, the bus model answering
+reads and write responses oldest first, and every buffer at the same
 alignment. For every job the probe records each micro-op the sequencer
 issues on its MUL, ALU and AUX ports (operation, registers, immediate, port)
 with its cycle from the job's first issue. The pick bit of a SEL (imm[8]) is
@@ -346,5 +357,7 @@ Cases                                  Design parts
                                        and SCAL BLIND of ``isk_scal``, the
                                        SIGN, ECDH and KEYGEN microcode
 ``rng_pause``                          the entropy queue and the microcode
+``rng_abort``                          the kill of ``isk_scal``, the abort of
+                                       ``isk_ring`` and ``isk_seq``
 ``pmul_even``, build V tests on F      ``isk_top_f`` and ``rtl/isk_f.f``
 =====================================  =======================================

@@ -415,6 +415,43 @@ package isk_tests_f_pkg;
       env.rng.pause_percent = 0;
     endtask
 
+    // An abort ends keyed jobs that wait for entropy while s_rng stays stopped
+    task test_rng_abort();
+      isk_job q[$];
+      isk_job held[$];
+      bit [31:0] comp;
+      bit [12:0] comp_before;
+      require_full();
+      env.setup_ring(0, 16, 0, 1, 16);
+      env.load_curve(0, 0, p256);
+      wait_walker("after reset");
+      load_key(0, isk_model_gen_key(p256, KeyRandom));
+
+      $display("s_rng stopped: SIGN and KEYGEN wait for entropy");
+      env.rng.paused = 1;
+      comp_before = env.rings[0].comp;
+      q.push_back(keyed_job(p256, OpSign, 0, 0));
+      q.push_back(keyed_job(p256, OpKeygen, 0, 1));
+      q.push_back(keyed_job(p256, OpSign, 0, 0));
+      foreach (q[i]) q[i].allowed = 16'(1) << StAborted;
+      env.submit(0, q);
+      repeat (20000) @(posedge axi_vif.clk);
+      env.axil.read(env.rings[0].reg_addr(RingComp), comp);
+      if (comp[12:0] != comp_before) fail("a keyed job completed with s_rng stopped");
+
+      $display("aborting ring 0 with s_rng still stopped");
+      abort_ring(0, held);
+      env.drain(1);
+      if (held.size() != 0) fail($sformatf("%0d jobs held back by the abort", held.size()));
+
+      $display("s_rng restarted: keyed jobs run again");
+      restore(0, held);
+      env.set_ctrl(0, 1, 0, 1, 16);
+      env.rng.paused = 0;
+      run_single(0, keyed_job(p256, OpSign, 0, 0));
+      run_single(0, keyed_job(p256, OpKeygen, 0, 2));
+    endtask
+
     // Raw point commands on a random curve of even order
     task test_pmul_even();
       string curves[2] = '{"secp256k1", "prime256v1"};
@@ -703,7 +740,7 @@ package isk_tests_f_pkg;
     function longint cycle_budget(string name);
       case (name)
         "key_slots", "key_zeroize", "key_reset", "key_errors": return 20_000_000;
-        "rng_pause", "keyed_random", "pmul_even": return 40_000_000;
+        "rng_pause", "rng_abort", "keyed_random", "pmul_even": return 40_000_000;
         "keyed": return 400_000_000;
         "ct": return 64'd1_000_000_000_000;
         default: return super.cycle_budget(name);
@@ -717,6 +754,7 @@ package isk_tests_f_pkg;
         "key_reset": test_key_reset();
         "key_errors": test_key_errors();
         "rng_pause": test_rng_pause();
+        "rng_abort": test_rng_abort();
         "pmul_even": test_pmul_even();
         "keyed": test_keyed();
         "keyed_random": test_keyed_random();

@@ -154,7 +154,7 @@ perf-widths: $(TOP_BUILD)/perf/Vtb
 
 # Build F runs. A constant-time job takes seconds of simulation, so the per-change run keeps three keyed
 # curves and part of the build V tests on isk_top_f; the rest, and every build V test, run in the long runs.
-TOP_F_RUNS ?= keyed.1.0 keyed.1.1 keyed.1.2 keyed_random.1 key_zeroize.1 rng_pause.1 key_slots.1 key_reset.1 \
+TOP_F_RUNS ?= keyed.1.0 keyed.1.1 keyed.1.2 keyed_random.1 key_zeroize.1 rng_pause.1 rng_abort.1 key_slots.1 key_reset.1 \
 	key_errors.1 pmul_even.1
 TOP_F_V_RUNS ?= field_raw.1.0 verify.1.0 ring_order.1 abort.1 bus_error.1 reset_traffic.1 reg_reset.1 \
 	reg_access.1 reset_first_cycle.1
