@@ -160,9 +160,6 @@ that does not pass, with its reason.
   another unit's failing status while its RND or SCAL BLIND waits for
   entropy still waits for entropy words before it completes. The abort of
   such a job ends the wait.
-- The kill of the scalar unit is tested in `make test-scal` and by the
-  checker's assertions, but no top-level test aborts a job while `s_rng`
-  delivers nothing.
 - The r = 0 redraw of SIGN cannot be forced and is not exercised; the
   s = 0 redraw is (`make test-ucode`, `make ct-short`). An even blinded
   scalar is forced only in `make test-ucode`; the top-level tests reach it
