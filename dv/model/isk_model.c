@@ -1524,6 +1524,136 @@ int isk_model_check_keygen(int handle, int key, const char *result, long long lo
   return bad;
 }
 
+// Directed build F cases: curves with a chosen generator or a point of order two at the origin, draws of
+// chosen values, and digests that make s zero
+static BIGNUM *bn_of_hex(const char *hex) {
+  int len;
+  unsigned char *b = hex_to_bytes(hex, &len);
+  BIGNUM *v = BN_bin2bn(b, len, NULL);
+  free(b);
+  return v;
+}
+
+// Copy of curve handle with G moved to the point of x-coordinate gx and even y, or -1 when x^3 + a x + b has
+// no square root mod p
+int isk_model_curve_moved(int handle, const char *gx_hex) {
+  const curve_t *c = &curves[handle];
+  BIGNUM *gx = bn_of_hex(gx_hex), *gy = BN_new(), *t = BN_new();
+  BN_nnmod(gx, gx, c->p, ctx());
+  BN_mod_sqr(t, gx, c->p, ctx());
+  BN_mod_add(t, t, c->a, c->p, ctx());
+  BN_mod_mul(t, t, gx, c->p, ctx());
+  BN_mod_add(t, t, c->b, c->p, ctx());
+  int ok = BN_mod_sqrt(gy, t, c->p, ctx()) != NULL;
+  ERR_clear_error();
+  BN_free(t);
+  if (ok && BN_is_odd(gy)) BN_sub(gy, c->p, gy);
+  if (!ok || !on_curve(c, gx, gy)) {
+    BN_free(gx);
+    BN_free(gy);
+    return -1;
+  }
+  return curve_add(BN_dup(c->p), BN_dup(c->a), BN_dup(c->b), gx, gy, BN_dup(c->n), 0);
+}
+
+// Curve y^2 = x^3 + a x over the prime of named curve idx with a random and nonzero, so that T = (0, 0) has
+// order two; G is random and n an odd number of p's length
+int isk_model_curve_b_zero(int idx) {
+  int base = isk_model_curve_named(idx);
+  if (base < 0) return -1;
+  BIGNUM *p = BN_dup(curves[base].p), *a = rand_nonzero_below(p), *b = BN_new(), *gx = NULL, *gy = BN_new();
+  BIGNUM *t = BN_new();
+  BN_zero(b);
+
+  // Draw G until x^3 + a x has a root
+  do {
+    BN_free(gx);
+    gx = rand_nonzero_below(p);
+    BN_mod_sqr(t, gx, p, ctx());
+    BN_mod_add(t, t, a, p, ctx());
+    BN_mod_mul(t, t, gx, p, ctx());
+  } while (BN_is_zero(t) || !BN_mod_sqrt(gy, t, p, ctx()));
+  ERR_clear_error();
+  BN_free(t);
+
+  BIGNUM *n = rand_below(p);
+  BN_set_bit(n, BN_num_bits(p) - 1);
+  BN_set_bit(n, 0);
+  int handle = curve_add(p, a, b, gx, gy, n, 0);
+  curves[handle].tx = BN_new();
+  BN_zero(curves[handle].tx);
+  return handle;
+}
+
+// Random scalar in 2 to n - 2 of the given parity, as n's words, most significant first
+const char *isk_model_scalar_parity(int handle, int odd) {
+  const curve_t *c = &curves[handle];
+  BIGNUM *top = BN_dup(c->n), *v = NULL;
+  BN_sub_word(top, 1);
+  do {
+    BN_free(v);
+    v = rand_nonzero_below(c->n);
+  } while (BN_is_odd(v) != (odd != 0) || BN_is_one(v) || BN_cmp(v, top) >= 0);
+  set_string(&secret_hex, bn_to_hex(v, 8 * words_of(c->n)));
+  BN_free(top);
+  BN_free(v);
+  return secret_hex;
+}
+
+// Words of a draw that reduces to value mod m, most significant first
+const char *isk_model_value_draw(int handle, int of_n, const char *value_hex) {
+  const BIGNUM *m = of_n ? curves[handle].n : curves[handle].p;
+  BIGNUM *v = bn_of_hex(value_hex);
+  BN_nnmod(v, v, m, ctx());
+  set_string(&secret_hex, bn_to_hex(v, 8 * draw_words(m)));
+  BN_free(v);
+  return secret_hex;
+}
+
+// Digest of n's byte length whose value is e = -r d mod n for r = x(k G) mod n, so that k^-1 (e + r d) is zero
+static char *zero_s_hex;
+
+const char *isk_model_zero_s_digest(int handle, const char *key_hex, const char *nonce_hex) {
+  const curve_t *c = &curves[handle];
+  BIGNUM *d = bn_of_hex(key_hex), *k = bn_of_hex(nonce_hex), *r = BN_new(), *e = BN_new(), *zero = BN_new();
+  EC_POINT *g = generator(c), *kg = point_mul(c, g, k);
+  EC_POINT_get_affine_coordinates(c->group, kg, r, NULL, ctx());
+  BN_nnmod(r, r, c->n, ctx());
+  BN_mod_mul(e, r, d, c->n, ctx());
+  BN_zero(zero);
+  BN_mod_sub(e, zero, e, c->n, ctx());
+
+  // Place e in the leftmost bitlen(n) bits
+  BN_lshift(e, e, 8 * bytes_of(c->n) - BN_num_bits(c->n));
+  set_string(&zero_s_hex, bn_to_hex(e, bytes_of(c->n)));
+  BN_free(d);
+  BN_free(k);
+  BN_free(r);
+  BN_free(e);
+  BN_free(zero);
+  EC_POINT_free(g);
+  EC_POINT_free(kg);
+  return zero_s_hex;
+}
+
+// x(k G) mod n, the r that a nonce k gives, as n's bytes
+const char *isk_model_nonce_r(int handle, const char *nonce_hex) {
+  const curve_t *c = &curves[handle];
+  BIGNUM *k = bn_of_hex(nonce_hex), *r = BN_new();
+  EC_POINT *g = generator(c), *kg = point_mul(c, g, k);
+  if (EC_POINT_is_at_infinity(c->group, kg))
+    BN_zero(r);
+  else
+    EC_POINT_get_affine_coordinates(c->group, kg, r, NULL, ctx());
+  BN_nnmod(r, r, c->n, ctx());
+  set_string(&zero_s_hex, bn_to_hex(r, bytes_of(c->n)));
+  BN_free(k);
+  BN_free(r);
+  EC_POINT_free(g);
+  EC_POINT_free(kg);
+  return zero_s_hex;
+}
+
 // Self-check against OpenSSL's own ECDSA and point functions
 #ifdef ISK_MODEL_SELFTEST
 static int failures, checks;
@@ -1917,6 +2047,84 @@ static void check_keyed(int idx) {
   printf("model self-check %-24s sign, ecdh and keygen\n", name);
 }
 
+// Directed build F cases: an r of zero from a generator at x = 0, a digest that makes s zero, and a point of
+// order two at the origin
+static void check_directed(void) {
+  const char *name = "prime256v1";
+  int named = isk_model_curve_named(isk_model_curve_index(name));
+  expect(isk_model_curve_moved(isk_model_curve_named(isk_model_curve_index("secp256k1")), "00") < 0,
+         "no point at x = 0", "secp256k1", 0);
+  int h = isk_model_curve_moved(named, "00");
+  expect(h >= 0 && BN_is_zero(curves[h].gx), "G at x = 0", name, 0);
+  if (h < 0) return;
+  const curve_t *c = &curves[h];
+  int words_n = draw_words(c->n), words_p = draw_words(c->p);
+  isk_model_set_full(1);
+  isk_model_key_clear();
+  int id = isk_model_key_set(0, isk_model_gen_key(h, 0));
+  char *digest = strdup("00112233445566778899aabbccddeeff00112233445566778899aabbccddeeff");
+  char *zero_r = strdup(isk_model_nonce_r(h, "01"));
+  expect(BN_is_zero(bn_of_hex(zero_r)), "r of k = 1", name, 0);
+
+  // k = 1 and k = n - 1 both give r = 0; the third draw signs
+  long at = arrived_total;
+  feed_hex(isk_model_value_draw(h, 1, "01"));
+  feed_words(1 + words_p);
+  BIGNUM *last = BN_dup(c->n);
+  BN_sub_word(last, 1);
+  char *last_hex = bn_to_hex(last, bytes_of(c->n));
+  feed_hex(isk_model_value_draw(h, 1, last_hex));
+  feed_words(1 + words_p);
+  long third = arrived_total;
+  feed_words(words_n + 1 + words_p + 4);
+  BIGNUM *k = stream_value(third, c->n), *r = bn_of_hex(isk_model_nonce_r(h, bn_to_hex(k, bytes_of(c->n))));
+  BIGNUM *e = digest_value(c, digest), *s = BN_new(), *w = BN_new();
+  BN_mod_mul(s, r, key_records[id].d, c->n, ctx());
+  BN_mod_add(s, s, e, c->n, ctx());
+  BN_mod_inverse(w, k, c->n, ctx());
+  BN_mod_mul(s, s, w, c->n, ctx());
+  char *sig = pair_hex(r, s, bytes_of(c->n));
+  expect(!isk_model_check_sign(h, id, digest, sig, at, arrived_total), "sign after two r = 0 draws", name, 0);
+  expect(isk_model_match_offset() == third, "nonce offset after two r = 0 draws", name, 0);
+
+  // A digest of -r d makes s zero on the named curve
+  int kid = isk_model_key_set(1, isk_model_gen_key(named, 0));
+  char *nonce = strdup(isk_model_scalar_parity(named, 1));
+  char *zero_s = strdup(isk_model_zero_s_digest(named, isk_model_key_hex(kid), nonce));
+  BIGNUM *kn = bn_of_hex(nonce), *rn = bn_of_hex(isk_model_nonce_r(named, nonce));
+  BIGNUM *en = digest_value(&curves[named], zero_s);
+  BN_mod_mul(s, rn, key_records[kid].d, curves[named].n, ctx());
+  BN_mod_add(s, s, en, curves[named].n, ctx());
+  expect(BN_is_odd(kn) && BN_is_zero(s), "s zero for the digest -r d", name, 0);
+
+  // The origin has order two on y^2 = x^3 + a x, so d (0, 0) is at infinity for even d
+  int z = isk_model_curve_b_zero(isk_model_curve_index(name));
+  char *origin = pair_hex(curves[z].tx, curves[z].tx, bytes_of(curves[z].p));
+  for (int odd = 0; odd < 2; odd++) {
+    isk_model_key_set(2, isk_model_scalar_parity(z, odd));
+    isk_model_set_slot(2);
+    int st = isk_model_predict(z, OPC_ECDH, 0, origin, "", "", "");
+    expect(odd ? st == ST_OK && !strcmp(result_hex, "") : st == ST_INFINITY, "d (0, 0)", name, odd);
+  }
+  printf("model self-check %-24s r and s redraws, order two at the origin\n", name);
+  free(digest);
+  free(zero_r);
+  free(last_hex);
+  free(sig);
+  free(nonce);
+  free(zero_s);
+  free(origin);
+  BN_free(last);
+  BN_free(k);
+  BN_free(r);
+  BN_free(e);
+  BN_free(s);
+  BN_free(w);
+  BN_free(kn);
+  BN_free(rn);
+  BN_free(en);
+}
+
 int main(void) {
   isk_model_seed(1);
   int count = isk_model_curve_count();
@@ -1958,6 +2166,7 @@ int main(void) {
            "even", a_class);
     free_operand(&k);
   }
+  check_directed();
   printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;
 }

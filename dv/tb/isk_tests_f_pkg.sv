@@ -5,6 +5,28 @@ package isk_tests_f_pkg;
   import isk_tests_pkg::*;
   import isk_tests_regs_pkg::*;
 
+  // Directed cases: curves with a chosen generator or a point of order two at the origin, chosen draws and
+  // digests that make s zero
+  import "DPI-C" function int isk_model_curve_moved(
+    input int handle,
+    input string gx
+  );
+  import "DPI-C" function int isk_model_curve_b_zero(input int idx);
+  import "DPI-C" function string isk_model_scalar_parity(
+    input int handle,
+    input int odd
+  );
+  import "DPI-C" function string isk_model_value_draw(
+    input int handle,
+    input int of_n,
+    input string value
+  );
+  import "DPI-C" function string isk_model_zero_s_digest(
+    input int handle,
+    input string key,
+    input string nonce
+  );
+
   class isk_tests_f extends isk_regs_tests;
     // Curves of the keyed tests; PART picks one, and the per-change run keeps those up to 256 bits
     string keyed_curves[$] = '{
@@ -699,11 +721,278 @@ package isk_tests_f_pkg;
       $display("  traces agree over %0d micro-ops; lengths %0d and %0d", count, want.size(), seen.size());
     endfunction
 
+    // Wait until no entropy word has arrived for 100 cycles, so that the queue is full, and return the
+    // arrival offset of its oldest word, where the next job alone starts drawing
+    task settle_entropy(output longint head);
+      longint count;
+      do begin
+        count = isk_model_rng_count();
+        repeat (100) @(posedge axi_vif.clk);
+      end while (isk_model_rng_count() != count);
+      head = count - 4;
+    endtask
+
+    // Place the words of a draw; the driver has chosen every word up to the arrival count already
+    function void force_draw(longint offset, string hex, string what);
+      if (offset <= isk_model_rng_count())
+        fail($sformatf("%s: entropy offset %0d is already offered (%0d words taken)", what, offset,
+                       isk_model_rng_count()));
+      env.rng.force_words(offset, hex);
+    endfunction
+
+    function string word_hex(bit [63:0] word);
+      return $sformatf("%016h", word);
+    endfunction
+
+    // Run one job alone from entropy offset lo; a SIGN or KEYGEN must draw the value it used at offset want
+    task run_drawn(isk_job job, longint lo, longint want, string what);
+      isk_job q[$];
+      job.rng_lo = lo;
+      q.push_back(job);
+      env.submit(0, q);
+      env.drain(1);
+      if (job.opcode == OpEcdh) begin
+        $display("  %s: status %0d", what, job.status);
+        return;
+      end
+      $display("  %s: status %0d, value drawn at offset %0d", what, job.status, job.rng_match);
+      if (job.status == StOk && job.rng_match != want)
+        fail($sformatf("%s: value drawn at entropy offset %0d, expected %0d", what, job.rng_match, want));
+    endtask
+
+    // SIGN redraws: nonces 1 and n - 1 with G at x = 0 give r = 0, and a digest of -r d gives s = 0
+    task test_sign_redraw();
+      int moved;
+      int draw_n;
+      int draw_p;
+      int per_try;
+      longint head;
+      longint start;
+      longint at;
+      string key_named;
+      string nonce;
+      isk_job job;
+      require_full();
+      moved = isk_model_curve_moved(p256, "00");
+      if (moved < 0) begin
+        fail("prime256v1 has no point with x = 0");
+        return;
+      end
+      draw_n = isk_model_draw_words(p256, 1);
+      draw_p = isk_model_draw_words(p256, 0);
+      per_try = draw_n + 1 + draw_p;
+      env.setup_ring(0, 16, 0, 1, 16);
+      $display("loading prime256v1, and prime256v1 with G = (0, sqrt(b))");
+      env.load_curve(0, 0, p256);
+      env.load_curve(0, 1, moved);
+      wait_walker("after reset");
+      key_named = isk_model_gen_key(p256, KeyRandom);
+      load_key(0, isk_model_gen_key(p256, KeyRandom));
+      load_key(1, key_named);
+      load_key(2, isk_model_gen_key(p256, KeyRandom));
+
+      // Plan the draws: an ECDH takes lambda and Z from the queue, so the SIGNs behind it start at words
+      // the driver has not offered yet
+      settle_entropy(head);
+      start = head + 1 + draw_p;
+      force_draw(start, isk_model_value_draw(moved, 1, "01"), "nonce 1");
+      force_draw(start + per_try, isk_model_value_draw(moved, 1, isk_model_gen_key(p256, KeyNMinus1)),
+                 "nonce n - 1");
+      at = start + 3 * per_try;
+      nonce = isk_model_scalar_parity(p256, $urandom_range(1));
+      force_draw(at, isk_model_value_draw(p256, 1, nonce), "nonce of s = 0");
+
+      $display("ECDH from the queue head at offset %0d", head);
+      run_drawn(keyed_job(p256, OpEcdh, 0, 2), -1, -1, "ECDH");
+
+      $display("SIGN with G at x = 0: nonce 1 at offset %0d, n - 1 at %0d, both r = 0", start, start + per_try);
+      run_drawn(keyed_job(moved, OpSign, 1, 0, GenValid, 32), start, start + 2 * per_try,
+                "SIGN after two r = 0 draws");
+
+      $display("SIGN with a digest of -r d for the nonce at offset %0d, so s = 0", at);
+      job = keyed_job(p256, OpSign, 0, 1, GenValid, 32);
+      job.operand[0] = isk_model_zero_s_digest(p256, key_named, nonce);
+      run_drawn(job, at, at + per_try, "SIGN after an s = 0 draw");
+    endtask
+
+    // Blinded scalars that come out even (d + lambda n, k + lambda n). Z draws zero once after each forced
+    // lambda, so the offset of the next nonce shows that lambda was taken before Z, as specified.
+    task test_blind_even();
+      int h = secp256k1;
+      int draw_n;
+      int draw_p;
+      int per_sign;
+      int per_ecdh;
+      longint head;
+      longint at;
+      longint sign_odd_at;
+      longint sign_even_at;
+      longint keygen_at;
+      longint last_at;
+      bit [63:0] lambda_head;
+      string zeros = word_hex(0);
+      string ones = word_hex('1);
+      string zero_z;
+      require_full();
+      draw_n = isk_model_draw_words(h, 1);
+      draw_p = isk_model_draw_words(h, 0);
+      per_sign = draw_n + 1 + draw_p;
+      per_ecdh = 1 + draw_p;
+      zero_z = isk_model_zero_draw(h, 0);
+      env.setup_ring(0, 16, 0, 1, 16);
+      env.load_curve(0, 0, h);
+      wait_walker("after reset");
+
+      // The first ECDH takes the word at the queue head as lambda, so its key gets lambda's parity
+      settle_entropy(head);
+      lambda_head = isk_model_rng_word(head);
+      load_key(0, isk_model_scalar_parity(h, lambda_head[0]));
+      load_key(1, isk_model_gen_key(h, KeyRandom));
+      load_key(2, isk_model_scalar_parity(h, 0));
+      load_key(3, isk_model_scalar_parity(h, 1));
+      if (isk_model_rng_count() != head + 4) fail("entropy taken while the engine was idle");
+
+      // Plan every later draw
+      at = head + per_ecdh;
+      sign_odd_at = at;
+      force_draw(at, isk_model_value_draw(h, 1, isk_model_scalar_parity(h, 1)), "odd nonce");
+      force_draw(at + draw_n, word_hex({$urandom, $urandom} | 64'd1), "odd lambda");
+      force_draw(at + draw_n + 1, zero_z, "zero Z of SIGN");
+      at += per_sign + draw_p;
+      force_draw(at, zeros, "lambda 0 of ECDH");
+      force_draw(at + 1, zero_z, "zero Z of ECDH");
+      at += per_ecdh + draw_p;
+      sign_even_at = at;
+      force_draw(at, isk_model_value_draw(h, 1, isk_model_scalar_parity(h, 0)), "even nonce");
+      force_draw(at + draw_n, zeros, "lambda 0 of SIGN");
+      at += per_sign;
+      force_draw(at, ones, "lambda 2^64 - 1 of ECDH");
+      at += per_ecdh;
+      keygen_at = at;
+      force_draw(at, isk_model_value_draw(h, 1, isk_model_scalar_parity(h, 1)), "odd key");
+      force_draw(at + draw_n, ones, "lambda 2^64 - 1 of KEYGEN");
+      force_draw(at + draw_n + 1, zero_z, "zero Z of KEYGEN");
+      last_at = at + per_sign + draw_p;
+
+      $display("ECDH, key of the parity of lambda %h at offset %0d", lambda_head, head);
+      run_drawn(keyed_job(h, OpEcdh, 0, 0), -1, -1, "ECDH, d + lambda n even");
+      $display("SIGN, odd nonce and odd lambda at offset %0d, then Z zero once", sign_odd_at);
+      run_drawn(keyed_job(h, OpSign, 0, 1, GenValid, 32), sign_odd_at, sign_odd_at, "SIGN, odd k and lambda");
+      $display("ECDH, even key and lambda 0, then Z zero once");
+      run_drawn(keyed_job(h, OpEcdh, 0, 2), -1, -1, "ECDH, even d and lambda 0");
+      $display("SIGN, even nonce and lambda 0 at offset %0d", sign_even_at);
+      run_drawn(keyed_job(h, OpSign, 0, 1, GenValid, 32), sign_even_at, sign_even_at, "SIGN, even k and lambda 0");
+      $display("ECDH, odd key and lambda 2^64 - 1");
+      run_drawn(keyed_job(h, OpEcdh, 0, 3), -1, -1, "ECDH, odd d and lambda 2^64 - 1");
+      $display("KEYGEN, odd key and lambda 2^64 - 1 at offset %0d, then Z zero once", keygen_at);
+      run_drawn(keyed_job(h, OpKeygen, 0, 4), keygen_at, keygen_at, "KEYGEN, odd d and lambda 2^64 - 1");
+      $display("SIGN with the generated key at offset %0d", last_at);
+      run_drawn(keyed_job(h, OpSign, 0, 4, GenValid, 32), last_at, last_at, "SIGN with the generated key");
+    endtask
+
+    // Digest value of the leftmost bits of n's byte length, shifted so that they hold value
+    function string digest_of(int handle, string value_hex);
+      bit [575:0] value;
+      int nbits = isk_model_curve_bits(handle, 1);
+      int nbytes = (nbits + 7) / 8;
+      string hex = "";
+      void'($sscanf(value_hex, "%h", value));
+      value = value << (8 * nbytes - nbits);
+      for (int i = nbytes - 1; i >= 0; i--) hex = {hex, $sformatf("%02h", value[8*i+:8])};
+      return hex;
+    endfunction
+
+    // Peer keys with no point behind them, and digests reduced mod a 161-bit n
+    task test_keyed_operands();
+      int short_curve = named("secp160r1");
+      int pbytes = (isk_model_curve_bits(p256, 0) + 7) / 8;
+      string peers[3] = '{"", "00", ""};
+      string n_hex;
+      string n_plus_one;
+      string all_ones;
+      isk_job q[$];
+      isk_job job;
+      require_full();
+      env.setup_ring(0, 16, 0, 1, 16);
+      env.load_curve(0, 0, p256);
+      env.load_curve(0, 1, short_curve);
+      wait_walker("after reset");
+      load_key(0, isk_model_gen_key(p256, KeyRandom));
+      load_key(1, isk_model_gen_key(short_curve, KeyRandom));
+
+      // (0, 0) at full width, one zero byte and no bytes at all, then points off the curve and out of range
+      $display("ECDH peer keys (0, 0), 00, empty, off the curve and out of range");
+      for (int i = 0; i < 2 * pbytes; i++) peers[0] = {peers[0], "00"};
+      foreach (peers[i]) begin
+        job = keyed_job(p256, OpEcdh, 0, 0);
+        job.operand[0] = peers[i];
+        env.predict(job);
+
+        // The specification does not say whether an empty point is malformed or (0, 0)
+        if (peers[i] == "") job.allowed |= 16'(1) << StRange;
+        q.push_back(job);
+      end
+      q.push_back(keyed_job(p256, OpEcdh, 0, 0, GenOffCurve));
+      q.push_back(keyed_job(p256, OpEcdh, 0, 0, GenQRange));
+      env.submit(0, q);
+      env.drain(1);
+
+      // n's leftmost 161 bits reduce to 0, n + 1 to 1, and all ones to 2^161 - 1 - n
+      n_hex = isk_model_curve_field(short_curve, 5);
+      n_plus_one = n_hex;
+      begin
+        bit [575:0] value;
+        void'($sscanf(n_hex, "%h", value));
+        n_plus_one = $sformatf("%0h", value + 1);
+      end
+      all_ones = "";
+      for (int i = 0; i < 64; i++) all_ones = {all_ones, "ff"};
+      $display("SIGN on secp160r1 with digests whose 161 leftmost bits are n, n + 1 and all ones");
+      job = keyed_job(short_curve, OpSign, 1, 1);
+      job.operand[0] = digest_of(short_curve, n_hex);
+      run_single(0, job);
+      job = keyed_job(short_curve, OpSign, 1, 1);
+      job.operand[0] = digest_of(short_curve, n_plus_one);
+      run_single(0, job);
+      job = keyed_job(short_curve, OpSign, 1, 1);
+      job.operand[0] = all_ones;
+      run_single(0, job);
+      job = keyed_job(short_curve, OpSign, 1, 1);
+      job.operand[0] = all_ones.substr(0, 39);
+      run_single(0, job);
+    endtask
+
+    // ECDH with the peer T = (0, 0), a point of order two on y^2 = x^3 + a x: d T is T for odd d and at
+    // infinity for even d
+    task test_ecdh_order_two();
+      int h = isk_model_curve_b_zero(isk_model_curve_index("prime256v1"));
+      int pbytes = (isk_model_curve_bits(h, 0) + 7) / 8;
+      string origin = "";
+      isk_job job;
+      require_full();
+      for (int i = 0; i < 2 * pbytes; i++) origin = {origin, "00"};
+      env.setup_ring(0, 16, 0, 1, 16);
+      $display("loading y^2 = x^3 + a x over the prime of prime256v1");
+      env.load_curve(0, 0, h);
+      wait_walker("after reset");
+      load_key(0, isk_model_scalar_parity(h, 1));
+      load_key(1, isk_model_scalar_parity(h, 0));
+      $display("ECDH of (0, 0) with an odd key: x = 0");
+      job = keyed_job(h, OpEcdh, 0, 0);
+      job.operand[0] = origin;
+      run_single(0, job);
+      $display("ECDH of (0, 0) with an even key: INFINITY");
+      job = keyed_job(h, OpEcdh, 0, 1);
+      job.operand[0] = origin;
+      run_single(0, job);
+    endtask
+
     function longint cycle_budget(string name);
       case (name)
         "key_slots", "key_zeroize", "key_reset", "key_errors": return 20_000_000;
         "rng_pause", "keyed_random", "pmul_even": return 40_000_000;
         "keyed": return 400_000_000;
+        "sign_redraw", "blind_even", "keyed_operands", "ecdh_order_two": return 20_000_000;
         "ct": return 64'd1_000_000_000_000;
         default: return super.cycle_budget(name);
       endcase
@@ -719,6 +1008,10 @@ package isk_tests_f_pkg;
         "pmul_even": test_pmul_even();
         "keyed": test_keyed();
         "keyed_random": test_keyed_random();
+        "sign_redraw": test_sign_redraw();
+        "blind_even": test_blind_even();
+        "keyed_operands": test_keyed_operands();
+        "ecdh_order_two": test_ecdh_order_two();
         "ct": test_ct();
         default: super.run(name);
       endcase
