@@ -97,12 +97,14 @@ First review
        with zero words.
      - medium
      - Key writes wait while the walker runs.
-     - Not built yet (build F)
+     - ``test-key`` (KST during the walker, KST cut by a zeroize) and
+       ``key_zeroize`` in ``test-top-f``
    * - 12
      - An even blinded scalar cannot be recoded into odd digits.
      - medium
      - Add n when even, by constant-time select.
-     - Not built yet (build F)
+     - ``test-scal`` (BLIND of both parities) and ``blind_even`` in
+       ``test-top-f`` (SIGN, ECDH and KEYGEN with k + lambda n even)
    * - 13
      - The lane's m_i loop did not close in six phases at N <= 4.
      - high

@@ -239,6 +239,18 @@ was submitted, because the queue holds four. Jobs that share the engine
 draw in an order the model cannot know, so their results are only
 verified.
 
+The directed tests choose the draws instead. When the engine is idle, the
+queue holds the four words before the count of words taken, and the driver
+has already picked the word at the count, so the next job alone starts
+drawing four words before the count and every later word can be replaced.
+By the draw order of the interface specification, SIGN and KEYGEN take one
+draw mod n, one word of lambda and one draw mod p, ECDH takes the last two,
+and every zero draw takes a new one. Each directed test therefore starts
+with an ECDH, whose words are taken already, and places the words of every
+later job before the first one is submitted. Each SIGN and KEYGEN must draw
+its value at the planned offset, which also checks the count of words taken
+by the job before it.
+
 A monitor searches every ``m_axi`` write beat, across beat edges, and every
 ``s_axil`` read word for the words of every key ever stored, and fails on a
 hit. It leaves out 64-bit words with fewer than 12 or more than 52 set bits
@@ -250,47 +262,78 @@ and then every build V test of ``test-top`` on ``isk_top_f`` under the same
 names. ``test-top-long`` also runs ``test-top-long-f``: the keyed tests on
 the curves above 256 bits and the long build V runs, on ``isk_top_f``.
 
-=================  ===========================================================
-Test               What it checks
-=================  ===========================================================
-``keyed``          SIGN, ECDH and KEYGEN alone on secp160r1, secp256k1,
-                   P-256, brainpoolP256r1 (``test-top-f``), P-384,
-                   brainpoolP384r1, brainpoolP512r1 and P-521
-                   (``test-top-long-f``), one curve per part: keys 1 and
-                   n - 1, a random key and one padded to nine words; digests
-                   of n's length, 20, 64 and 80 bytes, so also longer than n
-                   where n's length is not a byte multiple; peer keys off the
-                   curve, out of range, too wide and padded; KEYGEN, then SIGN
-                   and ECDH with the new key
-``keyed_random``   keyed jobs mixed with verifications and raw commands on
-                   three rings, with bus backpressure and short s_rng pauses
-``key_slots``      a key in every slot (1, n - 1, padded, random), then SIGN
-                   and ECDH with each; ``KEY_VALID``
-``key_errors``     every malformed message kind with the reason, count and
-                   slot of ``KEY_STATUS``, the slot keeping its key, a good
-                   message right behind each, ``CLEAR``, the count saturating
-                   at 255, KEY_EMPTY and KEY_INVALID (zero, n, a word above
-                   n's words, a P-521 key on P-256), a keyed job on an
-                   invalid context
-``key_zeroize``    ``ZEROIZE`` in the middle of a message (the message is
-                   discarded with no ``KEY_STATUS`` record, the next one is
-                   kept), then with SIGN, ECDH and KEYGEN in flight: each
-                   completes OK with the old key or KEY_EMPTY, and only a
-                   KEYGEN that completed OK may leave its slot valid
-``key_reset``      reset in the middle of a message and of keyed traffic, then
-                   a ``KEY_STATUS`` read, an ``s_key`` message and ``s_rng``
-                   words offered from the first cycles after reset: the read is
-                   taken at once with ``BUSY`` set, ``s_key`` takes no word
-                   while ``BUSY`` reads set and takes one within 200 cycles,
-                   and the message is kept
-``rng_pause``      with ``s_rng`` stopped, SIGN and KEYGEN wait while
-                   verifications on another ring complete; then pauses of
-                   2,000 to 20,000 cycles under traffic, and single jobs
-                   checked against the entropy
-``pmul_even``      raw k P, s P + t Q, P + Q and 2 P on random curves of even
-                   order over the primes of secp256k1 and P-256, against
-                   OpenSSL, on the variable-time path
-=================  ===========================================================
+====================  =========================================================
+Test                  What it checks
+====================  =========================================================
+``keyed``             SIGN, ECDH and KEYGEN alone on secp160r1, secp256k1,
+                      P-256, brainpoolP256r1 (``test-top-f``), P-384,
+                      brainpoolP384r1, brainpoolP512r1 and P-521
+                      (``test-top-long-f``), one curve per part: keys 1 and
+                      n - 1, a random key and one padded to nine words; digests
+                      of n's length, 20, 64 and 80 bytes, so also longer than n
+                      where n's length is not a byte multiple; peer keys off
+                      the curve, out of range, too wide and padded; KEYGEN,
+                      then SIGN and ECDH with the new key
+``keyed_random``      keyed jobs mixed with verifications and raw commands on
+                      three rings, with bus backpressure and short s_rng pauses
+``key_slots``         a key in every slot (1, n - 1, padded, random), then SIGN
+                      and ECDH with each; ``KEY_VALID``
+``key_errors``        every malformed message kind with the reason, count and
+                      slot of ``KEY_STATUS``, the slot keeping its key, a good
+                      message right behind each, ``CLEAR``, the count
+                      saturating at 255, KEY_EMPTY and KEY_INVALID (zero, n, a
+                      word above n's words, a P-521 key on P-256), a keyed job
+                      on an invalid context
+``key_zeroize``       ``ZEROIZE`` in the middle of a message (the message is
+                      discarded with no ``KEY_STATUS`` record, the next one is
+                      kept), then with SIGN, ECDH and KEYGEN in flight: each
+                      completes OK with the old key or KEY_EMPTY, and only a
+                      KEYGEN that completed OK may leave its slot valid
+``key_reset``         reset in the middle of a message and of keyed traffic,
+                      then a ``KEY_STATUS`` read, an ``s_key`` message and
+                      ``s_rng`` words offered from the first cycles after
+                      reset: the read is taken at once with ``BUSY`` set,
+                      ``s_key`` takes no word while ``BUSY`` reads set and
+                      takes one within 200 cycles, and the message is kept
+``rng_pause``         with ``s_rng`` stopped, SIGN and KEYGEN wait while
+                      verifications on another ring complete; then pauses of
+                      2,000 to 20,000 cycles under traffic, and single jobs
+                      checked against the entropy
+``pmul_even``         raw k P, s P + t Q, P + Q and 2 P on random curves of
+                      even order over the primes of secp256k1 and P-256,
+                      against OpenSSL, on the variable-time path
+``sign_redraw``       on P-256 and on a copy of P-256 whose generator is
+                      (0, sqrt(b)), which has order n because the group has
+                      prime order: an ECDH, then a SIGN on the copy with the
+                      nonces 1 and n - 1, which both give r = 0, that must sign
+                      with the third draw, then a SIGN on P-256 whose digest is
+                      -r d mod n for a chosen nonce, so that s = 0, that must
+                      sign with the second draw
+``blind_even``        on secp256k1, blinded scalars that are even before the
+                      engine adds n: ECDH with a key of the parity of lambda,
+                      SIGN with an odd nonce and an odd lambda, ECDH with an
+                      even key and lambda 0, SIGN with an even nonce and
+                      lambda 0, ECDH and KEYGEN with an odd key and lambda
+                      2^64 - 1, then SIGN with the generated key. Z draws zero
+                      once after three of the chosen lambdas, so the offset of
+                      the next nonce shows that lambda was taken before Z.
+``keyed_operands``    ECDH on P-256 with the peer keys (0, 0) (NOT_ON_CURVE),
+                      one zero byte (RANGE, odd length), no bytes (RANGE or
+                      NOT_ON_CURVE), off the curve and out of range; SIGN on
+                      secp160r1, whose n has 161 bits, with digests whose
+                      leftmost 161 bits are n (e = 0), n + 1 (e = 1) and all
+                      ones (64 bytes), and a 20-byte digest of all ones, which
+                      is not shifted
+``ecdh_order_two``    ECDH with the peer T = (0, 0) on y^2 = x^3 + a x over
+                      P-256's prime, where T has order two: x = 0 for an odd
+                      key and INFINITY for an even key
+====================  =========================================================
+
+An operand cannot encode the point at infinity. The peer keys of
+``keyed_operands`` are the nearest encodings (one zero byte is the SEC 1
+form of infinity), and T of ``ecdh_order_two`` is the nearest peer whose
+multiple is at infinity. The interface specification does not say whether
+an empty point operand is malformed or (0, 0), so either status is taken.
 
 Constant time
 ~~~~~~~~~~~~~
@@ -327,9 +370,9 @@ state that the engine carries from one job to the next and that repeats
 every second job, so the run names the first differing micro-op rather than
 a cause.
 
-A scalar blinded into an even value (k + lambda n, before the engine adds n)
-is not forced: the specification does not say where lambda lies in the
-entropy stream. About half the random jobs take that path.
+``ct`` does not force a blinded scalar that is even before the engine adds
+n. About half of its random jobs take that path, and ``blind_even`` forces
+it.
 
 Status
 ~~~~~~
@@ -342,9 +385,10 @@ Cases                                  Design parts
 =====================================  =======================================
 ``key_slots``, ``key_errors``,         the key unit (``isk_key``), the key
 ``key_zeroize``, ``key_reset``         registers of ``isk_regs``
-``keyed``, ``keyed_random``, ``ct``    the key unit, the entropy queue, RND
-                                       and SCAL BLIND of ``isk_scal``, the
-                                       SIGN, ECDH and KEYGEN microcode
+``keyed``, ``keyed_random``, ``ct``,   the key unit, the entropy queue, RND
+``sign_redraw``, ``blind_even``,       and SCAL BLIND of ``isk_scal``, the
+``keyed_operands``,                    SIGN, ECDH and KEYGEN microcode
+``ecdh_order_two``
 ``rng_pause``                          the entropy queue and the microcode
 ``pmul_even``, build V tests on F      ``isk_top_f`` and ``rtl/isk_f.f``
 =====================================  =======================================

@@ -936,6 +936,7 @@ package isk_tests_f_pkg;
       q.push_back(keyed_job(p256, OpEcdh, 0, 0, GenQRange));
       env.submit(0, q);
       env.drain(1);
+      foreach (q[i]) $display("  peer of %0d bytes: status %0d", q[i].operand[0].len() / 2, q[i].status);
 
       // n's leftmost 161 bits reduce to 0, n + 1 to 1, and all ones to 2^161 - 1 - n
       n_hex = isk_model_curve_field(short_curve, 5);
