@@ -324,14 +324,19 @@ Test                  What it checks
                       leftmost 161 bits are n (e = 0), n + 1 (e = 1) and all
                       ones (64 bytes), and a 20-byte digest of all ones, which
                       is not shifted
-``ecdh_order_two``    ECDH with the peer T = (0, 0) on y^2 = x^3 + a x over
-                      P-256's prime, where T has order two: x = 0 for an odd
-                      key and INFINITY for an even key
+``ecdh_even_order``   ECDH on curves of even order over P-256's prime, whose n
+                      is not the order of the peer: the peer T = (0, 0) on
+                      y^2 = x^3 + a x and T = (x0, 0) with x0 nonzero on a
+                      curve of the kind of ``even_order``, both of order two,
+                      with odd keys (x of T) and even keys (INFINITY); a random
+                      peer, whose shared x is also compared with the x of
+                      (d + lambda n) Q for the lambda it drew; and raw k T for
+                      odd k on the variable-time path
 ====================  =========================================================
 
 An operand cannot encode the point at infinity. The peer keys of
 ``keyed_operands`` are the nearest encodings (one zero byte is the SEC 1
-form of infinity), and T of ``ecdh_order_two`` is the nearest peer whose
+form of infinity), and T of ``ecdh_even_order`` is the nearest peer whose
 multiple is at infinity. The interface specification does not say whether
 an empty point operand is malformed or (0, 0), so either status is taken.
 
@@ -388,7 +393,7 @@ Cases                                  Design parts
 ``keyed``, ``keyed_random``, ``ct``,   the key unit, the entropy queue, RND
 ``sign_redraw``, ``blind_even``,       and SCAL BLIND of ``isk_scal``, the
 ``keyed_operands``,                    SIGN, ECDH and KEYGEN microcode
-``ecdh_order_two``
+``ecdh_even_order``
 ``rng_pause``                          the entropy queue and the microcode
 ``pmul_even``, build V tests on F      ``isk_top_f`` and ``rtl/isk_f.f``
 =====================================  =======================================

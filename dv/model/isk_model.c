@@ -1654,6 +1654,31 @@ const char *isk_model_nonce_r(int handle, const char *nonce_hex) {
   return zero_s_hex;
 }
 
+// x of (d + lambda n) Q, with n added once more when that is even, as a blinded scalar multiplication makes
+// it; empty at infinity. It tells a wrong shared x on a peer whose order does not divide n from other faults.
+const char *isk_model_blinded_x(int handle, const char *key_hex, const char *peer_hex, long long lambda) {
+  const curve_t *c = &curves[handle];
+  BIGNUM *k = bn_of_hex(key_hex), *t = BN_dup(c->n), *x = BN_new();
+  operand_t q = parse_operand(peer_hex, 2);
+  BN_mul_word(t, (BN_ULONG)(uint64_t)lambda);
+  BN_add(k, k, t);
+  if (!BN_is_odd(k)) BN_add(k, k, c->n);
+  EC_POINT *pq = point_of(c, q.value[0], q.value[1]), *s = point_mul(c, pq, k);
+  if (EC_POINT_is_at_infinity(c->group, s)) {
+    set_string(&zero_s_hex, strdup(""));
+  } else {
+    EC_POINT_get_affine_coordinates(c->group, s, x, NULL, ctx());
+    set_string(&zero_s_hex, bn_to_hex(x, bytes_of(c->p)));
+  }
+  free_operand(&q);
+  EC_POINT_free(pq);
+  EC_POINT_free(s);
+  BN_free(k);
+  BN_free(t);
+  BN_free(x);
+  return zero_s_hex;
+}
+
 // Self-check against OpenSSL's own ECDSA and point functions
 #ifdef ISK_MODEL_SELFTEST
 static int failures, checks;

@@ -26,6 +26,12 @@ package isk_tests_f_pkg;
     input string key,
     input string nonce
   );
+  import "DPI-C" function string isk_model_blinded_x(
+    input int handle,
+    input string key,
+    input string peer,
+    input longint lambda
+  );
 
   class isk_tests_f extends isk_regs_tests;
     // Curves of the keyed tests; PART picks one, and the per-change run keeps those up to 256 bits
@@ -963,29 +969,59 @@ package isk_tests_f_pkg;
       run_single(0, job);
     endtask
 
-    // ECDH with the peer T = (0, 0), a point of order two on y^2 = x^3 + a x: d T is T for odd d and at
-    // infinity for even d
-    task test_ecdh_order_two();
-      int h = isk_model_curve_b_zero(isk_model_curve_index("prime256v1"));
-      int pbytes = (isk_model_curve_bits(h, 0) + 7) / 8;
+    // ECDH on curves of even order, whose n is not the order of the peer: a peer T of order two, for which
+    // d T is T for odd d and at infinity for even d, and a random peer. T is (0, 0) on y^2 = x^3 + a x and
+    // (x0, 0) with x0 nonzero on the other curve; raw k T shows whether the variable-time path agrees.
+    task test_ecdh_even_order();
+      int origin_curve = isk_model_curve_b_zero(isk_model_curve_index("prime256v1"));
+      int even_curve = isk_model_curve_even(isk_model_curve_index("prime256v1"), 0);
+      int pbytes = (isk_model_curve_bits(origin_curve, 0) + 7) / 8;
       string origin = "";
+      string two;
+      string odd_key;
+      string seen;
+      string relation;
+      longint head;
+      bit [63:0] lambda;
       isk_job job;
       require_full();
       for (int i = 0; i < 2 * pbytes; i++) origin = {origin, "00"};
+      two = env.make_job(even_curve, OpPdbl, 1, 0, GenTwo).operand[0];
       env.setup_ring(0, 16, 0, 1, 16);
-      $display("loading y^2 = x^3 + a x over the prime of prime256v1");
-      env.load_curve(0, 0, h);
+      $display("loading y^2 = x^3 + a x and a curve of even order over the prime of prime256v1");
+      env.load_curve(0, 0, origin_curve);
+      env.load_curve(0, 1, even_curve);
       wait_walker("after reset");
-      load_key(0, isk_model_scalar_parity(h, 1));
-      load_key(1, isk_model_scalar_parity(h, 0));
-      $display("ECDH of (0, 0) with an odd key: x = 0");
-      job = keyed_job(h, OpEcdh, 0, 0);
-      job.operand[0] = origin;
+      load_key(0, isk_model_scalar_parity(origin_curve, 1));
+      load_key(1, isk_model_scalar_parity(origin_curve, 0));
+      odd_key = isk_model_scalar_parity(even_curve, 1);
+      load_key(2, odd_key);
+      load_key(3, isk_model_scalar_parity(even_curve, 0));
+      for (int slot = 0; slot < 4; slot++) begin
+        string peer = slot < 2 ? "(0, 0)" : "(x0, 0)";
+        string parity = slot % 2 ? "even" : "odd";
+        string outcome = slot % 2 ? "INFINITY" : slot < 2 ? "x = 0" : "x = x0";
+        $display("ECDH of %s with an %s key: %s", peer, parity, outcome);
+        job = keyed_job(slot < 2 ? origin_curve : even_curve, OpEcdh, slot / 2, slot);
+        job.operand[0] = slot < 2 ? origin : two;
+        run_single(0, job);
+        $display("  status %0d", job.status);
+      end
+      // Compare a wrong shared x with the blinded product for lambda at the queue head
+      $display("ECDH of a random peer on the curve of even order");
+      settle_entropy(head);
+      lambda = isk_model_rng_word(head);
+      job = keyed_job(even_curve, OpEcdh, 1, 2);
       run_single(0, job);
-      $display("ECDH of (0, 0) with an even key: INFINITY");
-      job = keyed_job(h, OpEcdh, 0, 1);
+      seen = bytes_to_hex(env.mem.read(job.result_addr, pbytes));
+      relation = seen == isk_model_blinded_x(even_curve, odd_key, job.operand[0], lambda) ? "equals" : "differs from";
+      $display("  status %0d, shared x %s x((d + lambda n) Q) for lambda %h", job.status, relation, lambda);
+      $display("raw k (0, 0) with an odd k: (0, 0)");
+      job = env.make_job(origin_curve, OpPmul, 0);
       job.operand[0] = origin;
+      job.operand[1] = isk_model_scalar_parity(origin_curve, 1);
       run_single(0, job);
+      $display("  status %0d", job.status);
     endtask
 
     function longint cycle_budget(string name);
@@ -993,7 +1029,7 @@ package isk_tests_f_pkg;
         "key_slots", "key_zeroize", "key_reset", "key_errors": return 20_000_000;
         "rng_pause", "keyed_random", "pmul_even": return 40_000_000;
         "keyed": return 400_000_000;
-        "sign_redraw", "blind_even", "keyed_operands", "ecdh_order_two": return 20_000_000;
+        "sign_redraw", "blind_even", "keyed_operands", "ecdh_even_order": return 20_000_000;
         "ct": return 64'd1_000_000_000_000;
         default: return super.cycle_budget(name);
       endcase
@@ -1012,7 +1048,7 @@ package isk_tests_f_pkg;
         "sign_redraw": test_sign_redraw();
         "blind_even": test_blind_even();
         "keyed_operands": test_keyed_operands();
-        "ecdh_order_two": test_ecdh_order_two();
+        "ecdh_even_order": test_ecdh_even_order();
         "ct": test_ct();
         default: super.run(name);
       endcase

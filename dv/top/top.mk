@@ -155,7 +155,7 @@ perf-widths: $(TOP_BUILD)/perf/Vtb
 # Build F runs. A constant-time job takes seconds of simulation, so the per-change run keeps three keyed
 # curves and part of the build V tests on isk_top_f; the rest, and every build V test, run in the long runs.
 TOP_F_RUNS ?= keyed.1.0 keyed.1.1 keyed.1.2 keyed_random.1 sign_redraw.1 blind_even.1 key_zeroize.1 rng_pause.1 \
-	key_slots.1 key_reset.1 key_errors.1 keyed_operands.1 ecdh_order_two.1 pmul_even.1
+	key_slots.1 key_reset.1 key_errors.1 keyed_operands.1 ecdh_even_order.1 pmul_even.1
 TOP_F_V_RUNS ?= field_raw.1.0 verify.1.0 ring_order.1 abort.1 bus_error.1 reset_traffic.1 reg_reset.1 \
 	reg_access.1 reset_first_cycle.1
 TOP_F_LONG_RUNS ?= keyed.1.3 keyed.1.4 keyed.1.5 keyed.1.6 keyed.1.7 $(sort $(TOP_RUNS) $(TOP_LONG_RUNS))

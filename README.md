@@ -160,10 +160,13 @@ that does not pass, with its reason.
 - The scalar unit has no kill input. An aborted job whose RND or SCAL BLIND
   waits for entropy stays in flight until entropy arrives, so with a dead
   `s_rng` the abort never completes.
-- The r = 0 redraw of SIGN cannot be forced and is not exercised; the
-  s = 0 redraw is (`make test-ucode`, `make ct-short`). An even blinded
-  scalar is forced only in `make test-ucode`; the top-level tests reach it
-  at random.
+- ECDH gives wrong results on curves of even order, which CTX_LOAD
+  accepts: a peer T of order two completes with INFINITY for an odd key,
+  where d T = T (raw k T gives T), and a random peer gives the x of
+  (d + lambda n) Q, because n is not the peer's order
+  (`ecdh_even_order` in `make test-top-f`, listed in
+  `dv/known_failures.txt`). The interface specification neither restricts
+  keyed jobs to curves of prime order nor defines the result there.
 - The secret-register checker tracks only registers that a KLD wrote.
   Copies of key-derived values, nonces and KEYGEN's key are covered only by
   the check that a whole SCRUB of the slot precedes the completion.
