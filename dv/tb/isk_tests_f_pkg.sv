@@ -5,8 +5,8 @@ package isk_tests_f_pkg;
   import isk_tests_pkg::*;
   import isk_tests_regs_pkg::*;
 
-  // Directed cases: curves with a chosen generator or a point of order two at the origin, chosen draws and
-  // digests that make s zero
+  // Directed cases: curves with a chosen generator or a point of order two at the origin, chosen draws,
+  // digests that make s zero and blinded products
   import "DPI-C" function int isk_model_curve_moved(
     input int handle,
     input string gx
@@ -946,7 +946,6 @@ package isk_tests_f_pkg;
 
       // n's leftmost 161 bits reduce to 0, n + 1 to 1, and all ones to 2^161 - 1 - n
       n_hex = isk_model_curve_field(short_curve, 5);
-      n_plus_one = n_hex;
       begin
         bit [575:0] value;
         void'($sscanf(n_hex, "%h", value));
@@ -1007,6 +1006,7 @@ package isk_tests_f_pkg;
         run_single(0, job);
         $display("  status %0d", job.status);
       end
+
       // Compare a wrong shared x with the blinded product for lambda at the queue head
       $display("ECDH of a random peer on the curve of even order");
       settle_entropy(head);
