@@ -538,6 +538,12 @@ the descriptor's key slot and writes Q = d G as Qx then Qy. The private key
 never leaves the engine. The key slot is written before Q, so a KEYGEN that
 completes with OK has its key stored.
 
+SIGN, ECDH and KEYGEN are defined for curves whose group of points has prime
+order n, as every named curve in the supported range has. The engine does
+not check the group order when a context loads. On a curve with other points
+the result of ECDH is undefined, because the blinding multiple of n leaves
+only points of order dividing n unchanged.
+
 A job whose key slot is empty completes with KEY_EMPTY, and one whose key is
 zero, not below n of its context or wider than n's word count completes with
 KEY_INVALID. Neither writes a result.

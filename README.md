@@ -155,8 +155,8 @@ that does not pass, with its reason.
   where d T = T (raw k T gives T), and a random peer gives the x of
   (d + lambda n) Q, because n is not the peer's order
   (`ecdh_even_order` in `make test-top-f`, listed in
-  `dv/known_failures.txt`). The interface specification neither restricts
-  keyed jobs to curves of prime order nor defines the result there.
+  `dv/known_failures.txt`). The interface specification defines keyed jobs
+  only on curves of prime order, and the engine does not check the order.
 - The secret-register checker tracks only registers that a KLD wrote.
   Copies of key-derived values, nonces and KEYGEN's key are covered only by
   the check that a whole SCRUB of the slot precedes the completion.
