@@ -158,6 +158,12 @@ module isk_core_chk
     return 0;
   endfunction
 
+  // Bit length of a blinded scalar, which can pass 576 bits on the widest curves
+  function automatic int wide_bit_length(wide_t v);
+    for (int i = 767; i >= 0; i--) if (v[i]) return i + 1;
+    return 0;
+  endfunction
+
   // Recode a scalar into a digit stream, most significant digit first
   function automatic void recode(int slot, int stream, value_t k, int width, bit wnaf, int length);
     int lsb_first[$];
@@ -202,8 +208,7 @@ module isk_core_chk
       if (!flags[`ISK_FLAG_DEND])
         report($sformatf("slot %0d stream %0d: stream end not flagged after %0d regular digits", slot,
                          stream, total));
-      else if (!value[0] || bit_length(value_t'(value)) > regular_bits[slot][stream] + 65 ||
-               value[767:576] != 0)
+      else if (!value[0] || wide_bit_length(value) > regular_bits[slot][stream] + 65)
         report($sformatf("slot %0d stream %0d: blinded scalar %0h is even or too wide", slot, stream,
                          value));
       else if (order != 0 && value % order != wide_t'(regular_scalar[slot][stream]) % order)
