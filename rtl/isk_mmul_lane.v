@@ -173,22 +173,16 @@ module isk_mmul_lane #(
   reg [PHASE_W-1:0] pick_phase;
   reg               pick_found_idle;
   reg               pick_found_free;
-  reg               any_free;
-  reg               any_idle;
   reg [  PHASE_W:0] probe;
   always @* begin
     pick_phase = {PHASE_W{1'b0}};
     pick_found_idle = 1'b0;
     pick_found_free = 1'b0;
-    any_free = 1'b0;
-    any_idle = 1'b0;
     for (q = 0; q < PHASES; q = q + 1) begin
       probe = {1'b0, aim_phase} + q[PHASE_W:0];
       if (probe >= PHASE_COUNT) probe = probe - PHASE_COUNT;
       if (!nxt_valid_reg[probe[PHASE_W-1:0]]) begin
-        any_free = 1'b1;
         if (!cur_valid_reg[probe[PHASE_W-1:0]]) begin
-          any_idle = 1'b1;
           if (!pick_found_idle) begin
             pick_phase = probe[PHASE_W-1:0];
             pick_found_idle = 1'b1;
@@ -198,6 +192,20 @@ module isk_mmul_lane #(
           pick_found_free = 1'b1;
         end
       end
+    end
+  end
+
+  // Form ready and idle from the phase flags alone
+  // The search above probes every phase, so they do not depend on the aimed phase, but built from
+  // the search they would wait for the issued word count, which arrives late from the sequencer.
+  reg any_free;
+  reg any_idle;
+  always @* begin
+    any_free = 1'b0;
+    any_idle = 1'b0;
+    for (q = 0; q < PHASES; q = q + 1) begin
+      if (!nxt_valid_reg[q]) any_free = 1'b1;
+      if (!nxt_valid_reg[q] && !cur_valid_reg[q]) any_idle = 1'b1;
     end
   end
 
