@@ -53,16 +53,21 @@ def summary(args):
     # Collect the metrics the timing script printed
     metrics = {}
     for line in read(args.timing_log).splitlines():
+        if not line.startswith("isk_metric "):
+            continue
         match = re.match(r"isk_metric (\w+) (-?[0-9.]+)$", line.strip())
-        if match:
-            metrics[match.group(1)] = float(match.group(2))
+        if not match:
+            raise ReportError(f"unparsed metric line: {line.strip()}")
+        metrics[match.group(1)] = float(match.group(2))
+    units = args.units + ["top"]
     names = ["setup_ws_ps", "setup_tns_ps", "cells", "area_um2"]
-    names += [f"flops_{unit}" for unit in args.units + ["top"]]
-    names += [f"failing_{unit}" for unit in args.units + ["top"]]
+    for prefix in ("setup_ws_ps", "setup_tns_ps", "cells", "area_um2", "flops", "failing"):
+        names += [f"{prefix}_{unit}" for unit in units]
     missing = [name for name in names if name not in metrics]
     if missing:
         raise ReportError("timing log lacks " + ", ".join(missing))
 
+    # Print the whole build, then each unit
     rows = [
         ("worst setup slack, slow corner", f"{metrics['setup_ws_ps']:,.0f} ps"),
         ("total negative slack, slow corner", f"{metrics['setup_tns_ps']:,.0f} ps"),
@@ -73,11 +78,15 @@ def summary(args):
     print(f"\n{args.design} at {args.period} ps")
     for label, value in rows:
         print(f"  {label:<{width}}  {value:>14}")
-    print(f"\n  {'unit':<8} {'flops':>9} {'failing endpoints':>18}")
-    for unit in args.units + ["top"]:
-        print(f"  {unit:<8} {int(metrics['flops_' + unit]):>9,} {int(metrics['failing_' + unit]):>18,}")
-    total = sum(int(metrics["flops_" + unit]) for unit in args.units + ["top"])
-    print(f"  {'total':<8} {total:>9,}")
+    header = ("unit", "WS (ps)", "TNS (ps)", "cells", "area (um2)", "flops", "failing")
+    print(f"\n  {header[0]:<8} {header[1]:>9} {header[2]:>13} {header[3]:>10} {header[4]:>11} "
+          f"{header[5]:>8} {header[6]:>8}")
+    for unit in units:
+        print(f"  {unit:<8} {metrics['setup_ws_ps_' + unit]:>9,.0f} {metrics['setup_tns_ps_' + unit]:>13,.0f} "
+              f"{int(metrics['cells_' + unit]):>10,} {metrics['area_um2_' + unit]:>11,.0f} "
+              f"{int(metrics['flops_' + unit]):>8,} {int(metrics['failing_' + unit]):>8,}")
+    flops = sum(int(metrics["flops_" + unit]) for unit in units)
+    print(f"  {'total':<8} {'':>9} {'':>13} {int(metrics['cells']):>10,} {metrics['area_um2']:>11,.0f} {flops:>8,}")
     print(f"\nworst paths by unit: {os.path.join(args.reports, 'isk_timing.txt')}")
     return 0
 

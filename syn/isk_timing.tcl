@@ -15,15 +15,16 @@ set units $::env(ISK_UNITS)
 set path_limit $::env(ISK_PATHS_PER_UNIT)
 set report [open $::env(REPORTS_DIR)/isk_timing.txt w]
 
-proc plain_name { object } {
-  return [string map {\\ {} / .} [get_full_name $object]]
+# Flatten a hierarchical name to dotted form
+proc plain_name { name } {
+  return [string map {\\ {} / .} $name]
 }
 
 # Name the unit that holds an instance
 proc unit_of { name } {
   global core units
-  foreach unit $units {
-    if { [string match "$core.$unit.*" $name] } {
+  if { [regexp "^[string map {. \\.} $core]\\.(\[^.\]+)\\." $name match unit] } {
+    if { [lsearch -exact $units $unit] >= 0 } {
       return $unit
     }
   }
@@ -55,58 +56,81 @@ puts "isk_metric setup_tns_ps [format %.1f $tns]"
 puts $report "worst setup slack at $corner: [format %.1f $ws] ps"
 puts $report "total negative slack at $corner: [format %.1f $tns] ps"
 
-# Measure the size after timing repair
-set cells 0
-set area 0
-foreach inst [[ord::get_db_block] getInsts] {
-  set master [$inst getMaster]
-  incr cells
-  set area [expr { $area + [$master getWidth] * [$master getHeight] }]
-}
-set micron [[ord::get_db_tech] getDbUnitsPerMicron]
-puts "isk_metric cells $cells"
-puts "isk_metric area_um2 [format %.1f [expr { $area / double($micron * $micron) }]]"
-
-# Sort the registers and macros by unit
-puts "sorting registers by unit"
+# Measure the size by unit after timing repair
+puts "measuring cells and area by unit"
 foreach unit [concat $units top] {
+  set cells($unit) 0
+  set area($unit) 0
   set flops($unit) 0
   set sinks($unit) {}
 }
+set micron [[ord::get_db_tech] getDbUnitsPerMicron]
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  set unit [unit_of [plain_name [$inst getName]]]
+  incr cells($unit)
+  set area($unit) [expr { $area($unit) + [$master getWidth] * [$master getHeight] }]
+}
+set cells_total 0
+set area_total 0
+foreach unit [concat $units top] {
+  set area($unit) [expr { $area($unit) / double($micron * $micron) }]
+  incr cells_total $cells($unit)
+  set area_total [expr { $area_total + $area($unit) }]
+}
+puts "isk_metric cells $cells_total"
+puts "isk_metric area_um2 [format %.1f $area_total]"
+
+# Sort the registers and macros by unit
+puts "sorting registers by unit"
 foreach cell [all_registers -cells] {
-  set name [plain_name $cell]
-  set unit [unit_of $name]
+  set unit [unit_of [plain_name [get_full_name $cell]]]
   lappend sinks($unit) $cell
   if { ![string match "fakeram*" [get_property [get_lib_cells -of_objects $cell] name]] } {
     incr flops($unit)
   }
 }
-foreach unit [concat $units top] {
-  puts "isk_metric flops_$unit $flops($unit)"
-}
 
-# List the worst failing endpoints of each unit
+# Time each unit at its register and macro inputs
 foreach unit [concat $units top] {
-  puts "tracing failing paths into $unit"
+  puts "timing paths into $unit"
   set targets $sinks($unit)
   if { $unit == "top" } {
     set targets [concat $targets [all_outputs]]
   }
+  puts "isk_metric cells_$unit $cells($unit)"
+  puts "isk_metric area_um2_$unit [format %.1f $area($unit)]"
+  puts "isk_metric flops_$unit $flops($unit)"
   if { [llength $targets] == 0 } {
     puts "isk_metric failing_$unit 0"
+    puts "isk_metric setup_tns_ps_$unit 0.0"
+    puts $report "\n$unit: no timed endpoint"
     continue
+  }
+  set worst [find_timing_paths -path_delay max -corner $corner -to $targets \
+    -group_path_count 1 -endpoint_path_count 1]
+  if { [llength $worst] > 0 } {
+    set unit_ws [get_property [lindex $worst 0] slack]
+    puts "isk_metric setup_ws_ps_$unit [format %.1f $unit_ws]"
   }
   set failing [find_timing_paths -path_delay max -corner $corner -to $targets \
     -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]
+  set unit_tns 0.0
+  foreach path_end $failing {
+    set unit_tns [expr { $unit_tns + [get_property $path_end slack] }]
+  }
   puts "isk_metric failing_$unit [llength $failing]"
-  puts $report "\n$unit: [llength $failing] failing endpoints"
+  puts "isk_metric setup_tns_ps_$unit [format %.1f $unit_tns]"
+
+  # List the worst failing endpoints
+  puts $report "\n$unit: [llength $failing] failing endpoints, total [format %.1f $unit_tns] ps"
   set shown 0
   foreach path_end $failing {
     if { $shown == $path_limit } {
       break
     }
-    set start [plain_name [get_property $path_end startpoint]]
-    set end [plain_name [get_property $path_end endpoint]]
+    set start [plain_name [get_full_name [get_property $path_end startpoint]]]
+    set end [plain_name [get_full_name [get_property $path_end endpoint]]]
     set slack [format %.1f [get_property $path_end slack]]
     puts $report "  slack $slack ps, depth [logic_depth $path_end], [unit_of $start] $start -> $end"
     incr shown

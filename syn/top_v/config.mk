@@ -23,8 +23,8 @@ ISK_MACROS = fakeram7_256x256 fakeram7_128x64 fakeram7_64x256 fakeram7_2048x39 \
 export ADDITIONAL_LEFS = $(foreach m,$(ISK_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(ISK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 
-# Let synthesis map the microcode ROM (2,048 x 42 bits in each fetch port) to
-# logic. The other arrays above 4,096 bits stay flop banks because no one-port
-# macro fits them: the modulus table (read by four ports at once), the lane
-# phase buffers and the ALU result queue.
-export SYNTH_MEMORY_MAX_BITS = 86016
+# Let synthesis map the microcode ROM (4,096 words of 48 bits in each of the
+# four fetch ports) to logic. The other arrays above 4,096 bits stay flop banks
+# because no one-port macro fits them: the modulus table (read by four ports at
+# once), the lane phase buffers and the ALU result queue.
+export SYNTH_MEMORY_MAX_BITS = 196608
