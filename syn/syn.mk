@@ -37,6 +37,7 @@ synth: $(addprefix synth-,$(SYNTH_BUILDS))
 # itself at this size, and isk_timing.tcl reports the figures instead.
 synth-%: SYN_CORE_WORK = $(abspath $(BUILD))/syn_core_$*
 synth-%: SYN_TOP_WORK = $(abspath $(BUILD))/syn_top_$*
+synth-%: SYN_NETLISTS = $(SYN_CORE_WORK)/results/asap7/$(TOP_$*)/base/1_2_yosys.v $(SYN_LANE_WORK)/results/asap7/isk_mmul_lane/base/1_2_yosys.v
 synth-%: SYN_TOP_ARGS = $(SYN_FLOW_ARGS) DESIGN_CONFIG=$(CURDIR)/syn/top_v/config.mk ISK_BUILD=$*
 synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
@@ -56,8 +57,7 @@ synth-%:
 		--reports $(SYN_CORE_WORK)/reports/asap7/$(TOP_$*)/base
 	@echo "synth: joining the netlists, floorplan and timing repair of $(TOP_$*)"
 	ulimit -v $(SYNTH_MEMORY_KB) && $(MAKE) $(SYN_TOP_ARGS) WORK_HOME=$(SYN_TOP_WORK) SKIP_REPORT_METRICS=1 \
-		SYNTH_NETLIST_FILES="$(SYN_CORE_WORK)/results/asap7/$(TOP_$*)/base/1_2_yosys.v \
-		$(SYN_LANE_WORK)/results/asap7/isk_mmul_lane/base/1_2_yosys.v" \
+		SYNTH_NETLIST_FILES="$(SYN_NETLISTS)" \
 		$(SYN_TOP_WORK)/results/asap7/$(TOP_$*)/base/2_1_floorplan.odb
 	@echo "synth: timing $(TOP_$*) by unit at the slow corner"
 	ulimit -v $(SYNTH_MEMORY_KB) && $(MAKE) --no-print-directory $(SYN_TOP_ARGS) WORK_HOME=$(SYN_TOP_WORK) \
