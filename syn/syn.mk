@@ -57,6 +57,7 @@ synth-%:
 		--reports $(SYN_CORE_WORK)/reports/asap7/$(TOP_$*)/base
 	@echo "synth: joining the netlists, floorplan and timing repair of $(TOP_$*)"
 	ulimit -v $(SYNTH_MEMORY_KB) && $(MAKE) $(SYN_TOP_ARGS) WORK_HOME=$(SYN_TOP_WORK) SKIP_REPORT_METRICS=1 \
+		PRE_FLOORPLAN_TCL=$(CURDIR)/syn/top_v/floorplan_pre.tcl \
 		SYNTH_NETLIST_FILES="$(SYN_NETLISTS)" \
 		$(SYN_TOP_WORK)/results/asap7/$(TOP_$*)/base/2_1_floorplan.odb
 	@echo "synth: timing $(TOP_$*) by unit at the slow corner"
