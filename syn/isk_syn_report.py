@@ -71,11 +71,11 @@ def summary(args):
     rows = [
         ("worst setup slack, slow corner", f"{metrics['setup_ws_ps']:,.0f} ps"),
         ("total negative slack, slow corner", f"{metrics['setup_tns_ps']:,.0f} ps"),
-        ("cells after floorplan", f"{int(metrics['cells']):,}"),
-        ("cell area after floorplan", f"{metrics['area_um2']:,.0f} um2"),
+        ("cells", f"{int(metrics['cells']):,}"),
+        ("cell area", f"{metrics['area_um2']:,.0f} um2"),
     ]
     width = max(len(label) for label, _ in rows)
-    print(f"\n{args.design} at {args.period} ps")
+    print(f"\n{args.design} at {args.period} ps, timed at {args.stage}")
     for label, value in rows:
         print(f"  {label:<{width}}  {value:>14}")
     header = ("unit", "WS (ps)", "TNS (ps)", "cells", "area (um2)", "flops", "failing")
@@ -99,6 +99,7 @@ def main():
     parser.add_argument("--timing-log")
     parser.add_argument("--design", default="")
     parser.add_argument("--period", default="")
+    parser.add_argument("--stage", default="2_1_floorplan")
     parser.add_argument("--units", nargs="*", default=[])
     args = parser.parse_args()
     try:

@@ -4,11 +4,15 @@ SYN_LANE_WORK := $(abspath $(BUILD))/syn_lane
 SYN_FLOW_ARGS = -f $(FLOW_HOME)/Makefile ISK_ROOT=$(CURDIR) FLOW_VARIANT=base
 
 # Whole builds to synthesize and the units timed in each
-SYNTH_BUILDS := v
+SYNTH_BUILDS := v f
 SYNTH_UNITS_v := u_regs u_ring u_dma u_seq u_ctx u_pre u_scal u_mmul u_alu u_opm
 SYNTH_UNITS_f := $(SYNTH_UNITS_v) u_key
 SYNTH_PERIOD_PS := 2222
 SYNTH_PATHS_PER_UNIT ?= 10
+
+# Stage to time: 2_1_floorplan after the floorplan's timing repair, or 1_synth
+# for the joined netlist as synthesized
+SYNTH_TIMING_STAGE ?= 2_1_floorplan
 
 # Keep each flow run within this much virtual memory (KiB)
 SYNTH_MEMORY_KB ?= 14680064
@@ -55,17 +59,17 @@ synth-%:
 	@python3 syn/isk_syn_report.py check \
 		--logs $(SYN_CORE_WORK)/logs/asap7/$(TOP_$*)/base \
 		--reports $(SYN_CORE_WORK)/reports/asap7/$(TOP_$*)/base
-	@echo "synth: joining the netlists, floorplan and timing repair of $(TOP_$*)"
+	@echo "synth: joining the netlists of $(TOP_$*) up to $(SYNTH_TIMING_STAGE)"
 	ulimit -v $(SYNTH_MEMORY_KB) && $(MAKE) $(SYN_TOP_ARGS) WORK_HOME=$(SYN_TOP_WORK) SKIP_REPORT_METRICS=1 \
 		PRE_FLOORPLAN_TCL=$(CURDIR)/syn/top_v/floorplan_pre.tcl \
 		SYNTH_NETLIST_FILES="$(SYN_NETLISTS)" \
-		$(SYN_TOP_WORK)/results/asap7/$(TOP_$*)/base/2_1_floorplan.odb
+		$(SYN_TOP_WORK)/results/asap7/$(TOP_$*)/base/$(SYNTH_TIMING_STAGE).odb
 	@echo "synth: timing $(TOP_$*) by unit at the slow corner"
 	ulimit -v $(SYNTH_MEMORY_KB) && $(MAKE) --no-print-directory $(SYN_TOP_ARGS) WORK_HOME=$(SYN_TOP_WORK) \
-		ISK_SETUP_CORNER=WC ISK_CORE_INST=u_core ISK_UNITS="$(SYNTH_UNITS_$*)" \
+		ISK_TIMING_STAGE=$(SYNTH_TIMING_STAGE) ISK_SETUP_CORNER=WC ISK_CORE_INST=u_core ISK_UNITS="$(SYNTH_UNITS_$*)" \
 		ISK_PATHS_PER_UNIT=$(SYNTH_PATHS_PER_UNIT) \
 		RUN_SCRIPT=$(CURDIR)/syn/isk_timing.tcl RUN_LOG_NAME_STEM=isk_timing run
 	@python3 syn/isk_syn_report.py summary \
 		--reports $(SYN_TOP_WORK)/reports/asap7/$(TOP_$*)/base \
 		--timing-log $(SYN_TOP_WORK)/logs/asap7/$(TOP_$*)/base/isk_timing.log \
-		--design $(TOP_$*) --period $(SYNTH_PERIOD_PS) --units $(SYNTH_UNITS_$*)
+		--design $(TOP_$*) --stage $(SYNTH_TIMING_STAGE) --period $(SYNTH_PERIOD_PS) --units $(SYNTH_UNITS_$*)

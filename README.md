@@ -54,8 +54,11 @@ measures lane use at every width,
 `make syn-lane` synthesizes one multiplier lane with the OpenROAD flow, and
 `make synth` synthesizes each whole build and times it after the floorplan.
 `make synth` fails on a latch or combinational loop in the synthesis logs and
-on any figure missing from its report, and lists the worst failing paths of
-each unit in `build/syn_top_v/reports/asap7/isk_top_v/base/isk_timing.txt`.
+on any figure missing from its report, prints the slack, cells, area and
+flops of each unit, and lists the worst failing paths of each unit with their
+logic depth in `build/syn_top_<build>/reports/asap7/isk_top_<build>/base/isk_timing.txt`.
+`SYNTH_TIMING_STAGE=1_synth` times the joined netlist as synthesized instead
+of after the floorplan.
 The test plan is in `doc/test_plan.rst`.
 
 ## Features
@@ -105,6 +108,9 @@ The test plan is in `doc/test_plan.rst`.
 | ECDH on P-256, one job in flight, 5 jobs | 227,840 to 227,844 cycles (miss) | identical counts | `make ct-short` |
 | Multiplier lane worst setup slack, ASAP7 slow corner, 450 MHz, after floorplan | +1,036 ps | 0 ps or more | `make syn-lane` |
 | Multiplier lane size after synthesis | 292,241 cells, 40,586 um2 | none | `make syn-lane` |
+| Build V worst setup slack, ASAP7 slow corner, 450 MHz, as synthesized | -537 ps | 0 ps or more | `make synth SYNTH_TIMING_STAGE=1_synth` |
+| Build V total negative slack, same corner | -693,204 ps over 2,161 endpoints | 0 ps | `make synth SYNTH_TIMING_STAGE=1_synth` |
+| Build V size after synthesis | 1,951,679 cells, 299,505 um2, 248,751 flops | none | `make synth SYNTH_TIMING_STAGE=1_synth` |
 
 `make perf-widths` loads each curve and runs 32 verifications with 16 in
 flight on one ring, and every result is checked against the reference
@@ -118,6 +124,34 @@ apart (226,587 and 202,248 cycles).
 The lane figures are from synthesis and floorplan only (no placement, an
 ideal clock and no wire load), so they are no sign-off result, and they
 predate the lane latency changes listed below.
+
+The build V figures come from one lane synthesized once and joined to the
+rest of the build, which was synthesized around the four lanes as black
+boxes, and from timing the joined netlist as synthesized, with ideal clocks,
+no placement and no wire load. They are therefore no sign-off result either.
+The table below splits them by unit, where a unit's slack is that of the
+paths ending in its registers and macros and `top` holds the glue outside the
+units.
+
+| Unit | Worst slack | Total negative slack | Failing endpoints | Cells | Area (um2) | Flops |
+| --- | --- | --- | --- | --- | --- | --- |
+| `u_regs` | +1,177 ps | 0 ps | 0 | 25,120 | 3,182 | 3,465 |
+| `u_ring` | +620 ps | 0 ps | 0 | 74,781 | 9,777 | 11,692 |
+| `u_dma` | +806 ps | 0 ps | 0 | 49,489 | 6,681 | 7,466 |
+| `u_seq` | -537 ps | -693,204 ps | 2,161 | 145,063 | 16,800 | 9,669 |
+| `u_ctx` | +691 ps | 0 ps | 0 | 236,430 | 53,402 | 25,308 |
+| `u_pre` | +870 ps | 0 ps | 0 | 18,205 | 2,369 | 2,175 |
+| `u_scal` | +846 ps | 0 ps | 0 | 35,330 | 5,558 | 4,501 |
+| `u_mmul` (four lanes) | +624 ps | 0 ps | 0 | 1,175,612 | 162,773 | 160,064 |
+| `u_alu` | +671 ps | 0 ps | 0 | 160,993 | 22,125 | 20,392 |
+| `u_opm` | +861 ps | 0 ps | 0 | 30,655 | 16,838 | 4,019 |
+| `top` | +1,545 ps | 0 ps | 0 | 1 | 0 | 0 |
+
+Every failing path starts at the MUL issue register of the sequencer
+(`m_mul_nw`) and ends in the job scoreboards or the next issue registers of
+`u_seq`, through up to 48 cells. The lane's ready output depends on the
+issued word count through its phase search, although every phase is probed,
+and the ready fans out to all 16 jobs.
 
 `make test-top-long` ran to the end on the design as it stood before the
 build F merge: all 13 runs passed, among them verification, raw field
@@ -167,15 +201,21 @@ that does not pass, with its reason.
 - The secret-register checker tracks only registers that a KLD wrote.
   Copies of key-derived values, nonces and KEYGEN's key are covered only by
   the check that a whole SCRUB of the slot precedes the completion.
-- The whole-build figures are not measured: `make synth` has not run to the
-  end. A flat synthesis of build V was stopped after more than 25 minutes in
-  one coarse pass of Yosys, and a run that kept every module was stopped in
-  technology mapping after about 30 minutes (each of the four lanes becomes
-  its own module, and one lane alone takes about 43 minutes on a loaded
-  machine). The target therefore synthesizes the lane once and the rest of
-  the build around it as a black box and joins the netlists for the
-  floorplan, but that join has not run yet. An ALU adder path that failed at
-  450 MHz in a synthesis of the ALU alone was restructured.
+- Build V misses 450 MHz in synthesis by 537 ps, in the MUL issue path of
+  the sequencer described under the measured results.
+- `make synth` has not run to the end with its default floorplan stage. The
+  lane took about 40 minutes to synthesize, the rest of build V around it
+  about 61 minutes, and joining and linking the two netlists 2 minutes. The
+  flow's dead-logic pass in the floorplan ran for more than 20 minutes
+  without finishing and is now skipped, and the floorplan's timing repair
+  was still working through the 2,161 failing endpoints (worst slack up from
+  -537 ps to about -264 ps after 50 iterations) when the figures were
+  needed, so they come from the joined netlist as synthesized
+  (`SYNTH_TIMING_STAGE=1_synth`). Build F has not been synthesized as a whole:
+  its core synthesis was stopped after 30 minutes to leave the machine to
+  build V. A flat synthesis and one that keeps every module, lanes included,
+  were each stopped earlier after 25 to 30 minutes. An ALU adder path that
+  failed at 450 MHz in a synthesis of the ALU alone was restructured.
 - The modulus table (32 x 576 bits, four read ports at once) and the ALU
   result queue (10 x 576 bits) are flop banks rather than macros, so `make
   synth` allows inferred arrays up to the size of the microcode ROM.
