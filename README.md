@@ -149,9 +149,10 @@ units.
 
 Every failing path starts at the MUL issue register of the sequencer
 (`m_mul_nw`) and ends in the job scoreboards or the next issue registers of
-`u_seq`, through up to 48 cells. The lane's ready output depends on the
-issued word count through its phase search, although every phase is probed,
-and the ready fans out to all 16 jobs.
+`u_seq`, through 44 to 48 cells. About 640 ps of it is the lane's ready
+output, which synthesis builds through the phase search and so through the
+issued word count, although every phase is probed and the ready does not
+depend on it, and the ready then fans out to all 16 jobs.
 
 `make test-top-long` ran to the end on the design as it stood before the
 build F merge: all 13 runs passed, among them verification, raw field
@@ -203,19 +204,22 @@ that does not pass, with its reason.
   the check that a whole SCRUB of the slot precedes the completion.
 - Build V misses 450 MHz in synthesis by 537 ps, in the MUL issue path of
   the sequencer described under the measured results.
-- `make synth` has not run to the end with its default floorplan stage. The
-  lane took about 40 minutes to synthesize, the rest of build V around it
-  about 61 minutes, and joining and linking the two netlists 2 minutes. The
-  flow's dead-logic pass in the floorplan ran for more than 20 minutes
-  without finishing and is now skipped, and the floorplan's timing repair
-  was still working through the 2,161 failing endpoints (worst slack up from
-  -537 ps to about -264 ps after 50 iterations) when the figures were
-  needed, so they come from the joined netlist as synthesized
-  (`SYNTH_TIMING_STAGE=1_synth`). Build F has not been synthesized as a whole:
-  its core synthesis was stopped after 30 minutes to leave the machine to
-  build V. A flat synthesis and one that keeps every module, lanes included,
-  were each stopped earlier after 25 to 30 minutes. An ALU adder path that
-  failed at 450 MHz in a synthesis of the ALU alone was restructured.
+- `make synth` has not run to the end with its default floorplan stage, so
+  the build V figures are from the joined netlist as synthesized
+  (`SYNTH_TIMING_STAGE=1_synth`), which ran to the end. On a loaded machine
+  the lane took about 40 minutes to synthesize, the rest of build V around it
+  61 minutes, joining and linking the two netlists 2 minutes and timing by
+  unit about 5 minutes. The flow's dead-logic pass in the floorplan ran for
+  more than 20 minutes without finishing and is now skipped. The floorplan's
+  timing repair (resizing and pin swaps, no buffering) was stopped after
+  13 minutes and about 200 of its iterations over the 2,161 failing
+  endpoints, with the worst slack at -217 ps and unchanged for the last 40
+  iterations, so no figure after the floorplan is recorded. Build F, now in
+  `make synth`, has not been synthesized as a whole: its core synthesis was
+  stopped after 30 minutes to leave the machine to build V. A flat synthesis
+  and one that keeps every module, lanes included, were each stopped earlier
+  after 25 to 30 minutes. An ALU adder path that failed at 450 MHz in a
+  synthesis of the ALU alone was restructured.
 - The modulus table (32 x 576 bits, four read ports at once) and the ALU
   result queue (10 x 576 bits) are flop banks rather than macros, so `make
   synth` allows inferred arrays up to the size of the microcode ROM.
