@@ -149,10 +149,11 @@ units.
 
 Every failing path starts at the MUL issue register of the sequencer
 (`m_mul_nw`) and ends in the job scoreboards or the next issue registers of
-`u_seq`, through 44 to 48 cells. About 640 ps of it is the lane's ready
-output, which synthesis builds through the phase search and so through the
-issued word count, although every phase is probed and the ready does not
-depend on it, and the ready then fans out to all 16 jobs.
+`u_seq`, through 44 to 48 cells. The ready of the multiplier reaches
+`u_seq` 733 ps after the clock, 540 ps of it inside a lane, because the lane
+forms its ready in the phase search and so behind the issued word count,
+although every phase is probed and the ready does not depend on it. The
+ready then fans out to all 16 jobs.
 
 `make test-top-long` ran to the end on the design as it stood before the
 build F merge: all 13 runs passed, among them verification, raw field
