@@ -22,6 +22,10 @@ def read(path):
         return handle.read()
 
 
+def metric_of(unit):
+    return unit.replace(".", "_")
+
+
 def check_synth(args):
     problems = []
 
@@ -62,7 +66,7 @@ def summary(args):
     units = args.units + ["top"]
     names = ["setup_ws_ps", "setup_tns_ps", "cells", "area_um2"]
     for prefix in ("setup_ws_ps", "setup_tns_ps", "cells", "area_um2", "flops", "failing"):
-        names += [f"{prefix}_{unit}" for unit in units]
+        names += [f"{prefix}_{metric_of(unit)}" for unit in units]
     missing = [name for name in names if name not in metrics]
     if missing:
         raise ReportError("timing log lacks " + ", ".join(missing))
@@ -79,14 +83,15 @@ def summary(args):
     for label, value in rows:
         print(f"  {label:<{width}}  {value:>14}")
     header = ("unit", "WS (ps)", "TNS (ps)", "cells", "area (um2)", "flops", "failing")
-    print(f"\n  {header[0]:<8} {header[1]:>9} {header[2]:>13} {header[3]:>10} {header[4]:>11} "
+    print(f"\n  {header[0]:<12} {header[1]:>9} {header[2]:>13} {header[3]:>10} {header[4]:>11} "
           f"{header[5]:>8} {header[6]:>8}")
     for unit in units:
-        print(f"  {unit:<8} {metrics['setup_ws_ps_' + unit]:>9,.0f} {metrics['setup_tns_ps_' + unit]:>13,.0f} "
-              f"{int(metrics['cells_' + unit]):>10,} {metrics['area_um2_' + unit]:>11,.0f} "
-              f"{int(metrics['flops_' + unit]):>8,} {int(metrics['failing_' + unit]):>8,}")
-    flops = sum(int(metrics["flops_" + unit]) for unit in units)
-    print(f"  {'total':<8} {'':>9} {'':>13} {int(metrics['cells']):>10,} {metrics['area_um2']:>11,.0f} {flops:>8,}")
+        key = metric_of(unit)
+        print(f"  {unit:<12} {metrics['setup_ws_ps_' + key]:>9,.0f} {metrics['setup_tns_ps_' + key]:>13,.0f} "
+              f"{int(metrics['cells_' + key]):>10,} {metrics['area_um2_' + key]:>11,.0f} "
+              f"{int(metrics['flops_' + key]):>8,} {int(metrics['failing_' + key]):>8,}")
+    flops = sum(int(metrics["flops_" + metric_of(unit)]) for unit in units)
+    print(f"  {'total':<12} {'':>9} {'':>13} {int(metrics['cells']):>10,} {metrics['area_um2']:>11,.0f} {flops:>8,}")
     print(f"\nworst paths by unit: {os.path.join(args.reports, 'isk_timing.txt')}")
     return 0
 

@@ -21,14 +21,31 @@ proc plain_name { name } {
 }
 
 # Name the unit that holds an instance
+# A unit is an instance path below the core of one or two levels, such as
+# g_key.u_key for a unit inside a generate block.
+foreach unit $units {
+  set unit_set($unit) 1
+}
 proc unit_of { name } {
-  global core units
-  if { [regexp "^[string map {. \\.} $core]\\.(\[^.\]+)\\." $name match unit] } {
-    if { [lsearch -exact $units $unit] >= 0 } {
-      return $unit
-    }
+  global core unit_set
+  if { ![string match "$core.*" $name] } {
+    return top
+  }
+  set parts [split [string range $name [expr { [string length $core] + 1 }] end] .]
+  set unit [lindex $parts 0]
+  if { [info exists unit_set($unit)] } {
+    return $unit
+  }
+  set unit "$unit.[lindex $parts 1]"
+  if { [info exists unit_set($unit)] } {
+    return $unit
   }
   return top
+}
+
+# Name a unit in a metric
+proc metric_of { unit } {
+  return [string map {. _} $unit]
 }
 
 # Count the cells a path passes through
@@ -98,12 +115,12 @@ foreach unit [concat $units top] {
   if { $unit == "top" } {
     set targets [concat $targets [all_outputs]]
   }
-  puts "isk_metric cells_$unit $cells($unit)"
-  puts "isk_metric area_um2_$unit [format %.1f $area($unit)]"
-  puts "isk_metric flops_$unit $flops($unit)"
+  puts "isk_metric cells_[metric_of $unit] $cells($unit)"
+  puts "isk_metric area_um2_[metric_of $unit] [format %.1f $area($unit)]"
+  puts "isk_metric flops_[metric_of $unit] $flops($unit)"
   if { [llength $targets] == 0 } {
-    puts "isk_metric failing_$unit 0"
-    puts "isk_metric setup_tns_ps_$unit 0.0"
+    puts "isk_metric failing_[metric_of $unit] 0"
+    puts "isk_metric setup_tns_ps_[metric_of $unit] 0.0"
     puts $report "\n$unit: no timed endpoint"
     continue
   }
@@ -111,7 +128,7 @@ foreach unit [concat $units top] {
     -group_path_count 1 -endpoint_path_count 1]
   if { [llength $worst] > 0 } {
     set unit_ws [get_property [lindex $worst 0] slack]
-    puts "isk_metric setup_ws_ps_$unit [format %.1f $unit_ws]"
+    puts "isk_metric setup_ws_ps_[metric_of $unit] [format %.1f $unit_ws]"
   }
   set failing [find_timing_paths -path_delay max -corner $corner -to $targets \
     -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]
@@ -119,8 +136,8 @@ foreach unit [concat $units top] {
   foreach path_end $failing {
     set unit_tns [expr { $unit_tns + [get_property $path_end slack] }]
   }
-  puts "isk_metric failing_$unit [llength $failing]"
-  puts "isk_metric setup_tns_ps_$unit [format %.1f $unit_tns]"
+  puts "isk_metric failing_[metric_of $unit] [llength $failing]"
+  puts "isk_metric setup_tns_ps_[metric_of $unit] [format %.1f $unit_tns]"
 
   # List the worst failing endpoints
   puts $report "\n$unit: [llength $failing] failing endpoints, total [format %.1f $unit_tns] ps"

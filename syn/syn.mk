@@ -6,7 +6,7 @@ SYN_FLOW_ARGS = -f $(FLOW_HOME)/Makefile ISK_ROOT=$(CURDIR) FLOW_VARIANT=base
 # Whole builds to synthesize and the units timed in each
 SYNTH_BUILDS := v f
 SYNTH_UNITS_v := u_regs u_ring u_dma u_seq u_ctx u_pre u_scal u_mmul u_alu u_opm
-SYNTH_UNITS_f := $(SYNTH_UNITS_v) u_key
+SYNTH_UNITS_f := $(SYNTH_UNITS_v) g_key.u_key
 SYNTH_PERIOD_PS := 2222
 SYNTH_PATHS_PER_UNIT ?= 10
 

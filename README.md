@@ -216,7 +216,8 @@ that does not pass, with its reason.
   13 minutes and about 200 of its iterations over the 2,161 failing
   endpoints, with the worst slack at -217 ps and unchanged for the last 40
   iterations, so no figure after the floorplan is recorded. Build F, now in
-  `make synth`, has not been synthesized as a whole: its core synthesis was
+  `make synth` with the key store timed as unit `g_key.u_key`, has not been
+  synthesized as a whole: its core synthesis was
   stopped after 30 minutes to leave the machine to build V. A flat synthesis
   and one that keeps every module, lanes included, were each stopped earlier
   after 25 to 30 minutes. An ALU adder path that failed at 450 MHz in a
