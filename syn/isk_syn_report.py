@@ -22,6 +22,10 @@ def read(path):
         return handle.read()
 
 
+def metric_of(unit):
+    return unit.replace(".", "_")
+
+
 def check_synth(args):
     problems = []
 
@@ -53,31 +57,41 @@ def summary(args):
     # Collect the metrics the timing script printed
     metrics = {}
     for line in read(args.timing_log).splitlines():
+        if not line.startswith("isk_metric "):
+            continue
         match = re.match(r"isk_metric (\w+) (-?[0-9.]+)$", line.strip())
-        if match:
-            metrics[match.group(1)] = float(match.group(2))
+        if not match:
+            raise ReportError(f"unparsed metric line: {line.strip()}")
+        metrics[match.group(1)] = float(match.group(2))
+    units = args.units + ["top"]
     names = ["setup_ws_ps", "setup_tns_ps", "cells", "area_um2"]
-    names += [f"flops_{unit}" for unit in args.units + ["top"]]
-    names += [f"failing_{unit}" for unit in args.units + ["top"]]
+    for prefix in ("setup_ws_ps", "setup_tns_ps", "cells", "area_um2", "flops", "failing"):
+        names += [f"{prefix}_{metric_of(unit)}" for unit in units]
     missing = [name for name in names if name not in metrics]
     if missing:
         raise ReportError("timing log lacks " + ", ".join(missing))
 
+    # Print the whole build, then each unit
     rows = [
         ("worst setup slack, slow corner", f"{metrics['setup_ws_ps']:,.0f} ps"),
         ("total negative slack, slow corner", f"{metrics['setup_tns_ps']:,.0f} ps"),
-        ("cells after floorplan", f"{int(metrics['cells']):,}"),
-        ("cell area after floorplan", f"{metrics['area_um2']:,.0f} um2"),
+        ("cells", f"{int(metrics['cells']):,}"),
+        ("cell area", f"{metrics['area_um2']:,.0f} um2"),
     ]
     width = max(len(label) for label, _ in rows)
-    print(f"\n{args.design} at {args.period} ps")
+    print(f"\n{args.design} at {args.period} ps, timed at {args.stage}")
     for label, value in rows:
         print(f"  {label:<{width}}  {value:>14}")
-    print(f"\n  {'unit':<8} {'flops':>9} {'failing endpoints':>18}")
-    for unit in args.units + ["top"]:
-        print(f"  {unit:<8} {int(metrics['flops_' + unit]):>9,} {int(metrics['failing_' + unit]):>18,}")
-    total = sum(int(metrics["flops_" + unit]) for unit in args.units + ["top"])
-    print(f"  {'total':<8} {total:>9,}")
+    header = ("unit", "WS (ps)", "TNS (ps)", "cells", "area (um2)", "flops", "failing")
+    print(f"\n  {header[0]:<12} {header[1]:>9} {header[2]:>13} {header[3]:>10} {header[4]:>11} "
+          f"{header[5]:>8} {header[6]:>8}")
+    for unit in units:
+        key = metric_of(unit)
+        print(f"  {unit:<12} {metrics['setup_ws_ps_' + key]:>9,.0f} {metrics['setup_tns_ps_' + key]:>13,.0f} "
+              f"{int(metrics['cells_' + key]):>10,} {metrics['area_um2_' + key]:>11,.0f} "
+              f"{int(metrics['flops_' + key]):>8,} {int(metrics['failing_' + key]):>8,}")
+    flops = sum(int(metrics["flops_" + metric_of(unit)]) for unit in units)
+    print(f"  {'total':<12} {'':>9} {'':>13} {int(metrics['cells']):>10,} {metrics['area_um2']:>11,.0f} {flops:>8,}")
     print(f"\nworst paths by unit: {os.path.join(args.reports, 'isk_timing.txt')}")
     return 0
 
@@ -90,6 +104,7 @@ def main():
     parser.add_argument("--timing-log")
     parser.add_argument("--design", default="")
     parser.add_argument("--period", default="")
+    parser.add_argument("--stage", default="2_1_floorplan")
     parser.add_argument("--units", nargs="*", default=[])
     args = parser.parse_args()
     try:
