@@ -149,17 +149,41 @@ void isk_ref_alu(int op, const svBitVecVal *a, const svBitVecVal *b, const svBit
   BN_free(w);
 }
 
+// Deterministic random bits, so that a test draws the same operands on every run
+// OpenSSL's BN_rand is seeded by the system and would give other operands each time.
+static uint64_t ref_rand_state = 0x2545f4914f6cdd1dULL;
+
+static uint64_t ref_rand64(void) {
+  uint64_t z = (ref_rand_state += 0x9e3779b97f4a7c15ULL);
+  z = (z ^ (z >> 30)) * 0xbf58476d1ce4e5b9ULL;
+  z = (z ^ (z >> 27)) * 0x94d049bb133111ebULL;
+  return z ^ (z >> 31);
+}
+
+static void ref_rand_bits(BIGNUM *t, int bits) {
+  unsigned char be[ISK_REG_BITS / 8 + 8];
+  int bytes = (bits + 7) / 8;
+  for (int i = 0; i < bytes; i++) be[i] = (unsigned char)ref_rand64();
+  BN_bin2bn(be, bytes, t);
+  BN_mask_bits(t, bits);
+}
+
 // Random odd modulus of exactly bits bits, and a random value below m
 void isk_ref_rand_modulus(int bits, svBitVecVal *m) {
   BIGNUM *t = BN_new();
-  BN_rand(t, bits, BN_RAND_TOP_ONE, BN_RAND_BOTTOM_ODD);
+  ref_rand_bits(t, bits);
+  BN_set_bit(t, bits - 1);
+  BN_set_bit(t, 0);
   isk_bn_to_sv(t, m);
   BN_free(t);
 }
 
 void isk_ref_rand_below(const svBitVecVal *m, svBitVecVal *r) {
   BIGNUM *bm = isk_bn_from_sv(m), *t = BN_new();
-  BN_rand_range(t, bm);
+  int bits = BN_num_bits(bm);
+  do {
+    ref_rand_bits(t, bits);
+  } while (BN_cmp(t, bm) >= 0);
   isk_bn_to_sv(t, r);
   BN_free(bm);
   BN_free(t);
