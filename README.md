@@ -108,9 +108,9 @@ The test plan is in `doc/test_plan.rst`.
 | ECDH on P-256, one job in flight, 5 jobs | 227,730 cycles each | identical counts | `make ct-short` |
 | Multiplier lane worst setup slack, ASAP7 slow corner, 450 MHz, after floorplan | +1,036 ps | 0 ps or more | `make syn-lane` |
 | Multiplier lane size after synthesis | 292,241 cells, 40,586 um2 | none | `make syn-lane` |
-| Build V worst setup slack, ASAP7 slow corner, 450 MHz, as synthesized | -537 ps | 0 ps or more | `make synth SYNTH_TIMING_STAGE=1_synth` |
-| Build V total negative slack, same corner | -693,204 ps over 2,161 endpoints | 0 ps | `make synth SYNTH_TIMING_STAGE=1_synth` |
-| Build V size after synthesis | 1,951,679 cells, 299,505 um2, 248,751 flops | none | `make synth SYNTH_TIMING_STAGE=1_synth` |
+| Build V worst setup slack, ASAP7 slow corner, 450 MHz, after floorplan | +71 ps | 0 ps or more | `make synth` |
+| Build V total negative slack, same corner | 0 ps | 0 ps | `make synth` |
+| Build V size after floorplan | 1,955,361 cells, 299,597 um2, 248,751 flops | none | `make synth` |
 
 `make perf-widths` loads each curve and runs 32 verifications with 16 in
 flight on one ring, and every result is checked against the reference
@@ -127,56 +127,94 @@ still interleaved the beats of the two peer-point reads (two AXI IDs) in a
 random order, which moved the first compare after the loads by up to 4
 cycles. Engine state did not cause it.
 
+`make ct CT_N=5 CT_REDRAW=8` ran five jobs per curve and operation with
+one job in flight. In SIGN and KEYGEN the fifth job is made to draw a zero
+first, so it draws again and is left out. In every run the other jobs took
+identical cycles and issued identical micro-ops at identical cycles, and
+every result was checked against the reference model. The figures are cycles from a job's first to
+its last issued micro-op.
+
+| Curve | SIGN | ECDH | KEYGEN |
+| --- | --- | --- | --- |
+| secp256k1 | 173,704 | 168,735 | 147,853 |
+| P-256 (prime256v1) | 226,191 | 227,730 | 201,852 |
+| brainpoolP256r1 | 229,142 | 227,522 | 206,987 |
+| P-384 (secp384r1) | 760,160 | 754,354 | 655,114 |
+| brainpoolP384r1 | 792,355 | 783,272 | 702,499 |
+| P-521 (secp521r1) | 2,054,395 | 2,018,868 | 1,743,375 |
+| brainpoolP512r1 | 1,314,163 | 1,290,418 | 1,158,567 |
+
 The lane figures are from synthesis and floorplan only (no placement, an
 ideal clock and no wire load), so they are no sign-off result, and they
 predate the lane latency changes listed below.
 
 The build V figures come from one lane synthesized once and joined to the
 rest of the build, which was synthesized around the four lanes as black
-boxes, and from timing the joined netlist as synthesized, with ideal clocks,
-no placement and no wire load. They are therefore no sign-off result either.
-The table below splits them by unit, where a unit's slack is that of the
-paths ending in its registers and macros and `top` holds the glue outside the
-units.
+boxes. The joined netlist was floorplanned, the flow's timing repair
+resized cells and swapped pins (no buffering), and the result was timed
+with ideal clocks, no placement and no wire load, so it is no sign-off
+result either. The table below splits the figures by unit, where a unit's
+slack is that of the paths ending in its registers and macros and `top`
+holds the glue outside the units.
 
 | Unit | Worst slack | Total negative slack | Failing endpoints | Cells | Area (um2) | Flops |
 | --- | --- | --- | --- | --- | --- | --- |
-| `u_regs` | +1,177 ps | 0 ps | 0 | 25,120 | 3,182 | 3,465 |
-| `u_ring` | +620 ps | 0 ps | 0 | 74,781 | 9,777 | 11,692 |
-| `u_dma` | +806 ps | 0 ps | 0 | 49,489 | 6,681 | 7,466 |
-| `u_seq` | -537 ps | -693,204 ps | 2,161 | 145,063 | 16,800 | 9,669 |
-| `u_ctx` | +691 ps | 0 ps | 0 | 236,430 | 53,402 | 25,308 |
-| `u_pre` | +870 ps | 0 ps | 0 | 18,205 | 2,369 | 2,175 |
-| `u_scal` | +846 ps | 0 ps | 0 | 35,330 | 5,558 | 4,501 |
-| `u_mmul` (four lanes) | +624 ps | 0 ps | 0 | 1,175,612 | 162,773 | 160,064 |
-| `u_alu` | +671 ps | 0 ps | 0 | 160,993 | 22,125 | 20,392 |
-| `u_opm` | +861 ps | 0 ps | 0 | 30,655 | 16,838 | 4,019 |
-| `top` | +1,545 ps | 0 ps | 0 | 1 | 0 | 0 |
+| `u_regs` | +1,177 ps | 0 ps | 0 | 25,228 | 3,187 | 3,465 |
+| `u_ring` | +620 ps | 0 ps | 0 | 74,826 | 9,779 | 11,692 |
+| `u_dma` | +806 ps | 0 ps | 0 | 49,535 | 6,683 | 7,466 |
+| `u_seq` | +71 ps | 0 ps | 0 | 146,428 | 16,860 | 9,669 |
+| `u_ctx` | +691 ps | 0 ps | 0 | 236,433 | 53,402 | 25,308 |
+| `u_pre` | +870 ps | 0 ps | 0 | 18,207 | 2,370 | 2,175 |
+| `u_scal` | +846 ps | 0 ps | 0 | 35,342 | 5,558 | 4,501 |
+| `u_mmul` (four lanes) | +618 ps | 0 ps | 0 | 1,169,764 | 162,448 | 160,064 |
+| `u_alu` | +671 ps | 0 ps | 0 | 165,235 | 22,311 | 20,392 |
+| `u_opm` | +861 ps | 0 ps | 0 | 34,363 | 17,000 | 4,019 |
+| `top` | +1,545 ps | 0 ps | 0 | 0 | 0 | 0 |
 
-Every failing path starts at the MUL issue register of the sequencer
-(`m_mul_nw`) and ends in the job scoreboards or the next issue registers of
-`u_seq`, through 44 to 48 cells. The ready of the multiplier reaches
-`u_seq` 733 ps after the clock, 540 ps of it inside a lane, because the lane
-forms its ready in the phase search and so behind the issued word count,
-although every phase is probed and the ready does not depend on it. The
-ready then fans out to all 16 jobs.
+The tightest paths run from a lane's phase flags through the multiplier's
+ready to the 16 job scoreboards of `u_seq`. Timed as synthesized, before the
+floorplan's repair, build V missed by 62 ps on 38 of them
+(`SYNTH_TIMING_STAGE=1_synth`). The first synthesis of the whole build
+missed by 537 ps over 2,161 endpoints, because each lane formed its ready in
+its phase search behind the issued word count; the lane now forms ready and
+idle from its phase flags alone. The floorplan run took about 12 minutes on
+a loaded machine, the lane about 40 minutes to synthesize and the rest of
+build V around it about 61 minutes.
+These figures are for the RTL just before the idle restarts of the lanes'
+modulus caches, the operand-memory orders and the scalar unit's ports, and
+before the scalar unit's kill input; those changes have not been
+synthesized.
 
 `make test-top-long` ran to the end on the design as it stood before the
 build F merge: all 13 runs passed, among them verification, raw field
 commands and the mid-job abort on secp521r1 and raw field commands on
 brainpoolP512r1, the longest taking 5,300 s of wall time on a loaded
-machine with three runs at a time. `test-top-long-f` (the keyed tests above
-256 bits and every build V test on build F) has not been run.
+machine with three runs at a time. `make test-top-long-f` ran 18 of its 52 runs on an earlier revision, before
+the idle restarts and the scalar unit's kill input, and was then stopped to
+free the machine. All 18 passed: the keyed jobs on brainpoolP256r1, P-384,
+brainpoolP384r1 and brainpoolP512r1 (the longest 5,277 s), and abort,
+abort_desc_read, bus_error, every coalescing run, ctx_fence, ctx_inval and
+ctx_load.1.1 on `isk_top_f`. In the keyed run on P-521, stopped with the others,
+the reference model accepted every result up to then, but the core checker reported each blinded scalar as
+too wide, because it took 576 bits as the limit where the specification
+allows bitlen(n) + 65 bits. The checker is fixed, and that run has not been
+repeated.
 
 ## Known issues
 
 Each line is a missing feature, a missed or unmeasured target, or a test
 that does not pass, with its reason.
 
-- `make ct` has been run only as `ct-short` (P-256, five jobs per
-  operation). The runs of 1,000 keys and nonces per curve on secp256k1,
-  P-256, P-384, P-521 and the Brainpool curves have not been run; at about
-  230,000 cycles per P-256 job they take days of simulation.
+- `make ct` has been run with five jobs per curve and operation, not the
+  1,000 keys and nonces per curve that the constant-time target names: a
+  P-256 job simulates in about a minute and a P-521 job in about 15
+  minutes here, so the full run would take weeks of simulation on this
+  machine.
+- `make test-top-long-f` has run 18 of its 52 runs (see the measured
+  results), and `make test-top-long` has not run since build F and the
+  register periphery were merged. The random mix, raw field commands,
+  verification and context loads above 256 bits, and the register and reset
+  tests have not run on `isk_top_f`.
 - Some state still carries from one job to the next: the DMA's AR
   round-robin pointer and its choice of load context, and each lane's
   free-running phase counter, against which the lane aims a new product.
@@ -196,25 +234,17 @@ that does not pass, with its reason.
 - The secret-register checker tracks only registers that a KLD wrote.
   Copies of key-derived values, nonces and KEYGEN's key are covered only by
   the check that a whole SCRUB of the slot precedes the completion.
-- Build V misses 450 MHz in synthesis by 537 ps, in the MUL issue path of
-  the sequencer described under the measured results.
-- `make synth` has not run to the end with its default floorplan stage, so
-  the build V figures are from the joined netlist as synthesized
-  (`SYNTH_TIMING_STAGE=1_synth`), which ran to the end. On a loaded machine
-  the lane took about 40 minutes to synthesize, the rest of build V around it
-  61 minutes, joining and linking the two netlists 2 minutes and timing by
-  unit about 5 minutes. The flow's dead-logic pass in the floorplan ran for
-  more than 20 minutes without finishing and is now skipped. The floorplan's
-  timing repair (resizing and pin swaps, no buffering) was stopped after
-  13 minutes and about 200 of its iterations over the 2,161 failing
-  endpoints, with the worst slack at -217 ps and unchanged for the last 40
-  iterations, so no figure after the floorplan is recorded. Build F, now in
-  `make synth` with the key store timed as unit `g_key.u_key`, has not been
-  synthesized as a whole: its core synthesis was
-  stopped after 30 minutes to leave the machine to build V. A flat synthesis
-  and one that keeps every module, lanes included, were each stopped earlier
-  after 25 to 30 minutes. An ALU adder path that failed at 450 MHz in a
-  synthesis of the ALU alone was restructured.
+- Build V meets 450 MHz only after the floorplan's resizing, with 71 ps of
+  slack on the path from a lane's phase flags through the multiplier's ready
+  to the sequencer's 16 job scoreboards. Placement and wires will take more
+  than that, so the path will probably need a register (a one-entry buffer
+  at the multiplier's issue port, at the cost of a cycle of MMUL latency)
+  before `make pnr`.
+- Build F has not been synthesized as a whole. It is in `make synth` with
+  the key store timed as unit `g_key.u_key`, but its run did not finish in
+  the time available here. A flat synthesis and one that keeps every module,
+  lanes included, were each stopped after 25 to 30 minutes, which is why the
+  target joins a lane synthesized once.
 - The modulus table (32 x 576 bits, four read ports at once) and the ALU
   result queue (10 x 576 bits) are flop banks rather than macros, so `make
   synth` allows inferred arrays up to the size of the microcode ROM.
