@@ -273,16 +273,15 @@ that does not pass, with its reason.
   The coalescing model in the testbench applies a register write one cycle
   earlier than the design and does not model a held write response; no test
   issues a read that would expose either.
-- Of the 38 rows of the mutant table, `make mutants` kills 32 and six
+- Of the 38 rows of the mutant table, `make mutants` kills 32, and six
   survivors (M10, M19, M27, M29, M30, M37) are proved equivalent in
-  `dv/eqy`. M04 (which idle lane takes a new product) is still waived in
-  `dv/mutants/waivers.txt`, although the lane-order test added with the
-  multiplier pointer reset now kills it.
+  `dv/eqy`. None is waived.
 - The unit testbenches of the context store, preparation and scalar units
   each carry their own operand-memory model; one shared model would remove
   the repetition.
-- `make lint elab test formal mutants` has not been timed on an idle
-  machine since build F joined it. The slowest top-level run (the random
-  mix) simulates about 4,500 cycles per second and needs about 1,100 s
-  alone, so each top-level run has a 2,400 s wall-clock limit; on a 2-core
-  machine the whole run would take several times longer than on 8 cores.
+- `make lint elab test formal mutants` took 96 minutes on this 8-core
+  machine while other simulations and a synthesis ran beside it, close to
+  the two-hour limit. The slowest top-level run (the random mix) simulates
+  about 4,500 cycles per second and needs about 1,100 s alone, so each
+  top-level run has a 2,400 s wall-clock limit; on a 2-core machine the
+  whole run would take several times longer.
