@@ -62,6 +62,44 @@ test-ucode     the microcode on an instruction-level model: context loads
                k, and s P + t Q mixes of them
 =============  ================================================================
 
+Operand memory model
+~~~~~~~~~~~~~~~~~~~~
+
+``test-ctx``, ``test-pre`` and ``test-scal`` connect their unit's operand
+memory ports to one model, ``isk_opm_model`` in
+``dv/unit/common/isk_opm_model.sv``. It holds the 32 registers of each of the
+16 slots. Each ready bit is drawn afresh every cycle, high with the chance
+set below and independent of valid, and an accepted read beat returns on the
+response bus exactly ``ISK_OPM_RD_LAT`` (3) cycles after its grant cycle. A
+write beat updates its register in the grant cycle. The tests place operands
+and read results through the model's helper functions.
+
+==================  ======================  ===================================
+Setting             Default                 Meaning
+==================  ======================  ===================================
+``READY_PCT``       60 (``test-ctx``),      chance in percent that each ready
+                    70 (``test-pre``,       bit is high in a cycle
+                    ``test-scal``)
+``+ready=N``        ``READY_PCT``           the same chance, set at run time
+``RD_LATENCY``      ``ISK_OPM_RD_LAT``      cycles from the grant to the read
+                                            response
+==================  ======================  ===================================
+
+==================  ===========================================================
+Helper              Use
+==================  ===========================================================
+``preload``         writes a whole register of a slot
+``read_back``       returns a whole register of a slot
+``set_ready``       changes the ready chance (``test-scal`` sets 100 for its
+                    cycle counts)
+``final_writes``    counts the accepted write beats with ``final`` set
+==================  ===========================================================
+
+The model's assertions check that a request is held until it is taken, that
+no beat above 2 is addressed, and that every granted read, and nothing else,
+is answered at the fixed latency. The three tests count their checks and print
+their final line through ``dv/unit/common/isk_unit_pkg.sv``.
+
 Top-level tests
 ---------------
 

@@ -2,13 +2,11 @@
 `include "isk_defs.vh"
 
 module tb_ctx;
+  import isk_unit_pkg::*;
 
   bit clk = 0;
   bit rst_n = 0;
   always #5 clk = !clk;
-
-  int passed = 0;
-  int failed = 0;
 
   wire [31:0] ctx_state;
   wire [15:0] ctx_busy;
@@ -55,65 +53,14 @@ module tb_ctx;
   logic [4:0] s_uop_srca = 0;
   logic [23:0] s_uop_imm = 0;
 
-  wire m_rd_valid;
-  logic m_rd_ready;
-  wire [3:0] m_rd_slot;
-  wire [4:0] m_rd_reg;
-  wire [1:0] m_rd_beat;
-  wire m_rd_final;
-  logic m_rd_rsp_valid;
-  logic [255:0] m_rd_rsp_data;
-  wire m_wr_valid;
-  logic m_wr_ready;
-  wire [3:0] m_wr_slot;
-  wire [4:0] m_wr_reg;
-  wire [1:0] m_wr_beat;
-  wire [255:0] m_wr_data;
-  wire m_wr_final;
+  `include "isk_opm_wires.svh"
   wire m_done_valid;
   wire [3:0] m_done_slot;
   wire [3:0] m_done_status;
 
   isk_ctx dut (.*);
 
-  function automatic void check(bit ok, string what);
-    if (ok) passed++;
-    else begin
-      failed++;
-      $display("FAIL: %s", what);
-    end
-  endfunction
-
-  // Operand memory model
-  bit [575:0] regs[16][32];
-  int ready_pct = 60;
-  logic [2:0] rsp_pipe_valid;
-  logic [255:0] rsp_pipe_data[3];
-
-  always @(posedge clk) begin
-    m_rd_ready <= ($urandom_range(99) < ready_pct);
-    m_wr_ready <= ($urandom_range(99) < ready_pct);
-  end
-
-  always @(posedge clk) begin
-    bit [767:0] wide;
-    rsp_pipe_valid   <= {rsp_pipe_valid[1:0], 1'b0};
-    rsp_pipe_data[1] <= rsp_pipe_data[0];
-    rsp_pipe_data[2] <= rsp_pipe_data[1];
-    if (m_rd_valid && m_rd_ready) begin
-      wide = {192'b0, regs[m_rd_slot][m_rd_reg]};
-      rsp_pipe_valid[0] <= 1'b1;
-      rsp_pipe_data[0]  <= wide[m_rd_beat*256+:256];
-    end
-    if (m_wr_valid && m_wr_ready) begin
-      wide = {192'b0, regs[m_wr_slot][m_wr_reg]};
-      wide[m_wr_beat*256+:256] = m_wr_data;
-      regs[m_wr_slot][m_wr_reg] = wide[575:0];
-    end
-  end
-
-  assign m_rd_rsp_valid = rsp_pipe_valid[2];
-  assign m_rd_rsp_data  = rsp_pipe_data[2];
+  isk_opm_model #(.READY_PCT(60)) opm (.*);
 
   int dones[16];
   int bad_status = 0;
@@ -399,7 +346,7 @@ module tb_ctx;
         field[i] = (r * 12 + i) % 64;
         nw[i] = $urandom_range(1, 9);
         for (int w = 0; w < 18; w++) value[i][32*w+:32] = $urandom;
-        regs[i][20] = value[i];
+        opm.preload(i, 20, value[i]);
       end
       for (int i = 0; i < 12; i++) begin
         issue(`ISK_UOP_CST, i, ctx[i], nw[i], 20, field[i]);
@@ -415,7 +362,7 @@ module tb_ctx;
       // Load them back with other word counts
       for (int i = 0; i < 12; i++) begin
         nw[i] = $urandom_range(1, 9);
-        regs[i][9] = '1;
+        opm.preload(i, 9, '1);
         issue(`ISK_UOP_CLD, i, ctx[i], nw[i], 9, field[i]);
         expect_count[i]++;
       end
@@ -424,7 +371,7 @@ module tb_ctx;
       for (int i = 0; i < 12; i++) begin
         int top = (nw[i] <= 4) ? 4 : (nw[i] <= 8) ? 8 : 9;
         bit [575:0] expect_value = keep_words(fields[ctx[i]][field[i]], nw[i]);
-        bit [575:0] got = keep_words(regs[i][9], top);
+        bit [575:0] got = keep_words(opm.read_back(i, 9), top);
 
         // Words a CST did not store are undefined up to the reader's nw
         for (int w = stored_nw[ctx[i]][field[i]]; w < nw[i]; w++) got[64*w+:64] = 64'd0;
@@ -441,7 +388,6 @@ module tb_ctx;
   endtask
 
   initial begin
-    if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 60;
     repeat (5) @(posedge clk);
     rst_n = 1;
     @(negedge clk);
@@ -456,16 +402,12 @@ module tb_ctx;
     test_moves(24);
 
     repeat (10) @(posedge clk);
-    $display("ctx: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "ctx: failures");
-    $finish;
+    report_result("ctx");
   end
 
   initial begin
     #100000000;
-    $display("ctx: watchdog expired");
-    $display("ctx: %0d passed, %0d failed", passed, failed + 1);
-    $fatal(1, "ctx: timeout");
+    report_timeout("ctx");
   end
 
 endmodule

@@ -3,6 +3,7 @@
 
 module tb_pre;
   import isk_ref_pkg::*;
+  import isk_unit_pkg::*;
 
   import "DPI-C" function void isk_pre_ref_rmod(
     input isk_val_t m,
@@ -14,9 +15,6 @@ module tb_pre;
   bit clk = 0;
   bit rst_n = 0;
   always #5 clk = !clk;
-
-  int passed = 0;
-  int failed = 0;
 
   logic s_uop_valid = 0;
   wire s_uop_ready;
@@ -43,37 +41,22 @@ module tb_pre;
   wire [3:0] m_aclass_wr_ctx;
   wire [1:0] m_aclass_wr_class;
 
-  wire m_rd_valid;
-  logic m_rd_ready;
-  wire [3:0] m_rd_slot;
-  wire [4:0] m_rd_reg;
-  wire [1:0] m_rd_beat;
-  wire m_rd_final;
-  logic m_rd_rsp_valid;
-  logic [255:0] m_rd_rsp_data;
-  wire m_wr_valid;
-  logic m_wr_ready;
-  wire [3:0] m_wr_slot;
-  wire [4:0] m_wr_reg;
-  wire [1:0] m_wr_beat;
-  wire [255:0] m_wr_data;
-  wire m_wr_final;
+  `include "isk_opm_wires.svh"
   wire m_done_valid;
   wire [3:0] m_done_slot;
   wire [3:0] m_done_status;
 
   isk_pre dut (.*);
 
-  // Operand memory and modulus table models
-  bit [575:0] regs[16][32];
+  isk_opm_model #(.READY_PCT(70)) opm (.*);
+
+  // Modulus table model
   bit [575:0] mods[16][2];
   bit [63:0] mprimes[16][2];
   int nws[16][2];
   int bitlens[16][2];
   int table_writes = 0;
-  int dst_writes = 0;
   int aclass[16];
-  int ready_pct = 70;
 
   always @(posedge clk) m_mod_m <= mods[m_mod_ctx][m_mod_msel];
 
@@ -87,43 +70,6 @@ module tb_pre;
     end
     if (m_aclass_wr_valid) aclass[m_aclass_wr_ctx] = m_aclass_wr_class;
   end
-
-  logic [  2:0] rsp_pipe_valid;
-  logic [255:0] rsp_pipe_data  [3];
-
-  always @(posedge clk) begin
-    m_rd_ready <= ($urandom_range(99) < ready_pct);
-    m_wr_ready <= ($urandom_range(99) < ready_pct);
-  end
-
-  always @(posedge clk) begin
-    bit [767:0] wide;
-    rsp_pipe_valid   <= {rsp_pipe_valid[1:0], 1'b0};
-    rsp_pipe_data[1] <= rsp_pipe_data[0];
-    rsp_pipe_data[2] <= rsp_pipe_data[1];
-    if (m_rd_valid && m_rd_ready) begin
-      wide = {192'b0, regs[m_rd_slot][m_rd_reg]};
-      rsp_pipe_valid[0] <= 1'b1;
-      rsp_pipe_data[0]  <= wide[m_rd_beat*256+:256];
-    end
-    if (m_wr_valid && m_wr_ready) begin
-      wide = {192'b0, regs[m_wr_slot][m_wr_reg]};
-      wide[m_wr_beat*256+:256] = m_wr_data;
-      regs[m_wr_slot][m_wr_reg] = wide[575:0];
-      if (m_wr_final) dst_writes++;
-    end
-  end
-
-  assign m_rd_rsp_valid = rsp_pipe_valid[2];
-  assign m_rd_rsp_data  = rsp_pipe_data[2];
-
-  function automatic void check(bit ok, string what);
-    if (ok) passed++;
-    else begin
-      failed++;
-      $display("FAIL: %s", what);
-    end
-  endfunction
 
   // Run one micro-op and wait for its completion
   task automatic run(input int ctx, input bit msel, input int nw, input int imm, output int status);
@@ -160,13 +106,14 @@ module tb_pre;
     bit [575:0] r;
     bit [ 63:0] mp;
     bit [575:0] mask;
+    bit [575:0] got;
     int bits, nw, status;
     bits = isk_pre_ref_bits(m);
     nw   = (bits + 63) / 64;
     isk_ref_mprime(m, mp);
     isk_pre_ref_rmod(m, nw, r);
-    regs[ctx][2] = m;
-    regs[ctx][3] = '1;
+    opm.preload(ctx, 2, m);
+    opm.preload(ctx, 3, '1);
     run(ctx, msel, 0, `ISK_PR_MODCHK, status);
     check(status == `ISK_ST_OK, $sformatf("%s MODCHK status %0d", name, status));
     check(mods[ctx][msel] == m, $sformatf("%s table m", name));
@@ -175,26 +122,26 @@ module tb_pre;
     check(nws[ctx][msel] == nw && bitlens[ctx][msel] == bits, $sformatf(
           "%s nw %0d bits %0d", name, nws[ctx][msel], bitlens[ctx][msel]));
     mask = (576'b1 << (64 * nw)) - 1;
-    check((regs[ctx][3] & mask) == r, $sformatf("%s R mod m", name));
-    if (nw < 9 && nw % 4 != 0)
-      check(regs[ctx][3][64*nw+:64] == 64'd0, $sformatf("%s zero above nw", name));
+    got  = opm.read_back(ctx, 3);
+    check((got & mask) == r, $sformatf("%s R mod m", name));
+    if (nw < 9 && nw % 4 != 0) check(got[64*nw+:64] == 64'd0, $sformatf("%s zero above nw", name));
   endtask
 
   // MODCHK that should fail without writes
   task automatic modchk_bad(int ctx, bit msel, bit [575:0] m, string name);
     int status, tables, writes;
     tables = table_writes;
-    writes = dst_writes;
-    regs[ctx][2] = m;
+    writes = opm.final_writes;
+    opm.preload(ctx, 2, m);
     run(ctx, msel, 0, `ISK_PR_MODCHK, status);
     check(status == `ISK_ST_CTX_PARAM, $sformatf("%s rejected, status %0d", name, status));
-    check(tables == table_writes && writes == dst_writes, $sformatf("%s no writes", name));
+    check(tables == table_writes && writes == opm.final_writes, $sformatf("%s no writes", name));
   endtask
 
   task automatic aclass_check(int ctx, bit [575:0] a, int expect_class, string name);
     int status;
-    regs[ctx][2] = a;
-    aclass[ctx]  = -1;
+    opm.preload(ctx, 2, a);
+    aclass[ctx] = -1;
     run(ctx, 0, nws[ctx][0], `ISK_PR_ACLASS, status);
     check(status == `ISK_ST_OK && aclass[ctx] == expect_class, $sformatf(
           "%s a-class %0d expected %0d", name, aclass[ctx], expect_class));
@@ -203,7 +150,6 @@ module tb_pre;
   initial begin
     bit [575:0] p, a, b, n, gx, gy, m;
     int count, nid;
-    if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
     repeat (5) @(posedge clk);
     rst_n = 1;
     repeat (2) @(posedge clk);
@@ -267,16 +213,12 @@ module tb_pre;
     modchk_ok(3, 1, m, "n of 522 bits");
 
     repeat (10) @(posedge clk);
-    $display("pre: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "pre: failures");
-    $finish;
+    report_result("pre");
   end
 
   initial begin
     #200000000;
-    $display("pre: watchdog expired");
-    $display("pre: %0d passed, %0d failed", passed, failed + 1);
-    $fatal(1, "pre: timeout");
+    report_timeout("pre");
   end
 
 endmodule

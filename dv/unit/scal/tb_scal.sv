@@ -5,6 +5,7 @@ module tb_scal #(
     parameter int FULL_BUILD = 1
 );
   import isk_ref_pkg::*;
+  import isk_unit_pkg::*;
 
   typedef bit [1023:0] big_t;
   typedef bit [639:0] wide_t;
@@ -17,9 +18,6 @@ module tb_scal #(
   bit clk = 0;
   bit rst_n = 0;
   always #5 clk = !clk;
-
-  int passed = 0;
-  int failed = 0;
 
   // Issue port
   logic s_uop_valid = 0;
@@ -50,21 +48,7 @@ module tb_scal #(
   logic kill_valid = 0;
   logic [15:0] kill_mask = 0;
 
-  wire m_rd_valid;
-  logic m_rd_ready;
-  wire [3:0] m_rd_slot;
-  wire [4:0] m_rd_reg;
-  wire [1:0] m_rd_beat;
-  wire m_rd_final;
-  logic m_rd_rsp_valid;
-  logic [255:0] m_rd_rsp_data;
-  wire m_wr_valid;
-  logic m_wr_ready;
-  wire [3:0] m_wr_slot;
-  wire [4:0] m_wr_reg;
-  wire [1:0] m_wr_beat;
-  wire [255:0] m_wr_data;
-  wire m_wr_final;
+  `include "isk_opm_wires.svh"
 
   wire m_done_valid;
   wire [3:0] m_done_slot;
@@ -81,40 +65,12 @@ module tb_scal #(
       .*
   );
 
-  // Operand memory and modulus table models
-  bit [575:0] regs[16][32];
+  isk_opm_model #(.READY_PCT(70)) opm (.*);
+
+  // Modulus table model
   bit [575:0] mods[16][2];
-  int ready_pct = 70;
 
   always @(posedge clk) m_mod_m <= mods[m_mod_ctx][m_mod_msel];
-
-  logic [  2:0] rsp_pipe_valid;
-  logic [255:0] rsp_pipe_data  [3];
-
-  always @(posedge clk) begin
-    m_rd_ready <= ($urandom_range(99) < ready_pct);
-    m_wr_ready <= ($urandom_range(99) < ready_pct);
-  end
-
-  always @(posedge clk) begin
-    bit [767:0] wide;
-    rsp_pipe_valid   <= {rsp_pipe_valid[1:0], 1'b0};
-    rsp_pipe_data[1] <= rsp_pipe_data[0];
-    rsp_pipe_data[2] <= rsp_pipe_data[1];
-    if (m_rd_valid && m_rd_ready) begin
-      wide = {192'b0, regs[m_rd_slot][m_rd_reg]};
-      rsp_pipe_valid[0] <= 1'b1;
-      rsp_pipe_data[0]  <= wide[m_rd_beat*256+:256];
-    end
-    if (m_wr_valid && m_wr_ready) begin
-      wide = {192'b0, regs[m_wr_slot][m_wr_reg]};
-      wide[m_wr_beat*256+:256] = m_wr_data;
-      regs[m_wr_slot][m_wr_reg] = wide[575:0];
-    end
-  end
-
-  assign m_rd_rsp_valid = rsp_pipe_valid[2];
-  assign m_rd_rsp_data  = rsp_pipe_data[2];
 
   // Completions per slot
   typedef struct {
@@ -178,8 +134,7 @@ module tb_scal #(
       @(posedge clk);
       waited++;
       if (waited > 20000) begin
-        $display("FAIL: slot %0d timed out", slot);
-        failed++;
+        check(0, $sformatf("slot %0d timed out", slot));
         d.status = 4'hf;
         return;
       end
@@ -189,14 +144,6 @@ module tb_scal #(
 
   function automatic int nw_of(int bits);
     return (bits + 63) / 64;
-  endfunction
-
-  function automatic void check(bit ok, string what);
-    if (ok) passed++;
-    else begin
-      failed++;
-      $display("FAIL: %s", what);
-    end
   endfunction
 
   // Set up context ctx with modulus n
@@ -216,7 +163,7 @@ module tb_scal #(
     set_modulus(slot, n, bits);
     vals = '{0, 1, n - 1, n, n + 1};
     for (int i = 0; i < 5; i++) begin
-      regs[slot][3] = vals[i];
+      opm.preload(slot, 3, vals[i]);
       issue(slot, slot, nw_of(bits), 3, 0, `ISK_SC_RANGE);
       wait_done(slot, d);
       check(d.status == ((i == 1 || i == 2) ? `ISK_ST_OK : `ISK_ST_SIG_INVALID), $sformatf(
@@ -241,8 +188,8 @@ module tb_scal #(
     take_bits = (8 * len < bits) ? 8 * len : bits;
     expect_e = digest >> (8 * len - take_bits);
     if (expect_e >= big_t'(n)) expect_e = expect_e - big_t'(n);
-    regs[slot][5] = kept[575:0];
-    regs[slot][6] = '1;
+    opm.preload(slot, 5, kept[575:0]);
+    opm.preload(slot, 6, '1);
     @(negedge clk);
     s_dig_valid = 1;
     s_dig_slot  = slot;
@@ -253,7 +200,7 @@ module tb_scal #(
     wait_done(slot, d);
     check(d.status == `ISK_ST_OK, $sformatf("DIGEST bits %0d len %0d status", bits, len));
     mask = (big_t'(1) << (64 * nw_of(bits))) - 1;
-    check((big_t'(regs[slot][6]) & mask) == (expect_e & mask), $sformatf(
+    check((big_t'(opm.read_back(slot, 6)) & mask) == (expect_e & mask), $sformatf(
           "DIGEST bits %0d len %0d value", bits, len));
   endtask
 
@@ -311,7 +258,7 @@ module tb_scal #(
   task automatic test_recode(int slot, int stream, bit fixed, int w, int bits, bit [575:0] k);
     done_t d;
     int worst;
-    regs[slot][7+stream] = k;
+    opm.preload(slot, 7 + stream, k);
     issue(slot, slot, nw_of(bits), 7 + stream, 0,
           (fixed ? `ISK_SC_FIXED : `ISK_SC_WNAF) | (stream << 4) | (w << 5));
     wait_done(slot, d);
@@ -418,7 +365,7 @@ module tb_scal #(
       x = wide_t'(m) * wide_t'({$urandom, $urandom});
       for (int i = 0; i <= nw; i++) ent_plant(i, x[64*i+:64]);
     end
-    regs[slot][12] = '1;
+    opm.preload(slot, 12, '1);
     ent_order.get(1);
     expect_r = rnd_expect(m, bits, draws);
     start = cycle;
@@ -426,7 +373,7 @@ module tb_scal #(
     ent_order.put(1);
     wait_done(slot, d);
     cycles = d.cycle - start;
-    got = regs[slot][12];
+    got = opm.read_back(slot, 12);
     for (int i = 256 * ((nw + 3) / 4); i < 576; i++) got[i] = 1'b0;
     check(d.status == `ISK_ST_OK && !d.idx_we && d.fmask == 0, $sformatf(
           "RND %s %0d bits status %0d", msel ? "n" : "p", bits, d.status));
@@ -491,7 +438,7 @@ module tb_scal #(
     end
     scal_ref_blind(k, lambda, n, kp);
     ent_used++;
-    regs[slot][13] = k;
+    opm.preload(slot, 13, k);
     start = cycle;
     issue_op(`ISK_UOP_SCAL, slot, ctx, nw_of(bits), 1, 13, 0,
              `ISK_SC_BLIND | (stream << 4) | (w << 5));
@@ -508,9 +455,9 @@ module tb_scal #(
   task automatic test_timing(int bits);
     longint cycles, first;
     bit same;
-    int saved_ready = ready_pct;
+    int saved_ready = opm.ready_pct;
     int saved_pause = rng_pause_pct;
-    ready_pct = 100;
+    opm.set_ready(100);
     rng_pause_pct = 0;
     set_curve(14, bits, bits);
     for (int op = 0; op < 4; op++) begin
@@ -532,7 +479,7 @@ module tb_scal #(
                same ? " for every value" : ", varies");
       check(same, $sformatf("%0d bits operation %0d cycle count varies with the data", bits, op));
     end
-    ready_pct = saved_ready;
+    opm.set_ready(saved_ready);
     rng_pause_pct = saved_pause;
   endtask
 
@@ -546,7 +493,7 @@ module tb_scal #(
     repeat (40) @(posedge clk);
     rng_hold = 1;
     expect_r = rnd_expect(mods[9][0], 256, draws);
-    regs[9][12] = 0;
+    opm.preload(9, 12, 0);
     issue_op(`ISK_UOP_RND, 9, 9, 4, 0, 0, 12, 0);
     isk_ref_rand_below(mods[10][1], k);
     test_recode(10, 0, 0, 4, 256, k);
@@ -555,7 +502,7 @@ module tb_scal #(
     check(dones[9].size() == 0, "RND waiting for entropy completed early");
     rng_hold = 0;
     wait_done(9, d);
-    check(d.status == `ISK_ST_OK && regs[9][12] == expect_r, "RND after an entropy stall");
+    check(d.status == `ISK_ST_OK && opm.read_back(9, 12) == expect_r, "RND after an entropy stall");
   endtask
 
   // Kill the slots of a mask for one cycle, as a ring abort does
@@ -588,8 +535,8 @@ module tb_scal #(
     set_curve(11, 384, 384);
     set_curve(12, 256, 256);
     set_curve(15, 521, 521);
-    regs[10][13] = 5;
-    regs[12][13] = 7;
+    opm.preload(10, 13, 5);
+    opm.preload(12, 13, 7);
     repeat (20) @(posedge clk);
     rng_hold = 1;
     repeat (10) @(posedge clk);
@@ -653,7 +600,6 @@ module tb_scal #(
   int timing_bits[] = '{160, 256, 521};
 
   initial begin
-    if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
     repeat (5) @(posedge clk);
     rst_n = 1;
     repeat (2) @(posedge clk);
@@ -767,7 +713,7 @@ module tb_scal #(
       begin
         done_t d;
         set_curve(13, 256, 256);
-        regs[13][13] = 5;
+        opm.preload(13, 13, 5);
         issue_op(`ISK_UOP_SCAL, 13, 13, 4, 1, 13, 0, `ISK_SC_BLIND | (6 << 5));
         wait_done(13, d);
         check(d.status == `ISK_ST_BAD_OPCODE, "BLIND w 6 status");
@@ -799,16 +745,12 @@ module tb_scal #(
 
     repeat (20) @(posedge clk);
     foreach (dones[s]) check(dones[s].size() == 0, $sformatf("extra completions on slot %0d", s));
-    $display("scal: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "scal: failures");
-    $finish;
+    report_result("scal");
   end
 
   initial begin
     #20000000;
-    $display("scal: watchdog expired");
-    $display("scal: %0d passed, %0d failed", passed, failed + 1);
-    $fatal(1, "scal: timeout");
+    report_timeout("scal");
   end
 
 endmodule

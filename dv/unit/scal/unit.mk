@@ -3,7 +3,8 @@ RAM_SP ?= rtl/isk_ram_sp.v
 SCAL_DIR := $(BUILD)/scal
 SCAL_SRC := rtl/isk_scal.v rtl/isk_scal_recode.v rtl/isk_scal_nextd.v rtl/isk_scal_store.v \
 	rtl/isk_scal_rng.v rtl/isk_scal_mul.v rtl/isk_scal_regular.v rtl/isk_scal_ent.v rtl/isk_scal_full.v \
-	$(RAM_SP) dv/chk/isk_scal_chk.sv dv/unit/scal/tb_scal.sv dv/unit/scal/scal_ref.c
+	$(RAM_SP) dv/chk/isk_scal_chk.sv dv/unit/common/isk_unit_pkg.sv dv/unit/common/isk_opm_model.sv \
+	dv/unit/scal/tb_scal.sv dv/unit/scal/scal_ref.c
 
 .PHONY: test-scal
 TESTS += test-scal
@@ -12,13 +13,13 @@ TESTS += test-scal
 test-scal:
 	@mkdir -p $(SCAL_DIR)/f $(SCAL_DIR)/v
 	@echo "test-scal: building build F"
-	$(VERILATOR) $(VL_SIM_FLAGS) -j 2 --top-module tb_scal -GFULL_BUILD=1 -Mdir $(SCAL_DIR)/f \
+	$(VERILATOR) $(VL_SIM_FLAGS) -j 2 -Idv/unit/common --top-module tb_scal -GFULL_BUILD=1 -Mdir $(SCAL_DIR)/f \
 		-o tb_scal $(REF_SRC) $(SCAL_SRC) > $(SCAL_DIR)/f.build.log 2>&1 \
 		|| (tail -40 $(SCAL_DIR)/f.build.log; false)
 	@echo "test-scal: running build F"
 	set -o pipefail; $(SCAL_DIR)/f/tb_scal | tee $(SCAL_DIR)/f.log
 	@echo "test-scal: building build V"
-	$(VERILATOR) $(VL_SIM_FLAGS) -j 2 --top-module tb_scal -GFULL_BUILD=0 -Mdir $(SCAL_DIR)/v \
+	$(VERILATOR) $(VL_SIM_FLAGS) -j 2 -Idv/unit/common --top-module tb_scal -GFULL_BUILD=0 -Mdir $(SCAL_DIR)/v \
 		-o tb_scal $(REF_SRC) $(SCAL_SRC) > $(SCAL_DIR)/v.build.log 2>&1 \
 		|| (tail -40 $(SCAL_DIR)/v.build.log; false)
 	@echo "test-scal: running build V"
