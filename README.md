@@ -279,9 +279,6 @@ that does not pass, with its reason.
 - Of the 38 rows of the mutant table, `make mutants` kills 32, and six
   survivors (M10, M19, M27, M29, M30, M37) are proved equivalent in
   `dv/eqy`. None is waived.
-- The unit testbenches of the context store, preparation and scalar units
-  each carry their own operand-memory model; one shared model would remove
-  the repetition.
 - `make lint elab test formal mutants` took 96 minutes on this 8-core
   machine while other simulations and a synthesis ran beside it, close to
   the two-hour limit. The slowest top-level run (the random mix) simulates
