@@ -936,20 +936,149 @@ module isk_regs_tb;
     while (m_log.size() > 0) pop();
   endtask
 
-  // The lost count saturates
-  task automatic phase_lost_saturation();
-    $display("lost count saturation");
-    for (int n = m_log.size(); n < 16; n++) push_record(0, random_info(), 64'd0);
+  // Edges where s_axil took the last ERR_CTRL address and data, and the cycle of the last push
+  longint edge_index = 0;
+  longint ctrl_aw_edge = -1;
+  longint ctrl_w_edge = -1;
+  longint push_cycle = -1;
+
+  always @(posedge clk) begin
+    edge_index <= edge_index + 1;
+    if (awvalid && awready && awaddr == 12'h040) ctrl_aw_edge <= edge_index;
+    if (wvalid && wready) ctrl_w_edge <= edge_index;
+    if (err_valid) push_cycle <= edge_index - 1;
+  end
+
+  // Push the same record of ring r in each of count cycles into a full log
+  task automatic lose(int r, int count, logic [31:0] info);
     err_valid <= 1'b1;
-    err_info  <= 32'h00C0_0000;
-    repeat (65540) @(posedge clk);
+    err_info  <= (info & 32'h1FF8_FFFF) | (32'(r) << 16);
+    err_addr  <= 64'd0;
+    repeat (count) @(posedge clk);
     err_valid <= 1'b0;
+    @(posedge clk);
     m_overflow = 1;
-    m_lost = 65535;
-    check_log("lost count saturates at 65535");
+    m_lost = m_lost + count > 65535 ? 65535 : m_lost + count;
+  endtask
+
+  task automatic fill_log();
+    for (int n = m_log.size(); n < 16; n++) begin
+      push_record($urandom % RINGS, random_info(), {$urandom, $urandom});
+    end
+    push_idle();
+  endtask
+
+  // The lost count saturates at 65535 and only CLEAR restarts it
+  task automatic phase_lost_saturation();
+    logic [31:0] value;
+    logic [31:0] info = 32'h00B0_0000;
+    bit ok = 1;
+    bit seen_before = 0;
+    bit seen_with = 0;
+    $display("lost count saturation");
+    for (int r = 0; r < RINGS; r++) axil_write(ring_reg(r, 'h28), 32'h4);
+    fill_log();
+    check_log("the log is full before the losses");
+
+    // Up to the limit one record at a time, then far past it
+    lose(3, 65534, info);
+    check_log("65534 lost records count 65534");
+    lose(3, 1, info);
+    check_log("the 65535th lost record reaches the limit");
+    lose(3, 1, info);
+    check_log("the 65536th lost record leaves the count at 65535");
+    lose(5, 131072 + 7, info);
+    check_log("131079 more lost records leave the count at 65535");
+    axil_read(ring_reg(3, 'h28), value);
+    ok &= value[2];
+    axil_read(ring_reg(5, 'h28), value);
+    ok &= value[2];
+    check("records lost past the limit set ERR of their rings", ok);
+
+    // Room made by a POP keeps the next record and loses the one after
+    pop();
+    check_log("a POP of a saturated log leaves the lost count at 65535");
+    push_record(6, random_info(), {$urandom, $urandom});
+    push_idle();
+    check_log("a record pushed after the POP is kept with the count at 65535");
+    push_record(6, random_info(), {$urandom, $urandom});
+    push_idle();
+    check_log("a record lost into the full log again leaves the count at 65535");
+
+    // CLEAR of the saturated count, with the records kept
     clear_lost();
+    check_log("CLEAR of a saturated count zeroes it and OVERFLOW and keeps the records");
+    ok = 1;
+    for (int n = 0; n < 16; n++) begin
+      for (int a = 'h30; a <= 'h3C; a += 4) begin
+        axil_read(12'(a), value);
+        if (value != expect_err(a)) ok = 0;
+      end
+      pop();
+    end
+    check("the records pushed before the losses leave in push order", ok);
+    fill_log();
+
+    // A loss in the cycle before, of and after a CLEAR of the saturated count
+    for (int k = -1; k <= 1; k++) begin
+      longint clear_cycle;
+      longint loss_cycle;
+      lose(2, 65536, info);
+      check_log($sformatf("saturated again before CLEAR race %0d", k));
+      awaddr  <= 12'h040;
+      wdata   <= 32'h2;
+      wstrb   <= 4'hF;
+      awvalid <= 1'b1;
+      wvalid  <= 1'b1;
+      fork
+        begin
+          repeat (k + 1) @(posedge clk);
+          err_valid <= 1'b1;
+          err_info  <= info | 32'h0007_0000;
+          @(posedge clk);
+          err_valid <= 1'b0;
+        end
+        begin
+          bit aw_done = 0;
+          bit w_done = 0;
+          while (!(aw_done && w_done)) begin
+            @(posedge clk);
+            if (awvalid && awready) begin
+              aw_done = 1;
+              awvalid <= 1'b0;
+            end
+            if (wvalid && wready) begin
+              w_done = 1;
+              wvalid <= 1'b0;
+            end
+          end
+          bready <= 1'b1;
+          do @(posedge clk); while (!bvalid);
+          bready <= 1'b0;
+        end
+      join
+      repeat (2) @(posedge clk);
+
+      // The CLEAR acts in the cycle that begins at the edge taking its address and data
+      clear_cycle = ctrl_aw_edge > ctrl_w_edge ? ctrl_aw_edge : ctrl_w_edge;
+      loss_cycle = push_cycle;
+      $display("  loss in cycle %0d of the CLEAR", loss_cycle - clear_cycle);
+      if (loss_cycle < clear_cycle) begin
+        seen_before = 1;
+        m_overflow = 0;
+        m_lost = 0;
+      end else begin
+        seen_with |= loss_cycle == clear_cycle;
+        m_overflow = 1;
+        m_lost = 1;
+      end
+      check_log($sformatf("loss %0d cycles from a CLEAR of the saturated count",
+                          loss_cycle - clear_cycle));
+      clear_lost();
+    end
+    check("the CLEAR race met a loss before and in the CLEAR cycle", seen_before && seen_with);
     while (m_log.size() > 0) pop();
-    axil_write(ring_reg(0, 'h28), 32'h4);
+    for (int r = 0; r < RINGS; r++) axil_write(ring_reg(r, 'h28), 32'h4);
   endtask
 
   // Key registers in build F and their absence in build V
