@@ -50,7 +50,10 @@ test-regs      reset values, access semantics, clamps, interrupts,
                coalescing by count, timeout and both, an acknowledgement
                racing a completion, settings changed while pending, the
                prescaler, the error log (push and pop in one cycle, full
-               log, overflow, saturating lost count, empty pop, clear), the
+               log, overflow, empty pop, clear), the lost count up to 65,535
+               and through 131,079 more losses, a POP and a CLEAR of a
+               saturated log, and a loss in the cycle before, of and after a
+               CLEAR of the saturated count, placed by the s_axil handshake, the
                key registers of both builds, reset in mid-activity and an
                access in the first cycle after reset
 test-ucode     the microcode on an instruction-level model: context loads
@@ -115,7 +118,12 @@ by up to 2 cycles. The timer sets ``CPL`` between ``TIMEOUT`` x
 (``COAL_TICK`` + 1) and (``TIMEOUT`` + 1) x (``COAL_TICK`` + 1) cycles after
 the completion that started it, widened to the shortest and longest tick
 when ``COAL_TICK`` changes while the timer runs. A ``COAL`` write may govern
-the cycle it is taken in or the next one. ``ERR`` is set at most 2 cycles
+the cycle it is taken in or the next one. A write that s_axil takes while the
+response to the previous write still waits for ``s_axil_bready`` may act in
+any cycle up to the one that begins at the edge taking that response, so the
+model leaves the registers it writes unchecked until then and ``PENDING``
+known only as a lower bound when completions met a held acknowledgement.
+``ERR`` is set at most 2 cycles
 after the record's ``COMP`` advance. Where the outcome depends on a choice
 the specification leaves free, the model accepts either value until the next
 acknowledgement settles it.
@@ -149,6 +157,18 @@ coal_ack_race      acknowledgements back to back while completions stream in,
                    with ``COUNT`` 1 and then ``COUNT`` 3 with a timeout; at
                    least 3 acknowledgements meet a completion in one cycle,
                    and ``PENDING`` is exact after each
+coal_write_timing  reads of ``COAL``, ``PENDING``, ``IRQ`` and ``COAL_TICK``
+                   at the edge after the edge that takes a write to them, each
+                   against the value the write leaves; ``PENDING`` read at the
+                   first edge after a record's write response (without the
+                   completion) and at the second (with it); then a ``COAL``
+                   write whose response is held while an acknowledgement is
+                   taken behind it, a read of ``PENDING`` inside the held
+                   write's window and one at the edge after the held response
+                   is taken, which must read 0. ``isk_regs_chk`` allows no
+                   write ahead of a waiting response and stops the run at the
+                   held acknowledgement. ``+ONE_WRITE_CHECK_OFF`` turns that
+                   one assertion off for a diagnosis run
 errlog_kinds       on two rings, twice: an operand read with SLVERR and one
                    with DECERR, a result write error, a descriptor read error,
                    a completion record write error and an operand out of
@@ -169,8 +189,9 @@ reset_busy         reset with 6 records in the log, a timer running and jobs
                    value, then traffic on the reset settings
 =================  ============================================================
 
-The saturation of the lost count at 65,535 is not tested, because it takes
-more than 65,000 failed completions.
+The saturation of the lost count at 65,535 is tested in ``test-regs`` alone,
+which drives the register file's error input directly, because the top level
+would need more than 65,000 failed completions.
 
 Proofs and mutants
 ------------------

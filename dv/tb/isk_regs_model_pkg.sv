@@ -46,10 +46,12 @@ package isk_regs_model_pkg;
     level_t cpl_err;
     level_t err;
     bit [2:0] enable;
+    bit enable_unsure;
   } ring_state_t;
 
   function automatic level_t irq_level(ring_state_t s);
     level_t l = Low;
+    if (s.enable_unsure) return Either;
     if (s.enable[0]) l = level_or(l, s.cpl);
     if (s.enable[1]) l = level_or(l, s.cpl_err);
     if (s.enable[2]) l = level_or(l, s.err);
@@ -129,6 +131,14 @@ package isk_regs_model_pkg;
     bit [63:0] addr;
   } record_event_t;
 
+  // An s_axil write taken while the response to the previous write waits for bready
+  typedef struct {
+    bit [11:0] addr;
+    bit [31:0] data;
+    bit [3:0]  strb;
+    int        number;
+  } held_write_t;
+
   // An s_axil read waiting for its data, with the value the model allows
   typedef struct {
     bit [11:0] addr;
@@ -179,6 +189,40 @@ package isk_regs_model_pkg;
     read_check_t read_checks[$];
     record_event_t record_events[$];
 
+    // s_axil writes and responses taken so far, and the writes held behind a waiting response
+    int writes_taken = 0;
+    int responses_taken = 0;
+    held_write_t held[$];
+
+    // A held write acts in some cycle from the edge that took it to the edge that takes the
+    // previous response, so the registers it writes are uncertain over that window
+    int window_ack[Rings];
+    int window_cpl_err[Rings];
+    int window_err[Rings];
+    int window_enable[Rings];
+    int window_coal[Rings];
+    int window_tick = 0;
+    bit [15:0] tick_held;
+    bit window_done[Rings];
+    bit window_failed[Rings];
+    bit window_pushed[Rings];
+    bit late_ack[Rings];
+    bit late_cpl_err[Rings];
+    bit late_err[Rings];
+
+    // Completions met a held acknowledgement, so PENDING is known only as a lower bound until the
+    // next acknowledgement that acts in a known cycle
+    bit pending_unsure[Rings];
+
+    // Effects of the s_axil writes that act in the current cycle
+    bit [2:0] clear_bits[Rings];
+    bit coal_written[Rings];
+    bit [31:0] coal_value[Rings];
+    bit tick_written;
+    bit [15:0] tick_value;
+    bit [11:0] last_write_addr;
+    longint last_write_cycle = -10;
+
     // Cycles from a record's write response on m_axi to its COMP advance, 1 in every regular run
     int comp_latency = 1;
 
@@ -191,6 +235,9 @@ package isk_regs_model_pkg;
     int races[Rings];
     int irq_rises[Rings];
     int checked_reads = 0;
+    int held_writes = 0;
+    int window_reads = 0;
+    int reads_after_write = 0;
     int report_limit = 20;
     bit trace = 0;
     int reported = 0;
@@ -211,7 +258,7 @@ package isk_regs_model_pkg;
         $display("model: COMP advances %0d cycles after the record's write response", comp_latency);
       reset_state();
       for (int c = 0; c <= Lag; c++)
-        foreach (state[r]) history[c][r] = '{0, Either, Either, Either, 3'b111};
+        foreach (state[r]) history[c][r] = '{0, Either, Either, Either, 3'b111, 1'b0};
     endfunction
 
     function void complain(string msg);
@@ -223,7 +270,7 @@ package isk_regs_model_pkg;
     function void reset_state();
       coal_tick = 16'(CoalTickReset);
       foreach (state[r]) begin
-        state[r] = '{0, Low, Low, Low, 3'b0};
+        state[r] = '{0, Low, Low, Low, 3'b0, 1'b0};
         count[r] = 13'(CoalReset);
         timeout[r] = 0;
         timer_on[r] = 0;
@@ -231,7 +278,17 @@ package isk_regs_model_pkg;
         err_due[r] = -1;
         comp_index[r] = 0;
         expected[r].delete();
+        window_ack[r] = 0;
+        window_cpl_err[r] = 0;
+        window_err[r] = 0;
+        window_enable[r] = 0;
+        window_coal[r] = 0;
+        pending_unsure[r] = 0;
       end
+      window_tick = 0;
+      writes_taken = 0;
+      responses_taken = 0;
+      held.delete();
       faults.delete();
       foreach (reads[i]) reads[i].delete();
       foreach (responses[i]) responses[i].delete();
@@ -264,9 +321,88 @@ package isk_regs_model_pkg;
       timer_start[r] = now;
       tick_min[r] = int'(coal_tick);
       tick_max[r] = int'(coal_tick);
+      if (window_tick > 0) begin
+        if (tick_held < tick_min[r]) tick_min[r] = int'(tick_held);
+        if (tick_held > tick_max[r]) tick_max[r] = int'(tick_held);
+      end
       timer_armed[r] = timeout[r] != 0;
-      fire_early[r] = now + longint'(timeout[r]) * (coal_tick + 1);
-      fire_late[r] = now + (longint'(timeout[r]) + 1) * (coal_tick + 1);
+      fire_early[r] = now + longint'(timeout[r]) * (tick_min[r] + 1);
+      fire_late[r] = now + (longint'(timeout[r]) + 1) * (tick_max[r] + 1);
+    endfunction
+
+    // Widen every running timer's window for a tick length that may apply
+    function void widen_timers(bit [15:0] value);
+      for (int r = 0; r < Rings; r++) begin
+        if (!timer_on[r] || !timer_armed[r]) continue;
+        if (value < tick_min[r]) tick_min[r] = value;
+        if (value > tick_max[r]) tick_max[r] = value;
+        if (timer_start[r] + longint'(timeout[r]) * (tick_min[r] + 1) < fire_early[r])
+          fire_early[r] = timer_start[r] + longint'(timeout[r]) * (tick_min[r] + 1);
+        if (fire_late[r] >= 0 &&
+            timer_start[r] + (longint'(timeout[r]) + 1) * (tick_max[r] + 1) > fire_late[r])
+          fire_late[r] = timer_start[r] + (longint'(timeout[r]) + 1) * (tick_max[r] + 1);
+      end
+    endfunction
+
+    // Decode one s_axil write into the effects of the current cycle
+    function void apply_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+      bit [31:0] mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+      if (trace) $display("[%0d] s_axil write %h data %h strobes %b acts", now, addr, data, strb);
+      last_write_addr  = addr;
+      last_write_cycle = now;
+      if (addr == RegCoalTick) begin
+        tick_written = 1;
+        tick_value   = 16'((coal_tick & ~mask) | (data & mask));
+      end else if (addr >= RingBase && addr < RingBase + Rings * RingStride) begin
+        int r = (int'(addr) - int'(RingBase)) / int'(RingStride);
+        bit [11:0] offset = addr & 12'h3F;
+        case (offset)
+          RingIrq:   clear_bits[r] = data[2:0] & {3{strb[0]}};
+          RingIrqEn: if (strb[0]) state[r].enable = data[2:0];
+          RingCoal: begin
+            coal_written[r] = 1;
+            coal_value[r]   = ({timeout[r], 3'd0, count[r]} & ~mask) | (data & mask);
+          end
+          RingSize:  comp_index[r] = 0;
+          default:   ;
+        endcase
+      end
+    endfunction
+
+    // Open (step 1) or close (step -1) the window of a held write on the registers it writes
+    function void window(held_write_t w, int step);
+      if (w.addr == RegCoalTick) begin
+        bit [31:0] mask = {{8{w.strb[3]}}, {8{w.strb[2]}}, {8{w.strb[1]}}, {8{w.strb[0]}}};
+        window_tick += step;
+        if (step > 0) begin
+          tick_held = 16'((coal_tick & ~mask) | (w.data & mask));
+          widen_timers(tick_held);
+        end
+      end else if (w.addr >= RingBase && w.addr < RingBase + Rings * RingStride) begin
+        int r = (int'(w.addr) - int'(RingBase)) / int'(RingStride);
+        bit [11:0] offset = w.addr & 12'h3F;
+        if (step > 0 && window_ack[r] + window_cpl_err[r] + window_err[r] == 0) begin
+          window_done[r]   = 0;
+          window_failed[r] = 0;
+          window_pushed[r] = 0;
+        end
+        case (offset)
+          RingIrq:
+          if (w.strb[0]) begin
+            if (w.data[0]) window_ack[r] += step;
+            if (w.data[1]) window_cpl_err[r] += step;
+            if (w.data[2]) window_err[r] += step;
+            if (step < 0) begin
+              late_ack[r]     = w.data[0];
+              late_cpl_err[r] = w.data[1];
+              late_err[r]     = w.data[2];
+            end
+          end
+          RingIrqEn: if (w.strb[0]) window_enable[r] += step;
+          RingCoal:  window_coal[r] += step;
+          default:   ;
+        endcase
+      end
     endfunction
 
     function level_t timer_level(int r);
@@ -305,7 +441,8 @@ package isk_regs_model_pkg;
       read_check_t check = '{addr, 32'd0, 32'd0};
       if (addr == RegCoalTick) begin
         check.value = {16'd0, coal_tick};
-        check.mask  = 32'hFFFF_FFFF;
+        check.mask  = window_tick > 0 ? 32'h0 : 32'hFFFF_FFFF;
+        if (window_tick > 0) window_reads++;
       end else if (addr == RegIrqStatus) begin
         for (int r = 0; r < Rings; r++) begin
           level_t l = irq_level(history[0][r]);
@@ -322,14 +459,18 @@ package isk_regs_model_pkg;
           RingPending: begin
             check.value = 32'(state[r].pending);
             check.mask  = 32'hFFFF_FFFF;
+            if (window_ack[r] > 0) window_reads++;
+            if (window_ack[r] > 0 || pending_unsure[r]) check.mask = 32'h0;
           end
           RingCoal: begin
             check.value = {timeout[r], 3'd0, count[r]};
-            check.mask  = 32'hFFFF_FFFF;
+            check.mask  = window_coal[r] > 0 ? 32'h0 : 32'hFFFF_FFFF;
+            if (window_coal[r] > 0) window_reads++;
           end
           RingIrqEn: begin
             check.value = 32'(state[r].enable);
-            check.mask  = 32'h7;
+            check.mask  = window_enable[r] > 0 ? 32'h0 : 32'h7;
+            if (window_enable[r] > 0) window_reads++;
           end
           RingIrq: begin
             level_t bits[3];
@@ -427,11 +568,6 @@ package isk_regs_model_pkg;
 
     // Follow one clock edge
     function void step();
-      bit [2:0] clear_bits[Rings];
-      bit coal_written[Rings];
-      bit [31:0] coal_value[Rings];
-      bit tick_written = 0;
-      bit [15:0] tick_value = 0;
       now++;
 
       // Compare irq with the states of the last cycles
@@ -481,44 +617,61 @@ package isk_regs_model_pkg;
                      ));
         end
       end
-      if (axil_vif.arvalid && axil_vif.arready) read_checks.push_back(expect_read(axil_vif.araddr));
+      if (axil_vif.arvalid && axil_vif.arready) begin
+        bit [11:0] addr = axil_vif.araddr;
+        if (now == last_write_cycle + 1 && (addr & 12'hFC0) == (last_write_addr & 12'hFC0))
+          reads_after_write++;
+        read_checks.push_back(expect_read(addr));
+      end
 
-      // Collect s_axil writes that complete at this edge
+      // Clear the effects of the last cycle
+      tick_written = 0;
       foreach (clear_bits[r]) begin
         clear_bits[r] = 0;
         coal_written[r] = 0;
+        late_ack[r] = 0;
+        late_cpl_err[r] = 0;
+        late_err[r] = 0;
         done[r] = 0;
         failed[r] = 0;
         pushed[r] = 0;
       end
+
+      // Count responses first, since a response taken at this edge no longer holds a write
+      if (axil_vif.bvalid && axil_vif.bready) begin
+        responses_taken++;
+        if (responses_taken > writes_taken) complain("s_axil write response with no write taken");
+      end
+
+      // Take the writes whose address and data are both in by this edge
       if (axil_vif.awvalid && axil_vif.awready) axil_addr.push_back(axil_vif.awaddr);
       if (axil_vif.wvalid && axil_vif.wready) begin
         axil_data.push_back(axil_vif.wdata);
         axil_strb.push_back(axil_vif.wstrb);
       end
       while (axil_addr.size() > 0 && axil_data.size() > 0) begin
-        bit [11:0] addr = axil_addr.pop_front();
-        bit [31:0] data = axil_data.pop_front();
-        bit [ 3:0] strb = axil_strb.pop_front();
-        bit [31:0] mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
-        if (trace) $display("[%0d] s_axil write %h data %h strobes %b", now, addr, data, strb);
-        if (addr == RegCoalTick) begin
-          tick_written = 1;
-          tick_value   = 16'((coal_tick & ~mask) | (data & mask));
-        end else if (addr >= RingBase && addr < RingBase + Rings * RingStride) begin
-          int r = (int'(addr) - int'(RingBase)) / int'(RingStride);
-          bit [11:0] offset = addr & 12'h3F;
-          case (offset)
-            RingIrq:   clear_bits[r] = data[2:0] & {3{strb[0]}};
-            RingIrqEn: if (strb[0]) state[r].enable = data[2:0];
-            RingCoal: begin
-              coal_written[r] = 1;
-              coal_value[r]   = ({timeout[r], 3'd0, count[r]} & ~mask) | (data & mask);
-            end
-            RingSize:  comp_index[r] = 0;
-            default:   ;
-          endcase
+        held_write_t w;
+        w.addr = axil_addr.pop_front();
+        w.data = axil_data.pop_front();
+        w.strb = axil_strb.pop_front();
+        w.number = ++writes_taken;
+        if (trace)
+          $display("[%0d] s_axil write %h data %h strobes %b taken", now, w.addr, w.data, w.strb);
+        if (responses_taken < w.number - 1 || held.size() > 0) begin
+          held_writes++;
+          held.push_back(w);
+          window(w, 1);
+        end else begin
+          apply_write(w.addr, w.data, w.strb);
         end
+      end
+
+      // A held write acts at the latest in the cycle that begins where its previous response is
+      // taken
+      while (held.size() > 0 && responses_taken >= held[0].number - 1) begin
+        held_write_t w = held.pop_front();
+        window(w, -1);
+        apply_write(w.addr, w.data, w.strb);
       end
 
       // Track read bursts and record their failed beats
@@ -606,12 +759,16 @@ package isk_regs_model_pkg;
           state[r].pending = 0;
           timer_on[r] = 0;
           if (done[r] > 0) races[r]++;
+
+          // Completions inside a held acknowledgement's window may have counted after it
+          pending_unsure[r] = late_ack[r] && window_done[r];
         end
         cpl_before = state[r].cpl;
-        if (clear_bits[r][1]) state[r].cpl_err = Low;
+        if (clear_bits[r][1]) state[r].cpl_err = late_cpl_err[r] && window_failed[r] ? Either : Low;
         if (clear_bits[r][2]) begin
-          state[r].err = err_armed[r] || err_due[r] >= 0 ? Either : Low;
-          err_due[r]   = -1;
+          state[r].err = err_armed[r] || err_due[r] >= 0 || (late_err[r] && window_pushed[r]) ?
+              Either : Low;
+          err_due[r] = -1;
         end
         if (err_due[r] >= 0 && now >= err_due[r]) begin
           state[r].err = High;
@@ -642,6 +799,17 @@ package isk_regs_model_pkg;
           by_timer   = level_merge(by_timer, new_timer);
         end
         state[r].cpl = level_or(state[r].cpl, level_or(by_count, by_timer));
+
+        // Leave to the design what a held write may have changed in its window
+        if (window_ack[r] > 0 && done[r] > 0) window_done[r] = 1;
+        if (window_cpl_err[r] > 0 && failed[r]) window_failed[r] = 1;
+        if (window_err[r] > 0 && pushed[r]) window_pushed[r] = 1;
+        if (window_ack[r] > 0 && state[r].cpl == High) state[r].cpl = Either;
+        if (window_coal[r] > 0 && cpl_before != High) state[r].cpl = Either;
+        if (window_cpl_err[r] > 0 && state[r].cpl_err == High) state[r].cpl_err = Either;
+        if (window_err[r] > 0 && state[r].err == High) state[r].err = Either;
+        if (pending_unsure[r] && state[r].cpl == Low) state[r].cpl = Either;
+        state[r].enable_unsure = window_enable[r] > 0;
         if (cpl_before != High && by_count == High) count_sets[r]++;
         if (cpl_before == Low && by_count != High && by_timer == Either) timer_windows[r]++;
         if (cpl_before != High && by_count != High && by_timer == High) timer_sets[r]++;
@@ -649,16 +817,7 @@ package isk_regs_model_pkg;
 
       // A new tick length widens every running timer's window
       if (tick_written) begin
-        for (int r = 0; r < Rings; r++) begin
-          if (!timer_on[r] || !timer_armed[r]) continue;
-          if (tick_value < tick_min[r]) tick_min[r] = tick_value;
-          if (tick_value > tick_max[r]) tick_max[r] = tick_value;
-          if (timer_start[r] + longint'(timeout[r]) * (tick_min[r] + 1) < fire_early[r])
-            fire_early[r] = timer_start[r] + longint'(timeout[r]) * (tick_min[r] + 1);
-          if (fire_late[r] >= 0 &&
-              timer_start[r] + (longint'(timeout[r]) + 1) * (tick_max[r] + 1) > fire_late[r])
-            fire_late[r] = timer_start[r] + (longint'(timeout[r]) + 1) * (tick_max[r] + 1);
-        end
+        widen_timers(tick_value);
         coal_tick = tick_value;
       end
 
@@ -701,6 +860,9 @@ package isk_regs_model_pkg;
           "%s: %0d completions, %0d CPL by count, %0d timer windows, %0d CPL by timer, %0d acks, %0d acks in a completion cycle, %0d irq rises, %0d register reads checked",
           what, total_completions, total_count, total_windows, total_timer, total_acks,
           total_races, total_rises, checked_reads);
+      $display(
+          "%s: %0d s_axil writes held behind a response, %0d reads inside a held write's window, %0d reads of a ring's registers at the edge after a write to the ring acted",
+          what, held_writes, window_reads, reads_after_write);
     endfunction
   endclass
 endpackage

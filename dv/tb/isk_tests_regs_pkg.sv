@@ -363,6 +363,204 @@ package isk_tests_regs_pkg;
       require(model.races[r] >= 3, "fewer than 3 acknowledgements in a completion cycle");
     endtask
 
+    // Offer a write with its address and data together and wait until s_axil has taken both. A
+    // write not taken within limit cycles releases any held response, counted in released.
+    task offer_write(bit [11:0] addr, bit [31:0] data, int limit, output longint taken,
+                     output int released);
+      bit aw_done = 0;
+      bit w_done = 0;
+      int cycles = 0;
+      released = 0;
+      axil_vif.awaddr  <= addr;
+      axil_vif.awvalid <= 1;
+      axil_vif.wdata   <= data;
+      axil_vif.wstrb   <= 4'hF;
+      axil_vif.wvalid  <= 1;
+      while (!(aw_done && w_done)) begin
+        @(posedge axi_vif.clk);
+        cycles++;
+        if (axil_vif.bvalid && axil_vif.bready) released++;
+        if (axil_vif.awvalid && axil_vif.awready) begin
+          aw_done = 1;
+          axil_vif.awvalid <= 0;
+        end
+        if (axil_vif.wvalid && axil_vif.wready) begin
+          w_done = 1;
+          axil_vif.wvalid <= 0;
+        end
+        if (cycles == limit) axil_vif.bready <= 1;
+      end
+      taken = env.cycle();
+      if (cycles >= limit) axil_vif.bready <= 0;
+    endtask
+
+    // Offer a read at once and return its data with the cycle its address was taken
+    task read_now(bit [11:0] addr, output bit [31:0] value, output longint accepted);
+      axil_vif.araddr  <= addr;
+      axil_vif.arvalid <= 1;
+      do @(posedge axi_vif.clk); while (!axil_vif.arready);
+      accepted = env.cycle();
+      axil_vif.arvalid <= 0;
+      axil_vif.rready  <= 1;
+      do @(posedge axi_vif.clk); while (!axil_vif.rvalid);
+      value = axil_vif.rdata;
+      axil_vif.rready <= 0;
+    endtask
+
+    task take_response();
+      axil_vif.bready <= 1;
+      do @(posedge axi_vif.clk); while (!axil_vif.bvalid);
+      if (axil_vif.bresp != RespOkay) fail($sformatf("s_axil write response %0d", axil_vif.bresp));
+      axil_vif.bready <= 0;
+    endtask
+
+    // Write, then read at the edge after the write's address and data were taken
+    task write_then_read(bit [11:0] waddr, bit [31:0] data, bit [11:0] raddr,
+                         bit [31:0] expect_value, bit [31:0] mask, string what);
+      longint taken;
+      longint accepted;
+      int released;
+      bit [31:0] value;
+      env.axil.lock.get();
+      offer_write(waddr, data, 100, taken, released);
+      read_now(raddr, value, accepted);
+      take_response();
+      env.axil.lock.put();
+      $display("  %s: write %h taken, read of %h taken %0d cycle later, read %h", what, waddr,
+               raddr, accepted - taken, value);
+      if (accepted != taken + 1)
+        fail($sformatf("%s: read taken %0d cycles after the write, not 1", what, accepted - taken));
+      if ((value & mask) != (expect_value & mask))
+        fail($sformatf(
+             "%s: read %h at the edge after the write was taken, expected %h under mask %h",
+             what,
+             value,
+             expect_value,
+             mask
+             ));
+    endtask
+
+    task submit_quick(int r, int count);
+      isk_job q[$];
+      for (int i = 0; i < count; i++) q.push_back(quick_job());
+      env.submit(r, q);
+      env.drain(1 << r);
+    endtask
+
+    // Reads at the edge after a write acts, then a write taken while the previous response is held
+    task test_coal_write_timing();
+      int r = $urandom_range(Rings - 1);
+      bit [11:0] coal = env.rings[r].reg_addr(RingCoal);
+      bit [11:0] irq = env.rings[r].reg_addr(RingIrq);
+      bit [11:0] pending = env.rings[r].reg_addr(RingPending);
+      bit waive = $test$plusargs("ONE_WRITE_CHECK_OFF");
+      bit [31:0] value;
+      longint taken_first;
+      longint taken_second;
+      longint accepted;
+      longint released;
+      int responses;
+      bit [1:0] after_record = 0;
+      env.setup_ring(r, 16);
+      set_coal(r, 100, 0);
+      set_irq_enable(r, 3'b001);
+
+      $display("ring %0d: five completions under COUNT 100", r);
+      submit_quick(r, 5);
+      env.axil.expect_reg(pending, 5, "PENDING after 5 completions");
+
+      $display("reads at the edge after a write");
+      write_then_read(coal, 32'h0000_0003, coal, 32'h0000_0003, '1, "COAL lowered to 3");
+      write_then_read(irq, IrqCpl, pending, 0, '1, "CPL acknowledged");
+      submit_quick(r, 4);
+      env.axil.expect_reg(irq, IrqCpl, "IRQ after 4 completions over COUNT 3", IrqCpl);
+      write_then_read(irq, IrqCpl, irq, 0, IrqCpl, "CPL acknowledged again");
+      write_then_read(RegCoalTick, 77, RegCoalTick, 77, '1, "COAL_TICK written");
+      write_then_read(coal, 32'h0000_0064, coal, 32'h0000_0064, '1, "COAL raised to 100");
+
+      // Quick jobs write no result, so the only m_axi write response is the record's
+      $display("PENDING read at the first and second edge after a record's write response");
+      for (int k = 1; k <= 2; k++) begin
+        isk_job q[$];
+        longint response;
+        q.push_back(quick_job());
+        env.submit(r, q);
+        env.axil.lock.get();
+        do @(posedge axi_vif.clk); while (!(axi_vif.bvalid && axi_vif.bready));
+        response = env.cycle();
+        repeat (k - 1) @(posedge axi_vif.clk);
+        read_now(pending, value, accepted);
+        env.axil.lock.put();
+        $display("  PENDING read %h, taken %0d cycles after the record's write response", value,
+                 accepted - response);
+        if (accepted - response == k) after_record[k-1] = 1;
+        if (accepted - response == 1 && value != 0)
+          fail($sformatf("PENDING %0d at the edge after the record's response, expected 0", value));
+        if (accepted - response == 2 && value != 2)
+          fail($sformatf("PENDING %0d two edges after the record's response, expected 2", value));
+        env.drain(1 << r);
+      end
+      env.axil.write(irq, IrqCpl);
+
+      $display("a write response held while an acknowledgement is taken behind it");
+      submit_quick(r, 4);
+      env.axil.expect_reg(pending, 4, "PENDING after 4 completions under COUNT 100");
+      env.axil.lock.get();
+      offer_write(coal, 32'h0000_0002, 100, taken_first, responses);
+      read_now(coal, value, accepted);
+      $display("  COAL lowered to 2 with its response held: read %h taken %0d cycle later", value,
+               accepted - taken_first);
+      if (accepted == taken_first + 1 && value != 32'h0000_0002)
+        fail($sformatf("COAL read %h at the edge after the write was taken, expected 2", value));
+      while (!axil_vif.bvalid) @(posedge axi_vif.clk);
+
+      // The register checker allows one write ahead of its response, which the hold breaks
+`ifdef ISK_HANG_PROBE
+      if (waive) begin
+        $display("  a_one_write of isk_regs_chk turned off for the held response");
+        $assertoff(0, tb.dut.u_core.u_regs.u_isk_regs_chk.a_one_write);
+      end
+`endif
+      offer_write(irq, IrqCpl, 12, taken_second, responses);
+      if (responses > 0) begin
+        $display("  acknowledgement taken only after the held response was released");
+        require(0, "no write taken while the previous response waited");
+        take_response();
+      end else begin
+        $display("  acknowledgement taken %0d cycles after the held write",
+                 taken_second - taken_first);
+        read_now(pending, value, accepted);
+        $display("  PENDING read %h inside the held write's window", value);
+        repeat (3) @(posedge axi_vif.clk);
+
+        // Release the first response, then read PENDING at the next edge
+        axil_vif.bready <= 1;
+        do @(posedge axi_vif.clk); while (!axil_vif.bvalid);
+        released = env.cycle();
+        axil_vif.bready <= 0;
+        read_now(pending, value, accepted);
+        $display("  PENDING read %h, taken %0d cycle after the held response was taken", value,
+                 accepted - released);
+        if (value != 0) fail($sformatf("PENDING %0d after the held acknowledgement acted", value));
+        take_response();
+      end
+      env.axil.lock.put();
+`ifdef ISK_HANG_PROBE
+      if (waive) $asserton(0, tb.dut.u_core.u_regs.u_isk_regs_chk.a_one_write);
+`endif
+      env.axil.expect_reg(irq, 0, "IRQ after the held acknowledgement", IrqCpl);
+
+      set_coal(r, 1, 0);
+      env.axil.write(RegCoalTick, CoalTickReset);
+      settle(1 << r);
+      model.summary("coal_write_timing");
+      require(model.reads_after_write >= 5, "fewer than 5 reads at the edge after a write acted");
+      require(model.held_writes >= 1, "no write held behind a response");
+      require(model.window_reads >= 1, "no read inside a held write's window");
+      require(after_record == 2'b11,
+              "PENDING not read at both the first and the second edge after a record's response");
+    endtask
+
     // Pop every record and check it against the model's queues in per-ring order
     task check_log(int expect_lost = 0, bit expect_overflow = 0);
       bit [31:0] status;
@@ -780,6 +978,7 @@ package isk_tests_regs_pkg;
     function longint cycle_budget(string name);
       case (name)
         "coal_count", "coal_timeout", "coal_both", "coal_change", "coal_ack_race": return 3_000_000;
+        "coal_write_timing": return 3_000_000;
         "errlog_kinds", "errlog_overflow", "reset_busy": return 3_000_000;
         default: return super.cycle_budget(name);
       endcase
@@ -798,6 +997,7 @@ package isk_tests_regs_pkg;
         "coal_both": test_coal_both();
         "coal_change": test_coal_change();
         "coal_ack_race": test_coal_ack_race();
+        "coal_write_timing": test_coal_write_timing();
         "errlog_kinds": test_errlog_kinds();
         "errlog_overflow": test_errlog_overflow();
         "reset_busy": test_reset_busy();

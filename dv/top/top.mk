@@ -12,7 +12,7 @@ TOP_RUNS ?= random.1 random.2 random.3 ctx_load.1.0 ctx_load.1.1 ctx_load.1.2 ct
 	verify.2.0 field_raw.1.0 field_raw.1.1 field_raw.1.2 field_raw.1.3 even_order.1.0 even_order.1.1 \
 	even_order.1.2 even_order.1.3 ctx_inval.1 reset_traffic.1 \
 	bus_error.1 desc_error.1 abort_desc_read.1 ctx_load_killed.1 errlog_kinds.1 coal_both.1 coal_count.1 \
-	coal_count.2 coal_timeout.1 coal_timeout.2 coal_change.1 coal_change.2 coal_ack_race.1 errlog_overflow.1 \
+	coal_count.2 coal_timeout.1 coal_timeout.2 coal_change.1 coal_change.2 coal_ack_race.1 coal_write_timing.1 errlog_overflow.1 \
 	reset_busy.1 reg_reset.1 reg_access.1 reset_first_cycle.1
 # Curves wider than 256 bits take millions of cycles per job alone, so they run apart
 TOP_CI_BITS ?= 256
