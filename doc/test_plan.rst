@@ -53,8 +53,8 @@ test-regs      reset values, access semantics, clamps, interrupts,
                log, overflow, empty pop, clear), the lost count up to 65,535
                and through 131,079 more losses, a POP and a CLEAR of a
                saturated log, and a loss in the cycle before, of and after a
-               CLEAR of the saturated count, placed by the s_axil handshake, the
-               key registers of both builds, reset in mid-activity and an
+               CLEAR of the saturated count, placed by the s_axil handshake,
+               the key registers of both builds, reset in mid-activity and an
                access in the first cycle after reset
 test-ucode     the microcode on an instruction-level model: context loads
                with the G table checked, verifications including forged and
@@ -123,10 +123,9 @@ response to the previous write still waits for ``s_axil_bready`` may act in
 any cycle up to the one that begins at the edge taking that response, so the
 model leaves the registers it writes unchecked until then and ``PENDING``
 known only as a lower bound when completions met a held acknowledgement.
-``ERR`` is set at most 2 cycles
-after the record's ``COMP`` advance. Where the outcome depends on a choice
-the specification leaves free, the model accepts either value until the next
-acknowledgement settles it.
+``ERR`` is set at most 2 cycles after the record's ``COMP`` advance. Where the
+outcome depends on a choice the specification leaves free, the model accepts
+either value until the next acknowledgement settles it.
 
 The model places a record's ``COMP`` advance one edge after the edge that
 takes its write response on m_axi, where the interface specification counts
