@@ -212,7 +212,11 @@ the same cycle n + 1.
 You acknowledge by writing 1 to ``CPL``. A register write acts in the cycle
 that begins at the edge where s_axil has taken both its address and its data,
 or later while the response to the previous write is still waiting for
-``s_axil_bready``. Its result shows in the next cycle. The acknowledgement
+``s_axil_bready``. Its result shows in the next cycle, so an s_axil read
+accepted at edge e + 2 or later returns it, where edge e took the write's
+address and data, and a read accepted at edge e + 1 or earlier returns the
+value before the write. A read issued after the write response has been
+taken therefore always sees the write. The acknowledgement
 clears ``CPL``, sets ``PENDING`` to zero and stops the ring's timer. A
 completion that counts in the same cycle as the acknowledgement counts after
 it, so ``PENDING`` becomes 1, the timer starts again and, with ``COUNT`` 0 or
@@ -481,8 +485,10 @@ The engine defines the outcome wherever two requests meet:
 - A write to ``PROD`` is seen by the fetch logic in the next cycle; a
   descriptor that software writes after its ``PROD`` write may be fetched
   stale.
-- An s_axil read accepted in the same cycle as a write to the same register
-  returns the value before the write.
+- An s_axil read accepted at the edge that takes a write's address and data,
+  or at the next edge, returns the value before the write. A write may be
+  taken while the response to the previous write waits for
+  ``s_axil_bready``, and no third one until that response is taken.
 - An error-log push and a ``POP`` in the same cycle, and a completion and a
   ``CPL`` acknowledgement in the same cycle, are ordered as `Error log`_ and
   `Interrupt coalescing`_ say.

@@ -157,17 +157,15 @@ coal_ack_race      acknowledgements back to back while completions stream in,
                    least 3 acknowledgements meet a completion in one cycle,
                    and ``PENDING`` is exact after each
 coal_write_timing  reads of ``COAL``, ``PENDING``, ``IRQ`` and ``COAL_TICK``
-                   at the edge after the edge that takes a write to them, each
-                   against the value the write leaves; ``PENDING`` read at the
-                   first edge after a record's write response (without the
-                   completion) and at the second (with it); then a ``COAL``
-                   write whose response is held while an acknowledgement is
-                   taken behind it, a read of ``PENDING`` inside the held
-                   write's window and one at the edge after the held response
-                   is taken, which must read 0. ``isk_regs_chk`` allows no
-                   write ahead of a waiting response and stops the run at the
-                   held acknowledgement. ``+ONE_WRITE_CHECK_OFF`` turns that
-                   one assertion off for a diagnosis run
+                   at the first edge after the edge that takes a write to
+                   them (the value before the write) and at the second (the
+                   value after it); ``PENDING`` read at the first edge after
+                   a record's write response (without the completion) and at
+                   the second (with it); then a ``COAL`` write whose response
+                   is held while an acknowledgement is taken behind it, a
+                   read of ``PENDING`` inside the held write's window and one
+                   at the edge after the held response is taken, which must
+                   read 0
 errlog_kinds       on two rings, twice: an operand read with SLVERR and one
                    with DECERR, a result write error, a descriptor read error,
                    a completion record write error and an operand out of

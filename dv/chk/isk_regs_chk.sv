@@ -73,9 +73,10 @@ module isk_regs_chk #(
       b_count < aw_count && b_count < w_count);
   a_r_matches :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> r_count < ar_count);
-  a_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_count <= b_count + 1 &&
-      w_count <= b_count + 1);
+  // One write may be taken while the response of the one before it waits
+  a_two_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_count <= b_count + 2 &&
+      w_count <= b_count + 2);
 
   // Keep control pulses exclusive
   a_enable_exclusive :

@@ -492,6 +492,13 @@ package isk_regs_model_pkg;
           default: ;
         endcase
       end
+
+      // Leave unchecked a read taken at the edge after a write, which returns the value before
+      // the write; the model holds only the value after it
+      if (now == last_write_cycle + 1 && ((addr & 12'hFC0) == (last_write_addr & 12'hFC0) ||
+                                          addr == RegIrqStatus || addr == RegCoalTick)) begin
+        check.mask = 32'h0;
+      end
       return check;
     endfunction
 

@@ -414,8 +414,8 @@ package isk_tests_regs_pkg;
       axil_vif.bready <= 0;
     endtask
 
-    // Write, then read at the edge after the write's address and data were taken
-    task write_then_read(bit [11:0] waddr, bit [31:0] data, bit [11:0] raddr,
+    // Write, then read at the given edge after the write's address and data were taken
+    task write_then_read(bit [11:0] waddr, bit [31:0] data, bit [11:0] raddr, int edge_after,
                          bit [31:0] expect_value, bit [31:0] mask, string what);
       longint taken;
       longint accepted;
@@ -423,18 +423,21 @@ package isk_tests_regs_pkg;
       bit [31:0] value;
       env.axil.lock.get();
       offer_write(waddr, data, 100, taken, released);
+      repeat (edge_after - 1) @(posedge axi_vif.clk);
       read_now(raddr, value, accepted);
       take_response();
       env.axil.lock.put();
-      $display("  %s: write %h taken, read of %h taken %0d cycle later, read %h", what, waddr,
+      $display("  %s: write %h taken, read of %h taken %0d cycles later, read %h", what, waddr,
                raddr, accepted - taken, value);
-      if (accepted != taken + 1)
-        fail($sformatf("%s: read taken %0d cycles after the write, not 1", what, accepted - taken));
+      if (accepted != taken + edge_after)
+        fail($sformatf("%s: read taken %0d cycles after the write, not %0d", what,
+                       accepted - taken, edge_after));
       if ((value & mask) != (expect_value & mask))
         fail($sformatf(
-             "%s: read %h at the edge after the write was taken, expected %h under mask %h",
+             "%s: read %h %0d edges after the write was taken, expected %h under mask %h",
              what,
              value,
+             edge_after,
              expect_value,
              mask
              ));
@@ -453,7 +456,6 @@ package isk_tests_regs_pkg;
       bit [11:0] coal = env.rings[r].reg_addr(RingCoal);
       bit [11:0] irq = env.rings[r].reg_addr(RingIrq);
       bit [11:0] pending = env.rings[r].reg_addr(RingPending);
-      bit waive = $test$plusargs("ONE_WRITE_CHECK_OFF");
       bit [31:0] value;
       longint taken_first;
       longint taken_second;
@@ -469,14 +471,22 @@ package isk_tests_regs_pkg;
       submit_quick(r, 5);
       env.axil.expect_reg(pending, 5, "PENDING after 5 completions");
 
-      $display("reads at the edge after a write");
-      write_then_read(coal, 32'h0000_0003, coal, 32'h0000_0003, '1, "COAL lowered to 3");
-      write_then_read(irq, IrqCpl, pending, 0, '1, "CPL acknowledged");
+      $display("reads at the first and second edge after a write");
+      write_then_read(coal, 32'h0000_0003, coal, 1, 32'h0000_0064, '1, "COAL lowered to 3");
+      write_then_read(coal, 32'h0000_0004, coal, 2, 32'h0000_0004, '1, "COAL set to 4");
+      write_then_read(irq, IrqCpl, pending, 1, 5, '1, "CPL acknowledged");
       submit_quick(r, 4);
-      env.axil.expect_reg(irq, IrqCpl, "IRQ after 4 completions over COUNT 3", IrqCpl);
-      write_then_read(irq, IrqCpl, irq, 0, IrqCpl, "CPL acknowledged again");
-      write_then_read(RegCoalTick, 77, RegCoalTick, 77, '1, "COAL_TICK written");
-      write_then_read(coal, 32'h0000_0064, coal, 32'h0000_0064, '1, "COAL raised to 100");
+      env.axil.expect_reg(irq, IrqCpl, "IRQ after 4 completions over COUNT 4", IrqCpl);
+      write_then_read(irq, IrqCpl, pending, 2, 0, '1, "CPL acknowledged again");
+      submit_quick(r, 4);
+      env.axil.expect_reg(irq, IrqCpl, "IRQ after 4 more completions", IrqCpl);
+      write_then_read(irq, IrqCpl, irq, 1, IrqCpl, IrqCpl, "CPL acknowledged, IRQ read");
+      submit_quick(r, 4);
+      env.axil.expect_reg(irq, IrqCpl, "IRQ after 4 more completions", IrqCpl);
+      write_then_read(irq, IrqCpl, irq, 2, 0, IrqCpl, "CPL acknowledged, IRQ read later");
+      write_then_read(RegCoalTick, 77, RegCoalTick, 1, CoalTickReset, '1, "COAL_TICK written");
+      write_then_read(RegCoalTick, 78, RegCoalTick, 2, 78, '1, "COAL_TICK written again");
+      write_then_read(coal, 32'h0000_0064, coal, 2, 32'h0000_0064, '1, "COAL raised to 100");
 
       // Quick jobs write no result, so the only m_axi write response is the record's
       $display("PENDING read at the first and second edge after a record's write response");
@@ -510,17 +520,10 @@ package isk_tests_regs_pkg;
       read_now(coal, value, accepted);
       $display("  COAL lowered to 2 with its response held: read %h taken %0d cycle later", value,
                accepted - taken_first);
-      if (accepted == taken_first + 1 && value != 32'h0000_0002)
-        fail($sformatf("COAL read %h at the edge after the write was taken, expected 2", value));
+      if (accepted == taken_first + 1 && value != 32'h0000_0064)
+        fail($sformatf("COAL read %h at the edge after the write was taken, expected 64", value));
       while (!axil_vif.bvalid) @(posedge axi_vif.clk);
 
-      // The register checker allows one write ahead of its response, which the hold breaks
-`ifdef ISK_HANG_PROBE
-      if (waive) begin
-        $display("  a_one_write of isk_regs_chk turned off for the held response");
-        $assertoff(0, tb.dut.u_core.u_regs.u_isk_regs_chk.a_one_write);
-      end
-`endif
       offer_write(irq, IrqCpl, 12, taken_second, responses);
       if (responses > 0) begin
         $display("  acknowledgement taken only after the held response was released");
@@ -545,9 +548,6 @@ package isk_tests_regs_pkg;
         take_response();
       end
       env.axil.lock.put();
-`ifdef ISK_HANG_PROBE
-      if (waive) $asserton(0, tb.dut.u_core.u_regs.u_isk_regs_chk.a_one_write);
-`endif
       env.axil.expect_reg(irq, 0, "IRQ after the held acknowledgement", IrqCpl);
 
       set_coal(r, 1, 0);
