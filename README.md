@@ -272,10 +272,10 @@ that does not pass, with its reason.
   modulus buffers; a shared operand pool would roughly halve that.
 - VERIFY and CTX_LOAD assume points of prime order; the raw point commands
   handle points of even order.
-- The saturation of the error log's lost count at 65,535 is not tested.
-  The coalescing model in the testbench applies a register write one cycle
-  earlier than the design and does not model a held write response; no test
-  issues a read that would expose either.
+- The testbench's coalescing model holds only the value after a register
+  write, so it leaves unchecked an s_axil read taken at the edge after the
+  write; `coal_write_timing` checks those reads directly. The unit test of
+  the error log does not read at the edge after a CLEAR or a POP.
 - Of the 38 rows of the mutant table, `make mutants` kills 32, and six
   survivors (M10, M19, M27, M29, M30, M37) are proved equivalent in
   `dv/eqy`. None is waived.
