@@ -95,12 +95,12 @@ The test plan is in `doc/test_plan.rst`.
 | secp256k1 verify, 64 queued on one ring, amortized | 9,055 cycles | at most 11,250 | `make perf` |
 | P-256 verify, 64 queued on one ring, amortized | 9,502 cycles | at most 11,250 | `make perf` |
 | Multiplier lanes busy, secp256k1 / P-256 | 75.1% / 76.9% | at least 65% | `make perf` |
-| Multiplier lanes busy, 16 in flight, 192 bits (prime192v1) | 65.7% | at least 65% | `make perf-widths` |
-| Multiplier lanes busy, 224 bits (secp224r1) | 75.6% | at least 65% | `make perf-widths` |
-| Multiplier lanes busy, 256 bits (secp256k1) | 74.2% | at least 65% | `make perf-widths` |
-| Multiplier lanes busy, 320 bits (brainpoolP320r1) | 87.0% | at least 65% | `make perf-widths` |
-| Multiplier lanes busy, 384 bits (secp384r1) | 88.1% | at least 65% | `make perf-widths` |
-| Multiplier lanes busy, 512 bits (brainpoolP512r1) | 90.4% | at least 65% | `make perf-widths` |
+| Multiplier lanes busy, 16 in flight, 192 bits (prime192v1) | 66.4% | at least 65% | `make perf-widths` |
+| Multiplier lanes busy, 224 bits (secp224r1) | 76.9% | at least 65% | `make perf-widths` |
+| Multiplier lanes busy, 256 bits (secp256k1) | 74.9% | at least 65% | `make perf-widths` |
+| Multiplier lanes busy, 320 bits (brainpoolP320r1) | 87.3% | at least 65% | `make perf-widths` |
+| Multiplier lanes busy, 384 bits (secp384r1) | 88.2% | at least 65% | `make perf-widths` |
+| Multiplier lanes busy, 512 bits (brainpoolP512r1) | 90.8% | at least 65% | `make perf-widths` |
 | Multiplier lanes busy, 521 bits (secp521r1) | 91.2% | at least 65% | `make perf-widths` |
 | One lane fed continuously, 256 / 521 bits | 100.0% / 100.0% busy | none | `make test-mmul` |
 | SIGN on P-256, one job in flight, 4 jobs | 226,191 cycles each | identical counts | `make ct-short` |
@@ -114,11 +114,9 @@ The test plan is in `doc/test_plan.rst`.
 
 `make perf-widths` loads each curve and runs 32 verifications with 16 in
 flight on one ring, and every result is checked against the reference
-model. Its figures were taken after the lane and operand-memory changes but
-before the build F units and the multiplier pointer reset were merged, and
-`make perf` was run again on the merged design, last after the idle
-restarts of the lanes' modulus caches and the operand-memory round-robin
-orders. `make ct-short` runs five jobs per operation and counts cycles from
+model. Both it and `make perf` were last run on the design with build F,
+the idle restarts and the scalar unit's kill input. At 192 bits the 32
+verifications took 6,221 cycles each, at 521 bits 109,325. `make ct-short` runs five jobs per operation and counts cycles from
 a job's first to its last issued micro-op; in SIGN and KEYGEN the fifth job
 forces a redraw and is reported apart (226,522 and 202,183 cycles).
 Its AXI slave answers reads and write responses oldest first. The 4-cycle
