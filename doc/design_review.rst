@@ -119,7 +119,7 @@ First review
        cleared at the write grant, the latency budget, interleaving of the
        inversion chain, ALU reads first at the operand memory banks, and
        banks offset by slot.
-     - ``perf`` and ``perf-widths`` at every width; 192 bits reaches 65.7%
+     - ``perf`` and ``perf-widths`` at every width; 192 bits reaches 66.4%
    * - 15
      - Unpacked wNAF digits for 16 jobs needed 84 kbit against 20 kbit.
      - high
