@@ -30,6 +30,7 @@ include $(wildcard dv/formal/*/formal.mk)
 include $(wildcard dv/eqy/eqy.mk)
 include $(wildcard syn/syn.mk)
 include $(wildcard dv/mutants/mutants.mk)
+include $(wildcard dv/cov/cov.mk)
 
 # Lint every shipped build with Verilator -Wall and slang
 lint: $(addprefix lint-,$(BUILDS))

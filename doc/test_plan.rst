@@ -481,3 +481,85 @@ Cases                                  Design parts
                                        ``isk_ring`` and ``isk_seq``
 ``pmul_even``, build V tests on F      ``isk_top_f`` and ``rtl/isk_f.f``
 =====================================  =======================================
+
+Cover points
+------------
+
+``make coverage`` builds the unit tests and both top-level testbenches with
+Verilator's line and user coverage, in ``build/cov`` apart from the normal
+simulators, runs every unit test and the top-level runs of ``test-top`` and
+``test-top-f``, and merges the data. You shorten the top-level lists with
+``COV_TOP_V_RUNS`` and ``COV_TOP_F_RUNS``. The report gives line and branch
+coverage of each module in ``rtl/`` and the hits of each cover point below,
+from the top-level runs and from the unit tests apart. A line counts as
+code when it lies in a line or branch point of Verilator, and as hit when
+any point on it counted. Each arm of an if, case or conditional operator is
+one branch. The target fails when a run fails, a run leaves no data, a
+module has no data, line or branch coverage of ``rtl/`` is below 90%, or a
+cover point is never hit. ``dv/cov/exclusions.txt`` lists the code that no
+test can reach by design, each range with its reason.
+
+The cover points are ``cover property`` statements in the bound checkers:
+
+===============================  ============================================  ===================
+Cover point                      What it shows                                 Checker
+===============================  ============================================  ===================
+``cov_slots_all_busy``           all 16 job slots busy at once                 ``isk_ring_chk``
+``cov_levels_both_waiting``      rings of both priority levels eligible for    ``isk_ring_chk``
+                                 a fetch in one cycle
+``cov_ring_wrap``                a completion record at a ring's last index,   ``isk_ring_chk``
+                                 so the next one wraps
+``cov_abort_in_flight``          an abort or failing status that kills         ``isk_ring_chk``
+                                 started jobs
+``cover_long_wait``              job 0 waiting 8 grants or more for the MUL    ``isk_seq_chk``
+                                 port
+``cov_issue_all_ports``          the sequencer issuing on MUL, ALU and AUX in  ``isk_seq_chk``
+                                 one cycle
+``cov_lanes_all_busy``           all four multiplier lanes busy in one cycle   ``isk_mmul_pool_chk``
+``cov_bank_conflict``            two requests for one operand-memory bank in   ``isk_opm_chk``
+                                 one cycle
+``cov_banks_all_busy``           all four banks granted in one cycle           ``isk_opm_chk``
+``cov_bus_error_read``           an SLVERR or DECERR read beat                 ``isk_top_chk``
+``cov_bus_error_write``          an SLVERR or DECERR write response            ``isk_top_chk``
+``cov_reads_at_limit``           8 read bursts outstanding                     ``isk_top_chk``
+``cov_writes_at_limit``          4 write bursts outstanding                    ``isk_top_chk``
+``cov_inval_busy``               an invalidation of a context that jobs hold   ``isk_ctx_chk``
+``cov_errlog_full``              16 records in the error log                   ``isk_regs_errlog_chk``
+``cov_errlog_overflow``          a record lost to a full error log             ``isk_regs_errlog_chk``
+``cov_ack_meets_completion``     an acknowledgement in the cycle of a          ``isk_regs_coal_chk``
+                                 completion on its ring
+``cov_zeroize_mid_message``      a zeroize between the words of an ``s_key``   ``isk_key_chk``
+                                 message (build F)
+``cov_key_slots_full``           all 32 key slots valid (build F)              ``isk_key_chk``
+``cov_rng_paused``               a job waiting 16 cycles or more for an        ``isk_scal_ent_chk``
+                                 ``s_rng`` word (build F)
+``cov_kill_entropy_wait``        a kill of a job while it waits for entropy    ``isk_scal_ent_chk``
+                                 (build F)
+===============================  ============================================  ===================
+
+Every completion status has its own cover point in ``isk_ring_chk``, hit by
+a completion record that carries it:
+
+=============================  ======================================================
+Cover point                    Status
+=============================  ======================================================
+``cov_status_ok``              OK
+``cov_status_sig_invalid``     SIG_INVALID
+``cov_status_range``           RANGE
+``cov_status_not_on_curve``    NOT_ON_CURVE
+``cov_status_not_square``      NOT_SQUARE
+``cov_status_infinity``        INFINITY
+``cov_status_ctx_invalid``     CTX_INVALID
+``cov_status_ctx_busy``        CTX_BUSY, a context load refused while jobs hold the
+                               context
+``cov_status_ctx_param``       CTX_PARAM
+``cov_status_key_empty``       KEY_EMPTY (build F)
+``cov_status_bad_opcode``      BAD_OPCODE
+``cov_status_desc_error``      DESC_ERROR
+``cov_status_bus_error``       BUS_ERROR
+``cov_status_aborted``         ABORTED
+``cov_status_key_invalid``     KEY_INVALID (build F)
+=============================  ======================================================
+
+P = Q and P = -Q on the variable-time path are taken as branches of the
+microcode, which the checkers do not see, so they have no cover point.

@@ -86,6 +86,10 @@ module isk_ctx_chk (
     end
   endgenerate
 
+  // Cover an invalidation of a context in use
+  cov_inval_busy :
+  cover property (s_inval_valid && |(s_inval_mask & ctx_busy));
+
 endmodule
 
 bind isk_ctx isk_ctx_chk u_ctx_chk (.*);

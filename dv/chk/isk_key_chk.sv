@@ -95,6 +95,18 @@ module isk_key_chk (
   a_no_request_idle :
   assert property (m_rd_valid || m_wr_valid |-> open_reg);
 
+  // Cover a zeroize inside a key message and a full key store
+  logic message_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n || zeroize) message_reg <= 1'b0;
+    else if (s_key_valid && s_key_ready) message_reg <= !s_key_last;
+  end
+
+  cov_zeroize_mid_message :
+  cover property (zeroize && message_reg);
+  cov_key_slots_full :
+  cover property (&key_valid);
+
 endmodule
 
 bind isk_key isk_key_chk u_key_chk (.*);

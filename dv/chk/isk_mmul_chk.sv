@@ -132,7 +132,8 @@ module isk_mmul_pool_chk #(
     input logic pool_empty,
     input logic [LANES-1:0] m_done_valid,
     input logic [$clog2(LANES * 16 + 1)-1:0] flight_reg,
-    input logic [((LANES > 1) ? $clog2(LANES) : 1)-1:0] issue_ptr_reg
+    input logic [((LANES > 1) ? $clog2(LANES) : 1)-1:0] issue_ptr_reg,
+    input logic [LANES-1:0] lane_busy
 );
 
   // Never more completions than multiplications in flight
@@ -151,6 +152,10 @@ module isk_mmul_pool_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       pool_empty && !issue_take |=> issue_ptr_reg == '0)
   else $error("lane pointer kept across an empty pool");
+
+  // Cover every lane busy at once
+  cov_lanes_all_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) &lane_busy);
 
 endmodule
 

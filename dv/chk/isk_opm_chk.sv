@@ -16,7 +16,8 @@ module isk_opm_chk #(
     input logic [                PORTS-1:0] s_req_final,
     input logic [                PORTS-1:0] s_rsp_valid,
     input logic [           `ISK_BANKS-1:0] m_ev_valid,
-    input logic [           `ISK_BANKS-1:0] bank_busy
+    input logic [           `ISK_BANKS-1:0] bank_busy,
+    input logic [           `ISK_BANKS-1:0] bank_conflict
 );
 
   localparam integer RD_LAT = `ISK_OPM_RD_LAT;
@@ -90,22 +91,29 @@ module isk_opm_chk #(
     end
   endgenerate
 
+  // Cover a bank conflict and every bank busy at once
+  cov_bank_conflict :
+  cover property (@(posedge clk) disable iff (!rst_n) |bank_conflict);
+  cov_banks_all_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) &bank_busy);
+
 endmodule
 
 bind isk_opm isk_opm_chk #(
     .PORTS (PORTS),
     .WPORTS(WPORTS)
 ) u_opm_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .s_req_valid(s_req_valid),
-    .s_req_ready(s_req_ready),
-    .s_req_slot (s_req_slot),
-    .s_req_reg  (s_req_reg),
-    .s_req_beat (s_req_beat),
-    .s_req_wdata(s_req_wdata),
-    .s_req_final(s_req_final),
-    .s_rsp_valid(s_rsp_valid),
-    .m_ev_valid (m_ev_valid),
-    .bank_busy  (bank_busy)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_req_valid  (s_req_valid),
+    .s_req_ready  (s_req_ready),
+    .s_req_slot   (s_req_slot),
+    .s_req_reg    (s_req_reg),
+    .s_req_beat   (s_req_beat),
+    .s_req_wdata  (s_req_wdata),
+    .s_req_final  (s_req_final),
+    .s_rsp_valid  (s_rsp_valid),
+    .m_ev_valid   (m_ev_valid),
+    .bank_busy    (bank_busy),
+    .bank_conflict(bank_conflict)
 );

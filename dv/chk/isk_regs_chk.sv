@@ -176,6 +176,12 @@ module isk_regs_errlog_chk (
   a_reset_empty :
   assert property (@(posedge clk) rst_n && !live_q |-> empty && !overflow && lost == 0);
 
+  // Cover a full log and a lost record
+  cov_errlog_full :
+  cover property (@(posedge clk) disable iff (!rst_n) count == 5'd16);
+  cov_errlog_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) lose);
+
 endmodule
 
 // Coalescing checker
@@ -237,6 +243,10 @@ module isk_regs_coal_chk #(
   a_reset_values :
   assert property (@(posedge clk) rst_n && !live_q |-> tick_value == 16'd449 &&
       coal_value == {RINGS{32'h0000_0001}} && pending_value == '0);
+
+  // Cover an acknowledgement in the cycle of its ring's completion
+  cov_ack_meets_completion :
+  cover property (@(posedge clk) disable iff (!rst_n) |(cpl_ack & cpl_event));
 
 endmodule
 

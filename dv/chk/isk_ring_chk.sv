@@ -37,7 +37,10 @@ module isk_ring_chk #(
     input logic [`ISK_AXI_ADDR_W-1:0] m_cpl_addr,
     input logic [`ISK_CPL_W-1:0] m_cpl_data,
     input logic s_cpl_done_valid,
-    input logic [RING_W-1:0] s_cpl_done_ring
+    input logic [RING_W-1:0] s_cpl_done_ring,
+    input logic [RINGS-1:0] cfg_level,
+    input logic [RINGS-1:0] fetch_eligible,
+    input logic [SLOTS-1:0] slot_busy_reg
 );
 
   localparam int IDX_W = `ISK_RING_IDX_W;
@@ -164,6 +167,54 @@ module isk_ring_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) sts_inflight[gr*5+:5] <= 5'(SLOTS));
   end
 
+  // Cover slot, level, wrap and abort corners
+  wire [IDX_W-1:0] cpl_expect = expect_index[m_cpl_ring];
+  wire [IDX_W-1:0] cpl_size = cfg_size[m_cpl_ring*IDX_W+:IDX_W];
+  wire [`ISK_STATUS_W-1:0] cpl_status = m_cpl_data[`ISK_CPL_STATUS];
+
+  cov_slots_all_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) &slot_busy_reg);
+  cov_levels_both_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      |(fetch_eligible & cfg_level) && |(fetch_eligible & ~cfg_level));
+  cov_ring_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && {1'b0, cpl_expect[IDX_W-2:0]} == cpl_size - 1'b1);
+  cov_abort_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) m_kill_valid && m_kill_mask != '0);
+
+  // Cover every completion status
+  cov_status_ok :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_OK);
+  cov_status_sig_invalid :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_SIG_INVALID);
+  cov_status_range :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_RANGE);
+  cov_status_not_on_curve :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_NOT_ON_CURVE);
+  cov_status_not_square :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_NOT_SQUARE);
+  cov_status_infinity :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_INFINITY);
+  cov_status_ctx_invalid :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_CTX_INVALID);
+  cov_status_ctx_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_CTX_BUSY);
+  cov_status_ctx_param :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_CTX_PARAM);
+  cov_status_key_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_KEY_EMPTY);
+  cov_status_bad_opcode :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_BAD_OPCODE);
+  cov_status_desc_error :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_DESC_ERROR);
+  cov_status_bus_error :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_BUS_ERROR);
+  cov_status_aborted :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_ABORTED);
+  cov_status_key_invalid :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_KEY_INVALID);
+
 endmodule
 
 bind isk_ring isk_ring_chk #(
@@ -202,5 +253,8 @@ bind isk_ring isk_ring_chk #(
     .m_cpl_addr       (m_cpl_addr),
     .m_cpl_data       (m_cpl_data),
     .s_cpl_done_valid (s_cpl_done_valid),
-    .s_cpl_done_ring  (s_cpl_done_ring)
+    .s_cpl_done_ring  (s_cpl_done_ring),
+    .cfg_level        (cfg_level),
+    .fetch_eligible   (fetch_eligible),
+    .slot_busy_reg    (slot_busy_reg)
 );

@@ -222,6 +222,18 @@ module isk_scal_ent_chk (
   assert property (isk_scal_ent.state_reg == 4'd12 && isk_scal_ent.nw_reg == 4'd9 |->
       isk_scal_ent.carry_reg == 2'd0);
 
+  // Cover a job left waiting 16 cycles for entropy and a kill while it waits
+  logic [4:0] starved_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n || !s_rng_ready || s_rng_valid) starved_reg <= 5'd0;
+    else if (!starved_reg[4]) starved_reg <= starved_reg + 5'd1;
+  end
+
+  cov_rng_paused :
+  cover property (starved_reg[4]);
+  cov_kill_entropy_wait :
+  cover property (s_rng_ready && isk_scal_ent.run_hit);
+
 endmodule
 
 bind isk_scal isk_scal_chk u_scal_chk (.*);

@@ -133,9 +133,11 @@ module isk_seq_chk (
     end
   endgenerate
 
-  // Cover a wait of many grants
+  // Cover a wait of many grants and an issue on every port
   cover_long_wait :
   cover property (@(posedge clk) disable iff (!rst_n) mul_wait[0] >= 5'd8);
+  cov_issue_all_ports :
+  cover property (@(posedge clk) disable iff (!rst_n) |mul_arb_grant && |alu_arb_grant && |aux_arb_grant);
 
 endmodule
 

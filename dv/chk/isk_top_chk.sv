@@ -154,4 +154,14 @@ module isk_top_chk (
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> s_axil_bresp == 2'b00);
   a_axil_rresp :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> s_axil_rresp == 2'b00);
+
+  // Cover bus errors and full outstanding limits
+  cov_bus_error_read :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && m_axi_rready && m_axi_rresp[1]);
+  cov_bus_error_write :
+  cover property (@(posedge clk) disable iff (!rst_n) b_fire && m_axi_bresp[1]);
+  cov_reads_at_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) reads_out == ReadLimit);
+  cov_writes_at_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) writes_out == WriteLimit);
 endmodule
