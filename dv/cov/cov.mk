@@ -59,7 +59,7 @@ COV_LOGS = $(addprefix $(COV_BUILD)/runs/unit/,$(addsuffix .log,$(COV_UNIT_RUNS)
 	$(addprefix $(COV_BUILD)/runs/v/,$(addsuffix .log,$(COV_TOP_V_RUNS))) \
 	$(addprefix $(COV_BUILD)/runs/f/,$(addsuffix .log,$(COV_TOP_F_RUNS)))
 
-.PHONY: coverage coverage-sims
+.PHONY: coverage coverage-sims coverage-report
 
 define cov_unit_sim
 $(COV_BUILD)/sim/$(1)/Vsim: $(COV_SRC_$(1)) rtl/isk_defs.vh
@@ -107,14 +107,20 @@ $(COV_BUILD)/runs/f/%.log: $(COV_BUILD)/sim/top_f/Vtb
 coverage-sims:
 	@$(MAKE) --no-print-directory -j1 $(COV_SIMS)
 
-# Run everything COV_JOBS at a time, then merge and report; a top-level run listed in
-# dv/known_failures.txt does not fail the target, but its data must still be there
-coverage: coverage-sims
-	@rm -rf $(COV_BUILD)/runs $(COV_BUILD)/merged.dat $(COV_BUILD)/report.txt
+# Build and run everything COV_JOBS at a time, then merge and report
+coverage:
+	@rm -rf $(COV_BUILD)/runs
 	@mkdir -p $(COV_BUILD)/runs/unit $(COV_BUILD)/runs/v $(COV_BUILD)/runs/f
 	@begin=$$(date +%s); \
 	$(MAKE) --no-print-directory -k -j$(COV_JOBS) $(COV_LOGS); \
-	failed=0; known=0; dats=""; \
+	echo "coverage: runs took $$(( $$(date +%s) - begin )) s"
+	@$(MAKE) --no-print-directory coverage-report
+
+# Merge and report the runs of the lists as they stand; a top-level run listed in dv/known_failures.txt
+# does not fail the target, but its data must still be there
+coverage-report:
+	@rm -f $(COV_BUILD)/merged.dat $(COV_BUILD)/report.txt
+	@failed=0; known=0; dats=""; \
 	for log in $(COV_LOGS); do \
 		run=$$(basename $$log .log); \
 		if ! grep -qx PASS $${log%.log}.result 2>/dev/null; then \
@@ -125,7 +131,7 @@ coverage: coverage-sims
 		if [ -s $${log%.log}.dat ]; then dats="$$dats $${log%.log}.dat"; \
 		else failed=$$((failed + 1)); echo "coverage: no coverage data from $$log"; fi; \
 	done; \
-	echo "coverage: runs took $$(( $$(date +%s) - begin )) s, $$known known failures, $$failed failures"; \
+	echo "coverage: $$(wc -w <<< "$(COV_LOGS)") runs, $$known known failures, $$failed failures"; \
 	echo "coverage: merging $$(wc -w <<< "$$dats") data files"; \
 	verilator_coverage --write $(COV_BUILD)/merged.dat $$dats || failed=$$((failed + 1)); \
 	python3 dv/cov/cov_report.py --data $(COV_BUILD)/merged.dat --exclusions dv/cov/exclusions.txt \

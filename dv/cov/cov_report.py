@@ -151,8 +151,13 @@ def main():
         branch_hit, branch_all = branches[name]
         label = os.path.basename(name)[:-2]
         if line_all == 0:
-            print(f"{label:<{width}}  no coverage data")
-            status = 1
+            with open(name) as source:
+                structural = not re.search(r"^\s*(always|initial|function|task)\b", source.read(), re.M)
+            if structural:
+                print(f"{label:<{width}}no procedural code")
+            else:
+                print(f"{label:<{width}}no coverage data")
+                status = 1
             continue
         line_text = f"{100.0 * line_hit / line_all:5.1f}% {line_hit:>5}/{line_all:<5}"
         branch_text = "no branches" if branch_all == 0 else \
