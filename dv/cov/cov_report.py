@@ -126,10 +126,10 @@ def main():
     # Total lines and branches per module
     line_counts = collections.defaultdict(int)
     branches = collections.defaultdict(lambda: [0, 0])
-    for (name, _, _, kind, _, lines), count in code.items():
+    for (name, _, _, kind, arm, lines), count in code.items():
         for line in lines:
             line_counts[(name, line)] = max(line_counts[(name, line)], count)
-        if kind == "branch":
+        if kind == "branch" or arm == "case":
             branches[name][0] += count > 0
             branches[name][1] += 1
     lines_of = collections.defaultdict(lambda: [0, 0])
@@ -140,9 +140,10 @@ def main():
     status = 0
     width = max(len(os.path.basename(name)) for name in modules) + 2
     print()
-    print("Lines: every source line inside the span of a line or branch point of Verilator's")
-    print("--coverage-line; a line is hit when any point on it counted. Branches: each arm of")
-    print("an if, case or ?: is one point. Points are summed over instances, simulators and runs.")
+    print("Lines: every source line in the span of a line or branch point of Verilator's")
+    print("--coverage-line, hit when any point on it counted. Branches: each if, else and ?: arm")
+    print("(branch points) and each case item (line points of kind case). Points are summed")
+    print("over instances, simulators and runs. Modules without procedural code have no points.")
     print()
     print(f"{'module':<{width}}{'lines':<20}branches")
     totals = [0, 0, 0, 0]
