@@ -113,10 +113,13 @@ def main():
     # Drop excluded points
     exclusions = read_exclusions(args.exclusions)
     used = collections.Counter()
+    measured = {key[0] for key in code}
     for key in list(code):
         for name, first, last, _, number in exclusions:
             if key[0] == name and first <= key[1] <= last:
                 used[number] += 1
+                if code[key]:
+                    fail(f"excluded point {name}:{key[1]} counted {code[key]} times")
                 del code[key]
                 break
     for name, first, last, reason, number in exclusions:
@@ -156,6 +159,8 @@ def main():
                 structural = not re.search(r"^\s*(always|initial|function|task)\b", source.read(), re.M)
             if structural:
                 print(f"{label:<{width}}no procedural code")
+            elif name in measured:
+                print(f"{label:<{width}}all points excluded")
             else:
                 print(f"{label:<{width}}no coverage data")
                 status = 1
