@@ -1,7 +1,11 @@
 # Line, branch and cover-point coverage
 
 COV_BUILD := $(BUILD)/cov
-COV_VL_FLAGS := --coverage-line --coverage-user
+# Compile the slow-path files, which hold one function with a call per coverage point, at GCC's default
+# level: at -O1 that one function takes GCC over an hour on the top-level testbench
+COV_VL_FLAGS := --coverage-line --coverage-user -MAKEFLAGS OPT_FAST=-O1
+COV_SIM_FLAGS := $(subst -CFLAGS -O1,,$(VL_SIM_FLAGS))
+COV_TOP_FLAGS := $(subst -CFLAGS -O1,,$(TOP_SIM_FLAGS))
 COV_MIN ?= 90
 COV_TIMEOUT ?= 4800
 COV_JOBS ?= 2
@@ -65,7 +69,7 @@ define cov_unit_sim
 $(COV_BUILD)/sim/$(1)/Vsim: $(COV_SRC_$(1)) rtl/isk_defs.vh
 	@echo "coverage: building unit $(1)"
 	@mkdir -p $$(@D)
-	@$(VERILATOR) $(VL_SIM_FLAGS) $(COV_VL_FLAGS) -j 2 -Idv/chk $(COV_FLAGS_$(1)) --top-module $(COV_TOP_$(1)) \
+	@$(VERILATOR) $(COV_SIM_FLAGS) $(COV_VL_FLAGS) -j 2 -Idv/chk $(COV_FLAGS_$(1)) --top-module $(COV_TOP_$(1)) \
 		-Mdir $$(@D) -o Vsim $(COV_SRC_$(1)) > $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
 endef
 $(foreach unit,$(COV_UNITS),$(eval $(call cov_unit_sim,$(unit))))
@@ -86,13 +90,13 @@ $(foreach run,$(COV_UNIT_RUNS),$(eval $(call cov_unit_run,$(run))))
 $(COV_BUILD)/sim/top_v/Vtb: $(TOP_TB_SRC) $(TOP_C_SRC) $(REF_SRC) $(RTL_V) rtl/isk_defs.vh rtl/isk_v.f
 	@echo "coverage: building isk_top_v"
 	@mkdir -p $(@D)
-	@$(VERILATOR) $(TOP_SIM_FLAGS) $(COV_VL_FLAGS) -Mdir $(@D) -f rtl/isk_v.f $(REF_SRC) $(TOP_TB_SRC) $(TOP_C_SRC) \
+	@$(VERILATOR) $(COV_TOP_FLAGS) $(COV_VL_FLAGS) -Mdir $(@D) -f rtl/isk_v.f $(REF_SRC) $(TOP_TB_SRC) $(TOP_C_SRC) \
 		-o Vtb > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 $(COV_BUILD)/sim/top_f/Vtb: $(TOP_TB_SRC) $(TOP_C_SRC) $(REF_SRC) $(wildcard rtl/*.v) rtl/isk_defs.vh rtl/isk_f.f
 	@echo "coverage: building isk_top_f"
 	@mkdir -p $(@D)
-	@$(VERILATOR) $(TOP_SIM_FLAGS) $(COV_VL_FLAGS) +define+ISK_BUILD_F -Mdir $(@D) -f rtl/isk_f.f $(REF_SRC) \
+	@$(VERILATOR) $(COV_TOP_FLAGS) $(COV_VL_FLAGS) +define+ISK_BUILD_F -Mdir $(@D) -f rtl/isk_f.f $(REF_SRC) \
 		$(TOP_TB_SRC) $(TOP_C_SRC) -o Vtb > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 $(COV_BUILD)/runs/v/%.log: $(COV_BUILD)/sim/top_v/Vtb
