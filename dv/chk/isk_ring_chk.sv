@@ -185,35 +185,50 @@ module isk_ring_chk #(
 
   // Cover every completion status
   cov_status_ok :
-  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_OK);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_status == `ISK_ST_OK);
   cov_status_sig_invalid :
-  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_SIG_INVALID);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_status == `ISK_ST_SIG_INVALID);
   cov_status_range :
-  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_RANGE);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_status == `ISK_ST_RANGE);
   cov_status_not_on_curve :
-  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_NOT_ON_CURVE);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_status == `ISK_ST_NOT_ON_CURVE);
   cov_status_not_square :
-  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_NOT_SQUARE);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_status == `ISK_ST_NOT_SQUARE);
   cov_status_infinity :
-  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_INFINITY);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_status == `ISK_ST_INFINITY);
   cov_status_ctx_invalid :
-  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_CTX_INVALID);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_status == `ISK_ST_CTX_INVALID);
   cov_status_ctx_busy :
-  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_CTX_BUSY);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_status == `ISK_ST_CTX_BUSY);
   cov_status_ctx_param :
-  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_CTX_PARAM);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_status == `ISK_ST_CTX_PARAM);
   cov_status_key_empty :
-  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_KEY_EMPTY);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_status == `ISK_ST_KEY_EMPTY);
   cov_status_bad_opcode :
-  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_BAD_OPCODE);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_status == `ISK_ST_BAD_OPCODE);
   cov_status_desc_error :
-  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_DESC_ERROR);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_status == `ISK_ST_DESC_ERROR);
   cov_status_bus_error :
-  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_BUS_ERROR);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_status == `ISK_ST_BUS_ERROR);
   cov_status_aborted :
-  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_ABORTED);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_status == `ISK_ST_ABORTED);
   cov_status_key_invalid :
-  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == `ISK_ST_KEY_INVALID);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_status == `ISK_ST_KEY_INVALID);
 
 endmodule
 

@@ -137,7 +137,8 @@ module isk_seq_chk (
   cover_long_wait :
   cover property (@(posedge clk) disable iff (!rst_n) mul_wait[0] >= 5'd8);
   cov_issue_all_ports :
-  cover property (@(posedge clk) disable iff (!rst_n) |mul_arb_grant && |alu_arb_grant && |aux_arb_grant);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      |mul_arb_grant && |alu_arb_grant && |aux_arb_grant);
 
 endmodule
 

@@ -157,7 +157,8 @@ module isk_top_chk (
 
   // Cover bus errors and full outstanding limits
   cov_bus_error_read :
-  cover property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && m_axi_rready && m_axi_rresp[1]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid && m_axi_rready && m_axi_rresp[1]);
   cov_bus_error_write :
   cover property (@(posedge clk) disable iff (!rst_n) b_fire && m_axi_bresp[1]);
   cov_reads_at_limit :
