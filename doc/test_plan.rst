@@ -487,8 +487,9 @@ Cover points
 
 ``make coverage`` builds the unit tests and both top-level testbenches with
 Verilator's line and user coverage, in ``build/cov`` apart from the normal
-simulators, runs every unit test and the top-level runs of ``test-top`` and
-``test-top-f``, and merges the data. You shorten the top-level lists with
+simulators, runs every unit test that simulates RTL (all but
+``test-ucode``) and the top-level runs of ``test-top`` and ``test-top-f``,
+and merges the data. You shorten the top-level lists with
 ``COV_TOP_V_RUNS`` and ``COV_TOP_F_RUNS``. The report gives line and branch
 coverage of each module in ``rtl/`` and the hits of each cover point below,
 from the top-level runs and from the unit tests apart. A line counts as
