@@ -62,8 +62,9 @@ of after the floorplan.
 The test plan is in `doc/test_plan.rst`.
 
 `make coverage` builds copies of the unit-test and top-level simulators with
-Verilator's line and user coverage in `build/cov`, runs every unit test and
-the top-level runs of `test-top` and `test-top-f`, and reports line and
+Verilator's line and user coverage in `build/cov`, runs every unit test that
+simulates RTL and the top-level runs of `test-top` and `test-top-f`, and
+reports line and
 branch coverage of each module in `rtl/` and the hits of the cover points of
 the test plan. It fails below 90% of lines or branches, on a cover point never
 hit and on a failing run, and it is not yet part of the test command. On a
