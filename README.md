@@ -64,17 +64,16 @@ The test plan is in `doc/test_plan.rst`.
 `make coverage` builds copies of the unit-test and top-level simulators with
 Verilator's line and user coverage in `build/cov`, runs every unit test that
 simulates RTL and the top-level runs of `test-top` and `test-top-f`, and
-reports line and
-branch coverage of each module in `rtl/` and the hits of the cover points of
-the test plan. It fails below 90% of lines or branches, on a cover point never
-hit and on a failing run, and it is not yet part of the test command. On a
-reduced run of every unit test and 15 top-level runs (random, verify,
-field_raw, abort, bus_error, desc_error, errlog_overflow and coal_ack_race on
-`isk_top_v`, and keyed, key_zeroize, rng_pause, rng_abort, key_errors, verify
-and bus_error on `isk_top_f`), `make coverage` measured 84.8% of lines and
-77.7% of branches and hit 35 of the 36 cover points (not `cover_long_wait`).
-Most of the gap is in the microcode ROM, whose words were 63.8% reached, and
-every other module reached at least 94% of its branches.
+reports line and branch coverage of each module in `rtl/` and the hits of the
+cover points of the test plan. It fails below 90% of lines or branches, on a
+cover point never hit and on a failing run, and it is not yet part of the
+test command. On a reduced run of every unit test and 15 top-level runs
+(random, verify, field_raw, abort, bus_error, desc_error, errlog_overflow and
+coal_ack_race on `isk_top_v`, and keyed, key_zeroize, rng_pause, rng_abort,
+key_errors, verify and bus_error on `isk_top_f`), `make coverage` measured
+84.8% of lines and 77.7% of branches and hit 35 of the 36 cover points (not
+`cover_long_wait`). Most of the gap is in the microcode ROM, whose words were
+63.8% reached, and every other module reached at least 94% of its branches.
 
 ## Features
 
