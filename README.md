@@ -271,7 +271,17 @@ that does not pass, with its reason.
   read port, and the ALU takes about 14.5 cycles from issue to done under
   load against the plan's 8. At 192 bits the ALU limits the rate, so the
   65% lane-use target is met there with little margin.
-- `make pnr`, the gate-level reset test and `make coverage` are not set up.
+- `make pnr` and the gate-level reset test are not set up.
+- `make coverage` is not yet in the test command, and it has run only on a
+  reduced list (every unit test and 15 top-level runs): 84.8% of lines and
+  77.7% of branches against the 90% target, mostly from the microcode ROM's
+  words (63.8%), with `cover_long_wait` never hit. P = Q and P = -Q on the
+  variable-time path have no cover point, because they are microcode
+  branches that no checker sees, and the status cover points are also hit
+  by the ring unit test, whose testbench chooses the statuses.
+- The bound checkers of the context store, preparation and scalar units do
+  not require an operand-memory request to hold its final flag while it
+  waits; only the unit tests' shared operand-memory model checks that.
 - The product proof of one multiplier lane (`make formal-mmul`) covers
   8-bit words and two-word moduli, one multiplication after reset, bounded
   at 67 steps. Its recurrence tasks write a b and q m as sums of 8 by 8 word
