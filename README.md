@@ -125,6 +125,9 @@ key_errors, verify and bus_error on `isk_top_f`), `make coverage` measured
 | Build V worst setup slack, ASAP7 slow corner, 450 MHz, after floorplan | +71 ps | 0 ps or more | `make synth` |
 | Build V total negative slack, same corner | 0 ps | 0 ps | `make synth` |
 | Build V size after floorplan | 1,955,361 cells, 299,597 um2, 248,751 flops | none | `make synth` |
+| Build F worst setup slack, ASAP7 slow corner, 450 MHz, after floorplan | +0.5 ps | 0 ps or more | `make synth` |
+| Build F total negative slack, same corner | 0 ps | 0 ps | `make synth` |
+| Build F size after floorplan | 2,023,416 cells, 312,156 um2, 255,966 flops | none | `make synth` |
 
 `make perf-widths` loads each curve and runs 32 verifications with 16 in
 flight on one ring, and every result is checked against the reference
@@ -192,10 +195,34 @@ its phase search behind the issued word count; the lane now forms ready and
 idle from its phase flags alone. The floorplan run took about 12 minutes on
 a loaded machine, the lane about 40 minutes to synthesize and the rest of
 build V around it about 61 minutes.
-These figures are for the RTL just before the idle restarts of the lanes'
-modulus caches, the operand-memory orders and the scalar unit's ports, and
-before the scalar unit's kill input; those changes have not been
-synthesized.
+These build V figures are for the RTL just before the idle restarts of the
+lanes' modulus caches, the operand-memory orders and the scalar unit's
+ports, and before the scalar unit's kill input.
+
+Build F was synthesized the same way on the current RTL, with the key store
+timed as unit `g_key.u_key`:
+
+| Unit | Worst slack | Total negative slack | Failing endpoints | Cells | Area (um2) | Flops |
+| --- | --- | --- | --- | --- | --- | --- |
+| `u_regs` | +1,156 ps | 0 ps | 0 | 24,283 | 3,093 | 3,467 |
+| `u_ring` | +610 ps | 0 ps | 0 | 73,875 | 9,716 | 11,692 |
+| `u_dma` | +819 ps | 0 ps | 0 | 51,591 | 6,790 | 7,466 |
+| `u_seq` | +0.5 ps | 0 ps | 0 | 149,411 | 17,262 | 10,101 |
+| `u_ctx` | +748 ps | 0 ps | 0 | 224,940 | 52,961 | 25,308 |
+| `u_pre` | +934 ps | 0 ps | 0 | 18,322 | 2,350 | 2,175 |
+| `u_scal` | +629 ps | 0 ps | 0 | 98,794 | 13,708 | 9,990 |
+| `u_mmul` (four lanes) | +709 ps | 0 ps | 0 | 1,174,743 | 162,674 | 160,064 |
+| `u_alu` | +731 ps | 0 ps | 0 | 164,476 | 22,233 | 20,392 |
+| `u_opm` | +927 ps | 0 ps | 0 | 33,944 | 16,994 | 4,019 |
+| `g_key.u_key` | +679 ps | 0 ps | 0 | 9,037 | 4,374 | 1,292 |
+| `top` | +1,545 ps | 0 ps | 0 | 0 | 0 | 0 |
+
+The floorplan's timing repair started build F at -334 ps over 1,930
+endpoints, all on the same path from the lanes' ready to the job
+scoreboards of `u_seq`, and resized 38 cells and swapped pins on 16 to
+reach +0.5 ps. The lane took 44 minutes to synthesize and the rest of
+build F 92 minutes beside it, and the floorplan 9 minutes, on a machine
+also running simulations.
 
 `make test-top-long` ran to the end on the design as it stood before the
 build F merge: all 13 runs passed, among them verification, raw field
@@ -254,12 +281,13 @@ that does not pass, with its reason.
   to the sequencer's 16 job scoreboards. Placement and wires will take more
   than that, so the path will probably need a register (a one-entry buffer
   at the multiplier's issue port, at the cost of a cycle of MMUL latency)
-  before `make pnr`.
-- Build F has not been synthesized as a whole. It is in `make synth` with
-  the key store timed as unit `g_key.u_key`, but its run did not finish in
-  the time available here. A flat synthesis and one that keeps every module,
-  lanes included, were each stopped after 25 to 30 minutes, which is why the
-  target joins a lane synthesized once.
+  before `make pnr`. Build V has not been synthesized again since the idle
+  restarts and the scalar unit's kill input.
+- Build F meets 450 MHz after the floorplan's resizing with +0.5 ps of
+  slack, and misses by 334 ps before it, on the same path as build V. A
+  flat synthesis and one that keeps every module, lanes included, were each
+  stopped after 25 to 30 minutes, which is why `make synth` joins a lane
+  synthesized once.
 - The modulus table (32 x 576 bits, four read ports at once) and the ALU
   result queue (10 x 576 bits) are flop banks rather than macros, so `make
   synth` allows inferred arrays up to the size of the microcode ROM.
