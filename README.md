@@ -217,10 +217,14 @@ timed as unit `g_key.u_key`:
 | `g_key.u_key` | +679 ps | 0 ps | 0 | 9,037 | 4,374 | 1,292 |
 | `top` | +1,545 ps | 0 ps | 0 | 0 | 0 | 0 |
 
-The floorplan's timing repair started build F at -334 ps over 1,930
-endpoints, all on the same path from the lanes' ready to the job
-scoreboards of `u_seq`, and resized 38 cells and swapped pins on 16 to
-reach +0.5 ps. The lane took 44 minutes to synthesize and the rest of
+Timed as synthesized (`SYNTH_TIMING_STAGE=1_synth`), build F misses by
+334 ps, with a total of -224,395 ps over 1,930 endpoints, all in the job
+scoreboards of `u_seq`. The worst path starts at the entropy queue count of
+`u_scal`, whose compare forms that unit's ready, and runs through the
+sequencer's issue choice into the scoreboards, 44 cells deep. It is the
+same logic in `u_seq` that limits build V behind the lanes' ready. The
+floorplan's timing repair resized 38 cells and swapped pins on 16 to reach
++0.5 ps. The lane took 44 minutes to synthesize and the rest of
 build F 92 minutes beside it, and the floorplan 9 minutes, on a machine
 also running simulations.
 
@@ -284,7 +288,10 @@ that does not pass, with its reason.
   before `make pnr`. Build V has not been synthesized again since the idle
   restarts and the scalar unit's kill input.
 - Build F meets 450 MHz after the floorplan's resizing with +0.5 ps of
-  slack, and misses by 334 ps before it, on the same path as build V. A
+  slack, and misses by 334 ps as synthesized, from the scalar unit's ready
+  through the sequencer's issue choice into its 16 job scoreboards. The
+  sequencer needs a registered issue decision (or a one-entry buffer behind
+  each unit's ready) before `make pnr`. A
   flat synthesis and one that keeps every module, lanes included, were each
   stopped after 25 to 30 minutes, which is why `make synth` joins a lane
   synthesized once.
