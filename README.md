@@ -228,23 +228,20 @@ floorplan's timing repair resized 38 cells and swapped pins on 16 to reach
 build F 92 minutes beside it, and the floorplan 9 minutes, on a machine
 also running simulations.
 
+`make test-top-long-f` ran all 55 of its runs on the current RTL, and all
+passed: the keyed jobs on brainpoolP256r1, P-384, brainpoolP384r1,
+brainpoolP512r1 and P-521, and every build V run on `isk_top_f` without the
+256-bit limit, the random mix and the wide-curve parts of field_raw,
+verify, ctx_load and even_order included. The longest runs were the keyed
+jobs on P-521 (5,012 s) and brainpoolP512r1 (4,606 s) and raw field commands
+on brainpoolP512r1 (3,971 s), with four to eight runs at a time on a
+machine also running a synthesis. The coalescing runs in it used the
+testbench's register model from before `coal_write_timing` was added.
 `make test-top-long` ran to the end on the design as it stood before the
 build F merge: all 13 runs passed, among them verification, raw field
 commands and the mid-job abort on secp521r1 and raw field commands on
 brainpoolP512r1, the longest taking 5,300 s of wall time on a loaded
-machine with three runs at a time. `make test-top-long-f` has run 34 of its 52 runs, and all passed. 18 ran on
-an earlier revision, before the idle restarts and the scalar unit's kill
-input: the keyed jobs on brainpoolP256r1, P-384, brainpoolP384r1 and
-brainpoolP512r1 (the longest 5,277 s), and abort, abort_desc_read,
-bus_error, every coalescing run, ctx_fence, ctx_inval and ctx_load.1.1 on
-`isk_top_f`. The other 16 ran on this revision: the register, reset and
-error-log runs, desc_error, ctx_load_killed, ctx_reload_traffic,
-ring_order, and the first parts of field_raw, verify and even_order. In the
-keyed run on P-521, stopped early, the reference model accepted every result
-up to then, but the core checker reported each blinded scalar as too wide,
-because it took 576 bits as the limit where the specification allows
-bitlen(n) + 65 bits. The checker is fixed, and `make ct` has since run
-SIGN, ECDH and KEYGEN on P-521 with it.
+machine with three runs at a time.
 
 ## Known issues
 
@@ -256,11 +253,9 @@ that does not pass, with its reason.
   P-256 job simulates in about a minute and a P-521 job in about 15
   minutes here, so the full run would take weeks of simulation on this
   machine.
-- `make test-top-long-f` has run 34 of its 52 runs (see the measured
-  results), and `make test-top-long` has not run since build F and the
-  register periphery were merged. The random mix, the keyed jobs on P-521,
-  and raw field commands, verification, context loads and even-order point
-  commands on the wider curves have not run on `isk_top_f`.
+- `make test-top-long` has not run to the end since build F and the
+  register periphery were merged. Its build V runs have all passed on
+  `isk_top_f` in `make test-top-long-f`.
 - Some state still carries from one job to the next: the DMA's AR
   round-robin pointer and its choice of load context, and each lane's
   free-running phase counter, against which the lane aims a new product.
