@@ -331,9 +331,9 @@ that does not pass, with its reason.
 - Of the 38 rows of the mutant table, `make mutants` kills 32, and six
   survivors (M10, M19, M27, M29, M30, M37) are proved equivalent in
   `dv/eqy`. None is waived.
-- `make lint elab test formal mutants` took 96 minutes on this 8-core
-  machine while other simulations and a synthesis ran beside it, close to
-  the two-hour limit. The slowest top-level run (the random mix) simulates
+- `make lint elab test formal mutants` took 55 minutes on this 8-core
+  machine while long simulations and a synthesis ran beside it at lower
+  priority, against the ten minutes that lint, test and elab aim at. The slowest top-level run (the random mix) simulates
   about 4,500 cycles per second and needs about 1,100 s alone, so each
   top-level run has a 2,400 s wall-clock limit; on a 2-core machine the
   whole run would take several times longer.
