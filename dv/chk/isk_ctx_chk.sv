@@ -22,12 +22,14 @@ module isk_ctx_chk (
     input logic [3:0] m_rd_slot,
     input logic [4:0] m_rd_reg,
     input logic [1:0] m_rd_beat,
+    input logic m_rd_final,
     input logic m_wr_valid,
     input logic m_wr_ready,
     input logic [3:0] m_wr_slot,
     input logic [4:0] m_wr_reg,
     input logic [1:0] m_wr_beat,
-    input logic [255:0] m_wr_data
+    input logic [255:0] m_wr_data,
+    input logic m_wr_final
 );
 
   default clocking cb @(posedge clk);
@@ -37,11 +39,11 @@ module isk_ctx_chk (
   // Hold requests until taken
   a_rd_hold :
   assert property (m_rd_valid && !m_rd_ready |=> m_rd_valid && $stable(
-      {m_rd_slot, m_rd_reg, m_rd_beat}
+      {m_rd_slot, m_rd_reg, m_rd_beat, m_rd_final}
   ));
   a_wr_hold :
   assert property (m_wr_valid && !m_wr_ready |=> m_wr_valid && $stable(
-      {m_wr_slot, m_wr_reg, m_wr_beat, m_wr_data}
+      {m_wr_slot, m_wr_reg, m_wr_beat, m_wr_data, m_wr_final}
   ));
 
   // Never release a reference that was not taken

@@ -11,12 +11,14 @@ module isk_pre_chk (
     input logic [3:0] m_rd_slot,
     input logic [4:0] m_rd_reg,
     input logic [1:0] m_rd_beat,
+    input logic m_rd_final,
     input logic m_wr_valid,
     input logic m_wr_ready,
     input logic [3:0] m_wr_slot,
     input logic [4:0] m_wr_reg,
     input logic [1:0] m_wr_beat,
     input logic [255:0] m_wr_data,
+    input logic m_wr_final,
     input logic m_done_valid,
     input logic [3:0] m_done_status,
     input logic m_mod_wr_valid,
@@ -30,11 +32,11 @@ module isk_pre_chk (
   // Hold requests until taken
   a_rd_hold :
   assert property (m_rd_valid && !m_rd_ready |=> m_rd_valid && $stable(
-      {m_rd_slot, m_rd_reg, m_rd_beat}
+      {m_rd_slot, m_rd_reg, m_rd_beat, m_rd_final}
   ));
   a_wr_hold :
   assert property (m_wr_valid && !m_wr_ready |=> m_wr_valid && $stable(
-      {m_wr_slot, m_wr_reg, m_wr_beat, m_wr_data}
+      {m_wr_slot, m_wr_reg, m_wr_beat, m_wr_data, m_wr_final}
   ));
 
   // One request at a time: not ready while busy

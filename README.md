@@ -309,9 +309,6 @@ that does not pass, with its reason.
   variable-time path have no cover point, because they are microcode
   branches that no checker sees, and the status cover points are also hit
   by the ring unit test, whose testbench chooses the statuses.
-- The bound checkers of the context store, preparation and scalar units do
-  not require an operand-memory request to hold its final flag while it
-  waits; only the unit tests' shared operand-memory model checks that.
 - The product proof of one multiplier lane (`make formal-mmul`) covers
   8-bit words and two-word moduli, one multiplication after reset, bounded
   at 67 steps. Its recurrence tasks write a b and q m as sums of 8 by 8 word
