@@ -237,11 +237,10 @@ jobs on P-521 (5,012 s) and brainpoolP512r1 (4,606 s) and raw field commands
 on brainpoolP512r1 (3,971 s), with four to eight runs at a time on a
 machine also running a synthesis. The coalescing runs in it used the
 testbench's register model from before `coal_write_timing` was added.
-`make test-top-long` ran to the end on the design as it stood before the
-build F merge: all 13 runs passed, among them verification, raw field
-commands and the mid-job abort on secp521r1 and raw field commands on
-brainpoolP512r1, the longest taking 5,300 s of wall time on a loaded
-machine with three runs at a time.
+The 13 build V runs of `make test-top-long` also all passed on the current
+RTL, among them verification, raw field commands and the mid-job abort on
+secp521r1 and raw field commands on brainpoolP512r1, the longest taking
+4,836 s of wall time with five runs at a time beside a full test run.
 
 ## Known issues
 
@@ -253,9 +252,9 @@ that does not pass, with its reason.
   P-256 job simulates in about a minute and a P-521 job in about 15
   minutes here, so the full run would take weeks of simulation on this
   machine.
-- `make test-top-long` has not run to the end since build F and the
-  register periphery were merged. Its build V runs have all passed on
-  `isk_top_f` in `make test-top-long-f`.
+- `make test-top-long-f` and `make test-top-long` run the default goal
+  (the whole test run) when their list of runs is set empty, because the
+  list is passed to a nested make without a check.
 - Some state still carries from one job to the next: the DMA's AR
   round-robin pointer and its choice of load context, and each lane's
   free-running phase counter, against which the lane aims a new product.
@@ -328,9 +327,10 @@ that does not pass, with its reason.
 - Of the 38 rows of the mutant table, `make mutants` kills 32, and six
   survivors (M10, M19, M27, M29, M30, M37) are proved equivalent in
   `dv/eqy`. None is waived.
-- `make lint elab test formal mutants` took 55 minutes on this 8-core
-  machine while long simulations and a synthesis ran beside it at lower
-  priority, against the ten minutes that lint, test and elab aim at. The slowest top-level run (the random mix) simulates
+- `make lint elab test formal mutants` took 55 and 71 minutes in two runs
+  on this 8-core machine while long simulations and a synthesis ran beside
+  it at lower priority, against the ten minutes that lint, test and elab
+  aim at. The slowest top-level run (the random mix) simulates
   about 4,500 cycles per second and needs about 1,100 s alone, so each
   top-level run has a 2,400 s wall-clock limit; on a 2-core machine the
   whole run would take several times longer.
