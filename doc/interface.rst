@@ -414,11 +414,22 @@ p, that 4a^3 + 27b^2 is not zero mod p and that G is on the curve. It then
 derives the Montgomery constants and a table of odd multiples of G. Any
 failed check ends the load with CTX_PARAM.
 
+CTX_LOAD also records in the context whether the group order is certainly n.
+It is when 2n > p + 1 + 2^(ceil(bitlen(p)/2) + 1), because the curve has at
+most p + 1 + 2 sqrt(p) points (Hasse's bound) and n, the order of G, divides
+their number. Every named curve in the supported range meets the bound. A
+curve that does not, such as one of even order, is still accepted.
+
 VERIFY follows ECDSA: r and s must fit the word count of n and lie in 1 to
 n - 1 (otherwise SIG_INVALID), Q must have coordinates below p (otherwise
 RANGE) and lie on the curve (otherwise NOT_ON_CURVE), and the signature is
 valid when the x-coordinate of u1 G + u2 Q, reduced mod n, equals r. A point
 at infinity is SIG_INVALID.
+
+VERIFY, KEY_CHECK, DECOMPRESS and the point commands take any point on the
+curve, whatever its order, so they give the same results on a curve of even
+order as on one of prime order. Doubling a point with y = 0 gives the point at
+infinity.
 
 KEY_CHECK and PCHECK check the coordinate range and the curve equation. PADD,
 PDBL, PMUL and PMUL2 make the same checks on every point operand, and their
@@ -454,6 +465,9 @@ Code   Name              Meaning
 13     ABORTED           the ring was aborted
 14     KEY_INVALID       the key in the slot is zero, not below n of the
                          job's context, or wider than n (build F)
+15     SUBGROUP          ECDH peer point whose order does not divide n, on a
+                         context whose group order is not certainly n (build
+                         F)
 =====  ================  =====================================================
 
 Contexts
@@ -544,11 +558,15 @@ the descriptor's key slot and writes Q = d G as Qx then Qy. The private key
 never leaves the engine. The key slot is written before Q, so a KEYGEN that
 completes with OK has its key stored.
 
-SIGN, ECDH and KEYGEN are defined for curves whose group of points has prime
-order n, as every named curve in the supported range has. The engine does
-not check the group order when a context loads. On a curve with other points
-the result of ECDH is undefined, because the blinding multiple of n leaves
-only points of order dividing n unchanged.
+SIGN and KEYGEN work on every context that CTX_LOAD accepts, because G has
+order n. ECDH blinds the key by a multiple of n, which leaves d Q unchanged
+only when n Q is the point at infinity. On a context whose group order is
+certainly n (see `Operations`_) that holds for every point on the curve. On
+any other context ECDH first computes n Q on the variable-time path, since Q
+is public. When n Q is not the point at infinity the job completes with
+SUBGROUP, reads no key slot and draws no entropy; otherwise it goes on as on
+any context. A peer point of order n on such a curve gives the same result as
+on a curve of prime order.
 
 A job whose key slot is empty completes with KEY_EMPTY, and one whose key is
 zero, not below n of its context or wider than n's word count completes with
@@ -559,7 +577,9 @@ the private key, the nonce or any value drawn from the entropy input, when
 one job is in flight. Only the redraw of a zero nonce, a zero r or a zero s,
 the wait for entropy words and the bus timing of the job's own transfers
 (the latency and order of the read data and write responses) change the
-count. The engine blinds each secret scalar by a random multiple of n and
+count. The jobs that ran before it, on any ring and context, do not change
+it either. On a context whose group order is not certainly n, ECDH's check
+of n Q adds cycles that depend on Q alone. The engine blinds each secret scalar by a random multiple of n and
 starts each scalar multiplication from a random projective Z.
 
 The raw k P and s P + t Q commands take their scalars from the descriptor,
@@ -638,8 +658,10 @@ order and again for every redraw. ECDH draws lambda and Z. KEYGEN draws d mod
 n, lambda and Z. Only
 that job waits, and other jobs go on. A slow or paused ``s_rng`` only delays
 the jobs that draw from it. ``s_rng_ready`` is low while ``rst_n`` is low.
-An abort ends a job that waits for entropy without waiting further, so the
-abort completes even while ``s_rng`` delivers nothing.
+A job that fails while it waits for entropy ends without taking another
+entropy word and completes with its status. It fails by an abort of its ring
+or by a failing status of another of its operations, such as BUS_ERROR from an
+operand read. So such a job completes even while ``s_rng`` delivers nothing.
 
 Secret data
 ~~~~~~~~~~~

@@ -118,6 +118,7 @@
 `define ISK_ST_BUS_ERROR 4'd12
 `define ISK_ST_ABORTED 4'd13
 `define ISK_ST_KEY_INVALID 4'd14
+`define ISK_ST_SUBGROUP 4'd15
 
 // Context states
 `define ISK_CTX_ST_W 2

@@ -177,6 +177,7 @@
 #define ISK_ST_BUS_ERROR 12u
 #define ISK_ST_ABORTED 13u
 #define ISK_ST_KEY_INVALID 14u
+#define ISK_ST_SUBGROUP 15u
 
 /* Descriptor, 64 bytes, little-endian fields */
 struct isk_desc {
