@@ -224,6 +224,10 @@ module isk_mmul_lane #(
   end
 
   wire accept = s_uop_valid && any_free;
+
+  // Restart the phase counter while the lane is empty and takes nothing, so that a job alone meets
+  // the same phase whatever ran before. A product taken this cycle was aimed from the running count.
+  wire phase_restart = lane_empty && !accept;
   wire [GEN_W-1:0] uop_gen = ctx_gen[s_uop_ctx*GEN_W+:GEN_W];
   wire [BUF_W-1:0] pick_entry0 = {pick_phase, 1'b0};
   wire [BUF_W-1:0] pick_entry1 = {pick_phase, 1'b1};
@@ -425,7 +429,11 @@ module isk_mmul_lane #(
       dec_phase_reg <= {PHASE_W{1'b0}};
     end else begin
       s1_valid_reg <= issue_run || issue_start;
-      dec_phase_reg <= (dec_phase_reg == LAST_PHASE[PHASE_W-1:0]) ? {PHASE_W{1'b0}} : dec_phase_reg + 1'b1;
+      if (phase_restart || dec_phase_reg == LAST_PHASE[PHASE_W-1:0]) begin
+        dec_phase_reg <= {PHASE_W{1'b0}};
+      end else begin
+        dec_phase_reg <= dec_phase_reg + 1'b1;
+      end
     end
     s1_phase_reg      <= dq;
     s1_buf_reg        <= {dq, issue_start ? !cur_buf_reg[dq] : cur_buf_reg[dq]};

@@ -40,6 +40,7 @@ module isk_mmul_chk #(
     input logic m_done_valid,
 
     input logic [PHASE_W-1:0] dec_phase,
+    input logic               lane_empty,
     input logic               step_issue,
     input logic               step_start,
     input logic               step_credit,
@@ -87,10 +88,15 @@ module isk_mmul_chk #(
 
   a_phase_turn :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dec_phase != PHASES - 1 |=> dec_phase == $past(
+      !(lane_empty && !s_uop_valid) && dec_phase != PHASES - 1 |=> dec_phase == $past(
       dec_phase
   ) + 1'b1)
   else $error("phase pointer skipped");
+
+  // An empty lane that takes nothing restarts its phases
+  a_phase_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_empty && !s_uop_valid |=> dec_phase == '0)
+  else $error("phase pointer kept across an empty lane");
 
   // A last step needs a free result entry
   a_credit :

@@ -121,6 +121,7 @@ module tb_isk_mmul;
       .m_wr_final    (m_wr_final),
       .m_done_valid  (m_done_valid),
       .dec_phase     (dec_phase_reg),
+      .lane_empty    (lane_empty),
       .step_issue    (issue_run || issue_start),
       .step_start    (issue_start),
       .step_credit   (credit_take),
@@ -161,6 +162,8 @@ module tb_isk_mmul;
   longint expected_steps;
   longint last_final_cycle;
   longint accept_cycle;
+  int accept_phase;
+  int accept_pick;
   longint first_busy_cycle;
   longint last_busy_cycle;
   int slot_ctx[`ISK_SLOTS];
@@ -211,7 +214,11 @@ module tb_isk_mmul;
     cycle <= cycle + 1;
     m_mod_m <= tab_m[m_mod_ctx][m_mod_msel];
     m_mod_mprime <= tab_mprime[m_mod_ctx][m_mod_msel];
-    if (s_uop_valid && s_uop_ready) accept_cycle = cycle;
+    if (s_uop_valid && s_uop_ready) begin
+      accept_cycle = cycle;
+      accept_phase = dut.g_lane[0].u_lane.dec_phase_reg;
+      accept_pick  = dut.g_lane[0].u_lane.pick_phase;
+    end
     if (|lane_busy) begin
       if (first_busy_cycle < 0) first_busy_cycle = cycle;
       last_busy_cycle = cycle;
@@ -720,13 +727,18 @@ module tb_isk_mmul;
   end
   always @(posedge clk) fetch_count <= fetch_count + $countones(fetch_taken);
 
-  // A lone multiplication after a drained pool fetches its modulus and takes the same cycles to its
-  // first step, whatever the products before it left in the modulus caches
+  // A lone multiplication after a drained pool fetches its modulus, meets the same phase count,
+  // takes the same phase and the same cycles to its first step and its final write, whatever the
+  // products and idle cycles before it left in the modulus caches and the phase counter
   task automatic test_cache_restart();
     bit [`ISK_REG_W-1:0] m;
     longint fetches_before;
     longint lead;
     longint lead_first = -1;
+    longint span;
+    longint span_first = -1;
+    int phase_first = -1;
+    int pick_first = -1;
     rd_ready_pct = 100;
     wr_ready_pct = 100;
     isk_ref_rand_modulus(255, m);
@@ -746,15 +758,25 @@ module tb_isk_mmul;
       issue(0, 0);
       while (last_final_cycle < 0) @(posedge clk);
       lead = first_busy_cycle - accept_cycle;
-      if (lead_first < 0) lead_first = lead;
-      $display("cache restart round %0d: %0d fetches, issue to first step %0d", round,
-               fetch_count - fetches_before, lead);
+      span = last_final_cycle - accept_cycle;
+      if (lead_first < 0) begin
+        lead_first  = lead;
+        span_first  = span;
+        phase_first = accept_phase;
+        pick_first  = accept_pick;
+      end
+      $display("cache restart round %0d: %0d fetches, phase count %0d, phase %0d, issue to first step %0d, to final write %0d",
+               round, fetch_count - fetches_before, accept_phase, accept_pick, lead, span);
       drain($sformatf("cache restart round %0d", round));
       if (fetch_count - fetches_before != 1)
         fail($sformatf("round %0d: lone multiplication made %0d modulus fetches", round,
                        fetch_count - fetches_before));
-      else if (lead != lead_first)
-        fail($sformatf("round %0d: %0d cycles to the first step against %0d", round, lead, lead_first));
+      else if (accept_phase != 0 || accept_phase != phase_first || accept_pick != pick_first)
+        fail($sformatf("round %0d: phase count %0d and phase %0d against %0d and %0d", round,
+                       accept_phase, accept_pick, phase_first, pick_first));
+      else if (lead != lead_first || span != span_first)
+        fail($sformatf("round %0d: %0d and %0d cycles to the first step and final write against %0d and %0d",
+                       round, lead, span, lead_first, span_first));
       else passed++;
     end
   endtask
