@@ -23,6 +23,11 @@ module isk_scal #(
     input wire                  kill_valid,
     input wire [`ISK_SLOTS-1:0] kill_mask,
 
+    // unit completions as the sequencer sees them
+    input wire [              `ISK_DONE_PORTS-1:0] s_done_valid,
+    input wire [  `ISK_DONE_PORTS*`ISK_SLOT_W-1:0] s_done_slot,
+    input wire [`ISK_DONE_PORTS*`ISK_STATUS_W-1:0] s_done_status,
+
     // context bit lengths
     input wire [`ISK_CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_p,
     input wire [`ISK_CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_n,
@@ -128,6 +133,24 @@ module isk_scal #(
   endfunction
 
   wire unused_scal = ^{s_uop_imm[`ISK_UOP_IMM_W-1:8], s_uop_imm[3]};
+
+  // Kill a slot on its ring's abort or on a failing completion of any unit
+  // The sequencer kills a job on the same completions and keeps the first failing status, and the
+  // entropy engine answers ABORTED no earlier than the next cycle, so the job keeps that status.
+  reg [`ISK_SLOTS-1:0] fail_mask;
+  integer port;
+  always @* begin
+    fail_mask = {`ISK_SLOTS{1'b0}};
+    for (port = 0; port < `ISK_DONE_PORTS; port = port + 1) begin
+      if (s_done_valid[port] &&
+          s_done_status[port*`ISK_STATUS_W+:`ISK_STATUS_W] != `ISK_ST_OK) begin
+        fail_mask[s_done_slot[port*`ISK_SLOT_W+:`ISK_SLOT_W]] = 1'b1;
+      end
+    end
+  end
+
+  wire [`ISK_SLOTS-1:0] job_kill_mask = ({`ISK_SLOTS{kill_valid}} & kill_mask) | fail_mask;
+  wire job_kill_valid = |job_kill_mask;
 
   // Digest length per slot, saturated
   reg [LEN_W-1:0] digest_len_reg[0:`ISK_SLOTS-1];
@@ -513,8 +536,8 @@ module isk_scal #(
           .s_uop_blind      (is_blind),
           .s_uop_stream     (s_uop_imm[`ISK_SC_STREAM]),
           .s_uop_width      (s_uop_imm[`ISK_SC_WIN]),
-          .kill_valid       (kill_valid),
-          .kill_mask        (kill_mask),
+          .kill_valid       (job_kill_valid),
+          .kill_mask        (job_kill_mask),
           .ctx_bitlen_p     (ctx_bitlen_p),
           .ctx_bitlen_n     (ctx_bitlen_n),
           .s_rng_data       (s_rng_data),
@@ -586,8 +609,8 @@ module isk_scal #(
           .m_done_status    (ent_done_status)
       );
     end else begin : g_no_entropy
-      wire unused_entropy = ^{s_rng_data, s_rng_valid, ent_push, is_blind, ent_done_ready, kill_valid,
-          kill_mask};
+      wire unused_entropy = ^{s_rng_data, s_rng_valid, ent_push, is_blind, ent_done_ready, job_kill_valid,
+          job_kill_mask};
 
       assign s_rng_ready        = 1'b0;
       assign ent_ready          = 1'b1;

@@ -9,6 +9,9 @@ module isk_scal_chk (
     input logic [3:0] s_uop_slot,
     input logic kill_valid,
     input logic [15:0] kill_mask,
+    input logic [`ISK_DONE_PORTS-1:0] s_done_valid,
+    input logic [`ISK_DONE_PORTS*4-1:0] s_done_slot,
+    input logic [`ISK_DONE_PORTS*4-1:0] s_done_status,
     input logic s_rng_valid,
     input logic s_rng_ready,
     input logic m_rd_valid,
@@ -85,8 +88,26 @@ module isk_scal_chk (
   // A killed slot is owed at most one completion, since its job has one SCAL micro-op in flight
   for (genvar s = 0; s < 16; s++) begin : g_killed
     a_killed_one :
-    assert property (kill_valid && kill_mask[s] |-> owed_reg[s] <= 5'd1);
+    assert property (isk_scal.job_kill_mask[s] |-> owed_reg[s] <= 5'd1);
   end
+
+  // A failing completion of any unit kills its slot as a ring abort does, and nothing else does
+  for (genvar p = 0; p < `ISK_DONE_PORTS; p++) begin : g_done_kill
+    a_done_kill :
+    assert property (s_done_valid[p] && s_done_status[p*4+:4] != `ISK_ST_OK |->
+        isk_scal.job_kill_mask[s_done_slot[p*4+:4]]);
+  end
+
+  logic [15:0] fail_expect;
+  always_comb begin
+    fail_expect = kill_valid ? kill_mask : 16'd0;
+    for (int p = 0; p < `ISK_DONE_PORTS; p++) begin
+      if (s_done_valid[p] && s_done_status[p*4+:4] != `ISK_ST_OK) fail_expect[s_done_slot[p*4+:4]] = 1'b1;
+    end
+  end
+
+  a_kill_only_failed :
+  assert property (isk_scal.job_kill_mask == fail_expect);
 
   wire unused_chk = s_rng_valid;
 
@@ -201,6 +222,17 @@ module isk_scal_ent_chk (
   assert property (isk_scal_ent.run_killed_reg &&
       (isk_scal_ent.state_reg == 4'd3 || isk_scal_ent.state_reg == 4'd10) |=>
       isk_scal_ent.state_reg == 4'd15 && m_done_status == `ISK_ST_ABORTED);
+
+  // A kill reaches the running operation and every queued entry of its slot
+  a_ent_kill_running :
+  assert property (isk_scal_ent.run_hit |=> isk_scal_ent.run_killed_reg);
+  for (genvar n = 0; n < 16; n++) begin : g_queue_kill
+    a_ent_kill_queued :
+    assert property (isk_scal_ent.queue_hit[n] && !isk_scal_ent.queue_answered_reg[n] &&
+        !(isk_scal_ent.queue_pop && isk_scal_ent.queue_head_reg == n) &&
+        !(isk_scal_ent.answer_take && isk_scal_ent.answer_pick == n) |=>
+        isk_scal_ent.queue_killed_reg[n]);
+  end
 
   // A killed entry is answered once, with ABORTED, and never starts
   a_ent_kill_answer_once :

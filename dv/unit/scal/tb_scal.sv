@@ -48,6 +48,14 @@ module tb_scal #(
   logic kill_valid = 0;
   logic [15:0] kill_mask = 0;
 
+  // Completion bus: the other units' ports are driven by the test, the unit's own port as in the core
+  logic [`ISK_DONE_PORTS-1:0] unit_done_valid = 0;
+  logic [`ISK_DONE_PORTS*4-1:0] unit_done_slot = 0;
+  logic [`ISK_DONE_PORTS*4-1:0] unit_done_status = 0;
+  logic [`ISK_DONE_PORTS-1:0] s_done_valid;
+  logic [`ISK_DONE_PORTS*4-1:0] s_done_slot;
+  logic [`ISK_DONE_PORTS*4-1:0] s_done_status;
+
   `include "isk_opm_wires.svh"
 
   wire m_done_valid;
@@ -66,6 +74,15 @@ module tb_scal #(
   );
 
   isk_opm_model #(.READY_PCT(70)) opm (.*);
+
+  always_comb begin
+    s_done_valid = unit_done_valid;
+    s_done_slot = unit_done_slot;
+    s_done_status = unit_done_status;
+    s_done_valid[`ISK_DONE_SCAL] = m_done_valid;
+    s_done_slot[`ISK_DONE_SCAL*4+:4] = m_done_slot;
+    s_done_status[`ISK_DONE_SCAL*4+:4] = m_done_status;
+  end
 
   // Modulus table model
   bit [575:0] mods[16][2];
@@ -592,6 +609,104 @@ module tb_scal #(
     test_rnd(15, 15, 1, 0, cycles);
   endtask
 
+  // Put one completion of another unit on the bus for a cycle and return the cycle it is seen in
+  task automatic unit_done(input int unit_port, input int slot, input int status,
+                           output longint seen_at);
+    @(negedge clk);
+    unit_done_valid[unit_port] = 1;
+    unit_done_slot[unit_port*4+:4] = slot;
+    unit_done_status[unit_port*4+:4] = status;
+    seen_at = cycle;
+    @(negedge clk);
+    unit_done_valid[unit_port] = 0;
+  endtask
+
+  // Check that a slot's waiting entropy micro-op ended with ABORTED after a failing completion
+  task automatic check_ended(input int slot, input longint failed_at, input string what);
+    done_t d;
+    bit seen;
+    wait_done_soon(slot, 20, d, seen);
+    check(seen && d.status == `ISK_ST_ABORTED && d.fmask == 0 && d.cycle > failed_at, $sformatf(
+          "done kill: %s answered %0d with status %0d, %0d cycles after the failing completion",
+          what, seen, d.status, d.cycle - failed_at));
+  endtask
+
+  // With entropy stopped, RND and BLIND micro-ops end at once with ABORTED when another unit
+  // reports a failing status for their slot, whether they run, wait in the queue, wait for lambda
+  // or arrive in the cycle of the failure. Passing completions and failures of other slots leave
+  // them waiting, and no ended operation takes an entropy word.
+  task automatic test_done_kill();
+    longint failed_at;
+    longint cycles;
+    int sent_at_stop;
+    set_curve(9, 521, 521);
+    set_curve(10, 256, 256);
+    set_curve(11, 384, 384);
+    set_curve(12, 256, 256);
+    set_curve(13, 320, 320);
+    opm.preload(10, 13, 5);
+    opm.preload(12, 13, 7);
+    repeat (20) @(posedge clk);
+    rng_hold = 1;
+    repeat (10) @(posedge clk);
+    sent_at_stop = ent_sent;
+
+    // A running RND, and a BLIND and an RND of other jobs behind it
+    issue_op(`ISK_UOP_RND, 9, 9, 9, 0, 0, 12, 0);
+    issue_op(`ISK_UOP_SCAL, 10, 10, 4, 1, 13, 0, `ISK_SC_BLIND | (5 << 5));
+    issue_op(`ISK_UOP_RND, 11, 11, 6, 1, 0, 12, 0);
+    repeat (200) @(posedge clk);
+    check(dones[9].size() == 0 && dones[10].size() == 0 && dones[11].size() == 0,
+          "done kill: RND and BLIND wait while entropy is stopped");
+
+    // Passing completions of the same slots and failures of other slots change nothing
+    unit_done(`ISK_DONE_DMA, 10, `ISK_ST_OK, failed_at);
+    unit_done(`ISK_DONE_KEY, 9, `ISK_ST_OK, failed_at);
+    unit_done(`ISK_DONE_DMA, 3, `ISK_ST_BUS_ERROR, failed_at);
+    unit_done(`ISK_DONE_CTX, 5, `ISK_ST_CTX_PARAM, failed_at);
+    repeat (50) @(posedge clk);
+    check(dones[9].size() == 0 && dones[10].size() == 0 && dones[11].size() == 0,
+          "done kill: other slots' failures and passing completions leave the waits alone");
+
+    // A bus error on the queued BLIND's slot, then failures of the running and the queued RND
+    unit_done(`ISK_DONE_DMA, 10, `ISK_ST_BUS_ERROR, failed_at);
+    check_ended(10, failed_at, "queued BLIND behind a waiting RND");
+    check(dones[9].size() == 0 && dones[11].size() == 0, "done kill: other slots keep waiting");
+    unit_done(`ISK_DONE_KEY, 9, `ISK_ST_KEY_EMPTY, failed_at);
+    check_ended(9, failed_at, "RND waiting for entropy");
+    check(dones[11].size() == 0, "done kill: the queued RND keeps waiting");
+    unit_done(`ISK_DONE_PRE, 11, `ISK_ST_NOT_ON_CURVE, failed_at);
+    check_ended(11, failed_at, "RND waiting in turn");
+
+    // A BLIND waiting for lambda
+    issue_op(`ISK_UOP_SCAL, 12, 12, 4, 1, 13, 0, `ISK_SC_BLIND | (3 << 5));
+    repeat (40) @(posedge clk);
+    check(dones[12].size() == 0, "done kill: BLIND waits for lambda");
+    unit_done(`ISK_DONE_DMA, 12, `ISK_ST_DESC_ERROR, failed_at);
+    check_ended(12, failed_at, "BLIND waiting for lambda");
+
+    // An RND taken in the cycle of its slot's failing completion
+    fork
+      issue_op(`ISK_UOP_RND, 13, 13, 5, 1, 0, 12, 0);
+      unit_done(`ISK_DONE_DMA, 13, `ISK_ST_BUS_ERROR, failed_at);
+    join
+    check_ended(13, failed_at, "RND taken with its slot's failure");
+    check(ent_sent == sent_at_stop, "done kill: no entropy word offered while stopped");
+
+    // Nothing drains the entropy queue once it refills
+    ent_used = ent_sent;
+    void'(ent_peek(7));
+    rng_hold = 0;
+    repeat (100) @(posedge clk);
+    check(ent_sent == ent_used + 4, $sformatf(
+          "done kill: ended operations took %0d words after the restart", ent_used + 4 - ent_sent));
+
+    // The slots serve new micro-ops
+    test_rnd(9, 9, 0, 0, cycles);
+    test_blind(10, 10, 5, 0, -1, 1, cycles);
+    test_rnd(13, 13, 1, 0, cycles);
+  endtask
+
   int widths[] = '{160, 161, 192, 224, 255, 256, 320, 384, 448, 512, 521};
   int digest_bits[] = '{160, 161, 256, 384, 521};
   int digest_lens[] = '{20, 32, 48, 64, 66, 80};
@@ -732,6 +847,9 @@ module tb_scal #(
 
       $display("scal: kill of RND and BLIND with entropy stopped");
       test_kill();
+
+      $display("scal: failing completions of other units end RND and BLIND with entropy stopped");
+      test_done_kill();
     end else begin
       done_t d;
       $display("scal: build V has no entropy path");
