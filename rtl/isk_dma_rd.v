@@ -308,6 +308,10 @@ module isk_dma_rd (
         ar_valid_reg <= 1'b0;
       end
       reads_reg <= reads_reg + (ar_load ? 4'd1 : 4'd0) - (r_last_hs ? 4'd1 : 4'd0);
+
+      // Restart the round-robin order whenever nothing requests, so that the reads of a job that
+      // runs alone meet the same order whatever ran before
+      if (ar_req == {REQS{1'b0}}) ar_last_reg <= {REQS{1'b0}};
     end
   end
 
@@ -682,6 +686,8 @@ module isk_dma_rd (
             dig_slot_reg <= ctx_slot_reg[out_ctx];
             dig_len_reg <= ctx_dig_len_reg[out_ctx];
             ld_free_reg <= 1'b1;
+          end else begin
+            out_last_reg <= 0;
           end
         end
         OUT_WRITE: begin

@@ -354,6 +354,9 @@ module isk_dma_wr (
         aw_len_reg <= {4'd0, head_first} - 1'b1;
       end
 
+      // Restart the turn of stores and records while neither waits
+      if (!cpl_pend_reg && q_count_reg == 0) prefer_cpl_reg <= 1'b0;
+
       // issue the second burst at the page start
       if (!job_idle && aw_hs) begin
         job_aw_sent_reg <= aw_sent_next;

@@ -197,3 +197,56 @@ module isk_dma_chk (
   ));
 
 endmodule
+
+// DMA read engine: its arbiters restart while nothing waits
+module isk_dma_rd_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire [4:0] ar_req,
+    input wire [4:0] ar_last_reg,
+    input wire [3:0] done_req,
+    input wire [3:0] out_last_reg,
+    input wire [1:0] out_state_reg,
+    input wire       s_ld_valid,
+    input wire [1:0] free_ctx
+);
+
+  // Restart the read order whenever nothing requests a read
+  a_ar_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_req == 5'd0 |=> ar_last_reg == 5'd0)
+  else $error("read round-robin order kept across a cycle without requests");
+
+  // Restart the write-back order whenever no load waits for it
+  a_out_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_state_reg == 2'd0 && done_req == 4'd0 |=> out_last_reg == 4'd0)
+  else $error("write-back order kept across an idle write-back");
+
+  // A load into an idle engine takes the first context
+  wire all_free = isk_dma_rd.ctx_state_reg[0] == 2'd0 && isk_dma_rd.ctx_state_reg[1] == 2'd0 &&
+      isk_dma_rd.ctx_state_reg[2] == 2'd0 && isk_dma_rd.ctx_state_reg[3] == 2'd0;
+
+  a_first_ctx :
+  assert property (@(posedge clk) disable iff (!rst_n) s_ld_valid && all_free |-> free_ctx == 2'd0)
+  else $error("load into an idle engine not given the first context");
+
+endmodule
+
+// DMA write engine: the turn of stores and records restarts while neither waits
+module isk_dma_wr_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       cpl_pend_reg,
+    input wire [2:0] q_count_reg,
+    input wire       prefer_cpl_reg
+);
+
+  a_turn_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cpl_pend_reg && q_count_reg == 3'd0 |=> !prefer_cpl_reg)
+  else $error("store and record turn kept across an idle write engine");
+
+endmodule
+
+bind isk_dma_rd isk_dma_rd_chk u_rd_chk (.*);
+bind isk_dma_wr isk_dma_wr_chk u_wr_chk (.*);

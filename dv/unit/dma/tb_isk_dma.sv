@@ -191,6 +191,10 @@ module tb_isk_dma;
   // backpressure settings, percent ready
   int ready_pct = 70;
   int lat_max = 24;
+  int uop_pct = 80;
+
+  // answer reads and write responses oldest first instead of in a random order
+  bit in_order = 0;
 
   function automatic bit coin(int pct);
     return ($urandom_range(99) < pct);
@@ -339,8 +343,10 @@ module tb_isk_dma;
         end
         if (cand.size() != 0 && coin(ready_pct)) begin
           automatic int id = cand[$urandom_range(cand.size()-1)];
-          automatic longint unsigned a = rq[id][0].addr + 16 * rq[id][0].beat;
+          automatic longint unsigned a;
           automatic logic [127:0] d;
+          if (in_order) foreach (cand[k]) if (rq[cand[k]][0].due < rq[id][0].due) id = cand[k];
+          a = rq[id][0].addr + 16 * rq[id][0].beat;
           for (int k = 0; k < 16; k++) d[8*k+:8] = mem_rd(a + k);
           rvalid <= 1;
           rid <= id[3:0];
@@ -425,6 +431,7 @@ module tb_isk_dma;
         end
         if (cand.size() != 0 && coin(ready_pct)) begin
           automatic int id = cand[$urandom_range(cand.size()-1)];
+          if (in_order) foreach (cand[k]) if (bq[cand[k]][0].due < bq[id][0].due) id = cand[k];
           bvalid <= 1;
           bid <= id[3:0];
           bresp <= bq[id][0].resp;
@@ -593,7 +600,7 @@ module tb_isk_dma;
       if (uop_valid && uop_ready) void'(uq.pop_front());
       if (!uop_valid || uop_ready) begin
         uop_valid <= 0;
-        if (uq.size() != 0 && coin(80)) begin
+        if (uq.size() != 0 && coin(uop_pct)) begin
           automatic uop_t u = uq[0];
           uop_valid <= 1;
           uop_slot <= u.slot[3:0];
@@ -1251,6 +1258,102 @@ module tb_isk_dma;
     wait_idle();
   endtask
 
+  // Record the channel handshakes and completions of a run, in cycles from its start
+  bit trace_on = 0;
+  int trace_start;
+  string trace;
+
+  always @(posedge clk) begin
+    if (rst_n && trace_on) begin
+      if (arvalid && arready) trace = {trace, $sformatf(" AR%0d@%0d", arid, cycle - trace_start)};
+      if (awvalid && awready) trace = {trace, $sformatf(" AW%0d@%0d", awid, cycle - trace_start)};
+      if (done_valid) trace = {trace, $sformatf(" done%0d@%0d", done_status, cycle - trace_start)};
+      if (desc_done_valid) trace = {trace, $sformatf(" desc@%0d", cycle - trace_start)};
+      if (cpl_done_valid) trace = {trace, $sformatf(" cpl@%0d", cycle - trace_start)};
+    end
+  end
+
+  localparam longint unsigned LONE_BASE = 64'h0000_0013_0000_0000;
+
+  // Leave the arbiters as one kind of earlier work would
+  task automatic run_history(int history);
+    longint unsigned a = LONE_BASE + 64'h10_0000 + 64'h1000 * history;
+    case (history)
+      0: issue_load(a + 3, 70, 0, 0, 2, 9, 521, "history");
+      1: do_fetch(a + 64);
+      2: begin
+        issue_load(a + 5, 66, 0, 0, 2, 9, 521, "history");
+        issue_load(a + 200, 40, 1, 0, 2, 9, 521, "history");
+        do_fetch(a + 512);
+      end
+      3: issue_store(a, 0, 521, 0, "history");
+      4: do_cpl(a + 32);
+      default: begin
+        issue_store(a, 1, 384, 1, "history");
+        do_cpl(a + 512);
+      end
+    endcase
+    wait_idle();
+  endtask
+
+  // Start the lone work: a first operation, then a second one offset cycles later
+  task automatic run_lone(int pattern, int offset);
+    @(negedge clk);
+    trace = "";
+    trace_start = cycle + 1;
+    trace_on = 1;
+    case (pattern)
+      0: issue_load(LONE_BASE + 7, 69, 0, 0, 2, 9, 521, "lone");
+      1: issue_store(LONE_BASE + 64'h2000, 0, 521, 0, "lone");
+      default: issue_load(LONE_BASE + 64'h4000 + 9, 72, 0, 0, 2, 9, 521, "lone");
+    endcase
+    repeat (offset) @(negedge clk);
+    case (pattern)
+      0: do_fetch(LONE_BASE + 64'h1000);
+      1: do_cpl(LONE_BASE + 64'h3000);
+      default: issue_load(LONE_BASE + 64'h5000 + 2, 24, 1, 0, 2, 4, 256, "lone");
+    endcase
+    wait_idle();
+    trace_on = 0;
+  endtask
+
+  // A lone load and descriptor fetch, store and completion record, or pair of loads, started at
+  // every offset from each other, take the same channel order and cycles whatever ran before
+  task automatic test_idle_restart();
+    int saved_ready = ready_pct;
+    int saved_lat = lat_max;
+    string names[3] = '{"load and fetch", "store and record", "two loads"};
+    $display("[%0d] restart after idle: lone work after six kinds of earlier work", cycle);
+    ready_pct = 100;
+    lat_max = 0;
+    uop_pct = 100;
+    in_order = 1;
+    for (int pattern = 0; pattern < 3; pattern++) begin
+      for (int offset = 0; offset <= 10; offset++) begin
+        string first;
+        bit same = 1;
+        for (int history = 0; history < 6; history++) begin
+          run_history(history);
+          repeat (4) @(posedge clk);
+          run_lone(pattern, offset);
+          if (history == 0) first = trace;
+          else if (trace != first) begin
+            same = 0;
+            fail($sformatf("%s at offset %0d after work %0d:%s, after work 0:%s", names[pattern],
+                           offset, history, trace, first));
+          end
+        end
+        if (same) passed++;
+        if (offset == 0 || offset == 10)
+          $display("[%0d] %s at offset %0d:%s", cycle, names[pattern], offset, first);
+      end
+    end
+    ready_pct = saved_ready;
+    lat_max = saved_lat;
+    uop_pct = 80;
+    in_order = 0;
+  endtask
+
   task automatic finish();
     $display("failing transfers reported: %0d reads, %0d writes", rd_reports, wr_reports);
     if (rd_expect.size() != 0 || wr_expect.size() != 0)
@@ -1298,6 +1401,7 @@ module tb_isk_dma;
       test_random(400);
       $display("[%0d] profile %0d: %0d passed, %0d failed", cycle, p, passed, failed);
     end
+    test_idle_restart();
     finish();
   end
 
