@@ -184,6 +184,31 @@ Last step to final result write grant   6           7           8
 ``make test-mmul`` prints both and fails when the second exceeds
 ``6 + ceil(nw/4)``.
 
+A lane aims a new product at a phase counted from its phase counter, the
+phase whose turn it is. The counter returns to phase 0 in every cycle in
+which the lane holds no running or waiting product and takes none, and an
+empty lane drops its cached moduli. ``isk_mmul`` restarts its lane pointer and
+its modulus port pointer at lane 0 whenever no product is in flight. A job
+that runs alone therefore meets the same lane, phase and cache state whatever
+ran before it. None of these restarts delays a product, because each
+happens only while its unit has nothing to arbitrate.
+
+DMA
+---
+
+``isk_dma`` reads through up to four load contexts and four descriptor
+fetches, and it starts stores and completion records one at a time. A new load
+takes the lowest free context, and its AXI ID is the context number, so a
+load into an idle engine always takes context 0. The read address channel
+serves the contexts and the descriptor fetches in one round-robin order, the
+register write-back serves finished contexts in another, and the write
+engine alternates between stores and completion records when both wait.
+Each of these restarts in any cycle in which nothing waits for it: the read
+order at context 0 in a cycle without a read request, the write-back order in
+a cycle without a finished context, and the write engine with stores first
+while neither a store nor a record waits. So the reads and writes of a job
+that runs alone are ordered the same way whatever ran before it.
+
 Micro-op word
 -------------
 
@@ -495,9 +520,13 @@ The engine uses the modulus table port only while the operand engine is not
 reading its modulus, and writes blinded streams into the digit store behind
 NEXTD reads and ahead of the recoder.
 
-The ring abort's kill (``kill_valid`` with its slot mask) also goes to
-``isk_scal``, where only the entropy engine acts on it, since every other
-operation of the unit ends without entropy. A killed RND or SCAL BLIND that
+A job's RND or SCAL BLIND is killed whenever the job fails. ``isk_scal``
+watches the ring abort's kill (``kill_valid`` with its slot mask) and the
+unit completion bus that ``isk_seq`` reads, and kills a slot in the cycle in
+which its ring aborts or any unit completes one of its micro-ops with a
+status other than OK. This is the rule by which ``isk_seq`` kills the job.
+Only the entropy engine acts on a kill, since every other operation of the
+unit ends without entropy. A killed RND or SCAL BLIND that
 waits for an entropy word stops waiting, takes no further word and
 completes with ABORTED. One that is past its draw runs to its end. A killed
 operation still in the queue completes with ABORTED without starting, when
@@ -505,9 +534,13 @@ it reaches the head or, while the engine serves another operation that may
 itself wait for entropy, out of order. An operation answered out of order
 leaves its entry in the queue, and the entry is dropped when it reaches the
 head. So every killed job gets its one completion and its slot frees even
-when ``s_rng`` delivers nothing. A job killed by a unit's failing status
-rather than by an abort is not seen by ``isk_scal`` and still waits for its
-entropy words.
+when ``s_rng`` delivers nothing. The ABORTED completion comes at least a cycle
+after the failing completion, and ``isk_seq`` keeps a job's first failing
+status, so a job failed by an operand read ends with BUS_ERROR, not ABORTED.
+A FAIL or END micro-op ends a job without a kill, but no program reaches one
+while an RND or SCAL BLIND of the job is in flight. Only SIGN, ECDH and KEYGEN
+issue them, and each FAIL or END that follows one in these programs comes
+after a SYNC or after a branch whose flags are computed from its result.
 
 These are the cycles from issue to completion, with operand memory always
 ready and an entropy source that never pauses, as ``make test-scal`` measures
