@@ -609,8 +609,9 @@ module isk_scal #(
           .m_done_status    (ent_done_status)
       );
     end else begin : g_no_entropy
-      wire unused_entropy = ^{s_rng_data, s_rng_valid, ent_push, is_blind, ent_done_ready, job_kill_valid,
-          job_kill_mask};
+      wire unused_entropy = ^{
+        s_rng_data, s_rng_valid, ent_push, is_blind, ent_done_ready, job_kill_valid, job_kill_mask
+      };
 
       assign s_rng_ready        = 1'b0;
       assign ent_ready          = 1'b1;

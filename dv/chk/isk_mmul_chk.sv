@@ -95,7 +95,8 @@ module isk_mmul_chk #(
 
   // An empty lane that takes nothing restarts its phases
   a_phase_restart :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_empty && !s_uop_valid |=> dec_phase == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_empty && !s_uop_valid |=> dec_phase == '0)
   else $error("phase pointer kept across an empty lane");
 
   // A last step needs a free result entry

@@ -102,7 +102,9 @@ module isk_scal_chk (
   always_comb begin
     fail_expect = kill_valid ? kill_mask : 16'd0;
     for (int p = 0; p < `ISK_DONE_PORTS; p++) begin
-      if (s_done_valid[p] && s_done_status[p*4+:4] != `ISK_ST_OK) fail_expect[s_done_slot[p*4+:4]] = 1'b1;
+      if (s_done_valid[p] && s_done_status[p*4+:4] != `ISK_ST_OK) begin
+        fail_expect[s_done_slot[p*4+:4]] = 1'b1;
+      end
     end
   end
 

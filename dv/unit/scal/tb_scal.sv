@@ -48,7 +48,7 @@ module tb_scal #(
   logic kill_valid = 0;
   logic [15:0] kill_mask = 0;
 
-  // Completion bus: the other units' ports are driven by the test, the unit's own port as in the core
+  // Completion bus: other units' ports driven by the test, the unit's own port as in the core
   logic [`ISK_DONE_PORTS-1:0] unit_done_valid = 0;
   logic [`ISK_DONE_PORTS*4-1:0] unit_done_slot = 0;
   logic [`ISK_DONE_PORTS*4-1:0] unit_done_status = 0;
