@@ -309,7 +309,11 @@ reference count, a load generation, the a-class, the modulus table entries
 for p and n (m, m', nw, bit length) in flops with four registered read ports,
 and the constant store. The constant store has 64 fields of 576 bits per
 context: the named fields of ``ISK_CF_*`` and, from field 32, the G table as
-(x, y) pairs, x of entry k at 32 + 2k and y at 33 + 2k.
+(x, y) pairs, x of entry k at 32 + 2k and y at 33 + 2k. Field 14 holds the
+group-order record. CTX_LOAD's microcode computes it with ALU micro-ops and
+writes it by CST, zero when the group order is certainly n and all ones over
+p's words otherwise, so the unit stores it like any other constant and needs
+no logic of its own for it.
 
 The multiplier lanes keep the modulus per phase under a tag of context,
 modulus select and load generation, so a reloaded context is never served

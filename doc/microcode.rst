@@ -139,7 +139,9 @@ source. KLD and KST leave the key slot zero, because the sequencer fills it
 in.
 
 Field names are the ``ISK_CF_`` names, plus ``TAB_X`` (32) and ``TAB_Y``
-(33). A field may add a number (``TAB_X+6`` is the x of 7G). Flag names for
+(33). A field may add a number (``TAB_X+6`` is the x of 7G) or be a plain
+number. Field 14 holds the group-order record and has no name yet, so the
+programs write ``field=14``. Flag names for
 BR and SETF are the ``ISK_FLAG_`` names in lower case, and BRX conditions are
 the ``ISK_XCOND_`` names in lower case. A ``!`` before a condition inverts it.
 
@@ -160,7 +162,9 @@ PCHECK      point_check       same program as KEY_CHECK
 PMUL        point_multiply    k P by width-4 wNAF
 PMUL2       point_multiply2   s P + t Q, as two ladders and one addition
 SIGN        sign              ECDSA signature with the slot's key (build F)
-ECDH        ecdh              x of d Q with the slot's key (build F)
+ECDH        ecdh              x of d Q with the slot's key, after a check of
+                              n Q on a context without the group-order record
+                              (build F)
 KEYGEN      keygen            new key into the slot, Q = d G (build F)
 ==========  ================  ==================================================
 
@@ -233,7 +237,8 @@ qmul_CLASS             d Q over the width-3 regular stream 0 and the Q table
 projective_x           plain affine x into r8, through ``inv_p``
 projective_xy          the same, and plain affine y into r9
 peer_load              loads operand 0 as a point, checks its range (RANGE) and
-                       the curve equation (NOT_ON_CURVE)
+                       the curve equation (NOT_ON_CURVE), and returns CARRY set
+                       when the context has no group-order record
 =====================  =========================================================
 
 The a = 0 forms follow the paper's algorithms 7, 8 and 9 with 3b from
@@ -280,6 +285,22 @@ four products. A zero r or s sends the program back to the draw of k.
 ECDH runs ``peer_load``, loads and checks d as SIGN does, blinds d into
 stream 0 with w = 3, builds the Q table and runs qmul. A zero Z fails
 INFINITY, and otherwise x is stored as a field element.
+
+``peer_load`` reads field 14 by a CLD while the coordinates load and adds it
+to itself once the range checks are done. The record is zero when the group
+order is certainly n and all ones otherwise, so CARRY is set exactly for a
+context without the record. CARRY is the one flag that the compares of the
+curve check leave alone, so the branch on it after the return waits for
+nothing. On a named curve ECDH therefore spends one ALU micro-op, one AUX
+micro-op and one branch more than before, and no micro-op depends on the key.
+
+When CARRY is set, ECDH computes n Q as (n - 1) Q + Q on the variable-time
+routines, because Q is public and a wNAF stream needs a scalar below n. It
+recodes n - 1 into stream 1 and zero into stream 0, runs ``qtab_raw`` and
+``ladder_raw``, and adds Q by ``madd_raw``. INF then means that n Q is the
+point at infinity, and the program goes on to the KLD with Q in (x2, y2).
+Otherwise it fails SUBGROUP. Both outcomes come before the KLD and the first
+entropy draw, so a rejected peer reads no key and draws no entropy.
 
 KEYGEN draws d by ``rnd.n``, writes it to the key slot by KST, blinds it with
 w = 5 and runs gmul. A SYNC before the two STOREs keeps Q from being written
@@ -343,7 +364,12 @@ An addition to an accumulator at infinity loads the operand, and a Jacobian
 operand with zero Z, which is how ``qtab_raw`` stores a multiple at infinity,
 leaves the accumulator unchanged. The ``_raw`` routines pick the a-class form
 at every call. That costs a few control micro-ops per point operation, so
-VERIFY and CTX_LOAD keep the routines without these checks.
+VERIFY and CTX_LOAD keep the routines without these checks, and VERIFY falls
+back on the ``_raw`` routines only when a point at infinity was missed.
+
+KEY_CHECK and PCHECK check only the range and the curve equation, so the
+order of the point does not matter to them. DECOMPRESS of the x of a point
+with y = 0 gives y = 0 whatever ``Y_ODD`` asks for.
 
 CTX_LOAD
 ~~~~~~~~
@@ -355,6 +381,18 @@ R^2 is R mod m doubled ``nw`` times and then squared six times in Montgomery
 form. P_MINUS_N is p - n only when p > n. The program compares the word counts
 of p and n with the two loop counters before it subtracts, because a plain
 subtraction over p's words would truncate an n that has one word more.
+
+The program then writes the group-order record into field 14: zero when
+2n > p + 1 + 2^(c + 1) with c = ceil(bitlen(p) / 2), all ones over p's words
+otherwise. The test is made as n > (p >> 1) + 1 + 2^c, because p + 1 is even
+and the right side then fits p's words. When P_MINUS_N is zero (n at or above
+p) the record is zero at once, so the case of an n with a word more than p
+never reaches the subtraction. 2^c is formed by a loop that doubles a one by
+an ADD on every second count of a LOOP counter loaded with bitlen(p), which
+gives ceil(bitlen(p) / 2) doublings without a divide. The last SUB sets LT
+exactly when the bound is below n, and a select on LT picks zero or the all
+ones formed by 0 - 1. For a 256-bit p the loop adds 128 ADDs and 256 LOOPs to
+the load.
 
 The table is built four points at a time. Each batch starts from the previous
 batch's last point plus 2G, adds 2G three times by mixed additions, inverts the
@@ -378,8 +416,7 @@ inversion in r14, with a NEXTD and four products per window and no branch:
 thirteen windows are 39 bits, fewer than the windows of the smallest n, and a
 zero digit multiplies by s^0. The second chain converts Q, computes the curve
 equation into r15, and builds Q, 3Q, 5Q and 7Q for the ladder by a doubling, a
-mixed addition and two Jacobian additions without the P = Q tests, which
-cannot hit for a point of prime order. It leaves Q and 3Q in r16, r20, r17,
+mixed addition and two Jacobian additions without the P = Q tests. It leaves Q and 3Q in r16, r20, r17,
 r21, r23, 5Q in r18, r22, r19 and 7Q in (r0, r1, r2). The curve check of a = 0
 curves has no a x term.
 
@@ -395,6 +432,36 @@ is then killed with SIG_INVALID by the LOAD, which is correct because such an
 r can only occur when n > p and r > p. A CMPM then rejects any r not below p.
 The second compare with (r + n) Z^2 runs only when r < P_MINUS_N by a plain
 subtraction, so r + n < p.
+
+When that compare fails too and r + n < P_MINUS_N, so r + 2n < p, further
+candidates exist, which happens only on a curve with p > 2n. The program
+then converts the result by ``to_affine``, recodes the affine x in 1-bit
+windows over bitlen(p) and reduces it mod n by Horner's rule (an MSML by 2
+and, for a one bit, an MADD of one per bit), and compares the remainder with
+r. r is kept in r31 through the inversion.
+
+Points of any order
+~~~~~~~~~~~~~~~~~~~
+
+The Q table and the ladder of VERIFY take Q of any order without a test per
+operation. A doubling of a point with y = 0 gives Z = 0 and leaves INF clear,
+and an addition to an accumulator with such a Z gives Z = 0 again and never
+sets INF. Its difference H is -X Z2^2, which is not zero for the (X : Y : 0)
+with Y^2 = X^3 that a doubling leaves, and the sum is then (0 : 0 : 0), which
+takes the P = Q branch and doubles to (0 : 0 : 0). So once Z is zero without
+INF, it stays zero to the end. In the table, Z of 7Q is the product of Z of 2Q, the H of each of
+the three additions and Z of the earlier entries, so it is zero exactly when Q
+has order 2, 3, 5 or 7 and some entry went wrong.
+
+The program therefore makes two compares. A zero Z of 7Q sends it to
+``verify_raw_table``, which loads and converts Q again and runs ``qtab_raw``
+and ``ladder_raw`` on the streams already recoded. A zero Z of the ladder's
+result with INF clear sends it to ``verify_raw``, which loads r and the digest
+again, recodes u1 and u2 from w, which the ladder leaves in r14, and does the
+same. Both return to the final check, where the ``_raw`` routines guarantee a
+nonzero Z whenever INF is clear, so the fallback runs at most once. On a
+curve of prime order neither branch is taken, and the fast path costs two
+CMPs and two branches more than before.
 
 Multiplications
 ~~~~~~~~~~~~~~~
@@ -443,13 +510,12 @@ products than P-256, P-384 and P-521 of the same size.
 Limits
 ------
 
-The routines of VERIFY and CTX_LOAD assume that n is prime and that no point
-of small order occurs. There, a doubling of a point with y = 0 gives Z = 0
-without setting INF, which only ``to_affine`` catches. The CTX_LOAD table
-build assumes that no sum in the
-batch meets P = -Q, which holds for a prime n above 32, and the Q table of
-VERIFY makes the same assumption for 2Q, 3Q and 5Q. FEXP loads e with kind
-elem, so it takes any e that fits ``nw`` words of m, and a wider e is RANGE.
+The CTX_LOAD table build assumes that no sum in the batch meets P = Q or
+P = -Q, which holds when G has order n, because n has at least 160 bits. The
+inversions mod n in VERIFY and SIGN are Fermat's, as in OpenSSL, so on a
+composite n VERIFY gives OpenSSL's answer but SIGN's s is not a signature in
+the usual sense. FEXP loads e with kind elem, so it takes any e that fits
+``nw`` words of m, and a wider e is RANGE.
 
 SIGN reduces x mod n in p's words and then reads r over n's words. This
 needs n to take no more 256-bit beats than p, which fails only when p has

@@ -25,87 +25,87 @@ module isk_ucode_entry (
         full_only_value = 1'b0;
       end
       `ISK_OPC_VERIFY: begin
-        entry_value = 12'd746;
+        entry_value = 12'd763;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_KEY_CHECK: begin
-        entry_value = 12'd1494;
+        entry_value = 12'd1547;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_DECOMPRESS: begin
-        entry_value = 12'd1635;
+        entry_value = 12'd1688;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_FADD: begin
-        entry_value = 12'd1369;
+        entry_value = 12'd1422;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_FSUB: begin
-        entry_value = 12'd1371;
+        entry_value = 12'd1424;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_FMUL: begin
-        entry_value = 12'd1373;
+        entry_value = 12'd1426;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_FSQR: begin
-        entry_value = 12'd1375;
+        entry_value = 12'd1428;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_FINV: begin
-        entry_value = 12'd1377;
+        entry_value = 12'd1430;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_FEXP: begin
-        entry_value = 12'd1379;
+        entry_value = 12'd1432;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_PADD: begin
-        entry_value = 12'd1521;
+        entry_value = 12'd1574;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_PDBL: begin
-        entry_value = 12'd1505;
+        entry_value = 12'd1558;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_PCHECK: begin
-        entry_value = 12'd1494;
+        entry_value = 12'd1547;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_PMUL: begin
-        entry_value = 12'd1551;
+        entry_value = 12'd1604;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_PMUL2: begin
-        entry_value = 12'd1570;
+        entry_value = 12'd1623;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_SIGN: begin
-        entry_value = 12'd2648;
+        entry_value = 12'd2703;
         valid_value = 1'b1;
         full_only_value = 1'b1;
       end
       `ISK_OPC_ECDH: begin
-        entry_value = 12'd2677;
+        entry_value = 12'd2732;
         valid_value = 1'b1;
         full_only_value = 1'b1;
       end
       `ISK_OPC_KEYGEN: begin
-        entry_value = 12'd2691;
+        entry_value = 12'd2762;
         valid_value = 1'b1;
         full_only_value = 1'b1;
       end

@@ -122,6 +122,33 @@ ctx_load_p_small:
 ctx_load_difference_store:
   cst diff, field=P_MINUS_N
 
+  # Record the group order in field 14: zero when it is certainly n, all ones otherwise
+  #
+  # The test 2n > p + 1 + 2^(c + 1) with c = ceil(bitlen(p) / 2) is made as
+  # n > (p >> 1) + 1 + 2^c, whose right side fits p's words. An n above p
+  # always passes, and then n may have a word more than p.
+  seti.p r0, value=0
+  cmp.p diff, diff
+  br zero, ctx_load_order_store
+  shr.p r1, p_raw
+  seti.p r2, value=1
+  add.p r1, r1, r2
+  ldcnt c0, bitlen.p
+ctx_load_root:
+  add.p r2, r2, r2
+  loop c0, ctx_load_root_next
+  jmp ctx_load_root_done
+ctx_load_root_next:
+  loop c0, ctx_load_root
+ctx_load_root_done:
+  add.p r1, r1, r2
+  seti.p r3, value=1
+  sub.p r3, r0, r3
+  sub.p r1, r1, n_raw
+  sel.p r0, r0, r3, flag=lt
+ctx_load_order_store:
+  cst r0, field=14
+
   # Make CST data visible to the CLD reads below
   sync
 

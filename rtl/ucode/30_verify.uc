@@ -137,19 +137,24 @@ verify_inverted:
   mmul.n e, e, winv
   wnaf.n e, stream=0, win=6
   wnaf.n r_sig, stream=1, win=4
+  cmp.p az, az
   copy.p r25, r23
   copy.p r26, r19
   copy.p r19, ax
   copy.p r23, ay
   copy.p r27, az
   cld.p r24, field=ONE_P
+  br zero, verify_raw_table
   call ladder_any
 
   # Compare X with r Z^2, then with (r + n) Z^2
+verify_result:
   br inf, verify_invalid
   load.p r6, opnd=1, part=hi, kind=sig
   mmul.p r7, az, az
+  cmp.p az, az
   cld.p r8, field=R2_P
+  br zero, verify_raw
   cmpm.p r6
   br !lt, verify_invalid
   mmul.p r9, r6, r8
@@ -159,14 +164,63 @@ verify_inverted:
   cld.p r10, field=P_MINUS_N
   sub.p r11, r6, r10
   br !lt, verify_invalid
-  cld.p r10, field=N
-  add.p r11, r6, r10
-  mmul.p r11, r11, r8
-  mmul.p r11, r11, r7
-  cmp.p ax, r11
-  br !eq, verify_invalid
+  cld.p r12, field=N
+  add.p r11, r6, r12
+  mmul.p r13, r11, r8
+  mmul.p r13, r13, r7
+  cmp.p ax, r13
+  br eq, verify_valid
+  sub.p r13, r11, r10
+  br lt, verify_reduce
+  fail SIG_INVALID
 verify_valid:
   end
+
+  # Reduce the affine x mod n bit by bit when r + 2n < p
+  #
+  # Only a curve with p > 2n gets here, so n has no more words than p and r,
+  # kept in r31 through the inversion, fits n's words.
+verify_reduce:
+  copy.p r31, r6
+  call to_affine
+  fixed.p ax, stream=0, win=1
+  seti.n r12, value=0
+  seti.n r13, value=1
+verify_reduce_bit:
+  nextd stream=0
+  br dend, verify_reduce_done
+  msml.n r12, r12, k=2
+  br dzero, verify_reduce_bit
+  madd.n r12, r12, r13
+  jmp verify_reduce_bit
+verify_reduce_done:
+  cmp.n r12, r31
+  br !eq, verify_invalid
+  end
+
+  # Run the ladder again on the raw routines when a point at infinity was missed
+  #
+  # The fast table and ladder never set INF for a doubling of a point with
+  # y = 0, but its Z is zero and stays zero through every later doubling and
+  # addition. A zero Z of 7Q or of the result is therefore the only sign, and
+  # it costs the fast path two compares.
+verify_raw:
+  load.n r_sig, opnd=1, part=hi, kind=sig
+  load.n digest, opnd=2, kind=digest
+  digest.n e, digest
+  mmul.n r_sig, r_sig, winv
+  mmul.n e, e, winv
+  wnaf.n e, stream=0, win=6
+  wnaf.n r_sig, stream=1, win=4
+verify_raw_table:
+  load.p qx, opnd=0, part=hi
+  load.p qy, opnd=0, part=lo
+  cld.p t1, field=R2_P
+  mmul.p bx, qx, t1
+  mmul.p by, qy, t1
+  call qtab_raw
+  call ladder_raw
+  jmp verify_result
 verify_invalid:
   fail SIG_INVALID
 verify_range:

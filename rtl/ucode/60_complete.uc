@@ -551,13 +551,19 @@ projective_xy:
   ret
 
 # Load peer point operand 0 into Montgomery (x2, y2) and check it
+#
+# The group-order record is read while the loads run and doubled by an ADD,
+# whose CARRY is the only flag that the curve compare leaves alone. CARRY is
+# set on return exactly when the order is not certainly n.
 peer_load:
   load.p r16, opnd=0, part=hi
   load.p r17, opnd=0, part=lo
+  cld.p r19, field=14
   cmpm.p r16
   br !lt, peer_range
   cmpm.p r17
   br !lt, peer_range
+  add.p r19, r19, r19
   cld.p r18, field=R2_P
   mmul.p x2, r16, r18
   mmul.p y2, r17, r18

@@ -54,6 +54,8 @@ sign_nonce:
 # Shared x of d Q for the peer key in operand 0
 ecdh:
   call peer_load
+  br carry, ecdh_subgroup
+ecdh_key:
   kld.n d_key
   cmpm.n d_key
   br !lt, key_invalid
@@ -68,6 +70,24 @@ ecdh:
   end
 ecdh_infinity:
   fail INFINITY
+
+  # Check n Q = O as (n - 1) Q + Q on the raw routines, keeping Q in r14 and r15
+ecdh_subgroup:
+  copy.p zinv, x2
+  copy.p zbase, y2
+  cld.n t4, field=N
+  seti.n t5, value=1
+  sub.n t4, t4, t5
+  seti.n t5, value=0
+  wnaf.n t5, stream=0, win=6
+  wnaf.n t4, stream=1, win=4
+  call qtab_raw
+  call ladder_raw
+  copy.p x2, zinv
+  copy.p y2, zbase
+  call madd_raw
+  br inf, ecdh_key
+  fail SUBGROUP
 
 # New key d into the slot, and Q = d G as the result
 keygen:

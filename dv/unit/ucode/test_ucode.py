@@ -20,6 +20,7 @@ CURVES_F = ["secp256k1", "prime256v1", "secp384r1", "secp521r1", "brainpoolP256r
             "brainpoolP384r1", "brainpoolP512r1", "secp160r1"]
 CURVES_F_QUICK = ["secp256k1", "prime256v1", "brainpoolP256r1", "secp160r1"]
 KEY_SLOT = 7
+ORDER_FIELD = 14
 
 
 # Curve parameters from OpenSSL
@@ -88,6 +89,32 @@ class Curve:
         return value.to_bytes(size or self.size, "big")
 
 
+# The group order is certainly n when 2n > p + 1 + 2^(ceil(bitlen(p) / 2) + 1)
+def order_certain(p, n):
+    return 2 * n > p + 1 + (1 << ((p.bit_length() + 1) // 2 + 1))
+
+
+# Curve y^2 = x^3 + a x for p = 3 mod 4, of order p + 1, with n the odd part of p + 1
+#
+# a must be a square, so that the two-part of the group is cyclic and has a point of
+# order 4. G is 2^t times a random point, so its order divides n. Returns the curve and a
+# point of order 4.
+def supersingular_curve(named, a, rng, label):
+    p = named.p
+    if p % 4 != 3 or pow(a, (p - 1) // 2, p) != 1:
+        raise ValueError("y^2 = x^3 + a x needs p = 3 mod 4 and a square a")
+    order = p + 1
+    twos = (order & -order).bit_length() - 1
+    probe = Curve(label, p, a, 0, 0, 0, order >> twos)
+    while True:
+        point = random_point(probe, rng)
+        g = probe.mul(1 << twos, point)
+        four = probe.mul(order >> 2, point)
+        if g is not None and four is not None and probe.add(four, four) is not None:
+            break
+    return Curve(label, p, a, 0, g[0], g[1], order >> twos), four
+
+
 # Reference ECDSA
 def digest_value(curve, digest):
     return int.from_bytes(digest, "big") >> max(0, 8 * len(digest) - curve.n.bit_length())
@@ -108,7 +135,8 @@ def reference_verify(curve, q, r, s, digest):
         return "RANGE"
     if not curve.on_curve(q):
         return "NOT_ON_CURVE"
-    w = pow(s, -1, curve.n)
+    # Fermat's inverse, as OpenSSL takes it, so that a composite n gives OpenSSL's answer
+    w = pow(s, curve.n - 2, curve.n)
     e = digest_value(curve, digest)
     point = curve.add(curve.mul(e * w % curve.n, curve.g), curve.mul(r * w % curve.n, q))
     if point is None:
@@ -180,6 +208,10 @@ class Runner:
                     "ONE_P": rp % p, "ONE_N": rn % n, "A": curve.a, "B": curve.b,
                     "GX_M": curve.g[0] * rp % p, "GY_M": curve.g[1] * rp % p,
                     "P_MINUS_N": p - n if p > n else 0}
+        expected_order = 0 if order_certain(p, n) else (1 << (64 * ((p.bit_length() + 63) // 64))) - 1
+        got_order = context.fields.get(ORDER_FIELD)
+        self.check("CTX_LOAD %s group-order record" % curve.name, got_order == expected_order,
+                   "got %s, expected %s" % (got_order, expected_order))
         for field, value in expected.items():
             got_value = context.fields.get(self.d["ISK_CF_" + field])
             self.check("CTX_LOAD %s %s" % (curve.name, field), got_value == value,
@@ -212,6 +244,16 @@ class Runner:
         for name, operands in cases.items():
             self.expect("CTX_LOAD %s %s" % (curve.name, name), "CTX_LOAD", context, operands,
                         "CTX_PARAM")
+
+    # Group-order record at the bound, with the curve's own G and an odd n beside it
+    def context_order_bound(self, curve):
+        p = curve.p
+        bound = (p + 1) // 2 + (1 << ((p.bit_length() + 1) // 2))
+        below = bound if bound % 2 else bound - 1
+        for n in (below - 2, below, below + 2):
+            near = Curve("%s n = bound %+d" % (curve.name, n - bound), p, curve.a, curve.b,
+                         curve.g[0], curve.g[1], n)
+            self.context_load(near)
 
     # Verification
     def verify(self, curve, context, name, q, r, s, digest, expected=None, rlen=None):
@@ -303,6 +345,59 @@ class Runner:
                 r, s = sign(curve, d, digest, k)
                 self.verify(curve, context, "x above n", q, r, s, digest, "OK")
                 return
+
+    # Verification with Q of order 2, 4, 2n and 4n on y^2 = x^3 + a x of order p + 1
+    def verify_order_suite(self, named, rng):
+        p = named.p
+        square = pow(rng.randrange(2, p), 2, p)
+        for label, a in (("a = -3", p - 3), ("a square", square))[:1 if self.quick else 2]:
+            curve, four = supersingular_curve(named, a, rng, "%s order p + 1, %s" % (
+                named.name, label))
+            context = self.context_load(curve)
+            if context is not None:
+                self.verify_orders(curve, context, rng, four)
+
+    def verify_orders(self, curve, context, rng, four):
+        n = curve.n
+        two = (0, 0)
+        d = rng.randrange(1, n)
+        public = curve.mul(d, curve.g)
+        peers = [("order n", public, d, None, 1), ("order 2", two, 0, two, 2),
+                 ("order 4", four, 0, four, 4), ("order 2n", curve.add(public, two), d, two, 2),
+                 ("order 4n", curve.add(public, four), d, four, 4)]
+        for label, q, scale, torsion, order in peers:
+            for index in range(2 if self.quick else 4):
+                r, s, digest = self.signature_for(curve, rng, scale, torsion, order)
+                self.check("VERIFY %s Q of %s, reference %d" % (curve.name, label, index),
+                           reference_verify(curve, q, r, s, digest) == "OK")
+                self.verify(curve, context, "Q of %s, valid %d" % (label, index), q, r, s,
+                            digest, "OK")
+                self.verify(curve, context, "Q of %s, bad s %d" % (label, index), q, r, s ^ 2,
+                            digest)
+            s = rng.randrange(1, n)
+            self.verify(curve, context, "Q of %s, zero digest" % label, q,
+                        rng.randrange(1, n), s, bytes(curve.nsize))
+
+    def signature_for(self, curve, rng, scale, torsion, order):
+        # Pick the sum R = k G + c T first and keep a signature whose u2 is c mod the order of T
+        n = curve.n
+        while True:
+            k, c, s = rng.randrange(1, n), rng.randrange(order), rng.randrange(1, n)
+            w = pow(s, n - 2, n)
+            point = curve.add(curve.mul(k, curve.g), curve.mul(c, torsion) if c else None)
+            if point is None or point[0] % n == 0:
+                continue
+            r = point[0] % n
+            u2 = r * w % n
+            if u2 % order != c:
+                continue
+            try:
+                e = (k - u2 * scale) * pow(w, -1, n) % n
+            except ValueError:
+                continue
+            digest = e.to_bytes(curve.nsize, "big")
+            if digest_value(curve, digest) == e:
+                return r, s, digest
 
     # Field commands
     def field_suite(self, curve, context, rng):
@@ -700,6 +795,28 @@ class FullRunner(Runner):
                                 random_words(rng))
         return first
 
+    # ECDH on curves whose order is not certainly n: y^2 = x^3 + a x over p = 3 mod 4
+    def ecdh_subgroup_suite(self, named, rng):
+        p = named.p
+        square = pow(rng.randrange(2, p), 2, p)
+        for label, a in (("a = -3", p - 3), ("a square", square))[:1 if self.quick else 2]:
+            curve, four = supersingular_curve(named, a, rng, "%s order p + 1, %s" % (
+                named.name, label))
+            context = self.context_load(curve)
+            if context is None:
+                continue
+            n = curve.n
+            inside = curve.mul(rng.randrange(1, n), curve.g)
+            self.ecdh_case(curve, context, "peer in the group of G", rng.randrange(1, n), inside,
+                           random_words(rng))
+            self.ecdh_case(curve, context, "peer G, key n - 1", n - 1, curve.g, random_words(rng))
+            outside = [("order 2", (0, 0)), ("order 4", four),
+                       ("order 2n", curve.add(inside, (0, 0))), ("order 4n", curve.add(inside, four))]
+            for what, point in outside:
+                # An empty key store and no entropy: SUBGROUP must come before KLD and RND
+                self.expect_failure("ECDH %s peer of %s" % (curve.name, what), "ECDH", context,
+                                    [curve.elem(point[0]) + curve.elem(point[1])], {}, "SUBGROUP")
+
     # Key generation
     def keygen_case(self, curve, context, name, words, blind_even=None):
         plan = EntropyPlan(words)
@@ -840,6 +957,9 @@ def run_full_curve(name, rom, entry, quick, seed):
     runner.constant_time(curve, context, rng, 3 if quick else 20)
     runner.redraw_trace(curve, context, rng)
     progress(name, runner, "constant-time check done")
+    if name == "prime256v1":
+        runner.ecdh_subgroup_suite(curve, rng)
+        progress(name, runner, "ECDH on curves of order p + 1 done")
     return runner, counts
 
 
@@ -901,6 +1021,7 @@ def run_curve(job):
     context = runner.context_load(curve)
     if context is not None:
         runner.context_rejects(curve)
+        runner.context_order_bound(curve)
         progress(name, runner, "context load done")
         job_done = runner.verify_suite(curve, context, rng)
         if job_done is not None:
@@ -913,6 +1034,9 @@ def run_curve(job):
         progress(name, runner, "point commands done")
         runner.even_order_suite(curve, rng)
         progress(name, runner, "points of order 2 done")
+        if name == "prime256v1":
+            runner.verify_order_suite(curve, rng)
+            progress(name, runner, "verification on curves of order p + 1 done")
     return name, runner.passed, runner.failed, runner.log, counts
 
 
