@@ -473,8 +473,8 @@ digest. It gave these counts.
 ==========  =====  =====  ===  =======
 Curve       MMUL   ALU    AUX  Control
 ==========  =====  =====  ===  =======
-secp256k1   3,411  3,768  700  2,263
-P-256       3,619  3,987  696  2,242
+secp256k1   3,411  3,770  700  2,265
+P-256       3,619  3,989  696  2,244
 ==========  =====  =====  ===  =======
 
 The counts vary by a few percent with the density of the wNAF digits. The
@@ -496,9 +496,9 @@ SIGN secp256k1    256      4,735   5,568   3,100  2,398
 SIGN P-256        256      5,887   10,443  3,100  2,251
 SIGN P-384        384      8,402   14,443  4,331  3,422
 SIGN P-521        521      11,169  18,923  5,697  4,671
-ECDH secp256k1    256      4,952   6,199   811    1,862
-ECDH P-256        256      6,120   11,595  812    1,743
-ECDH P-521        521      11,494  21,118  1,522  3,555
+ECDH secp256k1    256      4,952   6,200   812    1,863
+ECDH P-256        256      6,120   11,596  813    1,744
+ECDH P-521        521      11,494  21,119  1,523  3,556
 KEYGEN secp256k1  256      4,280   5,559   2,835  1,685
 KEYGEN P-256      256      5,459   10,434  2,835  1,565
 KEYGEN P-521      521      10,250  18,914  5,167  3,229

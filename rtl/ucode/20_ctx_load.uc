@@ -122,17 +122,20 @@ ctx_load_p_small:
 ctx_load_difference_store:
   cst diff, field=P_MINUS_N
 
-  # Record the group order in field 14: zero when it is certainly n, all ones otherwise
+  # Record whether the group order is certainly n
   #
-  # The test 2n > p + 1 + 2^(c + 1) with c = ceil(bitlen(p) / 2) is made as
-  # n > (p >> 1) + 1 + 2^c, whose right side fits p's words. An n above p
-  # always passes, and then n may have a word more than p.
+  # Field 14 is zero when 2n > p + 1 + 2^(c + 1), c = ceil(bitlen(p) / 2), and
+  # all ones otherwise. The test is made as n > (p >> 1) + 1 + 2^c so that the
+  # bound fits p's words, and an n above p, which may have a word more, passes
+  # at once.
   seti.p r0, value=0
   cmp.p diff, diff
   br zero, ctx_load_order_store
   shr.p r1, p_raw
   seti.p r2, value=1
   add.p r1, r1, r2
+
+  # Form 2^c, doubling on every second count
   ldcnt c0, bitlen.p
 ctx_load_root:
   add.p r2, r2, r2
@@ -140,6 +143,8 @@ ctx_load_root:
   jmp ctx_load_root_done
 ctx_load_root_next:
   loop c0, ctx_load_root
+
+  # Compare the bound with n, pick zero or all ones
 ctx_load_root_done:
   add.p r1, r1, r2
   seti.p r3, value=1

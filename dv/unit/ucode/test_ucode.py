@@ -9,6 +9,7 @@ import random
 import re
 import subprocess
 import sys
+import tempfile
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
 sys.path.insert(0, os.path.join(ROOT, "tools"))
@@ -113,6 +114,58 @@ def supersingular_curve(named, a, rng, label):
         if g is not None and four is not None and probe.add(four, four) is not None:
             break
     return Curve(label, p, a, 0, g[0], g[1], order >> twos), four
+
+
+# ECDSA verification by the openssl command on an explicit-parameter public key
+def der(tag, body):
+    length = len(body)
+    if length < 0x80:
+        head = bytes([length])
+    else:
+        size = (length.bit_length() + 7) // 8
+        head = bytes([0x80 | size]) + length.to_bytes(size, "big")
+    return bytes([tag]) + head + body
+
+
+def der_integer(value):
+    body = value.to_bytes(value.bit_length() // 8 + 1, "big")
+    return der(0x02, body)
+
+
+def der_oid(text):
+    parts = [int(part) for part in text.split(".")]
+    body = bytes([40 * parts[0] + parts[1]])
+    for part in parts[2:]:
+        chunk = [part & 0x7F]
+        part >>= 7
+        while part:
+            chunk.append(0x80 | (part & 0x7F))
+            part >>= 7
+        body += bytes(chunk[::-1])
+    return der(0x06, body)
+
+
+def openssl_verify(curve, cofactor, q, r, s, digest, folder):
+    point = b"\x04" + curve.elem(curve.g[0]) + curve.elem(curve.g[1])
+    field = der(0x30, der_oid("1.2.840.10045.1.1") + der_integer(curve.p))
+    shape = der(0x30, der(0x04, curve.elem(curve.a)) + der(0x04, curve.elem(curve.b)))
+    params = der(0x30, der_integer(1) + field + shape + der(0x04, point) + der_integer(curve.n) +
+                 der_integer(cofactor))
+    public = b"\x00\x04" + curve.elem(q[0]) + curve.elem(q[1])
+    key = der(0x30, der(0x30, der_oid("1.2.840.10045.2.1") + params) + der(0x03, public))
+    files = {name: os.path.join(folder, name) for name in ("key.der", "sig.der", "digest.bin")}
+    for name, data in (("key.der", key), ("sig.der", der(0x30, der_integer(r) + der_integer(s))),
+                       ("digest.bin", digest)):
+        with open(files[name], "wb") as handle:
+            handle.write(data)
+    done = subprocess.run(["openssl", "pkeyutl", "-verify", "-pubin", "-keyform", "DER", "-inkey",
+                           files["key.der"], "-sigfile", files["sig.der"], "-in",
+                           files["digest.bin"]], capture_output=True, text=True)
+    if "Verified Successfully" in done.stdout:
+        return "OK"
+    if "Verification Failure" in done.stdout:
+        return "SIG_INVALID"
+    return "openssl failed: %s" % (done.stdout + done.stderr).strip().replace("\n", " ")
 
 
 # Reference ECDSA
@@ -365,18 +418,26 @@ class Runner:
         peers = [("order n", public, d, None, 1), ("order 2", two, 0, two, 2),
                  ("order 4", four, 0, four, 4), ("order 2n", curve.add(public, two), d, two, 2),
                  ("order 4n", curve.add(public, four), d, four, 4)]
-        for label, q, scale, torsion, order in peers:
-            for index in range(2 if self.quick else 4):
-                r, s, digest = self.signature_for(curve, rng, scale, torsion, order)
-                self.check("VERIFY %s Q of %s, reference %d" % (curve.name, label, index),
-                           reference_verify(curve, q, r, s, digest) == "OK")
-                self.verify(curve, context, "Q of %s, valid %d" % (label, index), q, r, s,
-                            digest, "OK")
-                self.verify(curve, context, "Q of %s, bad s %d" % (label, index), q, r, s ^ 2,
-                            digest)
-            s = rng.randrange(1, n)
-            self.verify(curve, context, "Q of %s, zero digest" % label, q,
-                        rng.randrange(1, n), s, bytes(curve.nsize))
+        with tempfile.TemporaryDirectory() as folder:
+            for label, q, scale, torsion, order in peers:
+                cases = []
+                for index in range(2 if self.quick else 4):
+                    r, s, digest = self.signature_for(curve, rng, scale, torsion, order)
+                    cases.append(("valid %d" % index, r, s, digest))
+                    cases.append(("bad s %d" % index, r, s ^ 2, digest))
+                cases.append(("zero digest", rng.randrange(1, n), rng.randrange(1, n),
+                              bytes(curve.nsize)))
+                for what, r, s, digest in cases:
+                    # OpenSSL gives the expected status, and the Python reference must agree
+                    name = "Q of %s, %s" % (label, what)
+                    expected = openssl_verify(curve, (curve.p + 1) // n, q, r, s, digest, folder)
+                    self.check("VERIFY %s %s, reference" % (curve.name, name),
+                               reference_verify(curve, q, r, s, digest) == expected,
+                               "OpenSSL gives %s" % expected)
+                    if what.startswith("valid"):
+                        self.check("VERIFY %s %s, OpenSSL" % (curve.name, name), expected == "OK",
+                                   "OpenSSL gives %s" % expected)
+                    self.verify(curve, context, name, q, r, s, digest, expected)
 
     def signature_for(self, curve, rng, scale, torsion, order):
         # Pick the sum R = k G + c T first and keep a signature whose u2 is c mod the order of T
