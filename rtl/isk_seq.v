@@ -170,13 +170,22 @@ module isk_seq #(
   assign m_load_begin_valid = load_begin_valid_reg;
   assign m_load_begin_ctx = ref_inc_ctx_reg;
 
-  // Issue port state
+  // Issue port room, from registered port state only
   reg mul_valid_reg;
+  reg mul_skid_valid_reg;
   reg alu_valid_reg;
+  reg alu_skid_valid_reg;
   reg [UNITS-1:0] aux_valid_reg;
-  wire mul_free = !mul_valid_reg || m_mul_ready;
-  wire alu_free = !alu_valid_reg || m_alu_ready;
-  wire aux_free = !(|aux_valid_reg) || (|(aux_valid_reg & m_aux_ready));
+  reg [UNITS-1:0] aux_skid_unit_reg;
+  reg [UNITS-1:0] aux_seen_ready_reg;
+  wire mul_room = !mul_skid_valid_reg;
+  wire alu_room = !alu_skid_valid_reg;
+  wire aux_room = !(|aux_skid_unit_reg);
+
+  // Grant toward an AUX unit only on last cycle's ready, and not in the two cycles after a
+  // micro-op was presented to it, because the unit may turn busy on taking it. A micro-op
+  // that waited in the shared AUX register for a busy unit would hold back the other units.
+  wire [UNITS-1:0] aux_unit_ok = aux_seen_ready_reg & ~aux_valid_reg & ~aux_skid_unit_reg;
 
   // Job arrays
   wire [SLOTS-1:0] fetch_request;
@@ -317,10 +326,10 @@ module isk_seq #(
           .done_idx0      (done_idx0),
           .done_idx1      (done_idx1),
           .scal_done      (scal_done),
-          .mul_free       (mul_free),
-          .alu_free       (alu_free),
-          .aux_free       (aux_free),
-          .aux_ready      (m_aux_ready),
+          .mul_free       (mul_room),
+          .alu_free       (alu_room),
+          .aux_free       (aux_room),
+          .aux_ready      (aux_unit_ok),
           .request_mul    (request_mul),
           .request_alu    (request_alu),
           .request_aux    (request_aux),
@@ -400,33 +409,60 @@ module isk_seq #(
     end
   endgenerate
 
-  // Issue arbiters
-  isk_rr_arb #(
-      .WIDTH(SLOTS)
-  ) u_mul_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(mul_arb_req),
-      .grant  (mul_arb_grant)
-  );
+  // Issue arbiters, one least-recently-granted order per port
+  localparam integer ISSUE_PORTS = 3;
+  wire [ISSUE_PORTS*SLOTS-1:0] issue_request = {aux_arb_req, alu_arb_req, mul_arb_req};
+  wire [ISSUE_PORTS*SLOTS-1:0] issue_grant;
+  assign {aux_arb_grant, alu_arb_grant, mul_arb_grant} = issue_grant;
 
-  isk_rr_arb #(
-      .WIDTH(SLOTS)
-  ) u_alu_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(alu_arb_req),
-      .grant  (alu_arb_grant)
-  );
+  // A round-robin pointer moves on grants that the waiting job did not compete for, so a job
+  // whose request comes and goes with its unit's ready could wait without bound. In this
+  // order a job loses only to jobs granted less recently than itself, so it is issued
+  // within SLOTS cycles in which it requests.
+  genvar port;
+  genvar row;
+  genvar col;
+  generate
+    for (port = 0; port < ISSUE_PORTS; port = port + 1) begin : g_issue_arb
+      wire [SLOTS-1:0] request = issue_request[port*SLOTS+:SLOTS];
+      wire [SLOTS-1:0] grant;
+      // Bit row*SLOTS+col is used for row < col only
+      /* verilator lint_off UNUSEDSIGNAL */
+      reg [SLOTS*SLOTS-1:0] before_reg;
+      /* verilator lint_on UNUSEDSIGNAL */
 
-  isk_rr_arb #(
-      .WIDTH(SLOTS)
-  ) u_aux_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(aux_arb_req),
-      .grant  (aux_arb_grant)
-  );
+      for (row = 0; row < SLOTS; row = row + 1) begin : g_row
+        wire [SLOTS-1:0] beats;
+        for (col = 0; col < SLOTS; col = col + 1) begin : g_col
+          if (row < col) begin : g_upper
+            assign beats[col] = before_reg[row*SLOTS+col] || !request[col];
+          end else if (row > col) begin : g_lower
+            assign beats[col] = !before_reg[col*SLOTS+row] || !request[col];
+          end else begin : g_self
+            assign beats[col] = 1'b1;
+          end
+        end
+        assign grant[row] = request[row] && (&beats);
+      end
+
+      // Move the winner behind every other job
+      for (row = 0; row < SLOTS; row = row + 1) begin : g_update_row
+        for (col = row + 1; col < SLOTS; col = col + 1) begin : g_update_col
+          always @(posedge clk) begin
+            if (!rst_n) begin
+              before_reg[row*SLOTS+col] <= 1'b1;
+            end else if (grant[row]) begin
+              before_reg[row*SLOTS+col] <= 1'b0;
+            end else if (grant[col]) begin
+              before_reg[row*SLOTS+col] <= 1'b1;
+            end
+          end
+        end
+      end
+
+      assign issue_grant[port*SLOTS+:SLOTS] = grant;
+    end
+  endgenerate
 
   // Select the payload of each port's winner
   reg [`ISK_SLOT_W-1:0] mul_slot_sel;
@@ -444,125 +480,135 @@ module isk_seq #(
     end
   end
 
-  // Register the MUL port
-  reg [`ISK_SLOT_W-1:0] mul_slot_reg;
-  reg [`ISK_CTX_W-1:0] mul_ctx_reg;
-  reg [`ISK_NW_W-1:0] mul_nw_reg;
-  reg [`ISK_REG_IDX_W-1:0] mul_dst_reg;
-  reg [`ISK_REG_IDX_W-1:0] mul_srca_reg;
-  reg [`ISK_REG_IDX_W-1:0] mul_srcb_reg;
-  reg mul_msel_reg;
+  // Gather the winners' payloads
+  localparam integer MUL_PAYLOAD_W = `ISK_SLOT_W + `ISK_CTX_W + `ISK_NW_W + 3 * `ISK_REG_IDX_W + 1;
+  localparam integer ALU_PAYLOAD_W = MUL_PAYLOAD_W + `ISK_UOP_OP_W + `ISK_UOP_IMM_W;
+  localparam integer AUX_PAYLOAD_W = ALU_PAYLOAD_W;
+
+  wire [MUL_PAYLOAD_W-1:0] mul_grant_payload = {
+    mul_slot_sel,
+    job_ctx[mul_slot_sel*`ISK_CTX_W+:`ISK_CTX_W],
+    job_nw[mul_slot_sel*`ISK_NW_W+:`ISK_NW_W],
+    job_dst[mul_slot_sel*`ISK_REG_IDX_W+:`ISK_REG_IDX_W],
+    job_srca[mul_slot_sel*`ISK_REG_IDX_W+:`ISK_REG_IDX_W],
+    job_srcb[mul_slot_sel*`ISK_REG_IDX_W+:`ISK_REG_IDX_W],
+    job_msel[mul_slot_sel]
+  };
+  wire [ALU_PAYLOAD_W-1:0] alu_grant_payload = {
+    alu_slot_sel,
+    job_ctx[alu_slot_sel*`ISK_CTX_W+:`ISK_CTX_W],
+    job_nw[alu_slot_sel*`ISK_NW_W+:`ISK_NW_W],
+    job_dst[alu_slot_sel*`ISK_REG_IDX_W+:`ISK_REG_IDX_W],
+    job_srca[alu_slot_sel*`ISK_REG_IDX_W+:`ISK_REG_IDX_W],
+    job_srcb[alu_slot_sel*`ISK_REG_IDX_W+:`ISK_REG_IDX_W],
+    job_msel[alu_slot_sel],
+    job_op[alu_slot_sel*`ISK_UOP_OP_W+:`ISK_UOP_OP_W],
+    job_imm[alu_slot_sel*`ISK_UOP_IMM_W+:`ISK_UOP_IMM_W]
+  };
+  wire [AUX_PAYLOAD_W-1:0] aux_grant_payload = {
+    aux_slot_sel,
+    job_ctx[aux_slot_sel*`ISK_CTX_W+:`ISK_CTX_W],
+    job_nw[aux_slot_sel*`ISK_NW_W+:`ISK_NW_W],
+    job_dst[aux_slot_sel*`ISK_REG_IDX_W+:`ISK_REG_IDX_W],
+    job_srca[aux_slot_sel*`ISK_REG_IDX_W+:`ISK_REG_IDX_W],
+    job_srcb[aux_slot_sel*`ISK_REG_IDX_W+:`ISK_REG_IDX_W],
+    job_msel[aux_slot_sel],
+    job_op[aux_slot_sel*`ISK_UOP_OP_W+:`ISK_UOP_OP_W],
+    job_imm[aux_slot_sel*`ISK_UOP_IMM_W+:`ISK_UOP_IMM_W]
+  };
+  wire [UNITS-1:0] aux_grant_unit = job_unit[aux_slot_sel*UNITS+:UNITS];
+
+  // Buffer the MUL port
+  reg [MUL_PAYLOAD_W-1:0] mul_payload_reg;
+  reg [MUL_PAYLOAD_W-1:0] mul_skid_payload_reg;
+  wire mul_push = |mul_arb_grant;
+  wire mul_advance = !mul_valid_reg || m_mul_ready;
   always @(posedge clk) begin
     if (!rst_n) begin
       mul_valid_reg <= 1'b0;
-    end else if (|mul_arb_grant) begin
-      mul_valid_reg <= 1'b1;
-    end else if (m_mul_ready) begin
-      mul_valid_reg <= 1'b0;
+      mul_skid_valid_reg <= 1'b0;
+    end else if (mul_advance) begin
+      mul_valid_reg <= mul_skid_valid_reg || mul_push;
+      mul_skid_valid_reg <= 1'b0;
+    end else if (mul_push) begin
+      mul_skid_valid_reg <= 1'b1;
     end
-    if (|mul_arb_grant) begin
-      mul_slot_reg <= mul_slot_sel;
-      mul_ctx_reg  <= job_ctx[mul_slot_sel*`ISK_CTX_W+:`ISK_CTX_W];
-      mul_nw_reg   <= job_nw[mul_slot_sel*`ISK_NW_W+:`ISK_NW_W];
-      mul_dst_reg  <= job_dst[mul_slot_sel*`ISK_REG_IDX_W+:`ISK_REG_IDX_W];
-      mul_srca_reg <= job_srca[mul_slot_sel*`ISK_REG_IDX_W+:`ISK_REG_IDX_W];
-      mul_srcb_reg <= job_srcb[mul_slot_sel*`ISK_REG_IDX_W+:`ISK_REG_IDX_W];
-      mul_msel_reg <= job_msel[mul_slot_sel];
+    if (mul_advance) begin
+      mul_payload_reg <= mul_skid_valid_reg ? mul_skid_payload_reg : mul_grant_payload;
+    end
+    if (!mul_skid_valid_reg) begin
+      mul_skid_payload_reg <= mul_grant_payload;
     end
   end
 
   assign m_mul_valid = mul_valid_reg;
-  assign m_mul_slot = mul_slot_reg;
-  assign m_mul_ctx = mul_ctx_reg;
-  assign m_mul_nw = mul_nw_reg;
-  assign m_mul_dst = mul_dst_reg;
-  assign m_mul_srca = mul_srca_reg;
-  assign m_mul_srcb = mul_srcb_reg;
-  assign m_mul_msel = mul_msel_reg;
+  assign {m_mul_slot, m_mul_ctx, m_mul_nw, m_mul_dst, m_mul_srca, m_mul_srcb, m_mul_msel} =
+      mul_payload_reg;
 
-  // Register the ALU port
-  reg [`ISK_SLOT_W-1:0] alu_slot_reg;
-  reg [`ISK_CTX_W-1:0] alu_ctx_reg;
-  reg [`ISK_NW_W-1:0] alu_nw_reg;
-  reg [`ISK_UOP_OP_W-1:0] alu_op_reg;
-  reg [`ISK_REG_IDX_W-1:0] alu_dst_reg;
-  reg [`ISK_REG_IDX_W-1:0] alu_srca_reg;
-  reg [`ISK_REG_IDX_W-1:0] alu_srcb_reg;
-  reg alu_msel_reg;
-  reg [`ISK_UOP_IMM_W-1:0] alu_imm_reg;
+  // Buffer the ALU port
+  reg [ALU_PAYLOAD_W-1:0] alu_payload_reg;
+  reg [ALU_PAYLOAD_W-1:0] alu_skid_payload_reg;
+  wire alu_push = |alu_arb_grant;
+  wire alu_advance = !alu_valid_reg || m_alu_ready;
   always @(posedge clk) begin
     if (!rst_n) begin
       alu_valid_reg <= 1'b0;
-    end else if (|alu_arb_grant) begin
-      alu_valid_reg <= 1'b1;
-    end else if (m_alu_ready) begin
-      alu_valid_reg <= 1'b0;
+      alu_skid_valid_reg <= 1'b0;
+    end else if (alu_advance) begin
+      alu_valid_reg <= alu_skid_valid_reg || alu_push;
+      alu_skid_valid_reg <= 1'b0;
+    end else if (alu_push) begin
+      alu_skid_valid_reg <= 1'b1;
     end
-    if (|alu_arb_grant) begin
-      alu_slot_reg <= alu_slot_sel;
-      alu_ctx_reg  <= job_ctx[alu_slot_sel*`ISK_CTX_W+:`ISK_CTX_W];
-      alu_nw_reg   <= job_nw[alu_slot_sel*`ISK_NW_W+:`ISK_NW_W];
-      alu_op_reg   <= job_op[alu_slot_sel*`ISK_UOP_OP_W+:`ISK_UOP_OP_W];
-      alu_dst_reg  <= job_dst[alu_slot_sel*`ISK_REG_IDX_W+:`ISK_REG_IDX_W];
-      alu_srca_reg <= job_srca[alu_slot_sel*`ISK_REG_IDX_W+:`ISK_REG_IDX_W];
-      alu_srcb_reg <= job_srcb[alu_slot_sel*`ISK_REG_IDX_W+:`ISK_REG_IDX_W];
-      alu_msel_reg <= job_msel[alu_slot_sel];
-      alu_imm_reg  <= job_imm[alu_slot_sel*`ISK_UOP_IMM_W+:`ISK_UOP_IMM_W];
+    if (alu_advance) begin
+      alu_payload_reg <= alu_skid_valid_reg ? alu_skid_payload_reg : alu_grant_payload;
+    end
+    if (!alu_skid_valid_reg) begin
+      alu_skid_payload_reg <= alu_grant_payload;
     end
   end
 
   assign m_alu_valid = alu_valid_reg;
-  assign m_alu_slot = alu_slot_reg;
-  assign m_alu_ctx = alu_ctx_reg;
-  assign m_alu_nw = alu_nw_reg;
-  assign m_alu_op = alu_op_reg;
-  assign m_alu_dst = alu_dst_reg;
-  assign m_alu_srca = alu_srca_reg;
-  assign m_alu_srcb = alu_srcb_reg;
-  assign m_alu_msel = alu_msel_reg;
-  assign m_alu_imm = alu_imm_reg;
+  assign {m_alu_slot, m_alu_ctx, m_alu_nw, m_alu_dst, m_alu_srca, m_alu_srcb, m_alu_msel,
+          m_alu_op, m_alu_imm} = alu_payload_reg;
 
-  // Register the AUX port
-  reg [`ISK_SLOT_W-1:0] aux_slot_reg;
-  reg [`ISK_CTX_W-1:0] aux_ctx_reg;
-  reg [`ISK_NW_W-1:0] aux_nw_reg;
-  reg [`ISK_UOP_OP_W-1:0] aux_op_reg;
-  reg [`ISK_REG_IDX_W-1:0] aux_dst_reg;
-  reg [`ISK_REG_IDX_W-1:0] aux_srca_reg;
-  reg [`ISK_REG_IDX_W-1:0] aux_srcb_reg;
-  reg aux_msel_reg;
-  reg [`ISK_UOP_IMM_W-1:0] aux_imm_reg;
+  // Buffer the AUX port, with the target unit held in place of a valid bit
+  reg [AUX_PAYLOAD_W-1:0] aux_payload_reg;
+  reg [AUX_PAYLOAD_W-1:0] aux_skid_payload_reg;
+  wire aux_push = |aux_arb_grant;
+  wire aux_advance = !(|aux_valid_reg) || (|(aux_valid_reg & m_aux_ready));
+  wire aux_skid_valid = |aux_skid_unit_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       aux_valid_reg <= {UNITS{1'b0}};
-    end else if (|aux_arb_grant) begin
-      aux_valid_reg <= job_unit[aux_slot_sel*UNITS+:UNITS];
-    end else if (|(aux_valid_reg & m_aux_ready)) begin
-      aux_valid_reg <= {UNITS{1'b0}};
+      aux_skid_unit_reg <= {UNITS{1'b0}};
+      aux_seen_ready_reg <= {UNITS{1'b0}};
+    end else begin
+      aux_seen_ready_reg <= m_aux_ready & ~aux_valid_reg;
+      if (aux_advance) begin
+        if (aux_skid_valid) begin
+          aux_valid_reg <= aux_skid_unit_reg;
+        end else if (aux_push) begin
+          aux_valid_reg <= aux_grant_unit;
+        end else begin
+          aux_valid_reg <= {UNITS{1'b0}};
+        end
+        aux_skid_unit_reg <= {UNITS{1'b0}};
+      end else if (aux_push) begin
+        aux_skid_unit_reg <= aux_grant_unit;
+      end
     end
-    if (|aux_arb_grant) begin
-      aux_slot_reg <= aux_slot_sel;
-      aux_ctx_reg  <= job_ctx[aux_slot_sel*`ISK_CTX_W+:`ISK_CTX_W];
-      aux_nw_reg   <= job_nw[aux_slot_sel*`ISK_NW_W+:`ISK_NW_W];
-      aux_op_reg   <= job_op[aux_slot_sel*`ISK_UOP_OP_W+:`ISK_UOP_OP_W];
-      aux_dst_reg  <= job_dst[aux_slot_sel*`ISK_REG_IDX_W+:`ISK_REG_IDX_W];
-      aux_srca_reg <= job_srca[aux_slot_sel*`ISK_REG_IDX_W+:`ISK_REG_IDX_W];
-      aux_srcb_reg <= job_srcb[aux_slot_sel*`ISK_REG_IDX_W+:`ISK_REG_IDX_W];
-      aux_msel_reg <= job_msel[aux_slot_sel];
-      aux_imm_reg  <= job_imm[aux_slot_sel*`ISK_UOP_IMM_W+:`ISK_UOP_IMM_W];
+    if (aux_advance) begin
+      aux_payload_reg <= aux_skid_valid ? aux_skid_payload_reg : aux_grant_payload;
+    end
+    if (!aux_skid_valid) begin
+      aux_skid_payload_reg <= aux_grant_payload;
     end
   end
 
   assign m_aux_valid = aux_valid_reg;
-  assign m_aux_slot = aux_slot_reg;
-  assign m_aux_ctx = aux_ctx_reg;
-  assign m_aux_nw = aux_nw_reg;
-  assign m_aux_op = aux_op_reg;
-  assign m_aux_dst = aux_dst_reg;
-  assign m_aux_srca = aux_srca_reg;
-  assign m_aux_srcb = aux_srcb_reg;
-  assign m_aux_msel = aux_msel_reg;
-  assign m_aux_imm = aux_imm_reg;
+  assign {m_aux_slot, m_aux_ctx, m_aux_nw, m_aux_dst, m_aux_srca, m_aux_srcb, m_aux_msel,
+          m_aux_op, m_aux_imm} = aux_payload_reg;
 
   // Report one finished job per cycle
   isk_rr_arb #(

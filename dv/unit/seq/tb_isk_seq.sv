@@ -423,7 +423,7 @@ module tb_isk_seq;
 
   // Check a newly visible micro-op against the reference scoreboard
   function automatic void check_issue(string port, int slot, int op, int dst, int a, int b,
-                                      int imm);
+                                      int imm, int queued_since);
     bit wr, rda, rdb;
     uses(op, imm & 15, wr, rda, rdb);
     check(active[slot] && accepted[slot], $sformatf("%s issue from idle slot %0d", port, slot));
@@ -438,8 +438,9 @@ module tb_isk_seq;
       outstanding[slot]++;
       return;
     end
-    check(kill_seen[slot] < 0 || cyc <= kill_seen[slot] + 2, $sformatf(
-          "%s issue from killed slot %0d", port, slot));
+    // Allow the micro-op that waited behind a stalled one in the port's skid entry
+    check(kill_seen[slot] < 0 || cyc <= kill_seen[slot] + 2 || queued_since <= kill_seen[slot] + 1,
+          $sformatf("%s issue from killed slot %0d", port, slot));
     if (op == KLD || op == KST) begin
       check(imm[4:0] == 5'(job_key[slot]), $sformatf(
             "%s key slot %0d in the immediate, expected %0d", port, imm[4:0], job_key[slot]));
@@ -475,25 +476,34 @@ module tb_isk_seq;
   // Port monitors
   bit mul_prev_fire = 1, alu_prev_fire = 1, aux_prev_fire = 1;
   bit mul_prev_valid = 0, alu_prev_valid = 0, aux_prev_valid = 0;
+  int mul_present = 0, alu_present = 0, aux_present = 0;
   int issue_count = 0;
   int first_issue = -1;
   int last_issue = -1;
 
   task automatic monitor_ports();
-    bit fire;
+    int queued_since;
     if (m_mul_valid && (!mul_prev_valid || mul_prev_fire)) begin
-      check_issue("MUL", m_mul_slot, MMUL, m_mul_dst, m_mul_srca, m_mul_srcb, 0);
+      queued_since = (mul_prev_valid && cyc - mul_present >= 2) ? mul_present : cyc;
+      check_issue("MUL", m_mul_slot, MMUL, m_mul_dst, m_mul_srca, m_mul_srcb, 0, queued_since);
       check(m_mul_nw == 4'(m_mul_msel ? nw_n_of(job_ctx[m_mul_slot]) : nw_p_of(job_ctx[m_mul_slot]
             )), "MUL nw of the job's context");
+      mul_present = cyc;
       note_issue();
     end
     if (m_alu_valid && (!alu_prev_valid || alu_prev_fire)) begin
-      check_issue("ALU", m_alu_slot, m_alu_op, m_alu_dst, m_alu_srca, m_alu_srcb, m_alu_imm);
+      queued_since = (alu_prev_valid && cyc - alu_present >= 2) ? alu_present : cyc;
+      check_issue("ALU", m_alu_slot, m_alu_op, m_alu_dst, m_alu_srca, m_alu_srcb, m_alu_imm,
+                  queued_since);
+      alu_present = cyc;
       note_issue();
     end
     if (|m_aux_valid && (!aux_prev_valid || aux_prev_fire)) begin
-      check_issue("AUX", m_aux_slot, m_aux_op, m_aux_dst, m_aux_srca, m_aux_srcb, m_aux_imm);
+      queued_since = (aux_prev_valid && cyc - aux_present >= 2) ? aux_present : cyc;
+      check_issue("AUX", m_aux_slot, m_aux_op, m_aux_dst, m_aux_srca, m_aux_srcb, m_aux_imm,
+                  queued_since);
       check($onehot(m_aux_valid), "AUX valid one-hot");
+      aux_present = cyc;
       note_issue();
     end
   endtask
