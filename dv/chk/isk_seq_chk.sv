@@ -22,6 +22,13 @@ module isk_seq_chk (
     input wire [             `ISK_SLOTS*6-1:0] job_inflight,
     input wire [               `ISK_SLOTS-1:0] finish_grant,
 
+    input wire                      mul_room,
+    input wire                      alu_room,
+    input wire                      aux_room,
+    input wire                      mul_skid_valid_reg,
+    input wire                      alu_skid_valid_reg,
+    input wire [`ISK_AUX_UNITS-1:0] aux_skid_unit_reg,
+
     input wire                      m_mul_valid,
     input wire                      m_mul_ready,
     input wire [   `ISK_SLOT_W-1:0] m_mul_slot,
@@ -93,7 +100,39 @@ module isk_seq_chk (
       (mul_arb_grant & alu_arb_grant) == 0 && (mul_arb_grant & aux_arb_grant) == 0 &&
       (alu_arb_grant & aux_arb_grant) == 0);
 
-  // Count grants a waiting job sees on each port
+  // Grant only into a port buffer with room
+  mul_grant_room :
+  assert property (@(posedge clk) disable iff (!rst_n) |mul_arb_grant |-> mul_room);
+  alu_grant_room :
+  assert property (@(posedge clk) disable iff (!rst_n) |alu_arb_grant |-> alu_room);
+  aux_grant_room :
+  assert property (@(posedge clk) disable iff (!rst_n) |aux_arb_grant |-> aux_room);
+  aux_skid_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(aux_skid_unit_reg));
+
+  // Fill the skid entry only behind a held output
+  mul_skid_behind :
+  assert property (@(posedge clk) disable iff (!rst_n) mul_skid_valid_reg |-> m_mul_valid);
+  alu_skid_behind :
+  assert property (@(posedge clk) disable iff (!rst_n) alu_skid_valid_reg |-> m_alu_valid);
+  aux_skid_behind :
+  assert property (@(posedge clk) disable iff (!rst_n) (|aux_skid_unit_reg) |-> (|m_aux_valid));
+
+  // Empty the skid entry in the cycle after its unit takes the output
+  mul_skid_drains :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mul_skid_valid_reg && m_mul_ready |=> !mul_skid_valid_reg);
+  alu_skid_drains :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alu_skid_valid_reg && m_alu_ready |=> !alu_skid_valid_reg);
+  aux_skid_drains :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|aux_skid_unit_reg) && aux_fire |=> !(|aux_skid_unit_reg));
+
+  // Count the cycles in which a job requests a port and loses. Each loss puts one job that
+  // was ahead of it behind it, so a job is issued within ISSUE_WAIT_LIMIT cycles in which it
+  // requests, however its requests come and go.
+  localparam int ISSUE_WAIT_LIMIT = `ISK_SLOTS;
   reg [4:0] mul_wait[`ISK_SLOTS];
   reg [4:0] alu_wait[`ISK_SLOTS];
   reg [4:0] aux_wait[`ISK_SLOTS];
@@ -107,20 +146,20 @@ module isk_seq_chk (
           job_pending_read_lo[j*`ISK_NREGS+dst] || job_pending_read_hi[j*`ISK_NREGS+dst];
 
       always @(posedge clk) begin
-        if (!rst_n || !mul_arb_req[j] || mul_arb_grant[j]) mul_wait[j] <= 5'd0;
-        else if (|mul_arb_grant) mul_wait[j] <= mul_wait[j] + 5'd1;
-        if (!rst_n || !alu_arb_req[j] || alu_arb_grant[j]) alu_wait[j] <= 5'd0;
-        else if (|alu_arb_grant) alu_wait[j] <= alu_wait[j] + 5'd1;
-        if (!rst_n || !aux_arb_req[j] || aux_arb_grant[j]) aux_wait[j] <= 5'd0;
-        else if (|aux_arb_grant) aux_wait[j] <= aux_wait[j] + 5'd1;
+        if (!rst_n || mul_arb_grant[j]) mul_wait[j] <= 5'd0;
+        else if (mul_arb_req[j]) mul_wait[j] <= mul_wait[j] + 5'd1;
+        if (!rst_n || alu_arb_grant[j]) alu_wait[j] <= 5'd0;
+        else if (alu_arb_req[j]) alu_wait[j] <= alu_wait[j] + 5'd1;
+        if (!rst_n || aux_arb_grant[j]) aux_wait[j] <= 5'd0;
+        else if (aux_arb_req[j]) aux_wait[j] <= aux_wait[j] + 5'd1;
       end
 
       mul_bounded :
-      assert property (@(posedge clk) disable iff (!rst_n) mul_wait[j] < 5'd16);
+      assert property (@(posedge clk) disable iff (!rst_n) mul_wait[j] < ISSUE_WAIT_LIMIT);
       alu_bounded :
-      assert property (@(posedge clk) disable iff (!rst_n) alu_wait[j] < 5'd16);
+      assert property (@(posedge clk) disable iff (!rst_n) alu_wait[j] < ISSUE_WAIT_LIMIT);
       aux_bounded :
-      assert property (@(posedge clk) disable iff (!rst_n) aux_wait[j] < 5'd16);
+      assert property (@(posedge clk) disable iff (!rst_n) aux_wait[j] < ISSUE_WAIT_LIMIT);
 
       write_after_clear :
       assert property (@(posedge clk) disable iff (!rst_n) granted && job_writes[j] |-> !dst_busy);
