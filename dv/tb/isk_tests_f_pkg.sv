@@ -611,10 +611,13 @@ package isk_tests_f_pkg;
       int redraws = 0;
       int differ = 0;
       longint redraw_spans[$];
+      int mix = 0;
+      int mix_total = 0;
       void'($value$plusargs("CT_CURVE=%s", curve));
       void'($value$plusargs("CT_OP=%s", op_name));
       void'($value$plusargs("CT_N=%d", count));
       void'($value$plusargs("CT_REDRAW=%d", redraw_every));
+      void'($value$plusargs("CT_MIX=%d", mix));
       require_full();
       if (!probe_built) fail("the simulator was built without ISK_CT_PROBE");
       opcode = op_name == "ecdh" ? OpEcdh : op_name == "keygen" ? OpKeygen : OpSign;
@@ -638,6 +641,9 @@ package isk_tests_f_pkg;
       watch_cq_lo = env.rings[0].cq_base;
       watch_cq_hi = env.rings[0].cq_base + 16 * 4;
       $display("ct %s %s: %0d jobs, one in flight", curve, op_name, count);
+      if (mix > 0)
+        $display("ct %s %s: job 0 runs on an otherwise idle engine, every later job after %0d public jobs", curve,
+                 op_name, mix);
 
       for (int j = 0; j < count; j++) begin
         isk_job job;
@@ -673,6 +679,13 @@ package isk_tests_f_pkg;
             env.rng.force_words(forced_at, isk_model_zero_draw(handle, 1));
           end
         end else if (opcode != OpEcdh) job.rng_lo = max_long(env.rng_floor, isk_model_rng_count() - 6);
+
+        // Run the public mix to its last record, then the keyed job on the settled bus
+        if (mix > 0 && j > 0) begin
+          if (j == 1) setup_ct_mix(curve, handle);
+          run_ct_mix(mix);
+          mix_total += mix;
+        end
         probe_trace.delete();
         probe_first = -1;
         watch_fetch = -1;
@@ -735,6 +748,97 @@ package isk_tests_f_pkg;
       end
       $display("ct %s %s: %0d jobs alike at %0d cycles, %0d differ, %0d with a redraw", curve, op_name,
                normal + (span_ref >= 0), span_ref, differ, redraws);
+      if (mix > 0)
+        $display("ct %s %s: %0d public jobs ran between the keyed jobs, %0d after each", curve, op_name,
+                 mix_total, mix);
+    endtask
+
+    // Load the public mix of ct: three other curves of up to 256 bits in contexts 1 to 3, a random curve over
+    // the keyed curve's prime in context 4, and rings 1 to 3 of random level, weight and in-flight limit
+    int ct_mix_handles[5];
+
+    task setup_ct_mix(string curve, int handle);
+      string others[$] = '{"secp160r1", "prime192v1", "secp224r1", "secp256k1", "prime256v1", "brainpoolP256r1"};
+      string picked[$];
+      int keyed_idx = isk_model_curve_index(curve);
+      others.shuffle();
+      foreach (others[i]) if (picked.size() < 3 && others[i] != curve) picked.push_back(others[i]);
+      for (int r = 1; r < 4; r++)
+        env.setup_ring(r, 16, $urandom_range(1), $urandom_range(1, 4), $urandom_range(1, 16));
+      ct_mix_handles[0] = handle;
+      foreach (picked[i]) begin
+        ct_mix_handles[1+i] = named(picked[i]);
+        env.load_curve(1 + i, 1 + i, ct_mix_handles[1+i]);
+      end
+      ct_mix_handles[4] = keyed_idx >= 0 ? isk_model_curve_random(keyed_idx) : named("secp256k1");
+      env.load_curve(1, 4, ct_mix_handles[4]);
+      $display("ct mix: contexts 1 to 3 hold %s, %s and %s, context 4 a random curve over the keyed prime",
+               picked[0], picked[1], picked[2]);
+    endtask
+
+    // Submit count public jobs across rings 1 to 3 under random bus timing and wait for every record. The
+    // keyed curve's contexts 0 and 4 take only field commands and single point steps, so that a wide keyed
+    // curve does not make the mix long.
+    task run_ct_mix(int count);
+      int wide_ops[$] = '{
+          OpVerify,
+          OpVerify,
+          OpKeyCheck,
+          OpDecompress,
+          OpFmul,
+          OpFinv,
+          OpFexp,
+          OpPadd,
+          OpPdbl,
+          OpPmul,
+          OpPmul2,
+          OpPcheck
+      };
+      int cheap_ops[$] = '{OpFadd, OpFsub, OpFmul, OpFsqr, OpKeyCheck, OpPcheck, OpPadd, OpPdbl};
+      int verify_kinds[$] = '{
+          GenValid,
+          GenValid,
+          GenFlipSig,
+          GenFlipDigest,
+          GenSGeN,
+          GenInfinity,
+          GenQEqG,
+          GenOffCurve
+      };
+      int other_kinds[$] = '{GenValid, GenValid, GenValid, GenZero, GenMax, GenPadded, GenOffCurve};
+      isk_job queues[4][$];
+      for (int i = 0; i < count; i++) begin
+        int ctx = $urandom_range(4);
+        bit cheap = ctx == 0 || ctx == 4;
+        int opcode = cheap ? cheap_ops[$urandom_range(cheap_ops.size() - 1)] :
+            wide_ops[$urandom_range(wide_ops.size() - 1)];
+        int kind = opcode == OpVerify ? verify_kinds[$urandom_range(verify_kinds.size() - 1)] :
+            other_kinds[$urandom_range(other_kinds.size() - 1)];
+        int flags = 0;
+        if (opcode >= OpFadd && opcode <= OpFexp) flags = $urandom_range(1) ? FlagModN : 0;
+        if (opcode == OpDecompress) flags = $urandom_range(1) ? FlagYOdd : 0;
+        queues[$urandom_range(1, 3)].push_back(env.make_job(ct_mix_handles[ctx], opcode, ctx, flags, kind,
+                                                            $urandom_range(20, 66)));
+      end
+      env.slave.in_order = 0;
+      env.slave.set_speed($urandom_range(30, 100), $urandom_range(30, 100), $urandom_range(0, 40));
+      fork
+        begin
+          for (int r = 1; r < 4; r++) begin
+            automatic int ring = r;
+            if (queues[ring].size() > 0)
+              fork
+                env.submit(ring, queues[ring]);
+              join_none
+          end
+          wait fork;
+        end
+      join
+      env.drain(4'b1110);
+
+      // Restore the keyed job's bus timing
+      env.slave.set_speed(100, 100, 0);
+      env.slave.in_order = 1;
     endtask
 
     task run_single_traced(isk_job job);
