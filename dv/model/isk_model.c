@@ -47,7 +47,8 @@ enum {
   ST_CTX_PARAM = 8,
   ST_KEY_EMPTY = 9,
   ST_BAD_OPCODE = 10,
-  ST_KEY_INVALID = 14
+  ST_KEY_INVALID = 14,
+  ST_SUBGROUP = 15
 };
 
 enum { FLAG_MOD_N = 1, FLAG_Y_ODD = 2 };
@@ -91,6 +92,10 @@ typedef struct {
   BIGNUM *p, *a, *b, *gx, *gy, *n;
   BIGNUM *tx;
   int nid;
+
+  // CTX_LOAD's record that the group order is certainly n, and the number of points where it is known
+  int order_certain;
+  BIGNUM *order;
 } curve_t;
 
 static curve_t curves[MAX_CURVES];
@@ -245,7 +250,19 @@ static int curve_add(BIGNUM *p, BIGNUM *a, BIGNUM *b, BIGNUM *gx, BIGNUM *gy, BI
   c->n = n;
   c->nid = nid;
   c->tx = NULL;
+  c->order = NULL;
   c->group = EC_GROUP_new_curve_GFp(p, a, b, ctx());
+
+  // Record 2n > p + 1 + 2^(ceil(bitlen(p) / 2) + 1)
+  BIGNUM *bound = BN_new(), *twice = BN_new();
+  BN_zero(bound);
+  BN_set_bit(bound, (BN_num_bits(p) + 1) / 2 + 1);
+  BN_add(bound, bound, p);
+  BN_add_word(bound, 1);
+  BN_lshift1(twice, n);
+  c->order_certain = BN_cmp(twice, bound) > 0;
+  BN_free(bound);
+  BN_free(twice);
   return curve_total++;
 }
 
@@ -451,6 +468,184 @@ static char *point_hex(const curve_t *c, const EC_POINT *pt) {
   BN_free(y);
   return h;
 }
+
+// Curves of even order with a known number of points N, over the primes of named curves. The j-invariant is
+// 1728 (y^2 = x^3 + a x, which has p + 1 points for p = 3 mod 4), 0 (y^2 = x^3 + b) or given. N and its prime
+// factor n of at least 160 bits were computed outside the model, for a given j by complex multiplication of
+// discriminant D (Cornacchia's algorithm on 4p = t^2 + |D| v^2, N = p + 1 - t). The model draws a random twist,
+// keeps one whose random points N takes to infinity, and checks n and the order of G in OpenSSL.
+typedef struct {
+  const char *prime_of;
+  const char *j;
+  const char *points;
+  const char *n;
+} order_curve_t;
+
+static const order_curve_t order_curves[] = {
+    // D = -15, N = 2^4 27107361 n
+    {"prime256v1", "a62f02c0a0c2825df1bc917dd02f1e28712487ae4dc86c1fafb0172fe2b2c05f",
+     "ffffffff000000010000000000000001f50d6cc684ccc68d80bfa7d28b91e9f0",
+     "9e715e0aea56dc5d067ab4abdcda12befeec75d9ce16de5687221e6bf"},
+    // supersingular, p = 3 mod 4: N = p + 1 = 2^3 3 1362443 159202372385813543473 n
+    {"brainpoolP256r1", "1728", "a9fb57dba1eea9bc3e660a909d838d726e3bf623d52620282013481d1f6e5378",
+     "a1b09e3407cea7c831b8abc56a4ec260b7da24cbf"},
+    // supersingular, p = 3 mod 4: N = p + 1 = 2^3 53 n
+    {"secp192k1", "1728", "fffffffffffffffffffffffffffffffffffffffeffffee38",
+     "9a90e7d95bc609a90e7d95bc609a90e7d95bc6090e7d8b"},
+};
+
+int isk_model_order_curve_count(void) { return (int)(sizeof order_curves / sizeof order_curves[0]); }
+
+const char *isk_model_order_curve_name(int which) { return order_curves[which].prime_of; }
+
+static BIGNUM *bn_hex(const char *hex) {
+  BIGNUM *v = NULL;
+  BN_hex2bn(&v, hex);
+  return v;
+}
+
+static int point_is_zero(const curve_t *c, const EC_POINT *pt) { return EC_POINT_is_at_infinity(c->group, pt); }
+
+// Random point of the curve, from a random x with a square root
+static EC_POINT *random_point(const curve_t *c) {
+  BIGNUM *x = NULL, *y = BN_new(), *t = BN_new();
+  do {
+    BN_free(x);
+    x = rand_below(c->p);
+    BN_mod_sqr(t, x, c->p, ctx());
+    BN_mod_add(t, t, c->a, c->p, ctx());
+    BN_mod_mul(t, t, x, c->p, ctx());
+    BN_mod_add(t, t, c->b, c->p, ctx());
+  } while (!BN_mod_sqrt(y, t, c->p, ctx()));
+  ERR_clear_error();
+  if (isk_model_urandom(2)) BN_mod_sub(y, c->p, y, c->p, ctx());
+  EC_POINT *pt = point_of(c, x, y);
+  BN_free(x);
+  BN_free(y);
+  BN_free(t);
+  return pt;
+}
+
+// Point of order 2^twos n^with_n, or NULL. The part of 2 need not be cyclic, so a random point's odd part is
+// cleared first and its part of 2 is then doubled down to the order asked for.
+static EC_POINT *point_of_order(const curve_t *c, int twos, int with_n) {
+  BIGNUM *m = BN_dup(c->order);
+  while (!BN_is_odd(m)) BN_rshift1(m, m);
+  if (with_n) BN_div(m, NULL, m, c->n, ctx());
+  EC_POINT *found = NULL;
+  for (int tries = 0; tries < 64 && !found; tries++) {
+    EC_POINT *r = random_point(c), *s = point_mul(c, r, m), *two_part;
+    EC_POINT_free(r);
+    two_part = with_n ? point_mul(c, s, c->n) : EC_POINT_dup(s, c->group);
+
+    // Count the doublings that take the part of 2 to infinity
+    int level = 0;
+    while (!point_is_zero(c, two_part) && level < 64) {
+      EC_POINT_dbl(c->group, two_part, two_part, ctx());
+      level++;
+    }
+    EC_POINT_free(two_part);
+    if (level >= twos) {
+      for (int i = 0; i < level - twos; i++) EC_POINT_dbl(c->group, s, s, ctx());
+      EC_POINT *check = EC_POINT_dup(s, c->group);
+      for (int i = 0; i < twos; i++) EC_POINT_dbl(c->group, check, check, ctx());
+      if (with_n ? !point_is_zero(c, check) : point_is_zero(c, check) && (twos == 0 || !point_is_zero(c, s)))
+        found = EC_POINT_dup(s, c->group);
+      EC_POINT_free(check);
+    }
+    EC_POINT_free(s);
+  }
+  BN_free(m);
+  return found;
+}
+
+// Random twist of table entry which, with G of order n; -1 when no twist takes the number of points
+int isk_model_order_curve(int which) {
+  const order_curve_t *e = &order_curves[which];
+  int base = isk_model_curve_named(isk_model_curve_index(e->prime_of));
+  if (base < 0) return -1;
+  BIGNUM *p = curves[base].p, *order = bn_hex(e->points), *n = bn_hex(e->n), *j = NULL;
+  BIGNUM *k = BN_new(), *t = BN_new(), *w = NULL, *a0 = BN_new(), *b0 = BN_new();
+  int special = !strcmp(e->j, "1728") ? 1 : !strcmp(e->j, "0") ? 2 : 0;
+
+  // Curve of j: k = j / (1728 - j), a = 3 k, b = 2 k
+  if (!special) {
+    j = bn_hex(e->j);
+    BN_set_word(t, 1728);
+    BN_mod_sub(t, t, j, p, ctx());
+    BN_mod_inverse(t, t, p, ctx());
+    BN_mod_mul(k, j, t, p, ctx());
+    BN_set_word(t, 3);
+    BN_mod_mul(a0, k, t, p, ctx());
+    BN_set_word(t, 2);
+    BN_mod_mul(b0, k, t, p, ctx());
+  }
+  int handle = -1;
+  for (int tries = 0; tries < 200 && handle < 0; tries++) {
+    BIGNUM *a = BN_new(), *b = BN_new();
+    BN_free(w);
+    w = rand_nonzero_below(p);
+
+    // Twist by w: a w^2, b w^3, or a = w or b = w for j = 1728 and j = 0, which reaches every twist
+    if (special == 1) {
+      BN_copy(a, w);
+      BN_zero(b);
+    } else if (special == 2) {
+      BN_zero(a);
+      BN_copy(b, w);
+    } else {
+      BN_mod_sqr(t, w, p, ctx());
+      BN_mod_mul(a, a0, t, p, ctx());
+      BN_mod_mul(t, t, w, p, ctx());
+      BN_mod_mul(b, b0, t, p, ctx());
+    }
+    curve_t probe = {NULL, p, a, b, NULL, NULL, n, NULL, 0, 0, order};
+    probe.group = EC_GROUP_new_curve_GFp(p, a, b, ctx());
+
+    // Keep the twist when N kills two random points; G is a random point times N / n
+    int ok = 1;
+    EC_POINT *g = NULL;
+    for (int i = 0; i < 2 && ok; i++) {
+      EC_POINT *r = random_point(&probe), *z = point_mul(&probe, r, order);
+      ok = point_is_zero(&probe, z);
+      EC_POINT_free(z);
+      EC_POINT_free(r);
+    }
+    BIGNUM *cof = BN_new();
+    BN_div(cof, NULL, order, n, ctx());
+    while (ok && !g) {
+      EC_POINT *r = random_point(&probe);
+      g = point_mul(&probe, r, cof);
+      if (point_is_zero(&probe, g)) {
+        EC_POINT_free(g);
+        g = NULL;
+      }
+      EC_POINT_free(r);
+    }
+    if (ok) {
+      BIGNUM *gx = BN_new(), *gy = BN_new();
+      EC_POINT_get_affine_coordinates(probe.group, g, gx, gy, ctx());
+      handle = curve_add(BN_dup(p), BN_dup(a), BN_dup(b), gx, gy, BN_dup(n), 0);
+      curves[handle].order = BN_dup(order);
+    }
+    EC_POINT_free(g);
+    EC_GROUP_free(probe.group);
+    BN_free(cof);
+    BN_free(a);
+    BN_free(b);
+  }
+  BN_free(order);
+  BN_free(n);
+  BN_free(j);
+  BN_free(k);
+  BN_free(t);
+  BN_free(w);
+  BN_free(a0);
+  BN_free(b0);
+  return handle;
+}
+
+int isk_model_order_certain(int handle) { return curves[handle].order_certain; }
 
 // Digest value: leftmost min(8 L, bitlen(n)) bits, reduced once mod n
 static BIGNUM *digest_value(const curve_t *c, const char *hex) {
@@ -745,6 +940,99 @@ static char *pad_hex(char *hex, int extra) {
 
 static char *pair_hex(const BIGNUM *x, const BIGNUM *y, int width) {
   return concat_hex(bn_to_hex(x, width), bn_to_hex(y, width));
+}
+
+// Operands of one job on a curve of known order, with Q = T + d G for T of order 1, 2 or 4, so that Q has
+// order 2, 4, n, 2n or 4n (order code 0 to 4). VERIFY gets a valid signature (GEN_VALID), one with a bit of r
+// flipped (GEN_FLIP_SIG) or one whose u1 G + u2 Q is at infinity (GEN_INFINITY); KEY_CHECK, ECDH and the
+// point commands get Q, DECOMPRESS its x. Returns 0 when the curve has no point of that order.
+int isk_model_gen_order(int handle, int opcode, int order_code, int kind) {
+  const curve_t *c = &curves[handle];
+  static const int two_power[] = {1, 2, 0, 1, 2};
+  int twos = two_power[order_code];
+  int with_g = order_code >= 2;
+  for (int i = 0; i < MAX_OPERANDS; i++) set_operand(i, strdup(""));
+  if (!c->order) return 0;
+
+  // T of order 2^twos, d nonzero when G takes part
+  BIGNUM *t = BN_new(), *d = BN_new();
+  EC_POINT *tp = twos ? point_of_order(c, twos, 0) : EC_POINT_new(c->group);
+  if (!tp) {
+    BN_free(t);
+    BN_free(d);
+    return 0;
+  }
+  if (!twos) EC_POINT_set_to_infinity(c->group, tp);
+  BN_zero(d);
+  if (with_g) {
+    BN_free(d);
+    d = rand_nonzero_below(c->n);
+  }
+  EC_POINT *g = generator(c), *q = point_mul(c, g, d);
+  EC_POINT_add(c->group, q, q, tp, ctx());
+  BIGNUM *qx = BN_new(), *qy = BN_new();
+  EC_POINT_get_affine_coordinates(c->group, q, qx, qy, ctx());
+  int pw = bytes_of(c->p), nw = bytes_of(c->n);
+  set_operand(0, opcode == OPC_DECOMPRESS ? bn_to_hex(qx, pw) : pair_hex(qx, qy, pw));
+
+  if (opcode == OPC_VERIFY) {
+    BIGNUM *u1 = BN_new(), *u2 = NULL, *r = BN_new(), *s = BN_new(), *e = BN_new(), *x = BN_new();
+    if (kind == GEN_INFINITY) {
+      // u2 a multiple of T's order and u1 = -u2 d: the sum is at infinity, and r is any value
+      do {
+        BN_free(u2);
+        u2 = rand_nonzero_below(c->n);
+        BN_rshift(u2, u2, twos);
+        BN_lshift(u2, u2, twos);
+      } while (BN_is_zero(u2));
+      BN_mod_mul(u1, u2, d, c->n, ctx());
+      BN_mod_sub(u1, c->n, u1, c->n, ctx());
+      BN_free(r);
+      r = rand_nonzero_below(c->n);
+    } else {
+      // Random u1 and u2 with the sum off infinity and r nonzero
+      for (;;) {
+        BN_free(u1);
+        BN_free(u2);
+        u1 = rand_nonzero_below(c->n);
+        u2 = rand_nonzero_below(c->n);
+        EC_POINT *sum = point_mul2(c, g, u1, q, u2);
+        int usable = !point_is_zero(c, sum);
+        if (usable) {
+          EC_POINT_get_affine_coordinates(c->group, sum, x, NULL, ctx());
+          BN_nnmod(r, x, c->n, ctx());
+          usable = !BN_is_zero(r);
+        }
+        EC_POINT_free(sum);
+        if (usable) break;
+      }
+    }
+
+    // s = r / u2 and e = u1 s, so that e / s = u1 and r / s = u2
+    BN_mod_inverse(s, u2, c->n, ctx());
+    BN_mod_mul(s, s, r, c->n, ctx());
+    BN_mod_mul(e, u1, s, c->n, ctx());
+    if (kind == GEN_FLIP_SIG) BN_is_bit_set(r, 1) ? BN_clear_bit(r, 1) : BN_set_bit(r, 1);
+    set_operand(1, pair_hex(r, s, nw));
+
+    // Digest of n's byte length whose leftmost bitlen(n) bits hold e
+    BN_lshift(e, e, 8 * nw - BN_num_bits(c->n));
+    set_operand(2, bn_to_hex(e, nw));
+    BN_free(u1);
+    BN_free(u2);
+    BN_free(r);
+    BN_free(s);
+    BN_free(e);
+    BN_free(x);
+  }
+  EC_POINT_free(tp);
+  EC_POINT_free(g);
+  EC_POINT_free(q);
+  BN_free(t);
+  BN_free(d);
+  BN_free(qx);
+  BN_free(qy);
+  return 1;
 }
 
 static void gen_verify(const curve_t *c, int kind, int digest_len) {
@@ -1279,6 +1567,14 @@ static int predict_keyed(const curve_t *c, int opcode, const char *h0) {
   if (opcode == OPC_ECDH) {
     operand_t q = parse_operand(h0, 2);
     st = check_point(c, &q);
+
+    // Without the order record, a peer with n Q not at infinity is SUBGROUP, whatever the slot holds
+    if (st == ST_OK && !c->order_certain) {
+      EC_POINT *pq = point_of(c, q.value[0], q.value[1]), *nq = point_mul(c, pq, c->n);
+      if (!EC_POINT_is_at_infinity(c->group, nq)) st = fault(st, ST_SUBGROUP);
+      EC_POINT_free(pq);
+      EC_POINT_free(nq);
+    }
     free_operand(&q);
   }
   if (opcode == OPC_KEYGEN) {
@@ -1654,31 +1950,6 @@ const char *isk_model_nonce_r(int handle, const char *nonce_hex) {
   return zero_s_hex;
 }
 
-// x of (d + lambda n) Q, with n added once more when that is even, as a blinded scalar multiplication makes
-// it; empty at infinity. It tells a wrong shared x on a peer whose order does not divide n from other faults.
-const char *isk_model_blinded_x(int handle, const char *key_hex, const char *peer_hex, long long lambda) {
-  const curve_t *c = &curves[handle];
-  BIGNUM *k = bn_of_hex(key_hex), *t = BN_dup(c->n), *x = BN_new();
-  operand_t q = parse_operand(peer_hex, 2);
-  BN_mul_word(t, (BN_ULONG)(uint64_t)lambda);
-  BN_add(k, k, t);
-  if (!BN_is_odd(k)) BN_add(k, k, c->n);
-  EC_POINT *pq = point_of(c, q.value[0], q.value[1]), *s = point_mul(c, pq, k);
-  if (EC_POINT_is_at_infinity(c->group, s)) {
-    set_string(&zero_s_hex, strdup(""));
-  } else {
-    EC_POINT_get_affine_coordinates(c->group, s, x, NULL, ctx());
-    set_string(&zero_s_hex, bn_to_hex(x, bytes_of(c->p)));
-  }
-  free_operand(&q);
-  EC_POINT_free(pq);
-  EC_POINT_free(s);
-  BN_free(k);
-  BN_free(t);
-  BN_free(x);
-  return zero_s_hex;
-}
-
 // Self-check against OpenSSL's own ECDSA and point functions
 #ifdef ISK_MODEL_SELFTEST
 static int failures, checks;
@@ -1722,6 +1993,7 @@ static void check_curve(int idx) {
                               GEN_P_EQ_Q,    GEN_Q_EQ_G,    GEN_Q_NEG_G, GEN_PADDED,   GEN_X_GE_N,
                               GEN_WIDE};
   static const int digest_lengths[] = {20, 28, 32, 48, 64, 66, 80};
+  expect(c->order_certain, "group order certainly n", name, 0);
 
   // Load the parameters through CTX_LOAD
   isk_model_gen(h, OPC_CTX_LOAD, 0, 0, 0);
@@ -2150,6 +2422,112 @@ static void check_directed(void) {
   BN_free(en);
 }
 
+// ECDSA_do_verify on the curve with G of order n, for any public point
+static int openssl_verify_on(const curve_t *c, const char *key, const char *sig, const char *digest) {
+  EC_GROUP *g = ordered_group(c);
+  EC_KEY *ek = EC_KEY_new();
+  EC_KEY_set_group(ek, g);
+  operand_t q = parse_operand(key, 2), rs = parse_operand(sig, 2);
+  EC_POINT *pt = EC_POINT_new(g);
+  int ok = -1;
+  if (EC_POINT_set_affine_coordinates(g, pt, q.value[0], q.value[1], ctx()) && EC_KEY_set_public_key(ek, pt)) {
+    ECDSA_SIG *es = ECDSA_SIG_new();
+    ECDSA_SIG_set0(es, BN_dup(rs.value[0]), BN_dup(rs.value[1]));
+    int len;
+    unsigned char *d = hex_to_bytes(digest, &len);
+    ok = ECDSA_do_verify(d, len, es, ek);
+    free(d);
+    ECDSA_SIG_free(es);
+  }
+  EC_POINT_free(pt);
+  EC_KEY_free(ek);
+  EC_GROUP_free(g);
+  free_operand(&q);
+  free_operand(&rs);
+  return ok;
+}
+
+// Curves of known even order: G, the order record, points of every order, VERIFY against ECDSA_do_verify,
+// KEY_CHECK, DECOMPRESS and ECDH with its subgroup check
+static void check_order_curves(void) {
+  static const char *orders[] = {"2", "4", "n", "2n", "4n"};
+  isk_model_set_full(1);
+  for (int which = 0; which < isk_model_order_curve_count(); which++) {
+    const char *name = isk_model_order_curve_name(which);
+    int h = isk_model_order_curve(which);
+    expect(h >= 0, "a twist with the given number of points", name, which);
+    if (h < 0) continue;
+    const curve_t *c = &curves[h];
+    EC_POINT *g = generator(c), *ng = point_mul(c, g, c->n);
+    expect(BN_check_prime(c->n, ctx(), NULL) == 1, "n prime", name, BN_num_bits(c->n));
+    expect(BN_num_bits(c->n) >= 160, "n of at least 160 bits", name, BN_num_bits(c->n));
+    expect(!point_is_zero(c, g) && point_is_zero(c, ng), "G of order n", name, 0);
+    expect(!c->order_certain, "no order record", name, 0);
+    EC_POINT_free(g);
+    EC_POINT_free(ng);
+    isk_model_key_clear();
+    int key = isk_model_key_set(0, isk_model_gen_key(h, 0));
+    for (int code = 0; code < 5; code++) {
+      expect(isk_model_gen_order(h, OPC_KEY_CHECK, code, GEN_VALID), "point of the order", name, code);
+      char *q = strdup(gen_operand[0]);
+      expect(isk_model_predict(h, OPC_KEY_CHECK, 0, q, "", "", "") == ST_OK, "KEY_CHECK", orders[code], code);
+
+      // ECDH: n Q at infinity only for order n
+      isk_model_set_slot(0);
+      int st = isk_model_predict(h, OPC_ECDH, 0, q, "", "", "");
+      expect(code == 2 ? st == ST_OK : st == ST_SUBGROUP, "ECDH subgroup check", orders[code], code);
+      if (code == 2) {
+        operand_t qo = parse_operand(q, 2);
+        EC_POINT *pq = point_of(c, qo.value[0], qo.value[1]), *dq = EC_POINT_new(c->group);
+        EC_POINT_mul(c->group, dq, NULL, pq, key_records[key].d, ctx());
+        BIGNUM *x = BN_new();
+        EC_POINT_get_affine_coordinates(c->group, dq, x, NULL, ctx());
+        char *shared = bn_to_hex(x, bytes_of(c->p));
+        expect(!isk_model_check_ecdh(h, key, q, shared), "ECDH x(d Q)", name, code);
+        free(shared);
+        BN_free(x);
+        EC_POINT_free(pq);
+        EC_POINT_free(dq);
+        free_operand(&qo);
+      }
+      isk_model_set_slot(7);
+      st = isk_model_predict(h, OPC_ECDH, 0, q, "", "", "");
+      int allowed = isk_model_allowed(st);
+      expect(code == 2 ? st == ST_KEY_EMPTY : (allowed >> ST_SUBGROUP & 1) && (allowed >> ST_KEY_EMPTY & 1),
+             "ECDH with an empty slot", orders[code], code);
+
+      // VERIFY: valid, flipped and at infinity, each against OpenSSL
+      static const int kinds[] = {GEN_VALID, GEN_FLIP_SIG, GEN_INFINITY};
+      for (int k = 0; k < 3; k++) {
+        isk_model_gen_order(h, OPC_VERIFY, code, kinds[k]);
+        st = isk_model_predict(h, OPC_VERIFY, 0, gen_operand[0], gen_operand[1], gen_operand[2], "");
+        expect(st == (k == 0 ? ST_OK : ST_SIG_INVALID), "VERIFY", orders[code], k);
+        int ok = openssl_verify_on(c, gen_operand[0], gen_operand[1], gen_operand[2]);
+        expect((ok == 1) == (st == ST_OK), "VERIFY agrees with ECDSA_do_verify", orders[code], k);
+      }
+
+      // DECOMPRESS gives back Q or -Q
+      isk_model_gen_order(h, OPC_DECOMPRESS, code, GEN_VALID);
+      for (int odd = 0; odd < 2; odd++) {
+        st = isk_model_predict(h, OPC_DECOMPRESS, odd ? FLAG_Y_ODD : 0, gen_operand[0], "", "", "");
+        if (BN_mod_word(c->p, 4) != 3) {
+          expect(st == ST_CTX_PARAM, "DECOMPRESS with p = 1 mod 4", orders[code], odd);
+          continue;
+        }
+        operand_t a = parse_operand(gen_operand[0], 1), b = parse_operand(result_hex, 2);
+        expect(st == ST_OK && !BN_cmp(a.value[0], b.value[0]) && on_curve(c, b.value[0], b.value[1]) &&
+                   (BN_is_zero(b.value[1]) || BN_is_odd(b.value[1]) == odd),
+               "DECOMPRESS", orders[code], odd);
+        free_operand(&a);
+        free_operand(&b);
+      }
+      free(q);
+    }
+    printf("model self-check %-24s order %d bits, n %d bits, Q of order 2, 4, n, 2n and 4n\n", name,
+           BN_num_bits(c->order), BN_num_bits(c->n));
+  }
+}
+
 int main(void) {
   isk_model_seed(1);
   int count = isk_model_curve_count();
@@ -2192,6 +2570,7 @@ int main(void) {
     free_operand(&k);
   }
   check_directed();
+  check_order_curves();
   printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;
 }

@@ -11,6 +11,16 @@ package isk_model_pkg;
     input int idx,
     input int a_class
   );
+  import "DPI-C" function int isk_model_order_curve_count();
+  import "DPI-C" function string isk_model_order_curve_name(input int which);
+  import "DPI-C" function int isk_model_order_curve(input int which);
+  import "DPI-C" function int isk_model_order_certain(input int handle);
+  import "DPI-C" function int isk_model_gen_order(
+    input int handle,
+    input int opcode,
+    input int order_code,
+    input int kind
+  );
   import "DPI-C" function string isk_model_curve_field(
     input int handle,
     input int field

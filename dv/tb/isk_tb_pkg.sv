@@ -75,6 +75,7 @@ package isk_tb_pkg;
   localparam int StBusError = 12;
   localparam int StAborted = 13;
   localparam int StKeyInvalid = 14;
+  localparam int StSubgroup = 15;
 
   localparam int KeySlots = 32;
 
