@@ -5,13 +5,11 @@ package isk_tests_f_pkg;
   import isk_tests_pkg::*;
   import isk_tests_regs_pkg::*;
 
-  // Directed cases: curves with a chosen generator or a point of order two at the origin, chosen draws,
-  // digests that make s zero and blinded products
+  // Directed cases: curves with a chosen generator, chosen draws and digests that make s zero
   import "DPI-C" function int isk_model_curve_moved(
     input int handle,
     input string gx
   );
-  import "DPI-C" function int isk_model_curve_b_zero(input int idx);
   import "DPI-C" function string isk_model_scalar_parity(
     input int handle,
     input int odd
@@ -25,12 +23,6 @@ package isk_tests_f_pkg;
     input int handle,
     input string key,
     input string nonce
-  );
-  import "DPI-C" function string isk_model_blinded_x(
-    input int handle,
-    input string key,
-    input string peer,
-    input longint lambda
   );
 
   class isk_tests_f extends isk_regs_tests;
@@ -1110,60 +1102,181 @@ package isk_tests_f_pkg;
       run_single(0, job);
     endtask
 
-    // ECDH on curves of even order, whose n is not the order of the peer: a peer T of order two, for which
-    // d T is T for odd d and at infinity for even d, and a random peer. T is (0, 0) on y^2 = x^3 + a x and
-    // (x0, 0) with x0 nonzero on the other curve; raw k T shows whether the variable-time path agrees.
-    task test_ecdh_even_order();
-      int origin_curve = isk_model_curve_b_zero(isk_model_curve_index("prime256v1"));
-      int even_curve = isk_model_curve_even(isk_model_curve_index("prime256v1"), 0);
-      int pbytes = (isk_model_curve_bits(origin_curve, 0) + 7) / 8;
-      string origin = "";
-      string two;
-      string odd_key;
-      string seen;
-      string relation;
+    // Run one job alone with the entropy queue full and s_rng offering a word, and fail when the queue took a
+    // word during the job, which shows as an arrival
+    task run_without_draw(isk_job job, string what);
       longint head;
-      bit [63:0] lambda;
+      longint arrived_before;
+      settle_entropy(head);
+      arrived_before = isk_model_rng_count();
+      run_single(0, job);
+      repeat (200) @(posedge axi_vif.clk);
+      $display("  %s: status %0d, %0d entropy words taken", what, job.status,
+               isk_model_rng_count() - arrived_before);
+      if (isk_model_rng_count() != arrived_before)
+        fail($sformatf("%s: %0d entropy words taken by a job that draws none", what,
+                       isk_model_rng_count() - arrived_before));
+    endtask
+
+    // ECDH on a curve of even order whose G has order n and whose group order is not certainly n: a peer of
+    // order n gives x(d Q), a peer of order 2, 4, 2n or 4n completes with SUBGROUP without a draw, and P-256
+    // shows the same peers' outcomes on a curve of prime order
+    task test_ecdh_even_order();
+      string orders[5] = '{"2", "4", "n", "2n", "4n"};
+      int slots[3] = '{9, 3, 2};
+      string slot_names[3] = '{"empty slot", "key n", "key n - 1"};
+      int even_curve = isk_model_order_curve(0);
+      string peer;
       isk_job job;
       require_full();
-      for (int i = 0; i < 2 * pbytes; i++) origin = {origin, "00"};
-      two = env.make_job(even_curve, OpPdbl, 1, 0, GenTwo).operand[0];
+      if (even_curve < 0) begin
+        fail("no curve of known even order over the prime of prime256v1");
+        return;
+      end
       env.setup_ring(0, 16, 0, 1, 16);
-      $display("loading y^2 = x^3 + a x and a curve of even order over the prime of prime256v1");
-      env.load_curve(0, 0, origin_curve);
-      env.load_curve(0, 1, even_curve);
+      $display("loading a curve of even order over the prime of prime256v1 (group order %s n) and prime256v1",
+               isk_model_order_certain(even_curve) ? "certainly" : "not certainly");
+      env.load_curve(0, 0, even_curve);
+      env.load_curve(0, 1, p256);
       wait_walker("after reset");
-      load_key(0, isk_model_scalar_parity(origin_curve, 1));
-      load_key(1, isk_model_scalar_parity(origin_curve, 0));
-      odd_key = isk_model_scalar_parity(even_curve, 1);
-      load_key(2, odd_key);
-      load_key(3, isk_model_scalar_parity(even_curve, 0));
-      for (int slot = 0; slot < 4; slot++) begin
-        string peer = slot < 2 ? "(0, 0)" : "(x0, 0)";
-        string parity = slot % 2 ? "even" : "odd";
-        string outcome = slot % 2 ? "INFINITY" : slot < 2 ? "x = 0" : "x = x0";
-        $display("ECDH of %s with an %s key: %s", peer, parity, outcome);
-        job = keyed_job(slot < 2 ? origin_curve : even_curve, OpEcdh, slot / 2, slot);
-        job.operand[0] = slot < 2 ? origin : two;
-        run_single(0, job);
-        $display("  status %0d", job.status);
+      load_key(0, isk_model_gen_key(even_curve, KeyRandom));
+      load_key(1, isk_model_gen_key(p256, KeyRandom));
+      load_key(2, isk_model_gen_key(even_curve, KeyNMinus1));
+      load_key(3, isk_model_gen_key(even_curve, KeyN));
+
+      $display("ECDH with peers of every order");
+      for (int code = 0; code < 5; code++) begin
+        if (!isk_model_gen_order(even_curve, OpEcdh, code, GenValid)) begin
+          fail($sformatf("the model found no point of order %s", orders[code]));
+          continue;
+        end
+        peer = isk_model_operand(0);
+        job  = keyed_job(even_curve, OpEcdh, 0, 0);
+        job.operand[0] = peer;
+        if (code == 2) begin
+          run_single(0, job);
+          $display("  peer of order n: status %0d", job.status);
+        end else run_without_draw(job, $sformatf("peer of order %s", orders[code]));
       end
 
-      // Compare a wrong shared x with the blinded product for lambda at the queue head
-      $display("ECDH of a random peer on the curve of even order");
-      settle_entropy(head);
-      lambda = isk_model_rng_word(head);
-      job = keyed_job(even_curve, OpEcdh, 1, 2);
+      $display("ECDH with a peer of order 2n and an empty slot, an invalid key and the key n - 1");
+      void'(isk_model_gen_order(even_curve, OpEcdh, 3, GenValid));
+      peer = isk_model_operand(0);
+      foreach (slots[i]) begin
+        job = keyed_job(even_curve, OpEcdh, 0, slots[i]);
+        job.operand[0] = peer;
+        run_without_draw(job, slot_names[i]);
+      end
+
+      $display("ECDH of a random multiple of G, KEY_CHECK of a peer of order 4n, raw k T for T of order 2");
+      run_single(0, keyed_job(even_curve, OpEcdh, 0, 2));
+      void'(isk_model_gen_order(even_curve, OpKeyCheck, 4, GenValid));
+      job = last_operands_job(OpKeyCheck, 0);
       run_single(0, job);
-      seen = bytes_to_hex(env.mem.read(job.result_addr, pbytes));
-      relation = seen == isk_model_blinded_x(even_curve, odd_key, job.operand[0], lambda) ? "equals" : "differs from";
-      $display("  status %0d, shared x %s x((d + lambda n) Q) for lambda %h", job.status, relation, lambda);
-      $display("raw k (0, 0) with an odd k: (0, 0)");
-      job = env.make_job(origin_curve, OpPmul, 0);
-      job.operand[0] = origin;
-      job.operand[1] = isk_model_scalar_parity(origin_curve, 1);
+      $display("  KEY_CHECK: status %0d", job.status);
+      void'(isk_model_gen_order(even_curve, OpPmul, 0, GenValid));
+      job = last_operands_job(OpPmul, 0);
+      job.operand[1] = isk_model_scalar_parity(even_curve, 1);
       run_single(0, job);
-      $display("  status %0d", job.status);
+      $display("  k T with an odd k: status %0d", job.status);
+
+      $display("SIGN and KEYGEN on the curve of even order, then SIGN with the new key");
+      run_single(0, keyed_job(even_curve, OpSign, 0, 0, GenValid, 32));
+      run_single(0, keyed_job(even_curve, OpKeygen, 0, 5));
+      run_single(0, keyed_job(even_curve, OpSign, 0, 5, GenValid, 32));
+
+      $display("prime256v1, whose group order is certainly n: ECDH of a random peer and one off the curve");
+      run_single(0, keyed_job(p256, OpEcdh, 1, 1));
+      run_single(0, keyed_job(p256, OpEcdh, 1, 1, GenOffCurve));
+    endtask
+
+    // A keyed job that waits for entropy with s_rng stopped and fails on its operand read completes with
+    // BUS_ERROR, takes no entropy word and writes no result; the keyed jobs after it run once s_rng resumes
+    task kill_while_waiting(isk_job job, bit [1:0] resp, bit hold, string what);
+      isk_job q[$];
+      bytes_t result;
+      longint arrived_before = isk_model_rng_count();
+      longint start = env.cycle();
+      q.push_back(job);
+      env.submit(0, q, 0);
+      if (hold) env.mem.add_hold(job.operand_addr[0], job.operand[0].len() / 2);
+      env.mem.add_error(job.operand_addr[0] + job.operand[0].len() / 4, 1, resp, 1, 0);
+      job.allowed = 16'(1) << StBusError;
+      env.axil.write(env.rings[0].reg_addr(RingProd), 32'(env.rings[0].prod));
+
+      // Hold the read long enough for the job to reach its first draw, then answer it with the error
+      if (hold) begin
+        repeat (5000) @(posedge axi_vif.clk);
+        env.mem.release_holds();
+      end
+      env.drain(1, 400000);
+      env.mem.clear_errors();
+      result = env.mem.read(job.result_addr, job.result_len);
+      foreach (result[i])
+      if (result[i] != 8'hA5) begin
+        fail($sformatf("%s: result bytes written by a job that failed before its result", what));
+        break;
+      end
+      if (isk_model_rng_count() != arrived_before)
+        fail($sformatf("%s: %0d entropy words taken with s_rng stopped", what,
+                       isk_model_rng_count() - arrived_before));
+      $display("  %s: status %0d after %0d cycles with s_rng stopped", what, job.status, env.cycle() - start);
+    endtask
+
+    // Run a keyed job with its predicted failing status while s_rng stays stopped
+    task fail_without_entropy(isk_job job, string what);
+      isk_job q[$];
+      longint arrived_before = isk_model_rng_count();
+      longint start = env.cycle();
+      q.push_back(job);
+      env.submit(0, q);
+      env.drain(1, 400000);
+      if (isk_model_rng_count() != arrived_before)
+        fail($sformatf("%s: %0d entropy words taken with s_rng stopped", what,
+                       isk_model_rng_count() - arrived_before));
+      $display("  %s: status %0d after %0d cycles with s_rng stopped", what, job.status, env.cycle() - start);
+    endtask
+
+    task test_kill_entropy();
+      isk_job q[$];
+      isk_job held[$];
+      require_full();
+      env.setup_ring(0, 16, 0, 1, 16);
+      env.load_curve(0, 0, p256);
+      wait_walker("after reset");
+      load_key(0, isk_model_gen_key(p256, KeyRandom));
+
+      // Empty the entropy queue: with s_rng stopped a SIGN takes the queued words and waits, and is aborted
+      $display("s_rng stopped: a SIGN empties the entropy queue and is aborted");
+      env.rng.paused = 1;
+      q.push_back(keyed_job(p256, OpSign, 0, 0));
+      q[0].allowed = 16'(1) << StAborted;
+      env.submit(0, q);
+      repeat (20000) @(posedge axi_vif.clk);
+      abort_ring(0, held);
+      env.drain(1);
+      restore(0, held);
+      env.set_ctrl(0, 1, 0, 1, 16);
+
+      $display("keyed jobs waiting for entropy, killed by an error on their operand read");
+      kill_while_waiting(keyed_job(p256, OpSign, 0, 0), RespSlverr, 1, "SIGN, SLVERR on the digest read");
+      kill_while_waiting(keyed_job(p256, OpEcdh, 0, 0), RespDecerr, 1, "ECDH, DECERR on the peer read");
+      kill_while_waiting(keyed_job(p256, OpSign, 0, 0), RespDecerr, 0, "SIGN, DECERR on the digest read at once");
+      kill_while_waiting(keyed_job(p256, OpEcdh, 0, 0), RespSlverr, 0, "ECDH, SLVERR on the peer read at once");
+
+      $display("keyed jobs with another failing status: empty slot, key n, peer off the curve");
+      load_key(3, isk_model_gen_key(p256, KeyN));
+      fail_without_entropy(keyed_job(p256, OpSign, 0, 9), "SIGN, empty slot");
+      fail_without_entropy(keyed_job(p256, OpSign, 0, 3), "SIGN, key n");
+      fail_without_entropy(keyed_job(p256, OpEcdh, 0, 0, GenOffCurve), "ECDH, peer off the curve");
+      fail_without_entropy(keyed_job(p256, OpEcdh, 0, 9), "ECDH, empty slot");
+
+      $display("s_rng resumed: SIGN, KEYGEN, ECDH and SIGN with the new key");
+      env.rng.paused = 0;
+      run_single(0, keyed_job(p256, OpSign, 0, 0));
+      run_single(0, keyed_job(p256, OpKeygen, 0, 2));
+      run_single(0, keyed_job(p256, OpEcdh, 0, 0));
+      run_single(0, keyed_job(p256, OpSign, 0, 2));
     endtask
 
     function longint cycle_budget(string name);
@@ -1171,7 +1284,7 @@ package isk_tests_f_pkg;
         "key_slots", "key_zeroize", "key_reset", "key_errors": return 20_000_000;
         "rng_pause", "rng_abort", "keyed_random", "pmul_even": return 40_000_000;
         "keyed": return 400_000_000;
-        "sign_redraw", "blind_even", "keyed_operands", "ecdh_even_order": return 20_000_000;
+        "sign_redraw", "blind_even", "keyed_operands", "ecdh_even_order", "kill_entropy": return 20_000_000;
         "ct": return 64'd1_000_000_000_000;
         default: return super.cycle_budget(name);
       endcase
@@ -1192,6 +1305,7 @@ package isk_tests_f_pkg;
         "blind_even": test_blind_even();
         "keyed_operands": test_keyed_operands();
         "ecdh_even_order": test_ecdh_even_order();
+        "kill_entropy": test_kill_entropy();
         "ct": test_ct();
         default: super.run(name);
       endcase

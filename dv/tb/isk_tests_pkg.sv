@@ -916,6 +916,82 @@ package isk_tests_pkg;
       end
     endtask
 
+    // Job from the operands of the last generator call
+    function isk_job last_operands_job(int opcode, int ctx, int flags = 0);
+      isk_job job = env.make_job(-1, opcode, ctx, flags);
+      for (int k = 0; k < 4; k++) job.operand[k] = isk_model_operand(k);
+      return job;
+    endfunction
+
+    // VERIFY, KEY_CHECK, DECOMPRESS and point steps on curves of known even order whose G has order n, with
+    // Q of order 2, 4, n, 2n and 4n; PART picks the curve
+    task test_even_order_verify();
+      string orders[5] = '{"2", "4", "n", "2n", "4n"};
+      int kinds[3] = '{GenValid, GenFlipSig, GenInfinity};
+      string kind_names[3] = '{"valid", "r flipped", "u1 G + u2 Q at infinity"};
+      env.setup_ring(5, 128, 0, 1, 16);
+      for (int which = 0; which < isk_model_order_curve_count(); which++) begin
+        int handle;
+        int bits;
+        isk_job q[$];
+        string labels[$];
+        if (part >= 0 && which != part) continue;
+        handle = isk_model_order_curve(which);
+        if (handle < 0) begin
+          fail($sformatf("no twist over the prime of %s takes its number of points",
+                         isk_model_order_curve_name(which)));
+          continue;
+        end
+        bits = isk_model_curve_bits(handle, 0);
+        if (bits > max_bits) begin
+          $display("skipping the curve over the prime of %s above MAX_BITS", isk_model_order_curve_name(which));
+          continue;
+        end
+        $display("curve of even order over the prime of %s: n of %0d bits, group order %s n",
+                 isk_model_order_curve_name(which), isk_model_curve_bits(handle, 1),
+                 isk_model_order_certain(handle) ? "certainly" : "not certainly");
+        env.load_curve(5, 10, handle);
+
+        // One group of jobs per order of Q
+        for (int code = 0; code < 5; code++) begin
+          if (!isk_model_gen_order(handle, OpKeyCheck, code, GenValid)) begin
+            fail($sformatf("the model found no point of order %s", orders[code]));
+            continue;
+          end
+          q.push_back(last_operands_job(OpKeyCheck, 10));
+          labels.push_back($sformatf("KEY_CHECK, Q of order %s", orders[code]));
+          q.push_back(last_operands_job(OpPcheck, 10));
+          labels.push_back($sformatf("PCHECK, Q of order %s", orders[code]));
+          q.push_back(last_operands_job(OpPdbl, 10));
+          labels.push_back($sformatf("PDBL, Q of order %s", orders[code]));
+          foreach (kinds[k]) begin
+            void'(isk_model_gen_order(handle, OpVerify, code, kinds[k]));
+            q.push_back(last_operands_job(OpVerify, 10));
+            labels.push_back($sformatf("VERIFY, Q of order %s, %s", orders[code], kind_names[k]));
+          end
+          for (int odd = 0; odd < 2; odd++) begin
+            void'(isk_model_gen_order(handle, OpDecompress, code, GenValid));
+            q.push_back(last_operands_job(OpDecompress, 10, odd ? FlagYOdd : 0));
+            labels.push_back($sformatf("DECOMPRESS, x of a point of order %s, %s root", orders[code],
+                                       odd ? "odd" : "even"));
+          end
+        end
+
+        // ECDSA operands of the usual generator, which draws Q as a multiple of G
+        q.push_back(env.make_job(handle, OpVerify, 10, 0, GenValid));
+        labels.push_back("VERIFY, Q = d G, valid");
+        q.push_back(env.make_job(handle, OpVerify, 10, 0, GenInfinity));
+        labels.push_back("VERIFY, Q = d G, u1 G + u2 Q at infinity");
+        q.push_back(env.make_job(handle, OpVerify, 10, 0, GenPEqQ));
+        labels.push_back("VERIFY, Q = d G, u1 G = u2 Q");
+        q.push_back(env.make_job(handle, OpVerify, 10, 0, GenOffCurve));
+        labels.push_back("VERIFY, Q off the curve");
+        env.submit(5, q);
+        env.drain(1 << 5);
+        foreach (q[i]) $display("  %s: status %0d", labels[i], q[i].status);
+      end
+    endtask
+
     // Reset in mid-traffic, then fresh traffic
     task test_reset_traffic();
       isk_job q[$];
@@ -1104,7 +1180,7 @@ package isk_tests_pkg;
     function longint cycle_budget(string name);
       case (name)
         "reg_reset", "reg_access", "reset_first_cycle": return 200_000;
-        "ctx_load", "verify", "field_raw", "even_order", "abort": return 3_000_000;
+        "ctx_load", "verify", "field_raw", "even_order", "abort", "even_order_verify": return 3_000_000;
         "perf": return 4_000_000;
         "perf_width": return 400_000_000;
         "random": return 5_000_000;
@@ -1131,6 +1207,7 @@ package isk_tests_pkg;
         "ctx_load_killed": test_ctx_load_killed();
         "field_raw": test_field_raw();
         "even_order": test_even_order();
+        "even_order_verify": test_even_order_verify();
         "reset_traffic": test_reset_traffic();
         "random": test_random();
         "perf": test_perf();
