@@ -112,8 +112,8 @@ tests on the wider curves. The tests are ``reg_reset``, ``reg_access``,
 ``reset_first_cycle``, ``ctx_load``, ``verify``, ``ring_order``,
 ``ctx_inval``, ``ctx_fence``, ``ctx_reload_traffic``, ``abort``,
 ``abort_desc_read``, ``desc_error``, ``bus_error``, ``ctx_load_killed``,
-``field_raw``, ``even_order``, ``reset_traffic`` and ``random``. A result checker bound in the
-core recomputes every multiplier and ALU result from the operands at issue
+``field_raw``, ``even_order``, ``even_order_verify``, ``reset_traffic`` and
+``random``. A result checker bound in the core recomputes every multiplier and ALU result from the operands at issue
 and checks every digit the scalar unit returns. A run fails when the checker
 reports an error, even when the test itself passed.
 
@@ -131,7 +131,38 @@ in with ``ISK_HANG_PROBE``. A run that reaches its cycle limit fails as well.
 each of secp160r1's, secp224r1's, secp256k1's and P-256's primes, one prime
 per part, and runs PADD, PDBL, PMUL and PMUL2 with P = Q = T, with P = kG + T
 and Q = T, and with P = T and Q = kG + T, where T has order two. The
-reference model computes the results on a group with no order set.
+reference model computes the results on a group with no order set. The n
+of these curves is a random odd number of p's length, so it is not the
+order of G, and they serve the raw point commands only.
+
+``even_order_verify`` runs VERIFY, KEY_CHECK, DECOMPRESS, PCHECK and PDBL on
+curves of even order whose G has order n, one curve per part, over the
+primes of P-256 (n of 228 bits, 2^4 27107361 n points), brainpoolP256r1 (n
+of 164 bits, p + 1 points) and secp192k1 (n of 184 bits, p + 1 points). The
+model keeps each curve's number of points N and its prime factor n as
+constants. For brainpoolP256r1 and secp192k1 the curve is y^2 = x^3 + a x,
+which has p + 1 points for p = 3 mod 4. For P-256 its j-invariant is a root
+of the class polynomial of discriminant -15 mod p, and its twists have
+p + 1 - t and p + 1 + t points, with t from Cornacchia's algorithm on
+4p = t^2 + 15 v^2. At run time the model draws a random twist (random a, or
+a w^2 and b w^3 for a random w), keeps one whose random points N takes to
+infinity, and takes G as a random point times N / n. The model's self-check (``make top-model``) checks in
+OpenSSL that n is prime and has at least 160 bits, that G has order n and
+that the group order is not certainly n by the bound of the interface
+specification, and that every named curve meets that bound.
+
+For each curve the test takes Q = T + d G, where T has order 1, 2 or 4 and
+d is random or zero, so that Q has order 2, 4, n, 2n or 4n. A valid
+signature for such a Q comes from random u1 and u2 with r = x(u1 G + u2 Q)
+mod n, s = r / u2 and e = u1 s, with e placed in a digest of n's length.
+Where n has at most 10 bits fewer than p (secp192k1's curve), the test also
+draws a valid signature whose x(u1 G + u2 Q) is below n, so that r is x
+itself. It flips a bit of r, and puts u1 G + u2 Q at infinity with u2 a
+multiple of T's order and u1 = -u2 d. Every outcome is predicted by the
+model with OpenSSL's point functions, and the self-check compares each
+VERIFY prediction with ``ECDSA_do_verify``. DECOMPRESS takes x of each Q
+with both root choices. The test ends with the ECDSA operands of the usual
+generator on the same curve.
 
 Interrupt coalescing and the error log
 --------------------------------------
@@ -461,21 +492,44 @@ Test                  What it checks
                       leftmost 161 bits are n (e = 0), n + 1 (e = 1) and all
                       ones (64 bytes), and a 20-byte digest of all ones, which
                       is not shifted
-``ecdh_even_order``   ECDH on curves of even order over P-256's prime, whose n
-                      is not the order of the peer: the peer T = (0, 0) on
-                      y^2 = x^3 + a x and T = (x0, 0) with x0 nonzero on a
-                      curve of the kind of ``even_order``, both of order two,
-                      with odd keys (x of T) and even keys (INFINITY); a random
-                      peer, whose shared x is also compared with the x of
-                      (d + lambda n) Q for the lambda it drew; and raw k T for
-                      odd k on the variable-time path
+``ecdh_even_order``   ECDH on the P-256 curve of even order of
+                      ``even_order_verify``, whose group order is not
+                      certainly n: a peer of order n gives x(d Q); peers of
+                      order 2, 4, 2n and 4n complete with SUBGROUP; a peer
+                      of order 2n with an empty slot gives SUBGROUP or
+                      KEY_EMPTY, with the key n SUBGROUP or KEY_INVALID, and
+                      with the key n - 1 SUBGROUP. Each SUBGROUP job runs
+                      with the entropy queue full and ``s_rng`` offering a
+                      word, and takes no word. Then KEY_CHECK of a peer of
+                      order 4n, raw k T for T of order two and an odd k,
+                      SIGN, KEYGEN and SIGN with the new key on the same
+                      curve, and ECDH on P-256 for comparison
+``kill_entropy``      with ``s_rng`` stopped, an aborted SIGN empties the
+                      entropy queue. Then a SIGN and an ECDH whose operand
+                      read is held for 5,000 cycles and answered with SLVERR
+                      or DECERR, and a SIGN and an ECDH whose read fails at
+                      once, must each complete with BUS_ERROR within 400,000
+                      cycles while ``s_rng`` stays stopped, take no entropy
+                      word and leave the result buffer untouched, and so must
+                      SIGN with an empty slot and with the key n and ECDH
+                      with a peer off the curve and with an empty slot. Once
+                      ``s_rng`` resumes, SIGN, KEYGEN, ECDH and a SIGN with
+                      the new key are checked against the entropy. The test
+                      cannot see whether a job had begun its wait when its
+                      read failed.
 ====================  =========================================================
 
 An operand cannot encode the point at infinity. The peer keys of
 ``keyed_operands`` are the nearest encodings (one zero byte is the SEC 1
-form of infinity), and T of ``ecdh_even_order`` is the nearest peer whose
-multiple is at infinity. The interface specification does not say whether
-an empty point operand is malformed or (0, 0), so either status is taken.
+form of infinity). The interface specification does not say whether an
+empty point operand is malformed or (0, 0), so either status is taken.
+
+The model predicts SUBGROUP for an ECDH whose peer passes the range and
+curve checks on a context without the order record when n Q is not at
+infinity. When the slot is also empty or its key invalid, the descriptor has
+two faults and either status is taken, because the interface specification
+leaves the choice free. DECOMPRESS of an x whose y is zero returns (x, 0)
+for both root choices.
 
 Constant time
 ~~~~~~~~~~~~~
@@ -513,6 +567,16 @@ state that the engine carries from one job to the next and that repeats
 every second job, so the run names the first differing micro-op rather than
 a cause.
 
+With ``+CT_MIX=N`` every job after the first runs after N public jobs on
+rings 1 to 3: VERIFY (valid, invalid, at infinity, key off the curve),
+KEY_CHECK, DECOMPRESS and raw field and point commands on three other named
+curves of up to 256 bits, and field commands and single point steps on the
+keyed context and on a random curve over the keyed prime, under random bus
+timing. The mix is drained and the bus set back to full speed in order
+before the keyed job starts. The first job runs on an otherwise idle engine,
+so every compared job is held to the cycles and micro-ops of a job with no
+mix before it.
+
 ``ct`` does not force a blinded scalar that is even before the engine adds
 n. About half of its random jobs take that path, and ``blind_even`` forces
 it.
@@ -530,11 +594,14 @@ Cases                                  Design parts
 ``key_zeroize``, ``key_reset``         registers of ``isk_regs``
 ``keyed``, ``keyed_random``, ``ct``,   the key unit, the entropy queue, RND
 ``sign_redraw``, ``blind_even``,       and SCAL BLIND of ``isk_scal``, the
-``keyed_operands``,                    SIGN, ECDH and KEYGEN microcode
-``ecdh_even_order``
+``keyed_operands``                     SIGN, ECDH and KEYGEN microcode
+``ecdh_even_order``                    CTX_LOAD's group-order record and
+                                       ECDH's n Q check
 ``rng_pause``                          the entropy queue and the microcode
 ``rng_abort``                          the kill of ``isk_scal``, the abort of
                                        ``isk_ring`` and ``isk_seq``
+``kill_entropy``                       the end of an entropy wait on a
+                                       failing status
 ``pmul_even``, build V tests on F      ``isk_top_f`` and ``rtl/isk_f.f``
 =====================================  =======================================
 

@@ -80,7 +80,8 @@ enum {
   GEN_KINDS = 22,
   GEN_TWO = 22,
   GEN_PLUS_TWO = 23,
-  GEN_TWO_PLUS = 24
+  GEN_TWO_PLUS = 24,
+  GEN_X_BELOW_N = 25
 };
 
 #define MAX_CURVES 512
@@ -943,8 +944,9 @@ static char *pair_hex(const BIGNUM *x, const BIGNUM *y, int width) {
 }
 
 // Operands of one job on a curve of known order, with Q = T + d G for T of order 1, 2 or 4, so that Q has
-// order 2, 4, n, 2n or 4n (order code 0 to 4). VERIFY gets a valid signature (GEN_VALID), one with a bit of r
-// flipped (GEN_FLIP_SIG) or one whose u1 G + u2 Q is at infinity (GEN_INFINITY); KEY_CHECK, ECDH and the
+// order 2, 4, n, 2n or 4n (order code 0 to 4). VERIFY gets a valid signature (GEN_VALID), one whose x(u1 G +
+// u2 Q) is below n (GEN_X_BELOW_N, see isk_model_gen_hit), one with a bit of r flipped (GEN_FLIP_SIG) or one
+// whose u1 G + u2 Q is at infinity (GEN_INFINITY); KEY_CHECK, ECDH and the
 // point commands get Q, DECOMPRESS its x. Returns 0 when the curve has no point of that order.
 int isk_model_gen_order(int handle, int opcode, int order_code, int kind) {
   const curve_t *c = &curves[handle];
@@ -973,6 +975,7 @@ int isk_model_gen_order(int handle, int opcode, int order_code, int kind) {
   BIGNUM *qx = BN_new(), *qy = BN_new();
   EC_POINT_get_affine_coordinates(c->group, q, qx, qy, ctx());
   int pw = bytes_of(c->p), nw = bytes_of(c->n);
+  gen_hit = 1;
   set_operand(0, opcode == OPC_DECOMPRESS ? bn_to_hex(qx, pw) : pair_hex(qx, qy, pw));
 
   if (opcode == OPC_VERIFY) {
@@ -990,8 +993,9 @@ int isk_model_gen_order(int handle, int opcode, int order_code, int kind) {
       BN_free(r);
       r = rand_nonzero_below(c->n);
     } else {
-      // Random u1 and u2 with the sum off infinity and r nonzero
-      for (;;) {
+      // Random u1 and u2 with the sum off infinity and r nonzero, and for GEN_X_BELOW_N with x below n, so
+      // that r is x itself
+      for (int tries = 0;; tries++) {
         BN_free(u1);
         BN_free(u2);
         u1 = rand_nonzero_below(c->n);
@@ -1002,6 +1006,8 @@ int isk_model_gen_order(int handle, int opcode, int order_code, int kind) {
           EC_POINT_get_affine_coordinates(c->group, sum, x, NULL, ctx());
           BN_nnmod(r, x, c->n, ctx());
           usable = !BN_is_zero(r);
+          if (kind == GEN_X_BELOW_N && BN_cmp(x, c->n) >= 0 && tries < 4096) usable = 0;
+          gen_hit = kind != GEN_X_BELOW_N || BN_cmp(x, c->n) < 0;
         }
         EC_POINT_free(sum);
         if (usable) break;
@@ -2497,11 +2503,13 @@ static void check_order_curves(void) {
              "ECDH with an empty slot", orders[code], code);
 
       // VERIFY: valid, flipped and at infinity, each against OpenSSL
-      static const int kinds[] = {GEN_VALID, GEN_FLIP_SIG, GEN_INFINITY};
-      for (int k = 0; k < 3; k++) {
+      static const int kinds[] = {GEN_VALID, GEN_X_BELOW_N, GEN_FLIP_SIG, GEN_INFINITY};
+      for (int k = 0; k < 4; k++) {
+        // An x below n is found in reasonable time only when n is close to p
+        if (kinds[k] == GEN_X_BELOW_N && BN_num_bits(c->p) - BN_num_bits(c->n) > 10) continue;
         isk_model_gen_order(h, OPC_VERIFY, code, kinds[k]);
         st = isk_model_predict(h, OPC_VERIFY, 0, gen_operand[0], gen_operand[1], gen_operand[2], "");
-        expect(st == (k == 0 ? ST_OK : ST_SIG_INVALID), "VERIFY", orders[code], k);
+        expect(st == (k < 2 ? ST_OK : ST_SIG_INVALID), "VERIFY", orders[code], k);
         int ok = openssl_verify_on(c, gen_operand[0], gen_operand[1], gen_operand[2]);
         expect((ok == 1) == (st == ST_OK), "VERIFY agrees with ECDSA_do_verify", orders[code], k);
       }

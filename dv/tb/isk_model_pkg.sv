@@ -152,4 +152,7 @@ package isk_model_pkg;
   localparam int GenTwo = 22;
   localparam int GenPlusTwo = 23;
   localparam int GenTwoPlus = 24;
+
+  // A valid signature whose x(u1 G + u2 Q) is below n, from isk_model_gen_order
+  localparam int GenXBelowN = 25;
 endpackage

@@ -927,8 +927,8 @@ package isk_tests_pkg;
     // Q of order 2, 4, n, 2n and 4n; PART picks the curve
     task test_even_order_verify();
       string orders[5] = '{"2", "4", "n", "2n", "4n"};
-      int kinds[3] = '{GenValid, GenFlipSig, GenInfinity};
-      string kind_names[3] = '{"valid", "r flipped", "u1 G + u2 Q at infinity"};
+      int kinds[4] = '{GenValid, GenXBelowN, GenFlipSig, GenInfinity};
+      string kind_names[4] = '{"valid", "valid with x below n", "r flipped", "u1 G + u2 Q at infinity"};
       env.setup_ring(5, 128, 0, 1, 16);
       for (int which = 0; which < isk_model_order_curve_count(); which++) begin
         int handle;
@@ -965,7 +965,13 @@ package isk_tests_pkg;
           q.push_back(last_operands_job(OpPdbl, 10));
           labels.push_back($sformatf("PDBL, Q of order %s", orders[code]));
           foreach (kinds[k]) begin
+            // Look for an x below n only where n is close to p
+            if (kinds[k] == GenXBelowN && bits - isk_model_curve_bits(handle, 1) > 10) continue;
             void'(isk_model_gen_order(handle, OpVerify, code, kinds[k]));
+            if (!isk_model_gen_hit()) begin
+              fail($sformatf("the model found no signature with x below n for Q of order %s", orders[code]));
+              continue;
+            end
             q.push_back(last_operands_job(OpVerify, 10));
             labels.push_back($sformatf("VERIFY, Q of order %s, %s", orders[code], kind_names[k]));
           end
