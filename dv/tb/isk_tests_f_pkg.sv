@@ -1127,6 +1127,7 @@ package isk_tests_f_pkg;
       string slot_names[3] = '{"empty slot", "key n", "key n - 1"};
       int even_curve = isk_model_order_curve(0);
       string peer;
+      string label;
       isk_job job;
       require_full();
       if (even_curve < 0) begin
@@ -1153,10 +1154,14 @@ package isk_tests_f_pkg;
         peer = isk_model_operand(0);
         job  = keyed_job(even_curve, OpEcdh, 0, 0);
         job.operand[0] = peer;
+
+        // Name the job in a variable: a formatted temporary passed to a timed task was freed twice by the
+        // simulator here
+        label = {"peer of order ", orders[code]};
         if (code == 2) begin
           run_single(0, job);
           $display("  peer of order n: status %0d", job.status);
-        end else run_without_draw(job, $sformatf("peer of order %s", orders[code]));
+        end else run_without_draw(job, label);
       end
 
       $display("ECDH with a peer of order 2n and an empty slot, an invalid key and the key n - 1");
@@ -1165,7 +1170,8 @@ package isk_tests_f_pkg;
       foreach (slots[i]) begin
         job = keyed_job(even_curve, OpEcdh, 0, slots[i]);
         job.operand[0] = peer;
-        run_without_draw(job, slot_names[i]);
+        label = slot_names[i];
+        run_without_draw(job, label);
       end
 
       $display("ECDH of a random multiple of G, KEY_CHECK of a peer of order 4n, raw k T for T of order 2");
