@@ -5,13 +5,11 @@ package isk_tests_f_pkg;
   import isk_tests_pkg::*;
   import isk_tests_regs_pkg::*;
 
-  // Directed cases: curves with a chosen generator or a point of order two at the origin, chosen draws,
-  // digests that make s zero and blinded products
+  // Directed cases: curves with a chosen generator, chosen draws and digests that make s zero
   import "DPI-C" function int isk_model_curve_moved(
     input int handle,
     input string gx
   );
-  import "DPI-C" function int isk_model_curve_b_zero(input int idx);
   import "DPI-C" function string isk_model_scalar_parity(
     input int handle,
     input int odd
@@ -25,12 +23,6 @@ package isk_tests_f_pkg;
     input int handle,
     input string key,
     input string nonce
-  );
-  import "DPI-C" function string isk_model_blinded_x(
-    input int handle,
-    input string key,
-    input string peer,
-    input longint lambda
   );
 
   class isk_tests_f extends isk_regs_tests;
@@ -611,10 +603,13 @@ package isk_tests_f_pkg;
       int redraws = 0;
       int differ = 0;
       longint redraw_spans[$];
+      int mix = 0;
+      int mix_total = 0;
       void'($value$plusargs("CT_CURVE=%s", curve));
       void'($value$plusargs("CT_OP=%s", op_name));
       void'($value$plusargs("CT_N=%d", count));
       void'($value$plusargs("CT_REDRAW=%d", redraw_every));
+      void'($value$plusargs("CT_MIX=%d", mix));
       require_full();
       if (!probe_built) fail("the simulator was built without ISK_CT_PROBE");
       opcode = op_name == "ecdh" ? OpEcdh : op_name == "keygen" ? OpKeygen : OpSign;
@@ -638,6 +633,9 @@ package isk_tests_f_pkg;
       watch_cq_lo = env.rings[0].cq_base;
       watch_cq_hi = env.rings[0].cq_base + 16 * 4;
       $display("ct %s %s: %0d jobs, one in flight", curve, op_name, count);
+      if (mix > 0)
+        $display("ct %s %s: job 0 runs on an otherwise idle engine, every later job after %0d public jobs", curve,
+                 op_name, mix);
 
       for (int j = 0; j < count; j++) begin
         isk_job job;
@@ -673,6 +671,13 @@ package isk_tests_f_pkg;
             env.rng.force_words(forced_at, isk_model_zero_draw(handle, 1));
           end
         end else if (opcode != OpEcdh) job.rng_lo = max_long(env.rng_floor, isk_model_rng_count() - 6);
+
+        // Run the public mix to its last record, then the keyed job on the settled bus
+        if (mix > 0 && j > 0) begin
+          if (j == 1) setup_ct_mix(curve, handle);
+          run_ct_mix(mix);
+          mix_total += mix;
+        end
         probe_trace.delete();
         probe_first = -1;
         watch_fetch = -1;
@@ -735,6 +740,97 @@ package isk_tests_f_pkg;
       end
       $display("ct %s %s: %0d jobs alike at %0d cycles, %0d differ, %0d with a redraw", curve, op_name,
                normal + (span_ref >= 0), span_ref, differ, redraws);
+      if (mix > 0)
+        $display("ct %s %s: %0d public jobs ran between the keyed jobs, %0d after each", curve, op_name,
+                 mix_total, mix);
+    endtask
+
+    // Load the public mix of ct: three other curves of up to 256 bits in contexts 1 to 3, a random curve over
+    // the keyed curve's prime in context 4, and rings 1 to 3 of random level, weight and in-flight limit
+    int ct_mix_handles[5];
+
+    task setup_ct_mix(string curve, int handle);
+      string others[$] = '{"secp160r1", "prime192v1", "secp224r1", "secp256k1", "prime256v1", "brainpoolP256r1"};
+      string picked[$];
+      int keyed_idx = isk_model_curve_index(curve);
+      others.shuffle();
+      foreach (others[i]) if (picked.size() < 3 && others[i] != curve) picked.push_back(others[i]);
+      for (int r = 1; r < 4; r++)
+        env.setup_ring(r, 16, $urandom_range(1), $urandom_range(1, 4), $urandom_range(1, 16));
+      ct_mix_handles[0] = handle;
+      foreach (picked[i]) begin
+        ct_mix_handles[1+i] = named(picked[i]);
+        env.load_curve(1 + i, 1 + i, ct_mix_handles[1+i]);
+      end
+      ct_mix_handles[4] = keyed_idx >= 0 ? isk_model_curve_random(keyed_idx) : named("secp256k1");
+      env.load_curve(1, 4, ct_mix_handles[4]);
+      $display("ct mix: contexts 1 to 3 hold %s, %s and %s, context 4 a random curve over the keyed prime",
+               picked[0], picked[1], picked[2]);
+    endtask
+
+    // Submit count public jobs across rings 1 to 3 under random bus timing and wait for every record. The
+    // keyed curve's contexts 0 and 4 take only field commands and single point steps, so that a wide keyed
+    // curve does not make the mix long.
+    task run_ct_mix(int count);
+      int wide_ops[$] = '{
+          OpVerify,
+          OpVerify,
+          OpKeyCheck,
+          OpDecompress,
+          OpFmul,
+          OpFinv,
+          OpFexp,
+          OpPadd,
+          OpPdbl,
+          OpPmul,
+          OpPmul2,
+          OpPcheck
+      };
+      int cheap_ops[$] = '{OpFadd, OpFsub, OpFmul, OpFsqr, OpKeyCheck, OpPcheck, OpPadd, OpPdbl};
+      int verify_kinds[$] = '{
+          GenValid,
+          GenValid,
+          GenFlipSig,
+          GenFlipDigest,
+          GenSGeN,
+          GenInfinity,
+          GenQEqG,
+          GenOffCurve
+      };
+      int other_kinds[$] = '{GenValid, GenValid, GenValid, GenZero, GenMax, GenPadded, GenOffCurve};
+      isk_job queues[4][$];
+      for (int i = 0; i < count; i++) begin
+        int ctx = $urandom_range(4);
+        bit cheap = ctx == 0 || ctx == 4;
+        int opcode = cheap ? cheap_ops[$urandom_range(cheap_ops.size() - 1)] :
+            wide_ops[$urandom_range(wide_ops.size() - 1)];
+        int kind = opcode == OpVerify ? verify_kinds[$urandom_range(verify_kinds.size() - 1)] :
+            other_kinds[$urandom_range(other_kinds.size() - 1)];
+        int flags = 0;
+        if (opcode >= OpFadd && opcode <= OpFexp) flags = $urandom_range(1) ? FlagModN : 0;
+        if (opcode == OpDecompress) flags = $urandom_range(1) ? FlagYOdd : 0;
+        queues[$urandom_range(1, 3)].push_back(env.make_job(ct_mix_handles[ctx], opcode, ctx, flags, kind,
+                                                            $urandom_range(20, 66)));
+      end
+      env.slave.in_order = 0;
+      env.slave.set_speed($urandom_range(30, 100), $urandom_range(30, 100), $urandom_range(0, 40));
+      fork
+        begin
+          for (int r = 1; r < 4; r++) begin
+            automatic int ring = r;
+            if (queues[ring].size() > 0)
+              fork
+                env.submit(ring, queues[ring]);
+              join_none
+          end
+          wait fork;
+        end
+      join
+      env.drain(4'b1110);
+
+      // Restore the keyed job's bus timing
+      env.slave.set_speed(100, 100, 0);
+      env.slave.in_order = 1;
     endtask
 
     task run_single_traced(isk_job job);
@@ -1006,60 +1102,187 @@ package isk_tests_f_pkg;
       run_single(0, job);
     endtask
 
-    // ECDH on curves of even order, whose n is not the order of the peer: a peer T of order two, for which
-    // d T is T for odd d and at infinity for even d, and a random peer. T is (0, 0) on y^2 = x^3 + a x and
-    // (x0, 0) with x0 nonzero on the other curve; raw k T shows whether the variable-time path agrees.
-    task test_ecdh_even_order();
-      int origin_curve = isk_model_curve_b_zero(isk_model_curve_index("prime256v1"));
-      int even_curve = isk_model_curve_even(isk_model_curve_index("prime256v1"), 0);
-      int pbytes = (isk_model_curve_bits(origin_curve, 0) + 7) / 8;
-      string origin = "";
-      string two;
-      string odd_key;
-      string seen;
-      string relation;
+    // Run one job alone with the entropy queue full and s_rng offering a word, and fail when the queue took a
+    // word during the job, which shows as an arrival
+    task run_without_draw(isk_job job, string what);
       longint head;
-      bit [63:0] lambda;
+      longint arrived_before;
+      settle_entropy(head);
+      arrived_before = isk_model_rng_count();
+      run_single(0, job);
+      repeat (200) @(posedge axi_vif.clk);
+      $display("  %s: status %0d, %0d entropy words taken", what, job.status,
+               isk_model_rng_count() - arrived_before);
+      if (isk_model_rng_count() != arrived_before)
+        fail($sformatf("%s: %0d entropy words taken by a job that draws none", what,
+                       isk_model_rng_count() - arrived_before));
+    endtask
+
+    // ECDH on a curve of even order whose G has order n and whose group order is not certainly n: a peer of
+    // order n gives x(d Q), a peer of order 2, 4, 2n or 4n completes with SUBGROUP without a draw, and P-256
+    // shows the same peers' outcomes on a curve of prime order
+    task test_ecdh_even_order();
+      string orders[5] = '{"2", "4", "n", "2n", "4n"};
+      int slots[3] = '{9, 3, 2};
+      string slot_names[3] = '{"empty slot", "key n", "key n - 1"};
+      int even_curve = isk_model_order_curve(0);
+      string peer;
+      string label;
       isk_job job;
       require_full();
-      for (int i = 0; i < 2 * pbytes; i++) origin = {origin, "00"};
-      two = env.make_job(even_curve, OpPdbl, 1, 0, GenTwo).operand[0];
+      if (even_curve < 0) begin
+        fail("no curve of known even order over the prime of prime256v1");
+        return;
+      end
       env.setup_ring(0, 16, 0, 1, 16);
-      $display("loading y^2 = x^3 + a x and a curve of even order over the prime of prime256v1");
-      env.load_curve(0, 0, origin_curve);
-      env.load_curve(0, 1, even_curve);
+      $display("loading a curve of even order over the prime of prime256v1 (group order %s n) and prime256v1",
+               isk_model_order_certain(even_curve) ? "certainly" : "not certainly");
+      env.load_curve(0, 0, even_curve);
+      env.load_curve(0, 1, p256);
       wait_walker("after reset");
-      load_key(0, isk_model_scalar_parity(origin_curve, 1));
-      load_key(1, isk_model_scalar_parity(origin_curve, 0));
-      odd_key = isk_model_scalar_parity(even_curve, 1);
-      load_key(2, odd_key);
-      load_key(3, isk_model_scalar_parity(even_curve, 0));
-      for (int slot = 0; slot < 4; slot++) begin
-        string peer = slot < 2 ? "(0, 0)" : "(x0, 0)";
-        string parity = slot % 2 ? "even" : "odd";
-        string outcome = slot % 2 ? "INFINITY" : slot < 2 ? "x = 0" : "x = x0";
-        $display("ECDH of %s with an %s key: %s", peer, parity, outcome);
-        job = keyed_job(slot < 2 ? origin_curve : even_curve, OpEcdh, slot / 2, slot);
-        job.operand[0] = slot < 2 ? origin : two;
-        run_single(0, job);
-        $display("  status %0d", job.status);
+      load_key(0, isk_model_gen_key(even_curve, KeyRandom));
+      load_key(1, isk_model_gen_key(p256, KeyRandom));
+      load_key(2, isk_model_gen_key(even_curve, KeyNMinus1));
+      load_key(3, isk_model_gen_key(even_curve, KeyN));
+
+      $display("ECDH with peers of every order");
+      for (int code = 0; code < 5; code++) begin
+        if (!isk_model_gen_order(even_curve, OpEcdh, code, GenValid)) begin
+          fail($sformatf("the model found no point of order %s", orders[code]));
+          continue;
+        end
+        peer = isk_model_operand(0);
+        job  = keyed_job(even_curve, OpEcdh, 0, 0);
+        job.operand[0] = peer;
+
+        // Name the job in a variable: a formatted temporary passed to a timed task was freed twice by the
+        // simulator here
+        label = {"peer of order ", orders[code]};
+        if (code == 2) begin
+          run_single(0, job);
+          $display("  peer of order n: status %0d", job.status);
+        end else run_without_draw(job, label);
       end
 
-      // Compare a wrong shared x with the blinded product for lambda at the queue head
-      $display("ECDH of a random peer on the curve of even order");
-      settle_entropy(head);
-      lambda = isk_model_rng_word(head);
-      job = keyed_job(even_curve, OpEcdh, 1, 2);
+      $display("ECDH with a peer of order 2n and an empty slot, an invalid key and the key n - 1");
+      void'(isk_model_gen_order(even_curve, OpEcdh, 3, GenValid));
+      peer = isk_model_operand(0);
+      foreach (slots[i]) begin
+        job = keyed_job(even_curve, OpEcdh, 0, slots[i]);
+        job.operand[0] = peer;
+        label = slot_names[i];
+        run_without_draw(job, label);
+      end
+
+      $display("ECDH of a random multiple of G, KEY_CHECK of a peer of order 4n, raw k T for T of order 2");
+      run_single(0, keyed_job(even_curve, OpEcdh, 0, 2));
+      void'(isk_model_gen_order(even_curve, OpKeyCheck, 4, GenValid));
+      job = last_operands_job(OpKeyCheck, 0);
       run_single(0, job);
-      seen = bytes_to_hex(env.mem.read(job.result_addr, pbytes));
-      relation = seen == isk_model_blinded_x(even_curve, odd_key, job.operand[0], lambda) ? "equals" : "differs from";
-      $display("  status %0d, shared x %s x((d + lambda n) Q) for lambda %h", job.status, relation, lambda);
-      $display("raw k (0, 0) with an odd k: (0, 0)");
-      job = env.make_job(origin_curve, OpPmul, 0);
-      job.operand[0] = origin;
-      job.operand[1] = isk_model_scalar_parity(origin_curve, 1);
+      $display("  KEY_CHECK: status %0d", job.status);
+      void'(isk_model_gen_order(even_curve, OpPmul, 0, GenValid));
+      job = last_operands_job(OpPmul, 0);
+      job.operand[1] = isk_model_scalar_parity(even_curve, 1);
       run_single(0, job);
-      $display("  status %0d", job.status);
+      $display("  k T with an odd k: status %0d", job.status);
+
+      $display("SIGN and KEYGEN on the curve of even order, then SIGN with the new key");
+      run_single(0, keyed_job(even_curve, OpSign, 0, 0, GenValid, 32));
+      run_single(0, keyed_job(even_curve, OpKeygen, 0, 5));
+      run_single(0, keyed_job(even_curve, OpSign, 0, 5, GenValid, 32));
+
+      $display("prime256v1, whose group order is certainly n: ECDH of a random peer and one off the curve");
+      run_single(0, keyed_job(p256, OpEcdh, 1, 1));
+      run_single(0, keyed_job(p256, OpEcdh, 1, 1, GenOffCurve));
+    endtask
+
+    // A keyed job that waits for entropy with s_rng stopped and fails on its operand read completes with
+    // BUS_ERROR, takes no entropy word and writes no result; the keyed jobs after it run once s_rng resumes
+    task kill_while_waiting(isk_job job, bit [1:0] resp, bit hold, string what);
+      isk_job q[$];
+      bytes_t result;
+      longint arrived_before = isk_model_rng_count();
+      longint start = env.cycle();
+      q.push_back(job);
+      env.submit(0, q, 0);
+      if (hold) env.mem.add_hold(job.operand_addr[0], job.operand[0].len() / 2);
+      env.mem.add_error(job.operand_addr[0] + job.operand[0].len() / 4, 1, resp, 1, 0);
+      job.allowed = 16'(1) << StBusError;
+      env.axil.write(env.rings[0].reg_addr(RingProd), 32'(env.rings[0].prod));
+
+      // Hold the read long enough for the job to reach its first draw, then answer it with the error
+      if (hold) begin
+        repeat (5000) @(posedge axi_vif.clk);
+        env.mem.release_holds();
+      end
+      env.drain(1, 400000);
+      env.mem.clear_errors();
+      result = env.mem.read(job.result_addr, job.result_len);
+      foreach (result[i])
+      if (result[i] != 8'hA5) begin
+        fail($sformatf("%s: result bytes written by a job that failed before its result", what));
+        break;
+      end
+      if (isk_model_rng_count() != arrived_before)
+        fail($sformatf("%s: %0d entropy words taken with s_rng stopped", what,
+                       isk_model_rng_count() - arrived_before));
+      $display("  %s: status %0d after %0d cycles with s_rng stopped", what, job.status, env.cycle() - start);
+    endtask
+
+    // Run a keyed job with its predicted failing status while s_rng stays stopped
+    task fail_without_entropy(isk_job job, string what);
+      isk_job q[$];
+      longint arrived_before = isk_model_rng_count();
+      longint start = env.cycle();
+      q.push_back(job);
+      env.submit(0, q);
+      env.drain(1, 400000);
+      if (isk_model_rng_count() != arrived_before)
+        fail($sformatf("%s: %0d entropy words taken with s_rng stopped", what,
+                       isk_model_rng_count() - arrived_before));
+      $display("  %s: status %0d after %0d cycles with s_rng stopped", what, job.status, env.cycle() - start);
+    endtask
+
+    task test_kill_entropy();
+      isk_job q[$];
+      isk_job held[$];
+      require_full();
+      env.setup_ring(0, 16, 0, 1, 16);
+      env.load_curve(0, 0, p256);
+      wait_walker("after reset");
+      load_key(0, isk_model_gen_key(p256, KeyRandom));
+
+      // Empty the entropy queue: with s_rng stopped a SIGN takes the queued words and waits, and is aborted
+      $display("s_rng stopped: a SIGN empties the entropy queue and is aborted");
+      env.rng.paused = 1;
+      q.push_back(keyed_job(p256, OpSign, 0, 0));
+      q[0].allowed = 16'(1) << StAborted;
+      env.submit(0, q);
+      repeat (20000) @(posedge axi_vif.clk);
+      abort_ring(0, held);
+      env.drain(1);
+      restore(0, held);
+      env.set_ctrl(0, 1, 0, 1, 16);
+
+      $display("keyed jobs waiting for entropy, killed by an error on their operand read");
+      kill_while_waiting(keyed_job(p256, OpSign, 0, 0), RespSlverr, 1, "SIGN, SLVERR on the digest read");
+      kill_while_waiting(keyed_job(p256, OpEcdh, 0, 0), RespDecerr, 1, "ECDH, DECERR on the peer read");
+      kill_while_waiting(keyed_job(p256, OpSign, 0, 0), RespDecerr, 0, "SIGN, DECERR on the digest read at once");
+      kill_while_waiting(keyed_job(p256, OpEcdh, 0, 0), RespSlverr, 0, "ECDH, SLVERR on the peer read at once");
+
+      $display("keyed jobs with another failing status: empty slot, key n, peer off the curve");
+      load_key(3, isk_model_gen_key(p256, KeyN));
+      fail_without_entropy(keyed_job(p256, OpSign, 0, 9), "SIGN, empty slot");
+      fail_without_entropy(keyed_job(p256, OpSign, 0, 3), "SIGN, key n");
+      fail_without_entropy(keyed_job(p256, OpEcdh, 0, 0, GenOffCurve), "ECDH, peer off the curve");
+      fail_without_entropy(keyed_job(p256, OpEcdh, 0, 9), "ECDH, empty slot");
+
+      $display("s_rng resumed: SIGN, KEYGEN, ECDH and SIGN with the new key");
+      env.rng.paused = 0;
+      run_single(0, keyed_job(p256, OpSign, 0, 0));
+      run_single(0, keyed_job(p256, OpKeygen, 0, 2));
+      run_single(0, keyed_job(p256, OpEcdh, 0, 0));
+      run_single(0, keyed_job(p256, OpSign, 0, 2));
     endtask
 
     function longint cycle_budget(string name);
@@ -1067,7 +1290,7 @@ package isk_tests_f_pkg;
         "key_slots", "key_zeroize", "key_reset", "key_errors": return 20_000_000;
         "rng_pause", "rng_abort", "keyed_random", "pmul_even": return 40_000_000;
         "keyed": return 400_000_000;
-        "sign_redraw", "blind_even", "keyed_operands", "ecdh_even_order": return 20_000_000;
+        "sign_redraw", "blind_even", "keyed_operands", "ecdh_even_order", "kill_entropy": return 20_000_000;
         "ct": return 64'd1_000_000_000_000;
         default: return super.cycle_budget(name);
       endcase
@@ -1088,6 +1311,7 @@ package isk_tests_f_pkg;
         "blind_even": test_blind_even();
         "keyed_operands": test_keyed_operands();
         "ecdh_even_order": test_ecdh_even_order();
+        "kill_entropy": test_kill_entropy();
         "ct": test_ct();
         default: super.run(name);
       endcase
