@@ -307,6 +307,7 @@
 `define ISK_CF_GX_M 6'd11
 `define ISK_CF_GY_M 6'd12
 `define ISK_CF_P_MINUS_N 6'd13
+`define ISK_CF_ORDER 6'd14
 `define ISK_CF_TAB 6'd32
 `define ISK_CF_FIELDS 64
 

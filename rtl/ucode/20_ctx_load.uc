@@ -152,7 +152,7 @@ ctx_load_root_done:
   sub.p r1, r1, n_raw
   sel.p r0, r0, r3, flag=lt
 ctx_load_order_store:
-  cst r0, field=14
+  cst r0, field=ORDER
 
   # Make CST data visible to the CLD reads below
   sync

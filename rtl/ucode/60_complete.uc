@@ -558,7 +558,7 @@ projective_xy:
 peer_load:
   load.p r16, opnd=0, part=hi
   load.p r17, opnd=0, part=lo
-  cld.p r19, field=14
+  cld.p r19, field=ORDER
   cmpm.p r16
   br !lt, peer_range
   cmpm.p r17
