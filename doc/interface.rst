@@ -437,7 +437,8 @@ scalars k, s and t must be below n (otherwise RANGE). FEXP takes any exponent
 that fits the word count of m. FINV of zero gives RANGE. DECOMPRESS needs
 p = 3 mod 4 (otherwise CTX_PARAM) and gives NOT_SQUARE when x is not the
 x-coordinate of a point. When the root is zero, DECOMPRESS returns (x, 0)
-with OK whatever ``Y_ODD`` asks, because zero is the only root. Point results at infinity give INFINITY.
+with OK whatever ``Y_ODD`` asks, because zero is the only root. Point
+results at infinity give INFINITY.
 
 A job that ends with any status but OK writes no result, except that a job
 ending with BUS_ERROR or ABORTED may have written part of its result. When a
