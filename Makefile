@@ -16,6 +16,9 @@ BUILDS := v f
 TOP_v := isk_top_v
 TOP_f := isk_top_f
 
+# Stop on an empty run list. A nested make given no target would build its default goal instead.
+require_list = $(if $(strip $(1)),,$(error $(2) is empty, so $@ has nothing to run))
+
 # unit and top-level test targets add themselves to TESTS, proofs to FORMAL
 TESTS :=
 FORMAL :=
@@ -63,6 +66,7 @@ formal:
 	@$(MAKE) --no-print-directory run-suite SUITE=formal CHECKS="$(FORMAL)"
 
 run-suite:
+	$(call require_list,$(CHECKS),CHECKS)
 	@mkdir -p $(BUILD)/logs/$(SUITE)
 	@rm -f $(BUILD)/logs/$(SUITE)/*.log
 	@$(MAKE) --no-print-directory -k -j$(JOBS) \
@@ -71,8 +75,9 @@ run-suite:
 
 $(BUILD)/logs/%.log:
 	@echo "$(notdir $*): started"
-	@$(MAKE) --no-print-directory $(notdir $*) > $@ 2>&1; echo "exit $$?" >> $@
-	@echo "$(notdir $*): finished: $$(grep -E '^[A-Za-z-]*:? *[0-9]+ passed, [0-9]+ failed' $@ | tail -1)"
+	@TIMEFORMAT='%R %U %S'; { time $(MAKE) --no-print-directory $(notdir $*) > $@ 2>&1; echo "exit $$?" >> $@; } 2> $@.time; \
+	read real user system < $@.time; \
+	echo "$(notdir $*): finished in $${real%.*} s, cpu $$(( $${user%.*} + $${system%.*} )) s: $$(grep -E '^[A-Za-z-]*:? *[0-9]+ passed, [0-9]+ failed' $@ | tail -1)"
 
 clean:
 	rm -rf $(BUILD)

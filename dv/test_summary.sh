@@ -3,6 +3,11 @@
 set -u
 logs=$1
 shift
+if [[ $# -eq 0 ]]; then
+  echo "summary: no tests named"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 known=$(dirname "$0")/known_failures.txt
 total_pass=0
 total_fail=0

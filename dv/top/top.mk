@@ -6,14 +6,16 @@ TOP_TB_SRC := dv/tb/isk_model_pkg.sv dv/tb/isk_tb_pkg.sv dv/tb/isk_tests_pkg.sv 
 	$(sort $(wildcard dv/chk/isk_*_chk.sv)) dv/tb/tb.sv
 TOP_C_SRC := dv/model/isk_model.c
 RTL_V := $(filter %.v,$(shell cat rtl/isk_v.f))
-# Runs are test.seed or test.seed.part; the longest go first so that parallel runs finish together
-TOP_RUNS ?= random.1 random.2 random.3 ctx_load.1.0 ctx_load.1.1 ctx_load.1.2 ctx_load.1.3 \
-	abort.1 ring_order.1 ctx_reload_traffic.1 ctx_fence.1 verify.1.0 verify.1.1 verify.1.2 \
-	verify.2.0 field_raw.1.0 field_raw.1.1 field_raw.1.2 field_raw.1.3 even_order.1.0 even_order.1.1 \
-	even_order.1.2 even_order.1.3 ctx_inval.1 reset_traffic.1 \
-	bus_error.1 desc_error.1 abort_desc_read.1 ctx_load_killed.1 errlog_kinds.1 coal_both.1 coal_count.1 \
-	coal_count.2 coal_timeout.1 coal_timeout.2 coal_change.1 coal_change.2 coal_ack_race.1 coal_write_timing.1 errlog_overflow.1 \
+# Runs are test.seed or test.seed.part; the longest go first so that parallel runs finish together. The
+# per-change run keeps every command, status and error path up to 256 bits. The rest of the 256-bit runs
+# wait for test-top-long, among them the random mix, which has no setting that shortens it.
+TOP_RUNS ?= ctx_load.1.0 ctx_reload_traffic.1 bus_error.1 abort.1 field_raw.1.0 desc_error.1 verify.1.0 \
+	ring_order.1 reset_traffic.1 ctx_fence.1 ctx_inval.1 abort_desc_read.1 ctx_load_killed.1 errlog_kinds.1 \
+	errlog_overflow.1 coal_both.1 coal_count.1 coal_timeout.1 coal_change.1 coal_ack_race.1 coal_write_timing.1 \
 	reset_busy.1 reg_reset.1 reg_access.1 reset_first_cycle.1
+TOP_EXTRA_RUNS ?= random.1 random.2 random.3 ctx_load.1.1 ctx_load.1.2 ctx_load.1.3 field_raw.1.3 field_raw.1.2 \
+	field_raw.1.1 verify.1.1 verify.1.2 verify.2.0 even_order.1.0 even_order.1.1 even_order.1.2 even_order.1.3 \
+	coal_count.2 coal_timeout.2 coal_change.2
 # Curves wider than 256 bits take millions of cycles per job alone, so they run apart
 TOP_CI_BITS ?= 256
 TOP_LONG_RUNS ?= random.1 verify.1.3 verify.1.4 verify.1.5 field_raw.1.4 field_raw.1.5 field_raw.1.6 field_raw.1.7 abort.1 \
@@ -96,11 +98,15 @@ define top_run
 		&& grep -q '^1 passed, 0 failed' $@.tmp && ! grep -qE '^core check: [0-9]+ results compared, [1-9]' $@.tmp; \
 	then result=PASS; else result=FAIL; fi; \
 	mv $@.tmp $@; echo $$result > $(@:.log=.result); \
-	echo "$$result $$test seed $$seed part $$part in $$(( $$(date +%s) - begin )) s"; \
+	cpu=$$(sed -n 's/^- Verilator: cpu \([0-9]*\).*/\1/p' $@); \
+	echo "$$result $$test seed $$seed part $$part in $$(( $$(date +%s) - begin )) s, cpu $${cpu:-?} s"; \
 	if [ $$result = FAIL ]; then grep -m 6 -E 'ERROR|Error|Assertion|hang|limit|last read|^core check' $@; fi
 endef
 
 $(TOP_BUILD)/runs/%.log: $(TOP_BUILD)/sim/Vtb
+	$(call top_run,$(TOP_TIMEOUT),+MAX_BITS=$(TOP_CI_BITS))
+
+$(TOP_BUILD)/extra/%.log: $(TOP_BUILD)/sim/Vtb
 	$(call top_run,$(TOP_TIMEOUT),+MAX_BITS=$(TOP_CI_BITS))
 
 $(TOP_BUILD)/long/%.log: $(TOP_BUILD)/sim/Vtb
@@ -116,21 +122,19 @@ $(TOP_BUILD)/runs/model.log: $(TOP_BUILD)/isk_model_selftest
 test-top:
 	@rm -rf $(TOP_BUILD)/runs; mkdir -p $(TOP_BUILD)/runs
 	@begin=$$(date +%s); \
-	$(MAKE) --no-print-directory -k $(SUB_J) $(addprefix $(TOP_BUILD)/runs/,$(addsuffix .log,model $(TOP_RUNS))); \
+	$(MAKE) --no-print-directory -k $(SUB_J) $(call top_logs,runs,model $(TOP_RUNS)); \
 	$(call top_tally,$(TOP_BUILD)/runs,model $(TOP_RUNS)); \
 	echo "test-top took $$(( $$(date +%s) - begin )) s"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
-# Run the curves wider than 256 bits, outside the per-change test run
+# Run the rest of the 256-bit runs and the curves wider than 256 bits, outside the per-change test run
 test-top-long:
-	@rm -rf $(TOP_BUILD)/long; mkdir -p $(TOP_BUILD)/long
-	@passed=0; failed=0; \
-	$(MAKE) --no-print-directory -k $(SUB_J) $(addprefix $(TOP_BUILD)/long/,$(addsuffix .log,$(TOP_LONG_RUNS))); \
-	for run in $(TOP_LONG_RUNS); do \
-		if grep -qx PASS $(TOP_BUILD)/long/$$run.result 2>/dev/null; then passed=$$((passed + 1)); \
-		else failed=$$((failed + 1)); echo "FAIL $$run"; fi; \
-	done; \
+	@rm -rf $(TOP_BUILD)/extra $(TOP_BUILD)/long; mkdir -p $(TOP_BUILD)/extra $(TOP_BUILD)/long
+	@begin=$$(date +%s); \
+	$(MAKE) --no-print-directory -k $(SUB_J) $(call top_logs,extra,$(TOP_EXTRA_RUNS)) $(call top_logs,long,$(TOP_LONG_RUNS)); \
+	$(call top_tally,$(TOP_BUILD)/extra,$(TOP_EXTRA_RUNS),$(TOP_BUILD)/long,$(TOP_LONG_RUNS)); \
+	echo "test-top-long took $$(( $$(date +%s) - begin )) s"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
@@ -154,26 +158,33 @@ perf-widths: $(TOP_BUILD)/perf/Vtb
 			grep '^perf' $(TOP_BUILD)/logs/perf_width.$$part.log ) & \
 	done; wait
 
-# Build F runs. A constant-time job takes seconds of simulation, so the per-change run keeps three keyed
-# curves and part of the build V tests on isk_top_f; the rest, and every build V test, run in the long runs.
-TOP_F_RUNS ?= keyed.1.0 keyed.1.1 keyed.1.2 keyed_random.1 sign_redraw.1 blind_even.1 key_zeroize.1 rng_pause.1 \
-	rng_abort.1 key_slots.1 key_reset.1 key_errors.1 keyed_operands.1 ecdh_even_order.1 pmul_even.1
-TOP_F_V_RUNS ?= field_raw.1.0 verify.1.0 ring_order.1 abort.1 bus_error.1 reset_traffic.1 reg_reset.1 \
-	reg_access.1 reset_first_cycle.1
-TOP_F_LONG_RUNS ?= keyed.1.3 keyed.1.4 keyed.1.5 keyed.1.6 keyed.1.7 $(sort $(TOP_RUNS) $(TOP_LONG_RUNS))
+# Build F runs. A keyed job takes hundreds of thousands of cycles, so the per-change run keeps the keyed
+# curve of secp160r1, the key errors, an abort of entropy waits, the keyed random mix and a few build V tests
+# on isk_top_f; the rest of the 256-bit runs, the other keyed curves and every build V test run in
+# test-top-long-f.
+TOP_F_RUNS ?= keyed.1.0 keyed_random.1 ecdh_even_order.1 key_errors.1 rng_abort.1
+TOP_F_V_RUNS ?= abort.1 verify.1.0 reg_reset.1 reg_access.1 reset_first_cycle.1
+TOP_F_EXTRA_RUNS ?= keyed.1.2 keyed.1.1 key_slots.1 key_zeroize.1 key_reset.1 rng_pause.1 blind_even.1 \
+	sign_redraw.1 keyed_operands.1 pmul_even.1 bus_error.1 field_raw.1.0 ring_order.1 \
+	reset_traffic.1
+TOP_F_LONG_RUNS ?= keyed.1.3 keyed.1.4 keyed.1.5 keyed.1.6 keyed.1.7 $(sort $(TOP_RUNS) $(TOP_EXTRA_RUNS) $(TOP_LONG_RUNS))
 
 $(TOP_BUILD)/runsf/%.log: $(TOP_BUILD)/simf/Vtb
+	$(call top_run,$(TOP_TIMEOUT),+MAX_BITS=$(TOP_CI_BITS),$(TOP_BUILD)/simf/Vtb)
+
+$(TOP_BUILD)/extraf/%.log: $(TOP_BUILD)/simf/Vtb
 	$(call top_run,$(TOP_TIMEOUT),+MAX_BITS=$(TOP_CI_BITS),$(TOP_BUILD)/simf/Vtb)
 
 $(TOP_BUILD)/longf/%.log: $(TOP_BUILD)/simf/Vtb
 	$(call top_run,$(TOP_LONG_TIMEOUT),+HANG_CYCLES=4000000 +MAX_CYCLES=4000000000,$(TOP_BUILD)/simf/Vtb)
 
-# Tally the result files of one run folder; a failing run listed in dv/known_failures.txt is reported
-# as a known issue and does not fail the target
+# Tally the result files of run folders $(1) and $(3); a failing run listed in dv/known_failures.txt is
+# reported as a known issue and does not fail the target
 define top_tally
 	passed=0; failed=0; known=0; \
-	for run in $(2); do \
-		if grep -qx PASS $(1)/$$run.result 2>/dev/null; then passed=$$((passed + 1)); \
+	for path in $(addprefix $(1)/,$(2)) $(if $(3),$(addprefix $(3)/,$(4))); do \
+		run=$${path##*/}; \
+		if grep -qx PASS $$path.result 2>/dev/null; then passed=$$((passed + 1)); \
 		elif awk -v r="$$run" '$$1 == r {found = 1} END {exit !found}' dv/known_failures.txt; then \
 			known=$$((known + 1)); echo "FAIL $$run (known issue)"; \
 		else failed=$$((failed + 1)); echo "FAIL $$run"; fi; \
@@ -181,21 +192,37 @@ define top_tally
 	if [ $$known -ne 0 ]; then echo "$$known known failures, listed in dv/known_failures.txt"; fi
 endef
 
+# Check the run lists of every goal named on the command line before any of them starts, because
+# test-top-long runs test-top-long-f first
+TOP_LISTS_test-top := TOP_RUNS
+TOP_LISTS_test-top-f := TOP_F_RUNS TOP_F_V_RUNS
+TOP_LISTS_test-top-long-f := TOP_F_EXTRA_RUNS TOP_F_LONG_RUNS
+TOP_LISTS_test-top-long := TOP_EXTRA_RUNS TOP_LONG_RUNS $(TOP_LISTS_test-top-long-f)
+$(foreach goal,$(MAKECMDGOALS),$(foreach list,$(TOP_LISTS_$(goal)), \
+	$(if $(strip $($(list))),,$(error $(list) is empty, so $(goal) has nothing to run))))
+
+# Log files of runs $(2) in folder $(1) of the top-level build
+top_logs = $(addprefix $(TOP_BUILD)/$(1)/,$(addsuffix .log,$(2)))
+
 test-top-f:
 	@rm -rf $(TOP_BUILD)/runsf; mkdir -p $(TOP_BUILD)/runsf
 	@begin=$$(date +%s); \
-	$(MAKE) --no-print-directory -k $(SUB_J) $(addprefix $(TOP_BUILD)/runsf/,$(addsuffix .log,$(TOP_F_RUNS) $(TOP_F_V_RUNS))); \
+	$(MAKE) --no-print-directory -k $(SUB_J) $(call top_logs,runsf,$(TOP_F_RUNS) $(TOP_F_V_RUNS)); \
 	$(call top_tally,$(TOP_BUILD)/runsf,$(TOP_F_RUNS) $(TOP_F_V_RUNS)); \
 	echo "test-top-f took $$(( $$(date +%s) - begin )) s"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 TESTS += test-top-f
 
-# The other keyed curves, every build V test and the long build V runs, on isk_top_f
+# The rest of the 256-bit build F runs, the other keyed curves, every build V test and the long build V
+# runs, on isk_top_f
 test-top-long-f:
-	@rm -rf $(TOP_BUILD)/longf; mkdir -p $(TOP_BUILD)/longf
-	@$(MAKE) --no-print-directory -k $(SUB_J) $(addprefix $(TOP_BUILD)/longf/,$(addsuffix .log,$(TOP_F_LONG_RUNS))); \
-	$(call top_tally,$(TOP_BUILD)/longf,$(TOP_F_LONG_RUNS)); \
+	@rm -rf $(TOP_BUILD)/extraf $(TOP_BUILD)/longf; mkdir -p $(TOP_BUILD)/extraf $(TOP_BUILD)/longf
+	@begin=$$(date +%s); \
+	$(MAKE) --no-print-directory -k $(SUB_J) $(call top_logs,extraf,$(TOP_F_EXTRA_RUNS)) \
+		$(call top_logs,longf,$(TOP_F_LONG_RUNS)); \
+	$(call top_tally,$(TOP_BUILD)/extraf,$(TOP_F_EXTRA_RUNS),$(TOP_BUILD)/longf,$(TOP_F_LONG_RUNS)); \
+	echo "test-top-long-f took $$(( $$(date +%s) - begin )) s"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 test-top-long: test-top-long-f
