@@ -28,7 +28,7 @@ TOP_SIM_FLAGS := $(TOP_VL_FLAGS) +define+ISK_HANG_PROBE
 TOP_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$$seed +SEED=$$seed
 
 .PHONY: test-top test-top-long perf perf-widths top-model top-tb-stub top-tb-stub-f test-top-f test-top-long-f ct \
-	ct-short
+	ct-short ct-sim ct-report
 
 $(TOP_BUILD)/isk_model_selftest: $(TOP_C_SRC)
 	@mkdir -p $(@D)
@@ -226,36 +226,91 @@ test-top-long-f:
 	test $$failed -eq 0
 test-top-long: test-top-long-f
 
-# Constant time: one simulation per curve and operation, CT_N jobs each, JOBS at a time
+# Constant time: each curve and operation shares CT_KEYS keys among CT_SHARDS simulations, JOBS at a time, and
+# each simulation writes the cycles and micro-op hash of its jobs to CT_RESULTS
 CT_CURVES ?= secp256k1 prime256v1 secp384r1 secp521r1 brainpoolP256r1 brainpoolP384r1 brainpoolP512r1
 CT_OPS ?= sign ecdh keygen
-CT_N ?= 1000
+CT_KEYS ?= 1000
+CT_SHARDS ?= 1
+CT_SHARD ?=
+CT_N ?=
 CT_REDRAW ?= 50
+CT_MIX ?= 0
+CT_SEED ?= 1000
 CT_TIMEOUT ?= 604800
 CT_DIR ?= $(TOP_BUILD)/ct
-CT_RUNS = $(foreach curve,$(CT_CURVES),$(foreach op,$(CT_OPS),$(curve).$(op)))
+CT_RESULTS ?= dv/ct/results
+CT_SIM ?= $(TOP_BUILD)/ctlean/Vtb
+CT_SHARD_LIST = $(or $(CT_SHARD),$(shell seq 0 $$(( $(CT_SHARDS) - 1 ))))
+CT_RUNS = $(foreach curve,$(CT_CURVES),$(foreach op,$(CT_OPS),$(addprefix $(curve).$(op).,$(CT_SHARD_LIST))))
 
-$(CT_DIR)/%.log: $(TOP_BUILD)/ctsim/Vtb
-	@run=$(notdir $(basename $@)); curve=$${run%.*}; op=$${run##*.}; seed=1; begin=$$(date +%s); \
-	echo "ct: $$curve $$op, $(CT_N) jobs"; \
-	if timeout $(CT_TIMEOUT) $(TOP_BUILD)/ctsim/Vtb +TEST=ct +CT_CURVE=$$curve +CT_OP=$$op +CT_N=$(CT_N) +CT_REDRAW=$(CT_REDRAW) \
-		+HANG_CYCLES=40000000 $(TOP_RUN_FLAGS) > $@.tmp 2>&1 && grep -q '^1 passed, 0 failed' $@.tmp \
-		&& ! grep -qE '^core check: [0-9]+ results compared, [1-9]' $@.tmp; \
-	then result=PASS; else result=FAIL; fi; \
+# Tree hash of rtl/, marked when rtl/ differs from the commit, so that a result names the RTL it ran on
+CT_RTL := $(or $(shell git rev-parse HEAD:rtl 2>/dev/null),unknown)$(if $(shell git status --porcelain -- rtl 2>/dev/null),-modified)
+
+# The lean simulator keeps the result, secret-data, key store and port checkers and drops the protocol
+# checkers of the other units, which a one-job run at full bus speed exercises little
+CT_OPT ?= -O3
+CT_THREADS ?=
+CT_CHECKERS := core secret key top
+CT_TB_SRC := $(filter-out $(filter-out $(patsubst %,dv/chk/isk_%_chk.sv,$(CT_CHECKERS)),$(wildcard dv/chk/isk_*_chk.sv)), \
+	$(TOP_TB_SRC))
+
+$(TOP_BUILD)/ctlean/Vtb: $(CT_TB_SRC) $(TOP_C_SRC) $(REF_SRC) $(wildcard rtl/*.v) rtl/isk_defs.vh rtl/isk_f.f
+	@mkdir -p $(@D)
+	$(VERILATOR) $(TOP_SIM_FLAGS) -CFLAGS $(CT_OPT) $(if $(CT_THREADS),--threads $(CT_THREADS)) +define+ISK_BUILD_F \
+		+define+ISK_CT_PROBE -Mdir $(@D) -f rtl/isk_f.f $(REF_SRC) $(CT_TB_SRC) $(TOP_C_SRC) -o Vtb \
+		> $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+ct-sim: $(TOP_BUILD)/ctlean/Vtb
+
+# Jobs of one shard: its share of the keys, one more for the job that repeats the second job's data, and
+# the forced redraws of SIGN and KEYGEN
+define ct_jobs
+	keys=$$(( ($(CT_KEYS) + $(CT_SHARDS) - 1) / $(CT_SHARDS) )); half=$$(( $(CT_REDRAW) / 2 )); jobs=$$keys; \
+	while :; do \
+		redraws=0; \
+		if [ $$op != ecdh ] && [ $$half -ge 3 ] && [ $$((jobs - 1)) -ge $$half ]; then \
+			redraws=$$(( (jobs - 1 - half) / $(CT_REDRAW) + 1 )); fi; \
+		[ $$(( jobs - (jobs > 3) - redraws )) -ge $$keys ] && break; \
+		jobs=$$((jobs + 1)); \
+	done
+endef
+
+$(CT_DIR)/%.log: $(CT_SIM)
+	@run=$(notdir $(basename $@)); set -- $${run//./ }; curve=$$1; op=$$2; shard=$$3; \
+	seed=$$(( $(CT_SEED) + shard )); begin=$$(date +%s); \
+	$(if $(CT_N),jobs=$(CT_N),$(ct_jobs)); \
+	header="make ct CT_CURVES=$$curve CT_OPS=$$op CT_SHARD=$$shard CT_SHARDS=$(CT_SHARDS) CT_N=$$jobs"; \
+	header="$$header CT_REDRAW=$(CT_REDRAW) CT_MIX=$(CT_MIX) CT_SEED=$(CT_SEED) CT_SIM=$(CT_SIM) on rtl $(CT_RTL)"; \
+	echo "ct: $$curve $$op shard $$shard of $(CT_SHARDS), $$jobs jobs, seed $$seed"; \
+	if timeout $(CT_TIMEOUT) $(CT_SIM) +TEST=ct +CT_CURVE=$$curve +CT_OP=$$op +CT_N=$$jobs +CT_REDRAW=$(CT_REDRAW) \
+		+CT_MIX=$(CT_MIX) +HANG_CYCLES=40000000 $(TOP_RUN_FLAGS) > $@.tmp 2>&1 && grep -q '^1 passed, 0 failed' $@.tmp \
+		&& ! grep -qE '^core check: [0-9]+ results compared, [1-9]' $@.tmp \
+		&& python3 dv/ct/ct_result.py --log $@.tmp --out $(CT_RESULTS)/$$run.txt --curve $$curve --op $$op \
+			--seed $$seed --jobs $$jobs --mix $(CT_MIX) --header "$$header"; \
+	then result=PASS; else result=FAIL; rm -f $(CT_RESULTS)/$$run.txt; fi; \
 	mv $@.tmp $@; echo $$result > $(@:.log=.result); \
-	echo "$$result ct $$curve $$op in $$(( $$(date +%s) - begin )) s"; \
+	echo "$$result ct $$curve $$op shard $$shard in $$(( $$(date +%s) - begin )) s"; \
 	grep -E '^ct .*(alike|redrew|entropy words)' $@ | sed 's/^/  /'; \
 	if [ $$result = FAIL ]; then grep -m 8 -E 'ERROR|difference|seen cycle|Assertion|hang|limit|^core check' $@; fi
 
 ct:
-	@rm -rf $(CT_DIR); mkdir -p $(CT_DIR)
+	$(call require_list,$(CT_RUNS),CT_CURVES x CT_OPS)
+	$(if $(filter-out $(shell seq 0 $$(( $(CT_SHARDS) - 1 ))),$(CT_SHARD_LIST)),$(error CT_SHARD is not below CT_SHARDS))
+	@mkdir -p $(CT_DIR) $(CT_RESULTS)
+	@rm -f $(addprefix $(CT_DIR)/,$(addsuffix .log,$(CT_RUNS)) $(addsuffix .result,$(CT_RUNS)))
 	@$(MAKE) --no-print-directory -k $(SUB_J) $(addprefix $(CT_DIR)/,$(addsuffix .log,$(CT_RUNS))); \
 	$(call top_tally,$(CT_DIR),$(CT_RUNS)); \
 	echo "ct: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
-# The CI share of make ct: P-256, five jobs per operation, the fourth repeating the second's data and
-# the fifth with a forced redraw
+# Merge the shard results and check every curve and operation
+ct-report:
+	@python3 dv/ct/ct_report.py --dir $(CT_RESULTS) --rtl $(CT_RTL) --keys $(CT_KEYS)
+
+# The CI share of make ct: P-256, five jobs per operation on the simulator with every checker, the fourth
+# repeating the second's data and the fifth with a forced redraw
 ct-short:
-	@$(MAKE) --no-print-directory ct CT_CURVES=prime256v1 CT_N=5 CT_REDRAW=8 CT_DIR=$(TOP_BUILD)/ct-short
+	@$(MAKE) --no-print-directory ct CT_CURVES=prime256v1 CT_N=5 CT_REDRAW=8 CT_SHARDS=1 CT_DIR=$(TOP_BUILD)/ct-short \
+		CT_RESULTS=$(TOP_BUILD)/ct-short/results CT_SIM=$(TOP_BUILD)/ctsim/Vtb CT_SEED=1
 TESTS += ct-short
