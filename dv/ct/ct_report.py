@@ -23,6 +23,9 @@ def main():
     groups = collections.defaultdict(dict)
 
     # Read every shard file
+    if not os.path.isdir(args.dir):
+        print(f"ct-report: ERROR no results in {args.dir}")
+        sys.exit(1)
     names = sorted(name for name in os.listdir(args.dir) if not name.startswith("."))
     print(f"ct-report: {len(names)} result files in {args.dir}")
     for name in names:
