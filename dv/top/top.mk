@@ -249,7 +249,7 @@ CT_RTL := $(or $(shell git rev-parse HEAD:rtl 2>/dev/null),unknown)$(if $(shell 
 
 # The lean simulator keeps the result, secret-data, key store and port checkers and drops the protocol
 # checkers of the other units, which a one-job run at full bus speed exercises little
-CT_OPT ?= -O3
+CT_OPT ?= -O1
 CT_THREADS ?=
 CT_CHECKERS := core secret key top
 CT_TB_SRC := $(filter-out $(filter-out $(patsubst %,dv/chk/isk_%_chk.sv,$(CT_CHECKERS)),$(wildcard dv/chk/isk_*_chk.sv)), \
