@@ -6,14 +6,15 @@ TOP_TB_SRC := dv/tb/isk_model_pkg.sv dv/tb/isk_tb_pkg.sv dv/tb/isk_tests_pkg.sv 
 	$(sort $(wildcard dv/chk/isk_*_chk.sv)) dv/tb/tb.sv
 TOP_C_SRC := dv/model/isk_model.c
 RTL_V := $(filter %.v,$(shell cat rtl/isk_v.f))
-# Runs are test.seed or test.seed.part; the longest go first so that parallel runs finish together
-TOP_RUNS ?= random.1 random.2 random.3 ctx_load.1.0 ctx_load.1.1 ctx_load.1.2 ctx_load.1.3 \
-	abort.1 ring_order.1 ctx_reload_traffic.1 ctx_fence.1 verify.1.0 verify.1.1 verify.1.2 \
-	verify.2.0 field_raw.1.0 field_raw.1.1 field_raw.1.2 field_raw.1.3 even_order.1.0 even_order.1.1 \
-	even_order.1.2 even_order.1.3 ctx_inval.1 reset_traffic.1 \
-	bus_error.1 desc_error.1 abort_desc_read.1 ctx_load_killed.1 errlog_kinds.1 coal_both.1 coal_count.1 \
-	coal_count.2 coal_timeout.1 coal_timeout.2 coal_change.1 coal_change.2 coal_ack_race.1 coal_write_timing.1 errlog_overflow.1 \
-	reset_busy.1 reg_reset.1 reg_access.1 reset_first_cycle.1
+# Runs are test.seed or test.seed.part; the longest go first so that parallel runs finish together. The
+# per-change run keeps every command, status and error path up to 256 bits. The rest of the 256-bit runs
+# wait for test-top-long, among them the random mix, which has no setting that shortens it.
+TOP_RUNS ?= ctx_load.1.0 ctx_reload_traffic.1 bus_error.1 abort.1 field_raw.1.0 desc_error.1 verify.1.0 \
+	ring_order.1 reset_traffic.1 ctx_fence.1 ctx_inval.1 abort_desc_read.1 ctx_load_killed.1 errlog_kinds.1 \
+	errlog_overflow.1 coal_both.1 coal_count.1 coal_timeout.1 coal_change.1 coal_ack_race.1 coal_write_timing.1 \
+	coal_count.2 coal_timeout.2 coal_change.2 reset_busy.1 reg_reset.1 reg_access.1 reset_first_cycle.1
+TOP_EXTRA_RUNS ?= random.1 random.2 random.3 ctx_load.1.1 ctx_load.1.2 ctx_load.1.3 field_raw.1.3 field_raw.1.2 \
+	field_raw.1.1 verify.1.1 verify.1.2 verify.2.0 even_order.1.0 even_order.1.1 even_order.1.2 even_order.1.3
 # Curves wider than 256 bits take millions of cycles per job alone, so they run apart
 TOP_CI_BITS ?= 256
 TOP_LONG_RUNS ?= random.1 verify.1.3 verify.1.4 verify.1.5 field_raw.1.4 field_raw.1.5 field_raw.1.6 field_raw.1.7 abort.1 \
@@ -27,7 +28,7 @@ TOP_SIM_FLAGS := $(TOP_VL_FLAGS) +define+ISK_HANG_PROBE
 TOP_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$$seed +SEED=$$seed
 
 .PHONY: test-top test-top-long perf perf-widths top-model top-tb-stub top-tb-stub-f test-top-f test-top-long-f ct \
-	ct-short
+	ct-short ct-sim ct-report
 
 $(TOP_BUILD)/isk_model_selftest: $(TOP_C_SRC)
 	@mkdir -p $(@D)
@@ -96,11 +97,15 @@ define top_run
 		&& grep -q '^1 passed, 0 failed' $@.tmp && ! grep -qE '^core check: [0-9]+ results compared, [1-9]' $@.tmp; \
 	then result=PASS; else result=FAIL; fi; \
 	mv $@.tmp $@; echo $$result > $(@:.log=.result); \
-	echo "$$result $$test seed $$seed part $$part in $$(( $$(date +%s) - begin )) s"; \
+	cpu=$$(sed -n 's/^- Verilator: cpu \([0-9]*\).*/\1/p' $@); \
+	echo "$$result $$test seed $$seed part $$part in $$(( $$(date +%s) - begin )) s, cpu $${cpu:-?} s"; \
 	if [ $$result = FAIL ]; then grep -m 6 -E 'ERROR|Error|Assertion|hang|limit|last read|^core check' $@; fi
 endef
 
 $(TOP_BUILD)/runs/%.log: $(TOP_BUILD)/sim/Vtb
+	$(call top_run,$(TOP_TIMEOUT),+MAX_BITS=$(TOP_CI_BITS))
+
+$(TOP_BUILD)/extra/%.log: $(TOP_BUILD)/sim/Vtb
 	$(call top_run,$(TOP_TIMEOUT),+MAX_BITS=$(TOP_CI_BITS))
 
 $(TOP_BUILD)/long/%.log: $(TOP_BUILD)/sim/Vtb
@@ -116,21 +121,19 @@ $(TOP_BUILD)/runs/model.log: $(TOP_BUILD)/isk_model_selftest
 test-top:
 	@rm -rf $(TOP_BUILD)/runs; mkdir -p $(TOP_BUILD)/runs
 	@begin=$$(date +%s); \
-	$(MAKE) --no-print-directory -k $(SUB_J) $(addprefix $(TOP_BUILD)/runs/,$(addsuffix .log,model $(TOP_RUNS))); \
+	$(MAKE) --no-print-directory -k $(SUB_J) $(call top_logs,runs,model $(TOP_RUNS)); \
 	$(call top_tally,$(TOP_BUILD)/runs,model $(TOP_RUNS)); \
 	echo "test-top took $$(( $$(date +%s) - begin )) s"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
-# Run the curves wider than 256 bits, outside the per-change test run
+# Run the rest of the 256-bit runs and the curves wider than 256 bits, outside the per-change test run
 test-top-long:
-	@rm -rf $(TOP_BUILD)/long; mkdir -p $(TOP_BUILD)/long
-	@passed=0; failed=0; \
-	$(MAKE) --no-print-directory -k $(SUB_J) $(addprefix $(TOP_BUILD)/long/,$(addsuffix .log,$(TOP_LONG_RUNS))); \
-	for run in $(TOP_LONG_RUNS); do \
-		if grep -qx PASS $(TOP_BUILD)/long/$$run.result 2>/dev/null; then passed=$$((passed + 1)); \
-		else failed=$$((failed + 1)); echo "FAIL $$run"; fi; \
-	done; \
+	@rm -rf $(TOP_BUILD)/extra $(TOP_BUILD)/long; mkdir -p $(TOP_BUILD)/extra $(TOP_BUILD)/long
+	@begin=$$(date +%s); \
+	$(MAKE) --no-print-directory -k $(SUB_J) $(call top_logs,extra,$(TOP_EXTRA_RUNS)) $(call top_logs,long,$(TOP_LONG_RUNS)); \
+	$(call top_tally,$(TOP_BUILD)/extra,$(TOP_EXTRA_RUNS),$(TOP_BUILD)/long,$(TOP_LONG_RUNS)); \
+	echo "test-top-long took $$(( $$(date +%s) - begin )) s"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
@@ -154,26 +157,33 @@ perf-widths: $(TOP_BUILD)/perf/Vtb
 			grep '^perf' $(TOP_BUILD)/logs/perf_width.$$part.log ) & \
 	done; wait
 
-# Build F runs. A constant-time job takes seconds of simulation, so the per-change run keeps three keyed
-# curves and part of the build V tests on isk_top_f; the rest, and every build V test, run in the long runs.
-TOP_F_RUNS ?= keyed.1.0 keyed.1.1 keyed.1.2 keyed_random.1 sign_redraw.1 blind_even.1 key_zeroize.1 rng_pause.1 \
-	rng_abort.1 key_slots.1 key_reset.1 key_errors.1 keyed_operands.1 ecdh_even_order.1 pmul_even.1
-TOP_F_V_RUNS ?= field_raw.1.0 verify.1.0 ring_order.1 abort.1 bus_error.1 reset_traffic.1 reg_reset.1 \
-	reg_access.1 reset_first_cycle.1
-TOP_F_LONG_RUNS ?= keyed.1.3 keyed.1.4 keyed.1.5 keyed.1.6 keyed.1.7 $(sort $(TOP_RUNS) $(TOP_LONG_RUNS))
+# Build F runs. A keyed job takes hundreds of thousands of cycles, so the per-change run keeps the keyed
+# curve of secp160r1, the key errors, zeroize, even blinded scalars, an abort of entropy waits, the keyed
+# random mix and a few build V tests on isk_top_f. The rest of the 256-bit runs, the other keyed curves and
+# every build V test run in test-top-long-f.
+TOP_F_RUNS ?= keyed.1.0 keyed_random.1 key_zeroize.1 blind_even.1 ecdh_even_order.1 pmul_even.1 key_errors.1 \
+	rng_abort.1
+TOP_F_V_RUNS ?= abort.1 verify.1.0 reg_reset.1 reg_access.1 reset_first_cycle.1
+TOP_F_EXTRA_RUNS ?= keyed.1.2 keyed.1.1 key_slots.1 key_reset.1 rng_pause.1 sign_redraw.1 keyed_operands.1 \
+	ring_order.1 bus_error.1 reset_traffic.1 field_raw.1.0
+TOP_F_LONG_RUNS ?= keyed.1.3 keyed.1.4 keyed.1.5 keyed.1.6 keyed.1.7 $(sort $(TOP_RUNS) $(TOP_EXTRA_RUNS) $(TOP_LONG_RUNS))
 
 $(TOP_BUILD)/runsf/%.log: $(TOP_BUILD)/simf/Vtb
+	$(call top_run,$(TOP_TIMEOUT),+MAX_BITS=$(TOP_CI_BITS),$(TOP_BUILD)/simf/Vtb)
+
+$(TOP_BUILD)/extraf/%.log: $(TOP_BUILD)/simf/Vtb
 	$(call top_run,$(TOP_TIMEOUT),+MAX_BITS=$(TOP_CI_BITS),$(TOP_BUILD)/simf/Vtb)
 
 $(TOP_BUILD)/longf/%.log: $(TOP_BUILD)/simf/Vtb
 	$(call top_run,$(TOP_LONG_TIMEOUT),+HANG_CYCLES=4000000 +MAX_CYCLES=4000000000,$(TOP_BUILD)/simf/Vtb)
 
-# Tally the result files of one run folder; a failing run listed in dv/known_failures.txt is reported
-# as a known issue and does not fail the target
+# Tally the result files of run folders $(1) and $(3); a failing run listed in dv/known_failures.txt is
+# reported as a known issue and does not fail the target
 define top_tally
 	passed=0; failed=0; known=0; \
-	for run in $(2); do \
-		if grep -qx PASS $(1)/$$run.result 2>/dev/null; then passed=$$((passed + 1)); \
+	for path in $(addprefix $(1)/,$(2)) $(if $(3),$(addprefix $(3)/,$(4))); do \
+		run=$${path##*/}; \
+		if grep -qx PASS $$path.result 2>/dev/null; then passed=$$((passed + 1)); \
 		elif awk -v r="$$run" '$$1 == r {found = 1} END {exit !found}' dv/known_failures.txt; then \
 			known=$$((known + 1)); echo "FAIL $$run (known issue)"; \
 		else failed=$$((failed + 1)); echo "FAIL $$run"; fi; \
@@ -181,55 +191,126 @@ define top_tally
 	if [ $$known -ne 0 ]; then echo "$$known known failures, listed in dv/known_failures.txt"; fi
 endef
 
+# Check the run lists of every goal named on the command line before any of them starts, because
+# test-top-long runs test-top-long-f first
+TOP_LISTS_test-top := TOP_RUNS
+TOP_LISTS_test-top-f := TOP_F_RUNS TOP_F_V_RUNS
+TOP_LISTS_test-top-long-f := TOP_F_EXTRA_RUNS TOP_F_LONG_RUNS
+TOP_LISTS_test-top-long := TOP_EXTRA_RUNS TOP_LONG_RUNS $(TOP_LISTS_test-top-long-f)
+$(foreach goal,$(MAKECMDGOALS),$(foreach list,$(TOP_LISTS_$(goal)), \
+	$(if $(strip $($(list))),,$(error $(list) is empty, so $(goal) has nothing to run))))
+
+# Log files of runs $(2) in folder $(1) of the top-level build
+top_logs = $(addprefix $(TOP_BUILD)/$(1)/,$(addsuffix .log,$(2)))
+
 test-top-f:
 	@rm -rf $(TOP_BUILD)/runsf; mkdir -p $(TOP_BUILD)/runsf
 	@begin=$$(date +%s); \
-	$(MAKE) --no-print-directory -k $(SUB_J) $(addprefix $(TOP_BUILD)/runsf/,$(addsuffix .log,$(TOP_F_RUNS) $(TOP_F_V_RUNS))); \
+	$(MAKE) --no-print-directory -k $(SUB_J) $(call top_logs,runsf,$(TOP_F_RUNS) $(TOP_F_V_RUNS)); \
 	$(call top_tally,$(TOP_BUILD)/runsf,$(TOP_F_RUNS) $(TOP_F_V_RUNS)); \
 	echo "test-top-f took $$(( $$(date +%s) - begin )) s"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 TESTS += test-top-f
 
-# The other keyed curves, every build V test and the long build V runs, on isk_top_f
+# The rest of the 256-bit build F runs, the other keyed curves, every build V test and the long build V
+# runs, on isk_top_f
 test-top-long-f:
-	@rm -rf $(TOP_BUILD)/longf; mkdir -p $(TOP_BUILD)/longf
-	@$(MAKE) --no-print-directory -k $(SUB_J) $(addprefix $(TOP_BUILD)/longf/,$(addsuffix .log,$(TOP_F_LONG_RUNS))); \
-	$(call top_tally,$(TOP_BUILD)/longf,$(TOP_F_LONG_RUNS)); \
+	@rm -rf $(TOP_BUILD)/extraf $(TOP_BUILD)/longf; mkdir -p $(TOP_BUILD)/extraf $(TOP_BUILD)/longf
+	@begin=$$(date +%s); \
+	$(MAKE) --no-print-directory -k $(SUB_J) $(call top_logs,extraf,$(TOP_F_EXTRA_RUNS)) \
+		$(call top_logs,longf,$(TOP_F_LONG_RUNS)); \
+	$(call top_tally,$(TOP_BUILD)/extraf,$(TOP_F_EXTRA_RUNS),$(TOP_BUILD)/longf,$(TOP_F_LONG_RUNS)); \
+	echo "test-top-long-f took $$(( $$(date +%s) - begin )) s"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 test-top-long: test-top-long-f
 
-# Constant time: one simulation per curve and operation, CT_N jobs each, JOBS at a time
+# Constant time: each curve and operation shares CT_KEYS keys among CT_SHARDS simulations, JOBS at a time, and
+# each simulation writes the cycles and micro-op hash of its jobs to CT_RESULTS
 CT_CURVES ?= secp256k1 prime256v1 secp384r1 secp521r1 brainpoolP256r1 brainpoolP384r1 brainpoolP512r1
 CT_OPS ?= sign ecdh keygen
-CT_N ?= 1000
+CT_KEYS ?= 1000
+CT_SHARDS ?= 1
+CT_SHARD ?=
+CT_N ?=
 CT_REDRAW ?= 50
+CT_MIX ?= 0
+CT_SEED ?= 1000
 CT_TIMEOUT ?= 604800
 CT_DIR ?= $(TOP_BUILD)/ct
-CT_RUNS = $(foreach curve,$(CT_CURVES),$(foreach op,$(CT_OPS),$(curve).$(op)))
+CT_RESULTS ?= dv/ct/results
+CT_SIM ?= $(TOP_BUILD)/ctlean/Vtb
+CT_SHARD_LIST = $(or $(CT_SHARD),$(shell seq 0 $$(( $(CT_SHARDS) - 1 ))))
+CT_RUNS = $(foreach curve,$(CT_CURVES),$(foreach op,$(CT_OPS),$(addprefix $(curve).$(op).,$(CT_SHARD_LIST))))
 
-$(CT_DIR)/%.log: $(TOP_BUILD)/ctsim/Vtb
-	@run=$(notdir $(basename $@)); curve=$${run%.*}; op=$${run##*.}; seed=1; begin=$$(date +%s); \
-	echo "ct: $$curve $$op, $(CT_N) jobs"; \
-	if timeout $(CT_TIMEOUT) $(TOP_BUILD)/ctsim/Vtb +TEST=ct +CT_CURVE=$$curve +CT_OP=$$op +CT_N=$(CT_N) +CT_REDRAW=$(CT_REDRAW) \
-		+HANG_CYCLES=40000000 $(TOP_RUN_FLAGS) > $@.tmp 2>&1 && grep -q '^1 passed, 0 failed' $@.tmp \
-		&& ! grep -qE '^core check: [0-9]+ results compared, [1-9]' $@.tmp; \
-	then result=PASS; else result=FAIL; fi; \
+# Tree hash of rtl/, marked when rtl/ differs from the commit, so that a result names the RTL it ran on
+CT_RTL := $(or $(shell git rev-parse HEAD:rtl 2>/dev/null),unknown)$(if $(shell git status --porcelain -- rtl 2>/dev/null),-modified)
+
+# The lean simulator keeps the result, secret-data, key store and port checkers and drops the protocol
+# checkers of the other units, which a one-job run at full bus speed exercises little
+CT_OPT ?= -O1
+CT_THREADS ?=
+CT_CHECKERS := core secret key top
+CT_TB_SRC := $(filter-out $(filter-out $(patsubst %,dv/chk/isk_%_chk.sv,$(CT_CHECKERS)),$(wildcard dv/chk/isk_*_chk.sv)), \
+	$(TOP_TB_SRC))
+
+$(TOP_BUILD)/ctlean/Vtb: $(CT_TB_SRC) $(TOP_C_SRC) $(REF_SRC) $(wildcard rtl/*.v) rtl/isk_defs.vh rtl/isk_f.f
+	@mkdir -p $(@D)
+	$(VERILATOR) $(TOP_SIM_FLAGS) -CFLAGS $(CT_OPT) $(if $(CT_THREADS),--threads $(CT_THREADS)) +define+ISK_BUILD_F \
+		+define+ISK_CT_PROBE -Mdir $(@D) -f rtl/isk_f.f $(REF_SRC) $(CT_TB_SRC) $(TOP_C_SRC) -o Vtb \
+		> $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+ct-sim: $(TOP_BUILD)/ctlean/Vtb
+
+# Jobs of one shard: its share of the keys, one more for the job that repeats the second job's data, and
+# the forced redraws of SIGN and KEYGEN
+define ct_jobs
+	keys=$$(( ($(CT_KEYS) + $(CT_SHARDS) - 1) / $(CT_SHARDS) )); half=$$(( $(CT_REDRAW) / 2 )); jobs=$$keys; \
+	while :; do \
+		redraws=0; \
+		if [ $$op != ecdh ] && [ $$half -ge 3 ] && [ $$((jobs - 1)) -ge $$half ]; then \
+			redraws=$$(( (jobs - 1 - half) / $(CT_REDRAW) + 1 )); fi; \
+		[ $$(( jobs - (jobs > 3) - redraws )) -ge $$keys ] && break; \
+		jobs=$$((jobs + 1)); \
+	done
+endef
+
+$(CT_DIR)/%.log: $(CT_SIM)
+	@run=$(notdir $(basename $@)); set -- $${run//./ }; curve=$$1; op=$$2; shard=$$3; \
+	seed=$$(( $(CT_SEED) + shard )); begin=$$(date +%s); \
+	$(if $(CT_N),jobs=$(CT_N),$(ct_jobs)); \
+	header="make ct CT_CURVES=$$curve CT_OPS=$$op CT_SHARD=$$shard CT_SHARDS=$(CT_SHARDS) CT_N=$$jobs"; \
+	header="$$header CT_REDRAW=$(CT_REDRAW) CT_MIX=$(CT_MIX) CT_SEED=$(CT_SEED) CT_SIM=$(CT_SIM) on rtl $(CT_RTL)"; \
+	echo "ct: $$curve $$op shard $$shard of $(CT_SHARDS), $$jobs jobs, seed $$seed"; \
+	if timeout $(CT_TIMEOUT) $(CT_SIM) +TEST=ct +CT_CURVE=$$curve +CT_OP=$$op +CT_N=$$jobs +CT_REDRAW=$(CT_REDRAW) \
+		+CT_MIX=$(CT_MIX) +HANG_CYCLES=40000000 $(TOP_RUN_FLAGS) > $@.tmp 2>&1 && grep -q '^1 passed, 0 failed' $@.tmp \
+		&& ! grep -qE '^core check: [0-9]+ results compared, [1-9]' $@.tmp \
+		&& python3 dv/ct/ct_result.py --log $@.tmp --out $(CT_RESULTS)/$$run.txt --curve $$curve --op $$op \
+			--seed $$seed --jobs $$jobs --mix $(CT_MIX) --header "$$header"; \
+	then result=PASS; else result=FAIL; rm -f $(CT_RESULTS)/$$run.txt; fi; \
 	mv $@.tmp $@; echo $$result > $(@:.log=.result); \
-	echo "$$result ct $$curve $$op in $$(( $$(date +%s) - begin )) s"; \
+	echo "$$result ct $$curve $$op shard $$shard in $$(( $$(date +%s) - begin )) s"; \
 	grep -E '^ct .*(alike|redrew|entropy words)' $@ | sed 's/^/  /'; \
 	if [ $$result = FAIL ]; then grep -m 8 -E 'ERROR|difference|seen cycle|Assertion|hang|limit|^core check' $@; fi
 
 ct:
-	@rm -rf $(CT_DIR); mkdir -p $(CT_DIR)
+	$(call require_list,$(CT_RUNS),CT_CURVES x CT_OPS)
+	$(if $(filter-out $(shell seq 0 $$(( $(CT_SHARDS) - 1 ))),$(CT_SHARD_LIST)),$(error CT_SHARD is not below CT_SHARDS))
+	@mkdir -p $(CT_DIR) $(CT_RESULTS)
+	@rm -f $(addprefix $(CT_DIR)/,$(addsuffix .log,$(CT_RUNS)) $(addsuffix .result,$(CT_RUNS)))
 	@$(MAKE) --no-print-directory -k $(SUB_J) $(addprefix $(CT_DIR)/,$(addsuffix .log,$(CT_RUNS))); \
 	$(call top_tally,$(CT_DIR),$(CT_RUNS)); \
 	echo "ct: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
-# The CI share of make ct: P-256, five jobs per operation, the fourth repeating the second's data and
-# the fifth with a forced redraw
+# Merge the shard results and check every curve and operation
+ct-report:
+	@python3 dv/ct/ct_report.py --dir $(CT_RESULTS) --rtl $(CT_RTL) --keys $(CT_KEYS)
+
+# The CI share of make ct: P-256, five jobs per operation on the simulator with every checker, the fourth
+# repeating the second's data and the fifth with a forced redraw
 ct-short:
-	@$(MAKE) --no-print-directory ct CT_CURVES=prime256v1 CT_N=5 CT_REDRAW=8 CT_DIR=$(TOP_BUILD)/ct-short
+	@$(MAKE) --no-print-directory ct CT_CURVES=prime256v1 CT_N=5 CT_REDRAW=8 CT_SHARDS=1 CT_DIR=$(TOP_BUILD)/ct-short \
+		CT_RESULTS=$(TOP_BUILD)/ct-short/results CT_SIM=$(TOP_BUILD)/ctsim/Vtb CT_SEED=1
 TESTS += ct-short
