@@ -717,6 +717,10 @@ package isk_tests_f_pkg;
           end
           match_prev = job.rng_match;
         end
+
+        // Report every job for the ct result files
+        $display("ct %s %s job %0d: %0d cycles, %0d from fetch to record, hash %h%s", curve, op_name, j, span,
+                 e2e, hash, job.rng_redraw ? ", redraw" : "");
         if (job.rng_redraw) begin
           redraws++;
           redraw_spans.push_back(span);
