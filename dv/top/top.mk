@@ -12,9 +12,11 @@ RTL_V := $(filter %.v,$(shell cat rtl/isk_v.f))
 TOP_RUNS ?= ctx_load.1.0 ctx_reload_traffic.1 bus_error.1 abort.1 field_raw.1.0 desc_error.1 verify.1.0 \
 	ring_order.1 reset_traffic.1 ctx_fence.1 ctx_inval.1 abort_desc_read.1 ctx_load_killed.1 errlog_kinds.1 \
 	errlog_overflow.1 coal_both.1 coal_count.1 coal_timeout.1 coal_change.1 coal_ack_race.1 coal_write_timing.1 \
-	coal_count.2 coal_timeout.2 coal_change.2 reset_busy.1 reg_reset.1 reg_access.1 reset_first_cycle.1
+	coal_count.2 coal_timeout.2 coal_change.2 reset_busy.1 reg_reset.1 reg_access.1 reset_first_cycle.1 \
+	even_order_verify.1.2
 TOP_EXTRA_RUNS ?= random.1 random.2 random.3 ctx_load.1.1 ctx_load.1.2 ctx_load.1.3 field_raw.1.3 field_raw.1.2 \
-	field_raw.1.1 verify.1.1 verify.1.2 verify.2.0 even_order.1.0 even_order.1.1 even_order.1.2 even_order.1.3
+	field_raw.1.1 verify.1.1 verify.1.2 verify.2.0 even_order.1.0 even_order.1.1 even_order.1.2 even_order.1.3 \
+	even_order_verify.1.0 even_order_verify.1.1
 # Curves wider than 256 bits take millions of cycles per job alone, so they run apart
 TOP_CI_BITS ?= 256
 TOP_LONG_RUNS ?= random.1 verify.1.3 verify.1.4 verify.1.5 field_raw.1.4 field_raw.1.5 field_raw.1.6 field_raw.1.7 abort.1 \
@@ -162,7 +164,7 @@ perf-widths: $(TOP_BUILD)/perf/Vtb
 # random mix and a few build V tests on isk_top_f. The rest of the 256-bit runs, the other keyed curves and
 # every build V test run in test-top-long-f.
 TOP_F_RUNS ?= keyed.1.0 keyed_random.1 key_zeroize.1 blind_even.1 ecdh_even_order.1 pmul_even.1 key_errors.1 \
-	rng_abort.1
+	rng_abort.1 kill_entropy.1
 TOP_F_V_RUNS ?= abort.1 verify.1.0 reg_reset.1 reg_access.1 reset_first_cycle.1
 TOP_F_EXTRA_RUNS ?= keyed.1.2 keyed.1.1 key_slots.1 key_reset.1 rng_pause.1 sign_redraw.1 keyed_operands.1 \
 	ring_order.1 bus_error.1 reset_traffic.1 field_raw.1.0
