@@ -1,6 +1,8 @@
 // CIOS recurrence proof harness
 
-module isk_mmul_cios_formal #(
+module isk_mmul_cios_formal
+  import isk_mmul_formal_pkg::word_product_sum;
+#(
     parameter int WORD_W = 8,
     parameter int PART   = 0
 ) (
@@ -13,6 +15,10 @@ module isk_mmul_cios_formal #(
   localparam int MOD_W = 2 * WORD_W;
   localparam int SUM_W = 2 * MOD_W + WORD_W;
   localparam int ACC_W = WORD_W * 3 + 2;
+
+  if (WORD_W != isk_mmul_formal_pkg::WORD_W || SUM_W != isk_mmul_formal_pkg::SUM_W) begin : g_width
+    $error("the word product sum is defined for %0d-bit words", isk_mmul_formal_pkg::WORD_W);
+  end
 
   logic [WORD_W-1:0] step_x[8];
   logic [WORD_W-1:0] step_y[8];
@@ -38,21 +44,12 @@ module isk_mmul_cios_formal #(
       .result      (result)
   );
 
-  // Sum a b + q m word by word
-  logic [SUM_W-1:0] expanded;
-  always_comb begin
-    expanded = '0;
-    for (int i = 0; i < 2; i++) begin
-      for (int j = 0; j < 2; j++) begin
-        expanded = expanded + (SUM_W'(MOD_W'(a[j*WORD_W+:WORD_W]) * MOD_W'(b[i*WORD_W+:WORD_W]))
-            << (WORD_W * (i + j)));
-      end
-      for (int j = 0; j < 2; j++) begin
-        expanded = expanded + (SUM_W'(MOD_W'(m[j*WORD_W+:WORD_W]) * MOD_W'(quotient[i]))
-            << (WORD_W * (i + j)));
-      end
-    end
-  end
+  // Sum a b and q m from their word products. The product task checks this sum
+  // against the integer product for every pair of two-word factors.
+  wire [MOD_W-1:0] q = {quotient[1], quotient[0]};
+  wire [SUM_W-1:0] ab_sum = word_product_sum(a, b);
+  wire [SUM_W-1:0] qm_sum = word_product_sum(m, q);
+  wire [SUM_W-1:0] expanded = ab_sum + qm_sum;
 
   wire [WORD_W-1:0] mprime_check = m[WORD_W-1:0] * mprime;
   wire subtracted = final_value >= {1'b0, m};

@@ -11,7 +11,9 @@
 #               odd two-word m with its m' and every a, b < m (combinational)
 #   cios        with those low words zero, the recurrence's result t has
 #               (t + c m) R = a b + q m, c the final subtraction, where a b and
-#               q m are summed from their 8 by 8 word products (combinational)
+#               q m are summed from their 8 by 8 word products (combinational).
+#               make formal-mmul checks that sum against the integer product
+#               for all 2^32 pairs of 16-bit factors in a simulation of its own.
 #   cios_bound  t < m for the same inputs (combinational)
 #   control     reads, write place and latency, bounded at 67 steps
 #   cover       the final write of a square and of a product under the lane
@@ -64,9 +66,9 @@ array: read_slang -I . isk_mmul_tree.v isk_mmul_array.v isk_mmul_array_formal.sv
 array: prep -top isk_mmul_array_formal
 mi: read_slang -I . isk_mmul_tree.v isk_mmul_mi.v isk_mmul_mi_formal.sv --top isk_mmul_mi_formal
 mi: prep -top isk_mmul_mi_formal
-cios_low: read_slang isk_mmul_cios_model.sv isk_mmul_cios_formal.sv --top isk_mmul_cios_formal
-cios: read_slang isk_mmul_cios_model.sv isk_mmul_cios_formal.sv --top isk_mmul_cios_formal -G PART=1
-cios_bound: read_slang isk_mmul_cios_model.sv isk_mmul_cios_formal.sv --top isk_mmul_cios_formal -G PART=2
+cios_low: read_slang isk_mmul_formal_pkg.sv isk_mmul_cios_model.sv isk_mmul_cios_formal.sv --top isk_mmul_cios_formal
+cios: read_slang isk_mmul_formal_pkg.sv isk_mmul_cios_model.sv isk_mmul_cios_formal.sv --top isk_mmul_cios_formal -G PART=1
+cios_bound: read_slang isk_mmul_formal_pkg.sv isk_mmul_cios_model.sv isk_mmul_cios_formal.sv --top isk_mmul_cios_formal -G PART=2
 cios_model: prep -top isk_mmul_cios_formal
 control_model: read_slang -I . isk_mmul_tree.v isk_mmul_mi.v isk_mmul_array.v isk_mmul_out.v isk_mmul_lane.v isk_mmul_cios_model.sv isk_mmul_lane_formal.sv --top isk_mmul_lane_formal -G DATA_CHECKS=0
 lane_model: read_slang -I . isk_mmul_tree.v isk_mmul_mi.v isk_mmul_array.v isk_mmul_out.v isk_mmul_lane.v isk_mmul_cios_model.sv isk_mmul_lane_formal.sv --top isk_mmul_lane_formal
@@ -84,6 +86,7 @@ rtl/isk_mmul_lane.v
 dv/formal/mmul/isk_mmul_digit_formal.sv
 dv/formal/mmul/isk_mmul_array_formal.sv
 dv/formal/mmul/isk_mmul_mi_formal.sv
+dv/formal/mmul/isk_mmul_formal_pkg.sv
 dv/formal/mmul/isk_mmul_cios_model.sv
 dv/formal/mmul/isk_mmul_cios_formal.sv
 dv/formal/mmul/isk_mmul_lane_formal.sv
