@@ -251,7 +251,8 @@ step by step and writes its t, and the ``cios`` tasks show, without the lane,
 that t is a b R^-1 mod m. Only the ``array`` and ``mi`` tasks compare the
 lane's multiplier trees with products, at 8 by 8 bits. The lane task takes
 each product from them, and the recurrence tasks compare sums of the same
-word products.
+word products. The ``product`` check shows that such a sum is the integer
+product.
 
 The tasks cover every input of their domain, and each row gives the depth:
 
@@ -276,6 +277,9 @@ cios        combinational    for the same inputs, (t + c m) R = a b + q m,
                              and q = q0 + q1 2^8. It takes the cios_low
                              result as an assumption.
 cios_bound  combinational    for the same inputs, t < m
+product     exhaustive       for all 2^32 pairs of 16-bit factors x and y,
+                             the sum of the four 8 by 8 word products, each
+                             shifted to its place, equals x y
 control     bounded, 67      for any a, b, m and sources: the reads name the
                              issued slot and sources, the result goes to the
                              issued slot and register in two beats, and the
@@ -299,34 +303,43 @@ tasks give result = t with (t + c m) R = a b + q m and t < m, which for odd m
 is result = a b R^-1 mod m. The bound of 67 steps is reset, the issue, at
 most 64 cycles to the final result write, and two more.
 
-In the cios task, a b and q m are written as the sums of their 8 by 8 word
-products, each shifted to its place. That such a sum equals the integer
-product is the distributive law, and no task proves it. Bitwuzla, yices and
-boolector each ran five minutes on it for two 16-bit factors without a
-result.
+In the cios task, a b and q m are the sums of their 8 by 8 word products,
+each shifted to its place, from the function ``word_product_sum`` of
+``dv/formal/mmul/isk_mmul_formal_pkg.sv``. The product check applies the same
+function to every pair of 16-bit factors in a Verilator simulation
+(``isk_mmul_product_check.sv``) and compares it with the product of the
+``*`` operator, so a b and q m in the cios task are the integer products.
+The check passes only when it reports all 2^32 pairs and no mismatch. The
+equivalence is checked by enumeration because no solver here decides it:
+bitwuzla, yices, boolector and abc pdr each ran five minutes on it without
+a result, and so did ABC's ``cec`` and ``&cec`` on the two circuits.
 
 The cios, control and lane tasks use yices, and the others bitwuzla, which
 is the faster of the two on mi. With bitwuzla the lane task stayed at step 21,
 the second accumulator value, for two minutes before it was stopped.
-``make formal-mmul`` gives each task 420 s and took these times, 2 min 12 s
+``make formal-mmul`` gives each task 420 s and took these times, 5 min 26 s
 in all, on the shared 8-core machine:
 
 ==========  ========
 Task        Time (s)
 ==========  ========
-digit              2
-array              9
-mi                16
-cios_low           1
-cios               3
-cios_bound         1
+digit              1
+array              8
+mi                49
+cios_low           2
+cios             122
+cios_bound         2
 control           11
-cover             29
-lane              60
+cover             40
+lane              75
+product           16
 ==========  ========
 
 The times grow with the load on the machine. In a ``make formal`` run beside
-the other proofs and other users' jobs, the lane task took 257 s.
+the other proofs and other users' jobs, the lane task took 257 s. The cios
+task adds the two sums of ``word_product_sum`` as the product check states
+them. Yices takes 85 to 122 s on that form, against 3 s when all eight word
+products were added in one loop.
 
 The multiplier unit test asserts the same product property in simulation,
 as result R mod m = a b mod m with result < m, for every result at 64-bit
