@@ -69,7 +69,7 @@ define cov_unit_sim
 $(COV_BUILD)/sim/$(1)/Vsim: $(COV_SRC_$(1)) rtl/isk_defs.vh
 	@echo "coverage: building unit $(1)"
 	@mkdir -p $$(@D)
-	@$(VERILATOR) $(COV_SIM_FLAGS) $(COV_VL_FLAGS) -j 2 -Idv/chk $(COV_FLAGS_$(1)) --top-module $(COV_TOP_$(1)) \
+	@$(VERILATOR) $(COV_SIM_FLAGS) $(COV_VL_FLAGS) -j 2 -Idv/chk -Idv/unit/common $(COV_FLAGS_$(1)) --top-module $(COV_TOP_$(1)) \
 		-Mdir $$(@D) -o Vsim $(COV_SRC_$(1)) > $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
 endef
 $(foreach unit,$(COV_UNITS),$(eval $(call cov_unit_sim,$(unit))))
@@ -90,22 +90,22 @@ $(foreach run,$(COV_UNIT_RUNS),$(eval $(call cov_unit_run,$(run))))
 $(COV_BUILD)/sim/top_v/Vtb: $(TOP_TB_SRC) $(TOP_C_SRC) $(REF_SRC) $(RTL_V) rtl/isk_defs.vh rtl/isk_v.f
 	@echo "coverage: building isk_top_v"
 	@mkdir -p $(@D)
-	@$(VERILATOR) $(COV_TOP_FLAGS) $(COV_VL_FLAGS) -Mdir $(@D) -f rtl/isk_v.f $(REF_SRC) $(TOP_TB_SRC) $(TOP_C_SRC) \
+	@$(VERILATOR) $(COV_TOP_FLAGS) $(COV_VL_FLAGS) +define+ISK_ROM_TRACE -Mdir $(@D) -f rtl/isk_v.f $(REF_SRC) $(TOP_TB_SRC) $(TOP_C_SRC) \
 		-o Vtb > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 $(COV_BUILD)/sim/top_f/Vtb: $(TOP_TB_SRC) $(TOP_C_SRC) $(REF_SRC) $(wildcard rtl/*.v) rtl/isk_defs.vh rtl/isk_f.f
 	@echo "coverage: building isk_top_f"
 	@mkdir -p $(@D)
-	@$(VERILATOR) $(COV_TOP_FLAGS) $(COV_VL_FLAGS) +define+ISK_BUILD_F -Mdir $(@D) -f rtl/isk_f.f $(REF_SRC) \
+	@$(VERILATOR) $(COV_TOP_FLAGS) $(COV_VL_FLAGS) +define+ISK_ROM_TRACE +define+ISK_BUILD_F -Mdir $(@D) -f rtl/isk_f.f $(REF_SRC) \
 		$(TOP_TB_SRC) $(TOP_C_SRC) -o Vtb > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 $(COV_BUILD)/runs/v/%.log: $(COV_BUILD)/sim/top_v/Vtb
-	@mkdir -p $(@D); rm -f $(@:.log=.dat)
-	$(call top_run,$(COV_TIMEOUT),+MAX_BITS=$(TOP_CI_BITS) +verilator+coverage+file+$(@:.log=.dat),$(COV_BUILD)/sim/top_v/Vtb)
+	@mkdir -p $(@D); rm -f $(@:.log=.dat) $(@:.log=.rom)
+	$(call top_run,$(COV_TIMEOUT),+MAX_BITS=$(TOP_CI_BITS) +verilator+coverage+file+$(@:.log=.dat) +ROM_TRACE=$(@:.log=.rom),$(COV_BUILD)/sim/top_v/Vtb)
 
 $(COV_BUILD)/runs/f/%.log: $(COV_BUILD)/sim/top_f/Vtb
-	@mkdir -p $(@D); rm -f $(@:.log=.dat)
-	$(call top_run,$(COV_TIMEOUT),+MAX_BITS=$(TOP_CI_BITS) +verilator+coverage+file+$(@:.log=.dat),$(COV_BUILD)/sim/top_f/Vtb)
+	@mkdir -p $(@D); rm -f $(@:.log=.dat) $(@:.log=.rom)
+	$(call top_run,$(COV_TIMEOUT),+MAX_BITS=$(TOP_CI_BITS) +verilator+coverage+file+$(@:.log=.dat) +ROM_TRACE=$(@:.log=.rom),$(COV_BUILD)/sim/top_f/Vtb)
 
 # Build the simulators one at a time, each with two compile jobs
 coverage-sims:
@@ -139,8 +139,20 @@ coverage-report:
 	echo "coverage: merging $$(wc -w <<< "$$dats") data files"; \
 	verilator_coverage --write $(COV_BUILD)/merged.dat $$dats || failed=$$((failed + 1)); \
 	python3 dv/cov/cov_report.py --data $(COV_BUILD)/merged.dat --exclusions dv/cov/exclusions.txt \
-		--plan doc/test_plan.rst --min $(COV_MIN) rtl/isk_v.f rtl/isk_f.f > $(COV_BUILD)/report.txt; \
+		--plan doc/test_plan.rst --misses dv/cov/cover_misses.txt --min $(COV_MIN) rtl/isk_v.f rtl/isk_f.f --runs $$dats \
+		> $(COV_BUILD)/report.txt; \
 	status=$$?; cat $(COV_BUILD)/report.txt; \
 	if [ $$status -ne 0 ]; then echo "coverage: report check failed"; failed=$$((failed + 1)); fi; \
+	traces=""; \
+	for log in $(COV_LOGS); do \
+		if [[ $$log == */unit/* ]]; then continue; fi; \
+		if [ -f $${log%.log}.rom ]; then traces="$$traces $${log%.log}.rom"; \
+		else failed=$$((failed + 1)); echo "coverage: no ROM trace from $$log"; fi; \
+	done; \
+	echo "coverage: merging $$(wc -w <<< "$$traces") ROM traces"; \
+	python3 dv/cov/isk_rom_words.py --check dv/chk/isk_cover_chk.sv --unreachable $$traces \
+		> $(COV_BUILD)/rom_words.txt || { echo "coverage: ROM word report failed"; failed=$$((failed + 1)); }; \
+	sed -n '1,/^Reachable words never fetched/p' $(COV_BUILD)/rom_words.txt; \
+	echo "coverage: ROM words in $(COV_BUILD)/rom_words.txt"; \
 	echo "coverage: report in $(COV_BUILD)/report.txt"; \
 	test $$failed -eq 0

@@ -60,6 +60,20 @@ def read_exclusions(path):
     return exclusions
 
 
+def read_misses(path):
+    misses = {}
+    with open(path) as table:
+        for number, text in enumerate(table, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            match = re.fullmatch(r"(\w+)\s+(\S.*)", text)
+            if not match:
+                fail(f"{path}:{number}: expected NAME REASON")
+            misses[match.group(1)] = match.group(2)
+    return misses
+
+
 def read_plan(path):
     # Cover points are the names in double back quotes that open a table row of the section
     names = []
@@ -84,6 +98,9 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--plan", required=True)
     parser.add_argument("--min", type=float, required=True)
+    parser.add_argument("--misses", required=True)
+    parser.add_argument("--uncovered", help="write every line and branch point never counted to this file")
+    parser.add_argument("--runs", nargs="*", default=[], help="data files of single runs, to name the runs that hit each point")
     parser.add_argument("filelists", nargs="+")
     args = parser.parse_args()
 
@@ -115,16 +132,29 @@ def main():
     used = collections.Counter()
     measured = {key[0] for key in code}
     for key in list(code):
-        for name, first, last, _, number in exclusions:
+        for name, first, last, reason, number in exclusions:
             if key[0] == name and first <= key[1] <= last:
                 used[number] += 1
-                if code[key]:
+                if code[key] and not reason.startswith("generated:"):
                     fail(f"excluded point {name}:{key[1]} counted {code[key]} times")
                 del code[key]
                 break
     for name, first, last, reason, number in exclusions:
         if not used[number]:
             fail(f"exclusion {name}:{first}-{last} matches no coverage point")
+
+    # List the points never counted
+    if args.uncovered:
+        sources = {}
+        with open(args.uncovered, "w") as listing:
+            for (name, line, _, kind, arm, _), count in sorted(code.items()):
+                if count:
+                    continue
+                if name not in sources:
+                    with open(name) as source:
+                        sources[name] = source.read().split("\n")
+                text = sources[name][line - 1].strip() if line <= len(sources[name]) else ""
+                listing.write(f"{name}:{line} {kind} {arm}  {text}\n")
 
     # Total lines and branches per module
     line_counts = collections.defaultdict(int)
@@ -188,6 +218,10 @@ def main():
 
     # Cover points of the test plan
     plan = read_plan(args.plan)
+    misses = read_misses(args.misses)
+    for name in sorted(set(misses) - set(plan)):
+        print(f"coverage: FAIL listed miss {name} is not a cover point of the test plan")
+        status = 1
     print()
     print(f"{'cover point':<32}{'top level':>12}{'unit tests':>12}")
     for name in plan:
@@ -196,13 +230,40 @@ def main():
             status = 1
             continue
         top, unit = covers[name]
-        print(f"{name:<32}{top:>12}{unit:>12}{'' if top + unit else '  never hit'}")
-        if top + unit == 0:
+        if top + unit == 0 and name in misses:
+            print(f"{name:<32}{top:>12}{unit:>12}  never hit, a listed miss: {misses[name]}")
+        elif top + unit == 0:
+            print(f"{name:<32}{top:>12}{unit:>12}  never hit")
             status = 1
+        elif name in misses:
+            print(f"{name:<32}{top:>12}{unit:>12}  hit, but listed as a miss")
+            status = 1
+        else:
+            print(f"{name:<32}{top:>12}{unit:>12}")
     for name in sorted(set(covers) - set(plan)):
         print(f"{name:<32}{covers[name][0]:>12}{covers[name][1]:>12}  not in the test plan")
+    # Name the runs that hit each point
+    if args.runs:
+        print()
+        print("Runs that hit each cover point:")
+        hitters = collections.defaultdict(list)
+        for path in args.runs:
+            run = os.path.basename(os.path.dirname(path)) + "/" + os.path.basename(path)[:-4]
+            counts = collections.defaultdict(int)
+            for point in read_points(path):
+                if point["t"] == "user":
+                    counts[point["o"]] += point["count"]
+            for name, count in counts.items():
+                if count:
+                    hitters[name].append(run)
+        for name in plan:
+            runs = hitters.get(name, [])
+            shown = " ".join(runs[:6]) + (f" and {len(runs) - 6} more" if len(runs) > 6 else "")
+            print(f"  {name:<32}{shown or '-'}")
+
     hit = sum(1 for name in plan if sum(covers.get(name, [0, 0])) > 0)
-    print(f"coverage: {hit} of {len(plan)} cover points of the test plan hit")
+    listed = sum(1 for name in plan if name in misses and sum(covers.get(name, [0, 0])) == 0)
+    print(f"coverage: {hit} of {len(plan)} cover points of the test plan hit, {listed} listed misses")
     print("coverage:", "PASS" if status == 0 else "FAIL")
     return status
 
