@@ -559,15 +559,25 @@ Verilator's line and user coverage, in ``build/cov`` apart from the normal
 simulators, runs every unit test that simulates RTL (all but
 ``test-ucode``) and the top-level runs of ``test-top`` and ``test-top-f``,
 and merges the data. You shorten the top-level lists with
-``COV_TOP_V_RUNS`` and ``COV_TOP_F_RUNS``. The report gives line and branch
-coverage of each module in ``rtl/`` and the hits of each cover point below,
-from the top-level runs and from the unit tests apart. A line counts as
-code when it lies in a line or branch point of Verilator, and as hit when
-any point on it counted. Each arm of an if, case or conditional operator is
-one branch. The target fails when a run fails, a run leaves no data, a
-module has no data, line or branch coverage of ``rtl/`` is below 90%, or a
-cover point is never hit. ``dv/cov/exclusions.txt`` lists the code that no
-test can reach by design, each range with its reason.
+``COV_TOP_V_RUNS`` and ``COV_TOP_F_RUNS``. The build F testbench also runs
+the build V tests, so a run list for ``isk_top_f`` alone (``COV_TOP_V_RUNS``
+empty) reaches every module except the build V branches of the sequencer and
+scalar unit, which their build V unit tests cover. The report gives line and
+branch coverage of each module in ``rtl/``, the hits of each cover point
+below, from the top-level runs and from the unit tests apart, and the runs
+that hit each point. A line counts as code when it lies in a line or branch
+point of Verilator, and as hit when any point on it counted. Each arm of an
+if, case or conditional operator is one branch.
+
+The target fails when a run fails, a run leaves no coverage data or no ROM
+trace, a module has no data, line or branch coverage of ``rtl/`` is below
+90%, a cover point is never hit and is not listed in
+``dv/cov/cover_misses.txt``, a listed miss is hit, or the ROM word report
+fails. ``dv/cov/exclusions.txt`` lists the code that no test can reach by
+design, each range with its reason. It also takes out the two generated
+files, the microcode ROM and its entry table, whose case arms are microcode
+words rather than logic. Those are measured as words instead (see Microcode
+words below).
 
 The cover points are ``cover property`` statements in the bound checkers:
 
@@ -631,5 +641,114 @@ Cover point                    Status
 ``cov_status_key_invalid``     KEY_INVALID (build F)
 =============================  ======================================================
 
-P = Q and P = -Q on the variable-time path are taken as branches of the
-microcode, which the checkers do not see, so they have no cover point.
+The corner cases of the requirements have their own cover points in
+``dv/chk/isk_cover_chk.sv``, a checker bound in the top-level testbench
+alone. Five of them watch microcode branches in the sequencer's job
+contexts. A branch word runs when the job's head control micro-op executes,
+and its address is then one below the job's fetch address, because fetch
+stops behind every control word. The checker names the branch words by
+address, and ``dv/cov/isk_rom_words.py --check``, which every coverage report
+runs, fails when those addresses are no longer the named words of the
+assembled program. The last column names a run of ``make coverage`` that
+hits the point (build F runs, so a build V test name means that test on
+``isk_top_f``):
+
+===============================  ==============================================  ========================
+Cover point                      Case                                            Hit by
+===============================  ==============================================  ========================
+``cov_verify_infinity``          u1 G + u2 Q at infinity in VERIFY (the          ``verify.1.2``
+                                 ``br inf, verify_invalid`` after the ladder
+                                 taken)
+``cov_add_equal``                P = Q in a mixed or Jacobian addition of the    ``field_raw.1.0``
+                                 variable-time path (``br zero, dbl_*`` of
+                                 ``madd_*`` or ``jadd_*`` taken)
+``cov_add_opposite``             P = -Q in the same additions (that branch not   ``field_raw.1.0``
+                                 taken, so the sum is at infinity)
+``cov_verify_r_zero``            a VERIFY whose r is 0 (range check of r11)      ``verify.1.2``
+``cov_verify_r_high``            a VERIFY whose r is at least n                  ``verify.1.2``
+``cov_verify_s_zero``            a VERIFY whose s is 0 (range check of r14)      ``verify.1.2``
+``cov_verify_s_high``            a VERIFY whose s is at least n                  ``verify.1.2``
+``cov_digest_shifted``           a digest longer than n where the bit length of  ``verify.1.2``
+                                 n is not a multiple of 8, so the digest is
+                                 shifted
+``cov_verify_off_curve``         a VERIFY public key off the curve               ``verify.1.2``
+``cov_peer_off_curve``           an ECDH peer key off the curve (build F)        ``keyed_operands.1``
+``cov_ctx_reload_busy``          a CTX_LOAD of a valid context while jobs hold   ``ctx_reload_traffic.1``
+                                 other contexts
+``cov_desc_slverr``              SLVERR on a descriptor read                     ``errlog_kinds.1``
+``cov_desc_decerr``              DECERR on a descriptor read                     ``errlog_kinds.1``
+``cov_operand_slverr``           SLVERR on an operand read                       ``errlog_kinds.1``
+``cov_operand_decerr``           DECERR on an operand read                       ``errlog_kinds.1``
+``cov_result_slverr``            SLVERR on a result write                        ``errlog_kinds.1``
+``cov_result_decerr``            DECERR on a result write                        ``errlog_kinds.1``
+``cov_record_slverr``            SLVERR on a completion record write             ``errlog_kinds.1``
+``cov_record_decerr``            DECERR on a completion record write             ``errlog_kinds.1``
+``cov_ring_wrap_4096``           a completion record at index 4,095 of a ring    none
+                                 of 4,096 descriptors
+``cov_coal_count``               ``CPL`` set by a count above 1                  ``coal_count.1``
+``cov_coal_timeout``             ``CPL`` set by the timer below the count        ``coal_timeout.1``
+===============================  ==============================================  ========================
+
+Of the earlier points, ``cov_zeroize_mid_message`` (an ``s_key`` message cut
+by a zeroize) is hit by ``key_zeroize.1``, and ``cover_long_wait`` by
+``verify.1.2``. ``dv/cov/cover_misses.txt`` lists every point that no run
+hits, with the test that would reach it. A context reload under traffic is
+hit as a refusal (``cov_status_ctx_busy`` in ``ctx_reload_traffic.1``),
+but no test reloads a valid context while jobs hold another one.
+
+Microcode words
+---------------
+
+The ROM is generated from ``rtl/ucode`` by ``tools/isk_ucasm.py``, so it is
+measured as microcode. The coverage builds of the top-level testbench define
+``ISK_ROM_TRACE``, under which the cover checker counts, for every ROM word,
+the fetches of all job contexts and the taken and not-taken outcomes of each
+BR, BRX and LOOP. Each run writes those counts to a trace file
+(``+ROM_TRACE``), and ``dv/cov/isk_rom_words.py`` merges the traces of the
+top-level runs into ``build/cov/rom_words.txt``. A fetched word counts as
+executed. The only fetched words that do not run are the ones in the window
+of a job that is killed, which then still count.
+
+The script also follows every edge of the assembled program from the 18
+entries of the entry table (both arms of each branch, and the word after
+each CALL) and reports the words that no entry reaches. It fails when a run
+fetches such a word or an address beyond the program.
+
+Of the 2,701 words, 81 are reached by no entry: the three expansions of
+``qtab_body`` (words 231 to 308) and ``qtab_any`` (417 to 419), which
+nothing calls since the constant-time routines build their own tables.
+
+Results
+-------
+
+``make coverage COV_TOP_V_RUNS= COV_TOP_F_RUNS="..."`` ran every unit run of
+``COV_UNIT_RUNS`` (15) and 31 top-level runs on ``isk_top_f``: ``abort.1``,
+``abort_desc_read.1``, ``bus_error.1``, ``coal_ack_race.1``, ``coal_both.1``,
+``coal_change.1``, ``coal_count.1``, ``coal_timeout.1``,
+``coal_write_timing.1``, ``ctx_fence.1``, ``ctx_inval.1``,
+``ctx_load_killed.1``, ``ctx_reload_traffic.1``, ``desc_error.1``,
+``errlog_kinds.1``, ``errlog_overflow.1``, ``field_raw.1.0``,
+``key_errors.1``, ``key_reset.1``, ``key_slots.1``, ``key_zeroize.1``,
+``keyed_operands.1``, ``reg_access.1``, ``reg_reset.1``, ``reset_busy.1``,
+``reset_first_cycle.1``, ``reset_traffic.1``, ``ring_order.1``,
+``rng_abort.1``, ``verify.1.0`` and ``verify.1.2``. Every run passed, and
+the target passed:
+
+==========================  ============================================
+Measure                     Result
+==========================  ============================================
+Lines of ``rtl/``           99.6% (3,723 of 3,737)
+Branches of ``rtl/``        99.0% (1,732 of 1,749)
+Cover points                56 of 58 hit, 2 listed misses
+ROM words                   2,011 of 2,620 reachable words fetched (76.8%)
+ROM branch words            88 of 155 reachable ones taken both ways
+==========================  ============================================
+
+The rest of ``test-top``, ``test-top-f`` and the long runs did not run under
+coverage. Most of the reachable words never fetched belong to curves of the
+general a-class (the brainpool curves, in the ``*_gen`` routines), to raw
+point multiplication (``pmul_even``, the other ``field_raw`` parts), to
+rejected context parameters (``ctx_load.1.0``) and to an ECDH result at
+infinity (``ecdh_even_order``), none of which were in the list.
+``build/cov/rom_words.txt`` lists every such word with its source line, and
+every branch word seen with one outcome only.
