@@ -673,7 +673,7 @@ Cover point                      Case                                           
                                  shifted
 ``cov_verify_off_curve``         a VERIFY public key off the curve               ``verify.1.2``
 ``cov_peer_off_curve``           an ECDH peer key off the curve (build F)        ``keyed_operands.1``
-``cov_ctx_reload_busy``          a CTX_LOAD of a valid context while jobs hold   ``ctx_reload_traffic.1``
+``cov_ctx_reload_busy``          a CTX_LOAD of a valid context while jobs hold   none
                                  other contexts
 ``cov_desc_slverr``              SLVERR on a descriptor read                     ``errlog_kinds.1``
 ``cov_desc_decerr``              DECERR on a descriptor read                     ``errlog_kinds.1``
@@ -715,8 +715,8 @@ each CALL) and reports the words that no entry reaches. It fails when a run
 fetches such a word or an address beyond the program.
 
 Of the 2,701 words, 81 are reached by no entry: the three expansions of
-``qtab_body`` (words 231 to 308) and ``qtab_any`` (417 to 419), which
-nothing calls since the constant-time routines build their own tables.
+``qtab_body`` (words 231 to 308) and ``qtab_any`` (417 to 419), which no
+micro-op calls.
 
 Results
 -------
