@@ -781,9 +781,9 @@ entries of the entry table (both arms of each branch, and the word after
 each CALL) and reports the words that no entry reaches. It fails when a run
 fetches such a word or an address beyond the program.
 
-Of the 2,701 words, 81 are reached by no entry: the three expansions of
-``qtab_body`` (words 231 to 308) and ``qtab_any`` (417 to 419), which no
-micro-op calls.
+Every one of the 2,691 words is reached from an entry. The table builds that
+no program called (``qtab_body`` for each a-class and ``qtab_any``) were
+removed from the microcode.
 
 Results
 -------

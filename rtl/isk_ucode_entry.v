@@ -20,92 +20,92 @@ module isk_ucode_entry (
     full_only_value = 1'b0;
     case (opcode)
       `ISK_OPC_CTX_LOAD: begin
-        entry_value = 12'd559;
+        entry_value = 12'd478;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_VERIFY: begin
-        entry_value = 12'd763;
+        entry_value = 12'd682;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_KEY_CHECK: begin
-        entry_value = 12'd1547;
+        entry_value = 12'd1466;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_DECOMPRESS: begin
-        entry_value = 12'd1688;
+        entry_value = 12'd1607;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_FADD: begin
-        entry_value = 12'd1422;
+        entry_value = 12'd1341;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_FSUB: begin
-        entry_value = 12'd1424;
+        entry_value = 12'd1343;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_FMUL: begin
-        entry_value = 12'd1426;
+        entry_value = 12'd1345;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_FSQR: begin
-        entry_value = 12'd1428;
+        entry_value = 12'd1347;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_FINV: begin
-        entry_value = 12'd1430;
+        entry_value = 12'd1349;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_FEXP: begin
-        entry_value = 12'd1432;
+        entry_value = 12'd1351;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_PADD: begin
-        entry_value = 12'd1574;
+        entry_value = 12'd1493;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_PDBL: begin
-        entry_value = 12'd1558;
+        entry_value = 12'd1477;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_PCHECK: begin
-        entry_value = 12'd1547;
+        entry_value = 12'd1466;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_PMUL: begin
-        entry_value = 12'd1604;
+        entry_value = 12'd1523;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_PMUL2: begin
-        entry_value = 12'd1623;
+        entry_value = 12'd1542;
         valid_value = 1'b1;
         full_only_value = 1'b0;
       end
       `ISK_OPC_SIGN: begin
-        entry_value = 12'd2703;
+        entry_value = 12'd2622;
         valid_value = 1'b1;
         full_only_value = 1'b1;
       end
       `ISK_OPC_ECDH: begin
-        entry_value = 12'd2732;
+        entry_value = 12'd2651;
         valid_value = 1'b1;
         full_only_value = 1'b1;
       end
       `ISK_OPC_KEYGEN: begin
-        entry_value = 12'd2762;
+        entry_value = 12'd2681;
         valid_value = 1'b1;
         full_only_value = 1'b1;
       end

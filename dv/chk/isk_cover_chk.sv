@@ -21,10 +21,10 @@ module isk_cover_job_chk #(
     },
     parameter int CURVE_SITES = 3,
     parameter logic [CURVE_SITES*`ISK_UADDR_W-1:0] VERIFY_CURVE_BRANCH = {
-      12'd943, 12'd1130, 12'd1322
+      12'd879, 12'd1066, 12'd1258
     },
-    parameter logic [`ISK_UADDR_W-1:0] VERIFY_INF_BRANCH = 12'd1346,
-    parameter logic [`ISK_UADDR_W-1:0] PEER_CURVE_BRANCH = 12'd2644
+    parameter logic [`ISK_UADDR_W-1:0] VERIFY_INF_BRANCH = 12'd1284,
+    parameter logic [`ISK_UADDR_W-1:0] PEER_CURVE_BRANCH = 12'd2618
 ) (
     input wire                     clk,
     input wire                     rst_n,

@@ -181,37 +181,6 @@ jadd_{cls}_sum:
   ret
 .endm
 
-# Odd multiples Q, 3Q, 5Q, 7Q of affine (bx, by) into r16..r27
-.macro qtab_body cls
-qtab_{cls}:
-  copy.p ax, bx
-  copy.p ay, by
-  cld.p az, field=ONE_P
-  copy.p r16, bx
-  copy.p r20, by
-  cld.p r24, field=ONE_P
-  call dbl_{cls}
-  copy.p r28, ax
-  copy.p r29, ay
-  copy.p r30, az
-  call madd_{cls}
-  copy.p r17, ax
-  copy.p r21, ay
-  copy.p r25, az
-  copy.p bx, r28
-  copy.p by, r29
-  copy.p bz, r30
-  call jadd_{cls}
-  copy.p r18, ax
-  copy.p r22, ay
-  copy.p r26, az
-  call jadd_{cls}
-  copy.p r19, ax
-  copy.p r23, ay
-  copy.p r27, az
-  ret
-.endm
-
 # Digit loop over stream 0 (G table) and stream 1 (r16..r27 table)
 .macro ladder_body cls
 ladder_{cls}:
@@ -267,9 +236,6 @@ madd_body gen
 jadd_body zero
 jadd_body m3
 jadd_body gen
-qtab_body zero
-qtab_body m3
-qtab_body gen
 ladder_body zero
 ladder_body m3
 ladder_body gen
@@ -287,10 +253,6 @@ jadd_any:
   brx aclass_zero, jadd_zero
   brx aclass_m3, jadd_m3
   jmp jadd_gen
-qtab_any:
-  brx aclass_zero, qtab_zero
-  brx aclass_m3, qtab_m3
-  jmp qtab_gen
 ladder_any:
   brx aclass_zero, ladder_zero
   brx aclass_m3, ladder_m3
