@@ -140,8 +140,7 @@ in.
 
 Field names are the ``ISK_CF_`` names, plus ``TAB_X`` (32) and ``TAB_Y``
 (33). A field may add a number (``TAB_X+6`` is the x of 7G) or be a plain
-number. Field 14 holds the group-order record and has no name yet, so the
-programs write ``field=14``. Flag names for
+number. Field ``ORDER`` (14) holds the group-order record. Flag names for
 BR and SETF are the ``ISK_FLAG_`` names in lower case, and BRX conditions are
 the ``ISK_XCOND_`` names in lower case. A ``!`` before a condition inverts it.
 
