@@ -73,3 +73,5 @@ synth-%:
 		--reports $(SYN_TOP_WORK)/reports/asap7/$(TOP_$*)/base \
 		--timing-log $(SYN_TOP_WORK)/logs/asap7/$(TOP_$*)/base/isk_timing.log \
 		--design $(TOP_$*) --stage $(SYNTH_TIMING_STAGE) --period $(SYNTH_PERIOD_PS) --units $(SYNTH_UNITS_$*)
+
+include syn/pnr.mk

@@ -1,0 +1,140 @@
+#!/usr/bin/env python3
+# Routed unit summary
+
+import argparse
+import json
+import os
+import re
+import sys
+
+CORNERS = ("WC", "BC")
+CORNER_KEYS = ("setup_ws", "setup_tns", "hold_ws", "hold_tns", "power_w")
+DESIGN_KEYS = ("cells", "macros", "design_area_um2", "core_area_um2",
+               "utilization", "nets", "unrouted_nets")
+DRC_METRIC = "detailedroute__route__drc_errors"
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_figures(path):
+    if not os.path.isfile(path):
+        raise ReportError(f"{path} is missing")
+    figures = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if not fields:
+                continue
+            if fields[0] == "parasitics" and len(fields) == 2:
+                figures["parasitics"] = fields[1]
+                continue
+            if len(fields) == 2:
+                key, text = fields
+            elif len(fields) == 3 and fields[0] in CORNERS:
+                key, text = f"{fields[0]}.{fields[1]}", fields[2]
+            else:
+                raise ReportError(f"{path}:{number}: cannot parse '{line.strip()}'")
+            try:
+                figures[key] = float(text)
+            except ValueError:
+                raise ReportError(f"{path}:{number}: '{text}' is not a number")
+    wanted = [f"{c}.{k}" for c in CORNERS for k in CORNER_KEYS]
+    wanted += list(DESIGN_KEYS) + ["parasitics"]
+    missing = [key for key in wanted if key not in figures]
+    if missing:
+        raise ReportError(f"{path} has no {', '.join(missing)}")
+    return figures
+
+
+def read_drc(logs, reports):
+    path = os.path.join(logs, "5_2_route.json")
+    if not os.path.isfile(path):
+        raise ReportError(f"{path} is missing")
+    with open(path) as handle:
+        try:
+            metrics = json.load(handle)
+        except json.JSONDecodeError as error:
+            raise ReportError(f"{path}: {error}")
+    if DRC_METRIC not in metrics:
+        raise ReportError(f"{path} has no {DRC_METRIC}")
+    count = int(metrics[DRC_METRIC])
+
+    # Cross-check the count against the router's own report
+    drc_report = os.path.join(reports, "5_route_drc.rpt")
+    if os.path.isfile(drc_report):
+        with open(drc_report) as handle:
+            listed = sum(1 for line in handle if line.startswith("violation type"))
+        if listed != count:
+            raise ReportError(f"{drc_report} lists {listed} violations, the metrics {count}")
+    return count
+
+
+def read_peak_memory(path):
+    if not os.path.isfile(path):
+        raise ReportError(f"{path} is missing")
+    with open(path) as handle:
+        for line in handle:
+            match = re.match(r"\s*Maximum resident set size \(kbytes\): (\d+)", line)
+            if match:
+                return int(match.group(1))
+    raise ReportError(f"{path} has no maximum resident set size")
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Summarize a routed unit")
+    parser.add_argument("--unit", required=True)
+    parser.add_argument("--reports", required=True)
+    parser.add_argument("--logs", required=True)
+    parser.add_argument("--time", help="output of /usr/bin/time -v for the run")
+    args = parser.parse_args()
+
+    print(f"pnr report: reading the final reports of {args.unit}")
+    try:
+        figures = read_figures(os.path.join(args.reports, "isk_pnr.txt"))
+        drc = read_drc(args.logs, args.reports)
+        peak_kb = read_peak_memory(args.time) if args.time else None
+    except ReportError as error:
+        print(f"pnr report: FAIL: {error}")
+        return 2
+
+    print(f"{'corner':8}{'setup WS':>12}{'setup TNS':>12}{'hold WS':>12}{'hold TNS':>12}{'power':>12}")
+    for corner in CORNERS:
+        row = [figures[f"{corner}.{key}"] for key in CORNER_KEYS]
+        print(f"{corner:8}{row[0]:>10.1f}ps{row[1]:>10.1f}ps{row[2]:>10.1f}ps{row[3]:>10.1f}ps"
+              f"{row[4] * 1e3:>10.3f}mW")
+    print(f"cells              {int(figures['cells'])}")
+    print(f"macros             {int(figures['macros'])}")
+    print(f"cell area          {figures['design_area_um2']:.1f} um^2")
+    print(f"core area          {figures['core_area_um2']:.1f} um^2")
+    print(f"utilization        {figures['utilization'] * 100:.1f} %")
+    print(f"signal nets        {int(figures['nets'])}")
+    print(f"unrouted nets      {int(figures['unrouted_nets'])}")
+    print(f"routing DRC        {drc}")
+    print(f"parasitics         {figures['parasitics']}")
+    if peak_kb is not None:
+        print(f"peak memory        {peak_kb / 1048576:.1f} GiB")
+
+    # Apply the release criteria
+    failures = []
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            if figures[f"{corner}.{check}_ws"] < 0:
+                failures.append(f"negative {check} slack at {corner}")
+    if figures["unrouted_nets"] > 0:
+        failures.append("unrouted nets")
+    if drc > 0:
+        failures.append("routing DRC violations")
+    if figures["parasitics"] != "extracted":
+        failures.append("parasitics were not extracted")
+    for failure in failures:
+        print(f"pnr report: FAIL: {args.unit} has {failure}")
+    if failures:
+        return 1
+    print(f"pnr report: PASS: {args.unit} is routed and meets timing at every corner")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,38 @@
+# Unit layout runs
+
+UNIT ?= isk_dma
+PNR_UNITS := isk_dma isk_ring isk_seq isk_mmul
+PNR_WORK = $(abspath $(BUILD))/pnr_$(UNIT)
+PNR_CORES ?= 4
+PNR_MEMORY_KB ?= 14680064
+PNR_FLOW_ARGS = -f $(FLOW_HOME)/Makefile ISK_ROOT=$(CURDIR) FLOW_VARIANT=base \
+	DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk ISK_UNIT=$(UNIT) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
+PNR_RESULTS = $(PNR_WORK)/results/asap7/$(UNIT)/base
+PNR_REPORTS = $(PNR_WORK)/reports/asap7/$(UNIT)/base
+PNR_LOGS = $(PNR_WORK)/logs/asap7/$(UNIT)/base
+
+.PHONY: pnr pnr-synth pnr-report
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@case " $(PNR_UNITS) " in *" $(UNIT) "*) ;; *) echo "pnr: UNIT must be one of $(PNR_UNITS)"; exit 1;; esac
+	@mkdir -p $(PNR_WORK)
+	@echo "pnr: placing and routing $(UNIT) on ASAP7 at 2222 ps"
+	ulimit -v $(PNR_MEMORY_KB) && /usr/bin/time -v -o $(PNR_WORK)/time.txt \
+		$(MAKE) $(PNR_FLOW_ARGS) finish
+	$(MAKE) --no-print-directory pnr-report UNIT=$(UNIT)
+
+# Synthesis alone, for the gate-level test
+pnr-synth:
+	@test -n "$(FLOW_HOME)" || { echo "pnr-synth: FLOW_HOME is not set"; exit 1; }
+	@echo "pnr-synth: synthesizing $(UNIT)"
+	ulimit -v $(PNR_MEMORY_KB) && $(MAKE) $(PNR_FLOW_ARGS) $(PNR_RESULTS)/1_2_yosys.v
+
+# Time the routed unit at both corners, then check the figures
+pnr-report:
+	@test -f $(PNR_RESULTS)/6_final.odb || { echo "pnr-report: $(UNIT) has no routed result"; exit 1; }
+	@echo "pnr-report: timing $(UNIT) at each corner"
+	ulimit -v $(PNR_MEMORY_KB) && $(MAKE) --no-print-directory $(PNR_FLOW_ARGS) \
+		RUN_SCRIPT=$(CURDIR)/syn/pnr/report.tcl RUN_LOG_NAME_STEM=isk_pnr_report run
+	@python3 syn/isk_pnr_report.py --unit $(UNIT) --reports $(PNR_REPORTS) --logs $(PNR_LOGS) \
+		--time $(PNR_WORK)/time.txt

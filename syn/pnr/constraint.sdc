@@ -1,0 +1,35 @@
+# Unit timing, 450 MHz
+
+current_design $::env(DESIGN_NAME)
+
+set clk_period 2222
+
+# Port delays as a share of the period
+set input_max [expr {0.20 * $clk_period}]
+set input_min [expr {0.02 * $clk_period}]
+set output_max [expr {0.20 * $clk_period}]
+set output_min [expr {0.02 * $clk_period}]
+
+# Port drive and load (fF)
+set drive_cell BUFx2_ASAP7_75t_R
+set drive_pin Y
+set port_load 2.0
+
+create_clock -name clk -period $clk_period [get_ports clk]
+
+set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_n]]
+
+set_input_delay -max $input_max -clock clk $data_inputs
+set_input_delay -min $input_min -clock clk $data_inputs
+set_output_delay -max $output_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
+
+set_driving_cell -lib_cell $drive_cell -pin $drive_pin [all_inputs -no_clocks]
+set_load $port_load [all_outputs]
+
+set_input_delay -max $input_max -clock clk [get_ports rst_n]
+set_input_delay -min $input_min -clock clk [get_ports rst_n]
+
+# Leave the reset untimed until the clock tree is built. It has no buffer tree
+# before placement, and reset_timing.tcl removes this exception after CTS.
+set_false_path -from [get_ports rst_n]

@@ -1,0 +1,82 @@
+# Routed unit figures by corner
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+set_propagated_clock [all_clocks]
+
+# Read the extracted parasitics, else estimate them from the global route
+set spef $::env(RESULTS_DIR)/6_final.spef
+if { [file exists $spef] } {
+  log_cmd read_spef $spef
+} else {
+  puts "No extracted parasitics, estimating them from the global route"
+  log_cmd estimate_parasitics -global_routing
+}
+
+set report [open $::env(REPORTS_DIR)/isk_pnr.txt w]
+puts $report "parasitics [expr { [file exists $spef] ? "extracted" : "estimated" }]"
+
+# Report slack and TNS at each corner
+foreach corner $::env(CORNERS) {
+  set scene [sta::find_scene $corner]
+  if { $scene == "NULL" } {
+    error "no timing scene named $corner"
+  }
+  foreach {check min_max} {setup max hold min} {
+    set worst [sta::worst_slack_scene $scene $min_max]
+    set tns [sta::total_negative_slack_scene_cmd $scene $min_max]
+    puts $report [format "%s %s_ws %.1f" $corner $check [sta::time_sta_ui $worst]]
+    puts $report [format "%s %s_tns %.1f" $corner $check [sta::time_sta_ui $tns]]
+  }
+  set power [sta::design_power $scene]
+  puts $report [format "%s power_w %.6e" $corner [lindex $power 3]]
+}
+
+# Count the cells, leaving out fill, taps and other physical cells
+set block [ord::get_db_block]
+set physical [find_physical_only_masters]
+set cells 0
+set macros 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [lsearch -exact $physical $master] >= 0 } {
+    continue
+  }
+  if { [$master isBlock] } {
+    incr macros
+  } else {
+    incr cells
+  }
+}
+puts $report "cells $cells"
+puts $report "macros $macros"
+
+# Give the cell area and the core utilization (um^2)
+report_design_area
+set design_area [expr { [rsz::design_area] * 1e12 }]
+set core_area [$block dbuAreaToMicrons [[$block getCoreArea] area]]
+puts $report [format "design_area_um2 %.1f" $design_area]
+puts $report [format "core_area_um2 %.1f" $core_area]
+puts $report [format "utilization %.4f" [expr { $design_area / $core_area }]]
+
+# Count the signal nets left without wires
+set unrouted 0
+set nets 0
+foreach net [$block getNets] {
+  if { [$net getSigType] == "POWER" || [$net getSigType] == "GROUND" } {
+    continue
+  }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+    continue
+  }
+  incr nets
+  if { [$net getWire] == "NULL" } {
+    incr unrouted
+  }
+}
+puts $report "nets $nets"
+puts $report "unrouted_nets $unrouted"
+
+close $report
+puts "Wrote $::env(REPORTS_DIR)/isk_pnr.txt"
