@@ -31,6 +31,7 @@ include $(wildcard dv/eqy/eqy.mk)
 include $(wildcard syn/syn.mk)
 include $(wildcard dv/mutants/mutants.mk)
 include $(wildcard dv/cov/cov.mk)
+include $(wildcard dv/gate/gate.mk)
 
 # Lint every shipped build with Verilator -Wall and slang
 lint: $(addprefix lint-,$(BUILDS))

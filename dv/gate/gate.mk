@@ -1,0 +1,69 @@
+# Gate-level reset test
+
+GATE_BUILD := $(abspath $(BUILD))/gate
+GATE_UNITS ?= isk_dma isk_ring isk_seq isk_mmul_lane
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_RTL_isk_dma := rtl/isk_dma_rd.v rtl/isk_dma_wr.v rtl/isk_dma.v
+GATE_RTL_isk_ring := rtl/isk_ring.v
+GATE_RTL_isk_seq := rtl/isk_rr_arb.v rtl/isk_ucode_rom.v rtl/isk_ucode_entry.v rtl/isk_seq_job.v \
+	rtl/isk_seq.v
+GATE_RTL_isk_mmul_lane := rtl/isk_mmul_tree.v rtl/isk_mmul_mi.v rtl/isk_mmul_array.v \
+	rtl/isk_mmul_out.v rtl/isk_mmul_lane.v
+IVERILOG ?= iverilog
+VVP ?= vvp
+
+.PHONY: test-gate gate-netlist-%
+
+# Run every unit, keep going past failures, then total the results
+test-gate:
+	@test -n "$(FLOW_HOME)" || { echo "test-gate: FLOW_HOME is not set"; exit 1; }
+	@passed=0; failed=0; failures=""; \
+	for unit in $(GATE_UNITS); do \
+		echo "test-gate: $$unit"; \
+		if $(MAKE) --no-print-directory test-gate-$$unit; then \
+			passed=$$((passed + 1)); \
+		else \
+			failed=$$((failed + 1)); failures="$$failures $$unit"; \
+		fi; \
+	done; \
+	echo "test-gate: $$passed passed, $$failed failed$${failures:+ (failed:$$failures)}"; \
+	test $$failed -eq 0
+
+# Synthesize a unit that has no netlist yet
+gate-netlist-%:
+	@if [ ! -f $(BUILD)/pnr_$*/results/asap7/$*/base/6_final.v ] && \
+		[ ! -f $(BUILD)/pnr_$*/results/asap7/$*/base/1_2_yosys.v ]; then \
+		echo "test-gate: no netlist of $*, synthesizing it"; \
+		$(MAKE) --no-print-directory pnr-synth UNIT=$*; \
+	fi
+
+# Simulate the RTL and the netlist on the same testbench and compare their outputs
+test-gate-%: gate-netlist-%
+	@test -n "$(GATE_RTL_$*)" || { echo "test-gate: no RTL list for $*"; exit 1; }
+	@mkdir -p $(GATE_BUILD)/$*
+	@routed=$(BUILD)/pnr_$*/results/asap7/$*/base/6_final.v; \
+	synthesized=$(BUILD)/pnr_$*/results/asap7/$*/base/1_2_yosys.v; \
+	if [ -f $$routed ]; then netlist=$$routed; kind=routed; \
+	elif [ -f $$synthesized ]; then netlist=$$synthesized; kind=synthesized; \
+	else echo "test-gate: FAIL: $* has no netlist"; exit 1; fi; \
+	echo "test-gate: $* uses the $$kind netlist"; \
+	echo "$$netlist" > $(GATE_BUILD)/$*/netlist.txt
+	python3 dv/gate/isk_gate_flops.py $$(cat $(GATE_BUILD)/$*/netlist.txt) \
+		$(GATE_BUILD)/$*/isk_gate_flops.svh --rtl $(GATE_RTL_$*)
+	@echo "test-gate: simulating the RTL of $*"
+	@rm -f $(GATE_BUILD)/$*/rtl.vvp
+	$(IVERILOG) -g2012 -Irtl -Idv/gate -s tb_gate_$* -o $(GATE_BUILD)/$*/rtl.vvp \
+		dv/gate/tb_gate_$*.sv $(GATE_RTL_$*)
+	$(VVP) -n $(GATE_BUILD)/$*/rtl.vvp +dump=$(GATE_BUILD)/$*/rtl.txt | tee $(GATE_BUILD)/$*/rtl.log
+	@grep -q "gate: PASS" $(GATE_BUILD)/$*/rtl.log
+	@echo "test-gate: simulating the netlist of $*"
+	@rm -f $(GATE_BUILD)/$*/gate.vvp
+	@# The cell models' specify blocks draw warnings that do not affect a zero-delay run
+	$(IVERILOG) -g2012 -DISK_GATE_NETLIST -Irtl -Idv/gate -I$(GATE_BUILD)/$* -s tb_gate_$* \
+		-o $(GATE_BUILD)/$*/gate.vvp dv/gate/tb_gate_$*.sv $$(cat $(GATE_BUILD)/$*/netlist.txt) \
+		$(GATE_CELLS) > $(GATE_BUILD)/$*/compile.log 2>&1; status=$$?; \
+		grep -v "timescale\|inherits\|ifnone" $(GATE_BUILD)/$*/compile.log; exit $$status
+	$(VVP) -n $(GATE_BUILD)/$*/gate.vvp +dump=$(GATE_BUILD)/$*/gate.txt | tee $(GATE_BUILD)/$*/gate.log
+	@grep -q "gate: PASS" $(GATE_BUILD)/$*/gate.log
+	python3 dv/gate/isk_gate_compare.py $(GATE_BUILD)/$*/rtl.txt $(GATE_BUILD)/$*/gate.txt

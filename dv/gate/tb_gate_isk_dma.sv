@@ -1,0 +1,511 @@
+// DMA gate-level reset test
+`timescale 1ns / 10ps
+`include "isk_defs.vh"
+
+module tb_gate_isk_dma;
+
+  localparam integer CYCLES = 400;
+  localparam integer RESET_CYCLES = 8;
+  localparam integer AXI_Q = 16;
+  localparam integer RD_LAT = `ISK_OPM_RD_LAT;
+  localparam [63:0] ERROR_BASE = 64'h0000_0000_0000_e000;
+
+  `include "isk_gate_tb.svh"
+
+  // DUT ports
+  reg  [   `ISK_AXI_ID_W-1:0] m_axi_bid;
+  reg  [                 1:0] m_axi_bresp;
+  reg                         m_axi_bvalid;
+  reg                         m_axi_awready;
+  reg                         m_axi_wready;
+  reg                         m_axi_arready;
+  reg  [   `ISK_AXI_ID_W-1:0] m_axi_rid;
+  reg  [ `ISK_AXI_DATA_W-1:0] m_axi_rdata;
+  reg  [                 1:0] m_axi_rresp;
+  reg                         m_axi_rlast;
+  reg                         m_axi_rvalid;
+  wire [   `ISK_AXI_ID_W-1:0] m_axi_awid;
+  wire [ `ISK_AXI_ADDR_W-1:0] m_axi_awaddr;
+  wire [                 7:0] m_axi_awlen;
+  wire [                 2:0] m_axi_awsize;
+  wire [                 1:0] m_axi_awburst;
+  wire                        m_axi_awvalid;
+  wire [ `ISK_AXI_DATA_W-1:0] m_axi_wdata;
+  wire [ `ISK_AXI_STRB_W-1:0] m_axi_wstrb;
+  wire                        m_axi_wlast;
+  wire                        m_axi_wvalid;
+  wire                        m_axi_bready;
+  wire [   `ISK_AXI_ID_W-1:0] m_axi_arid;
+  wire [ `ISK_AXI_ADDR_W-1:0] m_axi_araddr;
+  wire [                 7:0] m_axi_arlen;
+  wire [                 2:0] m_axi_arsize;
+  wire [                 1:0] m_axi_arburst;
+  wire                        m_axi_arvalid;
+  wire                        m_axi_rready;
+
+  reg                         s_fetch_valid;
+  reg  [     `ISK_SLOT_W-1:0] s_fetch_slot;
+  reg  [ `ISK_AXI_ADDR_W-1:0] s_fetch_addr;
+  wire                        s_fetch_ready;
+  wire                        m_desc_wr_valid;
+  wire [     `ISK_SLOT_W-1:0] m_desc_wr_slot;
+  wire [                 1:0] m_desc_wr_beat;
+  wire [ `ISK_AXI_DATA_W-1:0] m_desc_wr_data;
+  wire                        m_desc_done_valid;
+  wire [     `ISK_SLOT_W-1:0] m_desc_done_slot;
+  wire                        m_desc_done_error;
+  wire [     `ISK_SLOT_W-1:0] m_desc_rd_slot;
+  reg  [     `ISK_DESC_W-1:0] m_desc_rd_data;
+
+  reg                         s_cpl_valid;
+  reg  [     `ISK_RING_W-1:0] s_cpl_ring;
+  reg  [ `ISK_AXI_ADDR_W-1:0] s_cpl_addr;
+  reg  [      `ISK_CPL_W-1:0] s_cpl_data;
+  wire                        s_cpl_ready;
+  wire                        m_cpl_done_valid;
+  wire [     `ISK_RING_W-1:0] m_cpl_done_ring;
+  wire                        m_cpl_done_error;
+  wire [                 1:0] m_cpl_done_resp;
+  wire [ `ISK_AXI_ADDR_W-1:0] m_cpl_done_addr;
+
+  wire                        m_rd_err_valid;
+  wire [     `ISK_SLOT_W-1:0] m_rd_err_slot;
+  wire [                 1:0] m_rd_err_resp;
+  wire [ `ISK_AXI_ADDR_W-1:0] m_rd_err_addr;
+  wire                        m_wr_err_valid;
+  wire [     `ISK_SLOT_W-1:0] m_wr_err_slot;
+  wire [                 1:0] m_wr_err_resp;
+  wire [ `ISK_AXI_ADDR_W-1:0] m_wr_err_addr;
+
+  reg  [`ISK_CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_p;
+  reg  [`ISK_CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_n;
+
+  reg                         s_uop_valid;
+  reg  [     `ISK_SLOT_W-1:0] s_uop_slot;
+  reg  [      `ISK_CTX_W-1:0] s_uop_ctx;
+  reg  [       `ISK_NW_W-1:0] s_uop_nw;
+  reg  [   `ISK_UOP_OP_W-1:0] s_uop_op;
+  reg  [  `ISK_REG_IDX_W-1:0] s_uop_dst;
+  reg  [  `ISK_REG_IDX_W-1:0] s_uop_srca;
+  reg                         s_uop_msel;
+  reg  [  `ISK_UOP_IMM_W-1:0] s_uop_imm;
+  wire                        s_uop_ready;
+
+  wire                        m_rd_valid;
+  reg                         m_rd_ready;
+  wire [     `ISK_SLOT_W-1:0] m_rd_slot;
+  wire [  `ISK_REG_IDX_W-1:0] m_rd_reg;
+  wire [ `ISK_BEAT_IDX_W-1:0] m_rd_beat;
+  wire                        m_rd_final;
+  reg                         m_rd_rsp_valid;
+  reg  [     `ISK_BEAT_W-1:0] m_rd_rsp_data;
+  wire                        m_wr_valid;
+  reg                         m_wr_ready;
+  wire [     `ISK_SLOT_W-1:0] m_wr_slot;
+  wire [  `ISK_REG_IDX_W-1:0] m_wr_reg;
+  wire [ `ISK_BEAT_IDX_W-1:0] m_wr_beat;
+  wire [     `ISK_BEAT_W-1:0] m_wr_data;
+  wire                        m_wr_final;
+
+  wire                        m_dig_valid;
+  wire [     `ISK_SLOT_W-1:0] m_dig_slot;
+  wire [ `ISK_DESC_LEN_W-1:0] m_dig_len;
+  wire                        m_done_valid;
+  wire [     `ISK_SLOT_W-1:0] m_done_slot;
+  wire [   `ISK_STATUS_W-1:0] m_done_status;
+
+  isk_dma dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .m_axi_awid       (m_axi_awid),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wready     (m_axi_wready),
+      .m_axi_bid        (m_axi_bid),
+      .m_axi_bresp      (m_axi_bresp),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready),
+      .m_axi_arid       (m_axi_arid),
+      .m_axi_araddr     (m_axi_araddr),
+      .m_axi_arlen      (m_axi_arlen),
+      .m_axi_arsize     (m_axi_arsize),
+      .m_axi_arburst    (m_axi_arburst),
+      .m_axi_arvalid    (m_axi_arvalid),
+      .m_axi_arready    (m_axi_arready),
+      .m_axi_rid        (m_axi_rid),
+      .m_axi_rdata      (m_axi_rdata),
+      .m_axi_rresp      (m_axi_rresp),
+      .m_axi_rlast      (m_axi_rlast),
+      .m_axi_rvalid     (m_axi_rvalid),
+      .m_axi_rready     (m_axi_rready),
+      .s_fetch_valid    (s_fetch_valid),
+      .s_fetch_ready    (s_fetch_ready),
+      .s_fetch_slot     (s_fetch_slot),
+      .s_fetch_addr     (s_fetch_addr),
+      .m_desc_wr_valid  (m_desc_wr_valid),
+      .m_desc_wr_slot   (m_desc_wr_slot),
+      .m_desc_wr_beat   (m_desc_wr_beat),
+      .m_desc_wr_data   (m_desc_wr_data),
+      .m_desc_done_valid(m_desc_done_valid),
+      .m_desc_done_slot (m_desc_done_slot),
+      .m_desc_done_error(m_desc_done_error),
+      .m_desc_rd_slot   (m_desc_rd_slot),
+      .m_desc_rd_data   (m_desc_rd_data),
+      .s_cpl_valid      (s_cpl_valid),
+      .s_cpl_ready      (s_cpl_ready),
+      .s_cpl_ring       (s_cpl_ring),
+      .s_cpl_addr       (s_cpl_addr),
+      .s_cpl_data       (s_cpl_data),
+      .m_cpl_done_valid (m_cpl_done_valid),
+      .m_cpl_done_ring  (m_cpl_done_ring),
+      .m_cpl_done_error (m_cpl_done_error),
+      .m_cpl_done_resp  (m_cpl_done_resp),
+      .m_cpl_done_addr  (m_cpl_done_addr),
+      .m_rd_err_valid   (m_rd_err_valid),
+      .m_rd_err_slot    (m_rd_err_slot),
+      .m_rd_err_resp    (m_rd_err_resp),
+      .m_rd_err_addr    (m_rd_err_addr),
+      .m_wr_err_valid   (m_wr_err_valid),
+      .m_wr_err_slot    (m_wr_err_slot),
+      .m_wr_err_resp    (m_wr_err_resp),
+      .m_wr_err_addr    (m_wr_err_addr),
+      .ctx_bitlen_p     (ctx_bitlen_p),
+      .ctx_bitlen_n     (ctx_bitlen_n),
+      .s_uop_valid      (s_uop_valid),
+      .s_uop_ready      (s_uop_ready),
+      .s_uop_slot       (s_uop_slot),
+      .s_uop_ctx        (s_uop_ctx),
+      .s_uop_nw         (s_uop_nw),
+      .s_uop_op         (s_uop_op),
+      .s_uop_dst        (s_uop_dst),
+      .s_uop_srca       (s_uop_srca),
+      .s_uop_msel       (s_uop_msel),
+      .s_uop_imm        (s_uop_imm),
+      .m_rd_valid       (m_rd_valid),
+      .m_rd_ready       (m_rd_ready),
+      .m_rd_slot        (m_rd_slot),
+      .m_rd_reg         (m_rd_reg),
+      .m_rd_beat        (m_rd_beat),
+      .m_rd_final       (m_rd_final),
+      .m_rd_rsp_valid   (m_rd_rsp_valid),
+      .m_rd_rsp_data    (m_rd_rsp_data),
+      .m_wr_valid       (m_wr_valid),
+      .m_wr_ready       (m_wr_ready),
+      .m_wr_slot        (m_wr_slot),
+      .m_wr_reg         (m_wr_reg),
+      .m_wr_beat        (m_wr_beat),
+      .m_wr_data        (m_wr_data),
+      .m_wr_final       (m_wr_final),
+      .m_dig_valid      (m_dig_valid),
+      .m_dig_slot       (m_dig_slot),
+      .m_dig_len        (m_dig_len),
+      .m_done_valid     (m_done_valid),
+      .m_done_slot      (m_done_slot),
+      .m_done_status    (m_done_status)
+  );
+
+`ifdef ISK_GATE_NETLIST
+  `include "isk_gate_flops.svh"
+`else
+  task check_flops;
+    begin
+    end
+  endtask
+`endif
+
+  // Responder state
+  reg [`ISK_AXI_ID_W-1:0] ar_id[0:AXI_Q-1];
+  reg [`ISK_AXI_ADDR_W-1:0] ar_addr[0:AXI_Q-1];
+  reg [7:0] ar_len[0:AXI_Q-1];
+  reg [`ISK_AXI_ID_W-1:0] aw_id[0:AXI_Q-1];
+  reg [`ISK_AXI_ADDR_W-1:0] aw_addr[0:AXI_Q-1];
+  integer ar_head;
+  integer ar_tail;
+  integer r_beat;
+  integer aw_tail;
+  integer b_tail;
+  integer w_bursts;
+  reg [RD_LAT-1:0] rsp_pipe;
+  reg [`ISK_BEAT_W-1:0] rsp_data_pipe[0:RD_LAT-1];
+  integer step;
+  integer fetch_index;
+  integer cpl_index;
+  integer uop_index;
+
+  // Build the descriptor of a slot
+  function [`ISK_DESC_W-1:0] descriptor;
+    input [`ISK_SLOT_W-1:0] slot;
+    begin
+      descriptor = {`ISK_DESC_W{1'b0}};
+      descriptor[`ISK_DESC_OPCODE] = 8'h01;
+      descriptor[`ISK_DESC_CTX] = slot;
+      descriptor[`ISK_DESC_LEN0] = 16'd32;
+      descriptor[`ISK_DESC_LEN1] = 16'd20;
+      descriptor[`ISK_DESC_TAG] = {8{4'h5, slot}};
+      descriptor[`ISK_DESC_ADDR0] = 64'h0000_0000_0000_4000 + {slot, 8'h00};
+      descriptor[`ISK_DESC_ADDR1] = ERROR_BASE + {slot, 8'h00};
+      descriptor[`ISK_DESC_RESULT] = 64'h0000_0000_0000_5000 + {slot, 8'h10};
+    end
+  endfunction
+
+  // Give the data of a bus address
+  function [`ISK_AXI_DATA_W-1:0] memory_data;
+    input [`ISK_AXI_ADDR_W-1:0] addr;
+    begin
+      memory_data = {4{addr[31:0] ^ 32'h9e37_79b9}} ^ {addr[15:0], 112'h0};
+    end
+  endfunction
+
+  // Present the next request of each channel once it is due and the last was taken
+  task schedule;
+    begin
+      if (!s_fetch_valid || s_fetch_ready) begin
+        s_fetch_valid <= #DRIVE_LAG 1'b0;
+        if (fetch_index < 3 && cycle >= RESET_CYCLES + 4 + 8 * fetch_index) begin
+          s_fetch_valid <= #DRIVE_LAG 1'b1;
+          s_fetch_slot  <= #DRIVE_LAG fetch_index + 1;
+          s_fetch_addr  <= #DRIVE_LAG(fetch_index == 1) ? ERROR_BASE + 64'h40 :
+              64'h0000_0000_0000_1000 + 64 * fetch_index;
+          fetch_index = fetch_index + 1;
+        end
+      end
+
+      if (!s_cpl_valid || s_cpl_ready) begin
+        s_cpl_valid <= #DRIVE_LAG 1'b0;
+        if (cpl_index < 2 && cycle >= RESET_CYCLES + 20 + 6 * cpl_index) begin
+          s_cpl_valid <= #DRIVE_LAG 1'b1;
+          s_cpl_ring  <= #DRIVE_LAG 3 + cpl_index;
+          s_cpl_addr  <= #DRIVE_LAG(cpl_index == 1) ? ERROR_BASE : 64'h0000_0000_0000_3000;
+          s_cpl_data  <= #DRIVE_LAG{32'hc0de_0003 + cpl_index, 32'h1111_2222, 32'h3333_4444, 32'h5555_6666};
+          cpl_index = cpl_index + 1;
+        end
+      end
+
+      if (!s_uop_valid || s_uop_ready) begin
+        s_uop_valid <= #DRIVE_LAG 1'b0;
+        if (uop_index < 4 && cycle >= RESET_CYCLES + 30 + 10 * uop_index) begin
+          s_uop_valid <= #DRIVE_LAG 1'b1;
+          s_uop_slot  <= #DRIVE_LAG uop_index + 1;
+          s_uop_ctx   <= #DRIVE_LAG uop_index + 1;
+          s_uop_nw    <= #DRIVE_LAG 4'd4 - uop_index[0];
+          s_uop_op    <= #DRIVE_LAG uop_index[0] ? `ISK_UOP_STORE : `ISK_UOP_LOAD;
+          s_uop_dst   <= #DRIVE_LAG 5'd5 + uop_index;
+          s_uop_srca  <= #DRIVE_LAG 5'd7 + uop_index;
+          s_uop_msel  <= #DRIVE_LAG 1'b1;
+          s_uop_imm   <= #DRIVE_LAG(uop_index == 2) ? 24'd1 : 24'd0;
+          uop_index = uop_index + 1;
+        end
+      end
+    end
+  endtask
+
+  // Dump every output of one cycle
+  task dump_outputs;
+    begin
+      $fdisplay(dump_fd, {
+                "%0d m_axi_awid=%b m_axi_awaddr=%b m_axi_awlen=%b m_axi_awsize=%b m_axi_awburst=%b",
+                " m_axi_awvalid=%b m_axi_wdata=%b m_axi_wstrb=%b m_axi_wlast=%b m_axi_wvalid=%b",
+                " m_axi_bready=%b m_axi_arid=%b m_axi_araddr=%b m_axi_arlen=%b m_axi_arsize=%b",
+                " m_axi_arburst=%b m_axi_arvalid=%b m_axi_rready=%b s_fetch_ready=%b",
+                " m_desc_wr_valid=%b m_desc_wr_slot=%b m_desc_wr_beat=%b m_desc_wr_data=%b",
+                " m_desc_done_valid=%b m_desc_done_slot=%b m_desc_done_error=%b m_desc_rd_slot=%b",
+                " s_cpl_ready=%b m_cpl_done_valid=%b m_cpl_done_ring=%b m_cpl_done_error=%b",
+                " m_cpl_done_resp=%b m_cpl_done_addr=%b m_rd_err_valid=%b m_rd_err_slot=%b",
+                " m_rd_err_resp=%b m_rd_err_addr=%b m_wr_err_valid=%b m_wr_err_slot=%b",
+                " m_wr_err_resp=%b m_wr_err_addr=%b s_uop_ready=%b m_rd_valid=%b m_rd_slot=%b",
+                " m_rd_reg=%b m_rd_beat=%b m_rd_final=%b m_wr_valid=%b m_wr_slot=%b m_wr_reg=%b",
+                " m_wr_beat=%b m_wr_data=%b m_wr_final=%b m_dig_valid=%b m_dig_slot=%b",
+                " m_dig_len=%b m_done_valid=%b m_done_slot=%b m_done_status=%b"
+                }, cycle, m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst,
+                m_axi_awvalid, m_axi_wdata, m_axi_wstrb, m_axi_wlast, m_axi_wvalid, m_axi_bready,
+                m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arvalid,
+                m_axi_rready, s_fetch_ready, m_desc_wr_valid, m_desc_wr_slot, m_desc_wr_beat,
+                m_desc_wr_data, m_desc_done_valid, m_desc_done_slot, m_desc_done_error,
+                m_desc_rd_slot, s_cpl_ready, m_cpl_done_valid, m_cpl_done_ring, m_cpl_done_error,
+                m_cpl_done_resp, m_cpl_done_addr, m_rd_err_valid, m_rd_err_slot, m_rd_err_resp,
+                m_rd_err_addr, m_wr_err_valid, m_wr_err_slot, m_wr_err_resp, m_wr_err_addr,
+                s_uop_ready, m_rd_valid, m_rd_slot, m_rd_reg, m_rd_beat, m_rd_final, m_wr_valid,
+                m_wr_slot, m_wr_reg, m_wr_beat, m_wr_data, m_wr_final, m_dig_valid, m_dig_slot,
+                m_dig_len, m_done_valid, m_done_slot, m_done_status);
+    end
+  endtask
+
+  // Check the outputs defined after reset
+  task check_reset_outputs;
+    begin
+      check_low("m_axi_awvalid", m_axi_awvalid);
+      check_low("m_axi_wvalid", m_axi_wvalid);
+      check_low("m_axi_arvalid", m_axi_arvalid);
+      check_low("m_desc_wr_valid", m_desc_wr_valid);
+      check_low("m_desc_done_valid", m_desc_done_valid);
+      check_low("m_cpl_done_valid", m_cpl_done_valid);
+      check_low("m_rd_err_valid", m_rd_err_valid);
+      check_low("m_wr_err_valid", m_wr_err_valid);
+      check_low("m_rd_valid", m_rd_valid);
+      check_low("m_wr_valid", m_wr_valid);
+      check_low("m_dig_valid", m_dig_valid);
+      check_low("m_done_valid", m_done_valid);
+      check_known("m_axi_bready", !$isunknown(m_axi_bready));
+      check_known("m_axi_rready", !$isunknown(m_axi_rready));
+      check_known("s_fetch_ready", !$isunknown(s_fetch_ready));
+      check_known("s_cpl_ready", !$isunknown(s_cpl_ready));
+      check_known("s_uop_ready", !$isunknown(s_uop_ready));
+    end
+  endtask
+
+  // Answer the bus and the operand memory from the sampled outputs
+  task respond;
+    begin
+      // Take read and write addresses
+      if (m_axi_arvalid && m_axi_arready) begin
+        ar_id[ar_tail%AXI_Q]   = m_axi_arid;
+        ar_addr[ar_tail%AXI_Q] = m_axi_araddr;
+        ar_len[ar_tail%AXI_Q]  = m_axi_arlen;
+        ar_tail                = ar_tail + 1;
+      end
+      if (m_axi_awvalid && m_axi_awready) begin
+        aw_id[aw_tail%AXI_Q]   = m_axi_awid;
+        aw_addr[aw_tail%AXI_Q] = m_axi_awaddr;
+        aw_tail                = aw_tail + 1;
+      end
+      if (m_axi_wvalid && m_axi_wready && m_axi_wlast) begin
+        w_bursts = w_bursts + 1;
+      end
+
+      // Retire the read beat and the write response taken this cycle
+      if (m_axi_rvalid && m_axi_rready) begin
+        if (m_axi_rlast) begin
+          ar_head = ar_head + 1;
+          r_beat  = 0;
+        end else begin
+          r_beat = r_beat + 1;
+        end
+      end
+      if (m_axi_bvalid && m_axi_bready) begin
+        b_tail = b_tail + 1;
+      end
+
+      // Present the next read beat
+      if (!m_axi_rvalid || m_axi_rready) begin
+        m_axi_rvalid <= #DRIVE_LAG 1'b0;
+      end
+      if ((!m_axi_rvalid || m_axi_rready) && ar_head != ar_tail && random_reg[3:1] != 3'd0) begin
+        m_axi_rvalid <= #DRIVE_LAG 1'b1;
+        m_axi_rid <= #DRIVE_LAG ar_id[ar_head%AXI_Q];
+        m_axi_rdata <= #DRIVE_LAG memory_data(ar_addr[ar_head%AXI_Q] + 16 * r_beat);
+        m_axi_rresp <= #DRIVE_LAG (ar_addr[ar_head%AXI_Q] >= ERROR_BASE) ? 2'b10 : 2'b00;
+        m_axi_rlast <= #DRIVE_LAG (r_beat == ar_len[ar_head%AXI_Q]);
+      end
+
+      // Present the next write response
+      if (!m_axi_bvalid || m_axi_bready) begin
+        m_axi_bvalid <= #DRIVE_LAG 1'b0;
+      end
+      if ((!m_axi_bvalid || m_axi_bready) && b_tail < w_bursts && b_tail < aw_tail && random_reg[5]) begin
+        m_axi_bvalid <= #DRIVE_LAG 1'b1;
+        m_axi_bid <= #DRIVE_LAG aw_id[b_tail%AXI_Q];
+        m_axi_bresp <= #DRIVE_LAG (aw_addr[b_tail%AXI_Q] >= ERROR_BASE) ? 2'b10 : 2'b00;
+      end
+
+      m_axi_arready <= #DRIVE_LAG random_reg[7] | random_reg[8];
+      m_axi_awready <= #DRIVE_LAG random_reg[9];
+      m_axi_wready <= #DRIVE_LAG random_reg[10] | random_reg[11];
+      m_rd_ready <= #DRIVE_LAG random_reg[12] | random_reg[13];
+      m_wr_ready <= #DRIVE_LAG random_reg[14] | random_reg[15];
+
+      // Return operand reads after the memory latency
+      rsp_pipe = {rsp_pipe[RD_LAT-2:0], m_rd_valid & m_rd_ready};
+      for (step = RD_LAT - 1; step > 0; step = step - 1) begin
+        rsp_data_pipe[step] = rsp_data_pipe[step-1];
+      end
+      rsp_data_pipe[0] = {8{3'd0, m_rd_slot, m_rd_reg, m_rd_beat, 16'h6a09, cycle[1:0]}};
+      m_rd_rsp_valid <= #DRIVE_LAG rsp_pipe[RD_LAT-1];
+      m_rd_rsp_data <= #DRIVE_LAG rsp_data_pipe[RD_LAT-1];
+
+      // Answer the descriptor read port one cycle later
+      m_desc_rd_data <= #DRIVE_LAG descriptor(m_desc_rd_slot);
+
+    end
+  endtask
+
+  // Drive reset and the transactions
+  initial begin
+    open_dump;
+    ar_head = 0;
+    ar_tail = 0;
+    r_beat = 0;
+    aw_tail = 0;
+    b_tail = 0;
+    w_bursts = 0;
+    fetch_index = 0;
+    cpl_index = 0;
+    uop_index = 0;
+    rsp_pipe = {RD_LAT{1'b0}};
+    rst_n = 1'b0;
+    m_axi_bid = 0;
+    m_axi_bresp = 0;
+    m_axi_bvalid = 0;
+    m_axi_awready = 0;
+    m_axi_wready = 0;
+    m_axi_arready = 0;
+    m_axi_rid = 0;
+    m_axi_rdata = 0;
+    m_axi_rresp = 0;
+    m_axi_rlast = 0;
+    m_axi_rvalid = 0;
+    s_fetch_valid = 0;
+    s_fetch_slot = 0;
+    s_fetch_addr = 0;
+    m_desc_rd_data = 0;
+    s_cpl_valid = 0;
+    s_cpl_ring = 0;
+    s_cpl_addr = 0;
+    s_cpl_data = 0;
+    ctx_bitlen_p = {`ISK_CTXS{10'd256}};
+    ctx_bitlen_n = {`ISK_CTXS{10'd255}};
+    s_uop_valid = 0;
+    s_uop_slot = 0;
+    s_uop_ctx = 0;
+    s_uop_nw = 0;
+    s_uop_op = 0;
+    s_uop_dst = 0;
+    s_uop_srca = 0;
+    s_uop_msel = 0;
+    s_uop_imm = 0;
+    m_rd_ready = 0;
+    m_rd_rsp_valid = 0;
+    m_rd_rsp_data = 0;
+    m_wr_ready = 0;
+    $display("gate: isk_dma from X through %0d reset cycles", RESET_CYCLES);
+
+    for (cycle = 0; cycle < CYCLES; cycle = cycle + 1) begin
+      @(posedge clk);
+      #SAMPLE_DELAY;
+      dump_outputs;
+      if (cycle == RESET_CYCLES) begin
+        $display("gate: checking outputs and reset registers after reset");
+        check_reset_outputs;
+        check_flops;
+      end
+      rst_n <= #DRIVE_LAG(cycle + 1 >= RESET_CYCLES);
+      if (cycle >= RESET_CYCLES) begin
+        respond;
+        schedule;
+      end
+      random_reg = random_next(random_reg);
+      if (cycle % 100 == 0) begin
+        $display("gate: cycle %0d", cycle);
+      end
+    end
+    finish_test;
+  end
+
+endmodule
