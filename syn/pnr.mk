@@ -11,22 +11,37 @@ PNR_RESULTS = $(PNR_WORK)/results/asap7/$(UNIT)/base
 PNR_REPORTS = $(PNR_WORK)/reports/asap7/$(UNIT)/base
 PNR_LOGS = $(PNR_WORK)/logs/asap7/$(UNIT)/base
 
+# Units laid out with hardened blocks (see syn/pnr/config.mk)
+PNR_BLOCKS_isk_seq := isk_seq_job
+
 .PHONY: pnr pnr-synth pnr-report
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@case " $(PNR_UNITS) " in *" $(UNIT) "*) ;; *) echo "pnr: UNIT must be one of $(PNR_UNITS)"; exit 1;; esac
+	@if [ "$(UNIT)" = isk_mmul ]; then \
+		echo "pnr: FAIL: isk_mmul holds four lanes of about 292,000 cells each and has no hardened"; \
+		echo "pnr: sub-block yet; a lane needs far more memory than one layout run may take here"; \
+		exit 1; \
+	fi
 	@mkdir -p $(PNR_WORK)
 	@echo "pnr: placing and routing $(UNIT) on ASAP7 at 2222 ps"
+	$(if $(PNR_BLOCKS_$(UNIT)),@echo "pnr: hardening $(PNR_BLOCKS_$(UNIT)) first")
+	$(if $(PNR_BLOCKS_$(UNIT)),ulimit -v $(PNR_MEMORY_KB) && /usr/bin/time -v -o $(PNR_WORK)/time_blocks.txt \
+		$(MAKE) $(PNR_FLOW_ARGS) build_macros)
 	ulimit -v $(PNR_MEMORY_KB) && /usr/bin/time -v -o $(PNR_WORK)/time.txt \
 		$(MAKE) $(PNR_FLOW_ARGS) finish
 	$(MAKE) --no-print-directory pnr-report UNIT=$(UNIT)
 
-# Synthesis alone, for the gate-level test
+# Flat synthesis alone, for the gate-level test. A unit laid out with hardened
+# blocks is synthesized flat into its own folder.
+PNR_SYNTH_WORK = $(if $(PNR_BLOCKS_$(UNIT)),$(PNR_WORK)_flat,$(PNR_WORK))
+
 pnr-synth:
 	@test -n "$(FLOW_HOME)" || { echo "pnr-synth: FLOW_HOME is not set"; exit 1; }
 	@echo "pnr-synth: synthesizing $(UNIT)"
-	ulimit -v $(PNR_MEMORY_KB) && $(MAKE) $(PNR_FLOW_ARGS) $(PNR_RESULTS)/1_2_yosys.v
+	ulimit -v $(PNR_MEMORY_KB) && $(MAKE) $(PNR_FLOW_ARGS) ISK_FLAT=1 WORK_HOME=$(PNR_SYNTH_WORK) \
+		$(PNR_SYNTH_WORK)/results/asap7/$(UNIT)/base/1_2_yosys.v
 
 # Time the routed unit at both corners, then check the figures
 pnr-report:

@@ -10,6 +10,8 @@ GATE_RTL_isk_seq := rtl/isk_rr_arb.v rtl/isk_ucode_rom.v rtl/isk_ucode_entry.v r
 	rtl/isk_seq.v
 GATE_RTL_isk_mmul_lane := rtl/isk_mmul_tree.v rtl/isk_mmul_mi.v rtl/isk_mmul_array.v \
 	rtl/isk_mmul_out.v rtl/isk_mmul_lane.v
+# The sequencer's layout holds its jobs as hardened blocks, so its test takes the flat netlist
+GATE_WORK_isk_seq := pnr_isk_seq_flat
 IVERILOG ?= iverilog
 VVP ?= vvp
 
@@ -32,8 +34,8 @@ test-gate:
 
 # Synthesize a unit that has no netlist yet
 gate-netlist-%:
-	@if [ ! -f $(BUILD)/pnr_$*/results/asap7/$*/base/6_final.v ] && \
-		[ ! -f $(BUILD)/pnr_$*/results/asap7/$*/base/1_2_yosys.v ]; then \
+	@if [ ! -f $(BUILD)/$(or $(GATE_WORK_$*),pnr_$*)/results/asap7/$*/base/6_final.v ] && \
+		[ ! -f $(BUILD)/$(or $(GATE_WORK_$*),pnr_$*)/results/asap7/$*/base/1_2_yosys.v ]; then \
 		echo "test-gate: no netlist of $*, synthesizing it"; \
 		$(MAKE) --no-print-directory pnr-synth UNIT=$*; \
 	fi
@@ -42,8 +44,8 @@ gate-netlist-%:
 test-gate-%: gate-netlist-%
 	@test -n "$(GATE_RTL_$*)" || { echo "test-gate: no RTL list for $*"; exit 1; }
 	@mkdir -p $(GATE_BUILD)/$*
-	@routed=$(BUILD)/pnr_$*/results/asap7/$*/base/6_final.v; \
-	synthesized=$(BUILD)/pnr_$*/results/asap7/$*/base/1_2_yosys.v; \
+	@routed=$(BUILD)/$(or $(GATE_WORK_$*),pnr_$*)/results/asap7/$*/base/6_final.v; \
+	synthesized=$(BUILD)/$(or $(GATE_WORK_$*),pnr_$*)/results/asap7/$*/base/1_2_yosys.v; \
 	if [ -f $$routed ]; then netlist=$$routed; kind=routed; \
 	elif [ -f $$synthesized ]; then netlist=$$synthesized; kind=synthesized; \
 	else echo "test-gate: FAIL: $* has no netlist"; exit 1; fi; \

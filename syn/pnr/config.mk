@@ -4,8 +4,14 @@ include $(ISK_ROOT)/syn/asap7.mk
 
 ISK_UNIT ?= isk_dma
 
+# A hardened block sets ISK_BLOCK before including this file
+ifneq ($(ISK_BLOCK),)
+export DESIGN_NAME = $(ISK_BLOCK)
+export DESIGN_NICKNAME = $(ISK_UNIT)_$(ISK_BLOCK)
+else
 export DESIGN_NAME = $(ISK_UNIT)
 export DESIGN_NICKNAME = $(ISK_UNIT)
+endif
 
 export VERILOG_FILES = $(addprefix $(ISK_ROOT)/,$(filter %.v,$(shell cat $(ISK_ROOT)/rtl/isk_v.f)))
 export VERILOG_INCLUDE_DIRS = $(ISK_ROOT)/rtl
@@ -24,3 +30,20 @@ export SYNTH_MEMORY_MAX_BITS = 196608
 
 # Time the reset from the clock tree onwards
 export POST_CTS_TCL = $(ISK_ROOT)/syn/pnr/reset_timing.tcl
+
+# Sequencer: harden one job and place its sixteen copies as macros, unless
+# ISK_FLAT asks for the flat netlist of the gate-level test. The flow names the
+# block's libraries after a single typical corner, while the abstract is written
+# for each of CORNERS, so the corner library lists name the block's own files.
+ifeq ($(ISK_UNIT)$(ISK_BLOCK)$(ISK_FLAT),isk_seq)
+export BLOCKS = isk_seq_job
+export SYNTH_BLACKBOXES = isk_seq_job
+export SYNTH_CANONICALIZE_TCL = $(ISK_ROOT)/syn/pnr/block_box.tcl
+export ISK_BOX_MODULE = isk_seq_job
+ISK_BLOCK_RESULTS = $(WORK_HOME)/results/$(PLATFORM)/isk_seq_isk_seq_job/base
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(foreach m,$(ISK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib) \
+	$(ISK_BLOCK_RESULTS)/isk_seq_job_WC.lib
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(foreach m,$(ISK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib) \
+	$(ISK_BLOCK_RESULTS)/isk_seq_job_BC.lib
+export CORE_UTILIZATION = 40
+endif

@@ -4,9 +4,12 @@ current_design $::env(DESIGN_NAME)
 
 set clk_period 2222
 
-# Port delays as a share of the period
+# Port delays as a share of the period. The minimum input delay covers the
+# clock insertion delay of the driving unit, which shares this clock tree;
+# without it every input-to-register path shows a hold violation of about the
+# tree's latency once clocks are propagated.
 set input_max [expr {0.20 * $clk_period}]
-set input_min [expr {0.02 * $clk_period}]
+set input_min [expr {0.10 * $clk_period}]
 set output_max [expr {0.20 * $clk_period}]
 set output_min [expr {0.02 * $clk_period}]
 
