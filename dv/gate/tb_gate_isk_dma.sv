@@ -13,106 +13,106 @@ module tb_gate_isk_dma;
   `include "isk_gate_tb.svh"
 
   // DUT ports
-  reg  [   `ISK_AXI_ID_W-1:0] m_axi_bid;
-  reg  [                 1:0] m_axi_bresp;
-  reg                         m_axi_bvalid;
-  reg                         m_axi_awready;
-  reg                         m_axi_wready;
-  reg                         m_axi_arready;
-  reg  [   `ISK_AXI_ID_W-1:0] m_axi_rid;
-  reg  [ `ISK_AXI_DATA_W-1:0] m_axi_rdata;
-  reg  [                 1:0] m_axi_rresp;
-  reg                         m_axi_rlast;
-  reg                         m_axi_rvalid;
-  wire [   `ISK_AXI_ID_W-1:0] m_axi_awid;
-  wire [ `ISK_AXI_ADDR_W-1:0] m_axi_awaddr;
-  wire [                 7:0] m_axi_awlen;
-  wire [                 2:0] m_axi_awsize;
-  wire [                 1:0] m_axi_awburst;
-  wire                        m_axi_awvalid;
-  wire [ `ISK_AXI_DATA_W-1:0] m_axi_wdata;
-  wire [ `ISK_AXI_STRB_W-1:0] m_axi_wstrb;
-  wire                        m_axi_wlast;
-  wire                        m_axi_wvalid;
-  wire                        m_axi_bready;
-  wire [   `ISK_AXI_ID_W-1:0] m_axi_arid;
-  wire [ `ISK_AXI_ADDR_W-1:0] m_axi_araddr;
-  wire [                 7:0] m_axi_arlen;
-  wire [                 2:0] m_axi_arsize;
-  wire [                 1:0] m_axi_arburst;
-  wire                        m_axi_arvalid;
-  wire                        m_axi_rready;
+  reg  [          `ISK_AXI_ID_W-1:0] m_axi_bid;
+  reg  [                        1:0] m_axi_bresp;
+  reg                                m_axi_bvalid;
+  reg                                m_axi_awready;
+  reg                                m_axi_wready;
+  reg                                m_axi_arready;
+  reg  [          `ISK_AXI_ID_W-1:0] m_axi_rid;
+  reg  [        `ISK_AXI_DATA_W-1:0] m_axi_rdata;
+  reg  [                        1:0] m_axi_rresp;
+  reg                                m_axi_rlast;
+  reg                                m_axi_rvalid;
+  wire [          `ISK_AXI_ID_W-1:0] m_axi_awid;
+  wire [        `ISK_AXI_ADDR_W-1:0] m_axi_awaddr;
+  wire [                        7:0] m_axi_awlen;
+  wire [                        2:0] m_axi_awsize;
+  wire [                        1:0] m_axi_awburst;
+  wire                               m_axi_awvalid;
+  wire [        `ISK_AXI_DATA_W-1:0] m_axi_wdata;
+  wire [        `ISK_AXI_STRB_W-1:0] m_axi_wstrb;
+  wire                               m_axi_wlast;
+  wire                               m_axi_wvalid;
+  wire                               m_axi_bready;
+  wire [          `ISK_AXI_ID_W-1:0] m_axi_arid;
+  wire [        `ISK_AXI_ADDR_W-1:0] m_axi_araddr;
+  wire [                        7:0] m_axi_arlen;
+  wire [                        2:0] m_axi_arsize;
+  wire [                        1:0] m_axi_arburst;
+  wire                               m_axi_arvalid;
+  wire                               m_axi_rready;
 
-  reg                         s_fetch_valid;
-  reg  [     `ISK_SLOT_W-1:0] s_fetch_slot;
-  reg  [ `ISK_AXI_ADDR_W-1:0] s_fetch_addr;
-  wire                        s_fetch_ready;
-  wire                        m_desc_wr_valid;
-  wire [     `ISK_SLOT_W-1:0] m_desc_wr_slot;
-  wire [                 1:0] m_desc_wr_beat;
-  wire [ `ISK_AXI_DATA_W-1:0] m_desc_wr_data;
-  wire                        m_desc_done_valid;
-  wire [     `ISK_SLOT_W-1:0] m_desc_done_slot;
-  wire                        m_desc_done_error;
-  wire [     `ISK_SLOT_W-1:0] m_desc_rd_slot;
-  reg  [     `ISK_DESC_W-1:0] m_desc_rd_data;
+  reg                                s_fetch_valid;
+  reg  [            `ISK_SLOT_W-1:0] s_fetch_slot;
+  reg  [        `ISK_AXI_ADDR_W-1:0] s_fetch_addr;
+  wire                               s_fetch_ready;
+  wire                               m_desc_wr_valid;
+  wire [            `ISK_SLOT_W-1:0] m_desc_wr_slot;
+  wire [                        1:0] m_desc_wr_beat;
+  wire [        `ISK_AXI_DATA_W-1:0] m_desc_wr_data;
+  wire                               m_desc_done_valid;
+  wire [            `ISK_SLOT_W-1:0] m_desc_done_slot;
+  wire                               m_desc_done_error;
+  wire [            `ISK_SLOT_W-1:0] m_desc_rd_slot;
+  reg  [            `ISK_DESC_W-1:0] m_desc_rd_data;
 
-  reg                         s_cpl_valid;
-  reg  [     `ISK_RING_W-1:0] s_cpl_ring;
-  reg  [ `ISK_AXI_ADDR_W-1:0] s_cpl_addr;
-  reg  [      `ISK_CPL_W-1:0] s_cpl_data;
-  wire                        s_cpl_ready;
-  wire                        m_cpl_done_valid;
-  wire [     `ISK_RING_W-1:0] m_cpl_done_ring;
-  wire                        m_cpl_done_error;
-  wire [                 1:0] m_cpl_done_resp;
-  wire [ `ISK_AXI_ADDR_W-1:0] m_cpl_done_addr;
+  reg                                s_cpl_valid;
+  reg  [            `ISK_RING_W-1:0] s_cpl_ring;
+  reg  [        `ISK_AXI_ADDR_W-1:0] s_cpl_addr;
+  reg  [             `ISK_CPL_W-1:0] s_cpl_data;
+  wire                               s_cpl_ready;
+  wire                               m_cpl_done_valid;
+  wire [            `ISK_RING_W-1:0] m_cpl_done_ring;
+  wire                               m_cpl_done_error;
+  wire [                        1:0] m_cpl_done_resp;
+  wire [        `ISK_AXI_ADDR_W-1:0] m_cpl_done_addr;
 
-  wire                        m_rd_err_valid;
-  wire [     `ISK_SLOT_W-1:0] m_rd_err_slot;
-  wire [                 1:0] m_rd_err_resp;
-  wire [ `ISK_AXI_ADDR_W-1:0] m_rd_err_addr;
-  wire                        m_wr_err_valid;
-  wire [     `ISK_SLOT_W-1:0] m_wr_err_slot;
-  wire [                 1:0] m_wr_err_resp;
-  wire [ `ISK_AXI_ADDR_W-1:0] m_wr_err_addr;
+  wire                               m_rd_err_valid;
+  wire [            `ISK_SLOT_W-1:0] m_rd_err_slot;
+  wire [                        1:0] m_rd_err_resp;
+  wire [        `ISK_AXI_ADDR_W-1:0] m_rd_err_addr;
+  wire                               m_wr_err_valid;
+  wire [            `ISK_SLOT_W-1:0] m_wr_err_slot;
+  wire [                        1:0] m_wr_err_resp;
+  wire [        `ISK_AXI_ADDR_W-1:0] m_wr_err_addr;
 
   reg  [`ISK_CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_p;
   reg  [`ISK_CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_n;
 
-  reg                         s_uop_valid;
-  reg  [     `ISK_SLOT_W-1:0] s_uop_slot;
-  reg  [      `ISK_CTX_W-1:0] s_uop_ctx;
-  reg  [       `ISK_NW_W-1:0] s_uop_nw;
-  reg  [   `ISK_UOP_OP_W-1:0] s_uop_op;
-  reg  [  `ISK_REG_IDX_W-1:0] s_uop_dst;
-  reg  [  `ISK_REG_IDX_W-1:0] s_uop_srca;
-  reg                         s_uop_msel;
-  reg  [  `ISK_UOP_IMM_W-1:0] s_uop_imm;
-  wire                        s_uop_ready;
+  reg                                s_uop_valid;
+  reg  [            `ISK_SLOT_W-1:0] s_uop_slot;
+  reg  [             `ISK_CTX_W-1:0] s_uop_ctx;
+  reg  [              `ISK_NW_W-1:0] s_uop_nw;
+  reg  [          `ISK_UOP_OP_W-1:0] s_uop_op;
+  reg  [         `ISK_REG_IDX_W-1:0] s_uop_dst;
+  reg  [         `ISK_REG_IDX_W-1:0] s_uop_srca;
+  reg                                s_uop_msel;
+  reg  [         `ISK_UOP_IMM_W-1:0] s_uop_imm;
+  wire                               s_uop_ready;
 
-  wire                        m_rd_valid;
-  reg                         m_rd_ready;
-  wire [     `ISK_SLOT_W-1:0] m_rd_slot;
-  wire [  `ISK_REG_IDX_W-1:0] m_rd_reg;
-  wire [ `ISK_BEAT_IDX_W-1:0] m_rd_beat;
-  wire                        m_rd_final;
-  reg                         m_rd_rsp_valid;
-  reg  [     `ISK_BEAT_W-1:0] m_rd_rsp_data;
-  wire                        m_wr_valid;
-  reg                         m_wr_ready;
-  wire [     `ISK_SLOT_W-1:0] m_wr_slot;
-  wire [  `ISK_REG_IDX_W-1:0] m_wr_reg;
-  wire [ `ISK_BEAT_IDX_W-1:0] m_wr_beat;
-  wire [     `ISK_BEAT_W-1:0] m_wr_data;
-  wire                        m_wr_final;
+  wire                               m_rd_valid;
+  reg                                m_rd_ready;
+  wire [            `ISK_SLOT_W-1:0] m_rd_slot;
+  wire [         `ISK_REG_IDX_W-1:0] m_rd_reg;
+  wire [        `ISK_BEAT_IDX_W-1:0] m_rd_beat;
+  wire                               m_rd_final;
+  reg                                m_rd_rsp_valid;
+  reg  [            `ISK_BEAT_W-1:0] m_rd_rsp_data;
+  wire                               m_wr_valid;
+  reg                                m_wr_ready;
+  wire [            `ISK_SLOT_W-1:0] m_wr_slot;
+  wire [         `ISK_REG_IDX_W-1:0] m_wr_reg;
+  wire [        `ISK_BEAT_IDX_W-1:0] m_wr_beat;
+  wire [            `ISK_BEAT_W-1:0] m_wr_data;
+  wire                               m_wr_final;
 
-  wire                        m_dig_valid;
-  wire [     `ISK_SLOT_W-1:0] m_dig_slot;
-  wire [ `ISK_DESC_LEN_W-1:0] m_dig_len;
-  wire                        m_done_valid;
-  wire [     `ISK_SLOT_W-1:0] m_done_slot;
-  wire [   `ISK_STATUS_W-1:0] m_done_status;
+  wire                               m_dig_valid;
+  wire [            `ISK_SLOT_W-1:0] m_dig_slot;
+  wire [        `ISK_DESC_LEN_W-1:0] m_dig_len;
+  wire                               m_done_valid;
+  wire [            `ISK_SLOT_W-1:0] m_done_slot;
+  wire [          `ISK_STATUS_W-1:0] m_done_status;
 
   isk_dma dut (
       .clk              (clk),
@@ -271,7 +271,7 @@ module tb_gate_isk_dma;
         s_fetch_valid <= #DRIVE_LAG 1'b0;
         if (fetch_index < 3 && cycle >= RESET_CYCLES + 4 + 8 * fetch_index) begin
           s_fetch_valid <= #DRIVE_LAG 1'b1;
-          s_fetch_slot  <= #DRIVE_LAG fetch_index + 1;
+          s_fetch_slot <= #DRIVE_LAG fetch_index + 1;
           s_fetch_addr  <= #DRIVE_LAG(fetch_index == 1) ? ERROR_BASE + 64'h40 :
               64'h0000_0000_0000_1000 + 64 * fetch_index;
           fetch_index = fetch_index + 1;
@@ -282,9 +282,11 @@ module tb_gate_isk_dma;
         s_cpl_valid <= #DRIVE_LAG 1'b0;
         if (cpl_index < 2 && cycle >= RESET_CYCLES + 20 + 6 * cpl_index) begin
           s_cpl_valid <= #DRIVE_LAG 1'b1;
-          s_cpl_ring  <= #DRIVE_LAG 3 + cpl_index;
-          s_cpl_addr  <= #DRIVE_LAG(cpl_index == 1) ? ERROR_BASE : 64'h0000_0000_0000_3000;
-          s_cpl_data  <= #DRIVE_LAG{32'hc0de_0003 + cpl_index, 32'h1111_2222, 32'h3333_4444, 32'h5555_6666};
+          s_cpl_ring <= #DRIVE_LAG 3 + cpl_index;
+          s_cpl_addr <= #DRIVE_LAG(cpl_index == 1) ? ERROR_BASE : 64'h0000_0000_0000_3000;
+          s_cpl_data <= #DRIVE_LAG{
+            32'hc0de_0003 + cpl_index, 32'h1111_2222, 32'h3333_4444, 32'h5555_6666
+          };
           cpl_index = cpl_index + 1;
         end
       end
@@ -310,31 +312,31 @@ module tb_gate_isk_dma;
   // Dump every output of one cycle
   task dump_outputs;
     begin
-      $fdisplay(dump_fd, {
-                "%0d m_axi_awid=%b m_axi_awaddr=%b m_axi_awlen=%b m_axi_awsize=%b m_axi_awburst=%b",
-                " m_axi_awvalid=%b m_axi_wdata=%b m_axi_wstrb=%b m_axi_wlast=%b m_axi_wvalid=%b",
-                " m_axi_bready=%b m_axi_arid=%b m_axi_araddr=%b m_axi_arlen=%b m_axi_arsize=%b",
-                " m_axi_arburst=%b m_axi_arvalid=%b m_axi_rready=%b s_fetch_ready=%b",
-                " m_desc_wr_valid=%b m_desc_wr_slot=%b m_desc_wr_beat=%b m_desc_wr_data=%b",
-                " m_desc_done_valid=%b m_desc_done_slot=%b m_desc_done_error=%b m_desc_rd_slot=%b",
-                " s_cpl_ready=%b m_cpl_done_valid=%b m_cpl_done_ring=%b m_cpl_done_error=%b",
-                " m_cpl_done_resp=%b m_cpl_done_addr=%b m_rd_err_valid=%b m_rd_err_slot=%b",
-                " m_rd_err_resp=%b m_rd_err_addr=%b m_wr_err_valid=%b m_wr_err_slot=%b",
-                " m_wr_err_resp=%b m_wr_err_addr=%b s_uop_ready=%b m_rd_valid=%b m_rd_slot=%b",
-                " m_rd_reg=%b m_rd_beat=%b m_rd_final=%b m_wr_valid=%b m_wr_slot=%b m_wr_reg=%b",
-                " m_wr_beat=%b m_wr_data=%b m_wr_final=%b m_dig_valid=%b m_dig_slot=%b",
-                " m_dig_len=%b m_done_valid=%b m_done_slot=%b m_done_status=%b"
-                }, cycle, m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst,
-                m_axi_awvalid, m_axi_wdata, m_axi_wstrb, m_axi_wlast, m_axi_wvalid, m_axi_bready,
-                m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arvalid,
-                m_axi_rready, s_fetch_ready, m_desc_wr_valid, m_desc_wr_slot, m_desc_wr_beat,
-                m_desc_wr_data, m_desc_done_valid, m_desc_done_slot, m_desc_done_error,
-                m_desc_rd_slot, s_cpl_ready, m_cpl_done_valid, m_cpl_done_ring, m_cpl_done_error,
-                m_cpl_done_resp, m_cpl_done_addr, m_rd_err_valid, m_rd_err_slot, m_rd_err_resp,
-                m_rd_err_addr, m_wr_err_valid, m_wr_err_slot, m_wr_err_resp, m_wr_err_addr,
-                s_uop_ready, m_rd_valid, m_rd_slot, m_rd_reg, m_rd_beat, m_rd_final, m_wr_valid,
-                m_wr_slot, m_wr_reg, m_wr_beat, m_wr_data, m_wr_final, m_dig_valid, m_dig_slot,
-                m_dig_len, m_done_valid, m_done_slot, m_done_status);
+      $fdisplay(
+          dump_fd, {
+          "%0d m_axi_awid=%b m_axi_awaddr=%b m_axi_awlen=%b m_axi_awsize=%b m_axi_awburst=%b",
+          " m_axi_awvalid=%b m_axi_wdata=%b m_axi_wstrb=%b m_axi_wlast=%b m_axi_wvalid=%b",
+          " m_axi_bready=%b m_axi_arid=%b m_axi_araddr=%b m_axi_arlen=%b m_axi_arsize=%b",
+          " m_axi_arburst=%b m_axi_arvalid=%b m_axi_rready=%b s_fetch_ready=%b",
+          " m_desc_wr_valid=%b m_desc_wr_slot=%b m_desc_wr_beat=%b m_desc_wr_data=%b",
+          " m_desc_done_valid=%b m_desc_done_slot=%b m_desc_done_error=%b m_desc_rd_slot=%b",
+          " s_cpl_ready=%b m_cpl_done_valid=%b m_cpl_done_ring=%b m_cpl_done_error=%b",
+          " m_cpl_done_resp=%b m_cpl_done_addr=%b m_rd_err_valid=%b m_rd_err_slot=%b",
+          " m_rd_err_resp=%b m_rd_err_addr=%b m_wr_err_valid=%b m_wr_err_slot=%b",
+          " m_wr_err_resp=%b m_wr_err_addr=%b s_uop_ready=%b m_rd_valid=%b m_rd_slot=%b",
+          " m_rd_reg=%b m_rd_beat=%b m_rd_final=%b m_wr_valid=%b m_wr_slot=%b m_wr_reg=%b",
+          " m_wr_beat=%b m_wr_data=%b m_wr_final=%b m_dig_valid=%b m_dig_slot=%b",
+          " m_dig_len=%b m_done_valid=%b m_done_slot=%b m_done_status=%b"}, cycle, m_axi_awid,
+          m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awvalid, m_axi_wdata,
+          m_axi_wstrb, m_axi_wlast, m_axi_wvalid, m_axi_bready, m_axi_arid, m_axi_araddr,
+          m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arvalid, m_axi_rready, s_fetch_ready,
+          m_desc_wr_valid, m_desc_wr_slot, m_desc_wr_beat, m_desc_wr_data, m_desc_done_valid,
+          m_desc_done_slot, m_desc_done_error, m_desc_rd_slot, s_cpl_ready, m_cpl_done_valid,
+          m_cpl_done_ring, m_cpl_done_error, m_cpl_done_resp, m_cpl_done_addr, m_rd_err_valid,
+          m_rd_err_slot, m_rd_err_resp, m_rd_err_addr, m_wr_err_valid, m_wr_err_slot,
+          m_wr_err_resp, m_wr_err_addr, s_uop_ready, m_rd_valid, m_rd_slot, m_rd_reg, m_rd_beat,
+          m_rd_final, m_wr_valid, m_wr_slot, m_wr_reg, m_wr_beat, m_wr_data, m_wr_final,
+          m_dig_valid, m_dig_slot, m_dig_len, m_done_valid, m_done_slot, m_done_status);
     end
   endtask
 
@@ -401,8 +403,8 @@ module tb_gate_isk_dma;
         m_axi_rvalid <= #DRIVE_LAG 1'b1;
         m_axi_rid <= #DRIVE_LAG ar_id[ar_head%AXI_Q];
         m_axi_rdata <= #DRIVE_LAG memory_data(ar_addr[ar_head%AXI_Q] + 16 * r_beat);
-        m_axi_rresp <= #DRIVE_LAG (ar_addr[ar_head%AXI_Q] >= ERROR_BASE) ? 2'b10 : 2'b00;
-        m_axi_rlast <= #DRIVE_LAG (r_beat == ar_len[ar_head%AXI_Q]);
+        m_axi_rresp <= #DRIVE_LAG(ar_addr[ar_head%AXI_Q] >= ERROR_BASE) ? 2'b10 : 2'b00;
+        m_axi_rlast <= #DRIVE_LAG(r_beat == ar_len[ar_head%AXI_Q]);
       end
 
       // Present the next write response
@@ -412,7 +414,7 @@ module tb_gate_isk_dma;
       if ((!m_axi_bvalid || m_axi_bready) && b_tail < w_bursts && b_tail < aw_tail && random_reg[5]) begin
         m_axi_bvalid <= #DRIVE_LAG 1'b1;
         m_axi_bid <= #DRIVE_LAG aw_id[b_tail%AXI_Q];
-        m_axi_bresp <= #DRIVE_LAG (aw_addr[b_tail%AXI_Q] >= ERROR_BASE) ? 2'b10 : 2'b00;
+        m_axi_bresp <= #DRIVE_LAG(aw_addr[b_tail%AXI_Q] >= ERROR_BASE) ? 2'b10 : 2'b00;
       end
 
       m_axi_arready <= #DRIVE_LAG random_reg[7] | random_reg[8];
@@ -428,7 +430,7 @@ module tb_gate_isk_dma;
       end
       rsp_data_pipe[0] = {8{3'd0, m_rd_slot, m_rd_reg, m_rd_beat, 16'h6a09, cycle[1:0]}};
       m_rd_rsp_valid <= #DRIVE_LAG rsp_pipe[RD_LAT-1];
-      m_rd_rsp_data <= #DRIVE_LAG rsp_data_pipe[RD_LAT-1];
+      m_rd_rsp_data  <= #DRIVE_LAG rsp_data_pipe[RD_LAT-1];
 
       // Answer the descriptor read port one cycle later
       m_desc_rd_data <= #DRIVE_LAG descriptor(m_desc_rd_slot);

@@ -17,74 +17,74 @@ module tb_gate_isk_ring;
   `include "isk_gate_tb.svh"
 
   // DUT ports
-  reg  [     RINGS*ADDR_W-1:0] cfg_sq_base;
-  reg  [     RINGS*ADDR_W-1:0] cfg_cq_base;
-  reg  [      RINGS*IDX_W-1:0] cfg_size;
-  reg  [      RINGS*IDX_W-1:0] cfg_prod;
-  reg  [            RINGS-1:0] cfg_level;
-  reg  [          RINGS*4-1:0] cfg_weight;
-  reg  [          RINGS*4-1:0] cfg_limit;
-  reg  [            RINGS-1:0] ctl_enable_set;
-  reg  [            RINGS-1:0] ctl_enable_clr;
-  reg  [            RINGS-1:0] ctl_abort;
-  reg  [            RINGS-1:0] ctl_idx_clear;
-  wire [      RINGS*IDX_W-1:0] sts_fetch;
-  wire [      RINGS*IDX_W-1:0] sts_comp;
-  wire [          RINGS*2-1:0] sts_state;
-  wire [          RINGS*5-1:0] sts_inflight;
-  wire [            RINGS-1:0] evt_cpl;
-  wire [            RINGS-1:0] evt_cpl_error;
-  wire                         evt_err_valid;
-  wire [       `ISK_ERR_W-1:0] evt_err_info;
-  wire [           ADDR_W-1:0] evt_err_addr;
+  reg  [   RINGS*ADDR_W-1:0] cfg_sq_base;
+  reg  [   RINGS*ADDR_W-1:0] cfg_cq_base;
+  reg  [    RINGS*IDX_W-1:0] cfg_size;
+  reg  [    RINGS*IDX_W-1:0] cfg_prod;
+  reg  [          RINGS-1:0] cfg_level;
+  reg  [        RINGS*4-1:0] cfg_weight;
+  reg  [        RINGS*4-1:0] cfg_limit;
+  reg  [          RINGS-1:0] ctl_enable_set;
+  reg  [          RINGS-1:0] ctl_enable_clr;
+  reg  [          RINGS-1:0] ctl_abort;
+  reg  [          RINGS-1:0] ctl_idx_clear;
+  wire [    RINGS*IDX_W-1:0] sts_fetch;
+  wire [    RINGS*IDX_W-1:0] sts_comp;
+  wire [        RINGS*2-1:0] sts_state;
+  wire [        RINGS*5-1:0] sts_inflight;
+  wire [          RINGS-1:0] evt_cpl;
+  wire [          RINGS-1:0] evt_cpl_error;
+  wire                       evt_err_valid;
+  wire [     `ISK_ERR_W-1:0] evt_err_info;
+  wire [         ADDR_W-1:0] evt_err_addr;
 
-  wire                         m_fetch_valid;
-  reg                          m_fetch_ready;
-  wire [           SLOT_W-1:0] m_fetch_slot;
-  wire [           ADDR_W-1:0] m_fetch_addr;
-  reg                          s_desc_wr_valid;
-  reg  [           SLOT_W-1:0] s_desc_wr_slot;
-  reg  [                  1:0] s_desc_wr_beat;
-  reg  [  `ISK_AXI_DATA_W-1:0] s_desc_wr_data;
-  reg                          s_desc_done_valid;
-  reg  [           SLOT_W-1:0] s_desc_done_slot;
-  reg                          s_desc_done_error;
-  reg  [           SLOT_W-1:0] s_desc_rd_slot;
-  wire [      `ISK_DESC_W-1:0] s_desc_rd_data;
+  wire                       m_fetch_valid;
+  reg                        m_fetch_ready;
+  wire [         SLOT_W-1:0] m_fetch_slot;
+  wire [         ADDR_W-1:0] m_fetch_addr;
+  reg                        s_desc_wr_valid;
+  reg  [         SLOT_W-1:0] s_desc_wr_slot;
+  reg  [                1:0] s_desc_wr_beat;
+  reg  [`ISK_AXI_DATA_W-1:0] s_desc_wr_data;
+  reg                        s_desc_done_valid;
+  reg  [         SLOT_W-1:0] s_desc_done_slot;
+  reg                        s_desc_done_error;
+  reg  [         SLOT_W-1:0] s_desc_rd_slot;
+  wire [    `ISK_DESC_W-1:0] s_desc_rd_data;
 
-  wire                         m_start_valid;
-  reg                          m_start_ready;
-  wire [           SLOT_W-1:0] m_start_slot;
-  wire [           RING_W-1:0] m_start_ring;
-  wire [       `ISK_OPC_W-1:0] m_start_opcode;
-  wire [       `ISK_CTX_W-1:0] m_start_ctx;
-  wire [  `ISK_KEY_SLOT_W-1:0] m_start_key;
-  wire [                  7:0] m_start_flags;
-  reg                          s_job_done_valid;
-  reg  [           SLOT_W-1:0] s_job_done_slot;
-  reg  [    `ISK_STATUS_W-1:0] s_job_done_status;
-  wire                         m_kill_valid;
-  wire [            SLOTS-1:0] m_kill_mask;
+  wire                       m_start_valid;
+  reg                        m_start_ready;
+  wire [         SLOT_W-1:0] m_start_slot;
+  wire [         RING_W-1:0] m_start_ring;
+  wire [     `ISK_OPC_W-1:0] m_start_opcode;
+  wire [     `ISK_CTX_W-1:0] m_start_ctx;
+  wire [`ISK_KEY_SLOT_W-1:0] m_start_key;
+  wire [                7:0] m_start_flags;
+  reg                        s_job_done_valid;
+  reg  [         SLOT_W-1:0] s_job_done_slot;
+  reg  [  `ISK_STATUS_W-1:0] s_job_done_status;
+  wire                       m_kill_valid;
+  wire [          SLOTS-1:0] m_kill_mask;
 
-  wire                         m_cpl_valid;
-  reg                          m_cpl_ready;
-  wire [           RING_W-1:0] m_cpl_ring;
-  wire [           ADDR_W-1:0] m_cpl_addr;
-  wire [       `ISK_CPL_W-1:0] m_cpl_data;
-  reg                          s_cpl_done_valid;
-  reg  [           RING_W-1:0] s_cpl_done_ring;
-  reg                          s_cpl_done_error;
-  reg  [                  1:0] s_cpl_done_resp;
-  reg  [           ADDR_W-1:0] s_cpl_done_addr;
+  wire                       m_cpl_valid;
+  reg                        m_cpl_ready;
+  wire [         RING_W-1:0] m_cpl_ring;
+  wire [         ADDR_W-1:0] m_cpl_addr;
+  wire [     `ISK_CPL_W-1:0] m_cpl_data;
+  reg                        s_cpl_done_valid;
+  reg  [         RING_W-1:0] s_cpl_done_ring;
+  reg                        s_cpl_done_error;
+  reg  [                1:0] s_cpl_done_resp;
+  reg  [         ADDR_W-1:0] s_cpl_done_addr;
 
-  reg                          s_rd_err_valid;
-  reg  [           SLOT_W-1:0] s_rd_err_slot;
-  reg  [                  1:0] s_rd_err_resp;
-  reg  [           ADDR_W-1:0] s_rd_err_addr;
-  reg                          s_wr_err_valid;
-  reg  [           SLOT_W-1:0] s_wr_err_slot;
-  reg  [                  1:0] s_wr_err_resp;
-  reg  [           ADDR_W-1:0] s_wr_err_addr;
+  reg                        s_rd_err_valid;
+  reg  [         SLOT_W-1:0] s_rd_err_slot;
+  reg  [                1:0] s_rd_err_resp;
+  reg  [         ADDR_W-1:0] s_rd_err_addr;
+  reg                        s_wr_err_valid;
+  reg  [         SLOT_W-1:0] s_wr_err_slot;
+  reg  [                1:0] s_wr_err_resp;
+  reg  [         ADDR_W-1:0] s_wr_err_addr;
 
   isk_ring dut (
       .clk              (clk),
@@ -196,13 +196,12 @@ module tb_gate_isk_ring;
   // Dump every output of one cycle
   task dump_outputs;
     begin
-      $fdisplay(dump_fd, {
-                "%0d sts_fetch=%b sts_comp=%b sts_state=%b sts_inflight=%b evt_cpl=%b",
-                " evt_cpl_error=%b evt_err_valid=%b evt_err_info=%b evt_err_addr=%b",
-                " m_fetch_valid=%b m_fetch_slot=%b m_fetch_addr=%b s_desc_rd_data=%b",
-                " m_start_valid=%b m_start_slot=%b m_start_ring=%b m_start_opcode=%b",
-                " m_start_ctx=%b m_start_key=%b m_start_flags=%b m_kill_valid=%b",
-                " m_kill_mask=%b m_cpl_valid=%b m_cpl_ring=%b m_cpl_addr=%b m_cpl_data=%b"
+      $fdisplay(dump_fd, {"%0d sts_fetch=%b sts_comp=%b sts_state=%b sts_inflight=%b evt_cpl=%b",
+                          " evt_cpl_error=%b evt_err_valid=%b evt_err_info=%b evt_err_addr=%b",
+                          " m_fetch_valid=%b m_fetch_slot=%b m_fetch_addr=%b s_desc_rd_data=%b",
+                          " m_start_valid=%b m_start_slot=%b m_start_ring=%b m_start_opcode=%b",
+                          " m_start_ctx=%b m_start_key=%b m_start_flags=%b m_kill_valid=%b",
+                          " m_kill_mask=%b m_cpl_valid=%b m_cpl_ring=%b m_cpl_addr=%b m_cpl_data=%b"
                 }, cycle, sts_fetch, sts_comp, sts_state, sts_inflight, evt_cpl, evt_cpl_error,
                 evt_err_valid, evt_err_info, evt_err_addr, m_fetch_valid, m_fetch_slot,
                 m_fetch_addr, s_desc_rd_data, m_start_valid, m_start_slot, m_start_ring,
@@ -284,7 +283,7 @@ module tb_gate_isk_ring;
           s_desc_done_valid <= #DRIVE_LAG 1'b1;
           s_desc_done_slot  <= #DRIVE_LAG fetch_slot[fetch_head%SLOTS];
           s_desc_done_error <= #DRIVE_LAG(fetch_head == 3);
-          desc_beat = 0;
+          desc_beat  = 0;
           fetch_head = fetch_head + 1;
         end
       end

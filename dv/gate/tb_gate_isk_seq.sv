@@ -18,78 +18,78 @@ module tb_gate_isk_seq;
   `include "isk_gate_tb.svh"
 
   // DUT ports
-  reg                                s_start_valid;
-  wire                               s_start_ready;
-  reg  [                 SLOT_W-1:0] s_start_slot;
-  reg  [            `ISK_RING_W-1:0] s_start_ring;
-  reg  [             `ISK_OPC_W-1:0] s_start_opcode;
-  reg  [             `ISK_CTX_W-1:0] s_start_ctx;
-  reg  [        `ISK_KEY_SLOT_W-1:0] s_start_key;
-  reg  [                        7:0] s_start_flags;
-  wire                               m_job_done_valid;
-  wire [                 SLOT_W-1:0] m_job_done_slot;
-  wire [          `ISK_STATUS_W-1:0] m_job_done_status;
-  reg                                kill_valid;
-  reg  [             `ISK_SLOTS-1:0] kill_mask;
-  reg  [    CTXS*`ISK_CTX_ST_W-1:0]  ctx_state;
-  reg  [                   CTXS-1:0] ctx_busy;
-  reg  [        CTXS*`ISK_NW_W-1:0]  ctx_nw_p;
-  reg  [        CTXS*`ISK_NW_W-1:0]  ctx_nw_n;
-  reg  [    CTXS*`ISK_BITLEN_W-1:0]  ctx_bitlen_p;
-  reg  [    CTXS*`ISK_BITLEN_W-1:0]  ctx_bitlen_n;
-  reg  [    CTXS*`ISK_ACLASS_W-1:0]  ctx_aclass;
-  wire                               m_ref_inc_valid;
-  wire [             `ISK_CTX_W-1:0] m_ref_inc_ctx;
-  wire                               m_ref_dec_valid;
-  wire [             `ISK_CTX_W-1:0] m_ref_dec_ctx;
-  wire                               m_load_begin_valid;
-  wire [             `ISK_CTX_W-1:0] m_load_begin_ctx;
-  wire                               m_load_end_valid;
-  wire [             `ISK_CTX_W-1:0] m_load_end_ctx;
-  wire                               m_load_end_ok;
-  wire                               m_mul_valid;
-  reg                                m_mul_ready;
-  wire [                 SLOT_W-1:0] m_mul_slot;
-  wire [             `ISK_CTX_W-1:0] m_mul_ctx;
-  wire [              `ISK_NW_W-1:0] m_mul_nw;
-  wire [                  REG_W-1:0] m_mul_dst;
-  wire [                  REG_W-1:0] m_mul_srca;
-  wire [                  REG_W-1:0] m_mul_srcb;
-  wire                               m_mul_msel;
-  wire                               m_alu_valid;
-  reg                                m_alu_ready;
-  wire [                 SLOT_W-1:0] m_alu_slot;
-  wire [             `ISK_CTX_W-1:0] m_alu_ctx;
-  wire [              `ISK_NW_W-1:0] m_alu_nw;
-  wire [          `ISK_UOP_OP_W-1:0] m_alu_op;
-  wire [                  REG_W-1:0] m_alu_dst;
-  wire [                  REG_W-1:0] m_alu_srca;
-  wire [                  REG_W-1:0] m_alu_srcb;
-  wire                               m_alu_msel;
-  wire [         `ISK_UOP_IMM_W-1:0] m_alu_imm;
-  wire [                    AUX-1:0] m_aux_valid;
-  reg  [                    AUX-1:0] m_aux_ready;
-  wire [                 SLOT_W-1:0] m_aux_slot;
-  wire [             `ISK_CTX_W-1:0] m_aux_ctx;
-  wire [              `ISK_NW_W-1:0] m_aux_nw;
-  wire [          `ISK_UOP_OP_W-1:0] m_aux_op;
-  wire [                  REG_W-1:0] m_aux_dst;
-  wire [                  REG_W-1:0] m_aux_srca;
-  wire [                  REG_W-1:0] m_aux_srcb;
-  wire                               m_aux_msel;
-  wire [         `ISK_UOP_IMM_W-1:0] m_aux_imm;
-  reg  [                  BANKS-1:0] s_ev_valid;
-  reg  [                  BANKS-1:0] s_ev_we;
-  reg  [           BANKS*SLOT_W-1:0] s_ev_slot;
-  reg  [            BANKS*REG_W-1:0] s_ev_reg;
-  reg  [                  PORTS-1:0] s_done_valid;
-  reg  [           PORTS*SLOT_W-1:0] s_done_slot;
-  reg  [   PORTS*`ISK_STATUS_W-1:0]  s_done_status;
-  reg  [    PORTS*`ISK_FLAGS_W-1:0]  s_done_fmask;
-  reg  [    PORTS*`ISK_FLAGS_W-1:0]  s_done_fval;
-  reg  [                  PORTS-1:0] s_done_idx_we;
-  reg  [                  PORTS-1:0] s_done_idx_stream;
-  reg  [      PORTS*`ISK_IDX_W-1:0]  s_done_idx;
+  reg                            s_start_valid;
+  wire                           s_start_ready;
+  reg  [             SLOT_W-1:0] s_start_slot;
+  reg  [        `ISK_RING_W-1:0] s_start_ring;
+  reg  [         `ISK_OPC_W-1:0] s_start_opcode;
+  reg  [         `ISK_CTX_W-1:0] s_start_ctx;
+  reg  [    `ISK_KEY_SLOT_W-1:0] s_start_key;
+  reg  [                    7:0] s_start_flags;
+  wire                           m_job_done_valid;
+  wire [             SLOT_W-1:0] m_job_done_slot;
+  wire [      `ISK_STATUS_W-1:0] m_job_done_status;
+  reg                            kill_valid;
+  reg  [         `ISK_SLOTS-1:0] kill_mask;
+  reg  [ CTXS*`ISK_CTX_ST_W-1:0] ctx_state;
+  reg  [               CTXS-1:0] ctx_busy;
+  reg  [     CTXS*`ISK_NW_W-1:0] ctx_nw_p;
+  reg  [     CTXS*`ISK_NW_W-1:0] ctx_nw_n;
+  reg  [ CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_p;
+  reg  [ CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_n;
+  reg  [ CTXS*`ISK_ACLASS_W-1:0] ctx_aclass;
+  wire                           m_ref_inc_valid;
+  wire [         `ISK_CTX_W-1:0] m_ref_inc_ctx;
+  wire                           m_ref_dec_valid;
+  wire [         `ISK_CTX_W-1:0] m_ref_dec_ctx;
+  wire                           m_load_begin_valid;
+  wire [         `ISK_CTX_W-1:0] m_load_begin_ctx;
+  wire                           m_load_end_valid;
+  wire [         `ISK_CTX_W-1:0] m_load_end_ctx;
+  wire                           m_load_end_ok;
+  wire                           m_mul_valid;
+  reg                            m_mul_ready;
+  wire [             SLOT_W-1:0] m_mul_slot;
+  wire [         `ISK_CTX_W-1:0] m_mul_ctx;
+  wire [          `ISK_NW_W-1:0] m_mul_nw;
+  wire [              REG_W-1:0] m_mul_dst;
+  wire [              REG_W-1:0] m_mul_srca;
+  wire [              REG_W-1:0] m_mul_srcb;
+  wire                           m_mul_msel;
+  wire                           m_alu_valid;
+  reg                            m_alu_ready;
+  wire [             SLOT_W-1:0] m_alu_slot;
+  wire [         `ISK_CTX_W-1:0] m_alu_ctx;
+  wire [          `ISK_NW_W-1:0] m_alu_nw;
+  wire [      `ISK_UOP_OP_W-1:0] m_alu_op;
+  wire [              REG_W-1:0] m_alu_dst;
+  wire [              REG_W-1:0] m_alu_srca;
+  wire [              REG_W-1:0] m_alu_srcb;
+  wire                           m_alu_msel;
+  wire [     `ISK_UOP_IMM_W-1:0] m_alu_imm;
+  wire [                AUX-1:0] m_aux_valid;
+  reg  [                AUX-1:0] m_aux_ready;
+  wire [             SLOT_W-1:0] m_aux_slot;
+  wire [         `ISK_CTX_W-1:0] m_aux_ctx;
+  wire [          `ISK_NW_W-1:0] m_aux_nw;
+  wire [      `ISK_UOP_OP_W-1:0] m_aux_op;
+  wire [              REG_W-1:0] m_aux_dst;
+  wire [              REG_W-1:0] m_aux_srca;
+  wire [              REG_W-1:0] m_aux_srcb;
+  wire                           m_aux_msel;
+  wire [     `ISK_UOP_IMM_W-1:0] m_aux_imm;
+  reg  [              BANKS-1:0] s_ev_valid;
+  reg  [              BANKS-1:0] s_ev_we;
+  reg  [       BANKS*SLOT_W-1:0] s_ev_slot;
+  reg  [        BANKS*REG_W-1:0] s_ev_reg;
+  reg  [              PORTS-1:0] s_done_valid;
+  reg  [       PORTS*SLOT_W-1:0] s_done_slot;
+  reg  [PORTS*`ISK_STATUS_W-1:0] s_done_status;
+  reg  [ PORTS*`ISK_FLAGS_W-1:0] s_done_fmask;
+  reg  [ PORTS*`ISK_FLAGS_W-1:0] s_done_fval;
+  reg  [              PORTS-1:0] s_done_idx_we;
+  reg  [              PORTS-1:0] s_done_idx_stream;
+  reg  [   PORTS*`ISK_IDX_W-1:0] s_done_idx;
 
   isk_seq dut (
       .clk               (clk),
@@ -220,14 +220,14 @@ module tb_gate_isk_seq;
                 " m_alu_slot=%b m_alu_ctx=%b m_alu_nw=%b m_alu_op=%b m_alu_dst=%b m_alu_srca=%b",
                 " m_alu_srcb=%b m_alu_msel=%b m_alu_imm=%b m_aux_valid=%b m_aux_slot=%b",
                 " m_aux_ctx=%b m_aux_nw=%b m_aux_op=%b m_aux_dst=%b m_aux_srca=%b m_aux_srcb=%b",
-                " m_aux_msel=%b m_aux_imm=%b"
-                }, cycle, s_start_ready, m_job_done_valid, m_job_done_slot, m_job_done_status,
-                m_ref_inc_valid, m_ref_inc_ctx, m_ref_dec_valid, m_ref_dec_ctx, m_load_begin_valid,
-                m_load_begin_ctx, m_load_end_valid, m_load_end_ctx, m_load_end_ok, m_mul_valid,
-                m_mul_slot, m_mul_ctx, m_mul_nw, m_mul_dst, m_mul_srca, m_mul_srcb, m_mul_msel,
-                m_alu_valid, m_alu_slot, m_alu_ctx, m_alu_nw, m_alu_op, m_alu_dst, m_alu_srca,
-                m_alu_srcb, m_alu_msel, m_alu_imm, m_aux_valid, m_aux_slot, m_aux_ctx, m_aux_nw,
-                m_aux_op, m_aux_dst, m_aux_srca, m_aux_srcb, m_aux_msel, m_aux_imm);
+                " m_aux_msel=%b m_aux_imm=%b"}, cycle, s_start_ready, m_job_done_valid,
+                m_job_done_slot, m_job_done_status, m_ref_inc_valid, m_ref_inc_ctx,
+                m_ref_dec_valid, m_ref_dec_ctx, m_load_begin_valid, m_load_begin_ctx,
+                m_load_end_valid, m_load_end_ctx, m_load_end_ok, m_mul_valid, m_mul_slot,
+                m_mul_ctx, m_mul_nw, m_mul_dst, m_mul_srca, m_mul_srcb, m_mul_msel, m_alu_valid,
+                m_alu_slot, m_alu_ctx, m_alu_nw, m_alu_op, m_alu_dst, m_alu_srca, m_alu_srcb,
+                m_alu_msel, m_alu_imm, m_aux_valid, m_aux_slot, m_aux_ctx, m_aux_nw, m_aux_op,
+                m_aux_dst, m_aux_srca, m_aux_srcb, m_aux_msel, m_aux_imm);
     end
   endtask
 
@@ -252,14 +252,14 @@ module tb_gate_isk_seq;
       if (!s_start_valid || s_start_ready) begin
         s_start_valid <= #DRIVE_LAG 1'b0;
         if (job_index < JOBS && cycle >= RESET_CYCLES + 4 + 12 * job_index) begin
-          s_start_valid  <= #DRIVE_LAG 1'b1;
-          s_start_slot   <= #DRIVE_LAG 3 + 2 * job_index;
-          s_start_ring   <= #DRIVE_LAG job_index;
+          s_start_valid <= #DRIVE_LAG 1'b1;
+          s_start_slot <= #DRIVE_LAG 3 + 2 * job_index;
+          s_start_ring <= #DRIVE_LAG job_index;
           s_start_opcode <= #DRIVE_LAG(job_index == 0) ? 8'h12 : (job_index == 1) ? 8'h10 :
               (job_index == 2) ? 8'h7f : 8'h01;
-          s_start_ctx    <= #DRIVE_LAG(job_index == 3) ? 4'd4 : 4'd2;
-          s_start_key    <= #DRIVE_LAG 5'd0;
-          s_start_flags  <= #DRIVE_LAG 8'h00;
+          s_start_ctx <= #DRIVE_LAG(job_index == 3) ? 4'd4 : 4'd2;
+          s_start_key <= #DRIVE_LAG 5'd0;
+          s_start_flags <= #DRIVE_LAG 8'h00;
           job_index = job_index + 1;
         end
       end
@@ -305,7 +305,7 @@ module tb_gate_isk_seq;
           s_done_fmask <= #DRIVE_LAG{PORTS{8'h01}};
           s_done_fval <= #DRIVE_LAG{PORTS{random_reg[9:2]}};
           op_phase = 0;
-          op_head = op_head + 1;
+          op_head  = op_head + 1;
         end
       end
 
