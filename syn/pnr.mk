@@ -40,7 +40,7 @@ PNR_SYNTH_WORK = $(if $(PNR_BLOCKS_$(UNIT)),$(PNR_WORK)_flat,$(PNR_WORK))
 pnr-synth:
 	@test -n "$(FLOW_HOME)" || { echo "pnr-synth: FLOW_HOME is not set"; exit 1; }
 	@echo "pnr-synth: synthesizing $(UNIT)"
-	ulimit -v $(PNR_MEMORY_KB) && $(MAKE) $(PNR_FLOW_ARGS) ISK_FLAT=1 WORK_HOME=$(PNR_SYNTH_WORK) \
+	ulimit -v $(PNR_MEMORY_KB) && $(MAKE) $(PNR_FLOW_ARGS) $(if $(PNR_BLOCKS_$(UNIT)),ISK_FLAT=1) WORK_HOME=$(PNR_SYNTH_WORK) \
 		$(PNR_SYNTH_WORK)/results/asap7/$(UNIT)/base/1_2_yosys.v
 
 # Time the routed unit at both corners, then check the figures

@@ -31,6 +31,12 @@ export SYNTH_MEMORY_MAX_BITS = 196608
 # Time the reset from the clock tree onwards
 export POST_CTS_TCL = $(ISK_ROOT)/syn/pnr/reset_timing.tcl
 
+# Skip resource sharing in the flat netlist of the gate-level test. Its
+# SAT-based search ran for over half an hour on the flat sequencer.
+ifneq ($(ISK_FLAT),)
+export SYNTH_ARGS += -noshare
+endif
+
 # Sequencer: harden one job and place its sixteen copies as macros, unless
 # ISK_FLAT asks for the flat netlist of the gate-level test. The flow names the
 # block's libraries after a single typical corner, while the abstract is written
