@@ -127,7 +127,7 @@ def main():
     if drc > 0:
         failures.append("routing DRC violations")
     if figures["parasitics"] != "extracted":
-        failures.append("parasitics were not extracted")
+        failures.append("estimated parasitics, not extracted ones")
     for failure in failures:
         print(f"pnr report: FAIL: {args.unit} has {failure}")
     if failures:

@@ -1,12 +1,21 @@
 # Routed unit figures by corner
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+
+# Report the routed result unless an earlier stage is named
+set stage 6_final
+set stage_sdc 6_final
+if { [info exists ::env(ISK_REPORT_STAGE)] } {
+  set stage $::env(ISK_REPORT_STAGE)
+  set stage_sdc [lindex [find_sdc_file $stage.odb] 1]
+  set stage_sdc [file rootname [file tail $stage_sdc]]
+}
+load_design $stage.odb $stage_sdc.sdc
 
 set_propagated_clock [all_clocks]
 
 # Read the extracted parasitics, else estimate them from the global route
-set spef $::env(RESULTS_DIR)/6_final.spef
+set spef $::env(RESULTS_DIR)/$stage.spef
 if { [file exists $spef] } {
   log_cmd read_spef $spef
 } else {
@@ -14,7 +23,11 @@ if { [file exists $spef] } {
   log_cmd estimate_parasitics -global_routing
 }
 
-set report [open $::env(REPORTS_DIR)/isk_pnr.txt w]
+set report_file $::env(REPORTS_DIR)/isk_pnr.txt
+if { $stage != "6_final" } {
+  set report_file $::env(REPORTS_DIR)/isk_pnr_$stage.txt
+}
+set report [open $report_file w]
 puts $report "parasitics [expr { [file exists $spef] ? "extracted" : "estimated" }]"
 
 # Report slack and TNS at each corner
@@ -55,7 +68,9 @@ puts $report "macros $macros"
 # Give the cell area and the core utilization (um^2)
 report_design_area
 set design_area [expr { [rsz::design_area] * 1e12 }]
-set core_area [$block dbuAreaToMicrons [[$block getCoreArea] area]]
+set core [$block getCoreArea]
+set dbu [$block getDbUnitsPerMicron]
+set core_area [expr { double([$core dx]) * [$core dy] / ($dbu * $dbu) }]
 puts $report [format "design_area_um2 %.1f" $design_area]
 puts $report [format "core_area_um2 %.1f" $core_area]
 puts $report [format "utilization %.4f" [expr { $design_area / $core_area }]]
@@ -79,4 +94,4 @@ puts $report "nets $nets"
 puts $report "unrouted_nets $unrouted"
 
 close $report
-puts "Wrote $::env(REPORTS_DIR)/isk_pnr.txt"
+puts "Wrote $report_file"
