@@ -103,9 +103,11 @@ module isk_seq #(
   localparam integer FETCH_JOBS = SLOTS / FETCH_PORTS;
   localparam integer UNITS = `ISK_AUX_UNITS;
 
-  // The ring of a job is not needed here.
+  // The ring of a job and the index fields of units other than the scalar unit are not
+  // needed here.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_start = ^s_start_ring;
+  wire unused_done_idx = ^{s_done_idx_we, s_done_idx_stream, s_done_idx};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Look up the entry point
@@ -170,22 +172,21 @@ module isk_seq #(
   assign m_load_begin_valid = load_begin_valid_reg;
   assign m_load_begin_ctx = ref_inc_ctx_reg;
 
-  // Issue port room, from registered port state only
+  // Issue port room, held in registers of its own because every job entry reads it
   reg mul_valid_reg;
   reg mul_skid_valid_reg;
+  reg mul_room_reg;
   reg alu_valid_reg;
   reg alu_skid_valid_reg;
+  reg alu_room_reg;
   reg [UNITS-1:0] aux_valid_reg;
   reg [UNITS-1:0] aux_skid_unit_reg;
-  reg [UNITS-1:0] aux_seen_ready_reg;
-  wire mul_room = !mul_skid_valid_reg;
-  wire alu_room = !alu_skid_valid_reg;
-  wire aux_room = !(|aux_skid_unit_reg);
-
-  // Grant toward an AUX unit only on last cycle's ready, and not in the two cycles after a
-  // micro-op was presented to it, because the unit may turn busy on taking it. A micro-op
-  // that waited in the shared AUX register for a busy unit would hold back the other units.
-  wire [UNITS-1:0] aux_unit_ok = aux_seen_ready_reg & ~aux_valid_reg & ~aux_skid_unit_reg;
+  reg aux_room_reg;
+  reg [UNITS-1:0] aux_unit_ok_reg;
+  wire mul_room = mul_room_reg;
+  wire alu_room = alu_room_reg;
+  wire aux_room = aux_room_reg;
+  wire [UNITS-1:0] aux_unit_ok = aux_unit_ok_reg;
 
   // Job arrays
   wire [SLOTS-1:0] fetch_request;
@@ -260,9 +261,6 @@ module isk_seq #(
         done_status = `ISK_ST_OK;
         done_fmask  = {`ISK_FLAGS_W{1'b0}};
         done_fval   = {`ISK_FLAGS_W{1'b0}};
-        done_idx_we = 2'b00;
-        done_idx0   = {`ISK_IDX_W{1'b0}};
-        done_idx1   = {`ISK_IDX_W{1'b0}};
         for (d = `ISK_DONE_PORTS - 1; d >= 0; d = d - 1) begin
           match = s_done_valid[d] && s_done_slot[d*`ISK_SLOT_W+:`ISK_SLOT_W] == j;
           if (match) begin
@@ -273,19 +271,21 @@ module isk_seq #(
               done_kill   = 1'b1;
               done_status = s_done_status[d*`ISK_STATUS_W+:`ISK_STATUS_W];
             end
-            if (s_done_idx_we[d] && !s_done_idx_stream[d]) begin
-              done_idx_we[0] = 1'b1;
-              done_idx0 = s_done_idx[d*`ISK_IDX_W+:`ISK_IDX_W];
-            end
-            if (s_done_idx_we[d] && s_done_idx_stream[d]) begin
-              done_idx_we[1] = 1'b1;
-              done_idx1 = s_done_idx[d*`ISK_IDX_W+:`ISK_IDX_W];
-            end
           end
         end
       end
       wire scal_done = s_done_valid[`ISK_DONE_SCAL] &&
           s_done_slot[`ISK_DONE_SCAL*`ISK_SLOT_W+:`ISK_SLOT_W] == j;
+
+      // Take digit indices from the scalar unit only, the one unit that reports them
+      wire scal_idx_we = scal_done && s_done_idx_we[`ISK_DONE_SCAL];
+      wire scal_stream = s_done_idx_stream[`ISK_DONE_SCAL];
+      wire [`ISK_IDX_W-1:0] scal_idx = s_done_idx[`ISK_DONE_SCAL*`ISK_IDX_W+:`ISK_IDX_W];
+      always @* begin
+        done_idx_we = {scal_idx_we && scal_stream, scal_idx_we && !scal_stream};
+        done_idx0   = scal_idx;
+        done_idx1   = scal_idx;
+      end
 
       wire request_mul;
       wire request_alu;
@@ -527,11 +527,14 @@ module isk_seq #(
     if (!rst_n) begin
       mul_valid_reg <= 1'b0;
       mul_skid_valid_reg <= 1'b0;
+      mul_room_reg <= 1'b1;
     end else if (mul_advance) begin
       mul_valid_reg <= mul_skid_valid_reg || mul_push;
       mul_skid_valid_reg <= 1'b0;
+      mul_room_reg <= 1'b1;
     end else if (mul_push) begin
       mul_skid_valid_reg <= 1'b1;
+      mul_room_reg <= 1'b0;
     end
     if (mul_advance) begin
       mul_payload_reg <= mul_skid_valid_reg ? mul_skid_payload_reg : mul_grant_payload;
@@ -554,11 +557,14 @@ module isk_seq #(
     if (!rst_n) begin
       alu_valid_reg <= 1'b0;
       alu_skid_valid_reg <= 1'b0;
+      alu_room_reg <= 1'b1;
     end else if (alu_advance) begin
       alu_valid_reg <= alu_skid_valid_reg || alu_push;
       alu_skid_valid_reg <= 1'b0;
+      alu_room_reg <= 1'b1;
     end else if (alu_push) begin
       alu_skid_valid_reg <= 1'b1;
+      alu_room_reg <= 1'b0;
     end
     if (alu_advance) begin
       alu_payload_reg <= alu_skid_valid_reg ? alu_skid_payload_reg : alu_grant_payload;
@@ -578,13 +584,20 @@ module isk_seq #(
   wire aux_push = |aux_arb_grant;
   wire aux_advance = !(|aux_valid_reg) || (|(aux_valid_reg & m_aux_ready));
   wire aux_skid_valid = |aux_skid_unit_reg;
+
+  // Grant toward an AUX unit only on last cycle's ready, while the port holds no micro-op
+  // for it, and not in the two cycles after a micro-op was presented to it, because the unit
+  // may turn busy on taking it. A micro-op that waited in the shared AUX register for a busy
+  // unit would hold back the other units.
   always @(posedge clk) begin
     if (!rst_n) begin
       aux_valid_reg <= {UNITS{1'b0}};
       aux_skid_unit_reg <= {UNITS{1'b0}};
-      aux_seen_ready_reg <= {UNITS{1'b0}};
+      aux_room_reg <= 1'b1;
+      aux_unit_ok_reg <= {UNITS{1'b0}};
     end else begin
-      aux_seen_ready_reg <= m_aux_ready & ~aux_valid_reg;
+      aux_unit_ok_reg <= m_aux_ready & ~aux_valid_reg & ~aux_skid_unit_reg &
+          ~(aux_push ? aux_grant_unit : {UNITS{1'b0}});
       if (aux_advance) begin
         if (aux_skid_valid) begin
           aux_valid_reg <= aux_skid_unit_reg;
@@ -594,8 +607,10 @@ module isk_seq #(
           aux_valid_reg <= {UNITS{1'b0}};
         end
         aux_skid_unit_reg <= {UNITS{1'b0}};
+        aux_room_reg <= 1'b1;
       end else if (aux_push) begin
         aux_skid_unit_reg <= aux_grant_unit;
+        aux_room_reg <= 1'b0;
       end
     end
     if (aux_advance) begin

@@ -326,7 +326,14 @@ module isk_seq_job #(
   reg [`ISK_UOP_W-1:0] word_next[0:WIN-1];
   reg [`ISK_REG_IDX_W-1:0] srca_next[0:WIN-1];
   reg [`ISK_CF_W-1:0] field_next[0:WIN-1];
+  reg [WIN-1:0] same_next;
   reg [`ISK_IDX_W-1:0] index_sel;
+  reg [`ISK_REG_IDX_W-1:0] source_gap;
+  reg indexed_srca;
+  reg gap_old0;
+  reg gap_old1;
+  reg gap_new0;
+  reg gap_new1;
   integer e;
   always @* begin
     for (e = 0; e < WIN; e = e + 1) begin
@@ -336,6 +343,22 @@ module isk_seq_job #(
         `ISK_XMODE_IDX1: index_sel = idx_next1;
         default: index_sel = {`ISK_IDX_W{1'b0}};
       endcase
+
+      // Compare the sources against the index before the index is known. The unit's index
+      // update arrives late in the cycle, so it only selects between compares made ahead.
+      source_gap = word_next[e][`ISK_UOP_SRCB] - word_next[e][`ISK_UOP_SRCA];
+      indexed_srca = (word_next[e][`ISK_UOP_OP] != `ISK_UOP_CLD);
+      gap_old0 = ({1'b0, idx_reg[0]} == source_gap);
+      gap_old1 = ({1'b0, idx_reg[1]} == source_gap);
+      gap_new0 = ({1'b0, done_idx0} == source_gap);
+      gap_new1 = ({1'b0, done_idx1} == source_gap);
+      if (indexed_srca && word_next[e][`ISK_UOP_XMODE] == `ISK_XMODE_IDX0) begin
+        same_next[e] = done_idx_we[0] ? gap_new0 : gap_old0;
+      end else if (indexed_srca && word_next[e][`ISK_UOP_XMODE] == `ISK_XMODE_IDX1) begin
+        same_next[e] = done_idx_we[1] ? gap_new1 : gap_old1;
+      end else begin
+        same_next[e] = (source_gap == {`ISK_REG_IDX_W{1'b0}});
+      end
       if (word_next[e][`ISK_UOP_OP] == `ISK_UOP_CLD) begin
         srca_next[e]  = word_next[e][`ISK_UOP_SRCA];
         field_next[e] = word_next[e][`ISK_CF_W-1:0] + {1'b0, index_sel, 1'b0};
@@ -713,7 +736,7 @@ module isk_seq_job #(
       word_reg[r]  <= word_next[r];
       srca_reg[r]  <= srca_next[r];
       field_reg[r] <= field_next[r];
-      same_reg[r]  <= (srca_next[r] == word_next[r][`ISK_UOP_SRCB]);
+      same_reg[r]  <= same_next[r];
       if (land && land_index_reg == r[1:0]) begin
         class_reg[r] <= rom_class;
       end
