@@ -107,6 +107,12 @@ module isk_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) |alu_arb_grant |-> alu_room);
   aux_grant_room :
   assert property (@(posedge clk) disable iff (!rst_n) |aux_arb_grant |-> aux_room);
+  mul_room_held :
+  assert property (@(posedge clk) disable iff (!rst_n) mul_room == !mul_skid_valid_reg);
+  alu_room_held :
+  assert property (@(posedge clk) disable iff (!rst_n) alu_room == !alu_skid_valid_reg);
+  aux_room_held :
+  assert property (@(posedge clk) disable iff (!rst_n) aux_room == !(|aux_skid_unit_reg));
   aux_skid_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(aux_skid_unit_reg));
 
