@@ -88,12 +88,51 @@ depend on valid. Every issued micro-op carries the job's slot, the job's
 context, ``nw`` of its modulus, its operation, resolved register numbers
 (index modes already applied), ``msel`` and the immediate.
 
-Each unit reports every accepted micro-op exactly once on its completion port
-(``done``): slot, status, and for flag writers the flag mask and values, and
-for NEXTD the digit index. A unit reports ``done`` no earlier than the cycle in
-which its last operand-memory write is granted, and for a STORE no earlier
-than the B response of its last write. ``isk_seq`` counts micro-ops in flight
-per job and decrements the count for every ``done``.
+Each issue port has an output register and one skid entry behind it. A job
+may be granted a port in any cycle in which the port's skid entry is empty,
+so the issue decision and every scoreboard update depend only on registers of
+``isk_seq`` and never on a unit's ready in the same cycle. The port presents
+its micro-ops in grant order, as follows.
+
+======================================  =====================================
+Grant cycle                             Micro-op presented
+======================================  =====================================
+port empty                              next cycle
+unit takes the held micro-op            next cycle
+unit holds off                          into the skid entry, presented the
+                                        cycle after the unit takes the one
+                                        ahead of it
+skid entry full                         no grant
+======================================  =====================================
+
+A unit that stays ready therefore receives one micro-op per cycle, with the
+same latency from grant to presentation as an unbuffered port.
+
+The AUX port serves up to five units with one payload, so a micro-op that
+waited there for a busy unit would hold back the others. ``isk_seq`` grants
+an AUX micro-op only toward a unit that was ready in the previous cycle,
+has no micro-op in the port and was not presented one in the previous
+cycle. A unit that turns busy on taking a micro-op is seen busy before the
+next one is granted to it. Two micro-ops to the same AUX unit are therefore
+presented at least three cycles apart, while micro-ops to different units
+can follow each other in consecutive cycles.
+
+Each port grants the requesting job that it granted least recently. A job
+that loses a cycle is passed only by a job that was ahead of it, which then
+falls behind it, so every job is granted within 16 cycles in which it
+requests the port, however its requests come and go with its operands and
+its unit. The checker ``isk_seq_chk`` counts these cycles for every job and
+port in every test that contains ``isk_seq``.
+
+``make formal-seq`` proves the ports with the job contexts replaced by free
+inputs that request only a port with room (and, for AUX, a usable unit). It
+proves for each port that micro-ops are presented in grant order, that at
+most two are held and that every job is granted within 16 cycles in which it
+requests. For MUL and ALU it also proves that a job is granted within 64
+cycles of its first request, provided that the unit takes every presented
+micro-op within two cycles and that the job requests in every cycle in which
+the port has room. For AUX it proves the order and the bound in requesting
+cycles only.
 
 Operand memory protocol
 -----------------------
@@ -139,7 +178,8 @@ one from the count; a ``done`` with a flag mask clears the flag pending bit; a
 A micro-op may issue when none of its sources has a pending write, its
 destination has no pending write and a pending-read count of zero, none of its
 sources has a full pending-read count, it writes flags only while the flag
-pending bit is clear, and its unit is ready. A control micro-op that reads
+pending bit is clear, and its issue port has room (for AUX, toward a unit
+that the port can serve, as described under micro-op issue). A control micro-op that reads
 flags waits for the flag pending bit; NEXTD waits for its stream's pending
 bit. The issue window is the next four micro-ops in program order and never
 reaches past a control micro-op. A micro-op in the window may issue ahead of
