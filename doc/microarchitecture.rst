@@ -124,15 +124,16 @@ requests the port, however its requests come and go with its operands and
 its unit. The checker ``isk_seq_chk`` counts these cycles for every job and
 port in every test that contains ``isk_seq``.
 
-``make formal-seq`` proves the ports with the job contexts replaced by free
+``make formal-seq`` checks the ports with the job contexts replaced by free
 inputs that request only a port with room (and, for AUX, a usable unit). It
-proves for each port that micro-ops are presented in grant order, that at
+states for each port that micro-ops are presented in grant order, that at
 most two are held and that every job is granted within 16 cycles in which it
-requests. For MUL and ALU it also proves that a job is granted within 64
+requests. For MUL and ALU it also states that a job is granted within 64
 cycles of its first request, provided that the unit takes every presented
 micro-op within two cycles and that the job requests in every cycle in which
-the port has room. For AUX it proves the order and the bound in requesting
-cycles only.
+the port has room. The base case of the MUL proof passes, but its induction
+does not finish within the proof's time limit, so the target fails and is
+listed among the known issues.
 
 Operand memory protocol
 -----------------------
