@@ -4,12 +4,16 @@
 # Draws RTL lines with shuf from a fixed random source and gives each the
 # first fault from the operator list that applies to it. New rows are
 # appended to mutants.tsv; rows are never rewritten. Usage:
-#   dv/mutants/draw.sh SEED COUNT FILE...
+#   dv/mutants/draw.sh SEED COUNT FILE...          COUNT rows over all files
+#   dv/mutants/draw.sh --each SEED COUNT FILE...   COUNT rows from every file
+#   dv/mutants/draw.sh --chosen FILE LINE CLASS NAME NEW TEST
+# A FILE written @LIST names a file that lists RTL files one per line. Half
+# of each draw is control lines and half data lines; a file short of one
+# class gives the other class its place. Generated files are never drawn.
+# --chosen appends one fault picked by hand (a microcode line, for example)
+# with its replacement text and catching test.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
-seed=$1
-count=$2
-shift 2
 table=dv/mutants/mutants.tsv
 
 # Fixed operator list: name, pattern, replacement (sed -E, first match)
@@ -27,6 +31,7 @@ operators=(
   "drop-invert@~([a-z_(])@\\1"
   "bitand-to-bitor@([^&])&([^&])@\\1|\\2"
 )
+control_words='if \(|case|valid|ready|state|grant|kill|done|pending|busy|final'
 
 # Pick control or data lines from the given files
 candidates() {
@@ -36,19 +41,22 @@ candidates() {
     grep -v -E ':\s*//|^\S+:[0-9]+:\s*(input|output|wire|reg|localparam|parameter|`)' |
     grep -v -E '<= *\{?[0-9]+' |
     if [[ $kind == control ]]; then
-      grep -E 'if \(|case|valid|ready|state|grant|kill|done|pending|busy|final'
+      grep -E "$control_words"
     else
-      grep -v -E 'if \(|case|valid|ready|state|grant|kill|done|pending|busy|final'
+      grep -v -E "$control_words"
     fi
 }
 
-# Map a file to the unit test that must catch its faults
+# Map a file to the narrowest test that must catch its faults
 unit_test() {
   local base
   base=$(basename "$1" .v)
   case $base in
     isk_rr_arb) echo test-seq ;;
     isk_ram_sp) echo test-opm ;;
+    isk_scal_full | isk_scal_ent | isk_scal_rng | isk_scal_mul | isk_scal_regular) echo test-scal-f ;;
+    isk_top_v) echo build/top/runs/reg_access.1.log ;;
+    isk_core | isk_top_f | isk_ucode_entry) echo build/top/runsf/key_errors.1.log ;;
     *)
       base=${base#isk_}
       echo "test-${base%%_*}"
@@ -60,11 +68,6 @@ unit_test() {
 rows() {
   { grep -v '^#' "$table" || true; } | wc -l
 }
-
-if [[ ! -f $table ]]; then
-  printf '# Deliberate test bugs: one-line RTL faults applied to a copy of the tree, never to the product\n' >"$table"
-  printf '# id\tfile\tline\tclass\toperator\told text\tnew text\tcatching test\n' >>"$table"
-fi
 
 # Give a line its first applicable fault, or nothing
 fault_of() {
@@ -79,22 +82,102 @@ fault_of() {
   done
 }
 
-for kind in control data; do
-  next_id=$(($(rows) + 1))
-  candidates "$kind" "$@" | while IFS= read -r hit; do
+# Append one row
+add_row() {
+  local file=$1 line=$2 kind=$3 name=$4 old=$5 new=$6 test=$7
+  printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$(($(rows) + 1))" "$file" "$line" "$kind" "$name" \
+    "$(sed -E 's/^\s+//' <<<"$old")" "$(sed -E 's/^\s+//' <<<"$new")" "$test" >>"$table"
+}
+
+# Draw up to COUNT lines of one class from the files, each with its fault
+draw_lines() {
+  local seed=$1 count=$2 kind=$3
+  shift 3
+  [[ $count -gt 0 ]] || return 0
+  { candidates "$kind" "$@" || true; } | while IFS= read -r hit; do
     old=${hit#*:}
     old=${old#*:}
-    [[ -n $(fault_of "$old") ]] && printf '%s\n' "$hit"
-  done | shuf -n $((count / 2)) --random-source=<(yes "$seed") |
+    if [[ -n $(fault_of "$old") ]]; then
+      printf '%s\n' "$hit"
+    fi
+  done | shuf -n "$count" --random-source=<(yes "$seed") || true
+}
+
+# Draw COUNT rows, half control and half data, from a group of files
+draw_group() {
+  local seed=$1 count=$2
+  shift 2
+  local control data hits
+  control=$(draw_lines "$seed" $(((count + 1) / 2)) control "$@" | wc -l)
+  data=$(draw_lines "$seed" $((count - control)) data "$@" | wc -l)
+  control=$(draw_lines "$seed" $((count - data)) control "$@" | wc -l)
+  for kind in control data; do
+    if [[ $kind == control ]]; then
+      hits=$(draw_lines "$seed" "$control" control "$@")
+    else
+      hits=$(draw_lines "$seed" "$data" data "$@")
+    fi
+    [[ -n $hits ]] || continue
     while IFS= read -r hit; do
       file=${hit%%:*}
       rest=${hit#*:}
       line=${rest%%:*}
       old=${rest#*:}
       IFS=$'\t' read -r name new < <(fault_of "$old")
-      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$file" "$line" "$kind" "$name" \
-        "$(sed -E 's/^\s+//' <<<"$old")" "$(sed -E 's/^\s+//' <<<"$new")" "$(unit_test "$file")" >>"$table"
-      next_id=$((next_id + 1))
-    done
+      add_row "$file" "$line" "$kind" "$name" "$old" "$new" "$(unit_test "$file")"
+    done <<<"$hits"
+  done
+}
+
+if [[ ! -f $table ]]; then
+  printf '# Deliberate test bugs: one-line RTL faults applied to a copy of the tree, never to the product\n' >"$table"
+  printf '# id\tfile\tline\tclass\toperator\told text\tnew text\tcatching test\n' >>"$table"
+fi
+
+# Hand-picked fault on one line
+if [[ $1 == --chosen ]]; then
+  [[ $# -eq 7 ]] || { echo "draw: --chosen takes FILE LINE CLASS NAME NEW TEST"; exit 1; }
+  old=$(sed -n "$3p" "$2")
+  [[ -n $old ]] || { echo "draw: $2 has no text on line $3"; exit 1; }
+  add_row "$2" "$3" "$4" "$5" "$old" "$6" "$7"
+  echo "draw: $table has $(rows) rows"
+  exit 0
+fi
+
+each=0
+if [[ $1 == --each ]]; then
+  each=1
+  shift
+fi
+seed=$1
+count=$2
+shift 2
+
+# Expand file lists and leave out generated files
+files=()
+for name in "$@"; do
+  if [[ $name == @* ]]; then
+    while IFS= read -r listed; do
+      [[ -n $listed && $listed != \#* ]] && files+=("$listed")
+    done <"${name#@}"
+  else
+    files+=("$name")
+  fi
 done
+drawn=()
+for file in "${files[@]}"; do
+  if grep -q -m 1 '^// Generated by' "$file"; then
+    echo "draw: $file is generated, not drawn"
+  else
+    drawn+=("$file")
+  fi
+done
+
+if [[ $each == 1 ]]; then
+  for file in "${drawn[@]}"; do
+    draw_group "$seed $file" "$count" "$file"
+  done
+else
+  draw_group "$seed" "$count" "${drawn[@]}"
+fi
 echo "draw: $table has $(rows) rows"
