@@ -2,11 +2,13 @@
 # Mutant runs
 #
 # Applies each row of mutants.tsv whose catching test is enabled to its own
-# copy of the tree and runs that test there. A mutant is killed when the test
-# reports a failure, its assertions fire or its cycle watchdog trips. A copy
-# that does not build, or a run that times out, is not a kill. A survivor
-# passes only when equivalent.txt names its proof and eqy-mutants proves it, or
-# when waivers.txt gives a reason (at most two). IDs limit the run to those rows.
+# copy of the tree and runs that test there. A catching test is a make target
+# (test-key) or one top-level run (build/top/runsf/sign_redraw.1.log). A
+# mutant is killed when the test reports a failure, its assertions fire or its
+# cycle watchdog trips. A copy that does not build, or a run that times out,
+# is not a kill. A survivor passes only when equivalent.txt names its proof
+# and eqy-mutants proves it, or when waivers.txt gives a reason (at most two).
+# IDs limit the run to those rows.
 # Usage: dv/mutants/run.sh BUILD_DIR JOBS [ID...]
 set -uo pipefail
 cd "$(dirname "$0")/../.."
@@ -18,12 +20,51 @@ table=dv/mutants/mutants.tsv
 enabled=dv/mutants/enabled.txt
 report=$build/mutants/report.tsv
 mkdir -p "$build/mutants"
+build=$(cd "$build" && pwd)
+report=$build/mutants/report.tsv
 : >"$report"
+
+# Judge a unit test from its make log and exit code
+judge_unit() {
+  local log=$1 code=$2 result
+  result=$(grep -E '^[A-Za-z-]*:? *[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
+  if [[ $code == 124 ]]; then
+    echo "time-out (not a kill)"
+  elif grep -q -E 'Assertion failed|watchdog|%Error: .*Assert' "$log"; then
+    echo killed
+  elif [[ -z $result ]]; then
+    echo "build error (not a kill)"
+  elif [[ $result =~ \ 0\ failed ]] && [[ $code == 0 ]]; then
+    echo survived
+  else
+    echo killed
+  fi
+}
+
+# Judge one top-level run from its result file and run log
+judge_top() {
+  local dir=$1 run=$2 code=$3
+  local result=$dir/${run%.log}.result log=$dir/$run
+  if [[ $code == 124 ]]; then
+    echo "time-out (not a kill)"
+  elif [[ ! -f $result ]]; then
+    echo "build error (not a kill)"
+  elif grep -qx PASS "$result"; then
+    echo survived
+  elif grep -q -E 'Assertion failed|%Error: .*Assert|hang: cycle limit|^\[[0-9]+\] ERROR' "$log" ||
+    grep -q -E '^(test failed: )?0 passed, 1 failed|^core check: [0-9]+ results compared, [1-9]' "$log"; then
+    echo killed
+  else
+    echo "no verdict, a crash or a wall-clock limit (not a kill)"
+  fi
+}
 
 # Run one mutant in a copy of the tracked tree
 run_one() {
   local id=$1 file=$2 drawn=$3 old=$4 new=$5 test=$6
   local dir=$build/mutants/$id
+  local begin
+  begin=$(date +%s)
   rm -rf "$dir"
   mkdir -p "$dir"
   git ls-files -z | xargs -0 cp --parents -t "$dir"
@@ -33,7 +74,7 @@ run_one() {
     awk -v want="$drawn" '{d = $1 - want; if (d < 0) d = -d; if (best == "" || d < bestd) {best = $1; bestd = d}}
       END {print best}')
   if [[ -z $line ]]; then
-    printf '%s\t%s\tline gone\n' "$id" "$test"
+    printf '%s\t%s\tline gone\t0\n' "$id" "$test"
     return
   fi
   local indent
@@ -41,32 +82,53 @@ run_one() {
   python3 -c 'import sys; p, n, t = sys.argv[1], int(sys.argv[2]), sys.argv[3]
 lines = open(p).read().split("\n"); lines[n - 1] = t; open(p, "w").write("\n".join(lines))' \
     "$dir/$file" "$line" "$indent$new"
-  local log=$dir/run.log
-  timeout 1200 make -C "$dir" --no-print-directory BUILD=build "$test" >"$log" 2>&1
-  local code=$?
-  local result
-  result=$(grep -E '^[A-Za-z-]*:? *[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
-  if [[ $code == 124 ]]; then
-    printf '%s\t%s\ttime-out (not a kill)\n' "$id" "$test"
-  elif grep -q -E 'Assertion failed|watchdog|%Error: .*Assert' "$log"; then
-    printf '%s\t%s\tkilled\n' "$id" "$test"
-  elif [[ -z $result ]]; then
-    printf '%s\t%s\tbuild error (not a kill)\n' "$id" "$test"
-  elif [[ $result =~ \ 0\ failed ]] && [[ $code == 0 ]]; then
-    printf '%s\t%s\tsurvived\n' "$id" "$test"
-  else
-    printf '%s\t%s\tkilled\n' "$id" "$test"
+  local log=$dir/run.log code verdict
+
+  # Assemble the ROM and entry table again when the fault is in the microcode
+  if [[ $file == rtl/ucode/* ]]; then
+    if ! make -C "$dir" --no-print-directory ucode >"$dir/ucode.log" 2>&1; then
+      printf '%s\t%s\tbuild error (not a kill)\t%s\n' "$id" "$test" $(($(date +%s) - begin))
+      return
+    fi
   fi
+
+  if [[ $test == build/top/* ]]; then
+    # Build the simulator under a lock, since only one whole-top compile may run at a time
+    local sim=sim
+    [[ $test == build/top/runsf/* || $test == build/top/longf/* ]] && sim=simf
+    (
+      flock 9
+      timeout 1800 make -C "$dir" --no-print-directory BUILD=build "build/top/$sim/Vtb"
+    ) 9>"$build/mutants/top.lock" >"$log" 2>&1
+    code=$?
+    if [[ $code == 0 ]]; then
+      timeout 1500 make -C "$dir" --no-print-directory BUILD=build TOP_TIMEOUT=1200 "$test" >>"$log" 2>&1
+      code=$?
+      verdict=$(judge_top "$dir" "$test" "$code")
+    elif [[ $code == 124 ]]; then
+      verdict="time-out (not a kill)"
+    else
+      verdict="build error (not a kill)"
+    fi
+  else
+    timeout 1200 make -C "$dir" --no-print-directory BUILD=build "$test" >"$log" 2>&1
+    code=$?
+    verdict=$(judge_unit "$log" "$code")
+  fi
+  printf '%s\t%s\t%s\t%s\n' "$id" "$test" "$verdict" $(($(date +%s) - begin))
 }
-export -f run_one
+export -f run_one judge_unit judge_top
 export build
 
-# Select the rows whose unit test is enabled
+# Select the rows whose catching test is enabled; a top-level run is enabled by its folder
+begin=$(date +%s)
 grep -v '^#' "$table" | while IFS=$'\t' read -r id file line kind op old new test; do
-  if grep -qx "$test" "$enabled" && [[ $only == "  " || $only == *" $id "* ]]; then
+  key=$test
+  [[ $test == build/top/* ]] && key=${test%/*}/
+  if grep -qxF "$key" "$enabled" && [[ $only == "  " || $only == *" $id "* ]]; then
     printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
   fi
-done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort >>"$report"
+done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort -V >>"$report"
 
 # Survivors pass only when proved equivalent or waived
 equivalent=dv/mutants/equivalent.txt
@@ -75,7 +137,7 @@ listed() {
   grep -v '^#' "$2" 2>/dev/null | cut -f1 | grep -qx "$1"
 }
 proofs=0
-while IFS=$'\t' read -r id test result; do
+while IFS=$'\t' read -r id test result seconds; do
   [[ $result == survived ]] && listed "$id" "$equivalent" && proofs=1
 done <"$report"
 if [[ $proofs == 1 ]]; then
@@ -84,10 +146,10 @@ if [[ $proofs == 1 ]]; then
   grep -E '^(M[0-9]+:|[0-9]+ passed)' "$build/mutants/eqy.log"
 fi
 
-# Final table: id, catching test, result
+# Final table: id, catching test, seconds, result
 total=0 killed=0 proved=0 waived=0 failed=0
-printf '%s\t%s\t%s\n' id test result
-while IFS=$'\t' read -r id test result; do
+printf '%s\t%s\t%s\t%s\n' id test seconds result
+while IFS=$'\t' read -r id test result seconds; do
   total=$((total + 1))
   if [[ $result == killed ]]; then
     killed=$((killed + 1))
@@ -104,9 +166,10 @@ while IFS=$'\t' read -r id test result; do
   else
     failed=$((failed + 1))
   fi
-  printf '%s\t%s\t%s\n' "$id" "$test" "$result"
+  printf '%s\t%s\t%s\t%s\n' "$id" "$test" "$seconds" "$result"
 done <"$report"
-echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $failed failed of $total run"
+echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $failed failed of $total run" \
+  "in $(($(date +%s) - begin)) s"
 if [[ $waived -gt 2 ]]; then
   echo "mutants: $waived waivers, at most two are allowed"
   failed=$((failed + waived))
