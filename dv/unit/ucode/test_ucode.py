@@ -633,6 +633,19 @@ class FullRunner(Runner):
             self.check("SIGN %s s = 0 redraw count" % curve.name, outcome[1] == 2,
                        "%d nonces" % outcome[1])
 
+        # With G moved to (0, sqrt(b)), nonce 1 gives r = 0, so the nonce is drawn again
+        root = square_root(curve.b, curve.p)
+        if root is not None:
+            moved = Curve(curve.name + " with G at x = 0", curve.p, curve.a, curve.b, 0, root, n)
+            moved_context = self.context_load(moved)
+            if moved_context is not None:
+                words = [1] + [0] * (words_for(n) - 1) + random_words(rng)
+                outcome = self.sign_case(moved, moved_context, "r = 0 redraw", rng.randrange(1, n),
+                                         digest, words)
+                if outcome:
+                    self.check("SIGN %s r = 0 redraw count" % curve.name, outcome[1] == 2,
+                               "%d nonces" % outcome[1])
+
         # Key checks
         self.expect_failure("SIGN %s empty slot" % curve.name, "SIGN", context, [digest],
                             {KEY_SLOT + 1: 5}, "KEY_EMPTY")
