@@ -387,11 +387,44 @@ module tb_ctx;
     end
   endtask
 
+  // Every context keeps its own fields, word 8 included
+  task automatic test_banks();
+    bit [575:0] value[16];
+    int expect_count[16];
+    bit ok = 1;
+    foreach (expect_count[s]) expect_count[s] = dones[s];
+
+    // Store the same field of every context
+    for (int c = 0; c < 16; c++) begin
+      for (int w = 0; w < 18; w++) value[c][32*w+:32] = $urandom;
+      opm.preload(0, 20, value[c]);
+      issue(`ISK_UOP_CST, 0, c, 9, 20, 7);
+      expect_count[0]++;
+      wait_dones(expect_count, $sformatf("CST of context %0d", c));
+    end
+
+    // Load each one back
+    for (int c = 0; c < 16; c++) begin
+      opm.preload(0, 9, '1);
+      issue(`ISK_UOP_CLD, 0, c, 9, 9, 7);
+      expect_count[0]++;
+      wait_dones(expect_count, $sformatf("CLD of context %0d", c));
+      if (opm.read_back(0, 9) != value[c]) begin
+        ok = 0;
+        $display("  context %0d field 7 mismatch", c);
+      end
+    end
+    check(ok, "every context keeps its own field 7");
+  endtask
+
   initial begin
     repeat (5) @(posedge clk);
     rst_n = 1;
     @(negedge clk);
 
+    $display("ctx: modulus lengths after reset");
+    check(ctx_nw_p == 0 && ctx_nw_n == 0 && ctx_bitlen_p == 0 && ctx_bitlen_n == 0,
+          "modulus lengths zero after reset");
     $display("ctx: directed state sequence");
     test_directed();
     $display("ctx: random state sequence");
@@ -400,6 +433,8 @@ module tb_ctx;
     test_table();
     $display("ctx: CLD and CST round trips");
     test_moves(24);
+    $display("ctx: the same field in every context");
+    test_banks();
 
     repeat (10) @(posedge clk);
     report_result("ctx");
