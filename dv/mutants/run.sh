@@ -93,6 +93,7 @@ lines = open(p).read().split("\n"); lines[n - 1] = t; open(p, "w").write("\n".jo
   fi
 
   if [[ $test == build/top/* ]]; then
+    mkdir -p "$dir/$(dirname "$test")"
     # Build the simulator under a lock, since only one whole-top compile may run at a time
     local sim=sim
     [[ $test == build/top/runsf/* || $test == build/top/longf/* ]] && sim=simf
@@ -128,7 +129,11 @@ grep -v '^#' "$table" | while IFS=$'\t' read -r id file line kind op old new tes
   if grep -qxF "$key" "$enabled" && [[ $only == "  " || $only == *" $id "* ]]; then
     printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
   fi
-done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort -V >>"$report"
+done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | while IFS= read -r row; do
+  printf '%s\n' "$row" >>"$report"
+  printf 'mutants: %s\n' "${row//$'\t'/ }"
+done
+sort -V -o "$report" "$report"
 
 # Survivors pass only when proved equivalent or waived
 equivalent=dv/mutants/equivalent.txt
