@@ -9,7 +9,8 @@
 #   dv/mutants/draw.sh --chosen FILE LINE CLASS NAME NEW TEST
 # A FILE written @LIST names a file that lists RTL files one per line. Half
 # of each draw is control lines and half data lines; a file short of one
-# class gives the other class its place. Generated files are never drawn.
+# class gives the other class its place. Generated files and the constant
+# conditions of generate blocks are never drawn.
 # --chosen appends one fault picked by hand (a microcode line, for example)
 # with its replacement text and catching test.
 set -euo pipefail
@@ -40,6 +41,7 @@ candidates() {
   grep -nH -E "==|!=|&&|\|\||<|>=|1'b[01]| \+ | - |~|[^&]&[^&]" "$@" |
     grep -v -E ':\s*//|^\S+:[0-9]+:\s*(input|output|wire|reg|localparam|parameter|`)' |
     grep -v -E '<= *\{?[0-9]+' |
+    grep -v -E 'begin *: *g_' |
     if [[ $kind == control ]]; then
       grep -E "$control_words"
     else
@@ -69,6 +71,19 @@ rows() {
   { grep -v '^#' "$table" || true; } | wc -l
 }
 
+# Number the next row after the highest id, since rows that do not build leave the table
+next_id() {
+  { grep -v '^#' "$table" || true; } | cut -f1 | tr -d M | sort -n | tail -1 | awk '{print $1 + 1}
+    END {if (NR == 0) print 1}'
+}
+
+# Tell whether a row of the table already holds this line
+drawn_before() {
+  local old
+  old=$(sed -E 's/^\s+//' <<<"$2")
+  awk -F '\t' -v file="$1" -v old="$old" '$2 == file && $6 == old {found = 1} END {exit !found}' "$table"
+}
+
 # Give a line its first applicable fault, or nothing
 fault_of() {
   local old=$1 entry name pattern replacement new
@@ -85,7 +100,7 @@ fault_of() {
 # Append one row
 add_row() {
   local file=$1 line=$2 kind=$3 name=$4 old=$5 new=$6 test=$7
-  printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$(($(rows) + 1))" "$file" "$line" "$kind" "$name" \
+  printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$((10#$(next_id)))" "$file" "$line" "$kind" "$name" \
     "$(sed -E 's/^\s+//' <<<"$old")" "$(sed -E 's/^\s+//' <<<"$new")" "$test" >>"$table"
 }
 
@@ -97,7 +112,7 @@ draw_lines() {
   { candidates "$kind" "$@" || true; } | while IFS= read -r hit; do
     old=${hit#*:}
     old=${old#*:}
-    if [[ -n $(fault_of "$old") ]]; then
+    if [[ -n $(fault_of "$old") ]] && ! drawn_before "${hit%%:*}" "$old"; then
       printf '%s\n' "$hit"
     fi
   done | shuf -n "$count" --random-source=<(yes "$seed") || true

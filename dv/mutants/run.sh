@@ -84,6 +84,18 @@ lines = open(p).read().split("\n"); lines[n - 1] = t; open(p, "w").write("\n".jo
     "$dir/$file" "$line" "$indent$new"
   local log=$dir/run.log code verdict
 
+  # Elaborate both builds in slang, as make lint does, so that a copy the project's front end rejects
+  # counts as a build error
+  if [[ $file == rtl/*.v ]]; then
+    local top
+    for top in v f; do
+      if ! (cd "$dir" && slang -q -f "rtl/isk_$top.f" --top "isk_top_$top") >>"$dir/slang.log" 2>&1; then
+        printf '%s\t%s\tbuild error in slang (not a kill)\t%s\n' "$id" "$test" $(($(date +%s) - begin))
+        return
+      fi
+    done
+  fi
+
   # Assemble the ROM and entry table again when the fault is in the microcode
   if [[ $file == rtl/ucode/* ]]; then
     if ! make -C "$dir" --no-print-directory ucode >"$dir/ucode.log" 2>&1; then
