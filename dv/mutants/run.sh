@@ -8,7 +8,7 @@
 # cycle watchdog trips. A copy that does not build, or a run that times out,
 # is not a kill. A survivor passes only when equivalent.txt names its proof
 # and eqy-mutants proves it, or when waivers.txt gives a reason (at most two).
-# IDs limit the run to those rows.
+# IDs limit the run to those rows, started in the order given.
 # Usage: dv/mutants/run.sh BUILD_DIR JOBS [ID...]
 set -uo pipefail
 cd "$(dirname "$0")/../.."
@@ -133,12 +133,22 @@ lines = open(p).read().split("\n"); lines[n - 1] = t; open(p, "w").write("\n".jo
 export -f run_one judge_unit judge_top
 export build
 
-# Select the rows whose catching test is enabled; a top-level run is enabled by its folder
+# Select the rows whose catching test is enabled, in the order of the given IDs or else of the table; a
+# top-level run is enabled by its folder
 begin=$(date +%s)
-grep -v '^#' "$table" | while IFS=$'\t' read -r id file line kind op old new test; do
+rows() {
+  if [[ $only == "  " ]]; then
+    grep -v '^#' "$table"
+  else
+    for id in $only; do
+      awk -F '\t' -v id="$id" '$1 == id' "$table"
+    done
+  fi
+}
+rows | while IFS=$'\t' read -r id file line kind op old new test; do
   key=$test
   [[ $test == build/top/* ]] && key=${test%/*}/
-  if grep -qxF "$key" "$enabled" && [[ $only == "  " || $only == *" $id "* ]]; then
+  if grep -qxF "$key" "$enabled"; then
     printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
   fi
 done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | while IFS= read -r row; do
