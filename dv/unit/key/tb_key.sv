@@ -374,6 +374,16 @@ module tb_key;
           ));
   endtask
 
+  // Read a key RAM row from the wrapper's model or from the macro models
+  function automatic logic [255:0] ram_row(int row);
+`ifdef ISK_ASAP7_MACROS
+    if (row < 64) return dut.u_ram.g_128x256.u_macro_lo.mem[row];
+    return dut.u_ram.g_128x256.u_macro_hi.mem[row-64];
+`else
+    return dut.u_ram.mem_reg[row];
+`endif
+  endfunction
+
   // Count walker cycles from a start to BUSY low
   task automatic measure_walk(string what);
     int n;
@@ -388,7 +398,7 @@ module tb_key;
     check(n > 0 && n <= WALK_LIMIT, $sformatf("%s: walker within %0d cycles", what, WALK_LIMIT));
     for (int row = 0; row < 128; row++) begin
       if (row % 4 != 3) begin
-        check(dut.u_ram.mem_reg[row] == '0, $sformatf("%s: key RAM row %0d erased", what, row));
+        check(ram_row(row) == '0, $sformatf("%s: key RAM row %0d erased", what, row));
       end
     end
   endtask

@@ -13,3 +13,18 @@ test-key:
 		$(KEY_SRC) > $(KEY_DIR).build.log 2>&1 || (tail -40 $(KEY_DIR).build.log; false)
 	@echo "test-key: running"
 	$(KEY_DIR)/tb_key +verilator+seed+11
+
+# The same test over the RAM wrapper's ASAP7 branch, which puts the key RAM on two 64-row macros
+KEY_MACRO_DIR := $(BUILD)/key_macros
+
+.PHONY: test-key-macros
+TESTS += test-key-macros
+
+test-key-macros:
+	@mkdir -p $(KEY_MACRO_DIR)
+	@echo "test-key-macros: building with the macro models"
+	$(VERILATOR) $(VL_SIM_FLAGS) -j 2 +define+ISK_ASAP7_MACROS --top-module tb_key -Mdir $(KEY_MACRO_DIR) -o tb_key \
+		dv/unit/key/isk_fakeram_models.sv $(KEY_SRC) > $(KEY_MACRO_DIR).build.log 2>&1 \
+		|| (tail -40 $(KEY_MACRO_DIR).build.log; false)
+	@echo "test-key-macros: running"
+	$(KEY_MACRO_DIR)/tb_key +verilator+seed+11
