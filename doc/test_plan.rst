@@ -330,9 +330,96 @@ the other proofs and other users' jobs, the lane task took 257 s.
 
 The multiplier unit test asserts the same product property in simulation,
 as result R mod m = a b mod m with result < m, for every result at 64-bit
-words and every width from 160 to 521 bits. ``make mutants``
-applies the 34 one-line faults of ``dv/mutants/mutants.tsv`` to copies of the
-tree and runs each against its unit test.
+words and every width from 160 to 521 bits.
+
+Mutants
+~~~~~~~
+
+The mutant table ``dv/mutants/mutants.tsv`` holds deliberate test bugs. Each
+row is a one-line fault that is applied to its own copy of the tree and never
+to the product. A row gives the file, the line drawn, its class (control or
+data), the operator, the old and the new text, and the catching test.
+
+``dv/mutants/draw.sh`` draws the lines with ``shuf`` from a fixed seed, half
+control lines and half data lines, and gives each line the first operator of
+its fixed list that applies. ``draw.sh SEED COUNT FILE...`` draws over all the
+files together, ``--each`` draws COUNT rows from every file, an argument
+``@LIST`` names a file that lists RTL files, and ``--chosen`` appends a fault
+picked by hand. Generated files, the constant conditions of generate blocks
+and lines that already have a row are never drawn. Rows are only appended. A
+row leaves the table only when its copy does not build or its line is gone.
+
+``make mutants`` runs ``dv/mutants/run.sh``. For every row whose catching test
+is listed in ``dv/mutants/enabled.txt``, it copies the tracked tree, replaces
+the line that matches the old text nearest the line drawn, elaborates both
+builds in slang and runs the catching test in the copy. A fault in
+``rtl/ucode`` first assembles the ROM and the entry table again in the copy
+with ``make ucode``. Each row ends in one of these results:
+
+=============  ===============================================================
+Result         Meaning
+=============  ===============================================================
+killed         the test reports a failure, an assertion fires or the
+               testbench's cycle watchdog trips
+survived       the test passes; the row passes only when
+               ``dv/mutants/equivalent.txt`` names a proof that
+               ``make eqy-mutants`` finishes, or ``dv/mutants/waivers.txt``
+               gives a reason, for at most two rows
+build error    slang, the assembler or Verilator rejects the copy, which is
+               no kill
+time-out       a wall-clock limit stops the run, which is no kill
+=============  ===============================================================
+
+A catching test is the narrowest test that exercises the line:
+
+=================================  ============================================
+Catching test                      Runs
+=================================  ============================================
+``test-<unit>``                    the unit test
+``test-scal-f``, ``test-seq-f``    only the build F half of the scalar or
+                                   sequencer test, for logic that only build F
+                                   has
+``test-ucode-quick``               the microcode model with fewer cases per
+                                   curve
+``test-key-macros``                the key store test over the RAM wrapper's
+                                   ASAP7 branch, with models of the macros
+``build/top/runs/<run>.log``       one top-level run of build V, or of build F
+                                   under ``runsf``
+=================================  ============================================
+
+A top-level row builds the whole-engine simulator in its copy while it holds
+a lock, so that only one whole-top compile runs at a time. The run is judged
+by its ``.result`` file and its log. A result of PASS survives, and a FAIL
+kills only with an assertion, the cycle limit or an error line of the
+testbench. Any other FAIL is reported as a run without a verdict.
+
+Five rows were picked by hand for faults that a line draw does not make:
+
+====  ======================================================================
+Row   Fault
+====  ======================================================================
+M79   a micro-op of the complete projective addition for a = -3 changed
+      from MADD to MSUB
+M80   the SCRUB after a job with secrets dropped, since the sequencer
+      offers it only when the build is not build F
+M81   the first G table entry read by the digit's index instead of by the
+      full scan, which leaves the results unchanged and the trace
+      dependent on the digit
+M82   the SIGN redraw on r = 0 replaced by a NOP
+M83   SIGN no longer marked as a build F entry point
+====  ======================================================================
+
+Rows M45, M53, M54, M63 and M70 were drawn on the bounds or conditions of
+generate blocks and left the table, because neither build elaborates in
+slang with them.
+
+Other work changes ``rtl/isk_seq*.v``, ``rtl/isk_scal*.v``,
+``rtl/isk_dma*.v``, ``rtl/isk_mmul_lane.v`` and ``rtl/ucode``. Their rows
+(M01, M11, M14, M15, M20, M24, M28, M30 and M80 in the sequencer, M02, M13,
+M61, M62, M64 to M69, M71 to M76, M87 and M88 in the scalar unit, M07 to M09,
+M47 and M48 in the DMA engine, M03 in the lane, M79 and M81 to M83 in the
+microcode) are applied at the matching line nearest the one drawn, so they
+follow edits above them, and a row whose text is gone is reported as such.
 
 Build F
 -------
