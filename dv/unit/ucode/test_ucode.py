@@ -971,12 +971,15 @@ def main():
             print("%s %s: MMUL %d, ALU %d, AUX %d, control %d" % (
                 opcode, name, count["MMUL"], count["ALU"], count["AUX"], count["CONTROL"]))
     for opcode in ("SIGN", "ECDH", "KEYGEN"):
-        status = machine.run(machine.defs["ISK_OPC_" + opcode], isk_ucsim.Context(), [])[0]
+        try:
+            status = machine.run(machine.defs["ISK_OPC_" + opcode], isk_ucsim.Context(), [])[0]
+        except isk_ucsim.MicrocodeError as error:
+            status = "microcode error: %s" % error
         if status == machine.defs["ISK_ST_BAD_OPCODE"]:
             passed += 1
         else:
             failed += 1
-            print("FAIL %s is not BAD_OPCODE in build V" % opcode)
+            print("FAIL %s is not BAD_OPCODE in build V (%s)" % (opcode, status))
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0
 
