@@ -147,6 +147,12 @@ module tb_pre;
           "%s a-class %0d expected %0d", name, aclass[ctx], expect_class));
   endtask
 
+  // Count doubling steps that address a word at or above the word count
+  int wild_steps = 0;
+  always @(posedge clk) begin
+    if (rst_n && dut.state_reg == dut.ST_DOUBLE && dut.index_reg >= dut.nw_reg) wild_steps++;
+  end
+
   initial begin
     bit [575:0] p, a, b, n, gx, gy, m;
     int count, nid;
@@ -212,6 +218,7 @@ module tb_pre;
     isk_ref_rand_modulus(522, m);
     modchk_ok(3, 1, m, "n of 522 bits");
 
+    check(wild_steps == 0, $sformatf("doubling steps past the word count: %0d", wild_steps));
     repeat (10) @(posedge clk);
     report_result("pre");
   end
