@@ -3,8 +3,9 @@
 #
 # Applies one row of the mutant table to a copy of the RTL and proves the
 # original equivalent to the copy with the proof named for the row in
-# dv/mutants/equivalent.txt: an eqy file (gold against gate) or an sby file
-# (a miter of both from reset). The proof runs in BUILD_DIR/eqy/ID, where
+# dv/mutants/equivalent.txt: an eqy file (gold against gate), an sby file
+# (a miter of both from reset) or a Yosys script that compares both through
+# equivalence cells. The proof runs in BUILD_DIR/eqy/ID, where
 # gold/ holds the original and gate/ the mutant. Only a finished proof passes.
 # Usage: dv/eqy/prove.sh BUILD_DIR ID
 set -uo pipefail
@@ -63,6 +64,14 @@ case $name in
     code=$?
     [[ $code == 0 ]] && grep -q '^PASS' "$dir/work/status" ||
       fail "sby exit $code ($(cat "$dir/work/status" 2>/dev/null || echo no status)), see $log"
+    ;;
+  *.ys)
+    # a Yosys script that ends in equiv_status -assert, with the names it leaves unmatched
+    [[ -f ${proof%.ys}.names ]] && cp "${proof%.ys}.names" "$dir/"
+    (cd "$dir" && timeout 900 yosys -q -l proof.log "$name") >"$dir/yosys.out" 2>&1
+    code=$?
+    [[ $code == 0 ]] && grep -q 'equiv_status -assert' "$dir/$name" && grep -q 'Equivalence successfully proven' "$log" ||
+      fail "yosys exit $code, see $log"
     ;;
   *) fail "unknown proof type $name" ;;
 esac
