@@ -409,6 +409,13 @@ M82   the SIGN redraw on r = 0 replaced by a NOP
 M83   SIGN no longer marked as a build F entry point
 ====  ======================================================================
 
+A surviving row is proved equivalent in ``dv/eqy`` by eqy (gold against
+gate), by SymbiYosys (a miter of both copies from reset) or by a Yosys script
+that compares both copies through equivalence cells and ends in
+``equiv_status -assert``. ``dv/mutants/equivalent.txt`` names each proof and
+gives its reason. A proof over the core keeps every unit but the one the
+fault reaches as a black box, because the units are the same in both copies.
+
 Rows M45, M53, M54, M63 and M70 were drawn on the bounds or conditions of
 generate blocks and left the table, because neither build elaborates in
 slang with them.
