@@ -789,6 +789,19 @@ class FullRunner(Runner):
             self.check("SIGN %s s = 0 redraw count" % curve.name, outcome[1] == 2,
                        "%d nonces" % outcome[1])
 
+        # With G moved to (0, sqrt(b)), nonce 1 gives r = 0, so the nonce is drawn again
+        root = square_root(curve.b, curve.p)
+        if root is not None:
+            moved = Curve(curve.name + " with G at x = 0", curve.p, curve.a, curve.b, 0, root, n)
+            moved_context = self.context_load(moved)
+            if moved_context is not None:
+                words = [1] + [0] * (words_for(n) - 1) + random_words(rng)
+                outcome = self.sign_case(moved, moved_context, "r = 0 redraw", rng.randrange(1, n),
+                                         digest, words)
+                if outcome:
+                    self.check("SIGN %s r = 0 redraw count" % curve.name, outcome[1] == 2,
+                               "%d nonces" % outcome[1])
+
         # Key checks
         self.expect_failure("SIGN %s empty slot" % curve.name, "SIGN", context, [digest],
                             {KEY_SLOT + 1: 5}, "KEY_EMPTY")
@@ -1143,12 +1156,15 @@ def main():
             print("%s %s: MMUL %d, ALU %d, AUX %d, control %d" % (
                 opcode, name, count["MMUL"], count["ALU"], count["AUX"], count["CONTROL"]))
     for opcode in ("SIGN", "ECDH", "KEYGEN"):
-        status = machine.run(machine.defs["ISK_OPC_" + opcode], isk_ucsim.Context(), [])[0]
+        try:
+            status = machine.run(machine.defs["ISK_OPC_" + opcode], isk_ucsim.Context(), [])[0]
+        except isk_ucsim.MicrocodeError as error:
+            status = "microcode error: %s" % error
         if status == machine.defs["ISK_ST_BAD_OPCODE"]:
             passed += 1
         else:
             failed += 1
-            print("FAIL %s is not BAD_OPCODE in build V" % opcode)
+            print("FAIL %s is not BAD_OPCODE in build V (%s)" % (opcode, status))
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0
 
