@@ -237,7 +237,7 @@ CT_SHARDS ?= 1
 CT_SHARD ?=
 CT_N ?=
 CT_REDRAW ?= 50
-CT_MIX ?= 0
+CT_MIX ?= 2
 CT_SEED ?= 1000
 CT_TIMEOUT ?= 604800
 CT_DIR ?= $(TOP_BUILD)/ct
@@ -314,5 +314,5 @@ ct-report:
 # repeating the second's data and the fifth with a forced redraw
 ct-short:
 	@$(MAKE) --no-print-directory ct CT_CURVES=prime256v1 CT_N=5 CT_REDRAW=8 CT_SHARDS=1 CT_DIR=$(TOP_BUILD)/ct-short \
-		CT_RESULTS=$(TOP_BUILD)/ct-short/results CT_SIM=$(TOP_BUILD)/ctsim/Vtb CT_SEED=1
+		CT_RESULTS=$(TOP_BUILD)/ct-short/results CT_SIM=$(TOP_BUILD)/ctsim/Vtb CT_SEED=1 CT_MIX=0
 TESTS += ct-short
