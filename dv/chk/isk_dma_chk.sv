@@ -248,5 +248,6 @@ module isk_dma_wr_chk (
 
 endmodule
 
+bind isk_dma isk_dma_chk u_chk (.*);
 bind isk_dma_rd isk_dma_rd_chk u_rd_chk (.*);
 bind isk_dma_wr isk_dma_wr_chk u_wr_chk (.*);

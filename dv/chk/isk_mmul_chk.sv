@@ -167,3 +167,46 @@ module isk_mmul_pool_chk #(
 endmodule
 
 bind isk_mmul isk_mmul_pool_chk #(.LANES(LANES)) u_pool_chk (.*);
+
+bind isk_mmul_lane isk_mmul_chk #(
+    .SLOT_W    (SLOT_W),
+    .REG_IDX_W (REG_IDX_W),
+    .BEAT_IDX_W(BEAT_IDX_W),
+    .BEAT_W    (WORD_W * CHUNK_WORDS),
+    .CTX_W     (CTX_W),
+    .PHASE_W   (PHASE_W),
+    .PHASES    (PHASES)
+) u_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_uop_valid   (s_uop_valid),
+    .s_uop_ready   (s_uop_ready),
+    .accept_taken  (nxt_valid_reg[pick_phase]),
+    .m_mod_valid   (m_mod_valid),
+    .m_mod_ready   (m_mod_ready),
+    .m_mod_ctx     (m_mod_ctx),
+    .m_mod_msel    (m_mod_msel),
+    .m_rd_valid    (m_rd_valid),
+    .m_rd_ready    (m_rd_ready),
+    .m_rd_slot     (m_rd_slot),
+    .m_rd_reg      (m_rd_reg),
+    .m_rd_beat     (m_rd_beat),
+    .m_rd_final    (m_rd_final),
+    .m_rd_rsp_valid(m_rd_rsp_valid),
+    .rsp_expected  (rsp_valid),
+    .m_wr_valid    (m_wr_valid),
+    .m_wr_ready    (m_wr_ready),
+    .m_wr_slot     (m_wr_slot),
+    .m_wr_reg      (m_wr_reg),
+    .m_wr_beat     (m_wr_beat),
+    .m_wr_data     (m_wr_data),
+    .m_wr_final    (m_wr_final),
+    .m_done_valid  (m_done_valid),
+    .dec_phase     (dec_phase_reg),
+    .lane_empty    (lane_empty),
+    .step_issue    (issue_run || issue_start),
+    .step_start    (issue_start),
+    .step_credit   (credit_take),
+    .credit_ok     (credit_ok),
+    .load_fill     (lq_fill_reg)
+);

@@ -1406,5 +1406,3 @@ module tb_isk_dma;
   end
 
 endmodule
-
-bind isk_dma isk_dma_chk u_chk (.*);
