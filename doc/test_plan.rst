@@ -164,6 +164,101 @@ VERIFY prediction with ``ECDSA_do_verify``. DECOMPRESS takes x of each Q
 with both root choices. The test ends with the ECDSA operands of the usual
 generator on the same curve.
 
+Per-change coverage
+~~~~~~~~~~~~~~~~~~~
+
+``make test`` keeps the top-level runs below (``TOP_RUNS`` in ``test-top``
+on ``isk_top_v``, ``TOP_F_RUNS`` and ``TOP_F_V_RUNS`` in ``test-top-f`` on
+``isk_top_f``, curves up to 256 bits) and ``ct-short``. Every other
+top-level run is in ``test-top-long`` or ``test-top-long-f``. The table
+names, for each command, status and case, the per-change runs that issue
+it. A status is listed only where the test's prediction allows that status
+alone, unless the row says otherwise.
+
+=========================  ==================================================
+Item                       Per-change runs
+=========================  ==================================================
+CTX_LOAD                   every run loads its curves with it;
+                           ``ctx_load.1.0`` loads eight named curves
+VERIFY                     ``verify.1.0`` (secp256k1, every verify class and
+                           digest length), ``ring_order.1``,
+                           ``ctx_reload_traffic.1``, ``abort.1``; on
+                           ``isk_top_f`` ``verify.1.0`` and ``abort.1``
+KEY_CHECK                  ``verify.1.0``, ``field_raw.1.0`` and the
+                           context check of ``ctx_load.1.0``, ``abort.1``,
+                           ``bus_error.1`` and ``desc_error.1``
+DECOMPRESS                 ``field_raw.1.0`` (both y parities)
+FADD, FSUB, FMUL, FSQR,    ``field_raw.1.0`` (mod p and mod n); FMUL also in
+FINV, FEXP                 ``ring_order.1``, ``ctx_reload_traffic.1`` and
+                           ``bus_error.1``
+PADD, PDBL, PCHECK, PMUL,  ``field_raw.1.0``; PADD, PDBL, PMUL and PMUL2 on a
+PMUL2                      curve of even order in ``pmul_even.1``
+                           (``isk_top_f``)
+SIGN, ECDH, KEYGEN         ``keyed.1.0`` (secp160r1), ``keyed_random.1``,
+                           ``key_zeroize.1``, ``blind_even.1``,
+                           ``key_errors.1``, ``rng_abort.1`` and ``ct-short``
+                           (P-256)
+undefined opcodes          0x00 and 0xFF in ``field_raw.1.0``, and in the
+                           coalescing runs, whose quick jobs pick 0x00, 0xFF
+                           or an FMUL without a context at random
+OK                         every run
+SIG_INVALID                ``verify.1.0`` (r or s zero, r = n, s >= n,
+                           flipped signature or digest, forged signatures)
+RANGE                      ``verify.1.0`` (Q out of range), ``field_raw.1.0``,
+                           ``errlog_kinds.1``
+NOT_ON_CURVE               ``verify.1.0``, ``field_raw.1.0``
+NOT_SQUARE                 ``field_raw.1.0`` draws x at random for each of
+                           its DECOMPRESS jobs on secp160r1 (p = 3 mod 4), so
+                           about half of them give NOT_SQUARE; no run forces
+                           it
+INFINITY                   ``field_raw.1.0`` (P + (-P), k = 0)
+CTX_INVALID                ``field_raw.1.0`` (a context never loaded),
+                           ``ctx_load.1.0`` (VERIFY after a rejected load),
+                           ``ctx_inval.1``, ``key_errors.1`` (a context
+                           never loaded), the coalescing runs
+CTX_BUSY                   ``ctx_reload_traffic.1``, which accepts OK or
+                           CTX_BUSY for each of its three reloads; with seed 1
+                           all three are refused with CTX_BUSY, as its log
+                           prints
+CTX_PARAM                  ``ctx_load.1.0`` (a load with n = 2 and one with G
+                           off the curve)
+KEY_EMPTY                  ``key_errors.1`` (slots 16 and 31, never loaded)
+BAD_OPCODE                 ``field_raw.1.0`` on ``isk_top_v`` (0x00, 0xFF and
+                           SIGN), the coalescing runs
+DESC_ERROR                 ``desc_error.1``, ``errlog_kinds.1``,
+                           ``errlog_overflow.1``
+BUS_ERROR                  ``bus_error.1``, ``ctx_load_killed.1``,
+                           ``errlog_kinds.1``
+ABORTED                    ``rng_abort.1``; ``abort.1`` (both builds),
+                           ``abort_desc_read.1`` and the abort during
+                           CTX_LOAD of ``ctx_load_killed.1`` accept OK or
+                           ABORTED for each job the ring had accepted
+KEY_INVALID                ``key_errors.1`` (zero, n, wider than n, a P-521
+                           key on P-256)
+SUBGROUP                   ``ecdh_even_order.1`` (peers of order 2, 4, 2n
+                           and 4n on a curve of even order)
+build V                    ``test-top``
+build F                    ``test-top-f``, ``ct-short``
+abort                      ``abort.1`` (both builds), ``abort_desc_read.1``,
+                           the abort during CTX_LOAD of ``ctx_load_killed.1``,
+                           ``rng_abort.1``
+context reload under       ``ctx_reload_traffic.1`` (``isk_top_v`` only; not
+traffic                    in the per-change run of ``isk_top_f``)
+bus errors                 ``bus_error.1`` (operand read, result write and
+                           record write), ``desc_error.1``,
+                           ``ctx_load_killed.1``, ``errlog_kinds.1``, all on
+                           ``isk_top_v``; not in the per-change run of
+                           ``isk_top_f``
+curves of even order       ``even_order_verify.1.2`` (VERIFY, KEY_CHECK,
+                           DECOMPRESS), ``ecdh_even_order.1`` and
+                           ``pmul_even.1`` (``isk_top_f``)
+failure while a job waits  ``kill_entropy.1`` and ``rng_abort.1``
+for entropy                (``isk_top_f``)
+random mix                 ``keyed_random.1`` (``isk_top_f``); the build V
+                           random mix (``random.1`` to ``random.3``) is not in
+                           the per-change run
+=========================  ==================================================
+
 Interrupt coalescing and the error log
 --------------------------------------
 
@@ -641,40 +736,81 @@ for both root choices.
 Constant time
 ~~~~~~~~~~~~~
 
-``make ct`` runs one simulation per curve and operation (SIGN, ECDH and
-KEYGEN on secp256k1, P-256, P-384, P-521, brainpoolP256r1, brainpoolP384r1
-and brainpoolP512r1), ``JOBS`` at a time, from a simulator built with
-``+define+ISK_CT_PROBE``. Each runs ``CT_N`` jobs (1,000 by default) one at a
-time with a new random key (SIGN, ECDH) and new entropy, with the bus model,
+``make ct`` runs SIGN, ECDH and KEYGEN on secp256k1, P-256, P-384, P-521,
+brainpoolP256r1, brainpoolP384r1 and brainpoolP512r1 (``CT_CURVES`` and
+``CT_OPS`` choose) on a lean build F simulator, ``make ct-sim``
+(``build/top/ctlean/Vtb``). It is built from the same RTL and testbench with
+``+define+ISK_CT_PROBE``, compiled at ``CT_OPT`` (``-O1``), and it binds the
+core result checker, the secret-register checker, the key store checker and
+the port checker of ``isk_top_chk``. The protocol checkers of the other
+units are left out. Every SIGN, ECDH and KEYGEN result is still checked
+against the reference model, and the leak monitor still searches every
+write beat and register read for the keys.
+
+Each curve and operation shares ``CT_KEYS`` keys (1,000) among
+``CT_SHARDS`` simulations. Shard i uses seed ``CT_SEED`` + i (1000 + i) and
+runs its share of the keys, one more job for the repeat of the second job's
+data, and the forced redraws of SIGN and KEYGEN; ``CT_SHARD=i`` runs only
+that shard and ``CT_N`` sets the job count directly. Each job runs alone
+with a new random key (SIGN, ECDH) and new entropy, with the bus model,
 register driver and both streams at full speed, the bus model answering
 reads and write responses oldest first, and every buffer at the same
 alignment. For every job the probe records each micro-op the sequencer
 issues on its MUL, ALU and AUX ports (operation, registers, immediate, port)
 with its cycle from the job's first issue. The pick bit of a SEL (imm[8]) is
 left out, because the sequencer writes the resolved condition there. All
-jobs of one curve and operation must show the same cycles from first to last
-issue, the same cycles from descriptor fetch to record write and the same
-hash of the micro-op record. On a difference the run prints the first
-micro-op where the record departs from the first job's, with its
-neighbours.
+jobs of one shard must show the same cycles from first to last issue, the
+same cycles from descriptor fetch to record write and the same hash of the
+micro-op record. On a difference the run prints the first micro-op where
+the record departs from the first job's, with its neighbours.
 
 The first two SIGN or KEYGEN jobs give the number of entropy words a job
 takes, and every later job must draw its nonce or key at the offset that
 count predicts. Every ``CT_REDRAW`` jobs (50 by default) the driver places
 words that reduce to zero mod n at the next job's predicted offset. The
-model reports that job as a redraw, and its cycles are printed apart and not
-compared. ``ct-short`` runs P-256 with 5 jobs per operation in the CI
-(``make test``), the fifth with a forced redraw. Each constant-time job on
-a 256-bit curve takes hundreds of thousands of cycles, so the default
-``make ct`` runs for days; set ``CT_N`` for a shorter run.
+model reports that job as a redraw, and its cycles are kept apart. The
+fourth job repeats the second job's key, operand and entropy words. When
+the two agree but differ from other jobs, the difference may still come
+from state that the engine carries from one job to the next and that
+repeats every second job, so the run names the first differing micro-op
+rather than a cause.
 
-The fourth job repeats the second job's key, operand and entropy words. When
-the two agree but differ from other jobs, the difference may still come from
-state that the engine carries from one job to the next and that repeats
-every second job, so the run names the first differing micro-op rather than
-a cause.
+A passing shard writes ``dv/ct/results/<curve>.<operation>.<shard>.txt``.
+Its first line names the make command that reproduces it, the simulator and
+the tree hash of ``rtl/`` (``git rev-parse HEAD:rtl``, marked ``-modified``
+when ``rtl/`` differs from the commit). Each further line is one job:
 
-With ``+CT_MIX=N`` every job after the first runs after N public jobs on
+==========  ==============================================================
+Column      Meaning
+==========  ==============================================================
+curve       the curve's OpenSSL name
+operation   sign, ecdh or keygen
+seed        the shard's seed
+job         the job's index in the shard
+cycles      cycles from the job's first to its last issued micro-op
+hash        the hash of its micro-op record, ``-`` for a redraw
+kind        key, repeat (job 3) or redraw
+==========  ==============================================================
+
+The ct test prints a line per job (``ct <curve> <operation> job <j>:
+<cycles> cycles, <e2e> from fetch to record, hash <hash>``), and the result
+file takes its cycles and hash from that line.
+
+``make ct-report`` reads every file in ``dv/ct/results`` and prints, per
+curve and operation, the keys run against ``CT_KEYS``, the shards found,
+the cycle figure, the redraws kept apart and the RTL. It fails on a missing
+shard, shards of different ``CT_SHARDS`` or RTL, a result from a modified or
+unknown ``rtl/``, a shared seed, a job whose cycles or hash differ from the
+others of its curve and operation, or a line it cannot parse.
+
+``ct-short`` runs P-256 with 5 jobs per operation in the CI (``make
+test``), on the simulator with every checker (``build/top/ctsim/Vtb``) and
+seed 1, the fifth with a forced redraw. Each constant-time job on a 256-bit
+curve takes hundreds of thousands of cycles, so the full ``make ct`` is
+meant to be sharded over many machines.
+
+``make ct`` sets ``+CT_MIX`` to ``CT_MIX`` (2 by default, and 0 in
+``ct-short``). With ``+CT_MIX=N`` every job after the first runs after N public jobs on
 rings 1 to 3: VERIFY (valid, invalid, at infinity, key off the curve),
 KEY_CHECK, DECOMPRESS and raw field and point commands on three other named
 curves of up to 256 bits, and field commands and single point steps on the
