@@ -100,12 +100,12 @@ module isk_ucode_entry (
         full_only_value = 1'b1;
       end
       `ISK_OPC_ECDH: begin
-        entry_value = 12'd2651;
+        entry_value = 12'd2654;
         valid_value = 1'b1;
         full_only_value = 1'b1;
       end
       `ISK_OPC_KEYGEN: begin
-        entry_value = 12'd2681;
+        entry_value = 12'd2684;
         valid_value = 1'b1;
         full_only_value = 1'b1;
       end

@@ -28,11 +28,20 @@ sign_nonce:
   call gmul_any
   call projective_x
 
-  # Reduce x mod n: x + p - n is below x exactly when x >= n
+  # Pick the reduction by p - n against n
+  #
+  # The compare and branch issue while the last product of projective_x is in
+  # flight, so a curve with p <= 2n keeps its cycle count.
   cld.p t3, field=P_MINUS_N
+  cld.p t5, field=N
+  cmp.p t5, t3
+  br lt, sign_reduce_bits
+
+  # Reduce x mod n: x + p - n is below x exactly when x >= n
   madd.p t4, t2, t3
   cmp.p t4, t2
   sel.p r_sig, t4, t2, flag=lt
+sign_reduced:
   cmp.n r_sig, r_sig
   br zero, sign_nonce
 
@@ -105,3 +114,20 @@ keygen:
 
 key_invalid:
   fail KEY_INVALID
+
+  # Reduce x mod n by Horner's rule over the bits of x when p > 2n
+  #
+  # Every bit takes the same micro-ops, and the bit enters by a select on the
+  # digit index, so the count depends on bitlen(p) alone.
+sign_reduce_bits:
+  fixed.p t2, stream=0, win=1
+  seti.n r_sig, value=0
+  seti.n t6, value=0
+  seti.n t7, value=1
+sign_reduce_bit:
+  nextd stream=0
+  br dend, sign_reduced
+  madd.n r_sig, r_sig, r_sig
+  sel.n t4, t7, t6, idx0=1
+  madd.n r_sig, r_sig, t4
+  jmp sign_reduce_bit
