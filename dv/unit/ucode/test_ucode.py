@@ -116,6 +116,37 @@ def supersingular_curve(named, a, rng, label):
     return Curve(label, p, a, 0, g[0], g[1], order >> twos), four
 
 
+# Curves of even order N with a prime factor n far below p, over the primes of named curves
+#
+# N and n were found by complex multiplication (discriminant -15 for P-256's prime) or are
+# p + 1 for y^2 = x^3 + a x with p = 3 mod 4. A random twist is kept when N takes two random
+# points to infinity, and G is a random point times N / n.
+KNOWN_ORDER_CURVES = {
+    "prime256v1": (0xa62f02c0a0c2825df1bc917dd02f1e28712487ae4dc86c1fafb0172fe2b2c05f,
+                   0xffffffff000000010000000000000001f50d6cc684ccc68d80bfa7d28b91e9f0,
+                   0x9e715e0aea56dc5d067ab4abdcda12befeec75d9ce16de5687221e6bf),
+    "brainpoolP256r1": (1728, None, 0xa1b09e3407cea7c831b8abc56a4ec260b7da24cbf),
+}
+
+
+def known_order_curve(named, rng):
+    j, points, n = KNOWN_ORDER_CURVES[named.name]
+    p = named.p
+    points = points or p + 1
+    if j != 1728:
+        k = j * pow(1728 - j, -1, p) % p
+    while True:
+        w = rng.randrange(1, p)
+        a, b = (w, 0) if j == 1728 else (3 * k * w * w % p, 2 * k * w * w * w % p)
+        probe = Curve("%s n of %d bits" % (named.name, n.bit_length()), p, a, b, 0, 0, n)
+        if any(probe.mul(points, random_point(probe, rng)) is not None for _ in range(2)):
+            continue
+        g = probe.mul(points // n, random_point(probe, rng))
+        if g is not None and probe.mul(n, g) is None:
+            probe.g = g
+            return probe, points // n
+
+
 # ECDSA verification by the openssl command on an explicit-parameter public key
 def der(tag, body):
     length = len(body)
@@ -717,7 +748,7 @@ class FullRunner(Runner):
                        len(job.result))
 
     # Signing
-    def sign_case(self, curve, context, name, d, digest, words, blind_even=None):
+    def sign_case(self, curve, context, name, d, digest, words, blind_even=None, cofactor=None):
         n = curve.n
         plan = EntropyPlan(words)
         draws = 0
@@ -749,6 +780,10 @@ class FullRunner(Runner):
         self.check(label + " entropy", job.entropy.taken == plan.position,
                    "took %d words, expected %d" % (job.entropy.taken, plan.position))
         self.check(label + " key slot", keys == {KEY_SLOT: d}, "key store changed")
+        if cofactor is not None:
+            with tempfile.TemporaryDirectory() as folder:
+                verdict = openssl_verify(curve, cofactor, q, r_got, s_got, digest, folder)
+            self.check(label + ", OpenSSL", verdict == "OK", "OpenSSL gives %s" % verdict)
         if blind_even is not None:
             even = (k + blind * n) % 2 == 0
             self.check(label + " blinded parity", even == blind_even,
@@ -923,13 +958,13 @@ class FullRunner(Runner):
         return first
 
     # Constant time
-    def constant_time(self, curve, context, rng, runs):
+    def constant_time(self, curve, context, rng, runs, opcodes=("SIGN", "ECDH", "KEYGEN")):
         n = curve.n
         digest = hashlib.sha256(b"ct " + curve.name.encode()).digest()
         q = curve.mul(rng.randrange(1, n), curve.g)
         peer = curve.elem(q[0]) + curve.elem(q[1])
         operands = {"SIGN": [digest], "ECDH": [peer], "KEYGEN": []}
-        for opcode in ("SIGN", "ECDH", "KEYGEN"):
+        for opcode in opcodes:
             reference = None
             same = 0
             for index in range(runs):
@@ -955,6 +990,40 @@ class FullRunner(Runner):
                        "%d of %d runs matched" % (same, runs))
             self.log.append("  CT %s %s: %d runs, %d micro-ops each, identical traces: %s" % (
                 opcode, curve.name, runs, len(reference or []), same == runs))
+
+    # SIGN on a curve with p > 2n, where x is reduced bit by bit
+    def sign_order_suite(self, named, rng):
+        curve, cofactor = known_order_curve(named, rng)
+        context = self.context_load(curve)
+        if context is None:
+            return
+        n = curve.n
+        self.check("SIGN %s p > 2n" % curve.name, curve.p > 2 * n,
+                   "p %x, n %x" % (curve.p, n))
+        digest = hashlib.sha256(b"sign " + curve.name.encode()).digest()
+        outcome = None
+        for index in range(2 if self.quick else 4):
+            outcome = self.sign_case(curve, context, "random key %d" % index, rng.randrange(1, n),
+                                     digest, random_words(rng), cofactor=cofactor)
+        for label, d in (("key 1", 1), ("key n - 1", n - 1)):
+            self.sign_case(curve, context, label, d, digest, random_words(rng), cofactor=cofactor)
+
+        # A key making s zero for the first nonce
+        words = random_words(rng)
+        k = EntropyPlan(words).below(n)
+        r = curve.mul(k, curve.g)[0] % n
+        d = (-digest_value(curve, digest) * pow(r, -1, n)) % n
+        redraw = self.sign_case(curve, context, "s = 0 redraw", d, digest, words,
+                                cofactor=cofactor)
+        if redraw:
+            self.check("SIGN %s s = 0 redraw count" % curve.name, redraw[1] == 2,
+                       "%d nonces" % redraw[1])
+        if outcome:
+            counts = outcome[0].counts
+            self.log.append("  SIGN %s: MMUL %d, ALU %d, AUX %d, control %d" % (
+                curve.name, counts["MMUL"], counts["ALU"], counts["AUX"], counts["CONTROL"]))
+        self.constant_time(curve, context, rng, 4 if self.quick else 10, opcodes=("SIGN",))
+        self.redraw_trace(curve, context, rng)
 
     def redraw_trace(self, curve, context, rng):
         # The redraw run must be the normal run with one whole attempt repeated
@@ -1021,6 +1090,9 @@ def run_full_curve(name, rom, entry, quick, seed):
     if name == "prime256v1":
         runner.ecdh_subgroup_suite(curve, rng)
         progress(name, runner, "ECDH on curves of order p + 1 done")
+    if name in KNOWN_ORDER_CURVES:
+        runner.sign_order_suite(curve, rng)
+        progress(name, runner, "SIGN with p > 2n done")
     return runner, counts
 
 
