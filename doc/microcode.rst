@@ -37,7 +37,10 @@ P-521, brainpoolP256r1 and secp224r1. SIGN, ECDH and KEYGEN are checked on
 secp256k1, P-256, P-384, P-521, brainpoolP256r1, brainpoolP384r1,
 brainpoolP512r1 and secp160r1, and ``--quick`` keeps secp256k1, P-256,
 brainpoolP256r1 and secp160r1, one curve of each a-class and one n whose
-length is not a whole number of bytes.
+length is not a whole number of bytes. With P-256 and brainpoolP256r1, SIGN is
+also run on a curve of even order over the same prime with p > 2n (n of 228
+and of 164 bits), where OpenSSL verifies every signature and the trace check
+below compares several nonces.
 
 The assembler formats its output with ``verible-verilog-format`` and fails
 when the tool is missing. ``--listing FILE`` writes one line per ROM word with
@@ -276,10 +279,19 @@ SIGN, ECDH and KEYGEN
 SIGN loads the digest as VERIFY does (kind digest, then DIGEST), loads d by
 KLD and fails KEY_INVALID when d is zero or not below n. It then draws k by
 ``rnd.n``, blinds it into stream 0 with w = 5 and runs gmul. The affine x is
-reduced mod n without a branch: x + (p - n) mod p is below x exactly when
-x >= n (P_MINUS_N is zero when p <= n), and a select on LT keeps the right
-value. s = k^-1 (e + r d) takes one Fermat inversion of k R by ``inv_n`` and
-four products. A zero r or s sends the program back to the draw of k.
+then reduced mod n, and the way it is reduced is chosen by a compare of
+P_MINUS_N with N over p's words, which depends on the curve alone.
+
+When p - n is not above n, as on every named curve, x is below 2n. x + (p - n)
+mod p is then below x exactly when x >= n (P_MINUS_N is zero when p <= n), and
+a select on LT keeps the right value. When p > 2n, x is recoded into stream 0
+in 1-bit windows over bitlen(p) and reduced by Horner's rule. Each bit doubles
+the remainder by an MADD mod n and adds one or zero by a second MADD, picked
+by a select on the digit index. Every bit takes one NEXTD, three ALU micro-ops
+and two control micro-ops, and the digit is never branched on.
+
+s = k^-1 (e + r d) takes one Fermat inversion of k R by ``inv_n`` and four
+products. A zero r or s sends the program back to the draw of k.
 
 ECDH runs ``peer_load``, loads and checks d as SIGN does, blinds d into
 stream 0 with w = 3, builds the Q table and runs qmul. A zero Z fails
@@ -330,7 +342,8 @@ Constant-time rules
 No branch, loop count, register number or constant-store field of the
 build-F programs depends on the key, the nonce, lambda, z or anything
 computed from them. The programs branch only on the a-class, on DEND (the
-digit count depends on the curve alone), on public results (a zero r or s, a
+digit count depends on the curve alone), on P_MINUS_N against N in SIGN, on
+public results (a zero r or s, a
 zero Z of the shared point) and on the checks of the inputs. Table entries are
 read whole and picked by selects, the digit's sign is applied by a select,
 and the Fermat inversions run over the public exponents p - 2 and n - 2.
@@ -516,6 +529,7 @@ composite n VERIFY gives OpenSSL's answer but SIGN's s is not a signature in
 the usual sense. FEXP loads e with kind elem, so it takes any e that fits
 ``nw`` words of m, and a wider e is RANGE.
 
-SIGN reduces x mod n in p's words and then reads r over n's words. This
+On a curve with p <= 2n, SIGN reduces x mod n in p's words and then reads r
+over n's words. This
 needs n to take no more 256-bit beats than p, which fails only when p has
 exactly 256 or 512 bits and n one bit more. No named curve is such a curve.
