@@ -4,7 +4,7 @@ import argparse
 import re
 import sys
 
-JOB = re.compile(r"^ct (\S+) (\S+) job (\d+): (\d+) cycles, (\d+) from fetch to record, hash ([0-9a-f]{8})(, redraw)?$")
+JOB = re.compile(r"^ct (\S+) (\S+) job (\d+): (\d+) cycles, (\d+) from fetch to record, hash ([0-9a-f]{8})(, redraw)?\s*$")
 REFERENCE = re.compile(
     r"^ct (\S+) (\S+): reference (\d+) cycles from first to last issue, (\d+) from fetch to record, "
     r"(\d+) micro-ops, hash ([0-9a-f]{8})$")

@@ -719,8 +719,12 @@ package isk_tests_f_pkg;
         end
 
         // Report every job for the ct result files
-        $display("ct %s %s job %0d: %0d cycles, %0d from fetch to record, hash %h%s", curve, op_name, j, span,
-                 e2e, hash, job.rng_redraw ? ", redraw" : "");
+        if (job.rng_redraw)
+          $display("ct %s %s job %0d: %0d cycles, %0d from fetch to record, hash %h, redraw", curve, op_name, j,
+                   span, e2e, hash);
+        else
+          $display("ct %s %s job %0d: %0d cycles, %0d from fetch to record, hash %h", curve, op_name, j, span, e2e,
+                   hash);
         if (job.rng_redraw) begin
           redraws++;
           redraw_spans.push_back(span);
