@@ -30,7 +30,8 @@ module isk_scal_chk (
     input logic m_done_valid,
     input logic [3:0] m_done_slot,
     input logic m_done_idx_we,
-    input logic [7:0] m_done_fmask
+    input logic [7:0] m_done_fmask,
+    input logic [7:0] m_done_fval
 );
 
   default clocking cb @(posedge clk);
@@ -52,6 +53,10 @@ module isk_scal_chk (
   assert property (m_done_valid && m_done_idx_we |-> m_done_fmask == 8'h70);
   a_other_reply :
   assert property (m_done_valid && !m_done_idx_we |-> m_done_fmask == 8'h00);
+
+  // No flag value outside the mask, since the sequencer ORs the values of all units finishing together
+  a_fval_in_mask :
+  assert property (m_done_valid |-> (m_done_fval & ~m_done_fmask) == 8'h00);
 
   // Queue bounds
   a_opq_bound :

@@ -707,6 +707,28 @@ module tb_scal #(
     test_rnd(13, 13, 1, 0, cycles);
   endtask
 
+  // A RECODE of slot 15 reads its operand while a BLIND of slot 14 still waits for its read beats;
+  // the entropy engine must take only the beats of its own grants
+  task automatic test_blind_beside_read();
+    for (int delay = 0; delay < 4; delay++) begin
+      longint cycles;
+      bit [575:0] n, k;
+      set_curve(14, 521, 521);
+      isk_ref_rand_modulus(521, n);
+      set_modulus(15, n, 521);
+      isk_ref_rand_below(n, k);
+      fork
+        test_blind(14, 14, 5, 0, -1, 1, cycles);
+        begin
+          @(posedge clk);
+          while (!(m_rd_valid && m_rd_slot == 4'd14)) @(posedge clk);
+          repeat (delay) @(posedge clk);
+          test_recode(15, 1, 0, 4, 521, k);
+        end
+      join
+    end
+  endtask
+
   int widths[] = '{160, 161, 192, 224, 255, 256, 320, 384, 448, 512, 521};
   int digest_bits[] = '{160, 161, 256, 384, 521};
   int digest_lens[] = '{20, 32, 48, 64, 66, 80};
@@ -823,6 +845,9 @@ module tb_scal #(
           test_rnd(2, 2, 1, 0, rnd_cycles);
         end
       join
+
+      $display("scal: BLIND reading its scalar while a RECODE of another job reads");
+      test_blind_beside_read();
 
       $display("scal: bad window width");
       begin
