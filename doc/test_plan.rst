@@ -423,6 +423,8 @@ Catching test                      Runs
 ``test-scal-f``, ``test-seq-f``    only the build F half of the scalar or
                                    sequencer test, for logic that only build F
                                    has
+``test-seq-v``                     only the build V half of the sequencer
+                                   test, for rows that it kills
 ``test-ucode-quick``               the microcode model with fewer cases per
                                    curve
 ``test-key-macros``                the key store test over the RAM wrapper's
@@ -463,6 +465,10 @@ fault reaches as a black box, because the units are the same in both copies.
 Rows M45, M53, M54, M63 and M70 were drawn on the bounds or conditions of
 generate blocks and left the table, because neither build elaborates in
 slang with them.
+
+Row M14 left the table because its line is gone: the sequencer's auxiliary
+issue now advances through a skid buffer, and the condition it mutated no
+longer exists.
 
 Other work changes ``rtl/isk_seq*.v``, ``rtl/isk_scal*.v``,
 ``rtl/isk_dma*.v``, ``rtl/isk_mmul_lane.v`` and ``rtl/ucode``. Their rows

@@ -2,7 +2,7 @@
 
 include $(wildcard dv/eqy/eqy.mk)
 
-.PHONY: mutants test-scal-f test-seq-f
+.PHONY: mutants test-scal-f test-seq-f test-seq-v
 
 mutants:
 	@echo "mutants: running the rows whose catching test is enabled"
@@ -25,3 +25,11 @@ test-seq-f:
 	$(VERILATOR) $(VL_SIM_FLAGS) -j 2 +define+SEQ_FULL --top-module tb_isk_seq -Mdir $(SEQ_BUILD)/obj_f \
 		-o tb_isk_seq $(SEQ_TB)
 	$(SEQ_BUILD)/obj_f/tb_isk_seq +verilator+seed+7
+
+# Build V half of the sequencer unit test, for rows that build V kills
+test-seq-v:
+	mkdir -p $(SEQ_BUILD)
+	@echo "test-seq-v: build V sequencer"
+	$(VERILATOR) $(VL_SIM_FLAGS) -j 2 --top-module tb_isk_seq -Mdir $(SEQ_BUILD)/obj -o tb_isk_seq \
+		$(SEQ_TB)
+	$(SEQ_BUILD)/obj/tb_isk_seq +verilator+seed+7
