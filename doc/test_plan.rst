@@ -433,6 +433,11 @@ Catching test                      Runs
                                    under ``runsf``
 =================================  ============================================
 
+A unit test row of the DMA engine runs with ``+cycle_limit=2000000``. The
+whole DMA test takes under 150,000 cycles, so a copy that hangs trips the
+testbench's watchdog at two million cycles instead of at 160 million, and the
+watchdog is still a kill.
+
 A top-level row builds the whole-engine simulator in its copy while it holds
 a lock, so that only one whole-top compile runs at a time. The run is judged
 by its ``.result`` file and its log. A result of PASS survives, and a FAIL

@@ -124,7 +124,9 @@ lines = open(p).read().split("\n"); lines[n - 1] = t; open(p, "w").write("\n".jo
       verdict="build error (not a kill)"
     fi
   else
-    timeout 1200 make -C "$dir" --no-print-directory BUILD=build "$test" >"$log" 2>&1
+    # The DMA test's whole run takes under 150,000 cycles, so a hang trips its watchdog at two million
+    timeout 1200 make -C "$dir" --no-print-directory BUILD=build DMA_ARGS=+cycle_limit=2000000 "$test" \
+      >"$log" 2>&1
     code=$?
     verdict=$(judge_unit "$log" "$code")
   fi

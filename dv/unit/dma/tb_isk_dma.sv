@@ -18,6 +18,10 @@ module tb_isk_dma;
   int cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Cycle limits; mutant runs ask for a shorter one with +cycle_limit
+  int cycle_limit = 40 * TIMEOUT;
+  int wait_limit = TIMEOUT;
+
   int passed = 0;
   int failed = 0;
   int fail_show = 40;
@@ -637,7 +641,7 @@ module tb_isk_dma;
       for (int i = 0; i < SLOTS; i++) busy |= job_busy[i];
       if (!busy && uq.size() == 0 && fetch_open == 0 && cpl_open == 0) return;
       @(posedge clk);
-      if (++t > TIMEOUT) begin
+      if (++t > wait_limit) begin
         fail("time-out waiting for outstanding work");
         finish();
       end
@@ -1370,7 +1374,7 @@ module tb_isk_dma;
 
   // watchdog
   always @(posedge clk) begin
-    if (cycle > 40 * TIMEOUT) begin
+    if (cycle > cycle_limit) begin
       fail("global time-out");
       finish();
     end
@@ -1380,6 +1384,10 @@ module tb_isk_dma;
     int seed = 1;
     if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
     void'($value$plusargs("show=%d", fail_show));
+    if ($value$plusargs("cycle_limit=%d", cycle_limit)) begin
+      if (cycle_limit < wait_limit) wait_limit = cycle_limit;
+      $display("cycle limit %0d", cycle_limit);
+    end
     void'($urandom(seed));
     bitlen_p = '0;
     bitlen_n = '0;

@@ -2,6 +2,7 @@
 
 DMA_BUILD := $(BUILD)/dma
 DMA_SEED ?= 1
+DMA_ARGS ?=
 DMA_SRC := rtl/isk_dma_rd.v rtl/isk_dma_wr.v rtl/isk_dma.v dv/chk/isk_dma_chk.sv \
 	dv/unit/dma/tb_isk_dma.sv
 
@@ -15,4 +16,4 @@ $(DMA_BUILD)/tb_isk_dma: $(DMA_SRC) rtl/isk_defs.vh
 		-o tb_isk_dma $(DMA_SRC)
 
 test-dma: $(DMA_BUILD)/tb_isk_dma
-	$(DMA_BUILD)/tb_isk_dma +seed=$(DMA_SEED)
+	$(DMA_BUILD)/tb_isk_dma +seed=$(DMA_SEED) $(DMA_ARGS)
