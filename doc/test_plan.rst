@@ -471,6 +471,17 @@ Rows M45, M53, M54, M63 and M70 were drawn on the bounds or conditions of
 generate blocks and left the table, because neither build elaborates in
 slang with them.
 
+Rows M69 and M75 survive their tests and have no proof, so ``make mutants``
+fails on them. M69 sets the scalar multiplier's valid bits to ones in reset.
+The false products leave the pipeline within six cycles of reset, and every
+register they reach is cleared or written again before a BLIND reads it,
+since no BLIND takes lambda that soon after reset, so no test sees them. M75 returns ones for a modulus word
+past the ninth, and the engine asks for such a word only when nw exceeds
+nine, which the specification does not allow. A miter of the entropy engine
+under that limit fails from power-up, because a stale queue entry loads nw
+during reset and the multiplier feed has no reset, so a proof needs a
+stronger invariant than the miter states.
+
 Row M14 left the table because its line is gone: the sequencer's auxiliary
 issue now advances through a skid buffer, and the condition it mutated no
 longer exists.
