@@ -471,16 +471,20 @@ Rows M45, M53, M54, M63 and M70 were drawn on the bounds or conditions of
 generate blocks and left the table, because neither build elaborates in
 slang with them.
 
-Rows M69 and M75 survive their tests and have no proof, so ``make mutants``
-fails on them. M69 sets the scalar multiplier's valid bits to ones in reset.
-The false products leave the pipeline within six cycles of reset, and every
-register they reach is cleared or written again before a BLIND reads it,
-since no BLIND takes lambda that soon after reset, so no test sees them. M75 returns ones for a modulus word
-past the ninth, and the engine asks for such a word only when nw exceeds
-nine, which the specification does not allow. A miter of the entropy engine
-under that limit fails from power-up, because a stale queue entry loads nw
-during reset and the multiplier feed has no reset, so a proof needs a
-stronger invariant than the miter states.
+Rows M69, M75 and M85 survive their tests and have no proof, so ``make
+mutants`` fails on them. M69 sets the scalar multiplier's valid bits to ones
+in reset. The false products leave the pipeline within six cycles of reset,
+and every register they reach is cleared or written again before a BLIND reads
+it, since no BLIND takes lambda that soon after reset, so no test sees them.
+M75 returns ones for a modulus word past the ninth, and the engine asks for
+such a word only when nw exceeds nine, which the specification does not allow.
+A miter of the entropy engine under that limit fails from power-up, because a
+stale queue entry loads nw during reset and the multiplier feed has no reset,
+so a proof needs a stronger invariant than the miter states. M85 runs the loop
+that counts the reduction tree's levels once more, after the row count has
+long reached its target, so every tree elaborates alike. A comparison of both
+copies of a multiplier lane through equivalence cells did not finish in 15
+minutes.
 
 Row M14 left the table because its line is gone: the sequencer's auxiliary
 issue now advances through a skid buffer, and the condition it mutated no
@@ -488,7 +492,7 @@ longer exists.
 
 Other work changes ``rtl/isk_seq*.v``, ``rtl/isk_scal*.v``,
 ``rtl/isk_dma*.v``, ``rtl/isk_mmul_lane.v`` and ``rtl/ucode``. Their rows
-(M01, M11, M14, M15, M20, M24, M28, M30 and M80 in the sequencer, M02, M13,
+(M01, M11, M15, M20, M24, M28, M30 and M80 in the sequencer, M02, M13,
 M61, M62, M64 to M69, M71 to M76, M87 and M88 in the scalar unit, M07 to M09,
 M47 and M48 in the DMA engine, M03 in the lane, M79 and M81 to M83 in the
 microcode) are applied at the matching line nearest the one drawn, so they

@@ -188,3 +188,45 @@ module isk_seq_chk (
 endmodule
 
 bind isk_seq isk_seq_chk u_isk_seq_chk (.*);
+
+// Round-robin arbiter: each grant goes to the first requester after the last grant
+module isk_rr_arb_chk #(
+    parameter int WIDTH = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [WIDTH-1:0] request,
+    input logic [WIDTH-1:0] grant
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Last grant, none after reset
+  logic [WIDTH-1:0] last_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) last_reg <= '0;
+    else if (|request) last_reg <= grant;
+  end
+
+  // Expected grant from the requester after the last grant, wrapping
+  logic [WIDTH-1:0] expect_grant;
+  always_comb begin
+    int start;
+    int j;
+    start = 0;
+    expect_grant = '0;
+    for (int i = 0; i < WIDTH; i++) if (last_reg[i]) start = i + 1;
+    for (int k = WIDTH - 1; k >= 0; k--) begin
+      j = (start + k) % WIDTH;
+      if (request[j]) expect_grant = WIDTH'(1) << j;
+    end
+  end
+
+  a_rr_order :
+  assert property (grant == expect_grant);
+
+endmodule
+
+bind isk_rr_arb isk_rr_arb_chk #(.WIDTH(WIDTH)) u_rr_arb_chk (.*);
