@@ -14,7 +14,15 @@ memory_map
 use sat
 depth 5
 
-# the loop counter is not read after the loop
+# the loop counter and the temporaries of the loop body are not read after the loop
 [match isk_seq_job]
 gold-nomatch e
 gate-nomatch e
+gold-nomatch source_gap
+gate-nomatch source_gap
+gold-nomatch indexed_srca
+gate-nomatch indexed_srca
+gold-nomatch index_sel
+gate-nomatch index_sel
+gold-nomatch gap_*
+gate-nomatch gap_*
