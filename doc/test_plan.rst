@@ -518,6 +518,8 @@ Catching test                      Runs
 ``test-scal-f``, ``test-seq-f``    only the build F half of the scalar or
                                    sequencer test, for logic that only build F
                                    has
+``test-seq-v``                     only the build V half of the sequencer
+                                   test, for rows that it kills
 ``test-ucode-quick``               the microcode model with fewer cases per
                                    curve
 ``test-key-macros``                the key store test over the RAM wrapper's
@@ -525,6 +527,11 @@ Catching test                      Runs
 ``build/top/runs/<run>.log``       one top-level run of build V, or of build F
                                    under ``runsf``
 =================================  ============================================
+
+A unit test row of the DMA engine runs with ``+cycle_limit=2000000``. The
+whole DMA test takes under 150,000 cycles, so a copy that hangs trips the
+testbench's watchdog at two million cycles instead of at 160 million, and the
+watchdog is still a kill.
 
 A top-level row builds the whole-engine simulator in its copy while it holds
 a lock, so that only one whole-top compile runs at a time. The run is judged
@@ -559,9 +566,28 @@ Rows M45, M53, M54, M63 and M70 were drawn on the bounds or conditions of
 generate blocks and left the table, because neither build elaborates in
 slang with them.
 
+Rows M69, M75 and M85 survive their tests and have no proof, so ``make
+mutants`` fails on them. M69 sets the scalar multiplier's valid bits to ones
+in reset. The false products leave the pipeline within six cycles of reset,
+and every register they reach is cleared or written again before a BLIND reads
+it, since no BLIND takes lambda that soon after reset, so no test sees them.
+M75 returns ones for a modulus word past the ninth, and the engine asks for
+such a word only when nw exceeds nine, which the specification does not allow.
+A miter of the entropy engine under that limit fails from power-up, because a
+stale queue entry loads nw during reset and the multiplier feed has no reset,
+so a proof needs a stronger invariant than the miter states. M85 runs the loop
+that counts the reduction tree's levels once more, after the row count has
+long reached its target, so every tree elaborates alike. A comparison of both
+copies of a multiplier lane through equivalence cells did not finish in 15
+minutes.
+
+Row M14 left the table because its line is gone: the sequencer's auxiliary
+issue now advances through a skid buffer, and the condition it mutated no
+longer exists.
+
 Other work changes ``rtl/isk_seq*.v``, ``rtl/isk_scal*.v``,
 ``rtl/isk_dma*.v``, ``rtl/isk_mmul_lane.v`` and ``rtl/ucode``. Their rows
-(M01, M11, M14, M15, M20, M24, M28, M30 and M80 in the sequencer, M02, M13,
+(M01, M11, M15, M20, M24, M28, M30 and M80 in the sequencer, M02, M13,
 M61, M62, M64 to M69, M71 to M76, M87 and M88 in the scalar unit, M07 to M09,
 M47 and M48 in the DMA engine, M03 in the lane, M79 and M81 to M83 in the
 microcode) are applied at the matching line nearest the one drawn, so they
