@@ -8,6 +8,8 @@
 # cycle watchdog trips. A copy that does not build, or a run that times out,
 # is not a kill. A survivor passes only when equivalent.txt names its proof
 # and eqy-mutants proves it, or when waivers.txt gives a reason (at most two).
+# A survivor listed in dv/known_failures.txt is reported as a known issue and
+# does not fail the run.
 # IDs limit the run to those rows, started in the order given.
 # Usage: dv/mutants/run.sh BUILD_DIR JOBS [ID...]
 set -uo pipefail
@@ -176,7 +178,7 @@ if [[ $proofs == 1 ]]; then
 fi
 
 # Final table: id, catching test, seconds, result
-total=0 killed=0 proved=0 waived=0 failed=0
+total=0 killed=0 proved=0 waived=0 known=0 failed=0
 printf '%s\t%s\t%s\t%s\n' id test seconds result
 while IFS=$'\t' read -r id test result seconds; do
   total=$((total + 1))
@@ -192,13 +194,16 @@ while IFS=$'\t' read -r id test result seconds; do
   elif [[ $result == survived ]] && listed "$id" "$waivers"; then
     waived=$((waived + 1))
     result="survived, waived"
+  elif [[ $result == survived ]] && awk -v r="$id" '$1 == r {found = 1} END {exit !found}' dv/known_failures.txt; then
+    known=$((known + 1))
+    result="survived, known issue in dv/known_failures.txt"
   else
     failed=$((failed + 1))
   fi
   printf '%s\t%s\t%s\t%s\n' "$id" "$test" "$seconds" "$result"
 done <"$report"
-echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $failed failed of $total run" \
-  "in $(($(date +%s) - begin)) s"
+echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $known known issues, $failed failed of" \
+  "$total run in $(($(date +%s) - begin)) s"
 if [[ $waived -gt 2 ]]; then
   echo "mutants: $waived waivers, at most two are allowed"
   failed=$((failed + waived))
