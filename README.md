@@ -32,48 +32,85 @@ an OpenSSL reference model.
 
 ## Building and testing
 
-You need Verilator 5, Yosys with read_slang, slang, SymbiYosys, Python 3 and
-OpenSSL 3 with its headers (Debian's libssl-dev). The test command is:
+You need Verilator 5, Yosys with read_slang, slang, SymbiYosys with Yices,
+Bitwuzla and Boolector, eqy, Icarus Verilog, Python 3 and OpenSSL 3 with its
+headers (Debian's libssl-dev), and the OpenROAD flow in `$FLOW_HOME` for
+synthesis and layout. The test command is:
 
     make lint elab test formal mutants  # test command
 
 `make lint` runs Verilator -Wall and slang on each build, and `make elab`
 elaborates each build in Yosys and rejects latches, combinational loops and
-undriven or multiply driven nets. `make test` runs every unit test and the
-top-level tests of both builds (curves up to 256 bits) on fixed seeds,
-`nproc` at a time, and a short constant-time run on P-256 (`ct-short`), and
-prints the totals; `dv/known_failures.txt` lists any test or top-level run
-that fails today without failing the run. `make formal` runs the SymbiYosys proofs and
-the equivalence proofs of surviving mutants, and `make mutants` runs the
-table of deliberate one-line faults in `dv/mutants/mutants.tsv` against the
-unit tests. Outside this run, `make test-top-long` runs the top-level tests
-on curves wider than 256 bits (and every build V test on build F), `make ct`
-compares the cycles of SIGN, ECDH and KEYGEN over many keys and nonces per
-curve, `make perf` measures cycles per verification, `make perf-widths`
-measures lane use at every width,
-`make syn-lane` synthesizes one multiplier lane with the OpenROAD flow, and
-`make synth` synthesizes each whole build and times it after the floorplan.
-`make synth` fails on a latch or combinational loop in the synthesis logs and
-on any figure missing from its report, prints the slack, cells, area and
-flops of each unit, and lists the worst failing paths of each unit with their
-logic depth in `build/syn_top_<build>/reports/asap7/isk_top_<build>/base/isk_timing.txt`.
-`SYNTH_TIMING_STAGE=1_synth` times the joined netlist as synthesized instead
-of after the floorplan.
-The test plan is in `doc/test_plan.rst`.
+undriven or multiply driven nets. `make test` runs every unit test, the
+per-change top-level runs of both builds and a short constant-time run on
+P-256 (`ct-short`), `nproc` at a time, and prints the totals with the wall
+and CPU seconds of each test. The per-change runs use curves up to 256 bits
+and fixed seeds, and between them every command, every completion status,
+both builds, an abort, a context reload under traffic and the bus errors
+run. `doc/test_plan.rst` lists which run covers each of them.
+`dv/known_failures.txt` lists any test or top-level run that fails today
+without failing the run. `make formal` runs the SymbiYosys proofs and the
+equivalence proofs of surviving mutants, and `make mutants` runs the table
+of deliberate one-line faults in `dv/mutants/mutants.tsv`, each against the
+one unit test or top-level run that catches it. `.ci/run` installs the
+packages, checks the tools and runs the test command.
 
-`make coverage` builds copies of the unit-test and top-level simulators with
-Verilator's line and user coverage in `build/cov`, runs every unit test that
-simulates RTL and the top-level runs of `test-top` and `test-top-f`, and
-reports line and branch coverage of each module in `rtl/` and the hits of the
-cover points of the test plan. It fails below 90% of lines or branches, on a
-cover point never hit and on a failing run, and it is not yet part of the
-test command. On a reduced run of every unit test and 15 top-level runs
-(random, verify, field_raw, abort, bus_error, desc_error, errlog_overflow and
-coal_ack_race on `isk_top_v`, and keyed, key_zeroize, rng_pause, rng_abort,
-key_errors, verify and bus_error on `isk_top_f`), `make coverage` measured
-84.8% of lines and 77.7% of branches and hit 35 of the 36 cover points (not
-`cover_long_wait`). Most of the gap is in the microcode ROM, whose words were
-63.8% reached, and every other module reached at least 94% of its branches.
+These targets run outside the test command:
+
+| Target | What it runs |
+| --- | --- |
+| `make test-top-long` | the other 256-bit runs (`TOP_EXTRA_RUNS`, the random mix among them), the curves wider than 256 bits, and first `make test-top-long-f`, which does the same on `isk_top_f` with the other keyed curves and every build V test |
+| `make ct` | SIGN, ECDH and KEYGEN over 1,000 keys and nonces per curve on a lean build F simulator, sharded, with two public jobs before every keyed job; `make ct-report` merges the committed results in `dv/ct/results` |
+| `make perf`, `make perf-widths` | cycles per verification, and lane use at every width |
+| `make coverage` | line, branch, cover-point and microcode-word coverage from instrumented simulators |
+| `make formal-seq` | the sequencer's issue order and bounded grant by induction |
+| `make syn-lane`, `make synth` | one multiplier lane, and each whole build, synthesized and timed on ASAP7 |
+| `make pnr UNIT=...` | the layout of one unit (`isk_dma`, `isk_ring`, `isk_seq`) |
+| `make test-gate` | the gate-level reset test of the synthesized or routed units in Icarus |
+
+Each run-list target stops with an error when its list is empty.
+
+`make ct` shares `CT_KEYS` keys among `CT_SHARDS` simulations per curve in
+`CT_CURVES` and operation in `CT_OPS`, and `CT_SHARD=i` runs only share i,
+for example
+
+    make ct CT_CURVES=prime256v1 CT_OPS=sign CT_SHARDS=50 CT_SHARD=3
+
+Each shard writes a line per job to `dv/ct/results/<curve>.<operation>.<shard>.txt`
+under a header that names the make command and the tree hash of `rtl/`
+(`git rev-parse HEAD:rtl`), so a result holds exactly while the RTL is the
+same. `make ct-report` prints, per curve and operation, the keys run, the
+RTL and the cycle figure, and fails on a missing shard, a differing cycle
+count or micro-op hash, results from another `rtl/`, or a line it cannot
+parse.
+
+`make synth` synthesizes one lane, then each build around the four lanes as
+black boxes, joins the netlists, floorplans them and times the result by
+unit. It fails on a latch or combinational loop in the synthesis logs and on
+any figure missing from its report, and lists the worst failing paths of
+each unit with their logic depth in
+`build/syn_top_<build>/reports/asap7/isk_top_<build>/base/isk_timing.txt`.
+`SYNTH_TIMING_STAGE=1_synth` times the joined netlist as synthesized instead
+of after the floorplan's timing repair.
+
+`make pnr UNIT=<unit>` runs the OpenROAD flow on one unit from
+`syn/pnr/config.mk` and `syn/pnr/constraint.sdc` at 2,222 ps. Input delays
+are at most 20% and at least 10% of the period, output delays at most 20%
+and at least 2%, with a BUFx2 driver and a 2 fF load, and the reset is
+timed from the clock tree on. `make pnr-report` prints setup and hold slack
+and total negative slack at the slow (WC) and fast (BC) corners, power,
+cells, area, utilization, routing DRC count and peak memory, and fails on a
+missing report or a missed criterion. The sequencer is laid out with its
+job context hardened as a block (`PNR_BLOCKS_isk_seq`).
+
+`make test-gate` simulates each unit's routed netlist, or its synthesized
+netlist where none is routed, in Icarus with the ASAP7 cell models from X
+through reset. After reset every valid must be low, every ready known and
+every register with a reset value known, and the outputs must match the
+RTL's run of the same testbench cycle for cycle wherever the RTL's value is
+known.
+
+The test plan is in `doc/test_plan.rst`.
 
 ## Features
 
@@ -91,7 +128,9 @@ key_errors, verify and bus_error on `isk_top_f`), `make coverage` measured
   scrubbed after every job that read a key or drew entropy.
 - Curves over any prime of 160 to 521 bits, loaded at run time into 16
   contexts; the engine derives the Montgomery constants, checks the
-  parameters and builds a 16-point table of G.
+  parameters, builds a 16-point table of G and records whether the group
+  order is certainly n. Points of any order are taken, and ECDH checks the
+  peer's order on curves with a cofactor.
 - Eight rings of 2 to 4,096 descriptors with two priority levels and
   weighted round-robin, per-ring in-flight limits, in-order completion and
   per-ring abort; one level interrupt per ring, coalesced by count and
@@ -104,50 +143,146 @@ key_errors, verify and bus_error on `isk_top_f`), `make coverage` measured
 
 ## Measured results
 
+The figures below were measured on this revision's RTL, except that `make
+perf`, `make perf-widths` and `make synth` ran before its last microcode
+change (SIGN's reduction of x on curves with p > 2n), which no verification
+uses.
+
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
-| secp256k1 verify, 64 queued on one ring, amortized | 9,055 cycles | at most 11,250 | `make perf` |
-| P-256 verify, 64 queued on one ring, amortized | 9,502 cycles | at most 11,250 | `make perf` |
-| Multiplier lanes busy, secp256k1 / P-256 | 75.1% / 76.9% | at least 65% | `make perf` |
-| Multiplier lanes busy, 16 in flight, 192 bits (prime192v1) | 66.4% | at least 65% | `make perf-widths` |
+| secp256k1 verify, 64 queued on one ring, amortized | 9,042 cycles | at most 11,250 | `make perf` |
+| P-256 verify, 64 queued on one ring, amortized | 9,485 cycles | at most 11,250 | `make perf` |
+| Multiplier lanes busy, secp256k1 / P-256 | 75.2% / 77.0% | at least 65% | `make perf` |
+| Multiplier lanes busy, 16 in flight, 192 bits (prime192v1) | 66.3% | at least 65% | `make perf-widths` |
 | Multiplier lanes busy, 224 bits (secp224r1) | 76.9% | at least 65% | `make perf-widths` |
 | Multiplier lanes busy, 256 bits (secp256k1) | 74.9% | at least 65% | `make perf-widths` |
-| Multiplier lanes busy, 320 bits (brainpoolP320r1) | 87.3% | at least 65% | `make perf-widths` |
+| Multiplier lanes busy, 320 bits (brainpoolP320r1) | 87.0% | at least 65% | `make perf-widths` |
 | Multiplier lanes busy, 384 bits (secp384r1) | 88.2% | at least 65% | `make perf-widths` |
-| Multiplier lanes busy, 512 bits (brainpoolP512r1) | 90.8% | at least 65% | `make perf-widths` |
-| Multiplier lanes busy, 521 bits (secp521r1) | 91.2% | at least 65% | `make perf-widths` |
+| Multiplier lanes busy, 512 bits (brainpoolP512r1) | 90.9% | at least 65% | `make perf-widths` |
+| Multiplier lanes busy, 521 bits (secp521r1) | 91.1% | at least 65% | `make perf-widths` |
 | One lane fed continuously, 256 / 521 bits | 100.0% / 100.0% busy | none | `make test-mmul` |
-| SIGN on P-256, one job in flight, 4 jobs | 226,191 cycles each | identical counts | `make ct-short` |
-| KEYGEN on P-256, one job in flight, 4 jobs | 201,852 cycles each | identical counts | `make ct-short` |
-| ECDH on P-256, one job in flight, 5 jobs | 227,730 cycles each | identical counts | `make ct-short` |
-| Multiplier lane worst setup slack, ASAP7 slow corner, 450 MHz, after floorplan | +1,036 ps | 0 ps or more | `make syn-lane` |
-| Multiplier lane size after synthesis | 292,241 cells, 40,586 um2 | none | `make syn-lane` |
-| Build V worst setup slack, ASAP7 slow corner, 450 MHz, after floorplan | +71 ps | 0 ps or more | `make synth` |
-| Build V total negative slack, same corner | 0 ps | 0 ps | `make synth` |
-| Build V size after floorplan | 1,955,361 cells, 299,597 um2, 248,751 flops | none | `make synth` |
-| Build F worst setup slack, ASAP7 slow corner, 450 MHz, after floorplan | +0.5 ps | 0 ps or more | `make synth` |
-| Build F total negative slack, same corner | 0 ps | 0 ps | `make synth` |
-| Build F size after floorplan | 2,023,416 cells, 312,156 um2, 255,966 flops | none | `make synth` |
+| SIGN on P-256, one job in flight, 4 jobs | 226,581 cycles each | identical counts | `make ct-short` |
+| KEYGEN on P-256, one job in flight, 4 jobs | 202,242 cycles each | identical counts | `make ct-short` |
+| ECDH on P-256, one job in flight, 5 jobs | 227,733 cycles each | identical counts | `make ct-short` |
+| Multiplier lane worst setup slack, ASAP7 slow corner, 450 MHz, after floorplan | +502.8 ps | 0 ps or more | `make syn-lane` |
+| Multiplier lane size after synthesis | 293,898 cells, 40,662 um2 | none | `make syn-lane` |
+| Build V worst setup slack, ASAP7 slow corner, 450 MHz, as synthesized | +458 ps | 0 ps or more | `make synth SYNTH_TIMING_STAGE=1_synth` |
+| Build V worst setup slack, same corner, after floorplan | +458 ps | 0 ps or more | `make synth` |
+| Build V total negative slack, both stages | 0 ps | 0 ps | `make synth` |
+| Build V size as synthesized | 1,953,947 cells, 299,659 um2, 249,222 flops | none | `make synth` |
+| Build F worst setup slack, ASAP7 slow corner, 450 MHz, as synthesized | +479 ps | 0 ps or more | `make synth SYNTH_TIMING_STAGE=1_synth` |
+| Build F worst setup slack, same corner, after floorplan | +479 ps | 0 ps or more | `make synth` |
+| Build F total negative slack, both stages | 0 ps | 0 ps | `make synth` |
+| Build F size as synthesized | 2,018,899 cells, 312,094 um2, 256,436 flops | none | `make synth` |
+| Test command on this 8-core machine | 50.6 minutes, beside other runs | at most 30 minutes | `.ci/run` |
 
 `make perf-widths` loads each curve and runs 32 verifications with 16 in
 flight on one ring, and every result is checked against the reference
-model. Both it and `make perf` were last run on the design with build F,
-the idle restarts and the scalar unit's kill input. At 192 bits the 32
-verifications took 6,221 cycles each, at 521 bits 109,325. `make ct-short` runs five jobs per operation and counts cycles from
-a job's first to its last issued micro-op; in SIGN and KEYGEN the fifth job
-forces a redraw and is reported apart (226,522 and 202,183 cycles).
-Its AXI slave answers reads and write responses oldest first. The 4-cycle
-spread that ECDH showed before came from the slave alone: at full speed it
-still interleaved the beats of the two peer-point reads (two AXI IDs) in a
-random order, which moved the first compare after the loads by up to 4
-cycles. Engine state did not cause it.
+model. At 192 bits the 32 verifications took 6,233 cycles each, at 521 bits
+109,377. The 192-bit figure is the thinnest margin, because the ALU's
+issue-to-done latency limits the rate there. `make ct-short` runs five jobs
+per operation and counts cycles from a job's first to its last issued
+micro-op. In SIGN and KEYGEN the fifth job forces a redraw and is reported
+apart (226,912 and 202,573 cycles). Its AXI slave answers reads
+and write responses oldest first. SIGN and KEYGEN take 390 cycles more than
+on the previous revision, which changed the sequencer's issue ports, the
+idle restarts and the microcode; which change adds them was not traced.
 
-`make ct CT_N=5 CT_REDRAW=8` ran five jobs per curve and operation with
-one job in flight. In SIGN and KEYGEN the fifth job is made to draw a zero
-first, so it draws again and is left out. In every run the other jobs took
-identical cycles and issued identical micro-ops at identical cycles, and
-every result was checked against the reference model. The figures are cycles from a job's first to
-its last issued micro-op.
+The lane figures are from synthesis and floorplan only (no placement, an
+ideal clock and no wire load), so they are no sign-off result. The lane's
+slack fell from the +1,036 ps of an earlier run because its ready and cache
+logic changed since, and the worst path now runs from `s_uop_nw` through the
+phase pick and the cache hit.
+
+### Timing of the whole builds
+
+`make synth` synthesized both builds, and each was timed at the slow corner
+at 2,222 ps as synthesized (`SYNTH_TIMING_STAGE=1_synth`) and after the
+floorplan's timing repair (the default). The joined netlist has no placement, an ideal clock
+and no wire load, so these are no sign-off results. The sequencer now
+registers its issue decision: each issue port has an output register and a
+skid entry, and jobs are granted from the ports' registered room, so no
+unit's ready reaches a job scoreboard in the same cycle. With that change
+build F as synthesized went from -334 ps (over 1,930 endpoints in the job
+scoreboards) to +479 ps, and build V from -62 ps to +458 ps.
+
+| Build | Stage | Worst slack | Total negative slack | Cells | Area (um2) | Flops |
+| --- | --- | --- | --- | --- | --- | --- |
+| V | as synthesized | +458 ps | 0 ps | 1,953,947 | 299,659 | 249,222 |
+| V | after floorplan | +458 ps | 0 ps | 1,963,211 | 300,064 | 249,222 |
+| F | as synthesized | +479 ps | 0 ps | 2,018,899 | 312,094 | 256,436 |
+| F | after floorplan | +479 ps | 0 ps | 2,026,882 | 312,443 | 256,436 |
+
+By unit, as synthesized, where a unit's slack is that of the paths ending in
+its registers and macros and `top` holds the glue outside the units:
+
+| Unit | Build V slack | Build F slack | Build F cells | Build F flops |
+| --- | --- | --- | --- | --- |
+| `u_regs` | +1,177 ps | +1,156 ps | 24,177 | 3,467 |
+| `u_ring` | +683 ps | +647 ps | 74,584 | 11,692 |
+| `u_dma` | +875 ps | +830 ps | 49,090 | 7,466 |
+| `u_seq` | +458 ps | +479 ps | 151,841 | 10,572 |
+| `u_ctx` | +729 ps | +740 ps | 225,616 | 25,308 |
+| `u_pre` | +882 ps | +898 ps | 18,602 | 2,175 |
+| `u_scal` | +896 ps | +597 ps | 98,802 | 9,989 |
+| `u_mmul` (four lanes) | +658 ps | +700 ps | 1,175,859 | 160,064 |
+| `u_alu` | +721 ps | +723 ps | 160,343 | 20,392 |
+| `u_opm` | +902 ps | +914 ps | 30,947 | 4,019 |
+| `g_key.u_key` | | +661 ps | 9,037 | 1,292 |
+| `top` | +1,545 ps | +1,545 ps | 1 | 0 |
+
+The lane was synthesized once (about 15 minutes) and the rest of each build
+around it in about an hour, beside simulations.
+
+### Layout and gate-level test
+
+`make pnr UNIT=isk_dma` placed the DMA (50,539 cells, 51.2% of 13,373 um2)
+and built its clock tree with the hold repair, and after global routing with
+estimated parasitics it met setup and hold at both corners:
+
+| Corner | Setup slack | Hold slack | Total negative slack | Power |
+| --- | --- | --- | --- | --- |
+| WC (slow) | +454.8 ps | +24.2 ps | 0 ps | 11.79 mW |
+| BC (fast) | +884.7 ps | +23.4 ps | 0 ps | 19.34 mW |
+
+Detailed routing did not finish. The first run was stopped with its
+session, and the second was ended by the machine's memory limit at 10.8 GB
+while a whole-build synthesis and simulations ran beside it. This layout was
+made from the DMA's RTL before its idle restarts, and its first clock-tree
+attempt with a 2% input hold delay could not repair hold (about 300 ps of
+clock insertion delay against every input path), so the SDC takes 10% as
+the input minimum. `isk_ring`, `isk_seq` and the multiplier were not laid
+out.
+
+`make test-gate` on the synthesized netlists:
+
+| Unit | Result |
+| --- | --- |
+| `isk_dma` | passes: all 17 checked outputs and 1,351 bits of 116 reset registers known after reset, and 375,156 known RTL output bits over 400 cycles match |
+| `isk_ring` | fails: six reset bits of `comp_reg`, `count_reg` and `fetch_reg` stay X in Icarus |
+| `isk_seq`, `isk_mmul_lane` | not run, no netlist made yet |
+
+### Constant time
+
+`make ct` ran on this revision's RTL for P-256:
+
+| Curve | Operation | Keys of 1,000 | Cycles | Micro-op hash |
+| --- | --- | --- | --- | --- |
+| P-256 (prime256v1) | SIGN | 10 | 226,581 | b9ad1d28 |
+| P-256 (prime256v1) | ECDH | 10 | 227,733 | 8b331bc8 |
+| P-256 (prime256v1) | KEYGEN | 10 | 202,242 | 68075ca7 |
+
+Each is shard 0 of 100 (`make ct CT_CURVES=prime256v1 CT_SHARDS=100
+CT_SHARD=0`), with two public jobs before every keyed job but the first,
+and the fourth job repeating the second one's data. Every job of a shard took
+the same cycles and issued the same micro-ops at the same cycles, and every
+result was checked against the reference model. `make ct-report` merges the
+files in `dv/ct/results` and fails while shards are missing.
+
+`make ct CT_N=5 CT_REDRAW=8` ran five jobs per curve and operation on an
+earlier revision (before the sequencer's issue buffers, the idle restarts
+and the even-order changes), with identical cycles and micro-op records in
+every run:
 
 | Curve | SIGN | ECDH | KEYGEN |
 | --- | --- | --- | --- |
@@ -159,178 +294,121 @@ its last issued micro-op.
 | P-521 (secp521r1) | 2,054,395 | 2,018,868 | 1,743,375 |
 | brainpoolP512r1 | 1,314,163 | 1,290,418 | 1,158,567 |
 
-The lane figures are from synthesis and floorplan only (no placement, an
-ideal clock and no wire load), so they are no sign-off result, and they
-predate the lane latency changes listed below.
+### Coverage, proofs and mutants
 
-The build V figures come from one lane synthesized once and joined to the
-rest of the build, which was synthesized around the four lanes as black
-boxes. The joined netlist was floorplanned, the flow's timing repair
-resized cells and swapped pins (no buffering), and the result was timed
-with ideal clocks, no placement and no wire load, so it is no sign-off
-result either. The table below splits the figures by unit, where a unit's
-slack is that of the paths ending in its registers and macros and `top`
-holds the glue outside the units.
+`make coverage` ran on a reduced list (every unit run and 31 top-level runs
+on `isk_top_f`) on the RTL before this revision's sequencer, scalar unit and
+microcode changes: 99.6% of lines and 99.0% of branches of `rtl/`, without
+the generated microcode ROM and entry table, which are measured as words.
+2,011 of the 2,620 words then reachable were fetched, and 56 of the 58 cover
+points of the test plan were hit. The words that no entry reached were
+removed from the microcode since.
 
-| Unit | Worst slack | Total negative slack | Failing endpoints | Cells | Area (um2) | Flops |
-| --- | --- | --- | --- | --- | --- | --- |
-| `u_regs` | +1,177 ps | 0 ps | 0 | 25,228 | 3,187 | 3,465 |
-| `u_ring` | +620 ps | 0 ps | 0 | 74,826 | 9,779 | 11,692 |
-| `u_dma` | +806 ps | 0 ps | 0 | 49,535 | 6,683 | 7,466 |
-| `u_seq` | +71 ps | 0 ps | 0 | 146,428 | 16,860 | 9,669 |
-| `u_ctx` | +691 ps | 0 ps | 0 | 236,433 | 53,402 | 25,308 |
-| `u_pre` | +870 ps | 0 ps | 0 | 18,207 | 2,370 | 2,175 |
-| `u_scal` | +846 ps | 0 ps | 0 | 35,342 | 5,558 | 4,501 |
-| `u_mmul` (four lanes) | +618 ps | 0 ps | 0 | 1,169,764 | 162,448 | 160,064 |
-| `u_alu` | +671 ps | 0 ps | 0 | 165,235 | 22,311 | 20,392 |
-| `u_opm` | +861 ps | 0 ps | 0 | 34,363 | 17,000 | 4,019 |
-| `top` | +1,545 ps | 0 ps | 0 | 0 | 0 | 0 |
+`make formal` passes formal-arb, formal-ring, formal-mmul (10 tasks) and the
+equivalence proofs of surviving mutants. formal-mmul's `product` task
+compares the sum of 8 by 8 word products with the integer product for all
+2^32 pairs of 16-bit factors by enumeration in Verilator, because no solver
+here decided that equivalence within 300 s.
 
-The tightest paths run from a lane's phase flags through the multiplier's
-ready to the 16 job scoreboards of `u_seq`. Timed as synthesized, before the
-floorplan's repair, build V missed by 62 ps on 38 of them
-(`SYNTH_TIMING_STAGE=1_synth`). The first synthesis of the whole build
-missed by 537 ps over 2,161 endpoints, because each lane formed its ready in
-its phase search behind the issued word count; the lane now forms ready and
-idle from its phase flags alone. The floorplan run took about 12 minutes on
-a loaded machine, the lane about 40 minutes to synthesize and the rest of
-build V around it about 61 minutes.
-These build V figures are for the RTL just before the idle restarts of the
-lanes' modulus caches, the operand-memory orders and the scalar unit's
-ports, and before the scalar unit's kill input.
-
-Build F was synthesized the same way on the current RTL, with the key store
-timed as unit `g_key.u_key`:
-
-| Unit | Worst slack | Total negative slack | Failing endpoints | Cells | Area (um2) | Flops |
-| --- | --- | --- | --- | --- | --- | --- |
-| `u_regs` | +1,156 ps | 0 ps | 0 | 24,283 | 3,093 | 3,467 |
-| `u_ring` | +610 ps | 0 ps | 0 | 73,875 | 9,716 | 11,692 |
-| `u_dma` | +819 ps | 0 ps | 0 | 51,591 | 6,790 | 7,466 |
-| `u_seq` | +0.5 ps | 0 ps | 0 | 149,411 | 17,262 | 10,101 |
-| `u_ctx` | +748 ps | 0 ps | 0 | 224,940 | 52,961 | 25,308 |
-| `u_pre` | +934 ps | 0 ps | 0 | 18,322 | 2,350 | 2,175 |
-| `u_scal` | +629 ps | 0 ps | 0 | 98,794 | 13,708 | 9,990 |
-| `u_mmul` (four lanes) | +709 ps | 0 ps | 0 | 1,174,743 | 162,674 | 160,064 |
-| `u_alu` | +731 ps | 0 ps | 0 | 164,476 | 22,233 | 20,392 |
-| `u_opm` | +927 ps | 0 ps | 0 | 33,944 | 16,994 | 4,019 |
-| `g_key.u_key` | +679 ps | 0 ps | 0 | 9,037 | 4,374 | 1,292 |
-| `top` | +1,545 ps | 0 ps | 0 | 0 | 0 | 0 |
-
-Timed as synthesized (`SYNTH_TIMING_STAGE=1_synth`), build F misses by
-334 ps, with a total of -224,395 ps over 1,930 endpoints, all in the job
-scoreboards of `u_seq`. The worst path starts at the entropy queue count of
-`u_scal`, whose compare forms that unit's ready, and runs through the
-sequencer's issue choice into the scoreboards, 44 cells deep. It is the
-same logic in `u_seq` that limits build V behind the lanes' ready. The
-floorplan's timing repair resized 38 cells and swapped pins on 16 to reach
-+0.5 ps. The lane took 44 minutes to synthesize and the rest of
-build F 92 minutes beside it, and the floorplan 9 minutes, on a machine
-also running simulations.
-
-`make test-top-long-f` ran all 55 of its runs on the current RTL, and all
-passed: the keyed jobs on brainpoolP256r1, P-384, brainpoolP384r1,
-brainpoolP512r1 and P-521, and every build V run on `isk_top_f` without the
-256-bit limit, the random mix and the wide-curve parts of field_raw,
-verify, ctx_load and even_order included. The longest runs were the keyed
-jobs on P-521 (5,012 s) and brainpoolP512r1 (4,606 s) and raw field commands
-on brainpoolP512r1 (3,971 s), with four to eight runs at a time on a
-machine also running a synthesis. The coalescing runs in it used the
-testbench's register model from before `coal_write_timing` was added.
-The 13 build V runs of `make test-top-long` also all passed on the current
-RTL, among them verification, raw field commands and the mid-job abort on
-secp521r1 and raw field commands on brainpoolP512r1, the longest taking
-4,836 s of wall time with five runs at a time beside a full test run.
+`make mutants` ran the 82 rows of the mutant table (M01 to M88, less the
+five whose copies slang rejects and M14, whose line is gone) in 1,719 s: 66
+are killed, 11 proved equivalent in `dv/eqy`, M57 and M86 waived, and M69,
+M75 and M85 survive and are listed as known issues. The test command
+(`.ci/run` on a clean clone) took 3,034 s on this 8-core machine, of which
+the unit and top-level tests took about 17 minutes and the mutants about 29,
+while a whole-build synthesis and `make ct` shards ran beside it.
 
 ## Known issues
 
 Each line is a missing feature, a missed or unmeasured target, or a test
 that does not pass, with its reason.
 
-- `make ct` has been run with five jobs per curve and operation, not the
-  1,000 keys and nonces per curve that the constant-time target names: a
-  P-256 job simulates in about a minute and a P-521 job in about 15
-  minutes here, so the full run would take weeks of simulation on this
-  machine.
-- `make test-top-long-f` and `make test-top-long` run the default goal
-  (the whole test run) when their list of runs is set empty, because the
-  list is passed to a nested make without a check.
-- Some state still carries from one job to the next: the DMA's AR
-  round-robin pointer and its choice of load context, and each lane's
-  free-running phase counter, against which the lane aims a new product.
-  `make ct-short` finds no effect of them on P-256, but nothing rules them
-  out on other curves.
-- Only the ring abort's kill reaches the scalar unit. A job killed by
-  another unit's failing status while its RND or SCAL BLIND waits for
-  entropy still waits for entropy words before it completes. The abort of
-  such a job ends the wait.
-- ECDH gives wrong results on curves of even order, which CTX_LOAD
-  accepts: a peer T of order two completes with INFINITY for an odd key,
-  where d T = T (raw k T gives T), and a random peer gives the x of
-  (d + lambda n) Q, because n is not the peer's order
-  (`ecdh_even_order` in `make test-top-f`, listed in
-  `dv/known_failures.txt`). The interface specification defines keyed jobs
-  only on curves of prime order, and the engine does not check the order.
+- `make ct` has run 10 keys per operation on P-256 on this revision,
+  against the 1,000 keys and nonces per curve that the constant-time target
+  names, and no other curve has run on this RTL. A P-256 job takes about a minute of simulation and a
+  P-521 job about 15 minutes here, so the full run must be sharded over many
+  machines. The lean simulator reaches about 1.45 times the cycles per
+  second of the simulator with every checker; `-O2`, `-O3` and threads were
+  not measured.
+- Both builds meet 450 MHz as synthesized (`make synth`), but with ideal
+  clocks, no placement and no wire load, and no whole build has been laid
+  out. The margin of +458 ps (V) and +479 ps (F) is what placement and wires
+  may take.
+- `isk_seq` synthesized alone with its ready, completion and event inputs
+  arriving at 60% of the period misses by 115.8 ps (total -821 ps over 19
+  endpoints), from `s_done_slot` through the per-slot count of matching
+  completions (a chain of ten increments) into the in-flight counters. An
+  adder tree for the count, or a registered count at a cycle's cost on SYNC
+  and finish, would remove it. The ready inputs themselves reach only the
+  issue ports' registers (+611 ps or more).
+- `make pnr` has no routed unit. The DMA met setup and hold after global
+  routing, but its detailed routing did not finish (see Measured results).
+  `isk_ring` (about 74,000 cells) needs more than the memory one layout run
+  may take here, `isk_seq` is set up with its job context hardened as a block
+  but was not run, and the multiplier lane (about 294,000 cells) has no
+  repeated sub-block to harden, so its array would have to be split into
+  column modules or laid out at smaller parameters.
+- `make test-gate` fails on `isk_ring`: six reset bits of `comp_reg`,
+  `count_reg` and `fetch_reg` stay X in Icarus, so `sts_fetch`, `sts_comp`
+  and `sts_inflight` are partly unknown. A SAT check with `rst_n` low shows
+  that their D inputs are zero, but synthesis folded the reset into an AOI22
+  that also reads the flop's own output, which Icarus cannot resolve.
+  `isk_seq` and the lane have no gate-level run yet.
+- `make formal-seq` (the sequencer's issue order and bounded grant with free
+  job contexts) does not decide: its base case passes at depth 2, but the
+  induction and abc pdr each ran out of their 900 s. It is kept out of
+  `make formal`. The bounded grant is checked in every simulation by
+  `isk_seq_chk` (a job loses fewer than 16 cycles in which it requests, per
+  port).
+- Three mutants survive with no test or proof and are listed in
+  `dv/known_failures.txt`: M69 (the scalar multiplier's valid bits set at
+  reset), M75 (the entropy engine's modulus word past the ninth) and M85 (an
+  extra iteration of an elaboration-time loop in the multiplier tree). The
+  two waivers allowed are taken by M57 and M86.
+- `make coverage` is not in the test command and has run only on a reduced
+  list and on the RTL before this revision's changes. Two cover points are
+  hit by no test: `cov_ring_wrap_4096` (a ring of 4,096 descriptors
+  wrapping) and `cov_ctx_reload_busy` (a reload of a valid context while
+  jobs hold another). The status cover points are also hit by the ring unit
+  test, whose testbench chooses the statuses.
+- The test command took 50.6 minutes on this 8-core machine with a
+  whole-build synthesis and `make ct` shards beside it, against the 30
+  minutes it must fit; `make mutants` alone took 29 minutes. It has not been
+  timed on an idle machine. The mutant rows whose catching test is a whole
+  unit test or a top-level run rebuild a simulator each, which is most of
+  that time.
+- The random mix (`random.1` to `random.3`), `keyed.1.1` and `keyed.1.2` and
+  the other runs of `TOP_EXTRA_RUNS` and `TOP_F_EXTRA_RUNS` are not in the
+  test command; they run in `make test-top-long`. Each top-level run has a
+  2,400 s wall-clock limit, which a heavily loaded machine can exceed.
+- SIGN on a curve whose n is composite writes an s that is no signature,
+  because the engine inverts k by Fermat's little theorem. VERIFY then gives
+  OpenSSL's answer, which inverts the same way.
+- On curves with p > 2n SIGN reduces x mod n bit by bit. Its micro-op trace
+  is identical across nonces in the instruction-level model, but `make ct`
+  has not run on such a curve.
 - The secret-register checker tracks only registers that a KLD wrote.
   Copies of key-derived values, nonces and KEYGEN's key are covered only by
   the check that a whole SCRUB of the slot precedes the completion.
-- Build V meets 450 MHz only after the floorplan's resizing, with 71 ps of
-  slack on the path from a lane's phase flags through the multiplier's ready
-  to the sequencer's 16 job scoreboards. Placement and wires will take more
-  than that, so the path will probably need a register (a one-entry buffer
-  at the multiplier's issue port, at the cost of a cycle of MMUL latency)
-  before `make pnr`. Build V has not been synthesized again since the idle
-  restarts and the scalar unit's kill input.
-- Build F meets 450 MHz after the floorplan's resizing with +0.5 ps of
-  slack, and misses by 334 ps as synthesized, from the scalar unit's ready
-  through the sequencer's issue choice into its 16 job scoreboards. The
-  sequencer needs a registered issue decision (or a one-entry buffer behind
-  each unit's ready) before `make pnr`. A
-  flat synthesis and one that keeps every module, lanes included, were each
-  stopped after 25 to 30 minutes, which is why `make synth` joins a lane
-  synthesized once.
+- `kill_entropy` cannot see whether a killed job was already waiting for
+  entropy when its read failed; `test-scal` checks that case at the unit.
+- An AUX micro-op is issued only to a unit that was ready a cycle before and
+  was given nothing in the two cycles before, so one AUX unit takes at most
+  one micro-op every three cycles. `make perf` shows no loss from it.
+- `rtl/isk_seq.v` holds about 680 lines, past the size at which a module is
+  split; the issue port buffers would go to a module of their own.
 - The modulus table (32 x 576 bits, four read ports at once) and the ALU
   result queue (10 x 576 bits) are flop banks rather than macros, so `make
   synth` allows inferred arrays up to the size of the microcode ROM.
-- `make syn-lane` has not been run since the lane started a product as its
-  last operand beat lands and offered results from its resolve stage, and
-  the operand memory's bank order and slot offset have no synthesis run.
-- A lane takes 6 cycles from accepting an MMUL to its first step at
-  nw <= 4 against the plan's 4, because it reads both sources through one
-  read port, and the ALU takes about 14.5 cycles from issue to done under
-  load against the plan's 8. At 192 bits the ALU limits the rate, so the
-  65% lane-use target is met there with little margin.
-- `make pnr` and the gate-level reset test are not set up.
-- `make coverage` is not yet in the test command, and it has run only on a
-  reduced list (every unit test and 15 top-level runs): 84.8% of lines and
-  77.7% of branches against the 90% target, mostly from the microcode ROM's
-  words (63.8%), with `cover_long_wait` never hit. P = Q and P = -Q on the
-  variable-time path have no cover point, because they are microcode
-  branches that no checker sees, and the status cover points are also hit
-  by the ring unit test, whose testbench chooses the statuses.
-- The product proof of one multiplier lane (`make formal-mmul`) covers
-  8-bit words and two-word moduli, one multiplication after reset, bounded
-  at 67 steps. Its recurrence tasks write a b and q m as sums of 8 by 8 word
-  products, and that such a sum equals the integer product is not proved by
-  a tool. `make test-mmul` asserts the product property in simulation at
-  64-bit words.
+- A lane takes 6 cycles from accepting an MMUL to its first step at nw <= 4
+  against the plan's 4, because it reads both sources through one read port,
+  and the ALU takes about 14.5 cycles from issue to done under load against
+  the plan's 8.
 - The ALU gathers all beats of an operand and computes at full width rather
   than one beat per cycle with carries between beats.
 - A multiplier lane holds about 21,000 flops of per-phase operand and
   modulus buffers; a shared operand pool would roughly halve that.
-- VERIFY and CTX_LOAD assume points of prime order; the raw point commands
-  handle points of even order.
 - The testbench's coalescing model holds only the value after a register
   write, so it leaves unchecked an s_axil read taken at the edge after the
   write; `coal_write_timing` checks those reads directly. The unit test of
   the error log does not read at the edge after a CLEAR or a POP.
-- Of the 38 rows of the mutant table, `make mutants` kills 32, and six
-  survivors (M10, M19, M27, M29, M30, M37) are proved equivalent in
-  `dv/eqy`. None is waived.
-- `make lint elab test formal mutants` took 55 and 71 minutes in two runs
-  on this 8-core machine while long simulations and a synthesis ran beside
-  it at lower priority, against the ten minutes that lint, test and elab
-  aim at. The slowest top-level run (the random mix) simulates
-  about 4,500 cycles per second and needs about 1,100 s alone, so each
-  top-level run has a 2,400 s wall-clock limit; on a 2-core machine the
-  whole run would take several times longer.
