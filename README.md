@@ -76,8 +76,8 @@ for example
 
     make ct CT_CURVES=prime256v1 CT_OPS=sign CT_SHARDS=50 CT_SHARD=3
 
-Each shard writes a line per job to `dv/ct/results/<curve>.<operation>.<shard>.txt`
-under a header that names the make command and the tree hash of `rtl/`
+Each shard writes a line per job to
+`dv/ct/results/<curve>.<operation>.<shard>.txt` under a header that names the make command and the tree hash of `rtl/`
 (`git rev-parse HEAD:rtl`), so a result holds exactly while the RTL is the
 same. `make ct-report` prints, per curve and operation, the keys run, the
 RTL and the cycle figure, and fails on a missing shard, a differing cycle
@@ -198,8 +198,9 @@ phase pick and the cache hit.
 
 `make synth` synthesized both builds, and each was timed at the slow corner
 at 2,222 ps as synthesized (`SYNTH_TIMING_STAGE=1_synth`) and after the
-floorplan's timing repair (the default). The joined netlist has no placement, an ideal clock
-and no wire load, so these are no sign-off results. The sequencer now
+floorplan's timing repair (the default). The joined netlist has no
+placement, an ideal clock and no wire load, so these are no sign-off
+results. The sequencer now
 registers its issue decision: each issue port has an output register and a
 skid entry, and jobs are granted from the ports' registered room, so no
 unit's ready reaches a job scoreboard in the same cycle. With that change
@@ -245,8 +246,8 @@ estimated parasitics it met setup and hold at both corners:
 | WC (slow) | +454.8 ps | +24.2 ps | 0 ps | 11.79 mW |
 | BC (fast) | +884.7 ps | +23.4 ps | 0 ps | 19.34 mW |
 
-Detailed routing did not finish. The first run was stopped with its
-session, and the second was ended by the machine's memory limit at 10.8 GB
+Detailed routing did not finish. The first run was stopped before its
+end, and the second was ended by the machine's memory limit at 10.8 GB
 while a whole-build synthesis and simulations ran beside it. This layout was
 made from the DMA's RTL before its idle restarts, and its first clock-tree
 attempt with a 2% input hold delay could not repair hold (about 300 ps of
@@ -325,8 +326,8 @@ that does not pass, with its reason.
 
 - `make ct` has run 10 keys per operation on P-256 on this revision,
   against the 1,000 keys and nonces per curve that the constant-time target
-  names, and no other curve has run on this RTL. A P-256 job takes about a minute of simulation and a
-  P-521 job about 15 minutes here, so the full run must be sharded over many
+  names, and no other curve has run on this RTL. A P-256 job takes about a
+  minute of simulation and a P-521 job about 15 minutes here, so the full run must be sharded over many
   machines. The lean simulator reaches about 1.45 times the cycles per
   second of the simulator with every checker; `-O2`, `-O3` and threads were
   not measured.
