@@ -77,12 +77,12 @@ for example
     make ct CT_CURVES=prime256v1 CT_OPS=sign CT_SHARDS=50 CT_SHARD=3
 
 Each shard writes a line per job to
-`dv/ct/results/<curve>.<operation>.<shard>.txt` under a header that names the make command and the tree hash of `rtl/`
-(`git rev-parse HEAD:rtl`), so a result holds exactly while the RTL is the
-same. `make ct-report` prints, per curve and operation, the keys run, the
-RTL and the cycle figure, and fails on a missing shard, a differing cycle
-count or micro-op hash, results from another `rtl/`, or a line it cannot
-parse.
+`dv/ct/results/<curve>.<operation>.<shard>.txt` under a header that names
+the make command and the tree hash of `rtl/` (`git rev-parse HEAD:rtl`), so
+a result holds exactly while the RTL is the same. `make ct-report` prints,
+per curve and operation, the keys run, the RTL and the cycle figure, and
+fails on a missing shard, a differing cycle count or micro-op hash, results
+from another `rtl/`, or a line it cannot parse.
 
 `make synth` synthesizes one lane, then each build around the four lanes as
 black boxes, joins the netlists, floorplans them and times the result by
@@ -324,13 +324,13 @@ while a whole-build synthesis and `make ct` shards ran beside it.
 Each line is a missing feature, a missed or unmeasured target, or a test
 that does not pass, with its reason.
 
-- `make ct` has run 10 keys per operation on P-256 on this revision,
-  against the 1,000 keys and nonces per curve that the constant-time target
-  names, and no other curve has run on this RTL. A P-256 job takes about a
-  minute of simulation and a P-521 job about 15 minutes here, so the full run must be sharded over many
-  machines. The lean simulator reaches about 1.45 times the cycles per
-  second of the simulator with every checker; `-O2`, `-O3` and threads were
-  not measured.
+- `make ct` has run 10 keys per operation on P-256 on this revision, against
+  the 1,000 keys and nonces per curve that the constant-time target names,
+  and no other curve has run on this RTL. A P-256 job takes about a minute
+  of simulation and a P-521 job about 15 minutes here, so the full run must
+  be sharded over many machines. The lean simulator reaches about 1.45 times
+  the cycles per second of the simulator with every checker; `-O2`, `-O3`
+  and threads were not measured.
 - Both builds meet 450 MHz as synthesized (`make synth`), but with ideal
   clocks, no placement and no wire load, and no whole build has been laid
   out. The margin of +458 ps (V) and +479 ps (F) is what placement and wires
