@@ -265,20 +265,28 @@ out.
 
 ### Constant time
 
-`make ct` ran on this revision's RTL for P-256:
+`make ct` ran on this revision's RTL for three curves:
 
 | Curve | Operation | Keys of 1,000 | Cycles | Micro-op hash |
 | --- | --- | --- | --- | --- |
-| P-256 (prime256v1) | SIGN | 10 | 226,581 | b9ad1d28 |
-| P-256 (prime256v1) | ECDH | 10 | 227,733 | 8b331bc8 |
-| P-256 (prime256v1) | KEYGEN | 10 | 202,242 | 68075ca7 |
+| P-256 (prime256v1) | SIGN | 30 | 226,581 | b9ad1d28 |
+| P-256 (prime256v1) | ECDH | 30 | 227,733 | 8b331bc8 |
+| P-256 (prime256v1) | KEYGEN | 30 | 202,242 | 68075ca7 |
+| secp256k1 | SIGN | 10 | 174,094 | 82bc111c |
+| secp256k1 | ECDH | 10 | 168,739 | 3df30e54 |
+| secp256k1 | KEYGEN | 10 | 148,243 | c1f7b28e |
+| brainpoolP256r1 | SIGN | 10 | 229,532 | 0dbf04db |
+| brainpoolP256r1 | ECDH | 10 | 227,525 | 3f513838 |
+| brainpoolP256r1 | KEYGEN | 10 | 207,377 | 93592482 |
 
-Each is shard 0 of 100 (`make ct CT_CURVES=prime256v1 CT_SHARDS=100
-CT_SHARD=0`), with two public jobs before every keyed job but the first,
-and the fourth job repeating the second one's data. Every job of a shard took
-the same cycles and issued the same micro-ops at the same cycles, and every
-result was checked against the reference model. `make ct-report` merges the
-files in `dv/ct/results` and fails while shards are missing.
+These are shards 0 to 2 of 100 for P-256 and shard 0 of 100 for the others
+(for example `make ct CT_CURVES=prime256v1 CT_SHARDS=100 CT_SHARD=0`), with
+two public jobs before every keyed job but the first, and the fourth job of
+each shard repeating the second one's data. Every job of a curve and
+operation took the same cycles and issued the same micro-ops at the same
+cycles, and every result was checked against the reference model. `make
+ct-report` merges the files in `dv/ct/results` and fails while shards are
+missing.
 
 `make ct CT_N=5 CT_REDRAW=8` ran five jobs per curve and operation on an
 earlier revision (before the sequencer's issue buffers, the idle restarts
@@ -324,9 +332,10 @@ while a whole-build synthesis and `make ct` shards ran beside it.
 Each line is a missing feature, a missed or unmeasured target, or a test
 that does not pass, with its reason.
 
-- `make ct` has run 10 keys per operation on P-256 on this revision, against
-  the 1,000 keys and nonces per curve that the constant-time target names,
-  and no other curve has run on this RTL. A P-256 job takes about a minute
+- `make ct` has run 30 keys per operation on P-256 and 10 on secp256k1 and
+  brainpoolP256r1 on this revision, against the 1,000 keys and nonces per
+  curve that the constant-time target names, and the other four curves have
+  not run on this RTL. A P-256 job takes about a minute
   of simulation and a P-521 job about 15 minutes here, so the full run must
   be sharded over many machines. The lean simulator reaches about 1.45 times
   the cycles per second of the simulator with every checker; `-O2`, `-O3`
