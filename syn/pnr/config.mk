@@ -28,6 +28,14 @@ export ADDITIONAL_LIBS = $(foreach m,$(ISK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 # as in the whole-build synthesis
 export SYNTH_MEMORY_MAX_BITS = 196608
 
+# Keep every synchronous reset as the last gate in front of its flop. Arrays
+# are read as registers rather than memories, so that each word's reset is
+# inferred as a synchronous reset and not folded into write-port logic, and
+# the reset map places a library AND2 or OR2 that ABC cannot restructure. A
+# netlist started from X then leaves reset with known flops in simulation.
+export SYNTH_SLANG_ARGS = --no-implicit-memories
+export LATCH_MAP_FILE = $(ISK_ROOT)/syn/pnr/cells_sync_reset.v
+
 # Time the reset from the clock tree onwards
 export POST_CTS_TCL = $(ISK_ROOT)/syn/pnr/reset_timing.tcl
 
