@@ -34,7 +34,7 @@ def reset_registers(paths):
         for port, source in ALIAS.findall(text):
             if source in names:
                 names.add(port)
-                aliases[port] = source
+                aliases.setdefault(port, set()).add(source)
     return names, aliases
 
 
@@ -70,7 +70,7 @@ def main():
             name = register_name(instance)
             if name in reset_names:
                 checked.append((instance, "QN" if "QN" in cell else "Q"))
-                found.add(aliases.get(name, name))
+                found.update(aliases.get(name, {name}))
             else:
                 other += 1
     if not checked:
