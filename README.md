@@ -103,12 +103,22 @@ cells, area, utilization, routing DRC count and peak memory, and fails on a
 missing report or a missed criterion. The sequencer is laid out with its
 job context hardened as a block (`PNR_BLOCKS_isk_seq`).
 
+Unit synthesis keeps every synchronous reset as the last gate in front of
+its flop. Arrays are read as registers (`--no-implicit-memories`), so the
+reset of each word is inferred as a synchronous reset, and
+`syn/pnr/cells_sync_reset.v` maps each synchronous reset or set to a library
+AND2 or OR2 that ABC cannot merge with the flop's hold logic. Without this,
+ABC may build the reset into a gate that also reads the flop's own output,
+and a netlist started from X then keeps that flop at X through reset in
+simulation, although its logic is correct.
+
 `make test-gate` simulates each unit's routed netlist, or its synthesized
 netlist where none is routed, in Icarus with the ASAP7 cell models from X
-through reset. After reset every valid must be low, every ready known and
-every register with a reset value known, and the outputs must match the
-RTL's run of the same testbench cycle for cycle wherever the RTL's value is
-known.
+through reset. A unit with neither is first synthesized by `make pnr-synth
+UNIT=<unit>`, and the sequencer is tested on its flat netlist. After reset
+every valid must be low, every ready known and every register with a reset
+value known, and the outputs must match the RTL's run of the same testbench
+cycle for cycle wherever the RTL's value is known.
 
 The test plan is in `doc/test_plan.rst`.
 
@@ -255,13 +265,29 @@ clock insertion delay against every input path), so the SDC takes 10% as
 the input minimum. `isk_ring`, `isk_seq` and the multiplier were not laid
 out.
 
-`make test-gate` on the synthesized netlists:
+`make test-gate` ran on the synthesized netlists of all four units, each
+made by `make pnr-synth` with the synchronous reset kept as the last gate.
+No unit has a routed netlist yet. The sequencer's flat netlist took 18
+minutes to synthesize and the lane's 12.
 
-| Unit | Result |
-| --- | --- |
-| `isk_dma` | passes: all 17 checked outputs and 1,351 bits of 116 reset registers known after reset, and 375,156 known RTL output bits over 400 cycles match |
-| `isk_ring` | fails: six reset bits of `comp_reg`, `count_reg` and `fetch_reg` stay X in Icarus |
-| `isk_seq`, `isk_mmul_lane` | not run, no netlist made yet |
+| Unit | Cells | Result |
+| --- | --- | --- |
+| `isk_dma` | 50,239 | passes: all 17 checked outputs and 1,351 bits of 119 reset registers known after reset, and 375,156 known RTL output bits over 400 cycles match |
+| `isk_ring` | 74,752 | passes: all 11 checked outputs and 1,417 bits of 54 reset registers known after reset, and 423,056 known RTL output bits over 500 cycles match |
+| `isk_seq` (flat) | 137,821 | fails the comparison: all 9 checked outputs and 3,534 bits of 42 reset registers are known after reset, but 1,174 of the outputs compared over 400 cycles (30,455 known RTL output bits) differ, each in bit 2 of `m_mul_nw`, `m_alu_nw` or `m_aux_nw` |
+| `isk_mmul_lane` | 292,664 | passes: all 7 checked outputs and 132 bits of 38 reset registers known after reset, and 15,986 known RTL output bits over 120 cycles match |
+
+The ring failed before its synthesis kept the reset as the last gate. Six
+flops of `sts_comp`, `sts_fetch` and `sts_inflight` stayed X because ABC had
+folded the reset into the hold logic, so that the flop's own output reached
+its D input both true and inverted (an AND2 of Q and not Q, or an AOI22 of Q
+and a NOR2 of Q). The sequencer's failing bits are X in the netlist and 1 in
+the RTL, and only in cycles where the port's valid is low. Every job holds
+4 in both `nw_p_reg` and `nw_n_reg` there, so the correct value is 1, but
+the job's choice between them (`cand_word` from the window registers, which
+have no reset) and the slot select of the payload are X. The RTL's `?:`
+gives the common value of equal inputs under an X select, while the mapped
+gates give X. In every cycle with a valid high the outputs match.
 
 ### Constant time
 
@@ -358,12 +384,13 @@ that does not pass, with its reason.
   but was not run, and the multiplier lane (about 294,000 cells) has no
   repeated sub-block to harden, so its array would have to be split into
   column modules or laid out at smaller parameters.
-- `make test-gate` fails on `isk_ring`: six reset bits of `comp_reg`,
-  `count_reg` and `fetch_reg` stay X in Icarus, so `sts_fetch`, `sts_comp`
-  and `sts_inflight` are partly unknown. A SAT check with `rst_n` low shows
-  that their D inputs are zero, but synthesis folded the reset into an AOI22
-  that also reads the flop's own output, which Icarus cannot resolve.
-  `isk_seq` and the lane have no gate-level run yet.
+- `make test-gate` fails on `isk_seq`: bit 2 of `m_mul_nw`, `m_alu_nw`
+  and `m_aux_nw` is X in the flat netlist, where the RTL has 1, in 1,174
+  port cycles whose valid is low. The mapped multiplexers of the payload
+  select give X under the X select that the window registers (no reset)
+  produce, although every input they choose between holds the same value.
+  Every checked output and reset register of the sequencer is known after
+  reset, and the other three units pass. No routed netlist has been tested.
 - `make formal-seq` (the sequencer's issue order and bounded grant with free
   job contexts) does not decide: its base case passes at depth 2, but the
   induction and abc pdr each ran out of their 900 s. It is kept out of
