@@ -1,7 +1,7 @@
 // Synchronous reset and latch mapping
 
-// Gate the reset in front of every flop with a synchronous reset or set
-// The gate is a library cell, so ABC cannot merge the reset into logic that
+// Flops with a synchronous reset or set
+// The reset gate is a library cell, so ABC cannot merge the reset into logic that
 // also reads the flop's own output. With the reset as the last gate, a netlist
 // started from X leaves reset with known flops in simulation.
 // Only rising-edge flops are matched, as the design has no others.
