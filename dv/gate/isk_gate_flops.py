@@ -9,7 +9,7 @@ INSTANCE = re.compile(r"^\s*(DFF\w+)\s+(\\\S+|\w+)\s*\(")
 RESET_IF = re.compile(r"\bif\s*\(\s*!\s*rst_n\s*\)\s*begin\b")
 TOKEN = re.compile(r"\bbegin\b|\bend\b")
 ASSIGN = re.compile(r"\b(\w+)\s*(?:\[[^;]*?\])?\s*<=")
-ALIAS = re.compile(r"\bassign\s+(\w+)\s*(?:\[[^;\]]*\])?\s*=\s*(\w+)\s*(?:\[[^;\]]*\])?\s*;")
+ALIAS = re.compile(r"\b(?:assign|wire)\s+(?:\[[^;\]]*\]\s*)?(\w+)\s*(?:\[[^;\]]*\])?\s*=\s*(\w+)\s*(?:\[[^;\]]*\])?\s*;")
 
 
 def reset_registers(paths):
@@ -30,7 +30,7 @@ def reset_registers(paths):
                 position = token.end()
             names.update(ASSIGN.findall(text[match.end():position]))
 
-        # Synthesis names the flop of a register that drives a port after the port
+        # Synthesis may name the flop of a register after the port or wire it drives
         for port, source in ALIAS.findall(text):
             if source in names:
                 names.add(port)

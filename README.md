@@ -274,8 +274,8 @@ minutes to synthesize and the lane's 12.
 | --- | --- | --- |
 | `isk_dma` | 50,239 | passes: all 17 checked outputs and 1,351 bits of 119 reset registers known after reset, and 375,156 known RTL output bits over 400 cycles match |
 | `isk_ring` | 74,752 | passes: all 11 checked outputs and 1,417 bits of 54 reset registers known after reset, and 423,056 known RTL output bits over 500 cycles match |
-| `isk_seq` (flat) | 137,821 | fails the comparison: all 9 checked outputs and 3,534 bits of 42 reset registers are known after reset, but 1,174 of the outputs compared over 400 cycles (30,455 known RTL output bits) differ, each in bit 2 of `m_mul_nw`, `m_alu_nw` or `m_aux_nw` |
-| `isk_mmul_lane` | 292,664 | passes: all 7 checked outputs and 132 bits of 38 reset registers known after reset, and 15,986 known RTL output bits over 120 cycles match |
+| `isk_seq` (flat) | 137,821 | fails the comparison: all 9 checked outputs and 3,557 bits of 47 reset registers are known after reset, but 1,174 of the outputs compared over 400 cycles (30,455 known RTL output bits) differ, each in bit 2 of `m_mul_nw`, `m_alu_nw` or `m_aux_nw` |
+| `isk_mmul_lane` | 292,664 | passes: all 7 checked outputs and 134 bits of 38 reset registers known after reset, and 15,986 known RTL output bits over 120 cycles match |
 
 The ring failed before its synthesis kept the reset as the last gate. Six
 flops of `sts_comp`, `sts_fetch` and `sts_inflight` stayed X because ABC had
