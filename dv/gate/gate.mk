@@ -12,6 +12,9 @@ GATE_RTL_isk_mmul_lane := rtl/isk_mmul_tree.v rtl/isk_mmul_mi.v rtl/isk_mmul_arr
 	rtl/isk_mmul_out.v rtl/isk_mmul_lane.v
 # The sequencer's layout holds its jobs as hardened blocks, so its test takes the flat netlist
 GATE_WORK_isk_seq := pnr_isk_seq_flat
+# Compare the sequencer's issue payloads only while their valid is asserted. An idle port drives a pick of
+# window fields that have no reset, which the RTL's ?: resolves when both sides agree and mapped gates do not.
+GATE_COMPARE_FLAGS_isk_seq := --payload-under-valid
 IVERILOG ?= iverilog
 VVP ?= vvp
 
@@ -68,4 +71,4 @@ test-gate-%: gate-netlist-%
 		grep -v "timescale\|inherits\|ifnone" $(GATE_BUILD)/$*/compile.log; exit $$status
 	$(VVP) -n $(GATE_BUILD)/$*/gate.vvp +dump=$(GATE_BUILD)/$*/gate.txt | tee $(GATE_BUILD)/$*/gate.log
 	@grep -q "gate: PASS" $(GATE_BUILD)/$*/gate.log
-	python3 dv/gate/isk_gate_compare.py $(GATE_BUILD)/$*/rtl.txt $(GATE_BUILD)/$*/gate.txt
+	python3 dv/gate/isk_gate_compare.py $(GATE_COMPARE_FLAGS_$*) $(GATE_BUILD)/$*/rtl.txt $(GATE_BUILD)/$*/gate.txt

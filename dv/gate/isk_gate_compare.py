@@ -27,6 +27,8 @@ def main():
     parser.add_argument("rtl")
     parser.add_argument("gate")
     parser.add_argument("--show", type=int, default=10)
+    parser.add_argument("--payload-under-valid", action="store_true",
+                        help="compare X_field only in cycles where the RTL's X_valid has a bit set")
     args = parser.parse_args()
 
     try:
@@ -39,16 +41,29 @@ def main():
         print(f"gate compare: FAIL: {len(rtl)} RTL cycles against {len(gate)} gate cycles")
         return 1
 
+    # Pair each payload output with the valid of its port
+    qualifier = {}
+    if args.payload_under_valid:
+        prefixes = [name[:-len("valid")] for name in rtl[0][1] if name.endswith("_valid")]
+        for name in rtl[0][1]:
+            owners = [prefix for prefix in prefixes if name.startswith(prefix) and name != prefix + "valid"]
+            if owners:
+                qualifier[name] = max(owners, key=len) + "valid"
+
     # Compare every bit the RTL knows; an unknown RTL bit has no reference
     mismatches = 0
     compared = 0
     unknown = 0
+    idle = 0
     for (cycle, rtl_values), (gate_cycle, gate_values) in zip(rtl, gate):
         if cycle != gate_cycle or rtl_values.keys() != gate_values.keys():
             print(f"gate compare: FAIL: dumps differ in form at cycle {cycle}")
             return 1
         for name, reference in rtl_values.items():
             value = gate_values[name]
+            if name in qualifier and "1" not in rtl_values[qualifier[name]]:
+                idle += len(reference)
+                continue
             if len(value) != len(reference):
                 print(f"gate compare: FAIL: {name} is {len(value)} bits wide, not {len(reference)}")
                 return 1
@@ -62,7 +77,8 @@ def main():
                     print(f"gate compare: cycle {cycle} {name}: RTL {reference} gate {value}")
 
     print(f"gate compare: {len(rtl)} cycles, {compared} known RTL output bits compared, "
-          f"{unknown} unknown RTL bits skipped")
+          f"{unknown} unknown RTL bits skipped"
+          + (f", {idle} payload bits of idle ports skipped" if args.payload_under_valid else ""))
     if mismatches:
         print(f"gate compare: FAIL: {mismatches} mismatching outputs")
         return 1
