@@ -1182,6 +1182,91 @@ package isk_tests_pkg;
       end
     endtask
 
+    // A ring of 4,096 descriptors filled past its end with field commands
+    task test_ring_wrap();
+      isk_job q[$];
+      bit [31:0] comp;
+      int curve = named("secp160r1");
+      int count = 4096 + 64;
+      env.setup_ring(3, 4096, 0, 1, 16);
+      env.load_curve(3, 0, curve);
+      $display("%0d field additions and subtractions on a ring of 4,096 descriptors", count);
+      for (int i = 0; i < count; i++)
+        q.push_back(env.make_job(curve, i % 2 ? OpFsub : OpFadd, 0, 0, GenValid));
+
+      // Submit in blocks so that progress shows as the ring fills
+      while (q.size() > 0) begin
+        isk_job block[$];
+        while (q.size() > 0 && block.size() < 512) block.push_back(q.pop_front());
+        env.submit(3, block);
+        $display("  submitted to index %0d wrap %0d, %0d records checked", env.rings[3].prod[11:0],
+                 env.rings[3].prod[12], env.rings[3].completed);
+      end
+      env.drain(1 << 3);
+
+      // Check that COMP wrapped past the last index
+      env.axil.read(env.rings[3].reg_addr(RingComp), comp);
+      if (comp[12:0] != {1'b1, 12'(count + 1 - 4096)})
+        fail($sformatf("COMP %h after %0d descriptors on a ring of 4,096", comp[12:0], count + 1));
+      if (env.rings[3].completed != count + 1)
+        fail($sformatf("%0d records checked, expected %0d", env.rings[3].completed, count + 1));
+    endtask
+
+    // Reload of an idle valid context while verifies hold another context
+    task test_ctx_reload_busy();
+      isk_job q[$];
+      bit [31:0] busy;
+      bit [31:0] state;
+      longint start;
+      env.setup_ring(0, 32, 0, 1, 16);
+      env.setup_ring(1, 16, 0, 1, 4);
+      env.load_curve(1, 2, secp256k1);
+      env.load_curve(1, 3, p256);
+      for (int round = 0; round < 2; round++) begin
+        int target = round == 0 ? secp256k1 : p256;
+        string curve = round == 0 ? "secp256k1" : "prime256v1";
+        $display("round %0d: verifies on context 2, then a reload of context 3 with %s", round,
+                 curve);
+
+        // Hold context 2 with verifies on ring 0
+        q.delete();
+        for (int i = 0; i < 8; i++) q.push_back(env.make_job(secp256k1, OpVerify, 2));
+        env.submit(0, q);
+        start = env.cycle();
+        do
+          env.axil.read(RegCtxBusy, busy);
+        while (!busy[2] && env.cycle() - start < 20000);
+        if (!busy[2]) fail("CTX_BUSY bit 2 never set with verifies queued on context 2");
+        expect_ctx_state(3, 2, "context 3 before the reload");
+
+        // Reload context 3 on ring 1 and use it behind the load
+        q.delete();
+        q.push_back(env.make_job(target, OpCtxLoad, 3));
+        q.push_back(env.make_job(target, OpVerify, 3));
+        q.push_back(env.make_job(target, OpKeyCheck, 3));
+        q.push_back(env.make_job(target, OpFmul, 3));
+        env.submit(1, q);
+
+        // Check that context 2 is still held once the load has begun
+        start = env.cycle();
+        do
+          env.axil.read(RegCtxState, state);
+        while (state[7:6] != 1 && env.cycle() - start < 20000);
+        env.axil.read(RegCtxBusy, busy);
+        if (state[7:6] != 1) fail("context 3 never seen LOADING after its CTX_LOAD was submitted");
+        else if (!busy[2])
+          fail("context 2 went idle before the reload of context 3 began; lengthen the jobs");
+        else $display("  context 3 LOADING at cycle %0d with context 2 held", env.cycle());
+        env.drain(1 << 1);
+        expect_ctx_state(3, 2, "context 3 after the reload");
+        env.drain(1 << 0);
+        $display("  verifies on context 2 drained at cycle %0d", env.cycle());
+        expect_ctx_state(2, 2, "context 2 after its verifies");
+      end
+      use_context(0, 2, secp256k1);
+      use_context(1, 3, p256);
+    endtask
+
     // Cycle limit of a whole test run
     function longint cycle_budget(string name);
       case (name)
@@ -1216,6 +1301,8 @@ package isk_tests_pkg;
         "even_order_verify": test_even_order_verify();
         "reset_traffic": test_reset_traffic();
         "random": test_random();
+        "ring_wrap": test_ring_wrap();
+        "ctx_reload_busy": test_ctx_reload_busy();
         "perf": test_perf();
         default: fail($sformatf("no test named %s", name));
       endcase

@@ -10,10 +10,10 @@ RTL_V := $(filter %.v,$(shell cat rtl/isk_v.f))
 # per-change run keeps every command, status and error path up to 256 bits. The rest of the 256-bit runs
 # wait for test-top-long, among them the random mix, which has no setting that shortens it.
 TOP_RUNS ?= ctx_load.1.0 ctx_reload_traffic.1 bus_error.1 abort.1 field_raw.1.0 desc_error.1 verify.1.0 \
-	ring_order.1 reset_traffic.1 ctx_fence.1 ctx_inval.1 abort_desc_read.1 ctx_load_killed.1 errlog_kinds.1 \
-	errlog_overflow.1 coal_both.1 coal_count.1 coal_timeout.1 coal_change.1 coal_ack_race.1 coal_write_timing.1 \
-	coal_count.2 coal_timeout.2 coal_change.2 reset_busy.1 reg_reset.1 reg_access.1 reset_first_cycle.1 \
-	even_order_verify.1.2
+	ring_order.1 reset_traffic.1 ctx_reload_busy.1 ctx_fence.1 ctx_inval.1 abort_desc_read.1 ctx_load_killed.1 \
+	ring_wrap.1 errlog_kinds.1 errlog_overflow.1 coal_both.1 coal_count.1 coal_timeout.1 coal_change.1 \
+	coal_ack_race.1 coal_write_timing.1 coal_count.2 coal_timeout.2 coal_change.2 reset_busy.1 reg_reset.1 \
+	reg_access.1 reset_first_cycle.1 even_order_verify.1.2
 TOP_EXTRA_RUNS ?= random.1 random.2 random.3 ctx_load.1.1 ctx_load.1.2 ctx_load.1.3 field_raw.1.3 field_raw.1.2 \
 	field_raw.1.1 verify.1.1 verify.1.2 verify.2.0 even_order.1.0 even_order.1.1 even_order.1.2 even_order.1.3 \
 	even_order_verify.1.0 even_order_verify.1.1
