@@ -150,7 +150,8 @@ coverage-report:
 		else failed=$$((failed + 1)); echo "coverage: no ROM trace from $$log"; fi; \
 	done; \
 	echo "coverage: merging $$(wc -w <<< "$$traces") ROM traces"; \
-	python3 dv/cov/isk_rom_words.py --check dv/chk/isk_cover_chk.sv --unreachable $$traces \
+	python3 dv/cov/isk_rom_words.py --check dv/chk/isk_cover_chk.sv --unreachable --misses dv/cov/rom_misses.txt \
+		$$traces \
 		> $(COV_BUILD)/rom_words.txt || { echo "coverage: ROM word report failed"; failed=$$((failed + 1)); }; \
 	sed -n '1,/^Reachable words never fetched/p' $(COV_BUILD)/rom_words.txt; \
 	echo "coverage: ROM words in $(COV_BUILD)/rom_words.txt"; \

@@ -112,6 +112,32 @@ def check_checker(asm, path):
     return status
 
 
+def read_misses(path, asm, reachable):
+    # Each line is FIRST[-LAST] and the reason no run fetches those words
+    misses = {}
+    status = 0
+    with open(path) as table:
+        for number, text in enumerate(table, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            match = re.fullmatch(r"(\d+)(?:-(\d+))?\s+(\S.*)", text)
+            if not match:
+                fail(f"{path}:{number}: expected FIRST[-LAST] REASON")
+            first = int(match.group(1))
+            last = int(match.group(2) or first)
+            if last < first or last >= len(asm.words):
+                fail(f"{path}:{number}: range {first}-{last} outside the {len(asm.words)} words")
+            for address in range(first, last + 1):
+                if address in misses:
+                    fail(f"{path}:{number}: word {address} listed twice")
+                if address not in reachable:
+                    print(f"isk_rom_words: FAIL {path}:{number}: word {address} is listed but no entry reaches it")
+                    status = 1
+                misses[address] = match.group(3)
+    return misses, status
+
+
 def read_traces(paths):
     fetched = {}
     taken = {}
@@ -135,6 +161,7 @@ def main():
     parser = argparse.ArgumentParser(description="Reachable and executed microcode ROM words")
     parser.add_argument("--check", help="cover checker whose branch word parameters to check")
     parser.add_argument("--unreachable", action="store_true", help="list the words no entry reaches")
+    parser.add_argument("--misses", help="reachable words no run fetches, each range with its reason")
     parser.add_argument("traces", nargs="*", help="ROM trace files of the runs")
     args = parser.parse_args()
 
@@ -180,11 +207,31 @@ def main():
                         if mnemonic(asm.sources[address][1]) in BRANCHES]
         both = sum(1 for address in branch_words if taken.get(address) and not_taken.get(address))
         print(f"ROM branches: {both} of {len(branch_words)} reachable branch words both taken and not taken")
+        # Check the unfetched words against the listed misses
+        unfetched = reachable - executed
+        misses = {}
+        if args.misses:
+            misses, listed_status = read_misses(args.misses, asm, reachable)
+            status |= listed_status
+            unlisted = unfetched - set(misses)
+            stale = set(misses) & executed
+            print(f"ROM misses: {len(unfetched & set(misses))} of {len(unfetched)} unfetched reachable words "
+                  f"listed in {args.misses}, {len(unlisted)} not listed, {len(stale)} listed words fetched")
+            for first, last in runs(unlisted, labels):
+                print(f"isk_rom_words: FAIL words {first}-{last} ({labels[first]}) are never fetched and not listed")
+                status = 1
+            for first, last in runs(stale, labels):
+                print(f"isk_rom_words: FAIL words {first}-{last} ({labels[first]}) are listed as never fetched "
+                      f"but a run fetched them")
+                status = 1
         print()
         print("Reachable words never fetched:")
-        for first, last in runs(reachable - executed, labels):
+        for first, last in runs(unfetched, labels):
             span = f"{first}" if first == last else f"{first}-{last}"
             print(f"  {span:<10} {labels[first]:<24} {asm.sources[first][0]}  {asm.sources[first][1]}")
+            reasons = sorted({misses[address] for address in range(first, last + 1) if address in misses})
+            for reason in reasons:
+                print(f"  {'':<10} {reason}")
         print()
         print("Reachable branch words with one outcome only:")
         for address in branch_words:
