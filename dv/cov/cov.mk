@@ -9,8 +9,10 @@ COV_TOP_FLAGS := $(subst -CFLAGS -O1,,$(TOP_SIM_FLAGS))
 COV_MIN ?= 90
 COV_TIMEOUT ?= 4800
 COV_JOBS ?= 2
-COV_TOP_V_RUNS ?= $(TOP_RUNS)
-COV_TOP_F_RUNS ?= $(TOP_F_RUNS) $(TOP_F_V_RUNS)
+# Add to the per-change runs the 256-bit runs that reach cover points and microcode words they miss
+# (dv/cov/rom_misses.txt lists the words this list does not fetch)
+COV_TOP_V_RUNS ?= $(TOP_RUNS) verify.1.1 verify.1.2 field_raw.1.2 field_raw.1.3 even_order.1.0
+COV_TOP_F_RUNS ?= $(TOP_F_RUNS) $(TOP_F_V_RUNS) keyed_operands.1 key_slots.1 rng_pause.1
 
 # Unit simulators: top module, sources and extra flags, as in each unit.mk
 COV_UNITS := alu ctx dma key mmul opm pre regs ring scal_f scal_v seq_v seq_f
