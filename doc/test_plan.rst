@@ -110,10 +110,10 @@ Top-level tests
 ``isk_top_v`` with curves up to 256 bits. ``test-top-long`` runs the same
 tests on the wider curves. The tests are ``reg_reset``, ``reg_access``,
 ``reset_first_cycle``, ``ctx_load``, ``verify``, ``ring_order``,
-``ctx_inval``, ``ctx_fence``, ``ctx_reload_traffic``, ``abort``,
-``abort_desc_read``, ``desc_error``, ``bus_error``, ``ctx_load_killed``,
-``field_raw``, ``even_order``, ``even_order_verify``, ``reset_traffic`` and
-``random``. A result checker bound in the core recomputes every multiplier and ALU result from the operands at issue
+``ring_wrap``, ``ctx_inval``, ``ctx_fence``, ``ctx_reload_traffic``,
+``ctx_reload_busy``, ``abort``, ``abort_desc_read``, ``desc_error``,
+``bus_error``, ``ctx_load_killed``, ``field_raw``, ``even_order``,
+``even_order_verify``, ``reset_traffic`` and ``random``. A result checker bound in the core recomputes every multiplier and ALU result from the operands at issue
 and checks every digit the scalar unit returns. A run fails when the checker
 reports an error, even when the test itself passed.
 
@@ -126,6 +126,21 @@ over s_axil, and the engine's ring pointers, job slots, bus and scalar unit
 queues and coalescing state. The simulators of ``test-top`` and
 ``test-top-f`` read the engine state through hierarchical references built
 in with ``ISK_HANG_PROBE``. A run that reaches its cycle limit fails as well.
+
+``ring_wrap`` sets ring 3 to 4,096 descriptors, loads secp160r1 and
+submits 4,160 FADD and FSUB jobs, so that the ring fills, its last index
+completes and the indices wrap. Each record is checked against the model as
+it is collected, and the test ends by checking that COMP has its wrap bit
+set at index 65.
+
+``ctx_reload_busy`` loads secp256k1 into context 2 and P-256 into context 3.
+In each of two rounds it queues 8 verifies on context 2 on ring 0 and waits
+for CTX_BUSY bit 2, then submits on ring 1 a CTX_LOAD of context 3 with the
+other curve, followed by a VERIFY, a KEY_CHECK and an FMUL on context 3. The
+load must complete with OK, because context 3 is VALID and no job holds it.
+The test fails when it does not see context 3 LOADING in CTX_STATE with bit
+2 of CTX_BUSY still set, since the load would then not have begun while
+another context was held.
 
 ``even_order`` loads three curves of even order (a = 0, -3 and random) over
 each of secp160r1's, secp224r1's, secp256k1's and P-256's primes, one prime
@@ -242,8 +257,14 @@ build F                    ``test-top-f``, ``ct-short``
 abort                      ``abort.1`` (both builds), ``abort_desc_read.1``,
                            the abort during CTX_LOAD of ``ctx_load_killed.1``,
                            ``rng_abort.1``
-context reload under       ``ctx_reload_traffic.1`` (``isk_top_v`` only; not
-traffic                    in the per-change run of ``isk_top_f``)
+context reload under       ``ctx_reload_traffic.1`` (a reload of the context
+traffic                    in use, refused or waited out) and
+                           ``ctx_reload_busy.1`` (a reload of an idle valid
+                           context while jobs hold another), both on
+                           ``isk_top_v`` only; not in the per-change run of
+                           ``isk_top_f``
+ring of 4,096 descriptors  ``ring_wrap.1`` (filled, completed at index 4,095
+                           and wrapped)
 bus errors                 ``bus_error.1`` (operand read, result write and
                            record write), ``desc_error.1``,
                            ``ctx_load_killed.1``, ``errlog_kinds.1``, all on
@@ -974,8 +995,8 @@ stops behind every control word. The checker names the branch words by
 address, and ``dv/cov/isk_rom_words.py --check``, which every coverage report
 runs, fails when those addresses are no longer the named words of the
 assembled program. The last column names a run of ``make coverage`` that
-hits the point (build F runs, so a build V test name means that test on
-``isk_top_f``):
+hits the point, on ``isk_top_v`` for a build V test and on ``isk_top_f`` for
+a build F test:
 
 ===============================  ==============================================  ========================
 Cover point                      Case                                            Hit by
@@ -997,7 +1018,7 @@ Cover point                      Case                                           
                                  shifted
 ``cov_verify_off_curve``         a VERIFY public key off the curve               ``verify.1.2``
 ``cov_peer_off_curve``           an ECDH peer key off the curve (build F)        ``keyed_operands.1``
-``cov_ctx_reload_busy``          a CTX_LOAD of a valid context while jobs hold   none
+``cov_ctx_reload_busy``          a CTX_LOAD of a valid context while jobs hold   ``ctx_reload_busy.1``
                                  other contexts
 ``cov_desc_slverr``              SLVERR on a descriptor read                     ``errlog_kinds.1``
 ``cov_desc_decerr``              DECERR on a descriptor read                     ``errlog_kinds.1``
@@ -1007,7 +1028,7 @@ Cover point                      Case                                           
 ``cov_result_decerr``            DECERR on a result write                        ``errlog_kinds.1``
 ``cov_record_slverr``            SLVERR on a completion record write             ``errlog_kinds.1``
 ``cov_record_decerr``            DECERR on a completion record write             ``errlog_kinds.1``
-``cov_ring_wrap_4096``           a completion record at index 4,095 of a ring    none
+``cov_ring_wrap_4096``           a completion record at index 4,095 of a ring    ``ring_wrap.1``
                                  of 4,096 descriptors
 ``cov_coal_count``               ``CPL`` set by a count above 1                  ``coal_count.1``
 ``cov_coal_timeout``             ``CPL`` set by the timer below the count        ``coal_timeout.1``
@@ -1016,9 +1037,10 @@ Cover point                      Case                                           
 Of the earlier points, ``cov_zeroize_mid_message`` (an ``s_key`` message cut
 by a zeroize) is hit by ``key_zeroize.1``, and ``cover_long_wait`` by
 ``verify.1.2``. ``dv/cov/cover_misses.txt`` lists every point that no run
-hits, with the test that would reach it. A context reload under traffic is
-hit as a refusal (``cov_status_ctx_busy`` in ``ctx_reload_traffic.1``),
-but no test reloads a valid context while jobs hold another one.
+hits, with the test that would reach it, and is empty today. A context
+reload under traffic is hit both as a refusal (``cov_status_ctx_busy`` in
+``ctx_reload_traffic.1``) and as an accepted reload of an idle valid context
+while jobs hold another (``cov_ctx_reload_busy`` in ``ctx_reload_busy.1``).
 
 Microcode words
 ---------------
@@ -1038,41 +1060,67 @@ entries of the entry table (both arms of each branch, and the word after
 each CALL) and reports the words that no entry reaches. It fails when a run
 fetches such a word or an address beyond the program.
 
-Every one of the 2,691 words is reached from an entry. The table builds that
+Every one of the 2,704 words is reached from an entry. The table builds that
 no program called (``qtab_body`` for each a-class and ``qtab_any``) were
 removed from the microcode.
+
+``dv/cov/rom_misses.txt`` lists the reachable words that no run of the
+coverage list fetches, one address range per line with the reason. The ROM
+word report fails when a reachable word is neither fetched nor listed, when
+a listed word is fetched, and when a listed word is one that no entry
+reaches. When you run ``make coverage`` on a different list, the listing
+must change with it.
 
 Results
 -------
 
-``make coverage COV_TOP_V_RUNS= COV_TOP_F_RUNS="..."`` ran every unit run of
-``COV_UNIT_RUNS`` (15) and 31 top-level runs on ``isk_top_f``: ``abort.1``,
-``abort_desc_read.1``, ``bus_error.1``, ``coal_ack_race.1``, ``coal_both.1``,
-``coal_change.1``, ``coal_count.1``, ``coal_timeout.1``,
-``coal_write_timing.1``, ``ctx_fence.1``, ``ctx_inval.1``,
-``ctx_load_killed.1``, ``ctx_reload_traffic.1``, ``desc_error.1``,
-``errlog_kinds.1``, ``errlog_overflow.1``, ``field_raw.1.0``,
-``key_errors.1``, ``key_reset.1``, ``key_slots.1``, ``key_zeroize.1``,
-``keyed_operands.1``, ``reg_access.1``, ``reg_reset.1``, ``reset_busy.1``,
-``reset_first_cycle.1``, ``reset_traffic.1``, ``ring_order.1``,
-``rng_abort.1``, ``verify.1.0`` and ``verify.1.2``. Every run passed, and
-the target passed:
+The default lists of ``make coverage`` are every unit run of
+``COV_UNIT_RUNS`` (15), ``TOP_RUNS`` with ``verify.1.1``, ``verify.1.2``,
+``field_raw.1.2``, ``field_raw.1.3`` and ``even_order.1.0`` on
+``isk_top_v`` (36 runs), and ``TOP_F_RUNS`` and ``TOP_F_V_RUNS`` with
+``keyed_operands.1``, ``key_slots.1`` and ``rng_pause.1`` on ``isk_top_f``
+(17 runs). ``verify.1.2`` and ``keyed_operands.1`` are runs that the
+cover-point table names, ``key_slots.1`` is the only top-level run that
+fills the key store, and ``rng_pause.1`` pauses the entropy input.
+``field_raw.1.2`` fetches the CTX_PARAM of DECOMPRESS on a prime that is
+1 mod 4, and ``field_raw.1.3`` and ``verify.1.1`` the P = ±Q words of the
+mixed addition for a = 0 and of the Jacobian addition for a = -3, which no
+per-change run reaches. ``even_order.1.0`` was added for the same Jacobian
+words and does not reach them. Every run passed, and the report gave:
 
 ==========================  ============================================
 Measure                     Result
 ==========================  ============================================
-Lines of ``rtl/``           99.6% (3,723 of 3,737)
-Branches of ``rtl/``        99.0% (1,732 of 1,749)
-Cover points                56 of 58 hit, 2 listed misses
-ROM words                   2,011 of 2,620 reachable words fetched (76.8%)
-ROM branch words            88 of 155 reachable ones taken both ways
+Lines of ``rtl/``           99.7% (3,760 of 3,773)
+Branches of ``rtl/``        99.1% (1,755 of 1,771)
+Cover points                58 of 58 hit, no listed misses
+ROM words                   2,702 of 2,704 reachable words fetched (99.9%)
+ROM branch words            134 of 168 reachable ones taken both ways
 ==========================  ============================================
 
-The rest of ``test-top``, ``test-top-f`` and the long runs did not run under
-coverage. Most of the reachable words never fetched belong to curves of the
-general a-class (the brainpool curves, in the ``*_gen`` routines), to raw
-point multiplication (``pmul_even``, the other ``field_raw`` parts), to
-rejected context parameters (``ctx_load.1.0``) and to an ECDH result at
-infinity (``ecdh_even_order``), none of which were in the list.
+The runs took 3,417 s, three at a time with ``COV_JOBS=3`` on a machine
+shared with a layout run and constant-time simulations. ``verify.1.1``,
+``field_raw.1.2``, ``field_raw.1.3`` and ``even_order.1.0`` ran after the
+others on the same simulators, and the report was then made with
+``make coverage-report`` over the whole list.
+
+The reachable words that no run fetches are listed in
+``dv/cov/rom_misses.txt``:
+
+===========  ==================  ================================================
+Words        Routine             Reason
+===========  ==================  ================================================
+1307         ``verify_result``   SIG_INVALID after the check of x - n, which
+                                 needs an invalid signature whose r is at least
+                                 p - 2n and below p - n on a curve with n < p.
+                                 On the named curves p - n is at most about
+                                 2 sqrt(p), and no verify class draws so small
+                                 an r.
+2668         ``ecdh_infinity``   INFINITY for a d Q at infinity after the peer
+                                 checks, which needs a peer whose order divides
+                                 the blinded key and so a context whose n is
+                                 not prime. No test loads such a context.
+===========  ==================  ================================================
+
 ``build/cov/rom_words.txt`` lists every such word with its source line, and
 every branch word seen with one outcome only.

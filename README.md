@@ -305,13 +305,18 @@ every run:
 
 ### Coverage, proofs and mutants
 
-`make coverage` ran on a reduced list (every unit run and 31 top-level runs
-on `isk_top_f`) on the RTL before this revision's sequencer, scalar unit and
-microcode changes: 99.6% of lines and 99.0% of branches of `rtl/`, without
-the generated microcode ROM and entry table, which are measured as words.
-2,011 of the 2,620 words then reachable were fetched, and 56 of the 58 cover
-points of the test plan were hit. The words that no entry reached were
-removed from the microcode since.
+`make coverage` ran on its default list: the 15 unit runs, `TOP_RUNS` with
+`verify.1.1`, `verify.1.2`, `field_raw.1.2`, `field_raw.1.3` and
+`even_order.1.0` on `isk_top_v` (36 runs), and `TOP_F_RUNS` and
+`TOP_F_V_RUNS` with `keyed_operands.1`, `key_slots.1` and `rng_pause.1` on
+`isk_top_f` (17 runs). `verify.1.1`, `field_raw.1.2`, `field_raw.1.3` and
+`even_order.1.0` ran after the others on the same simulators, and
+`make coverage-report` then merged the whole list. Every run passed. It measured 99.7% of lines (3,760 of 3,773) and
+99.1% of branches (1,755 of 1,771) of `rtl/`, without the generated
+microcode ROM and entry table, which are measured as words. All 58 cover
+points of the test plan were hit, and 2,702 of the 2,704 microcode words,
+every one of which an entry reaches, were fetched. `dv/cov/rom_misses.txt`
+lists the other two with the reason no run fetches them.
 
 `make formal` passes formal-arb, formal-ring, formal-mmul (10 tasks) and the
 equivalence proofs of surviving mutants. formal-mmul's `product` task
@@ -375,12 +380,12 @@ that does not pass, with its reason.
   reset), M75 (the entropy engine's modulus word past the ninth) and M85 (an
   extra iteration of an elaboration-time loop in the multiplier tree). The
   two waivers allowed are taken by M57 and M86.
-- `make coverage` is not in the test command and has run only on a reduced
-  list and on the RTL before this revision's changes. Two cover points are
-  hit by no test: `cov_ring_wrap_4096` (a ring of 4,096 descriptors
-  wrapping) and `cov_ctx_reload_busy` (a reload of a valid context while
-  jobs hold another). The status cover points are also hit by the ring unit
-  test, whose testbench chooses the statuses.
+- `make coverage` is not in the test command. Its runs took about an hour,
+  three at a time on a loaded machine. Two reachable microcode words are
+  fetched by no run: VERIFY's SIG_INVALID for an invalid r from p - 2n to
+  below p - n, which no verify class draws, and ECDH's INFINITY, which needs
+  a context whose n is not prime. The status cover points are also hit by
+  the ring unit test, whose testbench chooses the statuses.
 - The test command took 50.6 minutes on this 8-core machine with a
   whole-build synthesis and `make ct` shards beside it, against the 30
   minutes it must fit; `make mutants` alone took 29 minutes. It has not been
