@@ -277,6 +277,46 @@ module isk_scal_ent_chk (
 
 endmodule
 
+// Blinding multiplier: a product leaves exactly six cycles after its operands
+module isk_scal_mul_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic s_valid,
+    input logic [63:0] s_a,
+    input logic [63:0] s_b,
+    input logic m_valid,
+    input logic [127:0] m_product
+);
+
+  localparam int LATENCY = 6;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Accepted operands and their products, cleared by reset
+  logic [LATENCY-1:0] started_reg;
+  logic [127:0] expect_reg[LATENCY];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started_reg <= '0;
+    end else begin
+      started_reg <= {started_reg[LATENCY-2:0], s_valid};
+    end
+    expect_reg[0] <= {64'd0, s_a} * {64'd0, s_b};
+    for (int i = 1; i < LATENCY; i++) expect_reg[i] <= expect_reg[i-1];
+  end
+
+  // Nothing is valid after reset that was not started after it
+  a_mul_valid :
+  assert property (m_valid == started_reg[LATENCY-1]);
+  a_mul_product :
+  assert property (m_valid |-> m_product == expect_reg[LATENCY-1]);
+
+endmodule
+
 bind isk_scal isk_scal_chk u_scal_chk (.*);
 bind isk_scal_rng isk_scal_rng_chk u_rng_chk (.*);
 bind isk_scal_ent isk_scal_ent_chk u_ent_chk (.*);
+bind isk_scal_mul isk_scal_mul_chk u_mul_chk (.*);
