@@ -566,21 +566,29 @@ Rows M45, M53, M54, M63 and M70 were drawn on the bounds or conditions of
 generate blocks and left the table, because neither build elaborates in
 slang with them.
 
-Rows M69, M75 and M85 survive their tests and have no proof. They are
-listed in ``dv/known_failures.txt``, so ``make mutants`` reports them as
-known issues rather than failing on them. M69 sets the scalar multiplier's valid bits to ones
-in reset. The false products leave the pipeline within six cycles of reset,
-and every register they reach is cleared or written again before a BLIND reads
-it, since no BLIND takes lambda that soon after reset, so no test sees them.
-M75 returns ones for a modulus word past the ninth, and the engine asks for
-such a word only when nw exceeds nine, which the specification does not allow.
-A miter of the entropy engine under that limit fails from power-up, because a
-stale queue entry loads nw during reset and the multiplier feed has no reset,
-so a proof needs a stronger invariant than the miter states. M85 runs the loop
-that counts the reduction tree's levels once more, after the row count has
-long reached its target, so every tree elaborates alike. A comparison of both
-copies of a multiplier lane through equivalence cells did not finish in 15
-minutes.
+M69 sets the scalar multiplier's valid bits to ones in reset. The false
+products are dropped before any BLIND reads them, so the entropy engine's
+ports do not show the fault, but the multiplier's own ports do.
+``isk_scal_mul_chk`` requires every valid product to leave exactly six cycles
+after operands accepted since reset and to equal their product, so
+test-scal-f fails on ``a_mul_valid`` in the first cycle after reset.
+
+M75 returns ones for a modulus word past the ninth. ``m75_scal_ent.sby``
+compares the entropy engine with its mutant from the same power-up state,
+with ``nw`` from 3 to 9, and proves by k-induction at depth 3 that outputs
+and state agree. The products of both multipliers are cut free and assumed
+equal whenever their operands agree, so no multiplier is expanded to gates.
+The proof holds every reset for 17 cycles, because ``feeding_reg`` has no
+reset. After a shorter reset a feed can go on, and the stale ``nw_reg`` of
+power-up lets it feed words past the ninth into products that a BLIND started
+within about 20 cycles would read.
+
+M85 runs the loop that counts the reduction tree's levels once more, after
+the row count has long reached its target. ``m85_mmul_tree.ys`` elaborates
+both copies of the multiplier pool with their hierarchy and compares each of
+the 36 tree instances port to port. Identical cells on the same inputs merge,
+so every output pair is proven without SAT. A comparison of two whole lanes
+needed more than 3 GB and did not finish.
 
 Row M14 left the table because its line is gone: the sequencer's auxiliary
 issue now advances through a skid buffer, and the condition it mutated no

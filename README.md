@@ -322,10 +322,12 @@ here decided that equivalence within 300 s.
 `make mutants` ran the 82 rows of the mutant table (M01 to M88, less the
 five whose copies slang rejects and M14, whose line is gone) in 1,719 s: 66
 are killed, 11 proved equivalent in `dv/eqy`, M57 and M86 waived, and M69,
-M75 and M85 survive and are listed as known issues. The test command
-(`.ci/run` on a clean clone) took 3,034 s on this 8-core machine, of which
-the unit and top-level tests took about 17 minutes and the mutants about 29,
-while a whole-build synthesis and `make ct` shards ran beside it.
+M75 and M85 survive and are listed as known issues. Since that run, M69 is
+killed by the multiplier checker in test-scal-f, and M75 and M85 are proved
+equivalent. The test command (`.ci/run` on a clean clone) took 3,034 s on
+this 8-core machine, of which the unit and top-level tests took about 17
+minutes and the mutants about 29, while a whole-build synthesis and `make
+ct` shards ran beside it.
 
 ## Known issues
 
@@ -370,11 +372,13 @@ that does not pass, with its reason.
   `make formal`. The bounded grant is checked in every simulation by
   `isk_seq_chk` (a job loses fewer than 16 cycles in which it requests, per
   port).
-- Three mutants survive with no test or proof and are listed in
-  `dv/known_failures.txt`: M69 (the scalar multiplier's valid bits set at
-  reset), M75 (the entropy engine's modulus word past the ninth) and M85 (an
-  extra iteration of an elaboration-time loop in the multiplier tree). The
-  two waivers allowed are taken by M57 and M86.
+- The entropy engine's `feeding_reg` has no reset. After a reset shorter
+  than 17 cycles, a feed that was running, or a stale one from power-up, goes
+  on, and its products can enter a SCAL BLIND that reaches its multiply within
+  about 20 cycles of the reset. No test starts a BLIND that soon, and at the
+  top level none can, since reset invalidates every context. The equivalence
+  proof of mutant M75 holds every reset for 17 cycles for this reason. The
+  two mutant waivers allowed are taken by M57 and M86.
 - `make coverage` is not in the test command and has run only on a reduced
   list and on the RTL before this revision's changes. Two cover points are
   hit by no test: `cov_ring_wrap_4096` (a ring of 4,096 descriptors
