@@ -10,17 +10,22 @@ FORMAL += formal-arb
 formal-arb:
 	@mkdir -p $(FORMAL_ARB_BUILD)
 	@echo "formal-arb: one-hot grant and grant within N grants, N = 4 and 16, unbounded by abc pdr"
-	@pass=0; fail=0; \
-	for task in $(FORMAL_ARB_TASKS); do \
-		echo "formal-arb: $$task started"; \
-		if $(SBY) -f -d $(FORMAL_ARB_BUILD)/$$task dv/formal/arb/isk_rr_arb.sby $$task \
-			> $(FORMAL_ARB_BUILD)/$$task.log 2>&1 && grep -q '^PASS' $(FORMAL_ARB_BUILD)/$$task/status; then \
-			echo "formal-arb: $$task passed"; \
-			pass=$$((pass + 1)); \
-		else \
-			echo "formal-arb: $$task FAILED ($$(cat $(FORMAL_ARB_BUILD)/$$task/status 2>/dev/null || echo no status)), see $(FORMAL_ARB_BUILD)/$$task.log"; \
-			fail=$$((fail + 1)); \
-		fi; \
-	done; \
-	echo "$$pass passed, $$fail failed"; \
-	test $$fail -eq 0
+	@rm -f $(FORMAL_ARB_RESULTS)
+	@$(MAKE) --no-print-directory -k $(SUB_J) $(FORMAL_ARB_RESULTS) || true; \
+	pass=$$(cat $(FORMAL_ARB_RESULTS) 2>/dev/null | grep -cx PASS); \
+	echo "$$pass passed, $$(( $(words $(FORMAL_ARB_RESULTS)) - pass )) failed"; \
+	test $$pass -eq $(words $(FORMAL_ARB_RESULTS))
+
+# Tasks run side by side in the caller's job pool
+FORMAL_ARB_RESULTS = $(addprefix $(FORMAL_ARB_BUILD)/,$(addsuffix .result,$(FORMAL_ARB_TASKS)))
+
+$(FORMAL_ARB_BUILD)/%.result:
+	@echo "formal-arb: $* started"; \
+	if $(SBY) -f -d $(FORMAL_ARB_BUILD)/$* dv/formal/arb/isk_rr_arb.sby $* \
+		> $(FORMAL_ARB_BUILD)/$*.log 2>&1 && grep -q '^PASS' $(FORMAL_ARB_BUILD)/$*/status; then \
+		echo "formal-arb: $* passed"; \
+		echo PASS > $@; \
+	else \
+		echo "formal-arb: $* FAILED ($$(cat $(FORMAL_ARB_BUILD)/$*/status 2>/dev/null || echo no status)), see $(FORMAL_ARB_BUILD)/$*.log"; \
+		echo FAIL > $@; \
+	fi

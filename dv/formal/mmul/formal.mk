@@ -12,30 +12,39 @@ FORMAL += formal-mmul
 formal-mmul:
 	@mkdir -p $(FORMAL_MMUL_BUILD)
 	@echo "formal-mmul: one lane, 8-bit words, two-word moduli; digit, array, quotient and recurrence facts, then control, cover and lane bounded at 67 steps, and the word product sum over every 16-bit factor pair"
-	@pass=0; fail=0; \
-	for task in $(FORMAL_MMUL_TASKS); do \
-		echo "formal-mmul: $$task started"; \
-		begin=$$(date +%s); \
-		if timeout $(FORMAL_MMUL_TIMEOUT) $(SBY) -f -d $(FORMAL_MMUL_BUILD)/$$task dv/formal/mmul/isk_mmul_lane.sby $$task \
-			> $(FORMAL_MMUL_BUILD)/$$task.log 2>&1 && grep -q '^PASS' $(FORMAL_MMUL_BUILD)/$$task/status; then \
-			echo "formal-mmul: $$task passed in $$(( $$(date +%s) - begin )) s"; \
-			pass=$$((pass + 1)); \
-		else \
-			echo "formal-mmul: $$task FAILED ($$(cat $(FORMAL_MMUL_BUILD)/$$task/status 2>/dev/null || echo no status, time-out or error)), see $(FORMAL_MMUL_BUILD)/$$task.log"; \
-			fail=$$((fail + 1)); \
-		fi; \
-	done; \
-	echo "formal-mmul: product started, the word product sum against x y for all 2^32 pairs of 16-bit factors"; \
+	@rm -f $(FORMAL_MMUL_RESULTS)
+	@$(MAKE) --no-print-directory -k $(SUB_J) $(FORMAL_MMUL_RESULTS) || true; \
+	pass=$$(cat $(FORMAL_MMUL_RESULTS) 2>/dev/null | grep -cx PASS); \
+	echo "$$pass passed, $$(( $(words $(FORMAL_MMUL_RESULTS)) - pass )) failed"; \
+	test $$pass -eq $(words $(FORMAL_MMUL_RESULTS))
+
+# Tasks run side by side in the caller's job pool, the longest first
+FORMAL_MMUL_ORDER := cios lane mi cover product control array digit cios_low cios_bound
+FORMAL_MMUL_RESULTS = $(addprefix $(FORMAL_MMUL_BUILD)/,$(addsuffix .result,$(filter $(FORMAL_MMUL_TASKS) product, \
+	$(FORMAL_MMUL_ORDER)) $(filter-out $(FORMAL_MMUL_ORDER),$(FORMAL_MMUL_TASKS))))
+
+$(FORMAL_MMUL_BUILD)/%.result:
+	@echo "formal-mmul: $* started"; \
+	begin=$$(date +%s); \
+	if timeout $(FORMAL_MMUL_TIMEOUT) $(SBY) -f -d $(FORMAL_MMUL_BUILD)/$* dv/formal/mmul/isk_mmul_lane.sby $* \
+		> $(FORMAL_MMUL_BUILD)/$*.log 2>&1 && grep -q '^PASS' $(FORMAL_MMUL_BUILD)/$*/status; then \
+		echo "formal-mmul: $* passed in $$(( $$(date +%s) - begin )) s"; \
+		echo PASS > $@; \
+	else \
+		echo "formal-mmul: $* FAILED ($$(cat $(FORMAL_MMUL_BUILD)/$*/status 2>/dev/null || echo no status, time-out or error)), see $(FORMAL_MMUL_BUILD)/$*.log"; \
+		echo FAIL > $@; \
+	fi
+
+$(FORMAL_MMUL_BUILD)/product.result:
+	@echo "formal-mmul: product started, the word product sum against x y for all 2^32 pairs of 16-bit factors"; \
 	begin=$$(date +%s); \
 	if $(VERILATOR) --binary -Wno-fatal -CFLAGS -O2 --top-module isk_mmul_product_check \
 			-Mdir $(FORMAL_MMUL_BUILD)/product -o Vproduct $(FORMAL_MMUL_PRODUCT_SRC) > $(FORMAL_MMUL_BUILD)/product.log 2>&1 && \
 		timeout $(FORMAL_MMUL_TIMEOUT) $(FORMAL_MMUL_BUILD)/product/Vproduct >> $(FORMAL_MMUL_BUILD)/product.log 2>&1 && \
 		grep -qx 'product: PASS, 4294967296 pairs' $(FORMAL_MMUL_BUILD)/product.log; then \
 		echo "formal-mmul: product passed in $$(( $$(date +%s) - begin )) s"; \
-		pass=$$((pass + 1)); \
+		echo PASS > $@; \
 	else \
 		echo "formal-mmul: product FAILED, see $(FORMAL_MMUL_BUILD)/product.log"; \
-		fail=$$((fail + 1)); \
-	fi; \
-	echo "$$pass passed, $$fail failed"; \
-	test $$fail -eq 0
+		echo FAIL > $@; \
+	fi
