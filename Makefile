@@ -7,6 +7,15 @@ JOBS ?= $(shell nproc)
 # JOBS simulations between them
 SUB_J = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
 VERILATOR ?= verilator
+
+# Compile every Verilator model through ccache, with the cache in the build folder. A mutant copy names
+# the product's cache on its command line, so that only the files its fault changes are compiled again.
+CCACHE_DIR := $(abspath $(BUILD))/ccache
+CCACHE_BASEDIR := $(CURDIR)
+CCACHE_MAXSIZE ?= 4G
+CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+OBJCACHE := ccache
+export CCACHE_DIR CCACHE_BASEDIR CCACHE_MAXSIZE CCACHE_SLOPPINESS OBJCACHE
 YOSYS ?= yosys
 SLANG ?= slang
 VL_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/model \
@@ -23,7 +32,25 @@ require_list = $(if $(strip $(1)),,$(error $(2) is empty, so $@ has nothing to r
 TESTS :=
 FORMAL :=
 
-.PHONY: all lint test elab formal run-suite clean
+# The phases of the test command. The checks of every phase named on the command line share one pool of
+# JOBS jobs, started longest first, and each phase then prints its totals in the order named.
+PHASES := lint elab test formal mutants
+pool_phases := $(or $(POOL_PHASES),$(filter $(PHASES),$(patsubst all,lint test elab,$(or $(MAKECMDGOALS),all))))
+phase_logs = $(addprefix $(BUILD)/logs/$(1)/,$(addsuffix .log,$(2)))
+POOL_FILES_lint = $(call phase_logs,lint,$(addprefix lint-,$(BUILDS)))
+POOL_FILES_elab = $(call phase_logs,elab,$(addprefix elab-,$(BUILDS)))
+POOL_FILES_test = $(call phase_logs,test,$(TESTS))
+POOL_FILES_formal = $(call phase_logs,formal,$(FORMAL))
+POOL_FIRST := ct-short test-top-f test-top formal-mmul
+
+# Named together, every phase reports even after an earlier one fails, and the command still fails
+ifeq ($(MAKELEVEL)$(word 2,$(pool_phases)),0$(word 2,$(pool_phases)))
+ifneq ($(word 2,$(pool_phases)),)
+MAKEFLAGS += -k
+endif
+endif
+
+.PHONY: all lint test elab formal pool clean
 
 all: lint test elab
 
@@ -37,17 +64,19 @@ include $(wildcard dv/cov/cov.mk)
 include $(wildcard dv/gate/gate.mk)
 
 # Lint every shipped build with Verilator -Wall and slang
-lint: $(addprefix lint-,$(BUILDS))
+lint: pool
+	@dv/test_summary.sh $(BUILD)/logs/lint $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	@echo "lint: build $* with verilator -Wall"
 	$(VERILATOR) --lint-only -Wall -f rtl/isk_$*.f rtl/lint/isk_lint.vlt --top-module $(TOP_$*)
 	@echo "lint: build $* with slang"
 	$(SLANG) -q -f rtl/isk_$*.f --top $(TOP_$*)
-	@echo "lint: build $* clean"
+	@echo "lint-$*: 1 passed, 0 failed"
 
 # Elaborate every build in Yosys and reject latches, loops and bad nets
-elab: $(addprefix elab-,$(BUILDS))
+elab: pool
+	@dv/test_summary.sh $(BUILD)/logs/elab $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	@mkdir -p $(BUILD)/elab
@@ -57,22 +86,33 @@ elab-%:
 		select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 		check -assert -noinit"
 	@echo "elab: build $* has no latch, loop, undriven or multiply driven net"
+	@echo "elab-$*: 1 passed, 0 failed"
 
 # Run every test, keep going past failures, then total the results
-test:
-	@$(MAKE) --no-print-directory run-suite SUITE=test CHECKS="$(TESTS)"
+test: pool
+	@dv/test_summary.sh $(BUILD)/logs/test $(TESTS)
 
 # Run every proof the same way
-formal:
-	@$(MAKE) --no-print-directory run-suite SUITE=formal CHECKS="$(FORMAL)"
+formal: pool
+	@dv/test_summary.sh $(BUILD)/logs/formal $(FORMAL)
 
-run-suite:
-	$(call require_list,$(CHECKS),CHECKS)
-	@mkdir -p $(BUILD)/logs/$(SUITE)
-	@rm -f $(BUILD)/logs/$(SUITE)/*.log
-	@$(MAKE) --no-print-directory -k -j$(JOBS) \
-		$(addprefix $(BUILD)/logs/$(SUITE)/,$(addsuffix .log,$(CHECKS))) || true
-	@dv/test_summary.sh $(BUILD)/logs/$(SUITE) $(CHECKS)
+# Run the checks of every phase named, JOBS at a time, long ones first. A failed check fails only its own
+# phase's totals, so every phase still reports.
+pool_all = $(foreach phase,$(pool_phases),$(POOL_FILES_$(phase)))
+pool_first = $(foreach name,$(POOL_FIRST),$(filter %/$(name).log %/$(name).tsv,$(pool_all)))
+pool_order = $(pool_first) $(filter-out $(pool_first),$(pool_all))
+
+pool:
+	$(call require_list,$(pool_all),the check list of $(pool_phases))
+	@mkdir -p $(addprefix $(BUILD)/logs/,$(pool_phases)) $(BUILD)/mutants/rows
+	@rm -f $(pool_all)
+	@echo "pool: $(words $(pool_all)) checks of $(pool_phases), $(JOBS) jobs at a time"
+	@ccache -z > /dev/null
+	@begin=$$(date +%s); \
+	$(MAKE) --no-print-directory -k $(SUB_J) POOL_PHASES="$(pool_phases)" $(pool_order) || true; \
+	echo "pool: finished in $$(( $$(date +%s) - begin )) s"; \
+	ccache --print-stats | awk -F '\t' '$$1 ~ /^(direct|preprocessed)_cache_hit$$/ {hit += $$2} $$1 == "cache_miss" {miss = $$2} \
+		END {printf "pool: compiler cache %d hits, %d misses\n", hit, miss}'
 
 $(BUILD)/logs/%.log:
 	@echo "$(notdir $*): started"

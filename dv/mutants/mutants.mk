@@ -4,9 +4,43 @@ include $(wildcard dv/eqy/eqy.mk)
 
 .PHONY: mutants test-scal-f test-seq-f test-seq-v
 
-mutants:
-	@echo "mutants: running the rows whose catching test is enabled"
-	dv/mutants/run.sh $(BUILD) $(JOBS)
+# Enabled rows as ID:TEST, all of them or those of MUTANT_IDS
+MUTANT_IDS ?=
+mutant_id = $(word 1,$(subst :, ,$(1)))
+mutant_test = $(word 2,$(subst :, ,$(1)))
+ifneq ($(filter mutants,$(pool_phases)),)
+MUTANT_LIST := $(shell dv/mutants/run.sh --list)
+ifneq ($(strip $(MUTANT_IDS)),)
+MUTANT_LIST := $(foreach id,$(MUTANT_IDS),$(filter $(id):%,$(MUTANT_LIST)))
+endif
+endif
+MUTANT_ROWS = $(foreach row,$(MUTANT_LIST),$(call mutant_id,$(row)))
+POOL_FILES_mutants = $(MUTANT_ROWS:%=$(BUILD)/mutants/rows/%.tsv)
+
+# Whole-top rows start first, since their runs are the longest
+POOL_FIRST += $(foreach row,$(MUTANT_LIST),$(if $(filter build/top/%,$(call mutant_test,$(row))),$(call mutant_id,$(row))))
+
+$(BUILD)/mutants/rows/%.tsv:
+	@dv/mutants/run.sh --row $(BUILD) $*
+
+# A row starts once the product has compiled its simulator, so that the copy finds every file its fault
+# leaves unchanged in the compiler cache. Beside make test, a unit row waits for the product's own test.
+MUTANT_WARM_test-alu := $(ALU_BUILD)/Visk_alu_tb
+MUTANT_WARM_test-dma := $(DMA_BUILD)/tb_isk_dma
+MUTANT_WARM_test-mmul := $(MMUL_BUILD)/Vtb_isk_mmul
+MUTANT_WARM_test-opm := $(OPM_BUILD)/Visk_opm_tb
+MUTANT_WARM_test-regs := $(REGS_BUILD)/Visk_regs_tb
+MUTANT_WARM_test-ring := $(RING_BUILD)/Visk_ring_tb
+mutant_unit = $(patsubst test-seq-%,test-seq,$(patsubst test-scal-f,test-scal,$(1)))
+mutant_unit_warm = $(if $(filter test,$(pool_phases)),$(filter %/$(1).log,$(POOL_FILES_test)),$(MUTANT_WARM_$(1)))
+mutant_warm = $(if $(filter build/top/runs/%,$(1)),$(TOP_BUILD)/sim/Vtb,$(if $(filter build/top/runsf/%,$(1)), \
+	$(TOP_BUILD)/simf/Vtb,$(call mutant_unit_warm,$(call mutant_unit,$(1)))))
+$(foreach row,$(MUTANT_LIST),$(eval $(BUILD)/mutants/rows/$(call mutant_id,$(row)).tsv: | \
+	$(call mutant_warm,$(call mutant_test,$(row)))))
+
+# Print the table of the rows the pool ran; beside make formal, the equivalence proofs are taken from it
+mutants: pool
+	@dv/mutants/run.sh --report $(BUILD) $(if $(filter formal,$(pool_phases)),--proved) $(MUTANT_ROWS)
 
 # Build F half of the scalar unit test, for rows on the units that only build F has
 test-scal-f:

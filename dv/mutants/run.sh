@@ -9,22 +9,44 @@
 # is not a kill. A survivor passes only when equivalent.txt names its proof
 # and eqy-mutants proves it, or when waivers.txt gives a reason (at most two).
 # A survivor listed in dv/known_failures.txt is reported as a known issue and
-# does not fail the run.
+# does not fail the run. A row with no result, because its run did not start
+# or did not finish, fails.
 # IDs limit the run to those rows, started in the order given.
 # Usage: dv/mutants/run.sh BUILD_DIR JOBS [ID...]
+#        dv/mutants/run.sh --list                 enabled rows, as ID:TEST
+#        dv/mutants/run.sh --row BUILD_DIR ID     one row, into BUILD_DIR/mutants/rows
+#        dv/mutants/run.sh --report BUILD_DIR [--proved] ID...
+#                                                 the table of rows already run; --proved
+#                                                 takes the eqy-mutants results already in
+#                                                 BUILD_DIR/eqy instead of running it again
 set -uo pipefail
 cd "$(dirname "$0")/../.."
-build=$1
-jobs=$2
-shift 2
-only=" $* "
 table=dv/mutants/mutants.tsv
 enabled=dv/mutants/enabled.txt
-report=$build/mutants/report.tsv
-mkdir -p "$build/mutants"
-build=$(cd "$build" && pwd)
-report=$build/mutants/report.tsv
-: >"$report"
+mode=all
+case ${1:-} in
+  --list | --row | --report)
+    mode=${1#--}
+    shift
+    ;;
+esac
+if [[ $mode != list ]]; then
+  build=$1
+  shift
+  mkdir -p "$build/mutants/rows"
+  build=$(cd "$build" && pwd)
+  report=$build/mutants/report.tsv
+fi
+reuse_proofs=0
+if [[ $mode == report && ${1:-} == --proved ]]; then
+  reuse_proofs=1
+  shift
+fi
+if [[ $mode == all ]]; then
+  jobs=$1
+  shift
+fi
+only=" $* "
 
 # Judge a unit test from its make log and exit code
 judge_unit() {
@@ -61,8 +83,16 @@ judge_top() {
   fi
 }
 
-# Run one mutant in a copy of the tracked tree
+# Run one mutant in a copy of the tracked tree, and keep its result line in its row file
 run_one() {
+  local id=$1 row
+  echo "mutants: $id started"
+  row=$(run_row "$@")
+  printf '%s\n' "$row" >"$build/mutants/rows/$id.tsv"
+  printf 'mutants: %s\n' "${row//$'\t'/ }"
+}
+
+run_row() {
   local id=$1 file=$2 drawn=$3 old=$4 new=$5 test=$6
   local dir=$build/mutants/$id
   local begin
@@ -100,7 +130,7 @@ lines = open(p).read().split("\n"); lines[n - 1] = t; open(p, "w").write("\n".jo
 
   # Assemble the ROM and entry table again when the fault is in the microcode
   if [[ $file == rtl/ucode/* ]]; then
-    if ! make -C "$dir" --no-print-directory ucode >"$dir/ucode.log" 2>&1; then
+    if ! make -C "$dir" --no-print-directory POOL_PHASES= ucode >"$dir/ucode.log" 2>    if ! make -C "$dir" --no-print-directory ucode >"$dir/ucode.log" 2>&1; then1; then
       printf '%s\t%s\tbuild error (not a kill)\t%s\n' "$id" "$test" $(($(date +%s) - begin))
       return
     fi
@@ -113,11 +143,12 @@ lines = open(p).read().split("\n"); lines[n - 1] = t; open(p, "w").write("\n".jo
     [[ $test == build/top/runsf/* || $test == build/top/longf/* ]] && sim=simf
     (
       flock 9
-      timeout 1800 make -C "$dir" --no-print-directory BUILD=build "build/top/$sim/Vtb"
+      timeout 1800 make -C "$dir" --no-print-directory BUILD=build POOL_PHASES= CCACHE_DIR="$build/ccache" "build/top/$sim/Vtb"
     ) 9>"$build/mutants/top.lock" >"$log" 2>&1
     code=$?
     if [[ $code == 0 ]]; then
-      timeout 1500 make -C "$dir" --no-print-directory BUILD=build TOP_TIMEOUT=1200 "$test" >>"$log" 2>&1
+      timeout 1500 make -C "$dir" --no-print-directory BUILD=build POOL_PHASES= CCACHE_DIR="$build/ccache" TOP_TIMEOUT=1200 "$test" \
+        >>"$log" 2>&1
       code=$?
       verdict=$(judge_top "$dir" "$test" "$code")
     elif [[ $code == 124 ]]; then
@@ -127,19 +158,18 @@ lines = open(p).read().split("\n"); lines[n - 1] = t; open(p, "w").write("\n".jo
     fi
   else
     # The DMA test's whole run takes under 150,000 cycles, so a hang trips its watchdog at two million
-    timeout 1200 make -C "$dir" --no-print-directory BUILD=build DMA_ARGS=+cycle_limit=2000000 "$test" \
-      >"$log" 2>&1
+    timeout 1200 make -C "$dir" --no-print-directory BUILD=build POOL_PHASES= CCACHE_DIR="$build/ccache" \
+      DMA_ARGS=+cycle_limit=2000000 "$test" >"$log" 2>&1
     code=$?
     verdict=$(judge_unit "$log" "$code")
   fi
   printf '%s\t%s\t%s\t%s\n' "$id" "$test" "$verdict" $(($(date +%s) - begin))
 }
-export -f run_one judge_unit judge_top
+export -f run_one run_row judge_unit judge_top
 export build
 
 # Select the rows whose catching test is enabled, in the order of the given IDs or else of the table; a
 # top-level run is enabled by its folder
-begin=$(date +%s)
 rows() {
   if [[ $only == "  " ]]; then
     grep -v '^#' "$table"
@@ -149,16 +179,47 @@ rows() {
     done
   fi
 }
-rows | while IFS=$'\t' read -r id file line kind op old new test; do
-  key=$test
-  [[ $test == build/top/* ]] && key=${test%/*}/
-  if grep -qxF "$key" "$enabled"; then
-    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+selected() {
+  rows | while IFS=$'\t' read -r id file line kind op old new test; do
+    key=$test
+    [[ $test == build/top/* ]] && key=${test%/*}/
+    if grep -qxF "$key" "$enabled"; then
+      printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test"
+    fi
+  done
+}
+
+case $mode in
+  list)
+    selected | cut -f1,6 | tr '\t' :
+    exit 0
+    ;;
+  row)
+    [[ $# == 1 ]] || { echo "mutants: --row takes one ID"; exit 1; }
+    found=$(selected)
+    [[ -n $found ]] || { echo "mutants: $1 is not an enabled row"; exit 1; }
+    IFS=$'\t' read -r id file line old new test <<<"$found"
+    rm -f "$build/mutants/rows/$id.tsv"
+    run_one "$id" "$file" "$line" "$old" "$new" "$test"
+    exit 0
+    ;;
+esac
+
+begin=$(date +%s)
+if [[ $mode == all ]]; then
+  selected | while IFS=$'\t' read -r id rest; do rm -f "$build/mutants/rows/$id.tsv"; done
+  selected | tr '\t\n' '\0\0' | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _
+fi
+
+# Collect the row files; a selected row without one has no result
+: >"$report"
+while IFS=$'\t' read -r id rest; do
+  if [[ -s $build/mutants/rows/$id.tsv ]]; then
+    cat "$build/mutants/rows/$id.tsv" >>"$report"
+  else
+    printf '%s\t%s\tno result, the run did not start or finish\t0\n' "$id" "${rest##*$'\t'}" >>"$report"
   fi
-done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | while IFS= read -r row; do
-  printf '%s\n' "$row" >>"$report"
-  printf 'mutants: %s\n' "${row//$'\t'/ }"
-done
+done < <(selected)
 sort -V -o "$report" "$report"
 
 # Survivors pass only when proved equivalent or waived
@@ -171,7 +232,9 @@ proofs=0
 while IFS=$'\t' read -r id test result seconds; do
   [[ $result == survived ]] && listed "$id" "$equivalent" && proofs=1
 done <"$report"
-if [[ $proofs == 1 ]]; then
+if [[ $proofs == 1 && $reuse_proofs == 1 ]]; then
+  echo "mutants: taking the equivalence proofs of make formal from $build/eqy"
+elif [[ $proofs == 1 ]]; then
   echo "mutants: running the equivalence proofs, log in $build/mutants/eqy.log"
   make --no-print-directory BUILD="$build" eqy-mutants >"$build/mutants/eqy.log" 2>&1
   grep -E '^(M[0-9]+:|[0-9]+ passed)' "$build/mutants/eqy.log"

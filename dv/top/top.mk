@@ -32,6 +32,14 @@ TOP_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$$seed +SEED=$$seed
 .PHONY: test-top test-top-long perf perf-widths top-model top-tb-stub top-tb-stub-f test-top-f test-top-long-f ct \
 	ct-short ct-sim ct-report
 
+# Build simulator $@ from Verilator flags $(1) and sources $(2), logging to build.log beside it
+define top_compile
+	@mkdir -p $(@D)
+	@echo "top: building $(@D)"; begin=$$(date +%s); \
+	$(VERILATOR) $(1) -Mdir $(@D) $(2) -o Vtb > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }; \
+	echo "top: built $(@D) in $$(( $$(date +%s) - begin )) s"
+endef
+
 $(TOP_BUILD)/isk_model_selftest: $(TOP_C_SRC)
 	@mkdir -p $(@D)
 	gcc -O1 -Wall -Wno-deprecated-declarations -DISK_MODEL_SELFTEST $(TOP_C_SRC) -o $@ -lcrypto
@@ -40,9 +48,7 @@ top-model: $(TOP_BUILD)/isk_model_selftest
 	$(TOP_BUILD)/isk_model_selftest
 
 $(TOP_BUILD)/sim/Vtb: $(TOP_TB_SRC) $(TOP_C_SRC) $(REF_SRC) $(RTL_V) rtl/isk_defs.vh rtl/isk_v.f
-	@mkdir -p $(@D)
-	$(VERILATOR) $(TOP_SIM_FLAGS) -Mdir $(@D) -f rtl/isk_v.f $(REF_SRC) $(TOP_TB_SRC) $(TOP_C_SRC) -o Vtb \
-		> $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+	$(call top_compile,$(TOP_SIM_FLAGS),-f rtl/isk_v.f $(REF_SRC) $(TOP_TB_SRC) $(TOP_C_SRC))
 
 $(TOP_BUILD)/perf/Vtb: $(TOP_TB_SRC) $(TOP_C_SRC) $(REF_SRC) $(RTL_V) rtl/isk_defs.vh rtl/isk_v.f
 	@mkdir -p $(@D)
@@ -62,14 +68,23 @@ top-tb-stub:
 
 # Build F: the same testbench over isk_top_f, and a copy with the sequencer issue probe for make ct
 $(TOP_BUILD)/simf/Vtb: $(TOP_TB_SRC) $(TOP_C_SRC) $(REF_SRC) $(wildcard rtl/*.v) rtl/isk_defs.vh rtl/isk_f.f
-	@mkdir -p $(@D)
-	$(VERILATOR) $(TOP_SIM_FLAGS) +define+ISK_BUILD_F -Mdir $(@D) -f rtl/isk_f.f $(REF_SRC) $(TOP_TB_SRC) \
-		$(TOP_C_SRC) -o Vtb > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+	$(call top_compile,$(TOP_SIM_FLAGS) +define+ISK_BUILD_F,-f rtl/isk_f.f $(REF_SRC) $(TOP_TB_SRC) $(TOP_C_SRC))
 
 $(TOP_BUILD)/ctsim/Vtb: $(TOP_TB_SRC) $(TOP_C_SRC) $(REF_SRC) $(wildcard rtl/*.v) rtl/isk_defs.vh rtl/isk_f.f
-	@mkdir -p $(@D)
-	$(VERILATOR) $(TOP_SIM_FLAGS) +define+ISK_BUILD_F +define+ISK_CT_PROBE -Mdir $(@D) -f rtl/isk_f.f $(REF_SRC) \
-		$(TOP_TB_SRC) $(TOP_C_SRC) -o Vtb > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+	$(call top_compile,$(TOP_SIM_FLAGS) +define+ISK_BUILD_F +define+ISK_CT_PROBE,-f rtl/isk_f.f $(REF_SRC) $(TOP_TB_SRC) \
+		$(TOP_C_SRC))
+
+# The pool compiles each whole-top simulator of make test before the runs that use it, ct-short's first
+# because its runs are the longest. With TOP_SERIAL_BUILD=1 the three compile one after another, for a
+# machine without the memory for three at once.
+$(BUILD)/logs/test/ct-short.log: $(TOP_BUILD)/ctsim/Vtb
+$(BUILD)/logs/test/test-top-f.log: $(TOP_BUILD)/simf/Vtb
+$(BUILD)/logs/test/test-top.log: $(TOP_BUILD)/sim/Vtb
+TOP_SERIAL_BUILD ?= 0
+ifeq ($(TOP_SERIAL_BUILD)$(filter test,$(pool_phases)),1test)
+$(TOP_BUILD)/simf/Vtb: | $(TOP_BUILD)/ctsim/Vtb
+$(TOP_BUILD)/sim/Vtb: | $(TOP_BUILD)/simf/Vtb
+endif
 
 # Build the build F testbench against the ports of the interface specification, with a port-only top
 # and a stand-in for the sequencer's issue ports that the ct probe reads
