@@ -31,10 +31,14 @@ MUTANT_WARM_test-mmul := $(MMUL_BUILD)/Vtb_isk_mmul
 MUTANT_WARM_test-opm := $(OPM_BUILD)/Visk_opm_tb
 MUTANT_WARM_test-regs := $(REGS_BUILD)/Visk_regs_tb
 MUTANT_WARM_test-ring := $(RING_BUILD)/Visk_ring_tb
-mutant_unit = $(patsubst test-seq-%,test-seq,$(patsubst test-scal-f,test-scal,$(1)))
+MUTANT_WARM_test-seq-v := $(SEQ_BUILD)/obj/tb_isk_seq
+MUTANT_WARM_test-seq-f := $(SEQ_BUILD)/obj_f/tb_isk_seq
+MUTANT_WARM_test-scal := $(SCAL_DIR)/f/tb_scal $(SCAL_DIR)/v/tb_scal
+MUTANT_WARM_test-scal-f := $(SCAL_DIR)/f/tb_scal
+mutant_early = $(filter $(SEQ_BUILD)/% $(SCAL_DIR)/%,$(MUTANT_WARM_$(1)))
 mutant_unit_warm = $(if $(filter test,$(pool_phases)),$(filter %/$(1).log,$(POOL_FILES_test)),$(MUTANT_WARM_$(1)))
 mutant_warm = $(if $(filter build/top/runs/%,$(1)),$(TOP_BUILD)/sim/Vtb,$(if $(filter build/top/runsf/%,$(1)), \
-	$(TOP_BUILD)/simf/Vtb,$(call mutant_unit_warm,$(call mutant_unit,$(1)))))
+	$(TOP_BUILD)/simf/Vtb,$(or $(call mutant_early,$(1)),$(call mutant_unit_warm,$(1)))))
 $(foreach row,$(MUTANT_LIST),$(eval $(BUILD)/mutants/rows/$(call mutant_id,$(row)).tsv: | \
 	$(call mutant_warm,$(call mutant_test,$(row)))))
 
@@ -56,7 +60,7 @@ test-scal-f:
 test-seq-f:
 	mkdir -p $(SEQ_BUILD)
 	@echo "test-seq-f: build F sequencer"
-	$(VERILATOR) $(VL_SIM_FLAGS) -j 2 +define+SEQ_FULL --top-module tb_isk_seq -Mdir $(SEQ_BUILD)/obj_f \
+	$(VERILATOR) $(SEQ_VL_FLAGS) -j 2 +define+SEQ_FULL --top-module tb_isk_seq -Mdir $(SEQ_BUILD)/obj_f \
 		-o tb_isk_seq $(SEQ_TB)
 	$(SEQ_BUILD)/obj_f/tb_isk_seq +verilator+seed+7
 
@@ -64,6 +68,6 @@ test-seq-f:
 test-seq-v:
 	mkdir -p $(SEQ_BUILD)
 	@echo "test-seq-v: build V sequencer"
-	$(VERILATOR) $(VL_SIM_FLAGS) -j 2 --top-module tb_isk_seq -Mdir $(SEQ_BUILD)/obj -o tb_isk_seq \
+	$(VERILATOR) $(SEQ_VL_FLAGS) -j 2 --top-module tb_isk_seq -Mdir $(SEQ_BUILD)/obj -o tb_isk_seq \
 		$(SEQ_TB)
 	$(SEQ_BUILD)/obj/tb_isk_seq +verilator+seed+7

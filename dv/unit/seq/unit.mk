@@ -4,17 +4,33 @@ SEQ_BUILD := $(BUILD)/seq
 SEQ_TB := dv/unit/seq/isk_seq_tb_pkg.sv dv/unit/seq/isk_ucode_rom.sv dv/unit/seq/isk_ucode_entry.sv \
 	rtl/isk_rr_arb.v rtl/isk_seq_job.v rtl/isk_seq.v dv/chk/isk_seq_chk.sv dv/unit/seq/tb_isk_seq.sv
 
+# Compile without optimization. A build at -O1 took about 170 s of CPU against 56 s at -O0, and the run
+# takes 0.5 s against 4.5 s.
+SEQ_VL_FLAGS := $(VL_SIM_FLAGS) -CFLAGS -O0
+
 .PHONY: test-seq
 
 TESTS += test-seq
 
-test-seq:
-	mkdir -p $(SEQ_BUILD)
+# Compile the build V and build F sequencers as separate targets, so that a job pool builds them side by side
+SEQ_DEPS := $(SEQ_TB) $(wildcard dv/unit/seq/* rtl/*.v rtl/*.vh)
+
+$(SEQ_BUILD)/obj/tb_isk_seq: $(SEQ_DEPS)
+	@mkdir -p $(SEQ_BUILD)
+	@echo "test-seq: building the build V sequencer"
+	@$(VERILATOR) $(SEQ_VL_FLAGS) -j 2 --top-module tb_isk_seq -Mdir $(SEQ_BUILD)/obj -o tb_isk_seq $(SEQ_TB) \
+		> $(SEQ_BUILD)/obj.build.log 2>&1 || { tail -40 $(SEQ_BUILD)/obj.build.log; exit 1; }
+
+$(SEQ_BUILD)/obj_f/tb_isk_seq: $(SEQ_DEPS)
+	@mkdir -p $(SEQ_BUILD)
+	@echo "test-seq: building the build F sequencer"
+	@$(VERILATOR) $(SEQ_VL_FLAGS) -j 2 +define+SEQ_FULL --top-module tb_isk_seq -Mdir $(SEQ_BUILD)/obj_f -o tb_isk_seq \
+		$(SEQ_TB) > $(SEQ_BUILD)/obj_f.build.log 2>&1 || { tail -40 $(SEQ_BUILD)/obj_f.build.log; exit 1; }
+
+$(BUILD)/logs/test/test-seq.log: $(SEQ_BUILD)/obj/tb_isk_seq $(SEQ_BUILD)/obj_f/tb_isk_seq
+
+test-seq: $(SEQ_BUILD)/obj/tb_isk_seq $(SEQ_BUILD)/obj_f/tb_isk_seq
 	@echo "test-seq: build V sequencer"
-	$(VERILATOR) $(VL_SIM_FLAGS) -j 2 --top-module tb_isk_seq -Mdir $(SEQ_BUILD)/obj -o tb_isk_seq \
-		$(SEQ_TB)
 	$(SEQ_BUILD)/obj/tb_isk_seq +verilator+seed+7
 	@echo "test-seq: build F sequencer"
-	$(VERILATOR) $(VL_SIM_FLAGS) -j 2 +define+SEQ_FULL --top-module tb_isk_seq -Mdir $(SEQ_BUILD)/obj_f \
-		-o tb_isk_seq $(SEQ_TB)
 	$(SEQ_BUILD)/obj_f/tb_isk_seq +verilator+seed+7
