@@ -41,7 +41,7 @@ POOL_FILES_lint = $(call phase_logs,lint,$(addprefix lint-,$(BUILDS)))
 POOL_FILES_elab = $(call phase_logs,elab,$(addprefix elab-,$(BUILDS)))
 POOL_FILES_test = $(call phase_logs,test,$(TESTS))
 POOL_FILES_formal = $(call phase_logs,formal,$(FORMAL))
-POOL_FIRST := ct-short test-top-f test-top formal-mmul
+POOL_FIRST := ct-short test-top-f test-top test-seq formal-mmul
 
 # Named together, every phase reports even after an earlier one fails, and the command still fails
 ifeq ($(MAKELEVEL)$(word 2,$(pool_phases)),0$(word 2,$(pool_phases)))

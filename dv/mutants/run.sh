@@ -265,8 +265,10 @@ while IFS=$'\t' read -r id test result seconds; do
   fi
   printf '%s\t%s\t%s\t%s\n' "$id" "$test" "$seconds" "$result"
 done <"$report"
+took=""
+[[ $mode == all ]] && took=" in $(($(date +%s) - begin)) s"
 echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $known known issues, $failed failed of" \
-  "$total run in $(($(date +%s) - begin)) s"
+  "$total run$took"
 if [[ $waived -gt 2 ]]; then
   echo "mutants: $waived waivers, at most two are allowed"
   failed=$((failed + waived))
