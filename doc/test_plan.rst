@@ -444,7 +444,9 @@ The cios, control and lane tasks use yices, and the others bitwuzla, which
 is the faster of the two on mi. With bitwuzla the lane task stayed at step 21,
 the second accumulator value, for two minutes before it was stopped.
 ``make formal-mmul`` gives each task 420 s and took these times, 5 min 26 s
-in all, on the shared 8-core machine:
+in all, on the shared 8-core machine when its tasks ran one after another.
+The tasks of every proof target, and the mutant equivalence proofs, now run
+side by side in the job pool of ``make formal``.
 
 ==========  ========
 Task        Time (s)
@@ -488,7 +490,8 @@ picked by hand. Generated files, the constant conditions of generate blocks
 and lines that already have a row are never drawn. Rows are only appended. A
 row leaves the table only when its copy does not build or its line is gone.
 
-``make mutants`` runs ``dv/mutants/run.sh``. For every row whose catching test
+``make mutants`` runs ``dv/mutants/run.sh`` once per row and once more for
+the table. For every row whose catching test
 is listed in ``dv/mutants/enabled.txt``, it copies the tracked tree, replaces
 the line that matches the old text nearest the line drawn, elaborates both
 builds in slang and runs the catching test in the copy. A fault in
@@ -533,8 +536,16 @@ whole DMA test takes under 150,000 cycles, so a copy that hangs trips the
 testbench's watchdog at two million cycles instead of at 160 million, and the
 watchdog is still a kill.
 
-A top-level row builds the whole-engine simulator in its copy while it holds
-a lock, so that only one whole-top compile runs at a time. The run is judged
+Each row is one job of the pool that the phases of the test command share.
+A row starts once the product has built the simulator that its catching test
+needs, or beside ``make test`` once the product's own unit test has finished.
+The copy compiles through the product's compiler cache, so only the C++ files
+that the fault changes are compiled again. A top-level row builds the
+whole-engine simulator in its copy while it holds a lock, so that only one
+mutant's whole-top compile runs at a time. Beside ``make formal``, the table
+takes the results of ``make eqy-mutants`` from that run instead of proving
+the survivors again. ``dv/mutants/run.sh BUILD JOBS [ID...]`` still runs
+rows on its own, JOBS at a time. The run of a top-level row is judged
 by its ``.result`` file and its log. A result of PASS survives, and a FAIL
 kills only with an assertion, the cycle limit or an error line of the
 testbench. Any other FAIL is reported as a run without a verdict.

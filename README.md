@@ -55,6 +55,16 @@ of deliberate one-line faults in `dv/mutants/mutants.tsv`, each against the
 one unit test or top-level run that catches it. `.ci/run` installs the
 packages, checks the tools and runs the test command.
 
+Named together, as in the test command, the phases share one pool of
+`nproc` jobs (set `JOBS` to change it). The longest checks start first, and
+each phase prints its own totals once the pool is done, so a failure in any
+phase fails the command. A mutant row starts when the product has compiled
+the simulator that its copy needs. Every Verilator model is compiled through
+ccache, with the cache in `build/ccache`, so a mutant copy, which differs
+from the product in one line, compiles only the files that its fault
+changes. On a machine without the memory for three whole-top compiles at
+once, `TOP_SERIAL_BUILD=1` compiles them one after another.
+
 These targets run outside the test command:
 
 | Target | What it runs |
