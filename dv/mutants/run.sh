@@ -130,7 +130,7 @@ lines = open(p).read().split("\n"); lines[n - 1] = t; open(p, "w").write("\n".jo
 
   # Assemble the ROM and entry table again when the fault is in the microcode
   if [[ $file == rtl/ucode/* ]]; then
-    if ! make -C "$dir" --no-print-directory POOL_PHASES= ucode >"$dir/ucode.log" 2>    if ! make -C "$dir" --no-print-directory ucode >"$dir/ucode.log" 2>&1; then1; then
+    if ! make -C "$dir" --no-print-directory POOL_PHASES= ucode >"$dir/ucode.log" 2>&1; then
       printf '%s\t%s\tbuild error (not a kill)\t%s\n' "$id" "$test" $(($(date +%s) - begin))
       return
     fi
