@@ -44,7 +44,7 @@ POOL_FILES_formal = $(call phase_logs,formal,$(FORMAL))
 POOL_FIRST := ct-short test-top-f test-top test-seq formal-mmul
 
 # Named together, every phase reports even after an earlier one fails, and the command still fails
-ifeq ($(MAKELEVEL)$(word 2,$(pool_phases)),0$(word 2,$(pool_phases)))
+ifeq ($(MAKELEVEL),0)
 ifneq ($(word 2,$(pool_phases)),)
 MAKEFLAGS += -k
 endif
@@ -97,7 +97,9 @@ formal: pool
 	@dv/test_summary.sh $(BUILD)/logs/formal $(FORMAL)
 
 # Run the checks of every phase named, JOBS at a time, long ones first. A failed check fails only its own
-# phase's totals, so every phase still reports.
+# phase's totals, so every phase still reports. Note that make starts a check whose prerequisite is still
+# being built only after it has started every check that it can start at once, so a long check compiles
+# its own simulator rather than waiting on one.
 pool_all = $(foreach phase,$(pool_phases),$(POOL_FILES_$(phase)))
 pool_first = $(foreach name,$(POOL_FIRST),$(filter %/$(name).log %/$(name).tsv,$(pool_all)))
 pool_order = $(pool_first) $(filter-out $(pool_first),$(pool_all))

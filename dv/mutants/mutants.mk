@@ -17,14 +17,13 @@ endif
 MUTANT_ROWS = $(foreach row,$(MUTANT_LIST),$(call mutant_id,$(row)))
 POOL_FILES_mutants = $(MUTANT_ROWS:%=$(BUILD)/mutants/rows/%.tsv)
 
-# Whole-top rows start first, since their runs are the longest
-POOL_FIRST += $(foreach row,$(MUTANT_LIST),$(if $(filter build/top/%,$(call mutant_test,$(row))),$(call mutant_id,$(row))))
 
 $(BUILD)/mutants/rows/%.tsv:
 	@dv/mutants/run.sh --row $(BUILD) $*
 
 # A row starts once the product has compiled its simulator, so that the copy finds every file its fault
-# leaves unchanged in the compiler cache. Beside make test, a unit row waits for the product's own test.
+# leaves unchanged in the compiler cache. Beside make test, a row waits for the product's own test where
+# that test compiles its simulator itself, since two makes must never build one target at once.
 MUTANT_WARM_test-alu := $(ALU_BUILD)/Visk_alu_tb
 MUTANT_WARM_test-dma := $(DMA_BUILD)/tb_isk_dma
 MUTANT_WARM_test-mmul := $(MMUL_BUILD)/Vtb_isk_mmul
@@ -37,8 +36,12 @@ MUTANT_WARM_test-scal := $(SCAL_DIR)/f/tb_scal $(SCAL_DIR)/v/tb_scal
 MUTANT_WARM_test-scal-f := $(SCAL_DIR)/f/tb_scal
 mutant_early = $(filter $(SEQ_BUILD)/% $(SCAL_DIR)/%,$(MUTANT_WARM_$(1)))
 mutant_unit_warm = $(if $(filter test,$(pool_phases)),$(filter %/$(1).log,$(POOL_FILES_test)),$(MUTANT_WARM_$(1)))
-mutant_warm = $(if $(filter build/top/runs/%,$(1)),$(TOP_BUILD)/sim/Vtb,$(if $(filter build/top/runsf/%,$(1)), \
-	$(TOP_BUILD)/simf/Vtb,$(or $(call mutant_early,$(1)),$(call mutant_unit_warm,$(1)))))
+MUTANT_WARM_build/top/runs/ := $(TOP_BUILD)/sim/Vtb
+MUTANT_WARM_build/top/runsf/ := $(TOP_BUILD)/simf/Vtb
+mutant_top = $(if $(filter test,$(pool_phases)),$(filter %/test-top$(if $(filter build/top/runsf/%,$(1)),-f).log, \
+	$(POOL_FILES_test)),$(MUTANT_WARM_$(dir $(1))))
+mutant_warm = $(if $(filter build/top/%,$(1)),$(call mutant_top,$(1)),$(or $(call mutant_early,$(1)), \
+	$(call mutant_unit_warm,$(1))))
 $(foreach row,$(MUTANT_LIST),$(eval $(BUILD)/mutants/rows/$(call mutant_id,$(row)).tsv: | \
 	$(call mutant_warm,$(call mutant_test,$(row)))))
 

@@ -143,7 +143,8 @@ lines = open(p).read().split("\n"); lines[n - 1] = t; open(p, "w").write("\n".jo
     [[ $test == build/top/runsf/* || $test == build/top/longf/* ]] && sim=simf
     (
       flock 9
-      timeout 1800 make -C "$dir" --no-print-directory BUILD=build POOL_PHASES= CCACHE_DIR="$build/ccache" "build/top/$sim/Vtb"
+      timeout 1800 make -C "$dir" --no-print-directory BUILD=build POOL_PHASES= CCACHE_DIR="$build/ccache" \
+        TOP_COMPILE_LOCK="$build/top/compile.lock" "build/top/$sim/Vtb"
     ) 9>"$build/mutants/top.lock" >"$log" 2>&1
     code=$?
     if [[ $code == 0 ]]; then

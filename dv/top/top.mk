@@ -32,11 +32,16 @@ TOP_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$$seed +SEED=$$seed
 .PHONY: test-top test-top-long perf perf-widths top-model top-tb-stub top-tb-stub-f test-top-f test-top-long-f ct \
 	ct-short ct-sim ct-report
 
-# Build simulator $@ from Verilator flags $(1) and sources $(2), logging to build.log beside it
+# Build simulator $@ from Verilator flags $(1) and sources $(2), logging to build.log beside it. With
+# TOP_SERIAL_BUILD=1 every whole-top compile takes one lock first, for a machine without the memory for
+# several at once.
+TOP_SERIAL_BUILD ?= 0
+TOP_COMPILE_LOCK ?= $(abspath $(TOP_BUILD))/compile.lock
 define top_compile
 	@mkdir -p $(@D)
 	@echo "top: building $(@D)"; begin=$$(date +%s); \
-	$(VERILATOR) $(1) -Mdir $(@D) $(2) -o Vtb > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }; \
+	$(if $(filter 1,$(TOP_SERIAL_BUILD)),flock $(TOP_COMPILE_LOCK)) $(VERILATOR) $(1) -Mdir $(@D) $(2) -o Vtb \
+		> $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }; \
 	echo "top: built $(@D) in $$(( $$(date +%s) - begin )) s"
 endef
 
@@ -73,18 +78,6 @@ $(TOP_BUILD)/simf/Vtb: $(TOP_TB_SRC) $(TOP_C_SRC) $(REF_SRC) $(wildcard rtl/*.v)
 $(TOP_BUILD)/ctsim/Vtb: $(TOP_TB_SRC) $(TOP_C_SRC) $(REF_SRC) $(wildcard rtl/*.v) rtl/isk_defs.vh rtl/isk_f.f
 	$(call top_compile,$(TOP_SIM_FLAGS) +define+ISK_BUILD_F +define+ISK_CT_PROBE,-f rtl/isk_f.f $(REF_SRC) $(TOP_TB_SRC) \
 		$(TOP_C_SRC))
-
-# The pool compiles each whole-top simulator of make test before the runs that use it, ct-short's first
-# because its runs are the longest. With TOP_SERIAL_BUILD=1 the three compile one after another, for a
-# machine without the memory for three at once.
-$(BUILD)/logs/test/ct-short.log: $(TOP_BUILD)/ctsim/Vtb
-$(BUILD)/logs/test/test-top-f.log: $(TOP_BUILD)/simf/Vtb
-$(BUILD)/logs/test/test-top.log: $(TOP_BUILD)/sim/Vtb
-TOP_SERIAL_BUILD ?= 0
-ifeq ($(TOP_SERIAL_BUILD)$(filter test,$(pool_phases)),1test)
-$(TOP_BUILD)/simf/Vtb: | $(TOP_BUILD)/ctsim/Vtb
-$(TOP_BUILD)/sim/Vtb: | $(TOP_BUILD)/simf/Vtb
-endif
 
 # Build the build F testbench against the ports of the interface specification, with a port-only top
 # and a stand-in for the sequencer's issue ports that the ct probe reads
