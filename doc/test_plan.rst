@@ -538,7 +538,8 @@ watchdog is still a kill.
 
 Each row is one job of the pool that the phases of the test command share.
 A row starts once the product has built the simulator that its catching test
-needs, or beside ``make test`` once the product's own unit test has finished.
+needs. Beside ``make test``, where the product's test compiles its own
+simulator, the row starts once that test has finished.
 The copy compiles through the product's compiler cache, so only the C++ files
 that the fault changes are compiled again. A top-level row builds the
 whole-engine simulator in its copy while it holds a lock, so that only one

@@ -59,11 +59,12 @@ Named together, as in the test command, the phases share one pool of
 `nproc` jobs (set `JOBS` to change it). The longest checks start first, and
 each phase prints its own totals once the pool is done, so a failure in any
 phase fails the command. A mutant row starts when the product has compiled
-the simulator that its copy needs. Every Verilator model is compiled through
+the simulator that its copy needs, or, where the product's test compiles its
+own simulator, when that test has finished. Every Verilator model is compiled through
 ccache, with the cache in `build/ccache`, so a mutant copy, which differs
 from the product in one line, compiles only the files that its fault
-changes. On a machine without the memory for three whole-top compiles at
-once, `TOP_SERIAL_BUILD=1` compiles them one after another.
+changes. On a machine without the memory for several whole-top compiles at
+once, `TOP_SERIAL_BUILD=1` runs them one at a time.
 
 These targets run outside the test command:
 
