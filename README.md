@@ -185,7 +185,7 @@ uses.
 | Build F worst setup slack, same corner, after floorplan | +479 ps | 0 ps or more | `make synth` |
 | Build F total negative slack, both stages | 0 ps | 0 ps | `make synth` |
 | Build F size as synthesized | 2,018,899 cells, 312,094 um2, 256,436 flops | none | `make synth` |
-| Test command on this 8-core machine | 50.6 minutes, beside other runs | at most 30 minutes | `.ci/run` |
+| Test command on this 8-core machine | 50.6 minutes on the previous revision, beside other runs, not measured on this one | at most 30 minutes | `.ci/run` |
 
 `make perf-widths` loads each curve and runs 32 verifications with 16 in
 flight on one ring, and every result is checked against the reference
@@ -330,13 +330,25 @@ compares the sum of 8 by 8 word products with the integer product for all
 2^32 pairs of 16-bit factors by enumeration in Verilator, because no solver
 here decided that equivalence within 300 s.
 
-`make mutants` ran the 82 rows of the mutant table (M01 to M88, less the
-five whose copies slang rejects and M14, whose line is gone) in 1,719 s: 66
-are killed, 11 proved equivalent in `dv/eqy`, M57 and M86 waived, and M69,
-M75 and M85 survive and are listed as known issues. The test command
-(`.ci/run` on a clean clone) took 3,034 s on this 8-core machine, of which
-the unit and top-level tests took about 17 minutes and the mutants about 29,
-while a whole-build synthesis and `make ct` shards ran beside it.
+`make mutants` runs the 82 rows of the mutant table (M01 to M88, less the
+five whose copies slang rejects and M14, whose line is gone). On the previous
+revision 66 were killed, 11 proved equivalent in `dv/eqy`, M57 and M86
+waived, and M69, M75 and M85 survived and are listed as known issues.
+
+`make lint elab test formal mutants JOBS=4 TOP_SERIAL_BUILD=1` was started
+on a clean build folder on this 8-core machine, beside a layout run, coverage
+runs and `make ct` shards (a load average of about 20). That run still
+compiled the whole-top simulators as prerequisites, which make started only
+after every check that it could start at once, and it had not reached the
+end of the top-level runs when these figures were taken. Lint took 9 and
+10 s of CPU per build, elab 29 and 32 s, the runs of the unit tests 448 s in
+all (not counting the sequencer and scalar builds), `make formal` 862 s, of
+which formal-mmul took 194 s and eqy-mutants 631 s, and `ct-short` 347 s
+(416 s of wall time). Each whole-top compile took 407 to 454 s of wall time,
+and a top-level run 67 to 146 s of CPU. 80 of the 82 mutant rows had
+finished, with the same results as on the previous revision, and the 79
+unit-test rows took 4,520 s of wall time between them. The compiler cache
+served 1,532 of 1,959 compiles (78%).
 
 ## Known issues
 
@@ -392,12 +404,13 @@ that does not pass, with its reason.
   wrapping) and `cov_ctx_reload_busy` (a reload of a valid context while
   jobs hold another). The status cover points are also hit by the ring unit
   test, whose testbench chooses the statuses.
-- The test command took 50.6 minutes on this 8-core machine with a
-  whole-build synthesis and `make ct` shards beside it, against the 30
-  minutes it must fit; `make mutants` alone took 29 minutes. It has not been
-  timed on an idle machine. The mutant rows whose catching test is a whole
-  unit test or a top-level run rebuild a simulator each, which is most of
-  that time.
+- The test command has not been timed to its end on this revision, so its
+  fit within 30 minutes on an idle 8-core machine is unmeasured. The
+  previous revision took 50.6 minutes with other runs beside it, and the
+  partial run on this revision is described under Measured results. A
+  mutant row of the multiplier unit still compiles most of its
+  simulator again, because a fault in the lane changes every file of the
+  lane's C++ model.
 - The random mix (`random.1` to `random.3`), `keyed.1.1` and `keyed.1.2` and
   the other runs of `TOP_EXTRA_RUNS` and `TOP_F_EXTRA_RUNS` are not in the
   test command; they run in `make test-top-long`. Each top-level run has a
