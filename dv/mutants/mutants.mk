@@ -17,7 +17,7 @@ endif
 MUTANT_ROWS = $(foreach row,$(MUTANT_LIST),$(call mutant_id,$(row)))
 POOL_FILES_mutants = $(MUTANT_ROWS:%=$(BUILD)/mutants/rows/%.tsv)
 
-
+# Run one row in its own copy of the tree
 $(BUILD)/mutants/rows/%.tsv:
 	@dv/mutants/run.sh --row $(BUILD) $*
 
