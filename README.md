@@ -345,10 +345,11 @@ end of the top-level runs when these figures were taken. Lint took 9 and
 all (not counting the sequencer and scalar builds), `make formal` 862 s, of
 which formal-mmul took 194 s and eqy-mutants 631 s, and `ct-short` 347 s
 (416 s of wall time). Each whole-top compile took 407 to 454 s of wall time,
-and a top-level run 67 to 146 s of CPU. 80 of the 82 mutant rows had
-finished, with the same results as on the previous revision, and the 79
-unit-test rows took 4,520 s of wall time between them. The compiler cache
-served 1,532 of 1,959 compiles (78%).
+`test-top-f` took 1,043 s of CPU (1,080 s of wall time) for its 14 runs, and
+a top-level run took 67 to 146 s of CPU. Every one of the 82 mutant rows
+finished with the same result as on the previous revision. The 79 unit-test
+rows took 4,520 s of wall time between them, and the three whole-top rows
+248, 263 and 34 s. The compiler cache served 1,532 of 1,959 compiles (78%).
 
 ## Known issues
 
