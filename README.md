@@ -349,7 +349,7 @@ which formal-mmul took 194 s and eqy-mutants 631 s, and `ct-short` 347 s
 a top-level run took 67 to 146 s of CPU. Every one of the 82 mutant rows
 finished with the same result as on the previous revision. The 79 unit-test
 rows took 4,520 s of wall time between them, and the three whole-top rows
-248, 263 and 34 s. The compiler cache served 1,532 of 1,959 compiles (78%).
+248, 263 and 34 s. The compiler cache served 1,564 of 1,995 compiles (78%).
 
 ## Known issues
 
