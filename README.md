@@ -55,6 +55,17 @@ of deliberate one-line faults in `dv/mutants/mutants.tsv`, each against the
 one unit test or top-level run that catches it. `.ci/run` installs the
 packages, checks the tools and runs the test command.
 
+Named together, as in the test command, the phases share one pool of
+`nproc` jobs (set `JOBS` to change it). The longest checks start first, and
+each phase prints its own totals once the pool is done, so a failure in any
+phase fails the command. A mutant row starts when the product has compiled
+the simulator that its copy needs, or, where the product's test compiles its
+own simulator, when that test has finished. Every Verilator model is compiled through
+ccache, with the cache in `build/ccache`, so a mutant copy, which differs
+from the product in one line, compiles only the files that its fault
+changes. On a machine without the memory for several whole-top compiles at
+once, `TOP_SERIAL_BUILD=1` runs them one at a time.
+
 These targets run outside the test command:
 
 | Target | What it runs |
@@ -184,7 +195,7 @@ uses.
 | Build F worst setup slack, same corner, after floorplan | +479 ps | 0 ps or more | `make synth` |
 | Build F total negative slack, both stages | 0 ps | 0 ps | `make synth` |
 | Build F size as synthesized | 2,018,899 cells, 312,094 um2, 256,436 flops | none | `make synth` |
-| Test command on this 8-core machine | 50.6 minutes, beside other runs | at most 30 minutes | `.ci/run` |
+| Test command on this 8-core machine | 50.6 minutes on the previous revision, beside other runs, not measured on this one | at most 30 minutes | `.ci/run` |
 
 `make perf-widths` loads each curve and runs 32 verifications with 16 in
 flight on one ring, and every result is checked against the reference
@@ -351,15 +362,8 @@ compares the sum of 8 by 8 word products with the integer product for all
 2^32 pairs of 16-bit factors by enumeration in Verilator, because no solver
 here decided that equivalence within 300 s.
 
-`make mutants` ran the 82 rows of the mutant table (M01 to M88, less the
-five whose copies slang rejects and M14, whose line is gone) in 1,719 s: 66
-are killed, 11 proved equivalent in `dv/eqy`, M57 and M86 waived, and M69,
-M75 and M85 survive and are listed as known issues. Since that run, M69 is
-killed by the multiplier checker in test-scal-f, and M75 and M85 are proved
-equivalent. The test command (`.ci/run` on a clean clone) took 3,034 s on
-this 8-core machine, of which the unit and top-level tests took about 17
-minutes and the mutants about 29, while a whole-build synthesis and `make
-ct` shards ran beside it.
+`make mutants` runs the 82 rows of the mutant table (M01 to M88, less the
+five whose copies slang rejects and M14, whose line is gone). MUTANTS_RESULT
 
 ## Known issues
 
@@ -417,12 +421,7 @@ that does not pass, with its reason.
   below p - n, which no verify class draws, and ECDH's INFINITY, which needs
   a context whose n is not prime. The status cover points are also hit by
   the ring unit test, whose testbench chooses the statuses.
-- The test command took 50.6 minutes on this 8-core machine with a
-  whole-build synthesis and `make ct` shards beside it, against the 30
-  minutes it must fit; `make mutants` alone took 29 minutes. It has not been
-  timed on an idle machine. The mutant rows whose catching test is a whole
-  unit test or a top-level run rebuild a simulator each, which is most of
-  that time.
+- CI_TIME_LINE
 - The random mix (`random.1` to `random.3`), `keyed.1.1` and `keyed.1.2` and
   the other runs of `TOP_EXTRA_RUNS` and `TOP_F_EXTRA_RUNS` are not in the
   test command; they run in `make test-top-long`. Each top-level run has a
