@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Routed unit summary
+# Layout summary by stage
 
 import argparse
 import json
@@ -12,6 +12,8 @@ CORNER_KEYS = ("setup_ws", "setup_tns", "hold_ws", "hold_tns", "power_w")
 DESIGN_KEYS = ("cells", "macros", "design_area_um2", "core_area_um2",
                "utilization", "nets", "unrouted_nets")
 DRC_METRIC = "detailedroute__route__drc_errors"
+FINAL_STAGE = "6_final"
+STAGE_RE = re.compile(r"Elapsed time: ([0-9:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 
 
 class ReportError(Exception):
@@ -71,6 +73,41 @@ def read_drc(logs, reports):
     return count
 
 
+def read_stages(logs):
+    if not os.path.isdir(logs):
+        raise ReportError(f"{logs} is missing")
+    stages = []
+    for name in sorted(os.listdir(logs)):
+        if not name.endswith(".log") or name.endswith(".tmp.log") or name.startswith("isk_"):
+            continue
+        path = os.path.join(logs, name)
+        found = None
+        with open(path) as handle:
+            for line in handle:
+                match = STAGE_RE.search(line)
+                if match:
+                    found = match
+        if found is None:
+            raise ReportError(f"{path} has no elapsed time and peak memory")
+        seconds = 0.0
+        for part in found.group(1).split(":"):
+            seconds = seconds * 60 + float(part)
+        stages.append((name[:-4], seconds, int(found.group(2))))
+    if not stages:
+        raise ReportError(f"{logs} holds no stage log")
+    return stages
+
+
+def print_stages(title, stages):
+    print(f"{title}")
+    print(f"  {'stage':34}{'time':>10}{'peak memory':>14}")
+    for name, seconds, peak_kb in stages:
+        print(f"  {name:34}{seconds / 60:>7.1f}min{peak_kb / 1048576:>10.2f}GiB")
+    total = sum(seconds for _, seconds, _ in stages)
+    peak = max(peak_kb for _, _, peak_kb in stages)
+    print(f"  {'all stages':34}{total / 60:>7.1f}min{peak / 1048576:>10.2f}GiB")
+
+
 def read_peak_memory(path):
     if not os.path.isfile(path):
         raise ReportError(f"{path} is missing")
@@ -83,18 +120,26 @@ def read_peak_memory(path):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Summarize a routed unit")
+    parser = argparse.ArgumentParser(description="Summarize a unit's layout")
     parser.add_argument("--unit", required=True)
+    parser.add_argument("--stage", default=FINAL_STAGE, choices=(FINAL_STAGE, "5_1_grt"))
     parser.add_argument("--reports", required=True)
     parser.add_argument("--logs", required=True)
-    parser.add_argument("--time", help="output of /usr/bin/time -v for the run")
+    parser.add_argument("--block-logs", action="append", default=[],
+                        help="logs of a hardened block of the unit")
+    parser.add_argument("--time", action="append", default=[],
+                        help="output of /usr/bin/time -v for a run")
     args = parser.parse_args()
+    final = args.stage == FINAL_STAGE
 
-    print(f"pnr report: reading the final reports of {args.unit}")
+    print(f"pnr report: reading the {args.stage} reports of {args.unit}")
     try:
-        figures = read_figures(os.path.join(args.reports, "isk_pnr.txt"))
-        drc = read_drc(args.logs, args.reports)
-        peak_kb = read_peak_memory(args.time) if args.time else None
+        name = "isk_pnr.txt" if final else f"isk_pnr_{args.stage}.txt"
+        figures = read_figures(os.path.join(args.reports, name))
+        drc = read_drc(args.logs, args.reports) if final else None
+        stages = read_stages(args.logs)
+        block_stages = [(logs, read_stages(logs)) for logs in args.block_logs]
+        peak_kb = max([read_peak_memory(path) for path in args.time], default=None)
     except ReportError as error:
         print(f"pnr report: FAIL: {error}")
         return 2
@@ -111,12 +156,16 @@ def main():
     print(f"utilization        {figures['utilization'] * 100:.1f} %")
     print(f"signal nets        {int(figures['nets'])}")
     print(f"unrouted nets      {int(figures['unrouted_nets'])}")
-    print(f"routing DRC        {drc}")
+    if final:
+        print(f"routing DRC        {drc}")
     print(f"parasitics         {figures['parasitics']}")
     if peak_kb is not None:
         print(f"peak memory        {peak_kb / 1048576:.1f} GiB")
+    for logs, block in block_stages:
+        print_stages(f"stages of block {os.path.basename(os.path.dirname(logs))}", block)
+    print_stages(f"stages of {args.unit}", stages)
 
-    # Apply the release criteria
+    # Apply the release criteria, or the timing criteria alone after global routing
     failures = []
     for corner in CORNERS:
         for check in ("setup", "hold"):
@@ -124,15 +173,19 @@ def main():
                 failures.append(f"negative {check} slack at {corner}")
     if figures["unrouted_nets"] > 0:
         failures.append("unrouted nets")
-    if drc > 0:
+    if final and drc > 0:
         failures.append("routing DRC violations")
-    if figures["parasitics"] != "extracted":
+    if final and figures["parasitics"] != "extracted":
         failures.append("estimated parasitics, not extracted ones")
     for failure in failures:
         print(f"pnr report: FAIL: {args.unit} has {failure}")
     if failures:
         return 1
-    print(f"pnr report: PASS: {args.unit} is routed and meets timing at every corner")
+    if final:
+        print(f"pnr report: PASS: {args.unit} is routed and meets timing at every corner")
+    else:
+        print(f"pnr report: {args.unit} meets setup and hold at every corner after global routing."
+              " It has no detailed route yet, so this is no release result.")
     return 0
 
 

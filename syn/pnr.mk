@@ -2,52 +2,88 @@
 
 UNIT ?= isk_dma
 PNR_UNITS := isk_dma isk_ring isk_seq isk_mmul
-PNR_WORK = $(abspath $(BUILD))/pnr_$(UNIT)
 PNR_CORES ?= 4
 PNR_MEMORY_KB ?= 14680064
-PNR_FLOW_ARGS = -f $(FLOW_HOME)/Makefile ISK_ROOT=$(CURDIR) FLOW_VARIANT=base \
-	DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk ISK_UNIT=$(UNIT) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
-PNR_RESULTS = $(PNR_WORK)/results/asap7/$(UNIT)/base
-PNR_REPORTS = $(PNR_WORK)/reports/asap7/$(UNIT)/base
-PNR_LOGS = $(PNR_WORK)/logs/asap7/$(UNIT)/base
+
+# Units laid out at reduced parameters (see syn/pnr/config.mk). Their layouts
+# are kept in a folder of their own, so that pnr-synth still writes the
+# full-size netlists of the gate-level test.
+PNR_REDUCED := isk_ring isk_mmul
 
 # Units laid out with hardened blocks (see syn/pnr/config.mk)
 PNR_BLOCKS_isk_seq := isk_seq_job
 
-.PHONY: pnr pnr-synth pnr-report
+# Stop after global routing with PNR_STOP=grt, else run to the final stage
+PNR_STOP ?=
+ifeq ($(PNR_STOP),grt)
+PNR_GOAL := grt
+PNR_STAGE := 5_1_grt
+else ifeq ($(PNR_STOP),)
+PNR_GOAL := finish
+PNR_STAGE := 6_final
+else
+$(error PNR_STOP must be empty or grt, not '$(PNR_STOP)')
+endif
+
+PNR_FULL_WORK = $(abspath $(BUILD))/pnr_$(UNIT)
+PNR_WORK = $(PNR_FULL_WORK)$(if $(filter $(UNIT),$(PNR_REDUCED)),_reduced)
+PNR_FLOW_BASE = -f $(FLOW_HOME)/Makefile ISK_ROOT=$(CURDIR) FLOW_VARIANT=base \
+	DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk ISK_UNIT=$(UNIT) NUM_CORES=$(PNR_CORES)
+PNR_FLOW_ARGS = $(PNR_FLOW_BASE) WORK_HOME=$(PNR_WORK) ISK_LAYOUT=1
+PNR_RESULTS = $(PNR_WORK)/results/asap7/$(UNIT)/base
+PNR_REPORTS = $(PNR_WORK)/reports/asap7/$(UNIT)/base
+PNR_LOGS = $(PNR_WORK)/logs/asap7/$(UNIT)/base
+PNR_BLOCK_LOGS = $(foreach b,$(PNR_BLOCKS_$(UNIT)),$(PNR_WORK)/logs/asap7/$(UNIT)_$(b)/base)
+
+.PHONY: pnr pnr-blocks pnr-block-grt pnr-synth pnr-report
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@case " $(PNR_UNITS) " in *" $(UNIT) "*) ;; *) echo "pnr: UNIT must be one of $(PNR_UNITS)"; exit 1;; esac
-	@if [ "$(UNIT)" = isk_mmul ]; then \
-		echo "pnr: FAIL: isk_mmul holds four lanes of about 292,000 cells each and has no hardened"; \
-		echo "pnr: sub-block yet; a lane needs far more memory than one layout run may take here"; \
-		exit 1; \
-	fi
 	@mkdir -p $(PNR_WORK)
-	@echo "pnr: placing and routing $(UNIT) on ASAP7 at 2222 ps"
-	$(if $(PNR_BLOCKS_$(UNIT)),@echo "pnr: hardening $(PNR_BLOCKS_$(UNIT)) first")
+	@echo "pnr: placing and routing $(UNIT) on ASAP7 at 2222 ps, up to $(PNR_STAGE)"
 	$(if $(PNR_BLOCKS_$(UNIT)),ulimit -v $(PNR_MEMORY_KB) && /usr/bin/time -v -o $(PNR_WORK)/time_blocks.txt \
-		$(MAKE) $(PNR_FLOW_ARGS) build_macros)
+		$(MAKE) --no-print-directory pnr-blocks UNIT=$(UNIT))
 	ulimit -v $(PNR_MEMORY_KB) && /usr/bin/time -v -o $(PNR_WORK)/time.txt \
-		$(MAKE) $(PNR_FLOW_ARGS) finish
+		$(MAKE) $(PNR_FLOW_ARGS) $(PNR_GOAL)
 	$(MAKE) --no-print-directory pnr-report UNIT=$(UNIT)
 
-# Flat synthesis alone, for the gate-level test. A unit laid out with hardened
-# blocks is synthesized flat into its own folder.
-PNR_SYNTH_WORK = $(if $(PNR_BLOCKS_$(UNIT)),$(PNR_WORK)_flat,$(PNR_WORK))
+# Harden the blocks of a unit. A run that stops after global routing takes
+# each block's abstract from its global route. The flow names a block's
+# library after a single typical corner, while the abstract holds one per
+# corner, so the slow corner's library is copied to that name for synthesis.
+pnr-blocks:
+	@echo "pnr: hardening $(PNR_BLOCKS_$(UNIT)) up to $(PNR_STAGE)"
+ifeq ($(PNR_STOP),grt)
+	$(foreach b,$(PNR_BLOCKS_$(UNIT)),$(MAKE) --no-print-directory pnr-block-grt UNIT=$(UNIT) PNR_BLOCK=$(b) &&) true
+else
+	$(MAKE) $(PNR_FLOW_ARGS) build_macros
+endif
+	$(foreach b,$(PNR_BLOCKS_$(UNIT)),cp -p $(PNR_WORK)/results/asap7/$(UNIT)_$(b)/base/$(b)_WC.lib \
+		$(PNR_WORK)/results/asap7/$(UNIT)_$(b)/base/$(b)_typ.lib &&) true
+
+pnr-block-grt:
+	$(MAKE) $(PNR_FLOW_ARGS) DESIGN_CONFIG=$(CURDIR)/syn/pnr/$(PNR_BLOCK)/config.mk grt
+	$(MAKE) $(PNR_FLOW_ARGS) DESIGN_CONFIG=$(CURDIR)/syn/pnr/$(PNR_BLOCK)/config.mk \
+		ABSTRACT_SOURCE=5_1_grt do-generate_abstract
+
+# Flat full-size synthesis alone, for the gate-level test. A unit laid out with
+# hardened blocks is synthesized flat into its own folder.
+PNR_SYNTH_WORK = $(if $(PNR_BLOCKS_$(UNIT)),$(PNR_FULL_WORK)_flat,$(PNR_FULL_WORK))
 
 pnr-synth:
 	@test -n "$(FLOW_HOME)" || { echo "pnr-synth: FLOW_HOME is not set"; exit 1; }
 	@echo "pnr-synth: synthesizing $(UNIT)"
-	ulimit -v $(PNR_MEMORY_KB) && $(MAKE) $(PNR_FLOW_ARGS) $(if $(PNR_BLOCKS_$(UNIT)),ISK_FLAT=1) WORK_HOME=$(PNR_SYNTH_WORK) \
-		$(PNR_SYNTH_WORK)/results/asap7/$(UNIT)/base/1_2_yosys.v
+	ulimit -v $(PNR_MEMORY_KB) && $(MAKE) $(PNR_FLOW_BASE) $(if $(PNR_BLOCKS_$(UNIT)),ISK_FLAT=1) \
+		WORK_HOME=$(PNR_SYNTH_WORK) $(PNR_SYNTH_WORK)/results/asap7/$(UNIT)/base/1_2_yosys.v
 
-# Time the routed unit at both corners, then check the figures
+# Time the unit at both corners, then check the figures
 pnr-report:
-	@test -f $(PNR_RESULTS)/6_final.odb || { echo "pnr-report: $(UNIT) has no routed result"; exit 1; }
-	@echo "pnr-report: timing $(UNIT) at each corner"
+	@test -f $(PNR_RESULTS)/$(PNR_STAGE).odb || { echo "pnr-report: $(UNIT) has no $(PNR_STAGE) result"; exit 1; }
+	@echo "pnr-report: timing $(UNIT) at each corner after $(PNR_STAGE)"
 	ulimit -v $(PNR_MEMORY_KB) && $(MAKE) --no-print-directory $(PNR_FLOW_ARGS) \
+		$(if $(filter grt,$(PNR_STOP)),ISK_REPORT_STAGE=$(PNR_STAGE)) \
 		RUN_SCRIPT=$(CURDIR)/syn/pnr/report.tcl RUN_LOG_NAME_STEM=isk_pnr_report run
-	@python3 syn/isk_pnr_report.py --unit $(UNIT) --reports $(PNR_REPORTS) --logs $(PNR_LOGS) \
-		--time $(PNR_WORK)/time.txt
+	@python3 syn/isk_pnr_report.py --unit $(UNIT) --stage $(PNR_STAGE) --reports $(PNR_REPORTS) \
+		--logs $(PNR_LOGS) $(foreach l,$(PNR_BLOCK_LOGS),--block-logs $(l)) \
+		$(if $(PNR_BLOCKS_$(UNIT)),--time $(PNR_WORK)/time_blocks.txt) --time $(PNR_WORK)/time.txt

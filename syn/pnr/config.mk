@@ -53,3 +53,19 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(foreach m,$(ISK_MACROS),$(PLATFORM_
 	$(ISK_BLOCK_RESULTS)/isk_seq_job_BC.lib
 export CORE_UTILIZATION = 40
 endif
+
+# Ring layout: four rings of eight slots. The descriptor buffer and the other
+# per-slot state outweigh the rings. At sixteen slots even two rings
+# synthesize to about 64,000 cells, and eight rings of eight slots to about
+# 40,700.
+ifeq ($(ISK_UNIT)$(ISK_LAYOUT),isk_ring1)
+export VERILOG_TOP_PARAMS = RINGS 4 RING_W 2 SLOTS 8 SLOT_W 3
+endif
+
+# Multiplier layout: one lane with 64-bit chunks and four-word operands, so
+# that the array multiplies 64 by 64 bits per step. A full lane synthesizes
+# to about 294,000 cells.
+ifeq ($(ISK_UNIT)$(ISK_LAYOUT),isk_mmul1)
+export DESIGN_NAME = isk_mmul_lane
+export VERILOG_TOP_PARAMS = CHUNK_WORDS 1 MAX_WORDS 4
+endif

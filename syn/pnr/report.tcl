@@ -1,4 +1,4 @@
-# Routed unit figures by corner
+# Unit figures by corner
 
 source $::env(SCRIPTS_DIR)/load.tcl
 
@@ -75,7 +75,9 @@ puts $report [format "design_area_um2 %.1f" $design_area]
 puts $report [format "core_area_um2 %.1f" $core_area]
 puts $report [format "utilization %.4f" [expr { $design_area / $core_area }]]
 
-# Count the signal nets left without wires
+# Count the signal nets left without wires, or without global route guides
+# before detailed routing
+set global_only [expr { $stage != "6_final" }]
 set unrouted 0
 set nets 0
 foreach net [$block getNets] {
@@ -86,7 +88,11 @@ foreach net [$block getNets] {
     continue
   }
   incr nets
-  if { [$net getWire] == "NULL" } {
+  if { $global_only } {
+    if { [llength [$net getGuides]] == 0 } {
+      incr unrouted
+    }
+  } elseif { [$net getWire] == "NULL" } {
     incr unrouted
   }
 }
