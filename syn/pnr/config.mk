@@ -44,6 +44,14 @@ endif
 ifeq ($(ISK_UNIT)$(ISK_BLOCK)$(ISK_FLAT),isk_seq)
 export BLOCKS = isk_seq_job
 export SYNTH_BLACKBOXES = isk_seq_job
+
+# Leave the job's RTL out of the sequencer's synthesis, so that slang takes
+# the block's liberty cell as its black box. Given the RTL it hands every job
+# instance all of the job's parameters and local parameters, which the
+# liberty cell lacks, so the hierarchy check fails. The FULL_BUILD override
+# is dropped with a warning, which is harmless because the block is built
+# with its default, the value of build V.
+export VERILOG_FILES := $(filter-out %/isk_seq_job.v,$(VERILOG_FILES))
 export SYNTH_CANONICALIZE_TCL = $(ISK_ROOT)/syn/pnr/block_box.tcl
 export ISK_BOX_MODULE = isk_seq_job
 ISK_BLOCK_RESULTS = $(WORK_HOME)/results/$(PLATFORM)/isk_seq_isk_seq_job/base
@@ -62,10 +70,12 @@ ifeq ($(ISK_UNIT)$(ISK_LAYOUT),isk_ring1)
 export VERILOG_TOP_PARAMS = RINGS 4 RING_W 2 SLOTS 8 SLOT_W 3
 endif
 
-# Multiplier layout: one lane with 64-bit chunks and four-word operands, so
-# that the array multiplies 64 by 64 bits per step. A full lane synthesizes
-# to about 294,000 cells.
+# Multiplier layout: one lane of 16-bit words in 16-bit chunks with four-word
+# operands, so that the array multiplies 16 by 16 bits per step. At 64-bit
+# words a full lane synthesizes to about 294,000 cells, one of 64-bit chunks
+# and four-word operands to about 137,000, and one of 32-bit words to about
+# 51,000 at three words and 61,000 at four.
 ifeq ($(ISK_UNIT)$(ISK_LAYOUT),isk_mmul1)
 export DESIGN_NAME = isk_mmul_lane
-export VERILOG_TOP_PARAMS = CHUNK_WORDS 1 MAX_WORDS 4
+export VERILOG_TOP_PARAMS = WORD_W 16 CHUNK_WORDS 1 MAX_WORDS 4
 endif
