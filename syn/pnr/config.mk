@@ -31,6 +31,13 @@ export SYNTH_MEMORY_MAX_BITS = 196608
 # Time the reset from the clock tree onwards
 export POST_CTS_TCL = $(ISK_ROOT)/syn/pnr/reset_timing.tcl
 
+# Sequencer job block: power pins on M5 and signal routing up to M5, so that
+# the sequencer's grid reaches the block from M6 and routes over it
+ifeq ($(ISK_BLOCK),isk_seq_job)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+
 # Skip resource sharing in the flat netlist of the gate-level test. Its
 # SAT-based search ran for over half an hour on the flat sequencer.
 ifneq ($(ISK_FLAT),)
