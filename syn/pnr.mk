@@ -49,14 +49,23 @@ pnr:
 	$(MAKE) --no-print-directory pnr-report UNIT=$(UNIT)
 
 # Harden the blocks of a unit. A run that stops after global routing takes
-# each block's abstract from its global route. The flow names a block's
-# library after a single typical corner, while the abstract holds one per
-# corner, so the slow corner's library is copied to that name for synthesis.
+# each block's abstract from its global route and leaves a mark, so that a
+# later full run drops those abstracts and finishes the blocks first. The
+# flow names a block's library after a single typical corner, while the
+# abstract holds one per corner, so the slow corner's library is copied to
+# that name for synthesis.
+PNR_BLOCK_MARK = $(PNR_WORK)/blocks_from_grt
+
 pnr-blocks:
 	@echo "pnr: hardening $(PNR_BLOCKS_$(UNIT)) up to $(PNR_STAGE)"
 ifeq ($(PNR_STOP),grt)
 	$(foreach b,$(PNR_BLOCKS_$(UNIT)),$(MAKE) --no-print-directory pnr-block-grt UNIT=$(UNIT) PNR_BLOCK=$(b) &&) true
+	touch $(PNR_BLOCK_MARK)
 else
+	if [ -f $(PNR_BLOCK_MARK) ]; then \
+		$(foreach b,$(PNR_BLOCKS_$(UNIT)),rm -f $(PNR_WORK)/results/asap7/$(UNIT)_$(b)/base/$(b).lef \
+			$(PNR_WORK)/results/asap7/$(UNIT)_$(b)/base/$(b)_*.lib &&) rm -f $(PNR_BLOCK_MARK); \
+	fi
 	$(MAKE) $(PNR_FLOW_ARGS) build_macros
 endif
 	$(foreach b,$(PNR_BLOCKS_$(UNIT)),cp -p $(PNR_WORK)/results/asap7/$(UNIT)_$(b)/base/$(b)_WC.lib \
