@@ -71,10 +71,16 @@ endif
 	$(foreach b,$(PNR_BLOCKS_$(UNIT)),cp -p $(PNR_WORK)/results/asap7/$(UNIT)_$(b)/base/$(b)_WC.lib \
 		$(PNR_WORK)/results/asap7/$(UNIT)_$(b)/base/$(b)_typ.lib &&) true
 
+# Remake the abstract only after a new global route, because a newer block
+# library makes the flow synthesize the unit again
+PNR_BLOCK_RESULTS = $(PNR_WORK)/results/asap7/$(UNIT)_$(PNR_BLOCK)/base
+
 pnr-block-grt:
 	$(MAKE) $(PNR_FLOW_ARGS) DESIGN_CONFIG=$(CURDIR)/syn/pnr/$(PNR_BLOCK)/config.mk grt
-	$(MAKE) $(PNR_FLOW_ARGS) DESIGN_CONFIG=$(CURDIR)/syn/pnr/$(PNR_BLOCK)/config.mk \
-		ABSTRACT_SOURCE=5_1_grt do-generate_abstract
+	if [ $(PNR_BLOCK_RESULTS)/5_1_grt.odb -nt $(PNR_BLOCK_RESULTS)/$(PNR_BLOCK).lef ]; then \
+		$(MAKE) $(PNR_FLOW_ARGS) DESIGN_CONFIG=$(CURDIR)/syn/pnr/$(PNR_BLOCK)/config.mk \
+			ABSTRACT_SOURCE=5_1_grt do-generate_abstract; \
+	fi
 
 # Flat full-size synthesis alone, for the gate-level test. A unit laid out with
 # hardened blocks is synthesized flat into its own folder.

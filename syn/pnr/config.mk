@@ -67,6 +67,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(foreach m,$(ISK_MACROS),$(PLATFORM_
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(foreach m,$(ISK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib) \
 	$(ISK_BLOCK_RESULTS)/isk_seq_job_BC.lib
 export CORE_UTILIZATION = 40
+
+# Let detailed placement move a cell past a whole block. With the default
+# limit a buffer that the placement repair left over a block found no site.
+export DETAIL_PLACEMENT_ARGS = -max_displacement {150 150}
 endif
 
 # Ring layout: four rings of eight slots. The descriptor buffer and the other
