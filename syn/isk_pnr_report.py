@@ -88,7 +88,8 @@ def read_stages(logs):
                 if match:
                     found = match
         if found is None:
-            raise ReportError(f"{path} has no elapsed time and peak memory")
+            stages.append((name[:-4], None, None))
+            continue
         seconds = 0.0
         for part in found.group(1).split(":"):
             seconds = seconds * 60 + float(part)
@@ -101,11 +102,16 @@ def read_stages(logs):
 def print_stages(title, stages):
     print(f"{title}")
     print(f"  {'stage':34}{'time':>10}{'peak memory':>14}")
+    timed = [stage for stage in stages if stage[1] is not None]
     for name, seconds, peak_kb in stages:
-        print(f"  {name:34}{seconds / 60:>7.1f}min{peak_kb / 1048576:>10.2f}GiB")
-    total = sum(seconds for _, seconds, _ in stages)
-    peak = max(peak_kb for _, _, peak_kb in stages)
-    print(f"  {'all stages':34}{total / 60:>7.1f}min{peak / 1048576:>10.2f}GiB")
+        if seconds is None:
+            print(f"  {name:34}{'no time and peak memory in its log':>24}")
+        else:
+            print(f"  {name:34}{seconds / 60:>7.1f}min{peak_kb / 1048576:>10.2f}GiB")
+    if timed:
+        total = sum(seconds for _, seconds, _ in timed)
+        peak = max(peak_kb for _, _, peak_kb in timed)
+        print(f"  {'timed stages':34}{total / 60:>7.1f}min{peak / 1048576:>10.2f}GiB")
 
 
 def read_peak_memory(path):
@@ -167,6 +173,10 @@ def main():
 
     # Apply the release criteria, or the timing criteria alone after global routing
     failures = []
+    for logs, block in block_stages + [(args.logs, stages)]:
+        for name, seconds, _ in block:
+            if seconds is None:
+                failures.append(f"no time and peak memory in {os.path.join(logs, name)}.log")
     for corner in CORNERS:
         for check in ("setup", "hold"):
             if figures[f"{corner}.{check}_ws"] < 0:
