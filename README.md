@@ -65,7 +65,7 @@ These targets run outside the test command:
 | `make coverage` | line, branch, cover-point and microcode-word coverage from instrumented simulators |
 | `make formal-seq` | the sequencer's issue order and bounded grant by induction |
 | `make syn-lane`, `make synth` | one multiplier lane, and each whole build, synthesized and timed on ASAP7 |
-| `make pnr UNIT=...` | the layout of one unit (`isk_dma`, `isk_ring`, `isk_seq`) |
+| `make pnr UNIT=...` | the layout of one unit (`isk_dma`, `isk_ring`, `isk_seq`, `isk_mmul`), or with `PNR_STOP=grt` its global route |
 | `make test-gate` | the gate-level reset test of the synthesized or routed units in Icarus |
 
 Each run-list target stops with an error when its list is empty.
@@ -102,6 +102,32 @@ and total negative slack at the slow (WC) and fast (BC) corners, power,
 cells, area, utilization, routing DRC count and peak memory, and fails on a
 missing report or a missed criterion. The sequencer is laid out with its
 job context hardened as a block (`PNR_BLOCKS_isk_seq`).
+
+The DMA and the sequencer are laid out whole. The ring and the multiplier are
+past 40,000 cells, so `make pnr` lays them out at reduced sizes, set in
+`syn/pnr/config.mk`:
+
+| Unit | Laid out as | Full size |
+| --- | --- | --- |
+| `isk_ring` | `RINGS=4`, `SLOTS=8` (about 35,500 cells as synthesized) | 8 rings of 16 slots, about 74,600 cells |
+| `isk_mmul` | one `isk_mmul_lane` with `WORD_W=16`, `CHUNK_WORDS=1`, `MAX_WORDS=4` (about 30,400 cells) | four lanes of 64-bit words, `CHUNK_WORDS=4`, `MAX_WORDS=9`, about 294,000 cells each |
+
+The ring's descriptor buffer and per-slot state outweigh its rings (two
+rings of 16 slots still synthesize to about 64,200 cells), so its slots are
+halved and then its rings. A lane of 64-bit words in 64-bit chunks with
+four-word operands still synthesizes to about 137,000 cells, and one of
+32-bit words to about 51,000 at three words, so the reduced lane multiplies
+16 by 16 bits per step. The reduced layouts go to
+`build/pnr_<unit>_reduced`, and `make pnr-synth` still synthesizes the full
+sizes for the gate-level test.
+
+`PNR_STOP=grt` stops the flow after global routing (`5_1_grt`), and then
+`make pnr-report PNR_STOP=grt` times that stage with parasitics estimated
+from the global route. It also lists each stage's time and peak memory. A
+hardened block is then taken to global routing too, and its abstract is
+made from that stage. Such a run is no release result, because nothing is
+detail-routed. `PNR_CORES` sets the flow's threads and `PNR_MEMORY_KB` the
+memory limit of every run.
 
 `make test-gate` simulates each unit's routed netlist, or its synthesized
 netlist where none is routed, in Icarus with the ASAP7 cell models from X
@@ -252,8 +278,41 @@ while a whole-build synthesis and simulations ran beside it. This layout was
 made from the DMA's RTL before its idle restarts, and its first clock-tree
 attempt with a 2% input hold delay could not repair hold (about 300 ps of
 clock insertion delay against every input path), so the SDC takes 10% as
-the input minimum. `isk_ring`, `isk_seq` and the multiplier were not laid
-out.
+the input minimum.
+
+`make pnr UNIT=<unit> PNR_STOP=grt PNR_CORES=2 PNR_MEMORY_KB=3145728` ran
+one unit at a time beside the DMA's detailed routing. It took the ring
+through global routing (`5_1_grt`) and the sequencer into its clock-tree
+stage, and the multiplier was not run. `make pnr-report PNR_STOP=grt` timed
+the ring with parasitics estimated from the global route, and no net was
+left without a global route:
+
+| Unit | Laid out as | Cells | Cell area | Utilization | WC setup | WC hold | BC setup | BC hold |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `isk_ring` | `RINGS=4`, `SLOTS=8` | 36,743 | 5,103 um2 | 52.5% | +691.0 ps | +47.8 ps | +1,268.9 ps | +49.9 ps |
+| `isk_seq` | whole, 16 hardened `isk_seq_job` blocks of 6,150 cells | 48,911 and 16 blocks as synthesized | | | not reached | | | |
+| `isk_mmul` | one lane, `WORD_W=16`, `CHUNK_WORDS=1`, `MAX_WORDS=4` | not run | | | | | | |
+
+The ring's total negative slack was 0 ps at both corners. The sequencer
+did not reach global routing in the time of its run. Its clock-tree stage
+found 406 endpoints failing setup at WC with placement parasitics, worst
+-530.6 ps, all at the `grant` inputs of the job blocks (`g_job[*].u_job`),
+and its timing repair had brought that to -285.6 ps when the run was
+stopped. The blocks' timing models come from the job block's global route.
+Run times and peak memory by stage:
+
+| Unit | Synthesis | Floorplan | Placement | Clock tree | Global route | Total | Peak memory |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `isk_ring` | 1.1 min | 0.7 min | 5.1 min | 1.6 min | 13.7 min | 22.2 min | 1.1 GB |
+| `isk_seq` job block | 0.3 min | 0.4 min | 1.2 min | 0.4 min | 1.7 min | 4.3 min with its abstract | 0.5 GB |
+| `isk_seq` | 3.3 min | 7.8 min | 17.4 min | not finished | not reached | | 1.5 GB up to placement |
+| `isk_mmul` | not run | | | | | | |
+
+Detailed routing can be started later from the saved global route
+(`build/pnr_<unit>_reduced` or `build/pnr_isk_seq`) with
+`make pnr UNIT=<unit>`, which first finishes the job block of `isk_seq` and
+remakes its abstract. Wall-clock times were measured on a loaded machine
+and vary from run to run.
 
 `make test-gate` on the synthesized netlists:
 
@@ -353,11 +412,21 @@ that does not pass, with its reason.
   issue ports' registers (+611 ps or more).
 - `make pnr` has no routed unit. The DMA met setup and hold after global
   routing, but its detailed routing did not finish (see Measured results).
-  `isk_ring` (about 74,000 cells) needs more than the memory one layout run
-  may take here, `isk_seq` is set up with its job context hardened as a block
-  but was not run, and the multiplier lane (about 294,000 cells) has no
-  repeated sub-block to harden, so its array would have to be split into
-  column modules or laid out at smaller parameters.
+  The ring was taken only through global routing and the sequencer only
+  into its clock-tree stage (`make pnr PNR_STOP=grt`), so neither has a
+  detailed route, a DRC count or extracted parasitics. `make pnr UNIT=isk_mmul` has not been run at
+  all, and its reduced lane was only synthesized (30,443 cells). The ring
+  and the multiplier are laid out only at reduced sizes, and the multiplier
+  only as one lane of 16-bit words, which leaves the 64-bit array of the
+  real lane (about 294,000 cells) without a layout. The reduced lane's parameters are not
+  simulated by `make test-mmul`, whose testbench is built for the full pool.
+  The sequencer's top level holds about 48,900 cells of its own besides its
+  sixteen job blocks, past the 40,000 of one layout run. Its run stopped in
+  the clock-tree stage, with 406 endpoints failing setup at WC (worst
+  -285.6 ps after partial repair) at the job blocks' `grant` inputs. The
+  block's model gives `grant` a setup time of about 515 ps at WC, and the
+  top-level part of those paths has not been analysed. The jobs' timing
+  models come from the job block's global route, not from a routed block.
 - `make test-gate` fails on `isk_ring`: six reset bits of `comp_reg`,
   `count_reg` and `fetch_reg` stay X in Icarus, so `sts_fetch`, `sts_comp`
   and `sts_inflight` are partly unknown. A SAT check with `rst_n` low shows
