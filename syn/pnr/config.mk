@@ -39,6 +39,13 @@ export LATCH_MAP_FILE = $(ISK_ROOT)/syn/pnr/cells_sync_reset.v
 # Time the reset from the clock tree onwards
 export POST_CTS_TCL = $(ISK_ROOT)/syn/pnr/reset_timing.tcl
 
+# Sequencer job block: power pins on M5 and signal routing up to M5, so that
+# the sequencer's grid reaches the block from M6 and routes over it
+ifeq ($(ISK_BLOCK),isk_seq_job)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+
 # Skip resource sharing in the flat netlist of the gate-level test. Its
 # SAT-based search ran for over half an hour on the flat sequencer.
 ifneq ($(ISK_FLAT),)
@@ -52,6 +59,14 @@ endif
 ifeq ($(ISK_UNIT)$(ISK_BLOCK)$(ISK_FLAT),isk_seq)
 export BLOCKS = isk_seq_job
 export SYNTH_BLACKBOXES = isk_seq_job
+
+# Leave the job's RTL out of the sequencer's synthesis, so that slang takes
+# the block's liberty cell as its black box. Given the RTL it hands every job
+# instance all of the job's parameters and local parameters, which the
+# liberty cell lacks, so the hierarchy check fails. The FULL_BUILD override
+# is dropped with a warning, which is harmless because the block is built
+# with its default, the value of build V.
+export VERILOG_FILES := $(filter-out %/isk_seq_job.v,$(VERILOG_FILES))
 export SYNTH_CANONICALIZE_TCL = $(ISK_ROOT)/syn/pnr/block_box.tcl
 export ISK_BOX_MODULE = isk_seq_job
 ISK_BLOCK_RESULTS = $(WORK_HOME)/results/$(PLATFORM)/isk_seq_isk_seq_job/base
@@ -60,4 +75,26 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(foreach m,$(ISK_MACROS),$(PLATFORM_
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(foreach m,$(ISK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib) \
 	$(ISK_BLOCK_RESULTS)/isk_seq_job_BC.lib
 export CORE_UTILIZATION = 40
+
+# Let detailed placement move a cell past a whole block. With the default
+# limit a buffer that the placement repair left over a block found no site.
+export DETAIL_PLACEMENT_ARGS = -max_displacement {150 150}
+endif
+
+# Ring layout: four rings of eight slots. The descriptor buffer and the other
+# per-slot state outweigh the rings. At sixteen slots even two rings
+# synthesize to about 64,000 cells, and eight rings of eight slots to about
+# 40,700.
+ifeq ($(ISK_UNIT)$(ISK_LAYOUT),isk_ring1)
+export VERILOG_TOP_PARAMS = RINGS 4 RING_W 2 SLOTS 8 SLOT_W 3
+endif
+
+# Multiplier layout: one lane of 16-bit words in 16-bit chunks with four-word
+# operands, so that the array multiplies 16 by 16 bits per step. At 64-bit
+# words a full lane synthesizes to about 294,000 cells, one of 64-bit chunks
+# and four-word operands to about 137,000, and one of 32-bit words to about
+# 51,000 at three words and 61,000 at four.
+ifeq ($(ISK_UNIT)$(ISK_LAYOUT),isk_mmul1)
+export DESIGN_NAME = isk_mmul_lane
+export VERILOG_TOP_PARAMS = WORD_W 16 CHUNK_WORDS 1 MAX_WORDS 4
 endif
