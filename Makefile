@@ -56,6 +56,7 @@ all: lint test elab
 
 include $(sort $(wildcard dv/unit/*/unit.mk))
 include $(wildcard dv/top/top.mk)
+include $(wildcard dv/formal/sby.mk)
 include $(wildcard dv/formal/*/formal.mk)
 include $(wildcard dv/eqy/eqy.mk)
 include $(wildcard syn/syn.mk)

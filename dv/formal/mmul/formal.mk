@@ -1,6 +1,5 @@
 # Multiplier lane proof
 
-SBY ?= sby
 FORMAL_MMUL_BUILD := $(BUILD)/formal_mmul
 FORMAL_MMUL_TASKS := digit array mi cios_low cios cios_bound control cover lane
 FORMAL_MMUL_TIMEOUT ?= 420
@@ -12,11 +11,7 @@ FORMAL += formal-mmul
 formal-mmul:
 	@mkdir -p $(FORMAL_MMUL_BUILD)
 	@echo "formal-mmul: one lane, 8-bit words, two-word moduli; digit, array, quotient and recurrence facts, then control, cover and lane bounded at 67 steps, and the word product sum over every 16-bit factor pair"
-	@rm -f $(FORMAL_MMUL_RESULTS)
-	@$(MAKE) --no-print-directory -k $(SUB_J) $(FORMAL_MMUL_RESULTS) || true; \
-	pass=$$(cat $(FORMAL_MMUL_RESULTS) 2>/dev/null | grep -cx PASS); \
-	echo "$$pass passed, $$(( $(words $(FORMAL_MMUL_RESULTS)) - pass )) failed"; \
-	test $$pass -eq $(words $(FORMAL_MMUL_RESULTS))
+	$(call sby_suite,$(FORMAL_MMUL_RESULTS))
 
 # Tasks run side by side in the caller's job pool, the longest first
 FORMAL_MMUL_ORDER := cios lane mi cover product control array digit cios_low cios_bound
@@ -24,16 +19,7 @@ FORMAL_MMUL_RESULTS = $(addprefix $(FORMAL_MMUL_BUILD)/,$(addsuffix .result,$(fi
 	$(FORMAL_MMUL_ORDER)) $(filter-out $(FORMAL_MMUL_ORDER),$(FORMAL_MMUL_TASKS))))
 
 $(FORMAL_MMUL_BUILD)/%.result:
-	@echo "formal-mmul: $* started"; \
-	begin=$$(date +%s); \
-	if timeout $(FORMAL_MMUL_TIMEOUT) $(SBY) -f -d $(FORMAL_MMUL_BUILD)/$* dv/formal/mmul/isk_mmul_lane.sby $* \
-		> $(FORMAL_MMUL_BUILD)/$*.log 2>&1 && grep -q '^PASS' $(FORMAL_MMUL_BUILD)/$*/status; then \
-		echo "formal-mmul: $* passed in $$(( $$(date +%s) - begin )) s"; \
-		echo PASS > $@; \
-	else \
-		echo "formal-mmul: $* FAILED ($$(cat $(FORMAL_MMUL_BUILD)/$*/status 2>/dev/null || echo no status, time-out or error)), see $(FORMAL_MMUL_BUILD)/$*.log"; \
-		echo FAIL > $@; \
-	fi
+	$(call sby_task,formal-mmul,$(FORMAL_MMUL_BUILD),dv/formal/mmul/isk_mmul_lane.sby,$(FORMAL_MMUL_TIMEOUT))
 
 $(FORMAL_MMUL_BUILD)/product.result:
 	@echo "formal-mmul: product started, the word product sum against x y for all 2^32 pairs of 16-bit factors"; \
