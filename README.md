@@ -284,22 +284,28 @@ around it in about an hour, beside simulations.
 
 ### Layout and gate-level test
 
-`make pnr UNIT=isk_dma` placed the DMA (50,539 cells, 51.2% of 13,373 um2)
-and built its clock tree with the hold repair, and after global routing with
-estimated parasitics it met setup and hold at both corners:
+`make pnr UNIT=isk_dma PNR_CORES=4` laid out the DMA whole through
+detailed routing and the final report, and `make pnr-report` timed it with
+extracted parasitics at both corners. Every net is routed and the router
+reports no DRC violation:
 
 | Corner | Setup slack | Hold slack | Total negative slack | Power |
 | --- | --- | --- | --- | --- |
-| WC (slow) | +454.8 ps | +24.2 ps | 0 ps | 11.79 mW |
-| BC (fast) | +884.7 ps | +23.4 ps | 0 ps | 19.34 mW |
+| WC (slow) | +568.2 ps | +58.7 ps | 0 ps | 11.17 mW |
+| BC (fast) | +924.9 ps | +27.6 ps | 0 ps | 17.82 mW |
 
-Detailed routing did not finish. The first run was stopped before its
-end, and the second was ended by the machine's memory limit at 10.8 GB
-while a whole-build synthesis and simulations ran beside it. This layout was
-made from the DMA's RTL before its idle restarts, and its first clock-tree
-attempt with a 2% input hold delay could not repair hold (about 300 ps of
-clock insertion delay against every input path), so the SDC takes 10% as
-the input minimum.
+| Cells (with fill and taps) | Cell area | Core area | Utilization | Signal nets | Run time | Peak memory |
+| --- | --- | --- | --- | --- | --- | --- |
+| 109,486 | 6,790 um2 | 13,192 um2 | 51.5% | 48,772 | 2 h 10 min | 14.3 GiB |
+
+Detailed routing took 98 minutes and all of the peak memory. The run used
+`syn/pnr/config.mk` as it was before unit synthesis kept the synchronous
+reset as the last gate (below), so its netlist differs from the one the
+current configuration gives in that mapping. Two earlier attempts at its
+detailed routing did not finish, one stopped and one ended by the
+machine's memory limit beside other runs. The SDC takes 10% of the period
+as the input minimum delay, because a first clock-tree attempt with 2%
+could not repair hold against the clock's insertion delay of about 300 ps.
 
 `make pnr UNIT=<unit> PNR_STOP=grt PNR_CORES=2 PNR_MEMORY_KB=3145728` ran
 one unit at a time beside the DMA's detailed routing. It took the ring
@@ -337,7 +343,9 @@ and vary from run to run.
 
 `make test-gate` ran on the synthesized netlists of all four units, each
 made by `make pnr-synth` with the synchronous reset kept as the last gate.
-No unit has a routed netlist yet. The sequencer's flat netlist took 18
+`make test-gate-isk_dma` also passed on the routed netlist of the DMA
+(1,351 bits of 116 reset registers known after reset, and 375,156 known RTL
+output bits over 400 cycles match). The sequencer's flat netlist took 18
 minutes to synthesize and the lane's 12.
 
 | Unit | Cells | Result |
@@ -362,43 +370,42 @@ far fewer bits than the other units'.
 
 ### Constant time
 
-`make ct` ran on this revision's RTL for three curves:
+`make ct` ran on this revision's RTL (`rtl/` tree fc9ba55c) for every curve
+and operation of the constant-time target:
 
-| Curve | Operation | Keys of 1,000 | Cycles | Micro-op hash |
-| --- | --- | --- | --- | --- |
-| P-256 (prime256v1) | SIGN | 30 | 226,581 | b9ad1d28 |
-| P-256 (prime256v1) | ECDH | 30 | 227,733 | 8b331bc8 |
-| P-256 (prime256v1) | KEYGEN | 30 | 202,242 | 68075ca7 |
-| secp256k1 | SIGN | 10 | 174,094 | 82bc111c |
-| secp256k1 | ECDH | 10 | 168,739 | 3df30e54 |
-| secp256k1 | KEYGEN | 10 | 148,243 | c1f7b28e |
-| brainpoolP256r1 | SIGN | 10 | 229,532 | 0dbf04db |
-| brainpoolP256r1 | ECDH | 10 | 227,525 | 3f513838 |
-| brainpoolP256r1 | KEYGEN | 10 | 207,377 | 93592482 |
+| Curve | Operation | Keys of 1,000 | Shards of 100 | Cycles | Micro-op hash |
+| --- | --- | --- | --- | --- | --- |
+| P-256 (prime256v1) | SIGN | KEYS_P256 | SHARDS_P256 | 226,581 | b9ad1d28 |
+| P-256 (prime256v1) | ECDH | KEYS_P256 | SHARDS_P256 | 227,733 | 8b331bc8 |
+| P-256 (prime256v1) | KEYGEN | KEYS_P256 | SHARDS_P256 | 202,242 | 68075ca7 |
+| secp256k1 | SIGN | KEYS_K1 | SHARDS_K1 | 174,094 | 82bc111c |
+| secp256k1 | ECDH | KEYS_K1 | SHARDS_K1 | 168,739 | 3df30e54 |
+| secp256k1 | KEYGEN | KEYS_K1 | SHARDS_K1 | 148,243 | c1f7b28e |
+| brainpoolP256r1 | SIGN | KEYS_BP | SHARDS_BP | 229,532 | 0dbf04db |
+| brainpoolP256r1 | ECDH | KEYS_BP | SHARDS_BP | 227,525 | 3f513838 |
+| brainpoolP256r1 | KEYGEN | KEYS_BP | SHARDS_BP | 207,377 | 93592482 |
+| P-384 (secp384r1) | SIGN | 10 | 0 | 760,252 | 6af4b2e6 |
+| P-384 (secp384r1) | ECDH | 10 | 0 | 754,358 | a193f43b |
+| P-384 (secp384r1) | KEYGEN | 10 | 0 | 655,206 | d479e3f9 |
+| brainpoolP384r1 | SIGN | 10 | 0 | 792,447 | f3acf159 |
+| brainpoolP384r1 | ECDH | 10 | 0 | 783,276 | 423c4ea2 |
+| brainpoolP384r1 | KEYGEN | 10 | 0 | 702,591 | ede6346c |
+| P-521 (secp521r1) | SIGN | 10 | 0 | 2,054,980 | bdbcd276 |
+| P-521 (secp521r1) | ECDH | 10 | 0 | 2,018,874 | 0d2bf9a5 |
+| P-521 (secp521r1) | KEYGEN | 10 | 0 | 1,743,960 | a16a9b41 |
+| brainpoolP512r1 | SIGN | 10 | 0 | 1,314,281 | e030b68c |
+| brainpoolP512r1 | ECDH | 10 | 0 | 1,290,422 | 91097ac4 |
+| brainpoolP512r1 | KEYGEN | 10 | 0 | 1,158,685 | 37af0fdf |
 
-These are shards 0 to 2 of 100 for P-256 and shard 0 of 100 for the others
-(for example `make ct CT_CURVES=prime256v1 CT_SHARDS=100 CT_SHARD=0`), with
-two public jobs before every keyed job but the first, and the fourth job of
-each shard repeating the second one's data. Every job of a curve and
-operation took the same cycles and issued the same micro-ops at the same
-cycles, and every result was checked against the reference model. `make
-ct-report` merges the files in `dv/ct/results` and fails while shards are
-missing.
-
-`make ct CT_N=5 CT_REDRAW=8` ran five jobs per curve and operation on an
-earlier revision (before the sequencer's issue buffers, the idle restarts
-and the even-order changes), with identical cycles and micro-op records in
-every run:
-
-| Curve | SIGN | ECDH | KEYGEN |
-| --- | --- | --- | --- |
-| secp256k1 | 173,704 | 168,735 | 147,853 |
-| P-256 (prime256v1) | 226,191 | 227,730 | 201,852 |
-| brainpoolP256r1 | 229,142 | 227,522 | 206,987 |
-| P-384 (secp384r1) | 760,160 | 754,354 | 655,114 |
-| brainpoolP384r1 | 792,355 | 783,272 | 702,499 |
-| P-521 (secp521r1) | 2,054,395 | 2,018,868 | 1,743,375 |
-| brainpoolP512r1 | 1,314,163 | 1,290,418 | 1,158,567 |
+Each shard ran 10 keys with `CT_SHARDS=100` (for example `make ct
+CT_CURVES=secp521r1 CT_SHARDS=100 CT_SHARD=0`), with two public jobs before
+every keyed job but the first, and the fourth job of each shard repeating
+the second one's data. Every job of a curve and operation took the same
+cycles and issued the same micro-ops at the same cycles, and every result
+was checked against the reference model. `make ct-report` merges the files
+in `dv/ct/results` and fails while shards are missing, as it does now. On
+this loaded 8-core machine, three shards at a time, a P-521 shard of 11 jobs
+took about 65 to 75 minutes and a 256-bit shard about 7.
 
 ### Coverage, proofs and mutants
 
@@ -448,26 +455,24 @@ that does not pass, with its reason.
   adder tree for the count, or a registered count at a cycle's cost on SYNC
   and finish, would remove it. The ready inputs themselves reach only the
   issue ports' registers (+611 ps or more).
-- `make pnr` has no routed unit. The DMA met setup and hold after global
-  routing, but its detailed routing did not finish (see Measured results).
-  The ring was taken only through global routing and the sequencer only
-  into its clock-tree stage (`make pnr PNR_STOP=grt`), so neither has a
-  detailed route, a DRC count or extracted parasitics. `make pnr UNIT=isk_mmul` has not been run at
-  all, and its reduced lane was only synthesized (30,443 cells). The ring
-  and the multiplier are laid out only at reduced sizes, and the multiplier
-  only as one lane of 16-bit words, which leaves the 64-bit array of the
-  real lane (about 294,000 cells) without a layout. The reduced lane's parameters are not
-  simulated by `make test-mmul`, whose testbench is built for the full pool.
-  The sequencer's top level holds about 48,900 cells of its own besides its
-  sixteen job blocks, past the 40,000 of one layout run. Its run stopped in
-  the clock-tree stage, with 406 endpoints failing setup at WC (worst
-  -285.6 ps after partial repair) at the job blocks' `grant` inputs. The
-  block's model gives `grant` a setup time of about 515 ps at WC, and the
-  top-level part of those paths has not been analysed. The jobs' timing
-  models come from the job block's global route, not from a routed block.
-- `make test-gate` has tested synthesized netlists only, since no unit has
-  a routed netlist that the gate test reads, and the sequencer's testbench
-  issues few micro-ops in its 400 cycles (6,425 compared output bits).
+- `make pnr` has routed only the DMA (whole, met at both corners, no DRC
+  violation). The ring was taken through global routing at reduced sizes
+  (`RINGS=4`, `SLOTS=8`, met at both corners with estimated parasitics),
+  and the sequencer into its clock-tree stage, where 406 endpoints failed
+  setup at WC (worst -285.6 ps after partial repair) at the `grant` inputs
+  of its hardened job blocks. The block's timing model gives `grant` a setup
+  time of about 515 ps at WC, and the top-level part of those paths has not
+  been analysed. The sequencer's top level holds about 48,900 cells besides
+  its sixteen job blocks, past the 40,000 of one layout run here. `make pnr
+  UNIT=isk_mmul` has not been run. Its reduced lane (16-bit words, one-word
+  chunks, four-word operands, 30,443 cells as synthesized) leaves the real
+  lane's 64-bit array (about 294,000 cells) without a layout, and
+  `make test-mmul` does not simulate those parameters.
+- `make test-gate` has run on the routed netlist of the DMA only; the ring,
+  the sequencer and the lane pass on their synthesized netlists. The
+  sequencer's testbench issues few micro-ops in its 400 cycles (6,425
+  compared output bits), and its issue payloads are compared only while
+  their valid is asserted.
 - `make formal-seq` (the sequencer's issue order and bounded grant with free
   job contexts) does not decide: its base case passes at depth 2, but the
   induction and abc pdr each ran out of their 900 s. It is kept out of
