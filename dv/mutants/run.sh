@@ -89,6 +89,9 @@ run_one() {
   echo "mutants: $id started"
   row=$(run_row "$@")
   printf '%s\n' "$row" >"$build/mutants/rows/$id.tsv"
+
+  # Drop the copy's objects and simulators to bound the disk the table takes, keeping its logs
+  find "$build/mutants/$id/build" -type f ! -name '*.log' ! -name '*.result' -delete 2>/dev/null
   printf 'mutants: %s\n' "${row//$'\t'/ }"
 }
 
