@@ -221,7 +221,7 @@ uses.
 | Build F worst setup slack, same corner, after floorplan | +479 ps | 0 ps or more | `make synth` |
 | Build F total negative slack, both stages | 0 ps | 0 ps | `make synth` |
 | Build F size as synthesized | 2,018,899 cells, 312,094 um2, 256,436 flops | none | `make synth` |
-| Test command on this 8-core machine | 50.6 minutes on the previous revision, beside other runs, not measured on this one | at most 30 minutes | `.ci/run` |
+| Test command on this 8-core machine | 18.4 minutes (1,106 s), `make ct` beside it for 12 minutes | at most 30 minutes | `.ci/run` |
 
 `make perf-widths` loads each curve and runs 32 verifications with 16 in
 flight on one ring, and every result is checked against the reference
@@ -335,6 +335,11 @@ Run times and peak memory by stage:
 | `isk_seq` | 3.3 min | 7.8 min | 17.4 min | not finished | not reached | | 1.5 GB up to placement |
 | `isk_mmul` | not run | | | | | | |
 
+A second run of the ring, `make pnr UNIT=isk_ring PNR_CORES=4` from
+synthesis on the current configuration, passed global routing and had
+finished the first pass of detailed routing (401 violations left) when the
+machine's disk filled and ended it.
+
 Detailed routing can be started later from the saved global route
 (`build/pnr_<unit>_reduced` or `build/pnr_isk_seq`) with
 `make pnr UNIT=<unit>`, which first finishes the job block of `isk_seq` and
@@ -375,15 +380,15 @@ and operation of the constant-time target:
 
 | Curve | Operation | Keys of 1,000 | Shards of 100 | Cycles | Micro-op hash |
 | --- | --- | --- | --- | --- | --- |
-| P-256 (prime256v1) | SIGN | KEYS_P256 | SHARDS_P256 | 226,581 | b9ad1d28 |
-| P-256 (prime256v1) | ECDH | KEYS_P256 | SHARDS_P256 | 227,733 | 8b331bc8 |
-| P-256 (prime256v1) | KEYGEN | KEYS_P256 | SHARDS_P256 | 202,242 | 68075ca7 |
-| secp256k1 | SIGN | KEYS_K1 | SHARDS_K1 | 174,094 | 82bc111c |
-| secp256k1 | ECDH | KEYS_K1 | SHARDS_K1 | 168,739 | 3df30e54 |
-| secp256k1 | KEYGEN | KEYS_K1 | SHARDS_K1 | 148,243 | c1f7b28e |
-| brainpoolP256r1 | SIGN | KEYS_BP | SHARDS_BP | 229,532 | 0dbf04db |
-| brainpoolP256r1 | ECDH | KEYS_BP | SHARDS_BP | 227,525 | 3f513838 |
-| brainpoolP256r1 | KEYGEN | KEYS_BP | SHARDS_BP | 207,377 | 93592482 |
+| P-256 (prime256v1) | SIGN | 50 | 0 to 4 | 226,581 | b9ad1d28 |
+| P-256 (prime256v1) | ECDH | 50 | 0 to 4 | 227,733 | 8b331bc8 |
+| P-256 (prime256v1) | KEYGEN | 50 | 0 to 4 | 202,242 | 68075ca7 |
+| secp256k1 | SIGN | 30 | 0 to 2 | 174,094 | 82bc111c |
+| secp256k1 | ECDH | 30 | 0 to 2 | 168,739 | 3df30e54 |
+| secp256k1 | KEYGEN | 30 | 0 to 2 | 148,243 | c1f7b28e |
+| brainpoolP256r1 | SIGN | 30 | 0 to 2 | 229,532 | 0dbf04db |
+| brainpoolP256r1 | ECDH | 30 | 0 to 2 | 227,525 | 3f513838 |
+| brainpoolP256r1 | KEYGEN | 30 | 0 to 2 | 207,377 | 93592482 |
 | P-384 (secp384r1) | SIGN | 10 | 0 | 760,252 | 6af4b2e6 |
 | P-384 (secp384r1) | ECDH | 10 | 0 | 754,358 | a193f43b |
 | P-384 (secp384r1) | KEYGEN | 10 | 0 | 655,206 | d479e3f9 |
@@ -405,7 +410,7 @@ cycles and issued the same micro-ops at the same cycles, and every result
 was checked against the reference model. `make ct-report` merges the files
 in `dv/ct/results` and fails while shards are missing, as it does now. On
 this loaded 8-core machine, three shards at a time, a P-521 shard of 11 jobs
-took about 65 to 75 minutes and a 256-bit shard about 7.
+took 65 to 75 minutes and a 256-bit shard 4 to 5 minutes.
 
 ### Coverage, proofs and mutants
 
@@ -429,21 +434,36 @@ compares the sum of 8 by 8 word products with the integer product for all
 here decided that equivalence within 300 s.
 
 `make mutants` runs the 82 rows of the mutant table (M01 to M88, less the
-five whose copies slang rejects and M14, whose line is gone). MUTANTS_RESULT
+five whose copies slang rejects and M14, whose line is gone). In the test
+command on this revision 67 are killed, 13 proved equivalent in `dv/eqy`,
+and M57 and M86 waived, so none survives. M69 is killed by the blinding
+multiplier's checker in test-scal-f, M75 is proved by k-induction with
+every reset held for 17 cycles, and M85 by comparing the 36 multiplier tree
+instances of the two copies.
+
+`.ci/run` on a clean clone of this revision took 1,106 s (18.4 minutes) on
+this 8-core machine, with three `make ct` shards beside it for its first 12
+minutes. The longest checks were `test-top` (842 s of wall time, 1,303 s of
+CPU), `test-top-f` (724 s, 1,293 s), `ct-short` (412 s), `eqy-mutants`
+(261 s) and `formal-mmul` (203 s), and the 82 mutant rows took 2,035 s of
+wall time between them. The compiler cache served 1,562 of 1,995
+compiles.
 
 ## Known issues
 
 Each line is a missing feature, a missed or unmeasured target, or a test
 that does not pass, with its reason.
 
-- `make ct` has run 30 keys per operation on P-256 and 10 on secp256k1 and
-  brainpoolP256r1 on this revision, against the 1,000 keys and nonces per
-  curve that the constant-time target names, and the other four curves have
-  not run on this RTL. A P-256 job takes about a minute
-  of simulation and a P-521 job about 15 minutes here, so the full run must
-  be sharded over many machines. The lean simulator reaches about 1.45 times
-  the cycles per second of the simulator with every checker; `-O2`, `-O3`
-  and threads were not measured.
+- `make ct` is short of the 1,000 keys and nonces per curve that the
+  constant-time target names. Of 1,000 keys per operation it has run
+  50 on P-256, 30 on secp256k1 and brainpoolP256r1, and 10 on
+  P-384, brainpoolP384r1, P-521 and brainpoolP512r1, each for SIGN, ECDH
+  and KEYGEN, and every job of a curve and operation was alike. The
+  remaining shards (for example `make ct CT_CURVES=secp521r1 CT_SHARDS=100
+  CT_SHARD=1`) need some 200 to 350 hours of one core for P-521 alone at the
+  rates above, so the full run must be spread over many machines. The lean
+  simulator reaches about 1.45 times the cycles per second of the simulator
+  with every checker; `-O2`, `-O3` and threads were not measured.
 - Both builds meet 450 MHz as synthesized (`make synth`), but with ideal
   clocks, no placement and no wire load, and no whole build has been laid
   out. The margin of +458 ps (V) and +479 ps (F) is what placement and wires
@@ -458,7 +478,8 @@ that does not pass, with its reason.
 - `make pnr` has routed only the DMA (whole, met at both corners, no DRC
   violation). The ring was taken through global routing at reduced sizes
   (`RINGS=4`, `SLOTS=8`, met at both corners with estimated parasitics),
-  and the sequencer into its clock-tree stage, where 406 endpoints failed
+  and a second run that reached detailed routing was ended by a full disk.
+  The sequencer was taken into its clock-tree stage, where 406 endpoints failed
   setup at WC (worst -285.6 ps after partial repair) at the `grant` inputs
   of its hardened job blocks. The block's timing model gives `grant` a setup
   time of about 515 ps at WC, and the top-level part of those paths has not
@@ -495,7 +516,11 @@ that does not pass, with its reason.
   below p - n, which no verify class draws, and ECDH's INFINITY, which needs
   a context whose n is not prime. The status cover points are also hit by
   the ring unit test, whose testbench chooses the statuses.
-- CI_TIME_LINE
+- The test command has not been timed on a 2-core machine. Its checks take
+  about 7,000 s of CPU in all, so it should take a little over an hour
+  there, within the 120 minutes allowed, but the memory of two whole-top
+  compiles at once was not measured on a small machine (`TOP_SERIAL_BUILD=1`
+  runs them one at a time).
 - The random mix (`random.1` to `random.3`), `keyed.1.1` and `keyed.1.2` and
   the other runs of `TOP_EXTRA_RUNS` and `TOP_F_EXTRA_RUNS` are not in the
   test command; they run in `make test-top-long`. Each top-level run has a
