@@ -503,14 +503,23 @@ module isk_scal_ent (
 
   // Blinding: k + lambda n, plus n once more when that is even
   always @(posedge clk) begin
+    if (!rst_n) begin
+      feeding_reg <= 1'b0;
+    end else if ((state_reg == ST_LAMBDA) && rng_take) begin
+      feeding_reg <= 1'b1;
+    end else if (feeding_reg && (feed_index_reg == nw_reg)) begin
+      feeding_reg <= 1'b0;
+    end
+  end
+
+  // Lambda, parity and fed word
+  always @(posedge clk) begin
     if ((state_reg == ST_LAMBDA) && rng_take) begin
       lambda_reg     <= s_rng_data;
       even_reg       <= !(value_reg[0] ^ (s_rng_data[0] & modulus_reg[0]));
-      feeding_reg    <= 1'b1;
       feed_index_reg <= 4'd0;
     end else if (feeding_reg) begin
       feed_index_reg <= feed_index_reg + 4'd1;
-      if (feed_index_reg == nw_reg) feeding_reg <= 1'b0;
     end
   end
 

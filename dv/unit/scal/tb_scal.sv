@@ -609,6 +609,60 @@ module tb_scal #(
     test_rnd(15, 15, 1, 0, cycles);
   endtask
 
+  // Reset for one cycle while a BLIND of slot 9 feeds its multiplier, offset cycles after the
+  // source refills the word its lambda took, then BLIND slot 10 at once and check its stream
+  task automatic test_reset_feed(int bits, int offset);
+    bit [575:0] k;
+    bit [575:0] n;
+    bit [63:0] lambda;
+    wide_t kp;
+    int sent_at_reset;
+    int failed_before;
+    done_t d;
+    set_curve(9, 521, 521);
+    set_curve(10, bits, bits);
+    isk_ref_rand_below(mods[9][1], k);
+    opm.preload(9, 13, k);
+    n = mods[10][1];
+    isk_ref_rand_below(n, k);
+    opm.preload(10, 13, k);
+    void'(ent_peek(40));
+    repeat (20) @(posedge clk);
+
+    // The entropy queue is full, so the first word the source sends follows the lambda take
+    issue_op(`ISK_UOP_SCAL, 9, 9, 9, 1, 13, 0, `ISK_SC_BLIND | (5 << 5));
+    do @(negedge clk); while (!rng_fire);
+    repeat (offset) @(negedge clk);
+
+    // One cycle of reset, with the next BLIND offered as it ends
+    rst_n = 0;
+    @(posedge clk);
+    sent_at_reset = ent_sent;
+    fork
+      begin
+        @(negedge clk);
+        rst_n = 1;
+      end
+      issue_op(`ISK_UOP_SCAL, 10, 10, nw_of(bits), 1, 13, 0, `ISK_SC_BLIND | (5 << 5));
+    join
+
+    // Words queued before the reset are lost, so lambda is the first word sent after it
+    ent_used = sent_at_reset;
+    wait_done(10, d);
+    check(d.status == `ISK_ST_OK && !d.idx_we && d.fmask == 0, $sformatf(
+          "reset during feed: BLIND %0d bits offset %0d status %0d", bits, offset, d.status));
+    lambda = ent_words[ent_used];
+    ent_used++;
+    scal_ref_blind(k, lambda, n, kp);
+    failed_before = failed;
+    read_regular(10, 0, 5, bits, kp);
+    if (failed != failed_before) begin
+      $display("  reset during feed: the failures above are at offset %0d", offset);
+    end
+    check(dones[9].size() == 0, $sformatf(
+          "reset during feed: BLIND cut by the reset completed at offset %0d", offset));
+  endtask
+
   // Put one completion of another unit on the bus for a cycle and return the cycle it is seen in
   task automatic unit_done(input int unit_port, input int slot, input int status,
                            output longint seen_at);
@@ -735,6 +789,7 @@ module tb_scal #(
   int rnd_bits[] = '{160, 193, 255, 256, 320, 384, 448, 512, 521};
   int blind_bits[] = '{160, 161, 192, 256, 257, 384, 448, 512, 521, 522};
   int timing_bits[] = '{160, 256, 521};
+  int reset_bits[] = '{160, 256, 521};
 
   initial begin
     repeat (5) @(posedge clk);
@@ -875,6 +930,15 @@ module tb_scal #(
 
       $display("scal: failing completions of other units end RND and BLIND with entropy stopped");
       test_done_kill();
+
+      $display("scal: one-cycle reset while a BLIND feeds its multiplier");
+      opm.set_ready(100);
+      rng_pause_pct = 0;
+      foreach (reset_bits[i]) begin
+        for (int offset = 0; offset < 10; offset++) test_reset_feed(reset_bits[i], offset);
+        $display("scal: reset during feed, %0d-bit BLIND after it, offsets 0 to 9 done",
+                 reset_bits[i]);
+      end
     end else begin
       done_t d;
       $display("scal: build V has no entropy path");
