@@ -34,9 +34,6 @@ module scal_ent_miter (
     input logic m_done_ready
 );
 
-  // Hold every reset for 17 cycles. feeding_reg has no reset, so a feed left running counts on
-  // through a reset for up to 16 cycles, and with a stale nw_reg it would feed words past the ninth.
-  localparam int RESET_CYCLES = 17;
   localparam int LATENCY = 6;
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_LOOP = 4'd5;
@@ -235,17 +232,11 @@ module scal_ent_miter (
       t_m_done_valid, t_m_done_slot, t_m_done_status
   };
 
-  // Cycles since power-up, and reset cycles in a row; every reset lasts at least RESET_CYCLES
+  // Cycles since power-up; reset in the first cycle, and later of any length at any time
   logic [2:0] cycle_reg = 3'd0;
-  logic [4:0] reset_reg = 5'd0;
-  always_ff @(posedge clk) begin
-    if (cycle_reg != LATENCY) cycle_reg <= cycle_reg + 3'd1;
-    if (rst_n) reset_reg <= 5'd0;
-    else if (reset_reg != RESET_CYCLES) reset_reg <= reset_reg + 5'd1;
-  end
+  always_ff @(posedge clk) if (cycle_reg != LATENCY) cycle_reg <= cycle_reg + 3'd1;
   wire powered = cycle_reg != 3'd0;
-  wire resetting = reset_reg != 5'd0 && reset_reg != RESET_CYCLES;
-  always_comb if (!powered || resetting) assume (!rst_n);
+  always_comb if (!powered) assume (!rst_n);
 
   // Operation sizes within the specification, 160 to 521 bits
   always_comb if (s_uop_valid) assume (s_uop_nw >= 4'd3 && s_uop_nw <= `ISK_WORDS);
@@ -323,8 +314,7 @@ module scal_ent_miter (
     end
   end
 
-  // Words left to feed during a reset, and words fed in the running blind
-  wire [3:0] feed_left = g.nw_reg - g.feed_index_reg;
+  // Words fed in the running blind
   wire [4:0] fed = g.feeding_reg ? 5'(g.feed_index_reg) : 5'(g.nw_reg) + 5'd1;
 
   // Same power-up state, then equal outputs and state, with the invariants that keep every
@@ -336,7 +326,7 @@ module scal_ent_miter (
       for (int i = 0; i < LATENCY; i++) assume (g_operand_reg[i] == t_operand_reg[i]);
     end else begin
       assert (g_out == t_out);
-      assert (reset_reg <= RESET_CYCLES && cycle_reg <= LATENCY);
+      assert (cycle_reg <= LATENCY);
       assert (same_state);
       assert (same_queue);
       assert (same_operands);
@@ -356,11 +346,7 @@ module scal_ent_miter (
         assert (fed == 5'(g.out_index_reg) + 5'($countones(g.u_mul.valid_reg)));
         if (g.operand_valid_reg) assert (g.operand_index_reg + 4'd1 == g.out_index_reg);
       end
-      if (resetting) begin
-        assert (g.state_reg == ST_IDLE && g.queue_count_reg == '0);
-        assert (g.u_mul.valid_reg == '0 && !g.operand_valid_reg);
-        if (g.feeding_reg) assert (5'(feed_left) + reset_reg <= 5'd16);
-      end else if (g.state_reg != ST_MAC) begin
+      if (g.state_reg != ST_MAC) begin
         assert (!g.feeding_reg && g.u_mul.valid_reg == '0 && !g.operand_valid_reg);
       end
     end
