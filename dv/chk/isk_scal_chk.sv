@@ -215,6 +215,10 @@ module isk_scal_ent_chk (
   a_ent_one_request :
   assert property ($onehot0({s_rng_ready, m_mod_valid, m_rd_valid, m_wr_valid, own_reply}));
 
+  // Feed the multiplier only in the multiply state, so that no feed outlives a reset
+  a_ent_feed_in_mac :
+  assert property (isk_scal_ent.feeding_reg |-> isk_scal_ent.state_reg == 4'd11);
+
   // The queue has one entry per job slot, so it fills only while an entry answered out of order
   // still waits for its turn at the head
   a_ent_queue_bound :
