@@ -609,6 +609,17 @@ module tb_scal #(
     test_rnd(15, 15, 1, 0, cycles);
   endtask
 
+  // Count the reset cycles that find the multiplier feed running, to show that the reset case hits it
+  int feed_resets = 0;
+
+  generate
+    if (FULL_BUILD != 0) begin : g_feed_probe
+      always @(posedge clk) begin
+        if (!rst_n && dut.g_entropy.u_full.u_ent.feeding_reg) feed_resets++;
+      end
+    end
+  endgenerate
+
   // Reset for one cycle while a BLIND of slot 9 feeds its multiplier, offset cycles after the
   // source refills the word its lambda took, then BLIND slot 10 at once and check its stream
   task automatic test_reset_feed(int bits, int offset);
@@ -935,9 +946,13 @@ module tb_scal #(
       opm.set_ready(100);
       rng_pause_pct = 0;
       foreach (reset_bits[i]) begin
+        int hits;
+        hits = feed_resets;
         for (int offset = 0; offset < 10; offset++) test_reset_feed(reset_bits[i], offset);
-        $display("scal: reset during feed, %0d-bit BLIND after it, offsets 0 to 9 done",
-                 reset_bits[i]);
+        hits = feed_resets - hits;
+        $display("scal: reset during feed, %0d-bit BLIND after it, %0d of 10 resets cut a feed",
+                 reset_bits[i], hits);
+        check(hits >= 5, $sformatf("reset during feed: only %0d of 10 resets cut a feed", hits));
       end
     end else begin
       done_t d;
