@@ -32,7 +32,10 @@ test-scal      wNAF and fixed-window recoding, digest truncation for 20- to
                80-byte digests, r and s range checks; in build F, killed RND
                and SCAL BLIND micro-ops with entropy stopped (running, waiting
                for lambda, and queued behind one that still waits) complete
-               once with ABORTED and take no entropy word
+               once with ABORTED and take no entropy word, and a one-cycle
+               reset at ten points of a BLIND's multiplier feed, each followed
+               at once by a BLIND whose digit stream is checked against the
+               reference model
 test-pre       m', R mod m, bit length and rejections for every width
 test-ctx       context states, reference counts, invalidation, CLD and CST
 test-dma       loads and stores of every length and alignment, digests,
@@ -611,10 +614,9 @@ compares the entropy engine with its mutant from the same power-up state,
 with ``nw`` from 3 to 9, and proves by k-induction at depth 3 that outputs
 and state agree. The products of both multipliers are cut free and assumed
 equal whenever their operands agree, so no multiplier is expanded to gates.
-The proof holds every reset for 17 cycles, because ``feeding_reg`` has no
-reset. After a shorter reset a feed can go on, and the stale ``nw_reg`` of
-power-up lets it feed words past the ninth into products that a BLIND started
-within about 20 cycles would read.
+The proof assumes reset only in the first cycle, so later resets can be of
+any length. Reset clears ``feeding_reg``, so no feed outlives a reset, and a
+feed reads ``nw_reg`` only after an operation has loaded it.
 
 M85 runs the loop that counts the reduction tree's levels once more, after
 the row count has long reached its target. ``m85_mmul_tree.ys`` elaborates

@@ -438,7 +438,7 @@ five whose copies slang rejects and M14, whose line is gone). In the test
 command on this revision 67 are killed, 13 proved equivalent in `dv/eqy`,
 and M57 and M86 waived, so none survives. M69 is killed by the blinding
 multiplier's checker in test-scal-f, M75 is proved by k-induction with
-every reset held for 17 cycles, and M85 by comparing the 36 multiplier tree
+reset in the first cycle and resets of any length after it, and M85 by comparing the 36 multiplier tree
 instances of the two copies.
 
 `.ci/run` on a clean clone of this revision took 1,106 s (18.4 minutes) on
@@ -500,16 +500,7 @@ that does not pass, with its reason.
   `make formal`. The bounded grant is checked in every simulation by
   `isk_seq_chk` (a job loses fewer than 16 cycles in which it requests, per
   port).
-- The entropy engine's `feeding_reg` has no reset, against the rule that
-  all control state is reset. After a reset shorter than 17 cycles, a feed
-  that was running, or a stale one from power-up, goes on, and its products
-  can enter a SCAL BLIND that reaches its multiply within about 20 cycles of
-  the reset. No test starts a BLIND that soon, and at the top level none can,
-  since reset invalidates every context. The equivalence proof of mutant M75
-  holds every reset for 17 cycles for this reason, which the specification
-  does not require. The fix (`feeding_reg` cleared by reset) waits for the
-  next change of `rtl/`, since every `make ct` result is keyed to this RTL.
-  The two mutant waivers allowed are taken by M57 and M86.
+- The two mutant waivers allowed are taken by M57 and M86.
 - `make coverage` is not in the test command. Its runs took about an hour,
   three at a time on a loaded machine. Two reachable microcode words are
   fetched by no run: VERIFY's SIG_INVALID for an invalid r from p - 2n to
