@@ -9,7 +9,7 @@ import sys
 
 CORNERS = ("WC", "BC")
 CORNER_KEYS = ("setup_ws", "setup_tns", "hold_ws", "hold_tns", "power_w")
-DESIGN_KEYS = ("cells", "macros", "design_area_um2", "core_area_um2",
+DESIGN_KEYS = ("cells", "macros", "physical_cells", "design_area_um2", "core_area_um2",
                "utilization", "nets", "unrouted_nets")
 DRC_METRIC = "detailedroute__route__drc_errors"
 FINAL_STAGE = "6_final"
@@ -157,6 +157,7 @@ def main():
               f"{row[4] * 1e3:>10.3f}mW")
     print(f"cells              {int(figures['cells'])}")
     print(f"macros             {int(figures['macros'])}")
+    print(f"fill and taps      {int(figures['physical_cells'])}")
     print(f"cell area          {figures['design_area_um2']:.1f} um^2")
     print(f"core area          {figures['core_area_um2']:.1f} um^2")
     print(f"utilization        {figures['utilization'] * 100:.1f} %")

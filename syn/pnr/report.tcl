@@ -48,12 +48,14 @@ foreach corner $::env(CORNERS) {
 
 # Count the cells, leaving out fill, taps and other physical cells
 set block [ord::get_db_block]
-set physical [find_physical_only_masters]
 set cells 0
 set macros 0
+set physical 0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if { [lsearch -exact $physical $master] >= 0 } {
+  if { [lsearch -exact {CORE_SPACER CORE_WELLTAP CORE_ANTENNACELL ENDCAP ENDCAP_PRE ENDCAP_POST} \
+      [$master getType]] >= 0 } {
+    incr physical
     continue
   }
   if { [$master isBlock] } {
@@ -64,6 +66,7 @@ foreach inst [$block getInsts] {
 }
 puts $report "cells $cells"
 puts $report "macros $macros"
+puts $report "physical_cells $physical"
 
 # Give the cell area and the core utilization (um^2)
 report_design_area
