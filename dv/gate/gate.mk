@@ -72,3 +72,6 @@ test-gate-%: gate-netlist-%
 	$(VVP) -n $(GATE_BUILD)/$*/gate.vvp +dump=$(GATE_BUILD)/$*/gate.txt | tee $(GATE_BUILD)/$*/gate.log
 	@grep -q "gate: PASS" $(GATE_BUILD)/$*/gate.log
 	python3 dv/gate/isk_gate_compare.py $(GATE_COMPARE_FLAGS_$*) $(GATE_BUILD)/$*/rtl.txt $(GATE_BUILD)/$*/gate.txt
+
+# Top-level run with one unit netlist in place of its RTL
+include $(wildcard dv/gate/gate_top.mk)
