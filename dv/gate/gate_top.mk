@@ -77,15 +77,16 @@ $(GATE_TOP_DIR)/chk/done: $(GATE_TOP_CHECKERS) dv/gate/isk_gate_unbind.py
 $(GATE_TOP_DIR)/sim/Vtb: $(GATE_TOP_DIR)/netlist.v $(GATE_TOP_DIR)/chk/done dv/gate/isk_gate_params.py $(TOP_TB_SRC) \
 		$(TOP_C_SRC) $(REF_SRC) $(RTL_V) rtl/isk_defs.vh rtl/isk_v.f
 	@python3 dv/gate/isk_gate_params.py --slang $(SLANG) --unit $(GATE_TOP_UNIT) --top isk_top_v \
-		--instance $(GATE_TOP_INSTANCE) --filelist rtl/isk_v.f
-	@$(SLANG) $(GATE_TOP_SLANG_FLAGS) -Irtl --top isk_top_v $(GATE_TOP_RTL) $< > $(GATE_TOP_DIR)/connect.log 2>&1; \
+		--instance $(GATE_TOP_INSTANCE) --filelist rtl/isk_v.f --netlist $< --out $(GATE_TOP_DIR)/netlist_params.v
+	@$(SLANG) $(GATE_TOP_SLANG_FLAGS) -Irtl --top isk_top_v $(GATE_TOP_RTL) $(GATE_TOP_DIR)/netlist_params.v \
+		> $(GATE_TOP_DIR)/connect.log 2>&1; \
 	status=$$?; if [ $$status -ne 0 ] || grep -q . $(GATE_TOP_DIR)/connect.log; then \
 		head -20 $(GATE_TOP_DIR)/connect.log; echo "gate-top: FAIL: the netlist does not connect cleanly in isk_top_v"; exit 1; fi
 	@echo "gate-top: the netlist connects to isk_top_v with every port width matched"
 	@mkdir -p $(@D)
 	@echo "gate-top: building the top-level testbench over the netlist of $(GATE_TOP_UNIT)"
 	@begin=$$(date +%s); \
-	/usr/bin/time -v -o $(@D)/time.txt $(VERILATOR) $(TOP_VL_FLAGS) -Mdir $(@D) $(GATE_TOP_RTL) $< $(REF_SRC) \
+	/usr/bin/time -v -o $(@D)/time.txt $(VERILATOR) $(TOP_VL_FLAGS) -Mdir $(@D) $(GATE_TOP_RTL) $(GATE_TOP_DIR)/netlist_params.v $(REF_SRC) \
 		$(GATE_TOP_TB_SRC) $(TOP_C_SRC) -o Vtb > $(@D)/build.log 2>&1 \
 		|| { tail -40 $(@D)/build.log; echo "gate-top: FAIL: the netlist build of $(GATE_TOP_UNIT) did not compile"; exit 1; }; \
 	peak=$$(sed -n 's/.*Maximum resident set size (kbytes): //p' $(@D)/time.txt); \
@@ -107,7 +108,7 @@ gate_top_cycles = $$(sed -n 's/^- Verilator: \$$finish at \([0-9.]*\)\([munp]*\)
 gate-top-run:
 	@mkdir -p $(GATE_TOP_DIR)/runs $(GATE_TOP_DIR)/rtl_runs
 	@rm -f $(GATE_TOP_LOG) $(GATE_TOP_LOG:.log=.result) $(GATE_TOP_RTL_LOG) $(GATE_TOP_RTL_LOG:.log=.result)
-	@$(MAKE) --no-print-directory $(GATE_TOP_DIR)/netlist.v $(GATE_TOP_DIR)/chk/done
+	@$(MAKE) --no-print-directory -s $(GATE_TOP_DIR)/netlist.v $(GATE_TOP_DIR)/chk/done
 	@echo "gate-top: $(GATE_TOP_RUN) on the RTL"
 	@$(MAKE) --no-print-directory $(GATE_TOP_RTL_LOG)
 	@grep -qx PASS $(GATE_TOP_RTL_LOG:.log=.result) || { echo "gate-top: FAIL: $(GATE_TOP_RUN) fails on the RTL"; exit 1; }

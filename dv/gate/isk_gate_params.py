@@ -39,6 +39,8 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--instance", required=True)
     parser.add_argument("--filelist", required=True)
+    parser.add_argument("--netlist", help="netlist module to copy with the parameters declared")
+    parser.add_argument("--out", help="copy of the netlist")
     args = parser.parse_args()
 
     # Elaborate the instance inside the top, then the unit alone
@@ -55,6 +57,19 @@ def main():
         fail(f"{args.instance} is not instanced at the default parameters that the netlist was synthesized with")
     listed = ", ".join(f"{name} = {used[name]}" for name in sorted(used)) or "none"
     print(f"gate-top: {args.instance} uses the default parameters of {args.unit} ({listed})")
+
+    # Declare the parameters in a copy of the netlist
+    # The gates ignore them, but the instance in the top still overrides them by name.
+    if args.netlist and args.out:
+        with open(args.netlist) as handle:
+            text = handle.read()
+        header = text.find(f"module {args.unit}")
+        end = text.find(";", header)
+        if header < 0 or end < 0:
+            fail(f"no module {args.unit} in {args.netlist}")
+        lines = "".join(f"\n  parameter {name} = {used[name]};" for name in sorted(used))
+        with open(args.out, "w") as handle:
+            handle.write(text[:end + 1] + lines + text[end + 1:])
 
 
 if __name__ == "__main__":
