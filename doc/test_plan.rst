@@ -375,6 +375,79 @@ The saturation of the lost count at 65,535 is tested in ``test-regs`` alone,
 which drives the register file's error input directly, because the top level
 would need more than 65,000 failed completions.
 
+Gate-level tests
+----------------
+
+``make test-gate`` simulates each unit's routed or synthesized netlist in
+Icarus with the ASAP7 cell models, started from X, and compares its outputs
+with the RTL's run of the same unit testbench.
+
+``make test-gate-top`` runs one top-level test with the synthesized netlist of
+one unit in place of that unit's RTL, for ``isk_dma``, ``isk_ring`` and
+``isk_seq`` in turn. ``make test-gate-top-<unit>`` runs a single unit. The
+netlist is the one that ``make pnr-synth UNIT=<unit>`` writes, which for the
+sequencer is its flat netlist. The target fails when that netlist is missing,
+so you must synthesize the unit first. It needs ``FLOW_HOME`` and is not part
+of ``make test``.
+
+Verilator cannot read the ASAP7 cell models, because they are written with
+UDPs. Yosys therefore reads the slow-corner RVT liberty files without
+``-lib``, so that every cell takes its liberty function, flattens the cells
+into the unit and writes plain Verilog to ``build/gate_top/<unit>``. A cell
+that has no function, such as a clock gate, fails the conversion. Before the
+build the target checks that:
+
+- the netlist has the RTL's ports, with the same names, directions and widths,
+- the unit's instance in ``isk_top_v`` takes the unit's default parameters,
+  which are the ones synthesized,
+- slang elaborates ``isk_top_v`` over the netlist with no port width warning
+  and no unconnected port.
+
+The compiled copy of the netlist declares the unit's parameters at their
+default values, because ``isk_core`` sets ``FULL_BUILD`` of ``isk_seq`` by
+name. The gates do not read them.
+
+The build V testbench is then compiled over the netlist without
+``ISK_HANG_PROBE``, because the hang report reads registers that the netlist
+no longer has. For the same reason the checkers bound into the swapped
+modules are left out (``isk_dma_chk``, ``isk_dma_rd_chk``, ``isk_dma_wr_chk``,
+``isk_ring_chk``, ``isk_seq_chk``, ``isk_rr_arb_chk`` and the cover checkers of
+those modules). Every other checker stays, among them the core's result
+checker and the port checker of ``isk_top_v``.
+Verilator simulates two states and starts every flop from a random value, so
+an unknown value after reset can show only as a wrong result. The reset from
+X is checked by ``make test-gate``.
+
+The run is ``GATE_TOP_RUN``, by default ``verify.1.0``. In it the DMA fetches
+the descriptors and the digests of every length, the ring issues and completes
+every job, and the sequencer runs VERIFY and KEY_CHECK on secp256k1. The run
+is made first on the RTL simulator of ``test-top`` and then on the netlist
+build, both on seed 1. A unit passes when both runs pass and the netlist run
+checks the same number of jobs in the same number of cycles as the RTL run.
+
+The results below were measured with ``make test-gate-top-<unit>`` on a shared
+machine, so the wall-clock times vary from run to run. The RTL run of
+``verify.1.0`` checked 35 jobs in 430,500 cycles.
+
+================  =======  ======  ====================  ========  ==========================
+Unit              Cells    Flops   Build                 Run       Result
+================  =======  ======  ====================  ========  ==========================
+``isk_dma``       50,239   7,448   749 s, 1,507 MB       82 s      passes, 35 jobs in 430,500
+                                                                   cycles as on the RTL
+``isk_ring``      74,752   11,689  796 s, 1,715 MB       72 s      passes, 35 jobs in 430,500
+                                                                   cycles as on the RTL
+``isk_seq``       137,821  9,753   429 s, 3,252 MB       64 s      passes, 35 jobs in 430,500
+(flat)                                                             cycles as on the RTL
+================  =======  ======  ====================  ========  ==========================
+
+Cells are those of the synthesized netlist and flops those of the converted
+one. The build column gives the compile's wall-clock time and its largest
+process, and the run column the netlist run's wall-clock time. In every run
+the core's result checker compared 198,761 results with no error. The builds
+share the compiler cache, so a build's time also depends on what the builds
+before it left there. The lane (about 294,000 cells,
+four of them in the top) has not been run this way.
+
 Proofs and mutants
 ------------------
 

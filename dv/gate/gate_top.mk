@@ -25,11 +25,13 @@ test-gate-top:
 	echo "test-gate-top: $$passed passed, $$failed failed$${failures:+ (failed:$$failures)}"; \
 	test $$failed -eq 0
 
+# Run one unit
 test-gate-top-%:
 	@test -n "$(FLOW_HOME)" || { echo "test-gate-top: FLOW_HOME is not set"; exit 1; }
 	@test -n "$(GATE_RTL_$*)" || { echo "test-gate-top: FAIL: no RTL list for $*"; exit 1; }
 	@$(MAKE) --no-print-directory gate-top-run GATE_TOP_UNIT=$*
 
+# Rules of the unit that test-gate-top-<unit> names
 GATE_TOP_UNIT ?=
 ifneq ($(GATE_TOP_UNIT),)
 GATE_TOP_DIR := $(GATE_TOP_BUILD)/$(GATE_TOP_UNIT)
