@@ -244,8 +244,22 @@ module isk_seq #(
         assign read_hits[b]  = hit && !s_ev_we[BANK];
       end
 
-      // Gather unit completions of this slot
-      reg [3:0] done_count;
+      // Count unit completions of this slot
+      wire [`ISK_DONE_PORTS-1:0] done_match;
+      wire [3:0] done_count;
+      for (b = 0; b < `ISK_DONE_PORTS; b = b + 1) begin : g_done
+        assign done_match[b] = s_done_valid[b] && s_done_slot[b*`ISK_SLOT_W+:`ISK_SLOT_W] == j;
+      end
+
+      isk_seq_popcount #(
+          .WIDTH  (`ISK_DONE_PORTS),
+          .COUNT_W(4)
+      ) u_done_count (
+          .bits (done_match),
+          .count(done_count)
+      );
+
+      // Gather the status and flags of those completions
       reg done_kill;
       reg [`ISK_STATUS_W-1:0] done_status;
       reg [`ISK_FLAGS_W-1:0] done_fmask;
@@ -253,18 +267,14 @@ module isk_seq #(
       reg [1:0] done_idx_we;
       reg [`ISK_IDX_W-1:0] done_idx0;
       reg [`ISK_IDX_W-1:0] done_idx1;
-      reg match;
       integer d;
       always @* begin
-        done_count  = 4'd0;
         done_kill   = 1'b0;
         done_status = `ISK_ST_OK;
         done_fmask  = {`ISK_FLAGS_W{1'b0}};
         done_fval   = {`ISK_FLAGS_W{1'b0}};
         for (d = `ISK_DONE_PORTS - 1; d >= 0; d = d - 1) begin
-          match = s_done_valid[d] && s_done_slot[d*`ISK_SLOT_W+:`ISK_SLOT_W] == j;
-          if (match) begin
-            done_count = done_count + 4'd1;
+          if (done_match[d]) begin
             done_fmask = done_fmask | s_done_fmask[d*`ISK_FLAGS_W+:`ISK_FLAGS_W];
             done_fval  = done_fval | s_done_fval[d*`ISK_FLAGS_W+:`ISK_FLAGS_W];
             if (s_done_status[d*`ISK_STATUS_W+:`ISK_STATUS_W] != `ISK_ST_OK) begin
