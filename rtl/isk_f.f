@@ -37,6 +37,7 @@ rtl/isk_ucode_rom.v
 rtl/isk_ucode_entry.v
 rtl/isk_seq_job.v
 rtl/isk_seq_popcount.v
+rtl/isk_seq_port.v
 rtl/isk_seq.v
 rtl/isk_core.v
 rtl/isk_top_f.v

@@ -172,21 +172,11 @@ module isk_seq #(
   assign m_load_begin_valid = load_begin_valid_reg;
   assign m_load_begin_ctx = ref_inc_ctx_reg;
 
-  // Issue port room, held in registers of its own because every job entry reads it
-  reg mul_valid_reg;
-  reg mul_skid_valid_reg;
-  reg mul_room_reg;
-  reg alu_valid_reg;
-  reg alu_skid_valid_reg;
-  reg alu_room_reg;
-  reg [UNITS-1:0] aux_valid_reg;
-  reg [UNITS-1:0] aux_skid_unit_reg;
-  reg aux_room_reg;
-  reg [UNITS-1:0] aux_unit_ok_reg;
-  wire mul_room = mul_room_reg;
-  wire alu_room = alu_room_reg;
-  wire aux_room = aux_room_reg;
-  wire [UNITS-1:0] aux_unit_ok = aux_unit_ok_reg;
+  // Issue port room, held in registers of the port buffers because every job entry reads it
+  wire mul_room;
+  wire alu_room;
+  wire aux_room;
+  wire [UNITS-1:0] aux_unit_ok;
 
   // Job arrays
   wire [SLOTS-1:0] fetch_request;
@@ -225,6 +215,15 @@ module isk_seq #(
   wire [SLOTS-1:0] job_branch_resolve;
   wire [SLOTS-1:0] job_secret;
   wire [SLOTS-1:0] job_scrub_request;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Skid state for the bound checker, and unit readiness that only the AUX port tracks
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire mul_skid_valid;
+  wire alu_skid_valid;
+  wire [UNITS-1:0] aux_skid_unit;
+  wire mul_unit_ok;
+  wire alu_unit_ok;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar j;
@@ -529,111 +528,73 @@ module isk_seq #(
   wire [UNITS-1:0] aux_grant_unit = job_unit[aux_slot_sel*UNITS+:UNITS];
 
   // Buffer the MUL port
-  reg [MUL_PAYLOAD_W-1:0] mul_payload_reg;
-  reg [MUL_PAYLOAD_W-1:0] mul_skid_payload_reg;
-  wire mul_push = |mul_arb_grant;
-  wire mul_advance = !mul_valid_reg || m_mul_ready;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      mul_valid_reg <= 1'b0;
-      mul_skid_valid_reg <= 1'b0;
-      mul_room_reg <= 1'b1;
-    end else if (mul_advance) begin
-      mul_valid_reg <= mul_skid_valid_reg || mul_push;
-      mul_skid_valid_reg <= 1'b0;
-      mul_room_reg <= 1'b1;
-    end else if (mul_push) begin
-      mul_skid_valid_reg <= 1'b1;
-      mul_room_reg <= 1'b0;
-    end
-    if (mul_advance) begin
-      mul_payload_reg <= mul_skid_valid_reg ? mul_skid_payload_reg : mul_grant_payload;
-    end
-    if (!mul_skid_valid_reg) begin
-      mul_skid_payload_reg <= mul_grant_payload;
-    end
-  end
+  wire [MUL_PAYLOAD_W-1:0] mul_payload;
 
-  assign m_mul_valid = mul_valid_reg;
+  isk_seq_port #(
+      .PAYLOAD_W(MUL_PAYLOAD_W),
+      .UNITS    (1)
+  ) u_mul_port (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .s_push   (|mul_arb_grant),
+      .s_unit   (1'b1),
+      .s_payload(mul_grant_payload),
+      .m_valid  (m_mul_valid),
+      .m_ready  (m_mul_ready),
+      .m_payload(mul_payload),
+      .room     (mul_room),
+      .skid_unit(mul_skid_valid),
+      .unit_ok  (mul_unit_ok)
+  );
+
   assign {m_mul_slot, m_mul_ctx, m_mul_nw, m_mul_dst, m_mul_srca, m_mul_srcb, m_mul_msel} =
-      mul_payload_reg;
+      mul_payload;
 
   // Buffer the ALU port
-  reg [ALU_PAYLOAD_W-1:0] alu_payload_reg;
-  reg [ALU_PAYLOAD_W-1:0] alu_skid_payload_reg;
-  wire alu_push = |alu_arb_grant;
-  wire alu_advance = !alu_valid_reg || m_alu_ready;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      alu_valid_reg <= 1'b0;
-      alu_skid_valid_reg <= 1'b0;
-      alu_room_reg <= 1'b1;
-    end else if (alu_advance) begin
-      alu_valid_reg <= alu_skid_valid_reg || alu_push;
-      alu_skid_valid_reg <= 1'b0;
-      alu_room_reg <= 1'b1;
-    end else if (alu_push) begin
-      alu_skid_valid_reg <= 1'b1;
-      alu_room_reg <= 1'b0;
-    end
-    if (alu_advance) begin
-      alu_payload_reg <= alu_skid_valid_reg ? alu_skid_payload_reg : alu_grant_payload;
-    end
-    if (!alu_skid_valid_reg) begin
-      alu_skid_payload_reg <= alu_grant_payload;
-    end
-  end
+  wire [ALU_PAYLOAD_W-1:0] alu_payload;
 
-  assign m_alu_valid = alu_valid_reg;
+  isk_seq_port #(
+      .PAYLOAD_W(ALU_PAYLOAD_W),
+      .UNITS    (1)
+  ) u_alu_port (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .s_push   (|alu_arb_grant),
+      .s_unit   (1'b1),
+      .s_payload(alu_grant_payload),
+      .m_valid  (m_alu_valid),
+      .m_ready  (m_alu_ready),
+      .m_payload(alu_payload),
+      .room     (alu_room),
+      .skid_unit(alu_skid_valid),
+      .unit_ok  (alu_unit_ok)
+  );
+
   assign {m_alu_slot, m_alu_ctx, m_alu_nw, m_alu_dst, m_alu_srca, m_alu_srcb, m_alu_msel,
-          m_alu_op, m_alu_imm} = alu_payload_reg;
+          m_alu_op, m_alu_imm} = alu_payload;
 
   // Buffer the AUX port, with the target unit held in place of a valid bit
-  reg [AUX_PAYLOAD_W-1:0] aux_payload_reg;
-  reg [AUX_PAYLOAD_W-1:0] aux_skid_payload_reg;
-  wire aux_push = |aux_arb_grant;
-  wire aux_advance = !(|aux_valid_reg) || (|(aux_valid_reg & m_aux_ready));
-  wire aux_skid_valid = |aux_skid_unit_reg;
+  wire [AUX_PAYLOAD_W-1:0] aux_payload;
 
-  // Grant toward an AUX unit only on last cycle's ready, while the port holds no micro-op
-  // for it, and not in the two cycles after a micro-op was presented to it, because the unit
-  // may turn busy on taking it. A micro-op that waited in the shared AUX register for a busy
-  // unit would hold back the other units.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      aux_valid_reg <= {UNITS{1'b0}};
-      aux_skid_unit_reg <= {UNITS{1'b0}};
-      aux_room_reg <= 1'b1;
-      aux_unit_ok_reg <= {UNITS{1'b0}};
-    end else begin
-      aux_unit_ok_reg <= m_aux_ready & ~aux_valid_reg & ~aux_skid_unit_reg &
-          ~(aux_push ? aux_grant_unit : {UNITS{1'b0}});
-      if (aux_advance) begin
-        if (aux_skid_valid) begin
-          aux_valid_reg <= aux_skid_unit_reg;
-        end else if (aux_push) begin
-          aux_valid_reg <= aux_grant_unit;
-        end else begin
-          aux_valid_reg <= {UNITS{1'b0}};
-        end
-        aux_skid_unit_reg <= {UNITS{1'b0}};
-        aux_room_reg <= 1'b1;
-      end else if (aux_push) begin
-        aux_skid_unit_reg <= aux_grant_unit;
-        aux_room_reg <= 1'b0;
-      end
-    end
-    if (aux_advance) begin
-      aux_payload_reg <= aux_skid_valid ? aux_skid_payload_reg : aux_grant_payload;
-    end
-    if (!aux_skid_valid) begin
-      aux_skid_payload_reg <= aux_grant_payload;
-    end
-  end
+  isk_seq_port #(
+      .PAYLOAD_W(AUX_PAYLOAD_W),
+      .UNITS    (UNITS)
+  ) u_aux_port (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .s_push   (|aux_arb_grant),
+      .s_unit   (aux_grant_unit),
+      .s_payload(aux_grant_payload),
+      .m_valid  (m_aux_valid),
+      .m_ready  (m_aux_ready),
+      .m_payload(aux_payload),
+      .room     (aux_room),
+      .skid_unit(aux_skid_unit),
+      .unit_ok  (aux_unit_ok)
+  );
 
-  assign m_aux_valid = aux_valid_reg;
   assign {m_aux_slot, m_aux_ctx, m_aux_nw, m_aux_dst, m_aux_srca, m_aux_srcb, m_aux_msel,
-          m_aux_op, m_aux_imm} = aux_payload_reg;
+          m_aux_op, m_aux_imm} = aux_payload;
 
   // Report one finished job per cycle
   isk_rr_arb #(

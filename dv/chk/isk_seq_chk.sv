@@ -187,7 +187,12 @@ module isk_seq_chk (
 
 endmodule
 
-bind isk_seq isk_seq_chk u_isk_seq_chk (.*);
+bind isk_seq isk_seq_chk u_isk_seq_chk (
+    .*,
+    .mul_skid_valid_reg(mul_skid_valid),
+    .alu_skid_valid_reg(alu_skid_valid),
+    .aux_skid_unit_reg (aux_skid_unit)
+);
 
 // Round-robin arbiter: each grant goes to the first requester after the last grant
 module isk_rr_arb_chk #(
