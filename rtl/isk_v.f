@@ -28,6 +28,7 @@ rtl/isk_regs_errlog.v
 rtl/isk_regs.v
 rtl/isk_ucode_rom.v
 rtl/isk_ucode_entry.v
+rtl/isk_seq_window.v
 rtl/isk_seq_job.v
 rtl/isk_seq_popcount.v
 rtl/isk_seq_port.v
