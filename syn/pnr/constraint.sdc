@@ -7,8 +7,13 @@ set clk_period 2222
 # Port delays as a share of the period. The minimum input delay covers the
 # clock insertion delay of the driving unit, which shares this clock tree;
 # without it every input-to-register path shows a hold violation of about the
-# tree's latency once clocks are propagated.
-set input_max [expr {0.20 * $clk_period}]
+# tree's latency once clocks are propagated. ISK_INPUT_SHARE replaces the
+# maximum input share, so that a unit can be timed with later inputs.
+set input_share 0.20
+if { [info exists ::env(ISK_INPUT_SHARE)] } {
+  set input_share $::env(ISK_INPUT_SHARE)
+}
+set input_max [expr {$input_share * $clk_period}]
 set input_min [expr {0.10 * $clk_period}]
 set output_max [expr {0.20 * $clk_period}]
 set output_min [expr {0.02 * $clk_period}]
