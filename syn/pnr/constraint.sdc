@@ -30,6 +30,18 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 set_driving_cell -lib_cell $drive_cell -pin $drive_pin [all_inputs -no_clocks]
 set_load $port_load [all_outputs]
 
+# Tighten the sequencer job's share of the issue loop. A job's request leaves the
+# block, is arbitrated in the sequencer and returns as its grant in the same
+# cycle, so the default port budgets would leave the wires between the blocks
+# no time. The port room flags come straight from sequencer registers.
+if { $::env(DESIGN_NAME) == "isk_seq_job" } {
+  set_output_delay -max [expr {0.60 * $clk_period}] -clock clk \
+    [get_ports {request_mul request_alu request_aux}]
+  set_input_delay -max [expr {0.75 * $clk_period}] -clock clk [get_ports grant]
+  set_input_delay -max $input_min -clock clk \
+    [get_ports {mul_free alu_free aux_free aux_ready[*]}]
+}
+
 set_input_delay -max $input_max -clock clk [get_ports rst_n]
 set_input_delay -min $input_min -clock clk [get_ports rst_n]
 
