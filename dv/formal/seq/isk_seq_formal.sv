@@ -469,9 +469,9 @@ module isk_seq_formal #(
   localparam int MUL_DST_LO = MUL_PAYLOAD_W - DST_BELOW;
   localparam int ALU_DST_LO = ALU_PAYLOAD_W - DST_BELOW;
   localparam int ALU_OP_LO = `ISK_UOP_IMM_W;
-  wire [MUL_PAYLOAD_W-1:0] mul_skid = dut.mul_skid_payload_reg;
-  wire [ALU_PAYLOAD_W-1:0] alu_skid = dut.alu_skid_payload_reg;
-  wire [ALU_PAYLOAD_W-1:0] aux_skid = dut.aux_skid_payload_reg;
+  wire [MUL_PAYLOAD_W-1:0] mul_skid = dut.u_mul_port.skid_payload_reg;
+  wire [ALU_PAYLOAD_W-1:0] alu_skid = dut.u_alu_port.skid_payload_reg;
+  wire [ALU_PAYLOAD_W-1:0] aux_skid = dut.u_aux_port.skid_payload_reg;
   wire [TAG_W-1:0] mul_skid_tag = {
     mul_skid[MUL_PAYLOAD_W-1-:`ISK_SLOT_W], mul_skid[MUL_DST_LO+:`ISK_REG_IDX_W], `ISK_UOP_OP_W'(0)
   };
@@ -484,11 +484,11 @@ module isk_seq_formal #(
     aux_skid[ALU_PAYLOAD_W-1-:`ISK_SLOT_W],
     aux_skid[ALU_DST_LO+:`ISK_REG_IDX_W],
     aux_skid[ALU_OP_LO+:`ISK_UOP_OP_W],
-    dut.aux_skid_unit_reg
+    dut.aux_skid_unit
   };
-  wire mul_held = dut.mul_skid_valid_reg;
-  wire alu_held = dut.alu_skid_valid_reg;
-  wire aux_held = |dut.aux_skid_unit_reg;
+  wire mul_held = dut.mul_skid_valid;
+  wire alu_held = dut.alu_skid_valid;
+  wire aux_held = |dut.aux_skid_unit;
 
   generate
     if (PORT == 0) begin : g_check_mul
