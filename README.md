@@ -78,6 +78,7 @@ These targets run outside the test command:
 | `make syn-lane`, `make synth` | one multiplier lane, and each whole build, synthesized and timed on ASAP7 |
 | `make pnr UNIT=...` | the layout of one unit (`isk_dma`, `isk_ring`, `isk_seq`, `isk_mmul`), or with `PNR_STOP=grt` its global route |
 | `make test-gate` | the gate-level reset test of the synthesized or routed units in Icarus |
+| `make test-gate-top` | one top-level run (`verify.1.0`) per unit with that unit's synthesized netlist in place of its RTL |
 
 Each run-list target stops with an error when its list is empty.
 
@@ -111,8 +112,16 @@ and at least 2%, with a BUFx2 driver and a 2 fF load, and the reset is
 timed from the clock tree on. `make pnr-report` prints setup and hold slack
 and total negative slack at the slow (WC) and fast (BC) corners, power,
 cells, area, utilization, routing DRC count and peak memory, and fails on a
-missing report or a missed criterion. The sequencer is laid out with its
-job context hardened as a block (`PNR_BLOCKS_isk_seq`).
+missing report or a missed criterion. The cell count leaves out fill and
+tap cells, which are reported apart. The sequencer is laid out with its job
+context hardened as a block (`PNR_BLOCKS_isk_seq`). A job's issue request
+leaves the block, is arbitrated in the sequencer and returns as the job's
+grant in the same cycle, so the block is given a tighter share of that loop
+than the default port budget: its request outputs are due at 60% of the
+period, its grant arrives at 75%, and its port room inputs, which come from
+sequencer registers, at 10%. `ISK_INPUT_SHARE` replaces the 20% maximum
+input delay of a unit, for example to time the sequencer alone with later
+inputs.
 
 Unit synthesis keeps every synchronous reset as the last gate in front of
 its flop. Arrays are read as registers (`--no-implicit-memories`), so the
@@ -123,8 +132,9 @@ ABC may build the reset into a gate that also reads the flop's own output,
 and a netlist started from X then keeps that flop at X through reset in
 simulation, although its logic is correct.
 
-The DMA and the sequencer are laid out whole. The ring and the multiplier are
-past 40,000 cells, so `make pnr` lays them out at reduced sizes, set in
+The DMA is laid out whole, and the sequencer as its top level with the
+sixteen jobs placed as copies of one hardened block. The ring and the
+multiplier are past 40,000 cells, so `make pnr` lays them out at reduced sizes, set in
 `syn/pnr/config.mk`:
 
 | Unit | Laid out as | Full size |
@@ -156,6 +166,16 @@ UNIT=<unit>`, and the sequencer is tested on its flat netlist. After reset
 every valid must be low, every ready known and every register with a reset
 value known, and the outputs must match the RTL's run of the same testbench
 cycle for cycle wherever the RTL's value is known.
+
+`make test-gate-top` builds the build V top-level testbench with one unit's
+synthesized netlist (`isk_dma`, `isk_ring` or the flat `isk_seq`) in place of
+its RTL and runs `verify.1.0` on it, after the same run on the RTL. Yosys
+gives each cell its liberty function and flattens the netlist into plain
+Verilog for Verilator. The target checks that the netlist's ports match the
+RTL's and that the top instances the unit at the parameters it was
+synthesized with, leaves out the checkers bound inside the swapped unit, and
+requires the netlist run to pass against the reference model with the same
+jobs in the same cycles as the RTL run.
 
 The test plan is in `doc/test_plan.rst`.
 
