@@ -211,9 +211,15 @@ The test plan is in `doc/test_plan.rst`.
 ## Measured results
 
 The figures below were measured on this revision's RTL, except that `make
-perf`, `make perf-widths` and `make synth` ran before its last microcode
-change (SIGN's reduction of x on curves with p > 2n), which no verification
-uses.
+synth` ran on the previous RTL, before the entropy feed's reset, the
+sequencer's completion count tree and the split of its files, and before
+the microcode change before that (SIGN's reduction of x on curves with
+p > 2n), which no verification uses. The sequencer's files were split and
+its count rebuilt as a tree with the same function, which Yosys's `equiv`
+passes proved against the previous RTL module by module in both builds
+(`equiv_simple` and `equiv_induct` at depth 2, with the job, the microcode
+ROM and the entry table as black boxes in the sequencer's proof). Those
+proof scripts compare with the previous revision and are not kept.
 
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
@@ -241,7 +247,7 @@ uses.
 | Build F worst setup slack, same corner, after floorplan | +479 ps | 0 ps or more | `make synth` |
 | Build F total negative slack, both stages | 0 ps | 0 ps | `make synth` |
 | Build F size as synthesized | 2,018,899 cells, 312,094 um2, 256,436 flops | none | `make synth` |
-| Test command on this 8-core machine | 18.4 minutes (1,106 s), `make ct` beside it for 12 minutes | at most 30 minutes | `.ci/run` |
+| Test command on this 8-core machine | 21.8 minutes (1,307 s), with a layout and `make ct` beside it | at most 30 minutes | `.ci/run` |
 
 `make perf-widths` loads each curve and runs 32 verifications with 16 in
 flight on one ring, and every result is checked against the reference
@@ -434,7 +440,8 @@ took 65 to 75 minutes and a 256-bit shard 4 to 5 minutes.
 
 ### Coverage, proofs and mutants
 
-`make coverage` ran on its default list: the 15 unit runs, `TOP_RUNS` with
+`make coverage` ran on the previous RTL, before the entropy feed's reset and
+the sequencer's split, on its default list: the 15 unit runs, `TOP_RUNS` with
 `verify.1.1`, `verify.1.2`, `field_raw.1.2`, `field_raw.1.3` and
 `even_order.1.0` on `isk_top_v` (36 runs), and `TOP_F_RUNS` and
 `TOP_F_V_RUNS` with `keyed_operands.1`, `key_slots.1` and `rng_pause.1` on
@@ -461,13 +468,12 @@ multiplier's checker in test-scal-f, M75 is proved by k-induction with
 reset in the first cycle and resets of any length after it, and M85 by comparing the 36 multiplier tree
 instances of the two copies.
 
-`.ci/run` on a clean clone of this revision took 1,106 s (18.4 minutes) on
-this 8-core machine, with three `make ct` shards beside it for its first 12
-minutes. The longest checks were `test-top` (842 s of wall time, 1,303 s of
-CPU), `test-top-f` (724 s, 1,293 s), `ct-short` (412 s), `eqy-mutants`
-(261 s) and `formal-mmul` (203 s), and the 82 mutant rows took 2,035 s of
-wall time between them. The compiler cache served 1,562 of 1,995
-compiles.
+`.ci/run` on a clean clone of this revision's code took 1,307 s (21.8
+minutes) on this 8-core machine, with the sequencer's layout, seven `make ct`
+shards and `make perf` beside it. The longest checks were `test-top-f` (887
+s of wall time, 1,323 s of CPU), `test-top` (820 s, 1,306 s), `ct-short`
+(419 s), `eqy-mutants` (398 s) and `formal-mmul` (161 s). The compiler cache
+served 1,416 of 1,843 compiles.
 
 ## Known issues
 
@@ -483,34 +489,30 @@ that does not pass, with its reason.
   CT_SHARD=1`) need some 200 to 350 hours of one core for P-521 alone at the
   rates above, so the full run must be spread over many machines. The lean
   simulator reaches about 1.45 times the cycles per second of the simulator
-  with every checker; `-O2`, `-O3` and threads were not measured.
+  with every checker; `-O2`, `-O3` and threads were not measured. Shard 0
+  of every curve ran on this revision's RTL. The other shards ran on the
+  previous RTL (`rtl/` tree fc9ba55c), before the entropy feed's reset and
+  the sequencer's split, so `make ct-report` fails on them until they run
+  again.
 - Both builds meet 450 MHz as synthesized (`make synth`), but with ideal
   clocks, no placement and no wire load, and no whole build has been laid
   out. The margin of +458 ps (V) and +479 ps (F) is what placement and wires
-  may take.
-- `isk_seq` synthesized alone with its ready, completion and event inputs
-  arriving at 60% of the period misses by 115.8 ps (total -821 ps over 19
-  endpoints), from `s_done_slot` through the per-slot count of matching
-  completions (a chain of ten increments) into the in-flight counters. An
-  adder tree for the count, or a registered count at a cycle's cost on SYNC
-  and finish, would remove it. The ready inputs themselves reach only the
-  issue ports' registers (+611 ps or more).
-- `make pnr` has routed only the DMA (whole, met at both corners, no DRC
-  violation). The ring was taken through global routing at reduced sizes
-  (`RINGS=4`, `SLOTS=8`, met at both corners with estimated parasitics),
-  and a second run that reached detailed routing was ended by a full disk.
-  The sequencer was taken into its clock-tree stage, where 406 endpoints failed
-  setup at WC (worst -285.6 ps after partial repair) at the `grant` inputs
-  of its hardened job blocks. The block's timing model gives `grant` a setup
-  time of about 515 ps at WC, and the top-level part of those paths has not
-  been analysed. The sequencer's top level holds about 48,900 cells besides
-  its sixteen job blocks, past the 40,000 of one layout run here. `make pnr
-  UNIT=isk_mmul` has not been run. Its reduced lane (16-bit words, one-word
-  chunks, four-word operands, 30,443 cells as synthesized) leaves the real
-  lane's 64-bit array (about 294,000 cells) without a layout, and
-  `make test-mmul` does not simulate those parameters.
+  may take. `make synth`, `make coverage` and `make test-gate` ran on the
+  previous RTL, before the entropy feed's reset, the sequencer's completion
+  count tree and the split of its files.
+- `isk_seq` synthesized alone with every input arriving at 60% of the
+  period (`make pnr-synth UNIT=isk_seq ISK_INPUT_SHARE=0.60`, timed with
+  OpenSTA at the slow corner with ideal clocks) misses by 136.5 ps (total
+  -19,942 ps over 213 endpoints), every failing path from `s_start_slot`
+  into a job's registers. The completion count, which missed by 115.8 ps
+  with only the ready, completion and event inputs at 60%, is now an adder
+  tree and meets with +17.5 ps. At the 20% of `constraint.sdc` nothing
+  fails.
+PNR_KNOWN_ISSUE
 - `make test-gate` has run on the routed netlist of the DMA only; the ring,
-  the sequencer and the lane pass on their synthesized netlists. The
+  the sequencer and the lane pass on their synthesized netlists, and
+  `make test-gate-top` has run with the synthesized netlists of the DMA,
+  the ring and the flat sequencer but not the lane. The
   sequencer's testbench issues few micro-ops in its 400 cycles (6,425
   compared output bits), and its issue payloads are compared only while
   their valid is asserted.
@@ -550,8 +552,6 @@ that does not pass, with its reason.
 - An AUX micro-op is issued only to a unit that was ready a cycle before and
   was given nothing in the two cycles before, so one AUX unit takes at most
   one micro-op every three cycles. `make perf` shows no loss from it.
-- `rtl/isk_seq.v` holds about 680 lines, past the size at which a module is
-  split; the issue port buffers would go to a module of their own.
 - The modulus table (32 x 576 bits, four read ports at once) and the ALU
   result queue (10 x 576 bits) are flop banks rather than macros, so `make
   synth` allows inferred arrays up to the size of the microcode ROM.
