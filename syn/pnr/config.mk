@@ -76,6 +76,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(foreach m,$(ISK_MACROS),$(PLATFORM_
 	$(ISK_BLOCK_RESULTS)/isk_seq_job_BC.lib
 export CORE_UTILIZATION = 40
 
+# Cap the timing repair of the clock tree and global route stages (see
+# repair_cap.tcl)
+export PRE_CTS_TCL = $(ISK_ROOT)/syn/pnr/repair_cap.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(ISK_ROOT)/syn/pnr/repair_cap.tcl
+export ISK_REPAIR_ITERATIONS ?= 300
+
 # Let detailed placement move a cell past a whole block. With the default
 # limit a buffer that the placement repair left over a block found no site.
 export DETAIL_PLACEMENT_ARGS = -max_displacement {150 150}
