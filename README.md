@@ -310,70 +310,74 @@ around it in about an hour, beside simulations.
 
 ### Layout and gate-level test
 
-`make pnr UNIT=isk_dma PNR_CORES=4` laid out the DMA whole through
-detailed routing and the final report, and `make pnr-report` timed it with
-extracted parasitics at both corners. Every net is routed and the router
-reports no DRC violation:
+`make pnr` routed the DMA whole and the ring and the multiplier lane at
+their reduced sizes, each through detailed routing and the final report,
+and `make pnr-report` timed each with extracted parasitics at both corners.
+Every net is routed, the router reports no DRC violation, and no setup or
+hold slack is negative:
 
-| Corner | Setup slack | Hold slack | Total negative slack | Power |
-| --- | --- | --- | --- | --- |
-| WC (slow) | +568.2 ps | +58.7 ps | 0 ps | 11.17 mW |
-| BC (fast) | +924.9 ps | +27.6 ps | 0 ps | 17.82 mW |
-
-| Cells (with fill and taps) | Cell area | Core area | Utilization | Signal nets | Run time | Peak memory |
+| Unit | Laid out as | Corner | Setup slack | Hold slack | Total negative slack | Power |
 | --- | --- | --- | --- | --- | --- | --- |
-| 109,486 | 6,790 um2 | 13,192 um2 | 51.5% | 48,772 | 2 h 10 min | 14.3 GiB |
+| `isk_dma` | whole | WC (slow) | +568.2 ps | +58.7 ps | 0 ps | 11.17 mW |
+| | | BC (fast) | +924.9 ps | +27.6 ps | 0 ps | 17.82 mW |
+| `isk_ring` | `RINGS=4`, `SLOTS=8` | WC (slow) | +655.4 ps | +66.5 ps | 0 ps | 8.13 mW |
+| | | BC (fast) | +1,294.9 ps | +51.5 ps | 0 ps | 13.00 mW |
+| `isk_mmul` | one lane, `WORD_W=16`, `CHUNK_WORDS=1`, `MAX_WORDS=4` | WC (slow) | +320.0 ps | +57.1 ps | 0 ps | 10.35 mW |
+| | | BC (fast) | +1,069.2 ps | +25.6 ps | 0 ps | 16.59 mW |
 
-Detailed routing took 98 minutes and all of the peak memory. The run used
-`syn/pnr/config.mk` as it was before unit synthesis kept the synchronous
-reset as the last gate (below), so its netlist differs from the one the
-current configuration gives in that mapping. Two earlier attempts at its
-detailed routing did not finish, one stopped and one ended by the
-machine's memory limit beside other runs. The SDC takes 10% of the period
-as the input minimum delay, because a first clock-tree attempt with 2%
-could not repair hold against the clock's insertion delay of about 300 ps.
-
-`make pnr UNIT=<unit> PNR_STOP=grt PNR_CORES=2 PNR_MEMORY_KB=3145728` ran
-one unit at a time beside the DMA's detailed routing. It took the ring
-through global routing (`5_1_grt`) and the sequencer into its clock-tree
-stage, and the multiplier was not run. `make pnr-report PNR_STOP=grt` timed
-the ring with parasitics estimated from the global route, and no net was
-left without a global route:
-
-| Unit | Laid out as | Cells | Cell area | Utilization | WC setup | WC hold | BC setup | BC hold |
+| Unit | Cells | Fill and taps | Cell area | Core area | Utilization | Signal nets | Run time | Peak memory |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `isk_ring` | `RINGS=4`, `SLOTS=8` | 36,743 | 5,103 um2 | 52.5% | +691.0 ps | +47.8 ps | +1,268.9 ps | +49.9 ps |
-| `isk_seq` | whole, 16 hardened `isk_seq_job` blocks of 6,150 cells | 48,911 and 16 blocks as synthesized | | | not reached | | | |
-| `isk_mmul` | one lane, `WORD_W=16`, `CHUNK_WORDS=1`, `MAX_WORDS=4` | not run | | | | | | |
+| `isk_dma` | 109,486 with fill and taps | | 6,790 um2 | 13,192 um2 | 51.5% | 48,772 | 2 h 10 min | 14.3 GiB |
+| `isk_ring` | 35,448 | 47,101 | 5,123 um2 | 9,739 um2 | 52.6% | 36,180 | 61 min | 11.0 GiB |
+| `isk_mmul` | 29,411 | 40,580 | 4,419 um2 | 8,602 um2 | 51.4% | 29,340 | 58 min | 9.2 GiB |
 
-The ring's total negative slack was 0 ps at both corners. The sequencer
-did not reach global routing in the time of its run. Its clock-tree stage
-found 406 endpoints failing setup at WC with placement parasitics, worst
--530.6 ps, all at the `grant` inputs of the job blocks (`g_job[*].u_job`),
-and its timing repair had brought that to -285.6 ps when the run was
-stopped. The blocks' timing models come from the job block's global route.
-Run times and peak memory by stage:
+Detailed routing took most of each run and all of its peak memory (98
+minutes for the DMA, 32 for the ring and 45 for the lane, with `PNR_CORES=4`
+and other runs beside them). The ring and the lane ran on this revision's
+configuration. The DMA ran on an earlier one, from before unit synthesis
+kept the synchronous reset as the last gate (below), so its netlist differs
+from the one the current configuration gives in that mapping, and its cell
+count includes the fill and tap cells that the report now lists apart. The
+SDC takes 10% of the period as the input minimum delay, because a first
+clock-tree attempt on the DMA with 2% could not repair hold against the
+clock's insertion delay of about 300 ps. Wall-clock times were measured on
+a loaded machine and vary from run to run.
 
-| Unit | Synthesis | Floorplan | Placement | Clock tree | Global route | Total | Peak memory |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| `isk_ring` | 1.1 min | 0.7 min | 5.1 min | 1.6 min | 13.7 min | 22.2 min | 1.1 GB |
-| `isk_seq` job block | 0.3 min | 0.4 min | 1.2 min | 0.4 min | 1.7 min | 4.3 min with its abstract | 0.5 GB |
-| `isk_seq` | 3.3 min | 7.8 min | 17.4 min | not finished | not reached | | 1.5 GB up to placement |
-| `isk_mmul` | not run | | | | | | |
+The sequencer did not reach global routing in two attempts, so it has no
+routed result. Its top level (49,130 cells as synthesized) places the
+sixteen jobs as copies of one hardened `isk_seq_job` block. The block
+itself was routed with no DRC violation (6,647 cells, 812 um2 at 54%
+utilization, 16 minutes of detailed routing). Against its tightened port
+budgets it misses the request outputs' 60% by 56.7 ps, and its own
+register-to-register paths meet. The issue loop from a job's request through
+the arbiters to every job's grant fails at the top level:
 
-A second run of the ring, `make pnr UNIT=isk_ring PNR_CORES=4` from
-synthesis on the current configuration, passed global routing and had
-finished the first pass of detailed routing (401 violations left) when the
-machine's disk filled and ended it.
+| Attempt | Job block timing model at WC | Top level after floorplan | Top level in the clock-tree stage |
+| --- | --- | --- | --- |
+| default port budgets | request out after about 1,120 ps, grant setup 532 ps | +72.4 ps | -530.6 ps, -285.6 ps when the repair was stopped |
+| tightened budgets (`constraint.sdc`) | request out after about 940 ps, grant setup 431 ps | +483.0 ps | -442.4 ps, -228.2 ps after 300 repair iterations, -239.1 ps after hold repair |
 
-Detailed routing can be started later from the saved global route
-(`build/pnr_<unit>_reduced` or `build/pnr_isk_seq`) with
-`make pnr UNIT=<unit>`, which first finishes the job block of `isk_seq` and
-remakes its abstract. Wall-clock times were measured on a loaded machine
-and vary from run to run.
+In the second attempt 359 endpoints failed setup with placement
+parasitics, all at the blocks' `grant` inputs. The worst path starts at a
+sequencer register of the AUX port (`aux_unit_ok`), crosses the die through
+a buffer tree to all sixteen blocks' `aux_ready` (590 ps), runs through the
+block to `request_aux` (670 ps), is arbitrated in the sequencer with its
+buffers (600 ps) and ends at a grant input (433 ps of setup and 127 ps of
+the block's clock tree). In two runs of that stage the repair stopped
+improving at -228.2 ps after about 270 iterations and ran on for over 20
+minutes, so `syn/pnr/repair_cap.tcl` now caps it at 300 iterations. Hold
+repair then found 3,843 endpoints at the block inputs, inserted 6,003
+buffers and left -345.5 ps at a `kill` input, because the sequencer's clock
+reaches a block's registers through the top level's tree and the block's
+own, later than the 10% minimum input delay assumes. Detailed placement
+could not place 13 of those buffers, and the clock-tree stage stopped with
+an error (DPL-0036). The second attempt's top level took 6 minutes of
+synthesis, 5 of floorplan, 16 of placement and 13 of clock tree with the
+capped repair, in 1.6 GB at most.
 
 `make test-gate` ran on the synthesized netlists of all four units, each
-made by `make pnr-synth` with the synchronous reset kept as the last gate.
+made by `make pnr-synth UNIT=<unit>` with the synchronous reset kept as the
+last gate, on the RTL before the sequencer's files were split (below).
 `make test-gate-isk_dma` also passed on the routed netlist of the DMA
 (1,351 bits of 116 reset registers known after reset, and 375,156 known RTL
 output bits over 400 cycles match). The sequencer's flat netlist took 18
@@ -390,14 +394,31 @@ The ring failed before its synthesis kept the reset as the last gate. Six
 flops of `sts_comp`, `sts_fetch` and `sts_inflight` stayed X because ABC had
 folded the reset into the hold logic, so that the flop's own output reached
 its D input both true and inverted (an AND2 of Q and not Q, or an AOI22 of Q
-and a NOR2 of Q). The sequencer's issue ports are compared on their payload only in cycles
-where the port's valid is asserted (`--payload-under-valid`). While a port
-is idle its payload is a pick of window fields that have no reset, and the
-RTL's `?:` gives the common value of equal inputs under an X select while
-the mapped gates give X (bit 2 of `m_mul_nw`, `m_alu_nw` and `m_aux_nw` in
-1,174 idle port cycles). Every valid and ready is compared in every cycle.
-Few micro-ops issue in the sequencer's 400 cycles, so its comparison covers
-far fewer bits than the other units'.
+and a NOR2 of Q). The sequencer's issue ports are compared on their payload
+only in cycles where the port's valid is asserted (`--payload-under-valid`).
+While a port is idle its payload is a pick of window fields that have no
+reset, and the RTL's `?:` gives the common value of equal inputs under an X
+select while the mapped gates give X (bit 2 of `m_mul_nw`, `m_alu_nw` and
+`m_aux_nw` in 1,174 idle port cycles). Every valid and ready is compared in
+every cycle. Few micro-ops issue in the sequencer's 400 cycles, so its
+comparison covers far fewer bits than the other units'.
+
+`make test-gate-top` passed with each of three synthesized netlists in the
+top level, on the same netlists as `make test-gate` (the sequencer's from
+the RTL before its split, which the equivalence proofs below cover). The RTL
+run of `verify.1.0` checked 35 jobs in 430,500 cycles, and each netlist run
+checked the same jobs in the same cycles with no error from the reference
+model's 198,761 compared results:
+
+| Unit in the top level | Cells | Flops | Compile | Run | Result |
+| --- | --- | --- | --- | --- | --- |
+| `isk_dma` | 50,239 | 7,448 | 749 s, 1.5 GB | 82 s | passes |
+| `isk_ring` | 74,752 | 11,689 | 796 s, 1.7 GB | 72 s | passes |
+| `isk_seq` (flat) | 137,821 | 9,753 | 429 s, 3.3 GB | 64 s | passes |
+
+The checkers bound inside the swapped unit do not run in these builds, and
+Verilator's two-state simulation cannot show unknowns, which `make
+test-gate` checks. The lane was not run this way.
 
 ### Constant time
 
@@ -508,7 +529,20 @@ that does not pass, with its reason.
   with only the ready, completion and event inputs at 60%, is now an adder
   tree and meets with +17.5 ps. At the 20% of `constraint.sdc` nothing
   fails.
-PNR_KNOWN_ISSUE
+- `make pnr` has no routed result for the sequencer. After two attempts its
+  top level fails setup in the clock-tree stage at WC by 228.2 ps (best
+  figure, with placement parasitics, over 359 endpoints at the job blocks'
+  `grant` inputs) and hold by 345.5 ps at the blocks' inputs, and detailed
+  placement of the hold buffers then fails. The issue loop broadcasts the
+  port room and AUX ready registers to all sixteen blocks and gathers their
+  requests across the die in one cycle. Copies of those registers beside
+  each block, which keep the function, and a minimum input delay that
+  covers the block's own clock tree are the next steps. The ring and the
+  multiplier are routed only at reduced sizes. The reduced lane (16-bit
+  words, one-word chunks, four-word operands) leaves the real lane's 64-bit
+  array (about 294,000 cells) without a layout, and `make test-mmul` does not
+  simulate those parameters. The sequencer's layout ran on its RTL before
+  the split of its files and its completion count tree.
 - `make test-gate` has run on the routed netlist of the DMA only; the ring,
   the sequencer and the lane pass on their synthesized netlists, and
   `make test-gate-top` has run with the synthesized netlists of the DMA,
