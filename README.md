@@ -422,20 +422,23 @@ test-gate` checks. The lane was not run this way.
 
 ### Constant time
 
-`make ct` ran on this revision's RTL (`rtl/` tree fc9ba55c) for every curve
-and operation of the constant-time target:
+`make ct` ran shard 0 of every curve and operation of the constant-time
+target on this revision's RTL (`rtl/` tree 5ef7db69), 10 keys each. The
+other shards below ran on the previous RTL (tree fc9ba55c), before the
+entropy feed's reset and the sequencer's split, and gave the same cycles
+and micro-op hashes as shard 0 does on both:
 
-| Curve | Operation | Keys of 1,000 | Shards of 100 | Cycles | Micro-op hash |
+| Curve | Operation | Keys of 1,000 | Shards of 100 (previous RTL) | Cycles | Micro-op hash |
 | --- | --- | --- | --- | --- | --- |
-| P-256 (prime256v1) | SIGN | 50 | 0 to 4 | 226,581 | b9ad1d28 |
-| P-256 (prime256v1) | ECDH | 50 | 0 to 4 | 227,733 | 8b331bc8 |
-| P-256 (prime256v1) | KEYGEN | 50 | 0 to 4 | 202,242 | 68075ca7 |
-| secp256k1 | SIGN | 30 | 0 to 2 | 174,094 | 82bc111c |
-| secp256k1 | ECDH | 30 | 0 to 2 | 168,739 | 3df30e54 |
-| secp256k1 | KEYGEN | 30 | 0 to 2 | 148,243 | c1f7b28e |
-| brainpoolP256r1 | SIGN | 30 | 0 to 2 | 229,532 | 0dbf04db |
-| brainpoolP256r1 | ECDH | 30 | 0 to 2 | 227,525 | 3f513838 |
-| brainpoolP256r1 | KEYGEN | 30 | 0 to 2 | 207,377 | 93592482 |
+| P-256 (prime256v1) | SIGN | 50 | 0 (1 to 4) | 226,581 | b9ad1d28 |
+| P-256 (prime256v1) | ECDH | 50 | 0 (1 to 4) | 227,733 | 8b331bc8 |
+| P-256 (prime256v1) | KEYGEN | 50 | 0 (1 to 4) | 202,242 | 68075ca7 |
+| secp256k1 | SIGN | 30 | 0 (1 to 2) | 174,094 | 82bc111c |
+| secp256k1 | ECDH | 30 | 0 (1 to 2) | 168,739 | 3df30e54 |
+| secp256k1 | KEYGEN | 30 | 0 (1 to 2) | 148,243 | c1f7b28e |
+| brainpoolP256r1 | SIGN | 30 | 0 (1 to 2) | 229,532 | 0dbf04db |
+| brainpoolP256r1 | ECDH | 30 | 0 (1 to 2) | 227,525 | 3f513838 |
+| brainpoolP256r1 | KEYGEN | 30 | 0 (1 to 2) | 207,377 | 93592482 |
 | P-384 (secp384r1) | SIGN | 10 | 0 | 760,252 | 6af4b2e6 |
 | P-384 (secp384r1) | ECDH | 10 | 0 | 754,358 | a193f43b |
 | P-384 (secp384r1) | KEYGEN | 10 | 0 | 655,206 | d479e3f9 |
@@ -455,9 +458,10 @@ every keyed job but the first, and the fourth job of each shard repeating
 the second one's data. Every job of a curve and operation took the same
 cycles and issued the same micro-ops at the same cycles, and every result
 was checked against the reference model. `make ct-report` merges the files
-in `dv/ct/results` and fails while shards are missing, as it does now. On
-this loaded 8-core machine, three shards at a time, a P-521 shard of 11 jobs
-took 65 to 75 minutes and a 256-bit shard 4 to 5 minutes.
+in `dv/ct/results` and fails while shards are missing or ran on another
+RTL, as it does now. On this loaded 8-core machine, seven shards at a time
+beside the other runs, a 256-bit shard of 11 jobs took 5 to 26 minutes, and
+on the previous revision a P-521 shard took 65 to 75 minutes.
 
 ### Coverage, proofs and mutants
 
