@@ -550,10 +550,13 @@ that does not pass, with its reason.
 - `make test-gate` has run on the routed netlist of the DMA only; the ring,
   the sequencer and the lane pass on their synthesized netlists, and
   `make test-gate-top` has run with the synthesized netlists of the DMA,
-  the ring and the flat sequencer but not the lane. The
-  sequencer's testbench issues few micro-ops in its 400 cycles (6,425
-  compared output bits), and its issue payloads are compared only while
-  their valid is asserted.
+  the ring and the flat sequencer but not the lane. The sequencer's
+  testbench issues few micro-ops in its 400 cycles (6,425 compared output
+  bits), and its issue payloads are compared only while their valid is
+  asserted. `make test-gate-top` runs one verification run on secp256k1
+  (VERIFY and KEY_CHECK jobs) and compares the netlist run with the RTL run
+  only by its results, its job count and its cycle count, and the checkers
+  bound inside the swapped unit do not run there.
 - `make formal-seq` (the sequencer's issue order and bounded grant with free
   job contexts) does not decide: its base case passes at depth 2, but the
   induction and abc pdr each ran out of their 900 s. It is kept out of
