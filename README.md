@@ -210,11 +210,8 @@ The test plan is in `doc/test_plan.rst`.
 
 ## Measured results
 
-The figures below were measured on this revision's RTL, except that `make
-synth` ran on the previous RTL, before the entropy feed's reset, the
-sequencer's completion count tree and the split of its files, and before
-the microcode change before that (SIGN's reduction of x on curves with
-p > 2n), which no verification uses. The sequencer's files were split and
+The figures below were measured on this revision's RTL, except where a
+section names the previous RTL. The sequencer's files were split and
 its count rebuilt as a tree with the same function, which Yosys's `equiv`
 passes proved against the previous RTL module by module in both builds
 (`equiv_simple` and `equiv_induct` at depth 2, with the job, the microcode
@@ -239,14 +236,14 @@ proof scripts compare with the previous revision and are not kept.
 | ECDH on P-256, one job in flight, 5 jobs | 227,733 cycles each | identical counts | `make ct-short` |
 | Multiplier lane worst setup slack, ASAP7 slow corner, 450 MHz, after floorplan | +502.8 ps | 0 ps or more | `make syn-lane` |
 | Multiplier lane size after synthesis | 293,898 cells, 40,662 um2 | none | `make syn-lane` |
-| Build V worst setup slack, ASAP7 slow corner, 450 MHz, as synthesized | +458 ps | 0 ps or more | `make synth SYNTH_TIMING_STAGE=1_synth` |
-| Build V worst setup slack, same corner, after floorplan | +458 ps | 0 ps or more | `make synth` |
+| Build V worst setup slack, ASAP7 slow corner, 450 MHz, as synthesized | +414 ps | 0 ps or more | `make synth SYNTH_TIMING_STAGE=1_synth` |
+| Build V worst setup slack, same corner, after floorplan | +414 ps | 0 ps or more | `make synth` |
 | Build V total negative slack, both stages | 0 ps | 0 ps | `make synth` |
-| Build V size as synthesized | 1,953,947 cells, 299,659 um2, 249,222 flops | none | `make synth` |
-| Build F worst setup slack, ASAP7 slow corner, 450 MHz, as synthesized | +479 ps | 0 ps or more | `make synth SYNTH_TIMING_STAGE=1_synth` |
-| Build F worst setup slack, same corner, after floorplan | +479 ps | 0 ps or more | `make synth` |
+| Build V size as synthesized | 1,942,004 cells, 299,176 um2, 249,318 flops | none | `make synth` |
+| Build F worst setup slack, ASAP7 slow corner, 450 MHz, as synthesized | +380 ps | 0 ps or more | `make synth SYNTH_TIMING_STAGE=1_synth` |
+| Build F worst setup slack, same corner, after floorplan | +380 ps | 0 ps or more | `make synth` |
 | Build F total negative slack, both stages | 0 ps | 0 ps | `make synth` |
-| Build F size as synthesized | 2,018,899 cells, 312,094 um2, 256,436 flops | none | `make synth` |
+| Build F size as synthesized | 2,022,225 cells, 312,296 um2, 256,437 flops | none | `make synth` |
 | Test command on this 8-core machine | 21.8 minutes (1,307 s), with a layout and `make ct` beside it | at most 30 minutes | `.ci/run` |
 
 `make perf-widths` loads each curve and runs 32 verifications with 16 in
@@ -282,31 +279,37 @@ scoreboards) to +479 ps, and build V from -62 ps to +458 ps.
 
 | Build | Stage | Worst slack | Total negative slack | Cells | Area (um2) | Flops |
 | --- | --- | --- | --- | --- | --- | --- |
-| V | as synthesized | +458 ps | 0 ps | 1,953,947 | 299,659 | 249,222 |
-| V | after floorplan | +458 ps | 0 ps | 1,963,211 | 300,064 | 249,222 |
-| F | as synthesized | +479 ps | 0 ps | 2,018,899 | 312,094 | 256,436 |
-| F | after floorplan | +479 ps | 0 ps | 2,026,882 | 312,443 | 256,436 |
+| V | as synthesized | +414 ps | 0 ps | 1,942,004 | 299,176 | 249,318 |
+| V | after floorplan | +414 ps | 0 ps | 1,951,268 | 299,581 | 249,318 |
+| F | as synthesized | +380 ps | 0 ps | 2,022,225 | 312,296 | 256,437 |
+| F | after floorplan | +380 ps | 0 ps | 2,030,222 | 312,646 | 256,437 |
 
 By unit, as synthesized, where a unit's slack is that of the paths ending in
 its registers and macros and `top` holds the glue outside the units:
 
 | Unit | Build V slack | Build F slack | Build F cells | Build F flops |
 | --- | --- | --- | --- | --- |
-| `u_regs` | +1,177 ps | +1,156 ps | 24,177 | 3,467 |
-| `u_ring` | +683 ps | +647 ps | 74,584 | 11,692 |
-| `u_dma` | +875 ps | +830 ps | 49,090 | 7,466 |
-| `u_seq` | +458 ps | +479 ps | 151,841 | 10,572 |
-| `u_ctx` | +729 ps | +740 ps | 225,616 | 25,308 |
-| `u_pre` | +882 ps | +898 ps | 18,602 | 2,175 |
-| `u_scal` | +896 ps | +597 ps | 98,802 | 9,989 |
-| `u_mmul` (four lanes) | +658 ps | +700 ps | 1,175,859 | 160,064 |
-| `u_alu` | +721 ps | +723 ps | 160,343 | 20,392 |
-| `u_opm` | +902 ps | +914 ps | 30,947 | 4,019 |
-| `g_key.u_key` | | +661 ps | 9,037 | 1,292 |
+| `u_regs` | +1,177 ps | +1,137 ps | 24,045 | 3,467 |
+| `u_ring` | +620 ps | +620 ps | 73,830 | 11,692 |
+| `u_dma` | +833 ps | +840 ps | 48,963 | 7,466 |
+| `u_seq` | +414 ps | +380 ps | 155,696 | 10,572 |
+| `u_ctx` | +741 ps | +693 ps | 225,592 | 25,308 |
+| `u_pre` | +886 ps | +868 ps | 18,266 | 2,175 |
+| `u_scal` | +866 ps | +675 ps | 99,322 | 9,990 |
+| `u_mmul` (four lanes) | +686 ps | +687 ps | 1,175,859 | 160,064 |
+| `u_alu` | +674 ps | +717 ps | 160,343 | 20,392 |
+| `u_opm` | +891 ps | +873 ps | 31,271 | 4,019 |
+| `g_key.u_key` | | +660 ps | 9,037 | 1,292 |
 | `top` | +1,545 ps | +1,545 ps | 1 | 0 |
 
+On the previous RTL, before the sequencer's split and completion count
+tree, the same runs gave +458 ps (V) and +479 ps (F), with the sequencer
+the worst unit of build V and 151,841 sequencer cells in build F. The
+sequencer's worst slack in build F fell by 99 ps and stays positive, and
+the worst paths of the two revisions were not compared.
+
 The lane was synthesized once (about 15 minutes) and the rest of each build
-around it in about an hour, beside simulations.
+around it in about 40 minutes, both builds at once beside simulations.
 
 ### Layout and gate-level test
 
@@ -521,10 +524,10 @@ that does not pass, with its reason.
   again.
 - Both builds meet 450 MHz as synthesized (`make synth`), but with ideal
   clocks, no placement and no wire load, and no whole build has been laid
-  out. The margin of +458 ps (V) and +479 ps (F) is what placement and wires
-  may take. `make synth`, `make coverage` and `make test-gate` ran on the
-  previous RTL, before the entropy feed's reset, the sequencer's completion
-  count tree and the split of its files.
+  out. The margin of +414 ps (V) and +380 ps (F) is what placement and wires
+  may take. `make coverage` and `make test-gate` ran on the previous RTL,
+  before the entropy feed's reset, the sequencer's completion count tree
+  and the split of its files.
 - `isk_seq` synthesized alone with every input arriving at 60% of the
   period (`make pnr-synth UNIT=isk_seq ISK_INPUT_SHARE=0.60`, timed with
   OpenSTA at the slow corner with ideal clocks) misses by 136.5 ps (total
