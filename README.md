@@ -244,7 +244,7 @@ proof scripts compare with the previous revision and are not kept.
 | Build F worst setup slack, same corner, after floorplan | +380 ps | 0 ps or more | `make synth` |
 | Build F total negative slack, both stages | 0 ps | 0 ps | `make synth` |
 | Build F size as synthesized | 2,022,225 cells, 312,296 um2, 256,437 flops | none | `make synth` |
-| Test command on this 8-core machine | 21.8 minutes (1,307 s), with a layout and `make ct` beside it | at most 30 minutes | `.ci/run` |
+| Test command on this 8-core machine | 15.4 minutes (925 s) | at most 30 minutes | `.ci/run` |
 
 `make perf-widths` loads each curve and runs 32 verifications with 16 in
 flight on one ring, and every result is checked against the reference
@@ -496,12 +496,13 @@ multiplier's checker in test-scal-f, M75 is proved by k-induction with
 reset in the first cycle and resets of any length after it, and M85 by comparing the 36 multiplier tree
 instances of the two copies.
 
-`.ci/run` on a clean clone of this revision's code took 1,307 s (21.8
-minutes) on this 8-core machine, with the sequencer's layout, seven `make ct`
-shards and `make perf` beside it. The longest checks were `test-top-f` (887
-s of wall time, 1,323 s of CPU), `test-top` (820 s, 1,306 s), `ct-short`
-(419 s), `eqy-mutants` (398 s) and `formal-mmul` (161 s). The compiler cache
-served 1,416 of 1,843 compiles.
+`.ci/run` on a clean clone of this revision, less this paragraph and the
+figure in the table above, took 925 s (15.4 minutes) on this 8-core machine
+with nothing beside it. The longest checks were `test-top-f` (605 s of wall
+time, 1,306 s of CPU), `test-top` (595 s, 1,355 s), `ct-short` (361 s),
+`eqy-mutants` (258 s) and `formal-mmul` (146 s). The compiler cache served
+1,418 of 1,843 compiles. An earlier run on the same code, beside the
+sequencer's layout, seven `make ct` shards and `make perf`, took 1,307 s.
 
 ## Known issues
 
