@@ -154,19 +154,32 @@ perf: $(TOP_BUILD)/perf/Vtb
 	@seed=1; timeout $(TOP_PERF_TIMEOUT) $(TOP_BUILD)/perf/Vtb +TEST=perf $(TOP_RUN_FLAGS) \
 		> $(TOP_BUILD)/logs/perf.log 2>&1; status=$$?; \
 	grep '^perf' $(TOP_BUILD)/logs/perf.log; \
-	if [ $$status -ne 0 ] || ! grep -q '^1 passed, 0 failed' $(TOP_BUILD)/logs/perf.log; then \
+	if [ $$status -ne 0 ] || ! grep -q '^1 passed, 0 failed' $(TOP_BUILD)/logs/perf.log \
+		|| grep -q 'target missed' $(TOP_BUILD)/logs/perf.log; then \
 		tail -5 $(TOP_BUILD)/logs/perf.log; echo "perf run failed"; exit 1; fi
 TESTS += test-top
 
-# Measure multiplier lane use at every width, one process per width
+# Measure multiplier lane use at every width, one process per width. A part fails when its run fails, ends
+# without its passed line, or shows lane use unmeasured or below the 65% target.
+PERF_WIDTH_PARTS := 0 1 2 3 4 5 6
 perf-widths: $(TOP_BUILD)/perf/Vtb
 	@mkdir -p $(TOP_BUILD)/logs
-	@for part in 0 1 2 3 4 5 6; do \
+	@echo "perf-widths: $(words $(PERF_WIDTH_PARTS)) widths, one process each"
+	@for part in $(PERF_WIDTH_PARTS); do \
 		( timeout $(TOP_LONG_TIMEOUT) $(TOP_BUILD)/perf/Vtb +TEST=perf_width +PART=$$part \
 			+HANG_CYCLES=4000000 +verilator+rand+reset+2 +verilator+seed+1 +SEED=1 \
 			> $(TOP_BUILD)/logs/perf_width.$$part.log 2>&1; \
-			grep '^perf' $(TOP_BUILD)/logs/perf_width.$$part.log ) & \
-	done; wait
+			echo $$? > $(TOP_BUILD)/logs/perf_width.$$part.status ) & \
+	done; wait; failed=0; \
+	for part in $(PERF_WIDTH_PARTS); do \
+		log=$(TOP_BUILD)/logs/perf_width.$$part.log; grep '^perf' $$log; \
+		if [ "$$(cat $(TOP_BUILD)/logs/perf_width.$$part.status)" != 0 ] || ! grep -q '^1 passed, 0 failed' $$log \
+			|| ! awk '/multiplier lanes busy/ {busy = $$(NF - 2) + 0; seen = 1} \
+				END {exit !(seen && busy >= 65.0)}' $$log; then \
+			tail -3 $$log; echo "perf-widths: part $$part failed"; failed=$$((failed + 1)); fi; \
+	done; \
+	echo "perf-widths: $$(( $(words $(PERF_WIDTH_PARTS)) - failed )) passed, $$failed failed"; \
+	test $$failed -eq 0
 
 # Build F runs. A keyed job takes hundreds of thousands of cycles, so the per-change run keeps the keyed
 # curve of secp160r1, the key errors, zeroize, even blinded scalars, an abort of entropy waits, the keyed
