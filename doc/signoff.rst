@@ -69,7 +69,8 @@ operation in ``CT_OPS`` are shared among ``CT_SHARDS`` simulations, and
 
 Each shard writes ``dv/ct/results/<curve>.<operation>.<shard>.txt`` under a
 header that names its make command and the tree hash of ``rtl/``, and
-``make ct-report`` merges the committed files. It fails on a missing shard, a
+``make ct-report`` merges the committed files. It fails on fewer keys than
+``CT_KEYS`` for any curve and operation, a missing shard, a
 differing cycle count or micro-op hash, results from another ``rtl/``, or a
 line it cannot parse. The test plan describes the probe, the public jobs run
 before every keyed job and the redraws.

@@ -99,6 +99,8 @@ def main():
             errors.append(f"{label}: shards {' '.join(map(str, missing))} of {total} missing")
         if len(rtls) != 1:
             errors.append(f"{label}: shards and directed set ran on {len(rtls)} different RTL trees")
+        elif rtls != {args.rtl}:
+            errors.append(f"{label}: results ran on rtl {rtls.pop()}, not on the current tree {args.rtl}")
         for rtl in rtls:
             if not re.fullmatch(r"[0-9a-f]{40}", rtl):
                 errors.append(f"{label}: results ran on rtl {rtl}, not a committed tree")
@@ -116,6 +118,8 @@ def main():
                     continue
                 figures[(cycles, seq, digest)] += 1
                 keys += entry is not cases and kind == "key"
+        if keys < args.keys:
+            errors.append(f"{label}: {keys} of {args.keys} keys run")
         if len(figures) > 1:
             seen = ", ".join(f"{count} jobs at {cycles} cycles, {seq} from start to done, hash {digest}"
                              for (cycles, seq, digest), count in figures.most_common())
