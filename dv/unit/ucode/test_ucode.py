@@ -240,6 +240,7 @@ class Runner:
     def check(self, name, good, detail=""):
         if good:
             self.passed += 1
+            self.log.append("PASS %s" % name)
         else:
             self.failed += 1
             self.log.append("FAIL %s %s" % (name, detail))
@@ -1234,6 +1235,7 @@ def main():
             status = "microcode error: %s" % error
         if status == machine.defs["ISK_ST_BAD_OPCODE"]:
             passed += 1
+            print("PASS %s is BAD_OPCODE in build V" % opcode)
         else:
             failed += 1
             print("FAIL %s is not BAD_OPCODE in build V (%s)" % (opcode, status))
