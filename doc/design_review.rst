@@ -8,7 +8,10 @@ of the plan against the requirements followed. Each row below is one fault
 that was shown with a failing case, the fix now in the design, and the test
 or run that covers it. Severity is high when the fault corrupts a result,
 accepts an invalid signature, hangs or misses a required target. A test
-named in quotes is a case or phase of that unit test as it prints its name.
+named in quotes is a case, phase, program or check of that unit test as it
+prints its name, where N and <curve> stand for the number or curve in the
+printed name. A row says so where its test or run lies in a make target
+outside the test command, ``make lint elab test formal mutants``.
 
 First review
 ------------
@@ -44,7 +47,7 @@ First review
        secp256k1, so the load itself computed with the old p.
      - high
      - The lane's modulus tag carries the context's load generation.
-     - ``test-mmul`` "context reload" rounds, and ``ctx_reload_traffic``
+     - ``test-mmul`` rounds "context reload N", and ``ctx_reload_traffic``
        and ``ctx_fence`` in ``test-top``
    * - 4
      - Sixteen verifies, a CTX_LOAD and an ECDH on one ring: the load
@@ -64,9 +67,9 @@ First review
        P-521 was shifted by 7.
      - high
      - Shift by max(0, 8 min(L, ceil(bitlen(n)/8)) - bitlen(n)).
-     - ``test-scal`` phase "DIGEST", the "valid N-byte digest" cases of
-       ``test-ucode``, and the 20- to 80-byte digests of ``verify`` in
-       ``test-top``
+     - ``test-scal`` phase "DIGEST", the checks "VERIFY <curve> valid
+       N-byte digest" of ``test-ucode`` (N from 20 to 80), and the 20- to
+       80-byte digests of ``verify`` in ``test-top``
    * - 7
      - A CTX_LOAD and a younger verify were both fetched before the opcode
        was known, and the verify ran on the old curve.
@@ -85,8 +88,8 @@ First review
      - high
      - The second compare runs only when r + n < p, tested as r < p - n;
        with n > p an r not below p is invalid.
-     - ``test-ucode`` case "r = x + p - n" and the forged signatures of
-       ``verify`` in ``test-top``
+     - ``test-ucode`` check "VERIFY <curve> r = x + p - n" and the forged
+       signatures of ``verify`` in ``test-top``
    * - 10
      - A bus error or abort during a CTX_LOAD left the context LOADING, so
        every later job failed until reset.
@@ -105,16 +108,16 @@ First review
      - An even blinded scalar cannot be recoded into odd digits.
      - medium
      - Add n when even, by constant-time select.
-     - ``test-scal`` phase "BLIND and NEXTD, both parities" and
-       ``blind_even`` in ``test-top-f`` (SIGN, ECDH and KEYGEN with
-       k + lambda n even)
+     - ``test-scal`` phase "BLIND and NEXTD, both parities, w 3 and 5,
+       and w 1, 2 and 4" (build F) and ``blind_even`` in ``test-top-f``
+       (SIGN, ECDH and KEYGEN with k + lambda n even)
    * - 13
      - The lane's m_i loop did not close in six phases at N <= 4.
      - high
      - m_i on a side path from the previous resolved low word.
-     - ``test-mmul`` phase "bit lengths" (every length from 160 to 521
-       bits), and ``syn-lane`` (positive slack at the slow corner after
-       floorplan)
+     - ``test-mmul`` rounds "bit lengths up to N" (every length from 160
+       to 521 bits), and ``make syn-lane``, outside the test command
+       (positive slack at the slow corner after floorplan)
    * - 14
      - A queueing estimate gave 60% lane use at 192 bits and thin margin at
        P-256.
@@ -123,7 +126,8 @@ First review
        cleared at the write grant, the latency budget, interleaving of the
        inversion chain, ALU reads first at the operand memory banks, and
        banks offset by slot.
-     - ``perf``, and ``perf-widths`` at every width
+     - ``make perf`` (test ``perf``) and ``make perf-widths`` (test
+       ``perf_width`` at every width), both outside the test command
    * - 15
      - Unpacked wNAF digits for 16 jobs needed 84 kbit against 20 kbit.
      - high
@@ -141,8 +145,9 @@ First review
      - high
      - Batches of affine conversions, each with one inversion, stored out
        at once.
-     - ``test-ucode`` "CTX_LOAD table" checks, and ``ctx_load`` in
-       ``test-top`` and ``test-top-long``
+     - ``test-ucode`` checks "CTX_LOAD <curve> table", and ``ctx_load`` in
+       ``test-top`` (run ``ctx_load.1.0``) and in ``make test-top-long``,
+       outside the test command (the other parts and the wider curves)
 
 Second review
 -------------
@@ -180,14 +185,14 @@ Second review
      - high
      - Compare r with p - n (stored at context load) instead of forming
        r + n.
-     - ``test-ucode`` case "r = x + 2^bits - n" on secp256k1
+     - ``test-ucode`` check "VERIFY secp256k1 r = x + 2^bits - n"
    * - 21
      - A zeroize during an s_key message leaves a partly erased key marked
        valid.
      - medium
      - A message in progress at zeroize is discarded to its last word
        without writing or setting valid.
-     - ``test-key`` (zeroize in mid-message) and ``key_zeroize`` in
+     - ``test-key`` phase "zeroize in mid-message" and ``key_zeroize`` in
        ``test-top-f``
    * - 22
      - Build F's blinded k P returns (k + n) P on curves where n is not the
@@ -217,11 +222,17 @@ the issue architecture and is listed in the same form.
      - The issue loop ran from the port room and unit-ready registers
        through sixteen job blocks, the arbiters and the grant back to every
        job's scoreboard in one cycle. It did not close at 450 MHz in
-       layout and failed by 228 ps at the slow corner.
+       layout and failed by 228 ps at the slow corner. With the grant
+       simply registered, a job that learned of it a cycle late could issue
+       a micro-op twice or a dependent micro-op ahead of it.
      - high
-     - The grant is registered at each port's arbiter, and the room and
-       unit-ready hints are register copies, one per job. A job holds back
-       an offered micro-op once its registered grant returns.
-     - ``test-seq`` cases ``case_two_ports``, ``case_busy_unit``,
-       ``case_kill_at_grant`` and ``case_long_runs``, ``make formal-issue``,
-       and ``make pnr UNIT=isk_seq`` (not routed, a listed miss)
+     - The grant is registered at each port's arbiter (``isk_seq_issue``,
+       least-recently-granted order), and the room and unit-ready hints
+       are register copies, one per job. An offered micro-op stays in the
+       job's hazard check until its registered grant returns, and the job
+       holds it back from the offer in that cycle.
+     - ``test-seq`` cases "one job on two ports", "unit busy when its
+       micro-op is presented", "kill in the cycle of a grant" and "sixteen
+       jobs on one port", ``make formal-issue`` (in ``make formal``), and
+       ``make pnr UNIT=isk_seq``, outside the test command (not routed, a
+       known issue in the README)
