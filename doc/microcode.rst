@@ -29,7 +29,10 @@ to check some curves only with the build-V programs, ``--curves-f`` to do the
 same for SIGN, ECDH and KEYGEN, ``--jobs N`` for the number of worker
 processes and ``--seed N``. The checker prints a line per curve as each group
 of checks (context load, verification, field commands, point commands, and
-for build F each program and the constant-time check) ends, and ends with
+for build F each program and the constant-time check) ends. When a curve's
+checks are done it prints their totals and then one line per check,
+``PASS <name>`` or ``FAIL <name> <detail>``, for example
+``PASS VERIFY secp256k1 r = x + 2^bits - n``, and it ends with
 ``N passed, N failed``.
 
 The build-V programs are checked on secp256k1, P-256, secp160r1, P-384,
