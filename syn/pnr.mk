@@ -90,13 +90,18 @@ pnr-block-grt:
 	fi
 
 # Flat full-size synthesis alone, for the gate-level test. A unit laid out with
-# hardened blocks is synthesized flat into its own folder.
-PNR_SYNTH_WORK = $(if $(PNR_BLOCKS_$(UNIT)),$(PNR_FULL_WORK)_flat,$(PNR_FULL_WORK))
+# hardened blocks is synthesized flat into its own folder. With PNR_SEQ_SLOTS
+# the sequencer is synthesized as its reduced layout is, into that layout's
+# folder.
+PNR_SEQ_REDUCED = $(if $(filter isk_seq,$(UNIT)),$(PNR_SEQ_SLOTS))
+PNR_SYNTH_WORK = $(if $(PNR_BLOCKS_$(UNIT)),$(PNR_FULL_WORK)_flat,$(if $(PNR_SEQ_REDUCED),$(PNR_WORK),$(PNR_FULL_WORK)))
+PNR_SYNTH_ARGS = $(if $(PNR_BLOCKS_$(UNIT))$(PNR_SEQ_REDUCED),ISK_FLAT=1) \
+	$(if $(PNR_SEQ_REDUCED),ISK_SEQ_SLOTS=$(PNR_SEQ_SLOTS))
 
 pnr-synth:
 	@test -n "$(FLOW_HOME)" || { echo "pnr-synth: FLOW_HOME is not set"; exit 1; }
 	@echo "pnr-synth: synthesizing $(UNIT)"
-	ulimit -v $(PNR_MEMORY_KB) && $(MAKE) $(PNR_FLOW_BASE) $(if $(PNR_BLOCKS_$(UNIT)),ISK_FLAT=1) \
+	ulimit -v $(PNR_MEMORY_KB) && $(MAKE) $(PNR_FLOW_BASE) $(PNR_SYNTH_ARGS) \
 		WORK_HOME=$(PNR_SYNTH_WORK) $(PNR_SYNTH_WORK)/results/asap7/$(UNIT)/base/1_2_yosys.v
 
 # Time the unit at both corners, then check the figures

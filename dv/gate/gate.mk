@@ -10,8 +10,14 @@ GATE_RTL_isk_seq := rtl/isk_rr_arb.v rtl/isk_ucode_rom.v rtl/isk_ucode_entry.v r
 	rtl/isk_seq_job.v rtl/isk_seq_popcount.v rtl/isk_seq_arb.v rtl/isk_seq_port.v rtl/isk_seq_issue.v rtl/isk_seq.v
 GATE_RTL_isk_mmul_lane := rtl/isk_mmul_tree.v rtl/isk_mmul_mi.v rtl/isk_mmul_array.v \
 	rtl/isk_mmul_out.v rtl/isk_mmul_lane.v
-# The sequencer's layout holds its jobs as hardened blocks, so its test takes the flat netlist
+# The sequencer's layout holds its jobs as hardened blocks, so its test takes the flat netlist.
+# PNR_SEQ_SLOTS tests the flat layout at that many job slots, with the RTL at the same count.
+ifeq ($(PNR_SEQ_SLOTS),)
 GATE_WORK_isk_seq := pnr_isk_seq_flat
+else
+GATE_WORK_isk_seq := pnr_isk_seq_reduced
+GATE_DEFINES_isk_seq := -DISK_GATE_SLOTS=$(PNR_SEQ_SLOTS)
+endif
 # Compare the sequencer's issue payloads only while their valid is asserted. An idle port drives a pick of
 # window fields that have no reset, which the RTL's ?: resolves when both sides agree and mapped gates do not.
 GATE_COMPARE_FLAGS_isk_seq := --payload-under-valid
@@ -58,14 +64,14 @@ test-gate-%: gate-netlist-%
 		$(GATE_BUILD)/$*/isk_gate_flops.svh --rtl $(GATE_RTL_$*)
 	@echo "test-gate: simulating the RTL of $*"
 	@rm -f $(GATE_BUILD)/$*/rtl.vvp
-	$(IVERILOG) -g2012 -Irtl -Idv/gate -s tb_gate_$* -o $(GATE_BUILD)/$*/rtl.vvp \
+	$(IVERILOG) -g2012 $(GATE_DEFINES_$*) -Irtl -Idv/gate -s tb_gate_$* -o $(GATE_BUILD)/$*/rtl.vvp \
 		dv/gate/tb_gate_$*.sv $(GATE_RTL_$*)
 	$(VVP) -n $(GATE_BUILD)/$*/rtl.vvp +dump=$(GATE_BUILD)/$*/rtl.txt | tee $(GATE_BUILD)/$*/rtl.log
 	@grep -q "gate: PASS" $(GATE_BUILD)/$*/rtl.log
 	@echo "test-gate: simulating the netlist of $*"
 	@rm -f $(GATE_BUILD)/$*/gate.vvp
 	@# The cell models' specify blocks draw warnings that do not affect a zero-delay run
-	$(IVERILOG) -g2012 -DISK_GATE_NETLIST -Irtl -Idv/gate -I$(GATE_BUILD)/$* -s tb_gate_$* \
+	$(IVERILOG) -g2012 -DISK_GATE_NETLIST $(GATE_DEFINES_$*) -Irtl -Idv/gate -I$(GATE_BUILD)/$* -s tb_gate_$* \
 		-o $(GATE_BUILD)/$*/gate.vvp dv/gate/tb_gate_$*.sv $$(cat $(GATE_BUILD)/$*/netlist.txt) \
 		$(GATE_CELLS) > $(GATE_BUILD)/$*/compile.log 2>&1; status=$$?; \
 		grep -v "timescale\|inherits\|ifnone" $(GATE_BUILD)/$*/compile.log; exit $$status

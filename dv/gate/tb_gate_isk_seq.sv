@@ -4,7 +4,6 @@
 
 module tb_gate_isk_seq;
 
-  localparam integer CYCLES = 4000;
   localparam integer RESET_CYCLES = 8;
   localparam integer CTXS = `ISK_CTXS;
   localparam integer BANKS = `ISK_BANKS;
@@ -17,6 +16,16 @@ module tb_gate_isk_seq;
   localparam integer READY_PCT = 85;
   localparam integer STALL_PCT = 20;
   localparam integer KILL_AGE = 1000;
+
+`ifdef ISK_GATE_SLOTS
+  localparam integer SLOTS = `ISK_GATE_SLOTS;
+`else
+  localparam integer SLOTS = `ISK_SLOTS;
+`endif
+
+  // Run longer at fewer job slots, so that the least used units still take a few hundred micro-ops
+  localparam integer CYCLES = 4000 * `ISK_SLOTS / SLOTS;
+  localparam integer REPORT_CYCLES = CYCLES / 8;
 
   `include "isk_gate_tb.svh"
 
@@ -178,6 +187,10 @@ module tb_gate_isk_seq;
     begin
     end
   endtask
+
+  // Set the slot count with a defparam, because the netlist is built at its count and has no parameter
+  // that an override in the instance could name
+  defparam dut.SLOTS = SLOTS;
 `endif
 
   // Unit queues, one per done port
@@ -533,10 +546,10 @@ module tb_gate_isk_seq;
 
       if (!s_start_valid || s_start_ready) begin
         s_start_valid <= #DRIVE_LAG 1'b0;
-        first = draw(`ISK_SLOTS);
+        first = draw(SLOTS);
         pick  = -1;
-        for (slot = 0; slot < `ISK_SLOTS; slot = slot + 1) begin
-          if (pick < 0 && !slot_busy[(first+slot)%`ISK_SLOTS]) pick = (first + slot) % `ISK_SLOTS;
+        for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+          if (pick < 0 && !slot_busy[(first+slot)%SLOTS]) pick = (first + slot) % SLOTS;
         end
         if (pick >= 0 && draw(100) < 50) begin
           opcode = pick_opcode(draw(32));
@@ -564,7 +577,7 @@ module tb_gate_isk_seq;
     begin
       mask = 0;
       if (cycle % 200 == 100) begin
-        for (slot = 0; slot < `ISK_SLOTS; slot = slot + 1) begin
+        for (slot = 0; slot < SLOTS; slot = slot + 1) begin
           if (slot_busy[slot] && (cycle - slot_start[slot] > KILL_AGE || draw(100) < 5)) begin
             mask[slot] = 1'b1;
           end
@@ -597,6 +610,8 @@ module tb_gate_isk_seq;
         $display("gate: FAIL: fewer than %0d micro-ops on the MUL or ALU port", MIN_UOPS);
       end
       // Leave out the key unit, which only build F's programs use, because the netlist is build V's
+      $display("gate: AUX unit %0d is not held to %0d micro-ops, because only build F addresses it",
+               `ISK_AUX_KEY, MIN_UOPS);
       for (unit = 0; unit < AUX; unit = unit + 1) begin
         if (unit != `ISK_AUX_KEY && aux_taken[unit] < MIN_UOPS) begin
           errors = errors + 1;
@@ -718,7 +733,7 @@ module tb_gate_isk_seq;
     s_done_idx_we = 0;
     s_done_idx_stream = 0;
     s_done_idx = 0;
-    $display("gate: isk_seq from X through %0d reset cycles", RESET_CYCLES);
+    $display("gate: isk_seq at %0d job slots from X through %0d reset cycles", SLOTS, RESET_CYCLES);
 
     for (cycle = 0; cycle < CYCLES; cycle = cycle + 1) begin
       @(posedge clk);
@@ -737,7 +752,7 @@ module tb_gate_isk_seq;
         start_jobs;
         kill_jobs;
       end
-      if (cycle % 500 == 0) begin
+      if (cycle % REPORT_CYCLES == 0) begin
         $display(
             "gate: cycle %0d, %0d jobs started, micro-ops taken MUL %0d ALU %0d AUX %0d %0d %0d %0d %0d",
             cycle, jobs_started, mul_taken, alu_taken, aux_taken[0], aux_taken[1], aux_taken[2],
