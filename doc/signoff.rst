@@ -343,8 +343,9 @@ routing stops at M5. The design's average use of the routing resources was
 ``make pnr UNIT=isk_seq PNR_SEQ_SLOTS=4`` lays the sequencer out flat at four
 job slots (the ``SLOTS`` parameter of ``isk_seq``) from the same config and
 SDC, into ``build/pnr_isk_seq_reduced``. The ring still starts any of the 16
-slots, so the reduced sequencer is a layout size only and no simulation runs
-it. This layout has not finished on this revision.
+slots, so the reduced sequencer is a layout size only, and the gate-level
+test below is the only simulation that runs it. This layout has not finished
+on this revision.
 
 Gate-level tests
 ----------------
@@ -362,6 +363,12 @@ where the port's valid is asserted (``--payload-under-valid``). While a port
 is idle its payload is a pick of window fields that have no reset. The RTL's
 ``?:`` then gives the common value of equal inputs under an X select, while
 the mapped gates give X. Every valid and ready is compared in every cycle.
+
+When you set ``PNR_SEQ_SLOTS`` (``make test-gate-isk_seq PNR_SEQ_SLOTS=4``),
+the sequencer is tested on the netlist in ``build/pnr_isk_seq_reduced`` and
+the RTL run is built at the same slot count. The testbench then starts and kills
+jobs on those slots only, and the kill mask bits of the other slots stay
+zero.
 
 The netlists below were synthesized from ``rtl/`` tree fc9ba55c. The
 sequencer's flat netlist took 18 minutes to synthesize and the lane's 12.

@@ -473,7 +473,10 @@ Icarus with the ASAP7 cell models, started from X, and compares its outputs
 with the RTL's run of the same unit testbench.
 
 The sequencer's testbench (``dv/gate/tb_gate_isk_seq.sv``) drives build V
-traffic for 4,000 cycles and uses only the ports of ``isk_seq``. In about half
+traffic for 4,000 cycles and uses only the ports of ``isk_seq``. At a reduced
+slot count (``PNR_SEQ_SLOTS``) it uses only those slots and runs 64,000
+cycles divided by the slot count (16,000 cycles at four slots), so that the
+least used units still take a few hundred micro-ops. In about half
 of the cycles in which a slot is free it starts a job there, with an opcode
 drawn from every build V command, CTX_LOAD, and the rejected SIGN and 0x7f.
 Contexts 0 to 7 hold curves of 160 and 256 bits over every a-class and are

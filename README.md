@@ -96,7 +96,7 @@ error path. Set `BUILD` to use another build folder.
 | `make formal-seq` | the sequencer's issue order and bounded grant by induction, with free job contexts | a few minutes; one cover task fails | no |
 | `make syn-lane`, `make synth` | one multiplier lane, and each whole build, synthesized and timed on ASAP7 | 15 minutes, and about an hour | no |
 | `make pnr UNIT=<unit>`, `make pnr-report` | the layout of `isk_dma`, `isk_ring`, `isk_seq` or `isk_mmul`, and its report; `PNR_SEQ_SLOTS=4` lays the sequencer out flat at four job slots | 1 to 2.5 hours per unit | no |
-| `make test-gate`, `make test-gate-top` | the gate-level reset test of each unit's netlist in Icarus, and one top-level run with a unit's netlist in place of its RTL | 10 to 20 minutes per unit | no |
+| `make test-gate`, `make test-gate-top` | the gate-level reset test of each unit's netlist in Icarus, and one top-level run with a unit's netlist in place of its RTL; `PNR_SEQ_SLOTS=4` tests the sequencer's four-slot netlist | 10 to 20 minutes per unit | no |
 
 Each run-list target stops with an error when its list is empty.
 `doc/signoff.rst` describes the options of `make ct`, `make synth` and
