@@ -113,16 +113,16 @@ parameter, whose default is the value of the local parameter it replaces.
 
 | Figure | Value | Target | Make target | `rtl/` tree |
 | --- | --- | --- | --- | --- |
-| secp256k1 verify, 64 queued on one ring, amortized | 9,050 cycles | at most 11,250 | `make perf` | 9ffe350b |
-| P-256 verify, 64 queued on one ring, amortized | 9,504 cycles | at most 11,250 | `make perf` | 9ffe350b |
-| Lanes busy, secp256k1 / P-256 | 75.2% / 76.9% | at least 65% | `make perf` | 9ffe350b |
-| Lanes busy, 16 in flight, 192 bits (prime192v1) | 66.1% | at least 65% | `make perf-widths` | 9ffe350b |
-| Lanes busy, 224 bits (secp224r1) | 77.1% | at least 65% | `make perf-widths` | 9ffe350b |
-| Lanes busy, 256 bits (secp256k1) | 74.7% | at least 65% | `make perf-widths` | 9ffe350b |
-| Lanes busy, 320 bits (brainpoolP320r1) | 86.8% | at least 65% | `make perf-widths` | 9ffe350b |
-| Lanes busy, 384 bits (secp384r1) | 87.9% | at least 65% | `make perf-widths` | 9ffe350b |
-| Lanes busy, 512 bits (brainpoolP512r1) | 90.7% | at least 65% | `make perf-widths` | 9ffe350b |
-| Lanes busy, 521 bits (secp521r1) | 91.2% | at least 65% | `make perf-widths` | 9ffe350b |
+| secp256k1 verify, 64 queued on one ring, amortized | 9,050 cycles | at most 11,250 | `make perf` | e3a6b531 |
+| P-256 verify, 64 queued on one ring, amortized | 9,504 cycles | at most 11,250 | `make perf` | e3a6b531 |
+| Lanes busy, secp256k1 / P-256 | 75.2% / 76.9% | at least 65% | `make perf` | e3a6b531 |
+| Lanes busy, 16 in flight, 192 bits (prime192v1) | 66.1% | at least 65% | `make perf-widths` | e3a6b531 |
+| Lanes busy, 224 bits (secp224r1) | 77.1% | at least 65% | `make perf-widths` | e3a6b531 |
+| Lanes busy, 256 bits (secp256k1) | 74.7% | at least 65% | `make perf-widths` | e3a6b531 |
+| Lanes busy, 320 bits (brainpoolP320r1) | 86.8% | at least 65% | `make perf-widths` | e3a6b531 |
+| Lanes busy, 384 bits (secp384r1) | 87.9% | at least 65% | `make perf-widths` | e3a6b531 |
+| Lanes busy, 512 bits (brainpoolP512r1) | 90.7% | at least 65% | `make perf-widths` | e3a6b531 |
+| Lanes busy, 521 bits (secp521r1) | 91.2% | at least 65% | `make perf-widths` | e3a6b531 |
 | One lane fed continuously, 256 / 521 bits | 100.0% / 100.0% | none | `make test-mmul` | 5ef7db69 |
 | SIGN / ECDH / KEYGEN on P-256, one job in flight | 226,581 / 227,733 / 202,242 cycles, identical over 4 / 5 / 4 jobs | identical counts | `make ct-short` | 5ef7db69 |
 | SIGN, ECDH, KEYGEN, keys run per curve of 1,000 | 50 (P-256), 30 (secp256k1, brainpoolP256r1), 10 (P-384, brainpoolP384r1, P-521, brainpoolP512r1), identical counts in each | 1,000 keys, identical counts | `make ct` | 5ef7db69 (shard 0), fc9ba55c (shards 1 to 4) |
