@@ -1,24 +1,26 @@
 Sign-off
 ========
 
-Release 1.0 is signed off on simulation against the OpenSSL reference model,
-proofs at small sizes, planted faults, coverage, synthesis of both builds and
-the layout of four units on ASAP7 at 450 MHz (2,222 ps). The README lists the
-headline figures, each with its target, the make target that measured it and
-the tree hash of ``rtl/`` that it ran on (``git rev-parse HEAD:rtl``). A
-figure holds while ``rtl/`` has that tree hash. After any change to ``rtl/``
-you must run its target again.
+Release 1.0 is checked by simulation against the OpenSSL reference model,
+proofs at small sizes, planted faults, coverage and synthesis of both builds,
+and by the layout of single units on ASAP7 at 450 MHz (2,222 ps). The README
+lists the headline figures, each with its target, the make target that
+measured it and the tree hash of ``rtl/`` that it ran on
+(``git rev-parse HEAD:rtl``). A figure holds while ``rtl/`` has that tree
+hash. After any change to ``rtl/`` you must run its target again.
 
-Wall-clock times below were measured on a shared 8-core machine with other
-runs beside them, so they vary from run to run. Cycle counts do not.
+Unless stated otherwise, wall-clock times below were measured on a
+shared 8-core machine with other runs beside them, so they vary from run to
+run. Cycle counts do not.
 
 Simulation and performance
 --------------------------
 
 The test command (``make lint elab test formal mutants``) runs every unit
 test, the per-change top-level runs of both builds, ``ct-short``, the proofs
-and the mutant table in one pool of ``nproc`` jobs. On the 8-core machine,
-with nothing beside it, its longest checks were these:
+and the mutant table in one pool of ``nproc`` jobs. On ``rtl/`` tree
+5ef7db69, on the 8-core machine with nothing beside it, its longest checks
+were these:
 
 ================  ============  ===========
 Check             Wall time     CPU time
@@ -46,10 +48,19 @@ at 256 and 521 bits and reports its use.
 ``make test-top-long`` runs the 256-bit runs that the test command leaves out,
 the random mix among them, and the curves wider than 256 bits.
 ``make test-top-long-f`` does the same on ``isk_top_f`` with the other keyed
-curves and every build V run. On ``rtl/`` tree 15c4f8b6 the two targets held
-13 and 55 runs, and all passed. Their present lists hold 31 and 72. The
-longest were the keyed jobs on P-521 (5,012 s) and brainpoolP512r1
-(4,606 s), with four to eight runs at a time.
+curves and every build V run. The two lists hold 31 and 72 runs.
+``make test-top-long-f`` ran on ``rtl/`` tree 5db187bc, where 71 of its 72
+runs passed and ``verify.1.3`` did not finish in the time it was given.
+``make test-top-long`` has not run on its list of 31.
+
+On ``rtl/`` tree 15c4f8b6 the two targets ran 13 and 55 runs, and all
+passed. The longest were the keyed jobs on P-521 (5,012 s) and
+brainpoolP512r1 (4,606 s), with four to eight runs at a time.
+
+``make test-top-seeds`` and ``make test-top-seeds-f`` run the random mix of
+build V and the keyed random mix of build F once on each seed in ``SEEDS``.
+On ``rtl/`` tree 5db187bc they ran 20 seeds each (2001 to 2020 and 3001 to
+3020), and all 40 runs passed.
 
 Constant time
 -------------
@@ -117,14 +128,17 @@ Coverage
 
 ``make coverage`` builds instrumented simulators, runs the unit runs and the
 top-level runs of its default lists, and ``make coverage-report`` merges
-them. The report fails below 90% of the lines or branches of ``rtl/``, on a
-cover point of the test plan that no run hits unless ``dv/cov/cover_misses.txt``
-lists it with its reason, and on a reachable microcode word that no run
-fetches unless ``dv/cov/rom_misses.txt`` lists it. ``dv/cov/exclusions.txt`` lists the excluded lines, each with
-its reason. They are the default arms of state machines whose every code is
-named, the constant functions that size the multiplier tree, and the
-generated microcode ROM and entry table, which are measured as microcode
-words instead. The test plan gives the run lists, their run time and the two
+them. The report fails below 90% of the lines or branches of ``rtl/``, on
+a cover point of the test plan that no run hits unless
+``dv/cov/cover_misses.txt`` lists it with its reason, and on a reachable
+microcode word that no run fetches unless ``dv/cov/rom_misses.txt`` lists
+it.
+
+``dv/cov/exclusions.txt`` lists the excluded lines, each with its reason.
+They are the default arms of state machines whose every code is named, the
+constant functions that size the multiplier tree, and the generated
+microcode ROM and entry table, which are measured as microcode words
+instead. The test plan gives the run lists, their run time and the two
 listed words.
 
 Proofs and mutants
@@ -136,8 +150,8 @@ rings and four slots, by induction), ``formal-mmul`` (one lane at 8-bit words
 and two-word moduli against multiply-then-reduce, ten tasks) and the
 equivalence proofs of surviving mutants in ``dv/eqy``. The test plan gives
 each task's depth. The ``product`` task of ``formal-mmul`` enumerates all 2^32
-pairs of 16-bit factors in Verilator, because no solver here decided that
-equivalence within 300 s.
+pairs of 16-bit factors in Verilator, because none of the installed solvers
+decides that equivalence within 300 s.
 
 ``make formal-issue`` proves, without a bound, that each issue port of the
 sequencer grants every job within 16 cycles in which its masked request is
@@ -145,16 +159,18 @@ raised, however the requests come and go, at the full 16 jobs with one unit
 and with five. It runs in ``make formal``.
 
 ``make formal-seq`` proves the sequencer's issue order and bounded grant with
-free job contexts. Its three proofs pass by induction. It is not part of
-``make formal``, because its ``cover_aux`` task cannot reach two held AUX
-micro-ops under the proof's assumption on unit readiness.
+free job contexts. Its three proofs pass by induction. Its ``cover_aux`` task
+fails, because it cannot reach two held AUX micro-ops under the proof's
+assumption on unit readiness, so ``make formal-seq`` is not part of
+``make formal``.
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
-the tree and runs the one test that the row names. The table holds 82 rows
-(M01 to M88, less five whose copies slang rejects and M14, whose line is
-gone). 67 are killed, 13 are proved equivalent in ``dv/eqy`` (listed in
-``dv/mutants/equivalent.txt``) and M57 and M86 are waived with their reasons
-in ``dv/mutants/waivers.txt``, so none survives.
+the tree and runs the one test that the row names. The table holds 82 rows,
+M01 to M88 less M14, whose line ``rtl/`` does not contain, and five whose
+copies slang rejects. Of these, 67 are killed and 13 are proved equivalent
+in ``dv/eqy`` (listed in ``dv/mutants/equivalent.txt``). M57 and M86
+survive and are waived with their reasons in ``dv/mutants/waivers.txt``, so
+no mutant survives without a waiver.
 
 Synthesis of the whole builds
 -----------------------------
@@ -168,8 +184,8 @@ depth in
 ``build/syn_top_<build>/reports/asap7/isk_top_<build>/base/isk_timing.txt``.
 ``SYNTH_TIMING_STAGE=1_synth`` times the joined netlist as synthesized instead
 of after the floorplan's timing repair. Each build is synthesized module by
-module, because a flat synthesis of a whole build spent too long in Yosys's
-coarse passes. The joined netlist has no placement, an ideal clock and no
+module, because Yosys's coarse passes take too long on a whole build
+flattened. The joined netlist has no placement, an ideal clock and no
 wire load, so these figures are no sign-off of timing. The lane takes about
 15 minutes and the rest of each build about 40.
 
@@ -208,8 +224,9 @@ Unit                   V slack       F slack       F cells       F flops
 ``top``                +1,545 ps     +1,545 ps     1             0
 =====================  ============  ============  ============  ============
 
-``make syn-lane`` synthesizes and floorplans one lane alone. Its worst path
-runs from ``s_uop_nw`` through the phase pick and the modulus cache hit.
+``make syn-lane`` synthesizes and floorplans one lane alone. On ``rtl/``
+tree 5ef7db69 its worst path runs from ``s_uop_nw`` through the phase pick
+and the modulus cache hit.
 
 Layout
 ------
@@ -260,8 +277,8 @@ rings of 16 slots still synthesize to about 64,200 cells, so its slots are
 halved and then its rings. A lane of 64-bit words in 64-bit chunks with
 four-word operands still synthesizes to about 137,000 cells, and one of
 32-bit words to about 51,000 at three words, so the reduced lane multiplies
-16 by 16 bits per step. ``make test-mmul`` does not simulate the reduced
-lane's parameters.
+16 by 16 bits per step. ``make test-mmul`` also runs one lane at the
+reduced parameters that it reads from ``syn/pnr/config.mk``.
 
 The sequencer is laid out as its top level with the sixteen jobs placed as
 copies of one hardened ``isk_seq_job`` block (``PNR_BLOCKS_isk_seq``). A
@@ -289,11 +306,11 @@ simulation although its logic is correct. In the ring this left six flops of
 Routed units
 ~~~~~~~~~~~~
 
-The DMA, the reduced ring and the reduced lane were routed through detailed
-routing and the final report, and ``make pnr-report`` timed each with
-extracted parasitics at both corners. Every net is routed, the router reports
-no DRC violation, and no setup or hold slack is negative. All three ran on
-``rtl/`` tree fc9ba55c. The DMA's netlist was synthesized without the reset
+The layouts of the DMA, the reduced ring and the reduced lane ran on
+``rtl/`` tree fc9ba55c through detailed routing and the final report, and
+``make pnr-report`` timed each with extracted parasitics at both corners.
+Every net is routed, the router reports no DRC violation, and no setup or
+hold slack is negative. The DMA's netlist was synthesized without the reset
 mapping above, and its cell count includes fill and tap cells.
 
 ============  ======  ===========  ==========  =====  ========
@@ -387,7 +404,15 @@ Unit               Cells    Result
 ``make test-gate-isk_dma`` also passes on the routed netlist of the DMA, with
 1,351 bits of 116 reset registers known after reset and 375,156 known RTL
 output bits over 400 cycles matching. Few micro-ops issue in the sequencer's
-400 cycles, so its comparison covers far fewer bits than the other units'.
+400 cycles in the table, so that comparison covers far fewer bits than the
+other units'.
+
+``make test-gate-isk_seq`` drives 4,000 cycles of traffic that keeps every
+issue port taking micro-ops. On ``rtl/`` tree 5db187bc it passed on the flat
+netlist (137,224 cells). All 3,541 bits of the reset registers were known
+after reset, 453,670 known RTL output bits matched, and the ports took 1,592
+MUL, 2,117 ALU and 1,778 AUX micro-ops. The test plan gives the count per
+AUX unit.
 
 ``make test-gate-top`` builds the build V top-level testbench with the
 synthesized netlist of ``isk_dma``, ``isk_ring`` or the flat ``isk_seq`` in
