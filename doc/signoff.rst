@@ -39,8 +39,9 @@ take about 7,000 s of CPU in all.
 and reports the amortized cycles per verification and the share of cycles in
 which the multiplier lanes are busy. ``make perf-widths`` loads one curve per
 width and runs 32 verifications with 16 in flight on one ring. Every result
-of both targets is checked against the reference model. At 192 bits the 32
-verifications take 6,233 cycles each and at 521 bits 109,377. The 192-bit
+of both targets is checked against the reference model, and each target fails
+when a run fails or a figure misses its target. At 192 bits the 32
+verifications take 6,249 cycles each and at 521 bits 109,294. The 192-bit
 lane use has the thinnest margin, because there the ALU's issue-to-done
 latency limits the rate. ``make test-mmul`` also feeds one lane continuously
 at 256 and 521 bits and reports its use.
