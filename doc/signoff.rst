@@ -416,11 +416,12 @@ output bits over 400 cycles matching. Few micro-ops issue in the sequencer's
 other units'.
 
 ``make test-gate-isk_seq`` drives 4,000 cycles of traffic that keeps every
-issue port taking micro-ops. On ``rtl/`` tree 5db187bc it passed on the flat
-netlist (137,224 cells). All 3,541 bits of the reset registers were known
-after reset, 453,670 known RTL output bits matched, and the ports took 1,592
-MUL, 2,117 ALU and 1,778 AUX micro-ops. The test plan gives the count per
-AUX unit.
+issue port taking micro-ops. On ``rtl/`` tree e3a6b531 it passed on the flat
+netlist (154,258 cells). All 3,765 bits of the reset registers were known
+after reset, 470,836 known RTL output bits matched, and the ports took 2,038
+MUL and 1,912 ALU micro-ops, and 705, 552, 147 and 438 on the AUX units of
+the DMA, the context store, the precompute unit and the scalar unit. The key
+unit takes none, because the netlist is build V's.
 
 ``make test-gate-top`` builds the build V top-level testbench with the
 synthesized netlist of ``isk_dma``, ``isk_ring`` or the flat ``isk_seq`` in

@@ -504,22 +504,23 @@ ALU port is often held off, because every register access in the testbench
 takes one of the four bank event ports for a cycle and the ALU's micro-ops
 need the most of them.
 
-The results below come from ``make test-gate-isk_seq`` on the flat netlist
-that ``make pnr-synth UNIT=isk_seq`` synthesized (137,224 cells). The
-netlist left reset with all 3,541 bits of its reset registers known, and
-453,670 known RTL output bits matched over 4,000 cycles, with the issue
-payloads compared only while their valid is asserted. The run started 415
-jobs, of which 399 were done and 36 were aborted.
+The results below come from ``make test-gate-isk_seq`` on ``rtl/`` tree
+e3a6b531, on the flat netlist that ``make pnr-synth UNIT=isk_seq``
+synthesized (154,258 cells). The netlist left reset with all 3,765 bits of
+its reset registers known, and 470,836 known RTL output bits matched over
+4,000 cycles, with the issue payloads compared only while their valid is
+asserted. The run started 380 jobs, of which 364 were done and 40 ended
+ABORTED.
 
 =============  ===============  ===================
 Port or unit   Micro-ops taken  Cycles with valid
 =============  ===============  ===================
-MUL            1,592            1,899
-ALU            2,117            3,801
-AUX isk_dma    759              894
-AUX isk_ctx    540              640
-AUX isk_pre    174              204
-AUX isk_scal   305              360
+MUL            2,038            2,416
+ALU            1,912            3,798
+AUX isk_dma    705              819
+AUX isk_ctx    552              638
+AUX isk_pre    147              173
+AUX isk_scal   438              526
 AUX isk_key    0                0
 =============  ===============  ===================
 

@@ -145,7 +145,7 @@ parameter, whose default is the value of the local parameter it replaces.
 | `isk_seq` top level, setup slack at WC after the clock-tree stage | -58.0 ps with no hold violation; global routing then failed on congestion | 0 ps or more, routed | `make pnr` | 9ffe350b |
 | Netlists from X through reset | 4 of 4 units pass synthesized, `isk_dma` also routed | all pass | `make test-gate` | fc9ba55c |
 | `verify.1.0` with a unit's netlist in the top level | `isk_dma`, `isk_ring`, `isk_seq` pass | all pass | `make test-gate-top` | fc9ba55c |
-| Flat sequencer netlist against its RTL, 4,000 cycles of traffic | 453,670 known output bits match; 1,592 MUL, 2,117 ALU and 1,778 AUX micro-ops taken | all match | `make test-gate-isk_seq` | 5db187bc |
+| Flat sequencer netlist against its RTL, 4,000 cycles of traffic | 470,836 known output bits match; 2,038 MUL, 1,912 ALU and 1,842 AUX micro-ops taken | all match | `make test-gate-isk_seq` | e3a6b531 |
 | Reduced multiplier lane (16-bit words, four-word operands) against its model | 14,004 checks pass | all pass | `make test-mmul` | 5db187bc |
 
 `doc/signoff.rst` gives the fast corner, power, area, run times and memory of
