@@ -1155,9 +1155,10 @@ ct-report`` and must be run again.
 curve and operation, the keys run against ``CT_KEYS``, the shards found,
 the directed cases, both cycle figures, the redraws kept apart and the RTL.
 It fails when any curve and operation of ``CT_CURVES`` x ``CT_OPS`` has no
-shard results or no directed set, on a missing shard, shards of different
-``CT_SHARDS``, shards and directed set on different RTL, a result from a
-modified or unknown ``rtl/``, a shared seed, a job (random or directed)
+shard results or no directed set, on fewer random keys than ``CT_KEYS``, a
+missing shard, shards of different ``CT_SHARDS``, shards and directed set on
+different RTL, a result from another tree than the current ``rtl/`` or from
+a modified or unknown one, a shared seed, a job (random or directed)
 whose cycles, start-to-done cycles or hash differ from the others of its
 curve and operation, or a line it cannot parse.
 
