@@ -105,11 +105,11 @@ Each run-list target stops with an error when its list is empty.
 ## Measured results
 
 The targets are those of the specification. The last column is the `rtl/`
-tree hash that the figure ran on. Where it differs from
-`git rev-parse HEAD:rtl` of this revision, the figure comes from earlier RTL
-and holds for this revision only once its target has run again. Tree
-e3a6b531 differs from 9ffe350b only in the sequencer's new `SLOTS`
-parameter, whose default is the value of the local parameter it replaces.
+tree hash that the figure ran on. This revision's tree is e3a6b531
+(`git rev-parse HEAD:rtl`). A figure on another tree holds for this
+revision only once its target has run again. Tree e3a6b531 differs from
+9ffe350b only in the sequencer's `SLOTS` parameter, whose default
+(`` `ISK_SLOTS ``, 16) gives the same sequencer.
 
 | Figure | Value | Target | Make target | `rtl/` tree |
 | --- | --- | --- | --- | --- |
@@ -127,7 +127,7 @@ parameter, whose default is the value of the local parameter it replaces.
 | SIGN / ECDH / KEYGEN on P-256, one job in flight | 226,581 / 227,733 / 202,242 cycles, identical over 4 / 5 / 4 jobs | identical counts | `make ct-short` | 5ef7db69 |
 | SIGN, ECDH, KEYGEN, keys run per curve of 1,000 | 50 (P-256), 30 (secp256k1, brainpoolP256r1), 10 (P-384, brainpoolP384r1, P-521, brainpoolP512r1), identical counts in each | 1,000 keys, identical counts | `make ct` | 5ef7db69 (shard 0), fc9ba55c (shards 1 to 4) |
 | Test command on 8 cores | 927 s, every check passes | at most 30 minutes | `.ci/run` | 9ffe350b |
-| Long runs, build F | 71 of 72 runs pass, `verify.1.3` did not finish in the time run; build V's half not started | all pass | `make test-top-long-f` | 5db187bc |
+| Long runs, build F | 71 of 72 runs pass, and `verify.1.3` did not finish in the time it was given | all pass | `make test-top-long-f` | 5db187bc |
 | Random mix on fresh seeds, 20 per build | 40 of 40 pass (seeds 2001 to 2020 and 3001 to 3020) | all pass | `make test-top-seeds`, `make test-top-seeds-f` | 5db187bc |
 | Keyed commands on a composite n | `keyed_composite.1` passes | passes | `make test-top-f` | 5db187bc |
 | Line / branch coverage of `rtl/` | 99.7% / 99.1% | at least 90% | `make coverage` | fc9ba55c |
@@ -163,7 +163,7 @@ None of these is a wrong result or a hang. Each names its kind.
 | The ring and the lane are routed only at reduced sizes. | limit of the method | the specification allows reduced sizes past 40,000 cells |
 | No whole build is placed, so the timing margin left for placement and wires is not measured. | unmeasured check | +414 ps (V) and +380 ps (F) with ideal clocks and no wires |
 | `isk_seq` synthesized alone with every input at 60% of the period misses. | probe beyond the budget | -136.5 ps from `s_start_slot`; nothing fails at the 20% of `constraint.sdc` |
-| `make test-top-long` (31 runs) has not run on its present list, and the long runs ran on the tree before the issue loop's change. | unmeasured check | 71 of 72 build F long runs passed on tree 5db187bc |
+| `make test-top-long` (31 runs) has not run on its list, and `make test-top-long-f` ran on tree 5db187bc. | unmeasured check | 71 of 72 build F long runs passed on tree 5db187bc |
 | `make test-gate` has run on the routed netlist of the DMA only, and `make test-gate-top` not on the lane. The gate-level runs of the sequencer used its netlist from before the issue loop's change. | unmeasured check | the other netlists pass as synthesized |
 | `make formal-seq` fails its `cover_aux` task. With the proof's assumption that an AUX unit's ready falls only after it takes a micro-op, no AUX micro-op is ever held, so that cover point is unreachable. Its three proofs pass. It stays outside `make formal`. | unreachable cover | `make formal-issue` proves the bounded grant in `make formal` |
 | M57 and M86 survive and are waived. | waiver | at most two are allowed; reasons in `dv/mutants/waivers.txt` |
