@@ -234,5 +234,6 @@ the issue architecture and is listed in the same form.
      - ``test-seq`` cases "one job on two ports", "unit busy when its
        micro-op is presented", "kill in the cycle of a grant" and "sixteen
        jobs on one port", ``make formal-issue`` (in ``make formal``), and
-       ``make pnr UNIT=isk_seq``, outside the test command (not routed, a
-       known issue in the README)
+       ``make pnr UNIT=isk_seq PNR_SEQ_SLOTS=4``, outside the test command
+       (routed flat at four slots with positive slack; the 16-slot layout
+       is a known issue in the README)

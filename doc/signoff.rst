@@ -3,11 +3,11 @@ Sign-off
 
 Release 1.0 is checked by simulation against the OpenSSL reference model,
 proofs at small sizes, planted faults, coverage and synthesis of both builds,
-and by the layout of single units on ASAP7 at 450 MHz (2,222 ps). The README
-lists the headline figures, each with its target, the make target that
-measured it and the tree hash of ``rtl/`` that it ran on
-(``git rev-parse HEAD:rtl``). A figure holds while ``rtl/`` has that tree
-hash. After any change to ``rtl/`` you must run its target again.
+and by the layout of the four units of ``make pnr`` on ASAP7 at 450 MHz (2,222
+ps). The README lists the headline figures, each with its target, the make
+target that measured it and the tree hash of ``rtl/`` that it ran on (``git
+rev-parse HEAD:rtl``). A figure holds while ``rtl/`` has that tree hash. After
+any change to ``rtl/`` you must run its target again.
 
 Unless stated otherwise, wall-clock times below were measured on a
 shared 8-core machine with other runs beside them, so they vary from run to
@@ -269,8 +269,9 @@ Unit            Laid out as                                 Full size
 ``isk_mmul``    one ``isk_mmul_lane`` with ``WORD_W=16``,   four lanes of 64-bit words,
                 ``CHUNK_WORDS=1``, ``MAX_WORDS=4``, about   ``CHUNK_WORDS=4``, ``MAX_WORDS=9``,
                 30,400 cells                                about 294,000 cells each
-``isk_seq``     flat with ``SLOTS=4``, only with            16 job slots, about 138,000 cells
-                ``PNR_SEQ_SLOTS=4``                         flat
+``isk_seq``     flat with ``SLOTS=4``                       16 job slots, about 154,000 cells
+                (``PNR_SEQ_SLOTS=4``), about 63,800 cells   flat
+                as synthesized
 ==============  ==========================================  ======================================
 
 The ring's descriptor buffer and per-slot state outweigh its rings, and two
@@ -340,30 +341,42 @@ with ``PNR_CORES=4``).
 Sequencer
 ~~~~~~~~~
 
-The sequencer has no routed result. Its job block, with the issue loop cut
-at the block's boundary (``rtl/`` tree 9ffe350b), was routed with no DRC
-violation, +30.9 ps of setup slack at WC and no hold violation, after the
-flow inserted its input hold buffers inside the block. The top level ended
-the clock-tree stage at -58.0 ps of setup (247 endpoints, from -171.7 ps
-before repair) with no hold violation. The worst path runs from a MUL grant
-register through a block's ``grant`` to its ``issue_unit`` output (1,066 ps
-inside the block, whose unit bits then had only the default output budget)
-and through the AUX port's mask to its ``unit_ok`` register. Global routing
-then ran for 1 hour 42 minutes and stopped with congestion (GRT-0116), in
-3.3 GB. A second run, with every micro-op output of the block on the
-requests' 50% budget, was started too late to finish.
-
-The global route's overflow lay mostly on M6 and M7 (9,655 and 8,962 of
-24,342 overflowing edges), the only layers above the blocks, whose own
-routing stops at M5. The design's average use of the routing resources was
-40%.
-
 ``make pnr UNIT=isk_seq PNR_SEQ_SLOTS=4`` lays the sequencer out flat at four
 job slots (the ``SLOTS`` parameter of ``isk_seq``) from the same config and
 SDC, into ``build/pnr_isk_seq_reduced``. The ring still starts any of the 16
 slots, so the reduced sequencer is a layout size only, and the gate-level
-test below is the only simulation that runs it. This layout has not finished
-on this revision.
+test below is the only simulation that runs it. On ``rtl/`` tree e3a6b531
+it was routed with no DRC violation and no negative slack at either corner,
+timed by ``make pnr-report`` with extracted parasitics:
+
+======  ===========  ==========  =====  ========
+Corner  Setup slack  Hold slack  TNS    Power
+======  ===========  ==========  =====  ========
+WC      +417.5 ps    +71.6 ps    0 ps   3.22 mW
+BC      +1,353.5 ps  +49.3 ps    0 ps   4.98 mW
+======  ===========  ==========  =====  ========
+
+The layout holds 60,212 cells and 78,481 fill and tap cells, with a cell
+area of 6,882 um2 in a core of 13,871 um2 (49.6%) and 60,927 signal nets.
+The run took 2 h 42 min with ``PNR_CORES=4``, of which detailed routing took
+135 minutes, and peaked at 18.9 GiB in detailed routing. You must set
+``PNR_MEMORY_KB`` to about 21,000,000, because the default of 14,680,064 ends
+the router for lack of memory.
+
+At the full 16 slots the sequencer is laid out as its top level with the
+jobs placed as copies of one hardened ``isk_seq_job`` block
+(``PNR_BLOCKS_isk_seq``). This layout has no routed result. On ``rtl/`` tree
+9ffe350b the job block was routed with no DRC violation, +30.9 ps of setup
+slack at WC and no hold violation, after the flow inserted its input hold
+buffers inside the block. The top level ended the clock-tree stage at
+-58.0 ps of setup (247 endpoints) with no hold violation. The worst path
+runs from a MUL grant register through a block's ``grant`` to its
+``issue_unit`` output (1,066 ps inside the block, whose unit bits had only
+the default output budget) and through the AUX port's mask to its
+``unit_ok`` register. Global routing then stopped with congestion
+(GRT-0116) after 1 hour 42 minutes. Its overflow lay mostly on M6 and M7
+(9,655 and 8,962 of 24,342 overflowing edges), the only layers above the
+blocks, whose own routing stops at M5.
 
 Gate-level tests
 ----------------
@@ -386,7 +399,13 @@ When you set ``PNR_SEQ_SLOTS`` (``make test-gate-isk_seq PNR_SEQ_SLOTS=4``),
 the sequencer is tested on the netlist in ``build/pnr_isk_seq_reduced`` and
 the RTL run is built at the same slot count. The testbench then starts and kills
 jobs on those slots only, and the kill mask bits of the other slots stay
-zero.
+zero. The run is four times as long (16,000 cycles), so that each unit
+still takes some hundreds of micro-ops. On ``rtl/`` tree e3a6b531 it passed
+on the routed four-slot netlist (60,212 cells). All 875 bits of the reset
+registers were known after reset, 981,746 known RTL output bits matched,
+and the ports took 4,136 MUL and 5,462 ALU micro-ops, and 1,417, 1,155, 357
+and 696 on the AUX units of the DMA, the context store, the precompute unit
+and the scalar unit.
 
 The netlists below were synthesized from ``rtl/`` tree fc9ba55c. The
 sequencer's flat netlist took 18 minutes to synthesize and the lane's 12.
@@ -426,8 +445,10 @@ unit takes none, because the netlist is build V's.
 ``make test-gate-top`` builds the build V top-level testbench with the
 synthesized netlist of ``isk_dma``, ``isk_ring`` or the flat ``isk_seq`` in
 place of its RTL and runs ``verify.1.0`` on it after the same run on the RTL.
-It passed for all three, on the netlists above, with the same jobs in the
-same cycles as the RTL run. The test plan describes the conversion, the
+It passed for all three, with the same jobs in the same cycles as the RTL
+run: the DMA and the ring on their netlists of ``rtl/`` tree fc9ba55c, and
+the sequencer on its flat netlist of tree e3a6b531 (154,258 cells, 10,377
+flops). The test plan describes the conversion, the
 checkers left out and the run times. Verilator's two-state simulation cannot
 show unknowns, which ``make test-gate`` checks. The lane has not been run
 this way.

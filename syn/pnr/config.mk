@@ -88,7 +88,7 @@ export DETAIL_PLACEMENT_ARGS = -max_displacement {150 150}
 endif
 
 # Sequencer layout at reduced size: flat, at ISK_SEQ_SLOTS job slots. At
-# sixteen slots the flat netlist holds about 138,000 cells.
+# sixteen slots the flat netlist holds about 154,000 cells.
 ifneq ($(ISK_UNIT)$(ISK_SEQ_SLOTS),isk_seq)
 ifeq ($(ISK_UNIT),isk_seq)
 export VERILOG_TOP_PARAMS = SLOTS $(ISK_SEQ_SLOTS)

@@ -141,11 +141,12 @@ revision only once its target has run again. Tree e3a6b531 differs from
 | `isk_dma` routed whole, setup / hold slack at WC | +568.2 ps / +58.7 ps, no DRC violation | 0 ps or more, no violation | `make pnr` | fc9ba55c |
 | `isk_ring` routed at 4 rings of 8 slots, same | +655.4 ps / +66.5 ps, no DRC violation | 0 ps or more, no violation | `make pnr` | fc9ba55c |
 | `isk_mmul` routed as one 16-bit lane, same | +320.0 ps / +57.1 ps, no DRC violation | 0 ps or more, no violation | `make pnr` | fc9ba55c |
-| `isk_seq` job block, routed, setup slack at WC | +30.9 ps, no hold violation, no DRC violation | 0 ps or more, no violation | `make pnr` | 9ffe350b |
-| `isk_seq` top level, setup slack at WC after the clock-tree stage | -58.0 ps with no hold violation; global routing then failed on congestion | 0 ps or more, routed | `make pnr` | 9ffe350b |
+| `isk_seq` routed flat at 4 job slots, setup / hold slack at WC | +417.5 ps / +71.6 ps, no DRC violation | 0 ps or more, no violation | `make pnr UNIT=isk_seq PNR_SEQ_SLOTS=4` | e3a6b531 |
+| `isk_seq` at 16 slots, hardened job blocks: block routed / top level after the clock-tree stage, setup slack at WC | +30.9 ps / -58.0 ps, no hold violation; the top level's global routing fails on congestion | 0 ps or more, routed | `make pnr UNIT=isk_seq` | 9ffe350b |
 | Netlists from X through reset | 4 of 4 units pass synthesized, `isk_dma` also routed | all pass | `make test-gate` | fc9ba55c |
-| `verify.1.0` with a unit's netlist in the top level | `isk_dma`, `isk_ring`, `isk_seq` pass | all pass | `make test-gate-top` | fc9ba55c |
+| `verify.1.0` with a unit's netlist in the top level | `isk_dma` and `isk_ring` pass (tree fc9ba55c), `isk_seq` passes (tree e3a6b531) | all pass | `make test-gate-top` | fc9ba55c, e3a6b531 |
 | Flat sequencer netlist against its RTL, 4,000 cycles of traffic | 470,836 known output bits match; 2,038 MUL, 1,912 ALU and 1,842 AUX micro-ops taken | all match | `make test-gate-isk_seq` | e3a6b531 |
+| Routed four-slot sequencer against its RTL, 16,000 cycles of traffic | 981,746 known output bits match, 875 reset bits known; 4,136 MUL, 5,462 ALU and 3,625 AUX micro-ops taken | all match | `make test-gate-isk_seq PNR_SEQ_SLOTS=4` | e3a6b531 |
 | Reduced multiplier lane (16-bit words, four-word operands) against its model | 14,004 checks pass | all pass | `make test-mmul` | 5db187bc |
 
 `doc/signoff.rst` gives the fast corner, power, area, run times and memory of
@@ -158,13 +159,13 @@ None of these is a wrong result or a hang. Each names its kind.
 
 | Issue | Kind | Figure or reason |
 | --- | --- | --- |
-| `make pnr UNIT=isk_seq` has no routed result. With the issue loop cut at the job blocks, the routed job block meets (+30.9 ps) and the top level's clock-tree stage ends at -58.0 ps setup with no hold violation, but its global routing fails on congestion. Its overflow lies mostly on M6 and M7, above the blocks. A second run with the job's micro-op outputs on the requests' budget was started too late to finish, and the flat layout at four slots (`PNR_SEQ_SLOTS=4`) has not finished. | missed target | best -58.0 ps setup at WC after the clock-tree stage (`doc/signoff.rst`) |
+| `make pnr UNIT=isk_seq` at the full 16 slots has no routed result. The hardened job block routes and meets, but the top level's global routing fails on congestion, mostly on M6 and M7 above the blocks. The sequencer is routed flat at four slots (`PNR_SEQ_SLOTS=4`), which the specification allows past 40,000 cells. | missed target | best -58.0 ps setup at WC after the clock-tree stage at 16 slots; +417.5 ps routed at 4 slots (`doc/signoff.rst`) |
 | `make ct` has no random shard on the release tree yet. The directed sets of the three 256-bit curves were started on it, and P-256's passed on the tree before it (all alike). | unmeasured target | about 44 core-hours for 1,000 keys on each 256-bit curve and 100 on each wider one, at the measured 28,600 cycles per CPU-second |
 | The ring and the lane are routed only at reduced sizes. | limit of the method | the specification allows reduced sizes past 40,000 cells |
 | No whole build is placed, so the timing margin left for placement and wires is not measured. | unmeasured check | +414 ps (V) and +380 ps (F) with ideal clocks and no wires |
 | `isk_seq` synthesized alone with every input at 60% of the period misses. | probe beyond the budget | -136.5 ps from `s_start_slot`; nothing fails at the 20% of `constraint.sdc` |
 | `make test-top-long` (31 runs) has not run on its list, and `make test-top-long-f` ran on tree 5db187bc. | unmeasured check | 71 of 72 build F long runs passed on tree 5db187bc |
-| `make test-gate` has run on the routed netlist of the DMA only, and `make test-gate-top` not on the lane. The gate-level runs of the sequencer used its netlist from before the issue loop's change. | unmeasured check | the other netlists pass as synthesized |
+| `make test-gate` has run on the routed netlists of the DMA and the four-slot sequencer only, and `make test-gate-top` not on the lane. | unmeasured check | the other netlists pass as synthesized |
 | `make formal-seq` fails its `cover_aux` task. With the proof's assumption that an AUX unit's ready falls only after it takes a micro-op, no AUX micro-op is ever held, so that cover point is unreachable. Its three proofs pass. It stays outside `make formal`. | unreachable cover | `make formal-issue` proves the bounded grant in `make formal` |
 | M57 and M86 survive and are waived. | waiver | at most two are allowed; reasons in `dv/mutants/waivers.txt` |
 | Two reachable microcode words are fetched by no run: VERIFY's SIG_INVALID for an r from p - 2n to below p - n, and ECDH's INFINITY. | coverage exclusion | reasons in `dv/cov/rom_misses.txt` |
