@@ -87,42 +87,55 @@ differing cycle count or micro-op hash, results from another ``rtl/``, or a
 line it cannot parse. The test plan describes the probe, the public jobs run
 before every keyed job and the redraws.
 
-Every shard ran 10 keys with ``CT_SHARDS=100``. Shard 0 ran on ``rtl/`` tree
-5ef7db69 and shards 1 to 4 on tree fc9ba55c. Within each curve and operation
-every job took the same cycles and issued the same micro-ops at the same
-cycles, and every result matched the reference model:
+All results below ran on ``rtl/`` tree e3a6b531. Every curve and operation
+ran its directed set. The 256-bit curves ran shard 0 of ``CT_SHARDS=10``
+(100 keys each) and P-384 and brainpoolP384r1 shard 0 of ``CT_SHARDS=100``
+(10 keys each). P-521 and brainpoolP512r1 ran their directed sets only.
+Shard 0 and every directed set run two public jobs before each keyed job
+(``CT_MIX=2``). Later shards are meant to run with ``CT_MIX=0``, so that the
+mix stays on a share of the keys at a lower cost. Within each curve and
+operation every job, random and directed, took the same cycles from first
+to last issue and from start to done (103 cycles more for SIGN and KEYGEN
+and 106 for ECDH) and issued the same micro-ops at the same cycles, and
+every result matched the reference model. The redraws are kept apart, and
+each took 331 to 661 cycles more than the other jobs.
 
-==================  =========  ======  ===========  ==========  ========
-Curve               Operation  Keys    Shards       Cycles      Hash
-==================  =========  ======  ===========  ==========  ========
-P-256               SIGN       50      0 to 4       226,581     b9ad1d28
-P-256               ECDH       50      0 to 4       227,733     8b331bc8
-P-256               KEYGEN     50      0 to 4       202,242     68075ca7
-secp256k1           SIGN       30      0 to 2       174,094     82bc111c
-secp256k1           ECDH       30      0 to 2       168,739     3df30e54
-secp256k1           KEYGEN     30      0 to 2       148,243     c1f7b28e
-brainpoolP256r1     SIGN       30      0 to 2       229,532     0dbf04db
-brainpoolP256r1     ECDH       30      0 to 2       227,525     3f513838
-brainpoolP256r1     KEYGEN     30      0 to 2       207,377     93592482
-P-384               SIGN       10      0            760,252     6af4b2e6
-P-384               ECDH       10      0            754,358     a193f43b
-P-384               KEYGEN     10      0            655,206     d479e3f9
-brainpoolP384r1     SIGN       10      0            792,447     f3acf159
-brainpoolP384r1     ECDH       10      0            783,276     423c4ea2
-brainpoolP384r1     KEYGEN     10      0            702,591     ede6346c
-P-521               SIGN       10      0            2,054,980   bdbcd276
-P-521               ECDH       10      0            2,018,874   0d2bf9a5
-P-521               KEYGEN     10      0            1,743,960   a16a9b41
-brainpoolP512r1     SIGN       10      0            1,314,281   e030b68c
-brainpoolP512r1     ECDH       10      0            1,290,422   91097ac4
-brainpoolP512r1     KEYGEN     10      0            1,158,685   37af0fdf
-==================  =========  ======  ===========  ==========  ========
 
-A 256-bit shard of 11 jobs took 5 to 26 minutes with seven shards at a time,
-and a P-521 shard 65 to 75 minutes. The remaining shards need some 200 to 350
-hours of one core for P-521 alone, so you must spread the full run over many
-machines. The lean simulator runs about 1.45 times the cycles per second of
-the simulator with every checker.
+==================  =========  ========  ===========  ==========  ========
+Curve               Operation  Directed  Random keys  Cycles      Hash
+==================  =========  ========  ===========  ==========  ========
+P-256               SIGN       24        100          226,650     555991fe
+P-256               ECDH       21        100          227,636     618eecfc
+P-256               KEYGEN     19        100          202,310     b597c630
+secp256k1           SIGN       24        100          175,203     81add1bc
+secp256k1           ECDH       21        100          170,137     5a41cbb5
+secp256k1           KEYGEN     19        100          149,351     274d2521
+brainpoolP256r1     SIGN       24        100          229,406     c1d1ad30
+brainpoolP256r1     ECDH       21        100          227,640     cba36960
+brainpoolP256r1     KEYGEN     19        100          207,250     6d9f3cda
+P-384               SIGN       24        10           760,800     6417c8eb
+P-384               ECDH       21        10           755,112     ae09ff90
+P-384               KEYGEN     19        10           655,753     5e5e1ab5
+brainpoolP384r1     SIGN       24        10           797,765     c1c49e33
+brainpoolP384r1     ECDH       21        10           788,690     694655cc
+brainpoolP384r1     KEYGEN     19        10           707,908     9905a62d
+P-521               SIGN       24        0            2,055,691   80928163
+P-521               ECDH       21        0            2,019,070   d95bf13f
+P-521               KEYGEN     19        0            1,744,670   b5a281e0
+brainpoolP512r1     SIGN       24        0            1,321,131   06812905
+brainpoolP512r1     ECDH       21        0            1,297,384   dd6ac461
+brainpoolP512r1     KEYGEN     19        0            1,165,534   1f15b300
+==================  =========  ========  ===========  ==========  ========
+
+``make ct-report`` therefore fails. 900 keys per operation are missing on
+each 256-bit curve, 990 on P-384 and brainpoolP384r1 and 1,000 on P-521 and
+brainpoolP512r1. At the lean simulator's 28,600 cycles per CPU second with
+``CT_MIX=0``, 1,000 keys on each 256-bit curve and 100 on each wider one
+take about 29 more core-hours, and 1,000 on every curve about 150. A
+100-key shard of a 256-bit curve with ``CT_MIX=2`` took 16 to 25 minutes
+with four shards and a layout beside it, and a directed set of P-521 about
+37 to 50 minutes. The lean simulator runs about 1.45 times the cycles per second
+of the simulator with every checker.
 
 Coverage
 --------

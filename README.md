@@ -125,7 +125,7 @@ revision only once its target has run again. Tree e3a6b531 differs from
 | Lanes busy, 521 bits (secp521r1) | 91.2% | at least 65% | `make perf-widths` | e3a6b531 |
 | One lane fed continuously, 256 / 521 bits | 100.0% / 100.0% | none | `make test-mmul` | 5ef7db69 |
 | SIGN / ECDH / KEYGEN on P-256, one job in flight | 226,581 / 227,733 / 202,242 cycles, identical over 4 / 5 / 4 jobs | identical counts | `make ct-short` | 5ef7db69 |
-| SIGN, ECDH, KEYGEN, keys run per curve of 1,000 | 50 (P-256), 30 (secp256k1, brainpoolP256r1), 10 (P-384, brainpoolP384r1, P-521, brainpoolP512r1), identical counts in each | 1,000 keys, identical counts | `make ct` | 5ef7db69 (shard 0), fc9ba55c (shards 1 to 4) |
+| SIGN, ECDH, KEYGEN: directed set and random keys per operation | every pair's directed set (19 to 24 cases); random keys 100 (P-256, secp256k1, brainpoolP256r1), 10 (P-384, brainpoolP384r1), none (P-521, brainpoolP512r1); identical cycles and micro-op hash within each pair | 1,000 keys per curve, identical counts | `make ct`, `make ct-directed` | e3a6b531 |
 | Test command on 8 cores | 927 s, every check passes | at most 30 minutes | `.ci/run` | 9ffe350b |
 | Long runs, build F | 71 of 72 runs pass, and `verify.1.3` did not finish in the time it was given | all pass | `make test-top-long-f` | 5db187bc |
 | Random mix on fresh seeds, 20 per build | 40 of 40 pass (seeds 2001 to 2020 and 3001 to 3020) | all pass | `make test-top-seeds`, `make test-top-seeds-f` | 5db187bc |
@@ -160,7 +160,7 @@ None of these is a wrong result or a hang. Each names its kind.
 | Issue | Kind | Figure or reason |
 | --- | --- | --- |
 | `make pnr UNIT=isk_seq` at the full 16 slots has no routed result. The hardened job block routes and meets, but the top level's global routing fails on congestion, mostly on M6 and M7 above the blocks. The sequencer is routed flat at four slots (`PNR_SEQ_SLOTS=4`), which the specification allows past 40,000 cells. | missed target | best -58.0 ps setup at WC after the clock-tree stage at 16 slots; +417.5 ps routed at 4 slots (`doc/signoff.rst`) |
-| `make ct` has no random shard on the release tree yet. The directed sets of the three 256-bit curves were started on it, and P-256's passed on the tree before it (all alike). | unmeasured target | about 44 core-hours for 1,000 keys on each 256-bit curve and 100 on each wider one, at the measured 28,600 cycles per CPU-second |
+| `make ct` has run 100 of 1,000 random keys per operation on each 256-bit curve, 10 on P-384 and brainpoolP384r1 and none on P-521 and brainpoolP512r1, so `make ct-report` fails. Every pair's directed set passes. | unmeasured target | about 29 core-hours more for 1,000 keys on each 256-bit curve and 100 on each wider one, and about 150 for 1,000 on every curve, at 28,600 cycles per CPU second (`doc/signoff.rst`) |
 | The ring and the lane are routed only at reduced sizes. | limit of the method | the specification allows reduced sizes past 40,000 cells |
 | No whole build is placed, so the timing margin left for placement and wires is not measured. | unmeasured check | +414 ps (V) and +380 ps (F) with ideal clocks and no wires |
 | `isk_seq` synthesized alone with every input at 60% of the period misses. | probe beyond the budget | -136.5 ps from `s_start_slot`; nothing fails at the 20% of `constraint.sdc` |
