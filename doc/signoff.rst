@@ -19,21 +19,20 @@ Simulation and performance
 The test command (``make lint elab test formal mutants``) runs every unit
 test, the per-change top-level runs of both builds, ``ct-short``, the proofs
 and the mutant table in one pool of ``nproc`` jobs. On ``rtl/`` tree
-5ef7db69, on the 8-core machine with nothing beside it, its longest checks
-were these:
+e3a6b531, run by ``.ci/run`` on a clean clone on the 8-core machine with
+nothing beside it, it took 1,172 s, and its longest checks were these:
 
 ================  ============  ===========
 Check             Wall time     CPU time
 ================  ============  ===========
-``test-top-f``    605 s         1,306 s
-``test-top``      595 s         1,355 s
-``ct-short``      361 s
-``eqy-mutants``   258 s
-``formal-mmul``   146 s
+``test-top``      652 s         1,295 s
+``test-top-f``    562 s         1,473 s
+``ct-short``      282 s         538 s
+``eqy-mutants``   182 s         697 s
+``formal-issue``  180 s         224 s
 ================  ============  ===========
 
-The compiler cache served 1,418 of 1,843 compiles in that run. The checks
-take about 7,000 s of CPU in all.
+The compiler cache served 1,532 of 2,048 compiles in that run.
 
 ``make perf`` queues 64 verifications on one ring, on secp256k1 and on P-256,
 and reports the amortized cycles per verification and the share of cycles in
@@ -68,8 +67,8 @@ Constant time
 
 ``ct-short`` runs five jobs per operation on P-256 in the test command and
 counts cycles from a job's first to its last issued micro-op. In SIGN and
-KEYGEN the fifth job forces a redraw and is reported apart (226,912 and
-202,573 cycles). Its AXI slave answers reads and write responses oldest
+KEYGEN the fifth job forces a redraw and is reported apart (226,981 and
+202,641 cycles). Its AXI slave answers reads and write responses oldest
 first.
 
 ``make ct`` runs SIGN, ECDH and KEYGEN over ``CT_KEYS`` keys (1,000) per curve

@@ -124,16 +124,16 @@ revision only once its target has run again. Tree e3a6b531 differs from
 | Lanes busy, 512 bits (brainpoolP512r1) | 90.7% | at least 65% | `make perf-widths` | e3a6b531 |
 | Lanes busy, 521 bits (secp521r1) | 91.2% | at least 65% | `make perf-widths` | e3a6b531 |
 | One lane fed continuously, 256 / 521 bits | 100.0% / 100.0% | none | `make test-mmul` | 5ef7db69 |
-| SIGN / ECDH / KEYGEN on P-256, one job in flight | 226,581 / 227,733 / 202,242 cycles, identical over 4 / 5 / 4 jobs | identical counts | `make ct-short` | 5ef7db69 |
+| SIGN / ECDH / KEYGEN on P-256, one job in flight | 226,650 / 227,636 / 202,310 cycles, identical over 4 / 5 / 4 jobs | identical counts | `make ct-short` | e3a6b531 |
 | SIGN, ECDH, KEYGEN: directed set and random keys per operation | every pair's directed set (19 to 24 cases); random keys 100 (P-256, secp256k1, brainpoolP256r1), 10 (P-384, brainpoolP384r1), none (P-521, brainpoolP512r1); identical cycles and micro-op hash within each pair | 1,000 keys per curve, identical counts | `make ct`, `make ct-directed` | e3a6b531 |
-| Test command on 8 cores | 927 s, every check passes | at most 30 minutes | `.ci/run` | 9ffe350b |
+| Test command on 8 cores | 1,172 s, every check passes | at most 30 minutes | `.ci/run` | e3a6b531 |
 | Long runs, build F | 71 of 72 runs pass, and `verify.1.3` did not finish in the time it was given | all pass | `make test-top-long-f` | 5db187bc |
 | Random mix on fresh seeds, 20 per build | 40 of 40 pass (seeds 2001 to 2020 and 3001 to 3020) | all pass | `make test-top-seeds`, `make test-top-seeds-f` | 5db187bc |
 | Keyed commands on a composite n | `keyed_composite.1` passes | passes | `make test-top-f` | 5db187bc |
 | Line / branch coverage of `rtl/` | 99.7% / 99.1% | at least 90% | `make coverage` | fc9ba55c |
 | Cover points / reachable microcode words hit | 58 of 58 / 2,702 of 2,704 | all, or listed with a reason | `make coverage` | fc9ba55c |
-| Proofs | `formal-arb`, `formal-issue` (the issue port's bounded grant at 16 jobs, unbounded), `formal-ring`, `formal-mmul` and the mutant equivalence proofs pass | all pass | `make formal` | 9ffe350b |
-| Mutants | 82 rows: 67 killed, 13 proved equivalent, 2 waived | none survives, at most 2 waived | `make mutants` | 9ffe350b |
+| Proofs | `formal-arb`, `formal-issue` (the issue port's bounded grant at 16 jobs, unbounded), `formal-ring`, `formal-mmul` and the mutant equivalence proofs pass | all pass | `make formal` | e3a6b531 |
+| Mutants | 82 rows: 67 killed, 13 proved equivalent, 2 waived | none survives, at most 2 waived | `make mutants` | e3a6b531 |
 | Lane worst setup slack, slow corner, 450 MHz, after floorplan | +502.8 ps (293,898 cells, 40,662 um2) | 0 ps or more | `make syn-lane` | 5ef7db69 |
 | Build V worst setup slack, slow corner, 450 MHz, as synthesized and after floorplan | +414 ps, total negative slack 0 ps | 0 ps or more | `make synth`, and with `SYNTH_TIMING_STAGE=1_synth` | 5ef7db69 |
 | Build F worst setup slack, same | +380 ps, total negative slack 0 ps | 0 ps or more | `make synth`, and with `SYNTH_TIMING_STAGE=1_synth` | 5ef7db69 |
