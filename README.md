@@ -123,13 +123,13 @@ revision only once its target has run again. Tree e3a6b531 differs from
 | Lanes busy, 384 bits (secp384r1) | 87.9% | at least 65% | `make perf-widths` | e3a6b531 |
 | Lanes busy, 512 bits (brainpoolP512r1) | 90.7% | at least 65% | `make perf-widths` | e3a6b531 |
 | Lanes busy, 521 bits (secp521r1) | 91.2% | at least 65% | `make perf-widths` | e3a6b531 |
-| One lane fed continuously, 256 / 521 bits | 100.0% / 100.0% | none | `make test-mmul` | 5ef7db69 |
+| One lane fed continuously, 256 / 521 bits | 100.0% / 100.0% | none | `make test-mmul` | e3a6b531 |
 | SIGN / ECDH / KEYGEN on P-256, one job in flight | 226,650 / 227,636 / 202,310 cycles, identical over 4 / 5 / 4 jobs | identical counts | `make ct-short` | e3a6b531 |
 | SIGN, ECDH, KEYGEN: directed set and random keys per operation | every pair's directed set (19 to 24 cases); random keys 100 (P-256, secp256k1, brainpoolP256r1), 10 (P-384, brainpoolP384r1), none (P-521, brainpoolP512r1); identical cycles and micro-op hash within each pair | 1,000 keys per curve, identical counts | `make ct`, `make ct-directed` | e3a6b531 |
 | Test command on 8 cores | 1,172 s, every check passes | at most 30 minutes | `.ci/run` | e3a6b531 |
 | Long runs, build F | 71 of 72 runs pass, and `verify.1.3` did not finish in the time it was given | all pass | `make test-top-long-f` | 5db187bc |
 | Random mix on fresh seeds, 20 per build | 40 of 40 pass (seeds 2001 to 2020 and 3001 to 3020) | all pass | `make test-top-seeds`, `make test-top-seeds-f` | 5db187bc |
-| Keyed commands on a composite n | `keyed_composite.1` passes | passes | `make test-top-f` | 5db187bc |
+| Keyed commands on a composite n | `keyed_composite.1` passes | passes | `make test-top-f` | e3a6b531 |
 | Line / branch coverage of `rtl/` | 99.7% / 99.1% | at least 90% | `make coverage` | fc9ba55c |
 | Cover points / reachable microcode words hit | 58 of 58 / 2,702 of 2,704 | all, or listed with a reason | `make coverage` | fc9ba55c |
 | Proofs | `formal-arb`, `formal-issue` (the issue port's bounded grant at 16 jobs, unbounded), `formal-ring`, `formal-mmul` and the mutant equivalence proofs pass | all pass | `make formal` | e3a6b531 |
@@ -147,7 +147,7 @@ revision only once its target has run again. Tree e3a6b531 differs from
 | `verify.1.0` with a unit's netlist in the top level | `isk_dma` and `isk_ring` pass (tree fc9ba55c), `isk_seq` passes (tree e3a6b531) | all pass | `make test-gate-top` | fc9ba55c, e3a6b531 |
 | Flat sequencer netlist against its RTL, 4,000 cycles of traffic | 470,836 known output bits match; 2,038 MUL, 1,912 ALU and 1,842 AUX micro-ops taken | all match | `make test-gate-isk_seq` | e3a6b531 |
 | Routed four-slot sequencer against its RTL, 16,000 cycles of traffic | 981,746 known output bits match, 875 reset bits known; 4,136 MUL, 5,462 ALU and 3,625 AUX micro-ops taken | all match | `make test-gate-isk_seq PNR_SEQ_SLOTS=4` | e3a6b531 |
-| Reduced multiplier lane (16-bit words, four-word operands) against its model | 14,004 checks pass | all pass | `make test-mmul` | 5db187bc |
+| Reduced multiplier lane (16-bit words, four-word operands) against its model | 14,004 checks pass | all pass | `make test-mmul` | e3a6b531 |
 
 `doc/signoff.rst` gives the fast corner, power, area, run times and memory of
 each layout, the per-unit timing of the whole builds, the constant-time
