@@ -270,8 +270,9 @@ Unit sizes
 
 The DMA is laid out whole. The ring and the multiplier are past 40,000 cells,
 so ``make pnr`` lays them out at reduced sizes set in ``syn/pnr/config.mk``,
-and ``make pnr-synth`` still synthesizes the full sizes for the gate-level
-test. The reduced layouts go to ``build/pnr_<unit>_reduced``.
+and ``make pnr-synth`` still synthesizes the full ring and the full lane
+(``UNIT=isk_mmul_lane``) for the gate-level test. The reduced layouts go to
+``build/pnr_<unit>_reduced``.
 
 ==============  ==========================================  ======================================
 Unit            Laid out as                                 Full size
@@ -419,6 +420,18 @@ and the ports took 4,136 MUL and 5,462 ALU micro-ops, and 1,417, 1,155, 357
 and 696 on the AUX units of the DMA, the context store, the precompute unit
 and the scalar unit.
 
+When you set ``PNR_LANE_REDUCED=1`` (``make test-gate-isk_mmul_lane
+PNR_LANE_REDUCED=1``), the lane is tested on the netlist of the multiplier's
+layout in ``build/pnr_isk_mmul_reduced``, and the testbench and the RTL run
+are built at the layout's sizes, which the target reads from
+``syn/pnr/config.mk``. A missing netlist is first synthesized by
+``make pnr-synth UNIT=isk_mmul``, which writes the lane as its layout does.
+On ``rtl/`` tree e3a6b531 the test passed on the synthesized reduced netlist
+(30,669 cells). All 134 bits of the 38 reset registers were known after
+reset, 166,391 known RTL output bits matched over 3,000 cycles, and the lane
+took and completed 152 micro-ops of one to four words. The routed reduced
+netlist has not been tested.
+
 The netlists below were synthesized from ``rtl/`` tree fc9ba55c. The
 sequencer's flat netlist took 18 minutes to synthesize and the lane's 12.
 
@@ -439,6 +452,12 @@ Unit               Cells    Result
                             reset registers known after reset, and 15,986
                             known RTL output bits over 120 cycles match
 =================  =======  ==================================================
+
+The lane's row was measured with an earlier testbench that issued three
+micro-ops in 120 cycles. The current testbench, with 3,000 cycles of
+traffic, passes on the full-size lane's RTL but has not been run on its
+netlist (292,664 cells from ``rtl/`` tree e3a6b531), because the Icarus
+compile of that netlist ran out of memory under a 2 GB limit.
 
 ``make test-gate-isk_dma`` also passes on the routed netlist of the DMA, with
 1,351 bits of 116 reset registers known after reset and 375,156 known RTL

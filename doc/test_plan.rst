@@ -524,6 +524,25 @@ AUX isk_scal   438              526
 AUX isk_key    0                0
 =============  ===============  ===================
 
+The lane's testbench (``dv/gate/tb_gate_isk_mmul_lane.sv``) runs 3,000
+cycles. Each of the 16 contexts holds two odd moduli of one to ``MAX_WORDS``
+words with their Montgomery constants, and a micro-op takes the word count
+of the modulus it names, so its word count never exceeds ``MAX_WORDS``.
+While the issue port is free the testbench offers a new micro-op in 60% of
+cycles, and in 2% during every fourth stretch of 512 cycles (cycles 1,536 to
+2,047), so that the lane empties. It stops issuing in time for every product to finish. The
+read, write and modulus ports are ready in 75% of cycles and answer with
+random data after their latencies, and with other random values in between.
+In about one cycle in 40 a context with no product in flight is reloaded
+with new moduli and a new generation. At the end the testbench prints the
+micro-ops taken at each word count and the read, write and fetch counts. It
+fails when fewer than 100 micro-ops are done, when a word count took none,
+or when a taken micro-op is not done.
+
+With ``PNR_LANE_REDUCED=1`` the netlist, the RTL and the testbench are all
+built at the reduced sizes of the multiplier's layout, which the target
+reads from ``syn/pnr/config.mk``, so the micro-ops have one to four words.
+
 ``make test-gate-top`` runs one top-level test with the synthesized netlist of
 one unit in place of that unit's RTL, for ``isk_dma``, ``isk_ring`` and
 ``isk_seq`` in turn. ``make test-gate-top-<unit>`` runs a single unit. The

@@ -92,11 +92,15 @@ pnr-block-grt:
 # Flat full-size synthesis alone, for the gate-level test. A unit laid out with
 # hardened blocks is synthesized flat into its own folder. With PNR_SEQ_SLOTS
 # the sequencer is synthesized as its reduced layout is, into that layout's
-# folder.
+# folder. UNIT=isk_mmul synthesizes the reduced lane of the multiplier's
+# layout into that layout's folder, because the whole pool has no gate-level
+# test and the full-size lane is UNIT=isk_mmul_lane.
 PNR_SEQ_REDUCED = $(if $(filter isk_seq,$(UNIT)),$(PNR_SEQ_SLOTS))
-PNR_SYNTH_WORK = $(if $(PNR_BLOCKS_$(UNIT)),$(PNR_FULL_WORK)_flat,$(if $(PNR_SEQ_REDUCED),$(PNR_WORK),$(PNR_FULL_WORK)))
+PNR_LANE_LAYOUT = $(filter isk_mmul,$(UNIT))
+PNR_SYNTH_REDUCED = $(PNR_SEQ_REDUCED)$(PNR_LANE_LAYOUT)
+PNR_SYNTH_WORK = $(if $(PNR_BLOCKS_$(UNIT)),$(PNR_FULL_WORK)_flat,$(if $(PNR_SYNTH_REDUCED),$(PNR_WORK),$(PNR_FULL_WORK)))
 PNR_SYNTH_ARGS = $(if $(PNR_BLOCKS_$(UNIT))$(PNR_SEQ_REDUCED),ISK_FLAT=1) \
-	$(if $(PNR_SEQ_REDUCED),ISK_SEQ_SLOTS=$(PNR_SEQ_SLOTS))
+	$(if $(PNR_SEQ_REDUCED),ISK_SEQ_SLOTS=$(PNR_SEQ_SLOTS)) $(if $(PNR_LANE_LAYOUT),ISK_LAYOUT=1)
 
 pnr-synth:
 	@test -n "$(FLOW_HOME)" || { echo "pnr-synth: FLOW_HOME is not set"; exit 1; }

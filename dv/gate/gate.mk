@@ -18,6 +18,14 @@ else
 GATE_WORK_isk_seq := pnr_isk_seq_reduced
 GATE_DEFINES_isk_seq := -DISK_GATE_SLOTS=$(PNR_SEQ_SLOTS)
 endif
+# PNR_LANE_REDUCED tests the multiplier's layout, one lane at the reduced sizes of syn/pnr/config.mk that
+# MMUL_LANE_PARAMS reads, with the testbench and the RTL at the same sizes
+ifneq ($(PNR_LANE_REDUCED),)
+GATE_WORK_isk_mmul_lane := pnr_isk_mmul_reduced
+GATE_FLOW_UNIT_isk_mmul_lane := isk_mmul
+GATE_PARAMS_isk_mmul_lane = $(shell echo '$(MMUL_LANE_PARAMS)' | \
+	awk '{for (i = 1; i < NF; i += 2) printf " -Ptb_gate_isk_mmul_lane.%s=%s", $$i, $$(i + 1)}')
+endif
 # Compare the sequencer's issue payloads only while their valid is asserted. An idle port drives a pick of
 # window fields that have no reset, which the RTL's ?: resolves when both sides agree and mapped gates do not.
 GATE_COMPARE_FLAGS_isk_seq := --payload-under-valid
@@ -41,20 +49,24 @@ test-gate:
 	echo "test-gate: $$passed passed, $$failed failed$${failures:+ (failed:$$failures)}"; \
 	test $$failed -eq 0
 
+# Netlist folder of a unit, named by the flow after the make pnr unit that wrote it
+gate_results = $(BUILD)/$(or $(GATE_WORK_$1),pnr_$1)/results/asap7/$(or $(GATE_FLOW_UNIT_$1),$1)/base
+
 # Synthesize a unit that has no netlist yet
 gate-netlist-%:
-	@if [ ! -f $(BUILD)/$(or $(GATE_WORK_$*),pnr_$*)/results/asap7/$*/base/6_final.v ] && \
-		[ ! -f $(BUILD)/$(or $(GATE_WORK_$*),pnr_$*)/results/asap7/$*/base/1_2_yosys.v ]; then \
+	@if [ ! -f $(call gate_results,$*)/6_final.v ] && [ ! -f $(call gate_results,$*)/1_2_yosys.v ]; then \
 		echo "test-gate: no netlist of $*, synthesizing it"; \
-		$(MAKE) --no-print-directory pnr-synth UNIT=$*; \
+		$(MAKE) --no-print-directory pnr-synth UNIT=$(or $(GATE_FLOW_UNIT_$*),$*); \
 	fi
 
 # Simulate the RTL and the netlist on the same testbench and compare their outputs
 test-gate-%: gate-netlist-%
 	@test -n "$(GATE_RTL_$*)" || { echo "test-gate: no RTL list for $*"; exit 1; }
+	@test -z "$(PNR_LANE_REDUCED)" -o "$*" != isk_mmul_lane -o -n "$(strip $(GATE_PARAMS_$*))" || \
+		{ echo "test-gate: FAIL: no lane parameters in syn/pnr/config.mk"; exit 1; }
 	@mkdir -p $(GATE_BUILD)/$*
-	@routed=$(BUILD)/$(or $(GATE_WORK_$*),pnr_$*)/results/asap7/$*/base/6_final.v; \
-	synthesized=$(BUILD)/$(or $(GATE_WORK_$*),pnr_$*)/results/asap7/$*/base/1_2_yosys.v; \
+	@routed=$(call gate_results,$*)/6_final.v; \
+	synthesized=$(call gate_results,$*)/1_2_yosys.v; \
 	if [ -f $$routed ]; then netlist=$$routed; kind=routed; \
 	elif [ -f $$synthesized ]; then netlist=$$synthesized; kind=synthesized; \
 	else echo "test-gate: FAIL: $* has no netlist"; exit 1; fi; \
@@ -64,16 +76,16 @@ test-gate-%: gate-netlist-%
 		$(GATE_BUILD)/$*/isk_gate_flops.svh --rtl $(GATE_RTL_$*)
 	@echo "test-gate: simulating the RTL of $*"
 	@rm -f $(GATE_BUILD)/$*/rtl.vvp
-	$(IVERILOG) -g2012 $(GATE_DEFINES_$*) -Irtl -Idv/gate -s tb_gate_$* -o $(GATE_BUILD)/$*/rtl.vvp \
-		dv/gate/tb_gate_$*.sv $(GATE_RTL_$*)
+	$(IVERILOG) -g2012 $(GATE_DEFINES_$*) $(GATE_PARAMS_$*) -Irtl -Idv/gate -s tb_gate_$* \
+		-o $(GATE_BUILD)/$*/rtl.vvp dv/gate/tb_gate_$*.sv $(GATE_RTL_$*)
 	$(VVP) -n $(GATE_BUILD)/$*/rtl.vvp +dump=$(GATE_BUILD)/$*/rtl.txt | tee $(GATE_BUILD)/$*/rtl.log
 	@grep -q "gate: PASS" $(GATE_BUILD)/$*/rtl.log
 	@echo "test-gate: simulating the netlist of $*"
 	@rm -f $(GATE_BUILD)/$*/gate.vvp
 	@# The cell models' specify blocks draw warnings that do not affect a zero-delay run
-	$(IVERILOG) -g2012 -DISK_GATE_NETLIST $(GATE_DEFINES_$*) -Irtl -Idv/gate -I$(GATE_BUILD)/$* -s tb_gate_$* \
-		-o $(GATE_BUILD)/$*/gate.vvp dv/gate/tb_gate_$*.sv $$(cat $(GATE_BUILD)/$*/netlist.txt) \
-		$(GATE_CELLS) > $(GATE_BUILD)/$*/compile.log 2>&1; status=$$?; \
+	$(IVERILOG) -g2012 -DISK_GATE_NETLIST $(GATE_DEFINES_$*) $(GATE_PARAMS_$*) -Irtl -Idv/gate \
+		-I$(GATE_BUILD)/$* -s tb_gate_$* -o $(GATE_BUILD)/$*/gate.vvp \
+		dv/gate/tb_gate_$*.sv $$(cat $(GATE_BUILD)/$*/netlist.txt) $(GATE_CELLS) > $(GATE_BUILD)/$*/compile.log 2>&1; status=$$?; \
 		grep -v "timescale\|inherits\|ifnone" $(GATE_BUILD)/$*/compile.log; exit $$status
 	$(VVP) -n $(GATE_BUILD)/$*/gate.vvp +dump=$(GATE_BUILD)/$*/gate.txt | tee $(GATE_BUILD)/$*/gate.log
 	@grep -q "gate: PASS" $(GATE_BUILD)/$*/gate.log

@@ -1,19 +1,33 @@
-// Multiplier lane gate-level reset test
+// Multiplier lane gate-level test
 `timescale 1ns / 10ps
 `include "isk_defs.vh"
 
-module tb_gate_isk_mmul_lane;
+module tb_gate_isk_mmul_lane #(
+    parameter integer WORD_W      = 64,
+    parameter integer CHUNK_WORDS = 4,
+    parameter integer MAX_WORDS   = 9
+);
 
-  localparam integer CYCLES = 120;
+  localparam integer CYCLES = 3000;
   localparam integer RESET_CYCLES = 8;
-  localparam integer WORD_W = 64;
-  localparam integer CHUNK_WORDS = 4;
-  localparam integer MAX_WORDS = 9;
   localparam integer CTXS = 16;
   localparam integer GEN_W = 4;
   localparam integer RD_LAT = 3;
   localparam integer MOD_LAT = 2;
-  localparam integer UOPS = 3;
+  localparam integer MOD_W = WORD_W * MAX_WORDS;
+  localparam integer CHUNK_W = WORD_W * CHUNK_WORDS;
+  localparam integer MAX_CHUNKS = (MAX_WORDS + CHUNK_WORDS - 1) / CHUNK_WORDS;
+  localparam integer MIN_UOPS = 100;
+  localparam integer READY_PCT = 75;
+  localparam integer BUSY_PCT = 60;
+  localparam integer SPARSE_PCT = 2;
+  localparam integer SPARSE_PERIOD = 512;
+  localparam integer RELOAD_ODDS = 40;
+  localparam integer REPORT_CYCLES = CYCLES / 6;
+
+  // Stop issuing in time for the slowest product to leave a full lane
+  localparam integer DRAIN_CYCLES = 24 * MAX_WORDS * MAX_CHUNKS + 200;
+  localparam integer ISSUE_CYCLES = CYCLES - DRAIN_CYCLES;
 
   `include "isk_gate_tb.svh"
 
@@ -101,14 +115,99 @@ module tb_gate_isk_mmul_lane;
     begin
     end
   endtask
+
+  // Set the sizes with defparams, because the netlist is built at its sizes and has no parameter
+  // that an override in the instance could name
+  defparam dut.WORD_W = WORD_W;
+  defparam dut.CHUNK_WORDS = CHUNK_WORDS;
+  defparam dut.MAX_WORDS = MAX_WORDS;
 `endif
+
+  // Moduli, two per context
+  reg [MOD_W-1:0] table_m[0:2*CTXS-1];
+  reg [WORD_W-1:0] table_mprime[0:2*CTXS-1];
+  integer table_nw[0:2*CTXS-1];
+  integer outstanding[0:CTXS-1];
+  integer seed;
 
   // Responder state
   reg [RD_LAT-1:0] rsp_pipe;
-  reg [WORD_W*CHUNK_WORDS-1:0] rsp_data_pipe[0:RD_LAT-1];
+  reg [CHUNK_W-1:0] rsp_data_pipe[0:RD_LAT-1];
   reg [MOD_LAT-1:0] mod_pipe;
-  integer uop_index;
+  integer mod_entry_pipe[0:MOD_LAT-1];
   integer step;
+
+  // Traffic counts
+  integer uops_taken;
+  integer uops_shown;
+  integer uops_done;
+  integer taken_at_nw[1:MAX_WORDS];
+  integer read_beats;
+  integer write_beats;
+  integer fetches;
+  integer reloads;
+  integer ctx;
+  integer nw;
+
+  // Draw a number below range
+  function integer draw;
+    input integer range;
+    begin
+      draw = $unsigned($random(seed)) % range;
+    end
+  endfunction
+
+  // Draw a random value as wide as a modulus
+  function [MOD_W-1:0] random_value();
+    reg [MOD_W+31:0] value;
+    integer position;
+    begin
+      value = 0;
+      for (position = 0; position < MOD_W; position = position + 32) begin
+        value[position+:32] = $random(seed);
+      end
+      random_value = value[MOD_W-1:0];
+    end
+  endfunction
+
+  // Negate the inverse of the low modulus word, doubling the correct bits in each round from three
+  function [WORD_W-1:0] mprime_of;
+    input [WORD_W-1:0] low_word;
+    reg [WORD_W-1:0] inverse;
+    integer round;
+    begin
+      inverse = low_word;
+      for (round = 0; round < 6; round = round + 1) begin
+        inverse = inverse * (2 - low_word * inverse);
+      end
+      mprime_of = -inverse;
+    end
+  endfunction
+
+  // Give both moduli of a context a new word count of at most MAX_WORDS and new odd values
+  task load_context;
+    input integer index;
+    integer msel;
+    integer entry;
+    reg [MOD_W-1:0] modulus;
+    reg [WORD_W-1:0] product;
+    begin
+      for (msel = 0; msel < 2; msel = msel + 1) begin
+        entry = 2 * index + msel;
+        table_nw[entry] = 1 + draw(MAX_WORDS);
+        modulus = random_value() & ~({MOD_W{1'b1}} << (WORD_W * table_nw[entry]));
+        modulus[WORD_W*table_nw[entry]-1] = 1'b1;
+        modulus[0] = 1'b1;
+        table_m[entry] = modulus;
+        table_mprime[entry] = mprime_of(modulus[WORD_W-1:0]);
+        product = modulus[WORD_W-1:0] * table_mprime[entry];
+        if (product != {WORD_W{1'b1}}) begin
+          errors = errors + 1;
+          $display("gate: FAIL: no Montgomery constant for context %0d modulus %0d", index, msel);
+        end
+      end
+    end
+  endtask
 
   // Dump every output of one cycle
   task dump_outputs;
@@ -137,55 +236,147 @@ module tb_gate_isk_mmul_lane;
     end
   endtask
 
-  // Issue three products of three and four words
-  task issue;
+  // Count the handshakes and completions of this cycle
+  task observe;
     begin
+      if (s_uop_valid) uops_shown = uops_shown + 1;
+      if (s_uop_valid && s_uop_ready) begin
+        uops_taken = uops_taken + 1;
+        taken_at_nw[s_uop_nw] = taken_at_nw[s_uop_nw] + 1;
+        outstanding[s_uop_slot] = outstanding[s_uop_slot] + 1;
+      end
+      if (m_done_valid) begin
+        if (outstanding[m_done_slot] == 0) begin
+          errors = errors + 1;
+          $display("gate: FAIL: cycle %0d done on slot %0d with no product in flight", cycle,
+                   m_done_slot);
+        end else begin
+          outstanding[m_done_slot] = outstanding[m_done_slot] - 1;
+        end
+        uops_done = uops_done + 1;
+      end
+      if (m_rd_valid && m_rd_ready) read_beats = read_beats + 1;
+      if (m_wr_valid && m_wr_ready) write_beats = write_beats + 1;
+      if (m_mod_valid && m_mod_ready) fetches = fetches + 1;
+    end
+  endtask
+
+  // Reload an idle context, as the context store does only while no product of it is in flight
+  task reload;
+    reg chosen;
+    reg idle;
+    begin
+      ctx = draw(CTXS);
+      chosen = draw(RELOAD_ODDS) == 0;
+      idle = outstanding[ctx] == 0 && !(s_uop_valid && s_uop_ctx == ctx);
+      if (chosen && idle) begin
+        load_context(ctx);
+        ctx_gen[ctx*GEN_W+:GEN_W] <= #DRIVE_LAG ctx_gen[ctx*GEN_W+:GEN_W] + 1'b1;
+        reloads = reloads + 1;
+      end
+    end
+  endtask
+
+  // Issue products on random contexts, busy for most of each period and sparse at its end
+  // Each product carries its context as its slot, so that a completion names the context it frees.
+  task issue;
+    reg [4:0] srca;
+    integer msel;
+    integer entry;
+    integer issue_pct;
+    begin
+      issue_pct = ((cycle / SPARSE_PERIOD) % 4 == 3) ? SPARSE_PCT : BUSY_PCT;
       if (!s_uop_valid || s_uop_ready) begin
         s_uop_valid <= #DRIVE_LAG 1'b0;
-        if (uop_index < UOPS && cycle >= RESET_CYCLES + 4 + 6 * uop_index) begin
+        if (cycle < ISSUE_CYCLES && draw(100) < issue_pct) begin
+          ctx   = draw(CTXS);
+          msel  = draw(2);
+          entry = 2 * ctx + msel;
+          srca  = draw(32);
           s_uop_valid <= #DRIVE_LAG 1'b1;
-          s_uop_slot  <= #DRIVE_LAG 2 + uop_index;
-          s_uop_ctx   <= #DRIVE_LAG 1 + uop_index;
-          s_uop_nw    <= #DRIVE_LAG(uop_index == 1) ? 4'd3 : 4'd4;
-          s_uop_dst   <= #DRIVE_LAG 8 + uop_index;
-          s_uop_srca  <= #DRIVE_LAG 1 + uop_index;
-          s_uop_srcb  <= #DRIVE_LAG 4 + uop_index;
-          s_uop_msel  <= #DRIVE_LAG uop_index[0];
-          uop_index = uop_index + 1;
+          s_uop_slot <= #DRIVE_LAG ctx;
+          s_uop_ctx <= #DRIVE_LAG ctx;
+          s_uop_nw <= #DRIVE_LAG table_nw[entry];
+          s_uop_dst <= #DRIVE_LAG draw(32);
+          s_uop_srca <= #DRIVE_LAG srca;
+          s_uop_srcb <= #DRIVE_LAG(draw(4) == 0) ? srca : draw(32);
+          s_uop_msel <= #DRIVE_LAG msel;
         end
       end
     end
   endtask
 
-  // Answer modulus fetches and operand reads after their latencies
+  // Answer modulus fetches and operand reads after their latencies, with junk between answers
   task respond;
     begin
       mod_pipe = {mod_pipe[MOD_LAT-2:0], m_mod_valid & m_mod_ready};
-      m_mod_ready <= #DRIVE_LAG random_reg[3] | random_reg[4];
-      m_mod_m <= #DRIVE_LAG mod_pipe[MOD_LAT-1] ?
-          {{5{64'h0}}, 64'hffff_ffff_0000_0001, 64'h0, 64'h0000_0000_ffff_ffff,
-           64'hffff_ffff_ffff_ffff} : {MAX_WORDS{64'h0}};
-      m_mod_mprime <= #DRIVE_LAG mod_pipe[MOD_LAT-1] ? 64'h0000_0000_0000_0001 : 64'h0;
+      for (step = MOD_LAT - 1; step > 0; step = step - 1) begin
+        mod_entry_pipe[step] = mod_entry_pipe[step-1];
+      end
+      mod_entry_pipe[0] = 2 * m_mod_ctx + m_mod_msel;
+      m_mod_ready <= #DRIVE_LAG draw(100) < READY_PCT;
+      m_mod_m <= #DRIVE_LAG mod_pipe[MOD_LAT-1] ? table_m[mod_entry_pipe[MOD_LAT-1]] :
+          random_value();
+      m_mod_mprime <= #DRIVE_LAG mod_pipe[MOD_LAT-1] ? table_mprime[mod_entry_pipe[MOD_LAT-1]] :
+          random_value();
 
       rsp_pipe = {rsp_pipe[RD_LAT-2:0], m_rd_valid & m_rd_ready};
       for (step = RD_LAT - 1; step > 0; step = step - 1) begin
         rsp_data_pipe[step] = rsp_data_pipe[step-1];
       end
-      rsp_data_pipe[0] = {4{m_rd_slot, m_rd_reg, m_rd_beat, 21'h0a_5a5a, random_reg}};
+      rsp_data_pipe[0] = random_value();
       m_rd_rsp_valid <= #DRIVE_LAG rsp_pipe[RD_LAT-1];
       m_rd_rsp_data  <= #DRIVE_LAG rsp_data_pipe[RD_LAT-1];
 
-      m_rd_ready     <= #DRIVE_LAG random_reg[6] | random_reg[7];
-      m_wr_ready     <= #DRIVE_LAG random_reg[8] | random_reg[9];
+      m_rd_ready     <= #DRIVE_LAG draw(100) < READY_PCT;
+      m_wr_ready     <= #DRIVE_LAG draw(100) < READY_PCT;
+    end
+  endtask
+
+  // Print the traffic counts and fail a run that did too little or left products behind
+  task report_traffic;
+    begin
+      $display("gate: %0d micro-ops taken in %0d valid cycles, %0d done", uops_taken, uops_shown,
+               uops_done);
+      $display("gate: %0d read beats, %0d write beats, %0d modulus fetches, %0d context reloads",
+               read_beats, write_beats, fetches, reloads);
+      for (nw = 1; nw <= MAX_WORDS; nw = nw + 1) begin
+        $display("gate: %0d micro-ops taken at %0d words", taken_at_nw[nw], nw);
+        if (taken_at_nw[nw] == 0) begin
+          errors = errors + 1;
+          $display("gate: FAIL: no micro-op taken at %0d words", nw);
+        end
+      end
+      if (uops_done != uops_taken) begin
+        errors = errors + 1;
+        $display("gate: FAIL: %0d micro-ops taken but %0d done", uops_taken, uops_done);
+      end
+      if (uops_done < MIN_UOPS) begin
+        errors = errors + 1;
+        $display("gate: FAIL: fewer than %0d micro-ops done", MIN_UOPS);
+      end
     end
   endtask
 
   // Drive reset and the transactions
   initial begin
     open_dump;
+    seed = 32'h1d87_2b41;
     rsp_pipe = {RD_LAT{1'b0}};
     mod_pipe = {MOD_LAT{1'b0}};
-    uop_index = 0;
+    for (step = 0; step < MOD_LAT; step = step + 1) mod_entry_pipe[step] = 0;
+    for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin
+      outstanding[ctx] = 0;
+      load_context(ctx);
+    end
+    for (nw = 1; nw <= MAX_WORDS; nw = nw + 1) taken_at_nw[nw] = 0;
+    uops_taken = 0;
+    uops_shown = 0;
+    uops_done = 0;
+    read_beats = 0;
+    write_beats = 0;
+    fetches = 0;
+    reloads = 0;
     rst_n = 1'b0;
     s_uop_valid = 0;
     s_uop_slot = 0;
@@ -203,7 +394,9 @@ module tb_gate_isk_mmul_lane;
     m_rd_rsp_valid = 0;
     m_rd_rsp_data = 0;
     m_wr_ready = 0;
-    $display("gate: isk_mmul_lane from X through %0d reset cycles", RESET_CYCLES);
+    $display("gate: isk_mmul_lane at WORD_W=%0d CHUNK_WORDS=%0d MAX_WORDS=%0d", WORD_W,
+             CHUNK_WORDS, MAX_WORDS);
+    $display("gate: from X through %0d reset cycles", RESET_CYCLES);
 
     for (cycle = 0; cycle < CYCLES; cycle = cycle + 1) begin
       @(posedge clk);
@@ -216,14 +409,16 @@ module tb_gate_isk_mmul_lane;
       end
       rst_n <= #DRIVE_LAG(cycle + 1 >= RESET_CYCLES);
       if (cycle >= RESET_CYCLES) begin
+        observe;
         respond;
+        reload;
         issue;
       end
-      random_reg = random_next(random_reg);
-      if (cycle % 50 == 0) begin
-        $display("gate: cycle %0d", cycle);
+      if (cycle % REPORT_CYCLES == 0) begin
+        $display("gate: cycle %0d, %0d micro-ops taken, %0d done", cycle, uops_taken, uops_done);
       end
     end
+    report_traffic;
     finish_test;
   end
 

@@ -96,7 +96,7 @@ error path. Set `BUILD` to use another build folder.
 | `make formal-seq` | the sequencer's issue order and bounded grant by induction, with free job contexts | a few minutes; one cover task fails | no |
 | `make syn-lane`, `make synth` | one multiplier lane, and each whole build, synthesized and timed on ASAP7 | 15 minutes, and about an hour | no |
 | `make pnr UNIT=<unit>`, `make pnr-report` | the layout of `isk_dma`, `isk_ring`, `isk_seq` or `isk_mmul`, and its report; `PNR_SEQ_SLOTS=4` lays the sequencer out flat at four job slots | 1 to 2.5 hours per unit | no |
-| `make test-gate`, `make test-gate-top` | the gate-level reset test of each unit's netlist in Icarus, and one top-level run with a unit's netlist in place of its RTL; `PNR_SEQ_SLOTS=4` tests the sequencer's four-slot netlist | 10 to 20 minutes per unit | no |
+| `make test-gate`, `make test-gate-top` | the gate-level reset test of each unit's netlist in Icarus, and one top-level run with a unit's netlist in place of its RTL; `PNR_SEQ_SLOTS=4` tests the sequencer's four-slot netlist and `PNR_LANE_REDUCED=1` the lane of the multiplier's layout | 10 to 20 minutes per unit | no |
 
 Each run-list target stops with an error when its list is empty.
 `doc/signoff.rst` describes the options of `make ct`, `make synth` and
@@ -165,7 +165,7 @@ None of these is a wrong result or a hang. Each names its kind.
 | No whole build is placed, so the timing margin left for placement and wires is not measured. | unmeasured check | +414 ps (V) and +380 ps (F) with ideal clocks and no wires |
 | `isk_seq` synthesized alone with every input at 60% of the period misses. | probe beyond the budget | -136.5 ps from `s_start_slot`; nothing fails at the 20% of `constraint.sdc` |
 | `make test-top-long` (31 runs) has not run on its list, and `make test-top-long-f` ran on tree 5db187bc. | unmeasured check | 71 of 72 build F long runs passed on tree 5db187bc |
-| `make test-gate` has run on the routed netlists of the DMA and the four-slot sequencer only, and `make test-gate-top` not on the lane. | unmeasured check | the other netlists pass as synthesized |
+| `make test-gate` has run on the routed netlists of the DMA and the four-slot sequencer only, and `make test-gate-top` not on the lane. The lane's testbench of 3,000 cycles has run on the synthesized reduced lane (`PNR_LANE_REDUCED=1`) but not on the full-size lane netlist. | unmeasured check | the other netlists pass as synthesized, the full-size lane with the earlier testbench of 120 cycles |
 | `make formal-seq` fails its `cover_aux` task. With the proof's assumption that an AUX unit's ready falls only after it takes a micro-op, no AUX micro-op is ever held, so that cover point is unreachable. Its three proofs pass. It stays outside `make formal`. | unreachable cover | `make formal-issue` proves the bounded grant in `make formal` |
 | M57 and M86 survive and are waived. | waiver | at most two are allowed; reasons in `dv/mutants/waivers.txt` |
 | Two reachable microcode words are fetched by no run: VERIFY's SIG_INVALID for an r from p - 2n to below p - n, and ECDH's INFINITY. | coverage exclusion | reasons in `dv/cov/rom_misses.txt` |
