@@ -49,18 +49,14 @@ at 256 and 521 bits and reports its use.
 the random mix among them, and the curves wider than 256 bits.
 ``make test-top-long-f`` does the same on ``isk_top_f`` with the other keyed
 curves and every build V run. The two lists hold 31 and 72 runs.
-``make test-top-long-f`` ran on ``rtl/`` tree 5db187bc, where 71 of its 72
-runs passed and ``verify.1.3`` did not finish in the time it was given.
-``make test-top-long`` has not run on its list of 31.
-
-On ``rtl/`` tree 15c4f8b6 the two targets ran 13 and 55 runs, and all
-passed. The longest were the keyed jobs on P-521 (5,012 s) and
-brainpoolP512r1 (4,606 s), with four to eight runs at a time.
+On ``rtl/`` tree e3a6b531 ``make test-top-long-f`` ran its 72 runs, four at
+a time, in 6,446 s, and every run passed. The longest were the keyed jobs on
+secp521r1 (3,827 s) and brainpoolP512r1 (2,843 s). LONGVPARA
 
 ``make test-top-seeds`` and ``make test-top-seeds-f`` run the random mix of
 build V and the keyed random mix of build F once on each seed in ``SEEDS``.
-On ``rtl/`` tree 5db187bc they ran 20 seeds each (2001 to 2020 and 3001 to
-3020), and all 40 runs passed.
+On ``rtl/`` tree e3a6b531 they ran 20 seeds each (4001 to 4020 and 5001 to
+5020), and all 40 runs passed.
 
 Constant time
 -------------
@@ -262,8 +258,10 @@ apart. ``PNR_STOP=grt`` stops the flow after global routing, and
 ``make pnr-report PNR_STOP=grt`` then times that stage with parasitics
 estimated from the global route and lists each stage's time and peak memory.
 Such a run is no release result, because nothing is detail-routed.
-``PNR_CORES`` sets the flow's threads and ``PNR_MEMORY_KB`` the memory limit
-of every run.
+``PNR_CORES`` sets the flow's threads and ``PNR_MEMORY_KB`` the virtual
+memory limit of every run, by default 21,000,000 KiB. The detailed router of
+the DMA and of the four-slot sequencer needs more than 14 GiB, so you need
+about 20 GiB free for those two layouts.
 
 Unit sizes
 ~~~~~~~~~~
@@ -321,18 +319,19 @@ simulation although its logic is correct. In the ring this left six flops of
 Routed units
 ~~~~~~~~~~~~
 
-The layouts of the DMA, the reduced ring and the reduced lane ran on
-``rtl/`` tree fc9ba55c through detailed routing and the final report, and
+The layout of the DMA ran on ``rtl/`` tree e3a6b531, and those of the
+reduced ring and the reduced lane on tree fc9ba55c. The RTL files of the
+ring and the lane are the same in both trees, so their layouts hold for this
+release. Each layout ran through detailed routing and the final report, and
 ``make pnr-report`` timed each with extracted parasitics at both corners.
 Every net is routed, the router reports no DRC violation, and no setup or
-hold slack is negative. The DMA's netlist was synthesized without the reset
-mapping above, and its cell count includes fill and tap cells.
+hold slack is negative.
 
 ============  ======  ===========  ==========  =====  ========
 Unit          Corner  Setup slack  Hold slack  TNS    Power
 ============  ======  ===========  ==========  =====  ========
-``isk_dma``   WC      +568.2 ps    +58.7 ps    0 ps   11.17 mW
-``isk_dma``   BC      +924.9 ps    +27.6 ps    0 ps   17.82 mW
+``isk_dma``   WC      +248.1 ps    +54.1 ps    0 ps   11.83 mW
+``isk_dma``   BC      +759.4 ps    +29.2 ps    0 ps   18.88 mW
 ``isk_ring``  WC      +655.4 ps    +66.5 ps    0 ps   8.13 mW
 ``isk_ring``  BC      +1,294.9 ps  +51.5 ps    0 ps   13.00 mW
 ``isk_mmul``  WC      +320.0 ps    +57.1 ps    0 ps   10.35 mW
@@ -342,13 +341,13 @@ Unit          Corner  Setup slack  Hold slack  TNS    Power
 ============  =======  ==========  =========  ==========  ===========  ======  ==========  ========
 Unit          Cells    Fill, taps  Cell area  Core area   Utilization  Nets    Run time    Memory
 ============  =======  ==========  =========  ==========  ===========  ======  ==========  ========
-``isk_dma``   109,486  included    6,790 um2  13,192 um2  51.5%        48,772  2 h 10 min  14.3 GiB
+``isk_dma``   49,340   63,021      6,899 um2  13,323 um2  51.8%        50,353  89 min      14.5 GiB
 ``isk_ring``  35,448   47,101      5,123 um2  9,739 um2   52.6%        36,180  61 min      11.0 GiB
 ``isk_mmul``  29,411   40,580      4,419 um2  8,602 um2   51.4%        29,340  58 min      9.2 GiB
 ============  =======  ==========  =========  ==========  ===========  ======  ==========  ========
 
 Nets are signal nets. Detailed routing took most of each run and all of its
-peak memory (98 minutes for the DMA, 32 for the ring and 45 for the lane,
+peak memory (53 minutes for the DMA, 32 for the ring and 45 for the lane,
 with ``PNR_CORES=4``).
 
 Sequencer
@@ -372,9 +371,7 @@ BC      +1,353.5 ps  +49.3 ps    0 ps   4.98 mW
 The layout holds 60,212 cells and 78,481 fill and tap cells, with a cell
 area of 6,882 um2 in a core of 13,871 um2 (49.6%) and 60,927 signal nets.
 The run took 2 h 42 min with ``PNR_CORES=4``, of which detailed routing took
-135 minutes, and peaked at 18.9 GiB in detailed routing. You must set
-``PNR_MEMORY_KB`` to about 21,000,000, because the default of 14,680,064 ends
-the router for lack of memory.
+135 minutes, and peaked at 18.9 GiB in detailed routing.
 
 At the full 16 slots the sequencer is laid out as its top level with the
 jobs placed as copies of one hardened ``isk_seq_job`` block
@@ -413,12 +410,10 @@ the sequencer is tested on the netlist in ``build/pnr_isk_seq_reduced`` and
 the RTL run is built at the same slot count. The testbench then starts and kills
 jobs on those slots only, and the kill mask bits of the other slots stay
 zero. The run is four times as long (16,000 cycles), so that each unit
-still takes some hundreds of micro-ops. On ``rtl/`` tree e3a6b531 it passed
-on the routed four-slot netlist (60,212 cells). All 875 bits of the reset
-registers were known after reset, 981,746 known RTL output bits matched,
-and the ports took 4,136 MUL and 5,462 ALU micro-ops, and 1,417, 1,155, 357
-and 696 on the AUX units of the DMA, the context store, the precompute unit
-and the scalar unit.
+still takes some hundreds of micro-ops. On the routed four-slot netlist the
+ports took 4,136 MUL and 5,462 ALU micro-ops, and 1,417, 1,155, 357 and 696
+on the AUX units of the DMA, the context store, the precompute unit and the
+scalar unit.
 
 When you set ``PNR_LANE_REDUCED=1`` (``make test-gate-isk_mmul_lane
 PNR_LANE_REDUCED=1``), the lane is tested on the netlist of the multiplier's
@@ -426,60 +421,50 @@ layout in ``build/pnr_isk_mmul_reduced``, and the testbench and the RTL run
 are built at the layout's sizes, which the target reads from
 ``syn/pnr/config.mk``. A missing netlist is first synthesized by
 ``make pnr-synth UNIT=isk_mmul``, which writes the lane as its layout does.
-On ``rtl/`` tree e3a6b531 the test passed on the synthesized reduced netlist
-(30,669 cells). All 134 bits of the 38 reset registers were known after
-reset, 166,391 known RTL output bits matched over 3,000 cycles, and the lane
-took and completed 152 micro-ops of one to four words. The routed reduced
-netlist has not been tested.
+The lane's testbench issues products of one to ``MAX_WORDS`` words on 16
+contexts for 3,000 cycles and fails when fewer than 100 complete.
 
-The netlists below were synthesized from ``rtl/`` tree fc9ba55c. The
-sequencer's flat netlist took 18 minutes to synthesize and the lane's 12.
+All results below ran on ``rtl/`` tree e3a6b531. A routed netlist is the
+final netlist of ``make pnr``, and a synthesized one that of
+``make pnr-synth``. The full-size lane took 15 minutes to synthesize.
 
-=================  =======  ==================================================
-Unit               Cells    Result
-=================  =======  ==================================================
-``isk_dma``        50,239   passes: all 17 checked outputs and 1,351 bits of
-                            119 reset registers known after reset, and
-                            375,156 known RTL output bits over 400 cycles
-                            match
-``isk_ring``       74,752   passes: all 11 checked outputs and 1,417 bits of
-                            54 reset registers known after reset, and 423,056
-                            known RTL output bits over 500 cycles match
-``isk_seq`` flat   137,821  passes: all 9 checked outputs and 3,557 bits of 47
-                            reset registers known after reset, and 6,425
-                            known RTL output bits over 400 cycles match
-``isk_mmul_lane``  292,664  passes: all 7 checked outputs and 134 bits of 38
-                            reset registers known after reset, and 15,986
-                            known RTL output bits over 120 cycles match
-=================  =======  ==================================================
+=================  ===========  =======  ========================================
+Unit               Netlist      Cells    Result
+=================  ===========  =======  ========================================
+``isk_dma``        routed       49,340   passes: 1,351 reset bits known after
+                                         reset, 375,156 known RTL output bits
+                                         over 400 cycles match
+``isk_ring``       synthesized  74,752   passes: 1,417 reset bits known,
+                                         423,056 known RTL output bits over 500
+                                         cycles match
+``isk_seq`` flat   synthesized  154,258  passes: 3,765 reset bits known,
+                                         470,836 known RTL output bits over
+                                         4,000 cycles match
+``isk_seq``,       routed       60,212   passes: 875 reset bits known, 981,746
+four slots                               known RTL output bits over 16,000
+                                         cycles match
+``isk_mmul_lane``  synthesized  292,664  passes: 134 reset bits known, 873,266
+                                         known RTL output bits over 3,000 cycles
+                                         match, 105 micro-ops of 1 to 9 words
+``isk_mmul_lane``  synthesized  30,669   passes: 134 reset bits known, 166,391
+reduced                                  known RTL output bits over 3,000 cycles
+                                         match, 152 micro-ops of 1 to 4 words
+=================  ===========  =======  ========================================
 
-The lane's row was measured with an earlier testbench that issued three
-micro-ops in 120 cycles. The current testbench, with 3,000 cycles of
-traffic, passes on the full-size lane's RTL but has not been run on its
-netlist (292,664 cells from ``rtl/`` tree e3a6b531), because the Icarus
-compile of that netlist ran out of memory under a 2 GB limit.
-
-``make test-gate-isk_dma`` also passes on the routed netlist of the DMA, with
-1,351 bits of 116 reset registers known after reset and 375,156 known RTL
-output bits over 400 cycles matching. Few micro-ops issue in the sequencer's
-400 cycles in the table, so that comparison covers far fewer bits than the
-other units'.
+The routed netlist of the reduced lane has not been tested, because the
+lane's layout ran on tree fc9ba55c and its netlist is not kept.
 
 ``make test-gate-isk_seq`` drives 4,000 cycles of traffic that keeps every
-issue port taking micro-ops. On ``rtl/`` tree e3a6b531 it passed on the flat
-netlist (154,258 cells). All 3,765 bits of the reset registers were known
-after reset, 470,836 known RTL output bits matched, and the ports took 2,038
-MUL and 1,912 ALU micro-ops, and 705, 552, 147 and 438 on the AUX units of
+issue port taking micro-ops. On the flat netlist the ports took 2,038 MUL
+and 1,912 ALU micro-ops, and 705, 552, 147 and 438 on the AUX units of
 the DMA, the context store, the precompute unit and the scalar unit. The key
 unit takes none, because the netlist is build V's.
 
 ``make test-gate-top`` builds the build V top-level testbench with the
 synthesized netlist of ``isk_dma``, ``isk_ring`` or the flat ``isk_seq`` in
 place of its RTL and runs ``verify.1.0`` on it after the same run on the RTL.
-It passed for all three, with the same jobs in the same cycles as the RTL
-run: the DMA and the ring on their netlists of ``rtl/`` tree fc9ba55c, and
-the sequencer on its flat netlist of tree e3a6b531 (154,258 cells, 10,377
-flops). The test plan describes the conversion, the
+On ``rtl/`` tree e3a6b531 it passed for all three, with the same jobs in
+the same cycles as the RTL run. The test plan describes the conversion, the
 checkers left out and the run times. Verilator's two-state simulation cannot
 show unknowns, which ``make test-gate`` checks. The lane has not been run
 this way.

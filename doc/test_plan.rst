@@ -587,17 +587,17 @@ build, both on seed 1. A unit passes when both runs pass and the netlist run
 checks the same number of jobs in the same number of cycles as the RTL run.
 
 The results below were measured with ``make test-gate-top-<unit>`` on a shared
-machine, so the wall-clock times vary from run to run. The RTL run of
-``verify.1.0`` checked 35 jobs in 430,500 cycles.
+machine on ``rtl/`` tree e3a6b531, so the wall-clock times vary from run to
+run. The RTL run of ``verify.1.0`` checked 35 jobs in 431,500 cycles.
 
 ================  =======  ======  ====================  ========  ==========================
 Unit              Cells    Flops   Build                 Run       Result
 ================  =======  ======  ====================  ========  ==========================
-``isk_dma``       50,239   7,448   749 s, 1,507 MB       82 s      passes, 35 jobs in 430,500
+``isk_dma``       50,239   7,448   273 s, 1,465 MB       65 s      passes, 35 jobs in 431,500
                                                                    cycles as on the RTL
-``isk_ring``      74,752   11,689  796 s, 1,715 MB       72 s      passes, 35 jobs in 430,500
+``isk_ring``      74,752   11,689  297 s, 1,732 MB       68 s      passes, 35 jobs in 431,500
                                                                    cycles as on the RTL
-``isk_seq``       137,821  9,753   429 s, 3,252 MB       64 s      passes, 35 jobs in 430,500
+``isk_seq``       154,258  10,377  440 s, 3,616 MB       72 s      passes, 35 jobs in 431,500
 (flat)                                                             cycles as on the RTL
 ================  =======  ======  ====================  ========  ==========================
 

@@ -3,7 +3,7 @@
 UNIT ?= isk_dma
 PNR_UNITS := isk_dma isk_ring isk_seq isk_mmul
 PNR_CORES ?= 4
-PNR_MEMORY_KB ?= 14680064
+PNR_MEMORY_KB ?= 21000000
 
 # Units laid out at reduced parameters (see syn/pnr/config.mk). Their layouts
 # are kept in a folder of their own, so that pnr-synth still writes the

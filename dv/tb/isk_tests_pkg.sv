@@ -723,6 +723,7 @@ package isk_tests_pkg;
       isk_job q[$];
       isk_job job;
       bit [31:0] irq;
+      bit [1:0] result_resps[2] = '{RespDecerr, RespSlverr};
       env.setup_ring(0, 16);
       env.load_curve(0, 2, secp256k1);
       $display("operand read error");
@@ -737,18 +738,20 @@ package isk_tests_pkg;
       env.drain(1);
       env.mem.clear_errors();
 
-      $display("result write error");
-      q.delete();
-      job = env.make_job(secp256k1, OpPmul, 2);
-      q.push_back(env.make_job(secp256k1, OpFmul, 2));
-      q.push_back(job);
-      q.push_back(env.make_job(secp256k1, OpPdbl, 2));
-      env.submit(0, q, 0);
-      env.mem.add_error(job.result_addr + 5, 1, RespDecerr, 0, 1);
-      job.allowed = 16'(1) << StBusError;
-      env.axil.write(env.rings[0].reg_addr(RingProd), 32'(env.rings[0].prod));
-      env.drain(1);
-      env.mem.clear_errors();
+      foreach (result_resps[r]) begin
+        $display("result write error, response %0d", result_resps[r]);
+        q.delete();
+        job = env.make_job(secp256k1, OpPmul, 2);
+        q.push_back(env.make_job(secp256k1, OpFmul, 2));
+        q.push_back(job);
+        q.push_back(env.make_job(secp256k1, OpPdbl, 2));
+        env.submit(0, q, 0);
+        env.mem.add_error(job.result_addr + 5, 1, result_resps[r], 0, 1);
+        job.allowed = 16'(1) << StBusError;
+        env.axil.write(env.rings[0].reg_addr(RingProd), 32'(env.rings[0].prod));
+        env.drain(1);
+        env.mem.clear_errors();
+      end
 
       $display("completion record write error");
       q.delete();

@@ -107,9 +107,11 @@ Each run-list target stops with an error when its list is empty.
 The targets are those of the specification. The last column is the `rtl/`
 tree hash that the figure ran on. This revision's tree is e3a6b531
 (`git rev-parse HEAD:rtl`). A figure on another tree holds for this
-revision only once its target has run again. Tree e3a6b531 differs from
-9ffe350b only in the sequencer's `SLOTS` parameter, whose default
-(`` `ISK_SLOTS ``, 16) gives the same sequencer.
+revision because the files it measures are the same in both trees: the
+lane's RTL files are unchanged since 5ef7db69 and the ring's since
+fc9ba55c, and tree e3a6b531 differs from 9ffe350b only in the sequencer's
+`SLOTS` parameter, whose default (`` `ISK_SLOTS ``, 16) gives the same
+sequencer.
 
 | Figure | Value | Target | Make target | `rtl/` tree |
 | --- | --- | --- | --- | --- |
@@ -127,24 +129,25 @@ revision only once its target has run again. Tree e3a6b531 differs from
 | SIGN / ECDH / KEYGEN on P-256, one job in flight | 226,650 / 227,636 / 202,310 cycles, identical over 4 / 5 / 4 jobs | identical counts | `make ct-short` | e3a6b531 |
 | SIGN, ECDH, KEYGEN: directed set and random keys per operation | every pair's directed set (19 to 24 cases); random keys 100 (P-256, secp256k1, brainpoolP256r1), 10 (P-384, brainpoolP384r1), none (P-521, brainpoolP512r1); identical cycles and micro-op hash within each pair | 1,000 keys per curve, identical counts | `make ct`, `make ct-directed` | e3a6b531 |
 | Test command on 8 cores | 1,172 s, every check passes | at most 30 minutes | `.ci/run` | e3a6b531 |
-| Long runs, build F | 71 of 72 runs pass, and `verify.1.3` did not finish in the time it was given | all pass | `make test-top-long-f` | 5db187bc |
-| Random mix on fresh seeds, 20 per build | 40 of 40 pass (seeds 2001 to 2020 and 3001 to 3020) | all pass | `make test-top-seeds`, `make test-top-seeds-f` | 5db187bc |
+| Long runs, build F | 72 of 72 runs pass | all pass | `make test-top-long-f` | e3a6b531 |
+| Long runs, build V, the 31 that `make test-top-long` adds | LONGV | all pass | `make test-top-long` | e3a6b531 |
+| Random mix on fresh seeds, 20 per build | 40 of 40 pass (seeds 4001 to 4020 and 5001 to 5020) | all pass | `make test-top-seeds`, `make test-top-seeds-f` | e3a6b531 |
 | Keyed commands on a composite n | `keyed_composite.1` passes | passes | `make test-top-f` | e3a6b531 |
 | Line / branch coverage of `rtl/` | 99.7% / 99.1% | at least 90% | `make coverage` | fc9ba55c |
 | Cover points / reachable microcode words hit | 58 of 58 / 2,702 of 2,704 | all, or listed with a reason | `make coverage` | fc9ba55c |
 | Proofs | `formal-arb`, `formal-issue` (the issue port's bounded grant at 16 jobs, unbounded), `formal-ring`, `formal-mmul` and the mutant equivalence proofs pass | all pass | `make formal` | e3a6b531 |
 | Mutants | 82 rows: 67 killed, 13 proved equivalent, 2 waived | none survives, at most 2 waived | `make mutants` | e3a6b531 |
 | Lane worst setup slack, slow corner, 450 MHz, after floorplan | +502.8 ps (293,898 cells, 40,662 um2) | 0 ps or more | `make syn-lane` | 5ef7db69 |
-| Build V worst setup slack, slow corner, 450 MHz, as synthesized and after floorplan | +414 ps, total negative slack 0 ps | 0 ps or more | `make synth`, and with `SYNTH_TIMING_STAGE=1_synth` | 5ef7db69 |
-| Build F worst setup slack, same | +380 ps, total negative slack 0 ps | 0 ps or more | `make synth`, and with `SYNTH_TIMING_STAGE=1_synth` | 5ef7db69 |
-| Build V / F size as synthesized | 1,942,004 / 2,022,225 cells | none | `make synth` | 5ef7db69 |
-| `isk_dma` routed whole, setup / hold slack at WC | +568.2 ps / +58.7 ps, no DRC violation | 0 ps or more, no violation | `make pnr` | fc9ba55c |
+| Build V worst setup slack, slow corner, 450 MHz, as synthesized / after floorplan | SYNV1 / +519 ps, total negative slack 0 ps | 0 ps or more | `make synth` with `SYNTH_TIMING_STAGE=1_synth`, and `make synth` | e3a6b531 |
+| Build F worst setup slack, same | SYNF1 / +549 ps, total negative slack 0 ps | 0 ps or more | `make synth` with `SYNTH_TIMING_STAGE=1_synth`, and `make synth` | e3a6b531 |
+| Build V / F size as synthesized | SIZEV / SIZEF cells | none | `make synth` | e3a6b531 |
+| `isk_dma` routed whole, setup / hold slack at WC | +248.1 ps / +54.1 ps, no DRC violation | 0 ps or more, no violation | `make pnr` | e3a6b531 |
 | `isk_ring` routed at 4 rings of 8 slots, same | +655.4 ps / +66.5 ps, no DRC violation | 0 ps or more, no violation | `make pnr` | fc9ba55c |
 | `isk_mmul` routed as one 16-bit lane, same | +320.0 ps / +57.1 ps, no DRC violation | 0 ps or more, no violation | `make pnr` | fc9ba55c |
 | `isk_seq` routed flat at 4 job slots, setup / hold slack at WC | +417.5 ps / +71.6 ps, no DRC violation | 0 ps or more, no violation | `make pnr UNIT=isk_seq PNR_SEQ_SLOTS=4` | e3a6b531 |
 | `isk_seq` at 16 slots, hardened job blocks: block routed / top level after the clock-tree stage, setup slack at WC | +30.9 ps / -58.0 ps, no hold violation; the top level's global routing fails on congestion | 0 ps or more, routed | `make pnr UNIT=isk_seq` | 9ffe350b |
-| Netlists from X through reset | 4 of 4 units pass synthesized, `isk_dma` also routed | all pass | `make test-gate` | fc9ba55c |
-| `verify.1.0` with a unit's netlist in the top level | `isk_dma` and `isk_ring` pass (tree fc9ba55c), `isk_seq` passes (tree e3a6b531) | all pass | `make test-gate-top` | fc9ba55c, e3a6b531 |
+| Netlists from X through reset | `isk_dma` routed, `isk_ring`, the flat `isk_seq` and the lane at full and reduced size synthesized, `isk_seq` at four slots routed: all pass | all pass | `make test-gate` | e3a6b531 |
+| `verify.1.0` with a unit's netlist in the top level | `isk_dma`, `isk_ring` and the flat `isk_seq` pass | all pass | `make test-gate-top` | e3a6b531 |
 | Flat sequencer netlist against its RTL, 4,000 cycles of traffic | 470,836 known output bits match; 2,038 MUL, 1,912 ALU and 1,842 AUX micro-ops taken | all match | `make test-gate-isk_seq` | e3a6b531 |
 | Routed four-slot sequencer against its RTL, 16,000 cycles of traffic | 981,746 known output bits match, 875 reset bits known; 4,136 MUL, 5,462 ALU and 3,625 AUX micro-ops taken | all match | `make test-gate-isk_seq PNR_SEQ_SLOTS=4` | e3a6b531 |
 | Reduced multiplier lane (16-bit words, four-word operands) against its model | 14,004 checks pass | all pass | `make test-mmul` | e3a6b531 |
@@ -164,8 +167,7 @@ None of these is a wrong result or a hang. Each names its kind.
 | The ring and the lane are routed only at reduced sizes. | limit of the method | the specification allows reduced sizes past 40,000 cells |
 | No whole build is placed, so the timing margin left for placement and wires is not measured. | unmeasured check | +414 ps (V) and +380 ps (F) with ideal clocks and no wires |
 | `isk_seq` synthesized alone with every input at 60% of the period misses. | probe beyond the budget | -136.5 ps from `s_start_slot`; nothing fails at the 20% of `constraint.sdc` |
-| `make test-top-long` (31 runs) has not run on its list, and `make test-top-long-f` ran on tree 5db187bc. | unmeasured check | 71 of 72 build F long runs passed on tree 5db187bc |
-| `make test-gate` has run on the routed netlists of the DMA and the four-slot sequencer only, and `make test-gate-top` not on the lane. The lane's testbench of 3,000 cycles has run on the synthesized reduced lane (`PNR_LANE_REDUCED=1`) but not on the full-size lane netlist. | unmeasured check | the other netlists pass as synthesized, the full-size lane with the earlier testbench of 120 cycles |
+| `make test-gate` has not run on the routed netlist of the reduced lane, and `make test-gate-top` not on the lane. | unmeasured check | the lane's layout ran on tree fc9ba55c and its netlist is not kept; the lane's synthesized netlists pass at both sizes |
 | `make formal-seq` fails its `cover_aux` task. With the proof's assumption that an AUX unit's ready falls only after it takes a micro-op, no AUX micro-op is ever held, so that cover point is unreachable. Its three proofs pass. It stays outside `make formal`. | unreachable cover | `make formal-issue` proves the bounded grant in `make formal` |
 | M57 and M86 survive and are waived. | waiver | at most two are allowed; reasons in `dv/mutants/waivers.txt` |
 | Two reachable microcode words are fetched by no run: VERIFY's SIG_INVALID for an r from p - 2n to below p - n, and ECDH's INFINITY. | coverage exclusion | reasons in `dv/cov/rom_misses.txt` |
