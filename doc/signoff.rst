@@ -51,7 +51,10 @@ the random mix among them, and the curves wider than 256 bits.
 curves and every build V run. The two lists hold 31 and 72 runs.
 On ``rtl/`` tree e3a6b531 ``make test-top-long-f`` ran its 72 runs, four at
 a time, in 6,446 s, and every run passed. The longest were the keyed jobs on
-secp521r1 (3,827 s) and brainpoolP512r1 (2,843 s). LONGVPARA
+secp521r1 (3,827 s) and brainpoolP512r1 (2,843 s). The 31 runs that ``make test-top-long`` adds on ``isk_top_v`` then ran with
+``-o test-top-long-f``, so that the build F list did not run twice, four at
+a time, in 2,761 s, and every run passed. The longest was ``field_raw.1.7``
+(1,992 s).
 
 ``make test-top-seeds`` and ``make test-top-seeds-f`` run the random mix of
 build V and the keyed random mix of build F once on each seed in ``SEEDS``.
@@ -147,8 +150,9 @@ it.
 They are the default arms of state machines whose every code is named, the
 constant functions that size the multiplier tree, and the generated
 microcode ROM and entry table, which are measured as microcode words
-instead. The test plan gives the run lists, their run time and the two
-listed words.
+instead. The test plan gives the run lists, their run time and the listed
+word. A listed word that a run fetches also fails the report, so the list
+cannot go stale.
 
 Proofs and mutants
 ------------------
@@ -202,15 +206,15 @@ The sequencer registers its issue decision. Each issue port has an output
 register and a skid entry, and jobs are granted from the ports' registered
 room, so no unit's ready reaches a job scoreboard in the same cycle.
 
-The results on ``rtl/`` tree 5ef7db69 are:
+The results on ``rtl/`` tree e3a6b531 are:
 
 =====  ===============  ===========  =====  =========  ==========  =======
 Build  Stage            Worst slack  TNS    Cells      Area (um2)  Flops
 =====  ===============  ===========  =====  =========  ==========  =======
-V      as synthesized   +414 ps      0 ps   1,942,004  299,176     249,318
-V      after floorplan  +414 ps      0 ps   1,951,268  299,581     249,318
-F      as synthesized   +380 ps      0 ps   2,022,225  312,296     256,437
-F      after floorplan  +380 ps      0 ps   2,030,222  312,646     256,437
+V      as synthesized   +519 ps      0 ps   1,974,063  301,592     249,944
+V      after floorplan  +519 ps      0 ps   1,983,545  302,007     249,944
+F      as synthesized   +549 ps      0 ps   2,036,391  313,920     257,095
+F      after floorplan  +549 ps      0 ps   2,044,596  314,278     257,095
 =====  ===============  ===========  =====  =========  ==========  =======
 
 By unit, as synthesized, a unit's slack is that of the paths ending in its
@@ -219,19 +223,22 @@ registers and macros, and ``top`` holds the glue outside the units:
 =====================  ============  ============  ============  ============
 Unit                   V slack       F slack       F cells       F flops
 =====================  ============  ============  ============  ============
-``u_regs``             +1,177 ps     +1,137 ps     24,045        3,467
-``u_ring``             +620 ps       +620 ps       73,830        11,692
-``u_dma``              +833 ps       +840 ps       48,963        7,466
-``u_seq``              +414 ps       +380 ps       155,696       10,572
-``u_ctx``              +741 ps       +693 ps       225,592       25,308
-``u_pre``              +886 ps       +868 ps       18,266        2,175
-``u_scal``             +866 ps       +675 ps       99,322        9,990
-``u_mmul`` (4 lanes)   +686 ps       +687 ps       1,175,859     160,064
-``u_alu``              +674 ps       +717 ps       160,343       20,392
-``u_opm``              +891 ps       +873 ps       31,271        4,019
-``g_key.u_key``                      +660 ps       9,037         1,292
+``u_regs``             +1,252 ps     +1,188 ps     24,526        3,467
+``u_ring``             +626 ps       +620 ps       73,830        11,692
+``u_dma``              +807 ps       +870 ps       48,973        7,466
+``u_seq``              +519 ps       +549 ps       170,387       11,230
+``u_ctx``              +699 ps       +752 ps       224,884       25,308
+``u_pre``              +848 ps       +920 ps       18,266        2,175
+``u_scal``             +859 ps       +678 ps       99,322        9,990
+``u_mmul`` (4 lanes)   +689 ps       +722 ps       1,175,859     160,064
+``u_alu``              +684 ps       +739 ps       160,343       20,392
+``u_opm``              +880 ps       +941 ps       30,963        4,019
+``g_key.u_key``                      +701 ps       9,037         1,292
 ``top``                +1,545 ps     +1,545 ps     1             0
 =====================  ============  ============  ============  ============
+
+Both builds at both stages ran for about 106 minutes on a machine shared
+with a layout and long simulations.
 
 ``make syn-lane`` synthesizes and floorplans one lane alone. On ``rtl/``
 tree 5ef7db69 its worst path runs from ``s_uop_nw`` through the phase pick

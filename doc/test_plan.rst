@@ -355,8 +355,8 @@ traffic                    in use, refused or waited out) and
                            ``isk_top_f``
 ring of 4,096 descriptors  ``ring_wrap.1`` (filled, completed at index 4,095
                            and wrapped)
-bus errors                 ``bus_error.1`` (operand read, result write and
-                           record write), ``desc_error.1``,
+bus errors                 ``bus_error.1`` (operand read, result write with
+                           SLVERR and DECERR, and record write), ``desc_error.1``,
                            ``ctx_load_killed.1``, ``errlog_kinds.1``, all on
                            ``isk_top_v``; not in the per-change run of
                            ``isk_top_f``
@@ -1570,17 +1570,21 @@ words and does not reach them. Every run passed, and the report gave:
 Measure                     Result
 ==========================  ============================================
 Lines of ``rtl/``           99.7% (3,760 of 3,773)
-Branches of ``rtl/``        99.1% (1,755 of 1,771)
+Branches of ``rtl/``        99.1% (1,739 of 1,755)
 Cover points                58 of 58 hit, no listed misses
-ROM words                   2,702 of 2,704 reachable words fetched (99.9%)
-ROM branch words            134 of 168 reachable ones taken both ways
+ROM words                   2,703 of 2,704 reachable words fetched (100.0%)
+ROM branch words            135 of 168 reachable ones taken both ways
 ==========================  ============================================
 
-The runs took 3,417 s, three at a time with ``COV_JOBS=3`` on a machine
-shared with a layout run and constant-time simulations. ``verify.1.1``,
-``field_raw.1.2``, ``field_raw.1.3`` and ``even_order.1.0`` ran after the
-others on the same simulators, and the report was then made with
-``make coverage-report`` over the whole list.
+These figures are from ``rtl/`` tree e3a6b531. The runs took 8,341 s, two at
+a time with ``COV_JOBS=2``, on a machine shared with a layout, a synthesis
+and long simulations. ``bus_error.1`` then ran again on a rebuilt
+``isk_top_v`` after its result write error was given both responses, because
+``cov_result_slverr`` had been hit only by the response that
+``errlog_kinds.1`` draws at random. The report was then made with
+``make coverage-report`` over the whole list. ``keyed_composite.1`` fetches
+ECDH's INFINITY word (``ecdh_infinity``), because its context has a
+composite n.
 
 The reachable words that no run fetches are listed in
 ``dv/cov/rom_misses.txt``:
@@ -1594,10 +1598,6 @@ Words        Routine             Reason
                                  On the named curves p - n is at most about
                                  2 sqrt(p), and no verify class draws so small
                                  an r.
-2668         ``ecdh_infinity``   INFINITY for a d Q at infinity after the peer
-                                 checks, which needs a peer whose order divides
-                                 the blinded key and so a context whose n is
-                                 not prime. No test loads such a context.
 ===========  ==================  ================================================
 
 ``build/cov/rom_words.txt`` lists every such word with its source line, and

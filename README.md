@@ -130,17 +130,17 @@ sequencer.
 | SIGN, ECDH, KEYGEN: directed set and random keys per operation | every pair's directed set (19 to 24 cases); random keys 100 (P-256, secp256k1, brainpoolP256r1), 10 (P-384, brainpoolP384r1), none (P-521, brainpoolP512r1); identical cycles and micro-op hash within each pair | 1,000 keys per curve, identical counts | `make ct`, `make ct-directed` | e3a6b531 |
 | Test command on 8 cores | 1,172 s, every check passes | at most 30 minutes | `.ci/run` | e3a6b531 |
 | Long runs, build F | 72 of 72 runs pass | all pass | `make test-top-long-f` | e3a6b531 |
-| Long runs, build V, the 31 that `make test-top-long` adds | LONGV | all pass | `make test-top-long` | e3a6b531 |
+| Long runs, build V, the 31 that `make test-top-long` adds | 31 of 31 runs pass | all pass | `make test-top-long` | e3a6b531 |
 | Random mix on fresh seeds, 20 per build | 40 of 40 pass (seeds 4001 to 4020 and 5001 to 5020) | all pass | `make test-top-seeds`, `make test-top-seeds-f` | e3a6b531 |
 | Keyed commands on a composite n | `keyed_composite.1` passes | passes | `make test-top-f` | e3a6b531 |
-| Line / branch coverage of `rtl/` | 99.7% / 99.1% | at least 90% | `make coverage` | fc9ba55c |
-| Cover points / reachable microcode words hit | 58 of 58 / 2,702 of 2,704 | all, or listed with a reason | `make coverage` | fc9ba55c |
+| Line / branch coverage of `rtl/` | 99.7% / 99.1% | at least 90% | `make coverage` | e3a6b531 |
+| Cover points / reachable microcode words hit | 58 of 58 / 2,703 of 2,704 | all, or listed with a reason | `make coverage` | e3a6b531 |
 | Proofs | `formal-arb`, `formal-issue` (the issue port's bounded grant at 16 jobs, unbounded), `formal-ring`, `formal-mmul` and the mutant equivalence proofs pass | all pass | `make formal` | e3a6b531 |
 | Mutants | 82 rows: 67 killed, 13 proved equivalent, 2 waived | none survives, at most 2 waived | `make mutants` | e3a6b531 |
 | Lane worst setup slack, slow corner, 450 MHz, after floorplan | +502.8 ps (293,898 cells, 40,662 um2) | 0 ps or more | `make syn-lane` | 5ef7db69 |
-| Build V worst setup slack, slow corner, 450 MHz, as synthesized / after floorplan | SYNV1 / +519 ps, total negative slack 0 ps | 0 ps or more | `make synth` with `SYNTH_TIMING_STAGE=1_synth`, and `make synth` | e3a6b531 |
-| Build F worst setup slack, same | SYNF1 / +549 ps, total negative slack 0 ps | 0 ps or more | `make synth` with `SYNTH_TIMING_STAGE=1_synth`, and `make synth` | e3a6b531 |
-| Build V / F size as synthesized | SIZEV / SIZEF cells | none | `make synth` | e3a6b531 |
+| Build V worst setup slack, slow corner, 450 MHz, as synthesized / after floorplan | +519 ps / +519 ps, total negative slack 0 ps | 0 ps or more | `make synth` with `SYNTH_TIMING_STAGE=1_synth`, and `make synth` | e3a6b531 |
+| Build F worst setup slack, same | +549 ps / +549 ps, total negative slack 0 ps | 0 ps or more | `make synth` with `SYNTH_TIMING_STAGE=1_synth`, and `make synth` | e3a6b531 |
+| Build V / F size as synthesized | 1,974,063 / 2,036,391 cells | none | `make synth` | e3a6b531 |
 | `isk_dma` routed whole, setup / hold slack at WC | +248.1 ps / +54.1 ps, no DRC violation | 0 ps or more, no violation | `make pnr` | e3a6b531 |
 | `isk_ring` routed at 4 rings of 8 slots, same | +655.4 ps / +66.5 ps, no DRC violation | 0 ps or more, no violation | `make pnr` | fc9ba55c |
 | `isk_mmul` routed as one 16-bit lane, same | +320.0 ps / +57.1 ps, no DRC violation | 0 ps or more, no violation | `make pnr` | fc9ba55c |
@@ -165,12 +165,12 @@ None of these is a wrong result or a hang. Each names its kind.
 | `make pnr UNIT=isk_seq` at the full 16 slots has no routed result. The hardened job block routes and meets, but the top level's global routing fails on congestion, mostly on M6 and M7 above the blocks. The sequencer is routed flat at four slots (`PNR_SEQ_SLOTS=4`), which the specification allows past 40,000 cells. | missed target | best -58.0 ps setup at WC after the clock-tree stage at 16 slots; +417.5 ps routed at 4 slots (`doc/signoff.rst`) |
 | `make ct` has run 100 of 1,000 random keys per operation on each 256-bit curve, 10 on P-384 and brainpoolP384r1 and none on P-521 and brainpoolP512r1, so `make ct-report` fails. Every pair's directed set passes. | unmeasured target | about 29 core-hours more for 1,000 keys on each 256-bit curve and 100 on each wider one, and about 150 for 1,000 on every curve, at 28,600 cycles per CPU second (`doc/signoff.rst`) |
 | The ring and the lane are routed only at reduced sizes. | limit of the method | the specification allows reduced sizes past 40,000 cells |
-| No whole build is placed, so the timing margin left for placement and wires is not measured. | unmeasured check | +414 ps (V) and +380 ps (F) with ideal clocks and no wires |
+| No whole build is placed, so the timing margin left for placement and wires is not measured. | unmeasured check | +519 ps (V) and +549 ps (F) with ideal clocks and no wires |
 | `isk_seq` synthesized alone with every input at 60% of the period misses. | probe beyond the budget | -136.5 ps from `s_start_slot`; nothing fails at the 20% of `constraint.sdc` |
 | `make test-gate` has not run on the routed netlist of the reduced lane, and `make test-gate-top` not on the lane. | unmeasured check | the lane's layout ran on tree fc9ba55c and its netlist is not kept; the lane's synthesized netlists pass at both sizes |
 | `make formal-seq` fails its `cover_aux` task. With the proof's assumption that an AUX unit's ready falls only after it takes a micro-op, no AUX micro-op is ever held, so that cover point is unreachable. Its three proofs pass. It stays outside `make formal`. | unreachable cover | `make formal-issue` proves the bounded grant in `make formal` |
 | M57 and M86 survive and are waived. | waiver | at most two are allowed; reasons in `dv/mutants/waivers.txt` |
-| Two reachable microcode words are fetched by no run: VERIFY's SIG_INVALID for an r from p - 2n to below p - n, and ECDH's INFINITY. | coverage exclusion | reasons in `dv/cov/rom_misses.txt` |
+| One reachable microcode word is fetched by no run: VERIFY's SIG_INVALID for an r from p - 2n to below p - n. | coverage exclusion | reasons in `dv/cov/rom_misses.txt` |
 | `make coverage` is not in the test command. | unmeasured in CI | its runs take about an hour |
 | The test command has not been timed on a 2-core machine, nor the memory of two whole-top compiles there. | unmeasured check | about 7,000 s of CPU, so a little over an hour on 2 cores; `TOP_SERIAL_BUILD=1` serializes the compiles |
 | The random mix, `keyed.1.1`, `keyed.1.2` and the other extra runs are not in the test command, and each top-level run has a 2,400 s wall-clock limit. | test scheduling | they run in `make test-top-long`; a heavily loaded machine can exceed the limit |
