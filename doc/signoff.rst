@@ -32,7 +32,11 @@ Check             Wall time     CPU time
 ``formal-issue``  180 s         224 s
 ================  ============  ===========
 
-The compiler cache served 1,532 of 2,048 compiles in that run.
+The compiler cache served 1,532 of 2,048 compiles in that run. Since that run
+``bus_error.1`` has gained a second result write error, which makes it 9 s of
+CPU longer (69 s against 60 s). The test command on this revision passed in
+1,772 s with a layout running beside it, so that time is no measure of the
+command.
 
 ``make perf`` queues 64 verifications on one ring, on secp256k1 and on P-256,
 and reports the amortized cycles per verification and the share of cycles in
@@ -326,10 +330,9 @@ simulation although its logic is correct. In the ring this left six flops of
 Routed units
 ~~~~~~~~~~~~
 
-The layout of the DMA ran on ``rtl/`` tree e3a6b531, and those of the
-reduced ring and the reduced lane on tree fc9ba55c. The RTL files of the
-ring and the lane are the same in both trees, so their layouts hold for this
-release. Each layout ran through detailed routing and the final report, and
+The layouts of the DMA and the reduced lane ran on ``rtl/`` tree e3a6b531,
+and that of the reduced ring on tree fc9ba55c. The ring's RTL files are the
+same in both trees, so its layout holds for this release. Each layout ran through detailed routing and the final report, and
 ``make pnr-report`` timed each with extracted parasitics at both corners.
 Every net is routed, the router reports no DRC violation, and no setup or
 hold slack is negative.
@@ -350,12 +353,12 @@ Unit          Cells    Fill, taps  Cell area  Core area   Utilization  Nets    R
 ============  =======  ==========  =========  ==========  ===========  ======  ==========  ========
 ``isk_dma``   49,340   63,021      6,899 um2  13,323 um2  51.8%        50,353  89 min      14.5 GiB
 ``isk_ring``  35,448   47,101      5,123 um2  9,739 um2   52.6%        36,180  61 min      11.0 GiB
-``isk_mmul``  29,411   40,580      4,419 um2  8,602 um2   51.4%        29,340  58 min      9.2 GiB
+``isk_mmul``  29,411   40,580      4,419 um2  8,602 um2   51.4%        29,340  41 min      9.0 GiB
 ============  =======  ==========  =========  ==========  ===========  ======  ==========  ========
 
 Nets are signal nets. Detailed routing took most of each run and all of its
-peak memory (53 minutes for the DMA, 32 for the ring and 45 for the lane,
-with ``PNR_CORES=4``).
+peak memory (53 minutes for the DMA and 32 for the ring with
+``PNR_CORES=4``, and 29 for the lane with ``PNR_CORES=3``).
 
 Sequencer
 ~~~~~~~~~
@@ -453,13 +456,13 @@ four slots                               known RTL output bits over 16,000
 ``isk_mmul_lane``  synthesized  292,664  passes: 134 reset bits known, 873,266
                                          known RTL output bits over 3,000 cycles
                                          match, 105 micro-ops of 1 to 9 words
-``isk_mmul_lane``  synthesized  30,669   passes: 134 reset bits known, 166,391
+``isk_mmul_lane``  routed       29,411   passes: 134 reset bits known, 166,391
 reduced                                  known RTL output bits over 3,000 cycles
                                          match, 152 micro-ops of 1 to 4 words
 =================  ===========  =======  ========================================
 
-The routed netlist of the reduced lane has not been tested, because the
-lane's layout ran on tree fc9ba55c and its netlist is not kept.
+The synthesized netlist of the reduced lane (30,669 cells) passes with the
+same counts.
 
 ``make test-gate-isk_seq`` drives 4,000 cycles of traffic that keeps every
 issue port taking micro-ops. On the flat netlist the ports took 2,038 MUL

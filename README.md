@@ -143,10 +143,10 @@ sequencer.
 | Build V / F size as synthesized | 1,974,063 / 2,036,391 cells | none | `make synth` | e3a6b531 |
 | `isk_dma` routed whole, setup / hold slack at WC | +248.1 ps / +54.1 ps, no DRC violation | 0 ps or more, no violation | `make pnr` | e3a6b531 |
 | `isk_ring` routed at 4 rings of 8 slots, same | +655.4 ps / +66.5 ps, no DRC violation | 0 ps or more, no violation | `make pnr` | fc9ba55c |
-| `isk_mmul` routed as one 16-bit lane, same | +320.0 ps / +57.1 ps, no DRC violation | 0 ps or more, no violation | `make pnr` | fc9ba55c |
+| `isk_mmul` routed as one 16-bit lane, same | +320.0 ps / +57.1 ps, no DRC violation | 0 ps or more, no violation | `make pnr` | e3a6b531 |
 | `isk_seq` routed flat at 4 job slots, setup / hold slack at WC | +417.5 ps / +71.6 ps, no DRC violation | 0 ps or more, no violation | `make pnr UNIT=isk_seq PNR_SEQ_SLOTS=4` | e3a6b531 |
 | `isk_seq` at 16 slots, hardened job blocks: block routed / top level after the clock-tree stage, setup slack at WC | +30.9 ps / -58.0 ps, no hold violation; the top level's global routing fails on congestion | 0 ps or more, routed | `make pnr UNIT=isk_seq` | 9ffe350b |
-| Netlists from X through reset | `isk_dma` routed, `isk_ring`, the flat `isk_seq` and the lane at full and reduced size synthesized, `isk_seq` at four slots routed: all pass | all pass | `make test-gate` | e3a6b531 |
+| Netlists from X through reset | `isk_dma` routed, `isk_ring`, the flat `isk_seq` and the lane at full size synthesized, the reduced lane and `isk_seq` at four slots routed: all pass | all pass | `make test-gate` | e3a6b531 |
 | `verify.1.0` with a unit's netlist in the top level | `isk_dma`, `isk_ring` and the flat `isk_seq` pass | all pass | `make test-gate-top` | e3a6b531 |
 | Flat sequencer netlist against its RTL, 4,000 cycles of traffic | 470,836 known output bits match; 2,038 MUL, 1,912 ALU and 1,842 AUX micro-ops taken | all match | `make test-gate-isk_seq` | e3a6b531 |
 | Routed four-slot sequencer against its RTL, 16,000 cycles of traffic | 981,746 known output bits match, 875 reset bits known; 4,136 MUL, 5,462 ALU and 3,625 AUX micro-ops taken | all match | `make test-gate-isk_seq PNR_SEQ_SLOTS=4` | e3a6b531 |
@@ -167,7 +167,7 @@ None of these is a wrong result or a hang. Each names its kind.
 | The ring and the lane are routed only at reduced sizes. | limit of the method | the specification allows reduced sizes past 40,000 cells |
 | No whole build is placed, so the timing margin left for placement and wires is not measured. | unmeasured check | +519 ps (V) and +549 ps (F) with ideal clocks and no wires |
 | `isk_seq` synthesized alone with every input at 60% of the period misses. | probe beyond the budget | -136.5 ps from `s_start_slot`; nothing fails at the 20% of `constraint.sdc` |
-| `make test-gate` has not run on the routed netlist of the reduced lane, and `make test-gate-top` not on the lane. | unmeasured check | the lane's layout ran on tree fc9ba55c and its netlist is not kept; the lane's synthesized netlists pass at both sizes |
+| `make test-gate-top` has not run on the lane. | unmeasured check | its four lanes are about 1.2 million cells in the top level; `make test-gate` passes on the lane's netlists at both sizes |
 | `make formal-seq` fails its `cover_aux` task. With the proof's assumption that an AUX unit's ready falls only after it takes a micro-op, no AUX micro-op is ever held, so that cover point is unreachable. Its three proofs pass. It stays outside `make formal`. | unreachable cover | `make formal-issue` proves the bounded grant in `make formal` |
 | M57 and M86 survive and are waived. | waiver | at most two are allowed; reasons in `dv/mutants/waivers.txt` |
 | One reachable microcode word is fetched by no run: VERIFY's SIG_INVALID for an r from p - 2n to below p - n. | coverage exclusion | reasons in `dv/cov/rom_misses.txt` |
