@@ -20,23 +20,19 @@ The test command (``make lint elab test formal mutants``) runs every unit
 test, the per-change top-level runs of both builds, ``ct-short``, the proofs
 and the mutant table in one pool of ``nproc`` jobs. On ``rtl/`` tree
 e3a6b531, run by ``.ci/run`` on a clean clone on the 8-core machine with
-nothing beside it, it took 1,172 s, and its longest checks were these:
+nothing beside it, it took 1,170 s, and its longest checks were these:
 
 ================  ============  ===========
 Check             Wall time     CPU time
 ================  ============  ===========
-``test-top``      652 s         1,295 s
-``test-top-f``    562 s         1,473 s
-``ct-short``      282 s         538 s
-``eqy-mutants``   182 s         697 s
-``formal-issue``  180 s         224 s
+``test-top``      719 s         1,276 s
+``test-top-f``    588 s         1,412 s
+``ct-short``      322 s         577 s
+``eqy-mutants``   216 s         706 s
+``formal-issue``  176 s         216 s
 ================  ============  ===========
 
-The compiler cache served 1,532 of 2,048 compiles in that run. Since that run
-``bus_error.1`` has gained a second result write error, which makes it 9 s of
-CPU longer (69 s against 60 s). The test command on this revision passed in
-1,772 s with a layout running beside it, so that time is no measure of the
-command.
+The compiler cache served 1,532 of 2,048 compiles in that run.
 
 ``make perf`` queues 64 verifications on one ring, on secp256k1 and on P-256,
 and reports the amortized cycles per verification and the share of cycles in

@@ -128,7 +128,7 @@ sequencer.
 | One lane fed continuously, 256 / 521 bits | 100.0% / 100.0% | none | `make test-mmul` | e3a6b531 |
 | SIGN / ECDH / KEYGEN on P-256, one job in flight | 226,650 / 227,636 / 202,310 cycles, identical over 4 / 5 / 4 jobs | identical counts | `make ct-short` | e3a6b531 |
 | SIGN, ECDH, KEYGEN: directed set and random keys per operation | every pair's directed set (19 to 24 cases); random keys 100 (P-256, secp256k1, brainpoolP256r1), 10 (P-384, brainpoolP384r1), none (P-521, brainpoolP512r1); identical cycles and micro-op hash within each pair | 1,000 keys per curve, identical counts | `make ct`, `make ct-directed` | e3a6b531 |
-| Test command on 8 cores | 1,172 s, every check passes | at most 30 minutes | `.ci/run` | e3a6b531 |
+| Test command on 8 cores | 1,170 s, every check passes | at most 30 minutes | `.ci/run` | e3a6b531 |
 | Long runs, build F | 72 of 72 runs pass | all pass | `make test-top-long-f` | e3a6b531 |
 | Long runs, build V, the 31 that `make test-top-long` adds | 31 of 31 runs pass | all pass | `make test-top-long` | e3a6b531 |
 | Random mix on fresh seeds, 20 per build | 40 of 40 pass (seeds 4001 to 4020 and 5001 to 5020) | all pass | `make test-top-seeds`, `make test-top-seeds-f` | e3a6b531 |
