@@ -8,7 +8,8 @@ operands and writes results and 16-byte completion records through its
 128-bit AXI4 master port. Every ring has its own level interrupt.
 
 There are two builds. Build V (``isk_top_v``) verifies signatures and runs
-the raw field and point commands. Build F (``isk_top_f``) adds signing, key
+the raw field and point commands and RSA modular exponentiation. Build F
+(``isk_top_f``) adds signing, key
 agreement, key generation, a key store loaded from a root of trust and an
 entropy input, and runs every operation that touches a private key in
 constant time. Everything below applies to both builds unless it is marked
@@ -125,6 +126,12 @@ Offset    Name               Access  Description
 0x044     ``COAL_TICK``      RW      bits 15:0: clock cycles per coalescing
                                      tick, minus one; reset value 449 (one
                                      microsecond at 450 MHz)
+0x048     ``LONG_LIMIT``     RW      bits 3:0: job slots that descriptors
+                                     of long rings may hold, 1 to 15 (a
+                                     write of 0 is stored as 1); reset
+                                     value 4
+0x04C     ``LONG_USED``      RO      bits 4:0: job slots held by
+                                     descriptors fetched from long rings
 0x050     ``KEY_VALID``      RO      build F: bit k: key slot k holds a key
 0x054     ``KEY_CTRL``       WO      build F: bit 0 ``ZEROIZE``: erase every
                                      key slot; bit 1 ``CLEAR``: clear the
@@ -161,8 +168,9 @@ Offset    Name               Access  Description
                                      one as 4,096); reset value 2
 +0x14     ``CTRL``           RW      bit 0 ``ENABLE``; bit 1 ``ABORT`` (write
                                      1, reads 0); bit 4 ``LEVEL`` (1 high);
-                                     bits 11:8 weight minus one; bits 15:12
-                                     in-flight limit minus one
+                                     bit 5 ``LONG`` (long ring); bits 11:8
+                                     weight minus one; bits 15:12 in-flight
+                                     limit minus one
 +0x18     ``PROD``           RW      producer index: bits 11:0 index, bit 12
                                      wrap
 +0x1C     ``FETCH``          RO      fetch index, same format
@@ -268,13 +276,14 @@ Bits     Field      Meaning
 =======  =========  ==========================================================
 12:0     INDEX      descriptor index and wrap bit
 18:16    RING       ring
-23:20    STATUS     the job's completion status (for a failed record write,
-                    the status the record carried)
+23:20    STATUS     bits 3:0 of the job's completion status (for a failed
+                    record write, the status the record carried)
 25:24    RESP       AXI response of the failed transfer (2 SLVERR, 3 DECERR),
                     0 for RANGE
 26       WRITE      the failed transfer was a write
 27       CPL        the completion record write failed
 28       ADDR       ``ERR_ADDR`` holds the start address of the failed burst
+29       STATUS_HI  bit 4 of the status
 31       VALID      the log is not empty
 =======  =========  ==========================================================
 
@@ -301,6 +310,13 @@ descriptors are accepted and not completed, and a job slot is free. A
 descriptor is accepted when its fetch is issued, and ``FETCH`` advances at
 that point. Every accepted descriptor completes exactly once, and ``COMP``
 advances when the write of its record has its response.
+
+A ring with ``LONG`` set fetches only while ``LONG_USED`` is below
+``LONG_LIMIT``. Each descriptor fetched from a long ring counts in
+``LONG_USED`` from its fetch until its job slot is freed after its
+completion record, whatever ``LONG`` reads meanwhile. Lowering
+``LONG_LIMIT`` below ``LONG_USED`` stops the fetches of long rings until
+enough of their descriptors have completed.
 
 Arbitration between rings is strict by level: a ring of the high level is
 served whenever one is eligible. Within a level, rings share fetches by
@@ -407,6 +423,15 @@ Code   Name         Operands                             Result
 0x32   KEYGEN       key slot: written with d             Qx, Qy of d G
 =====  ===========  ===================================  ======================
 
+Both builds also run RSA modular exponentiation, described in `Modular
+exponentiation`_.
+
+=====  ===========  ===================================  ======================
+Code   Name         Operands                             Result
+=====  ===========  ===================================  ======================
+0x40   MODEXP       0: m; 1: b; 2: e                     b^e mod m
+=====  ===========  ===================================  ======================
+
 Every other opcode completes with BAD_OPCODE, and so do SIGN, ECDH and KEYGEN
 in build V.
 
@@ -472,7 +497,45 @@ Code   Name              Meaning
 15     SUBGROUP          ECDH peer point whose order does not divide n, on a
                          context whose group order is not certainly n (build
                          F)
+16     MODULUS           MODEXP modulus m even or below 3
 =====  ================  =====================================================
+
+Modular exponentiation
+----------------------
+
+MODEXP computes b^e mod m for a modulus m of up to 4,096 bits. Its three
+operands are big-endian byte strings of any length, leading zero bytes
+included, and the result is written as ``ceil(bitlen(m)/8)`` bytes at the
+result address. MODEXP uses no curve context: its ``ctx`` field is ignored,
+it never waits for or is rejected by the state of a context, and it changes
+no reference count. Its ``key`` and ``flags`` fields are ignored too.
+
+The engine keeps the low ``min(L, 512)`` bytes of an operand of L bytes, its
+effective length. The checks run in this order, and each one ends the job
+with its status and no result write:
+
+1. A nonzero byte above the low 512 bytes of any operand gives RANGE.
+2. An even m, or an m below 3 (0 and 1 included), gives MODULUS.
+3. A b that is not below m gives RANGE.
+
+An exponent of zero, including an empty one (L = 0), gives the result 1. The
+exponent may be longer than m. The result is below m.
+
+A MODEXP runs on the multiplier lane that it binds for its whole run, and a
+lane holds two MODEXPs whose m has at most 1,024 bits or one longer one. A
+MODEXP that finds no lane free waits in its job slot. Waiting and running
+MODEXPs therefore hold job slots for a long time, so you should submit them on
+long rings (``LONG`` in the ring's ``CTRL``), whose share of the 16 job slots
+``LONG_LIMIT`` bounds. MODEXP runs on any ring, and a ring without ``LONG``
+fetches it like any other descriptor.
+
+In build F, MODEXP treats e as secret. With one job in flight, its cycle
+count depends only on the word count ``ceil(bitlen(m)/64)`` of m and on the
+effective length of e, never on the values of m, b and e. Only the bus timing
+of the job's own transfers changes it otherwise. No bit of e reaches
+``m_axi_wdata`` or a register that ``s_axil`` can read, and the registers of
+the job's slot are overwritten with zeros before the slot is reused, as for
+the jobs of `Secret data`_. Build V runs MODEXP on a variable-time path.
 
 Contexts
 --------
@@ -498,6 +561,8 @@ The engine defines the outcome wherever two requests meet:
   a job of any ring references completes with CTX_BUSY.
 - A ``CTX_INVAL`` write and a job start that meet on one context in the same
   cycle: the start wins and the invalidate is refused.
+- MODEXP jobs that wait for a lane are served in the order in which they
+  started waiting, whatever their rings.
 - A job's results are written before its completion record. The order of
   result writes of different jobs to overlapping memory is free.
 - A write to ``PROD`` is seen by the fetch logic in the next cycle; a

@@ -713,3 +713,127 @@ The constant-time routines read every entry of a table and keep the wanted
 one with source 1, and apply a digit's sign with an MNEG and a source-2
 select on DSIGN. No register number, constant-store field or branch depends
 on a secret.
+
+Long mode
+---------
+
+MODEXP works on values of up to 64 words, which do not fit a job register.
+Each multiplier lane has a long-operand store and two long contexts, and a
+MODEXP binds one long context of one lane for its whole run. The job's
+registers only stage its operands and its result. A long operand occupies
+eight consecutive registers starting at a multiple of 8, words 0 to 7 of
+each (word 8 stays zero): word j of the value is word ``j mod 8`` of
+register ``base + j / 8``.
+
+Long store and values
+~~~~~~~~~~~~~~~~~~~~~
+
+The store of a lane has 192 rows of 256 bits (four words) in two halves of
+96 rows, each a one-port RAM behind ``isk_ram_sp``. A MODEXP whose m has N
+<= 16 words binds one half (long context 0 uses rows 0 to 95, long context 1
+rows 96 to 191). A longer one binds the whole store through long context 0.
+The store holds the values of the bound region. Value v occupies
+``ceil(N/4)`` rows from row ``base + v S``, where S is 4 for N <= 16, 8 for
+N <= 32 and 16 above, and ``base`` is 96 for long context 1 of a half
+binding and 0 otherwise. Row k of a value holds its words 4k to 4k + 3, and
+words from N up are zero. A region has 24 values (12 for N > 32).
+
+Long micro-ops
+~~~~~~~~~~~~~~
+
+Long micro-ops travel on the MUL port with the extra fields below and name
+store values in ``dst``, ``srca`` and ``srcb`` unless the table says
+registers. Every long micro-op of a job goes to its bound long context, and
+the long context runs its micro-ops one at a time in the order in which it
+accepted them. Each one reports done on the lane's completion port once its
+effect is complete: a store value written, the last register write granted,
+or its flags known.
+
+=====  ======  =============================================================
+Code   Name    Effect
+=====  ======  =============================================================
+0x38   LBIND   reads word 0 (m') and word 1 (N, bitlen(m)) of register
+               ``srca`` into the long context; imm[0] ``WHOLE``: the
+               binding takes the whole store
+0x39   LMUL    ``dst`` = A B R^-1 mod m with A = value ``srca`` and B =
+               value ``srcb``, R = 2^(64 N), fully reduced; imm[0]
+               ``ONE``: B is 1. ``dst`` may equal a source
+0x3A   LRMOD   ``dst`` = R mod m
+0x3B   LDBL    ``dst`` = 2^N A mod m, A = value ``srca``, by N modular
+               doublings
+0x3C   LCOPY   ``dst`` = value ``srca``
+0x3D   LCMP    sets EQ (A = B) and LT (A < B) for values ``srca`` and
+               ``srcb``, over N words
+0x3E   LMVI    value ``dst`` = registers ``srca`` to ``srca`` + 7; imm[0]
+               ``CHECK``: reads all 16 beats and sets CARRY when any word
+               from N up is nonzero
+0x3F   LMVO    registers ``dst`` to ``dst`` + 7 = value ``srca``; writes
+               beats 0 to ``ceil(N/4)`` - 1 in the order of the value's rows
+=====  ======  =============================================================
+
+All values that a long micro-op reads are below m, except the source of
+LMVI. The doubling, copy, compare and moves take one row or one beat per
+cycle.
+
+PRE LCHK (sub-operation 2) reads m from registers ``srca`` to ``srca`` + 7,
+checks that m is odd and at least 3 (otherwise status MODULUS) and writes
+register ``dst``: word 0 is m' = -m^-1 mod 2^64, word 1 holds N in bits 6:0
+and bitlen(m) in bits 28:16, and the other words are zero. It sets ZERO when
+N > 16 (the job needs the whole store) and CARRY when N > 32 (the program
+uses 3-bit windows).
+
+A LOAD with imm[6] ``LONG`` fills registers ``dst`` to ``dst`` + 7 with the
+low ``min(L, 512)`` bytes of its operand and ends with RANGE when a byte
+above them is nonzero; with imm[7] ``ELEN`` it also passes that effective
+length to ``isk_scal`` on the digest-length channel. A STORE with imm[6]
+``LONG`` writes ``ceil(bitlen(m)/8)`` bytes of registers ``srca`` to
+``srca`` + 7, taking bitlen(m) from word 1 of register ``srcb``.
+
+SCAL LWIN (sub-operation 6) recodes the next piece of the exponent in
+registers ``srca`` to ``srca`` + 7 into stream 0 as fixed windows of imm[7:5]
+bits, most significant piece first. With imm[8] ``FIRST`` it starts from the
+top. The exponent has ``D = ceil(8 Le / w)`` digits, Le being the effective
+length of the last LOAD with ``ELEN``, digit k holding bits ``k w`` to
+``k w + w - 1``. A piece is at most 128 digits, and the most significant piece
+holds ``D - 128 floor((D - 1) / 128)`` of them. LWIN sets ZERO when no piece
+was left to recode, and NEXTD then hands out the piece's digits most
+significant first as for SCAL FIXED.
+
+Ports
+~~~~~
+
+==================  =========  ====  =========================================
+Signal              Direction  Bits  Meaning
+==================  =========  ====  =========================================
+``m_mul_long``      seq out    1     the MUL micro-op is a long micro-op
+``m_mul_op``        seq out    6     its operation
+``m_mul_imm``       seq out    8     its immediate bits 7:0
+``m_mul_lane``      seq out    2     the bound lane
+``m_mul_lctx``      seq out    1     the bound long context
+``long_ready``      mmul out   8     bit 2 lane + lctx: that long context can
+                                     take a micro-op; falls only in a cycle
+                                     in which it takes one
+``m_done_fmask``    mmul out   8     per lane: flags that the done sets
+``m_done_fval``     mmul out   8     per lane: their values
+``ring_long``       regs out   8     ``LONG`` bit of each ring's ``CTRL``
+``long_limit``      regs out   4     ``LONG_LIMIT``
+``long_used``       ring out   5     ``LONG_USED``
+==================  =========  ====  =========================================
+
+``isk_mmul`` is ready for a long micro-op when ``long_ready`` of its target
+is set, and for any other when a lane is ready. ``isk_seq`` grants a long
+micro-op only when its target's ``long_ready`` is set and no micro-op to the
+same target is in the port or was presented in the previous cycle, as for
+an AUX unit, so a long micro-op never holds the MUL port.
+
+Binding
+~~~~~~~
+
+``isk_seq`` owns the binding table: each lane's two halves are free or bound
+to a job. LBIND waits at the head of its job's window until a region of the
+size it asks for is free. Waiting LBINDs are served in the order in which
+they started waiting. A job's long micro-ops issue in program order among
+themselves and carry the job's lane and long context. The binding is
+released when the job is done, which is after its last long micro-op has
+reported done, also when the job was killed. A killed job that waits for
+LBIND leaves the queue without a binding.

@@ -31,6 +31,28 @@
 `define ISK_KEY_W 64
 `define ISK_RNG_W 64
 
+// Long operands (MODEXP)
+`define ISK_LONG_BITS 4096
+`define ISK_LONG_BYTES 512
+`define ISK_LONG_WORDS 64
+`define ISK_LONG_REGS 8
+`define ISK_LONG_REG_WORDS 8
+`define ISK_LNW_W 7
+`define ISK_LBITLEN_W 13
+`define ISK_LCTXS 2
+`define ISK_LCTX_W 1
+`define ISK_LANES 4
+`define ISK_LANE_W 2
+`define ISK_LSTORE_ROWS 192
+`define ISK_LSTORE_HALF_ROWS 96
+`define ISK_LROW_W 8
+`define ISK_LVAL_W 5
+`define ISK_LIMM_W 8
+`define ISK_LONG_LIMIT_W 4
+`define ISK_LONG_LIMIT_RESET 4'd4
+`define ISK_LONG_HALF_WORDS 16
+`define ISK_LONG_W4_WORDS 32
+
 // Host interfaces
 `define ISK_AXI_ADDR_W 64
 `define ISK_AXI_DATA_W 128
@@ -74,6 +96,7 @@
 `define ISK_ERR_INDEX 12:0
 `define ISK_ERR_RING 18:16
 `define ISK_ERR_STATUS 23:20
+`define ISK_ERR_STATUS_HI 29
 `define ISK_ERR_RESP 25:24
 `define ISK_ERR_WRITE 26
 `define ISK_ERR_CPL 27
@@ -100,25 +123,27 @@
 `define ISK_OPC_SIGN 8'h30
 `define ISK_OPC_ECDH 8'h31
 `define ISK_OPC_KEYGEN 8'h32
+`define ISK_OPC_MODEXP 8'h40
 
 // Completion status codes
-`define ISK_STATUS_W 4
-`define ISK_ST_OK 4'd0
-`define ISK_ST_SIG_INVALID 4'd1
-`define ISK_ST_RANGE 4'd2
-`define ISK_ST_NOT_ON_CURVE 4'd3
-`define ISK_ST_NOT_SQUARE 4'd4
-`define ISK_ST_INFINITY 4'd5
-`define ISK_ST_CTX_INVALID 4'd6
-`define ISK_ST_CTX_BUSY 4'd7
-`define ISK_ST_CTX_PARAM 4'd8
-`define ISK_ST_KEY_EMPTY 4'd9
-`define ISK_ST_BAD_OPCODE 4'd10
-`define ISK_ST_DESC_ERROR 4'd11
-`define ISK_ST_BUS_ERROR 4'd12
-`define ISK_ST_ABORTED 4'd13
-`define ISK_ST_KEY_INVALID 4'd14
-`define ISK_ST_SUBGROUP 4'd15
+`define ISK_STATUS_W 5
+`define ISK_ST_OK 5'd0
+`define ISK_ST_SIG_INVALID 5'd1
+`define ISK_ST_RANGE 5'd2
+`define ISK_ST_NOT_ON_CURVE 5'd3
+`define ISK_ST_NOT_SQUARE 5'd4
+`define ISK_ST_INFINITY 5'd5
+`define ISK_ST_CTX_INVALID 5'd6
+`define ISK_ST_CTX_BUSY 5'd7
+`define ISK_ST_CTX_PARAM 5'd8
+`define ISK_ST_KEY_EMPTY 5'd9
+`define ISK_ST_BAD_OPCODE 5'd10
+`define ISK_ST_DESC_ERROR 5'd11
+`define ISK_ST_BUS_ERROR 5'd12
+`define ISK_ST_ABORTED 5'd13
+`define ISK_ST_KEY_INVALID 5'd14
+`define ISK_ST_SUBGROUP 5'd15
+`define ISK_ST_MODULUS 5'd16
 
 // Context states
 `define ISK_CTX_ST_W 2
@@ -199,6 +224,25 @@
 `define ISK_UOP_KST 6'h30
 `define ISK_UOP_SCRUB 6'h31
 
+// Long micro-ops, to the bound lane through the MUL port
+`define ISK_UOP_LBIND 6'h38
+`define ISK_UOP_LMUL 6'h39
+`define ISK_UOP_LRMOD 6'h3A
+`define ISK_UOP_LDBL 6'h3B
+`define ISK_UOP_LCOPY 6'h3C
+`define ISK_UOP_LCMP 6'h3D
+`define ISK_UOP_LMVI 6'h3E
+`define ISK_UOP_LMVO 6'h3F
+
+// Long micro-op immediate bits
+`define ISK_LI_WHOLE 0
+`define ISK_LI_ONE 0
+`define ISK_LI_CHECK 0
+
+// Long information word, word 1 of the register written by PRE LCHK (word 0 holds m')
+`define ISK_LINFO_NW 6:0
+`define ISK_LINFO_BITLEN 28:16
+
 // AUX target units (one-hot issue valid per unit)
 `define ISK_AUX_UNITS 5
 `define ISK_AUX_DMA 0
@@ -236,7 +280,7 @@
 `define ISK_CI_COUNT 11:0
 `define ISK_CI_CNT 12
 `define ISK_CI_CSRC 15:13
-`define ISK_CI_STATUS 3:0
+`define ISK_CI_STATUS 4:0
 `define ISK_CI_FMASK 7:0
 `define ISK_CI_FVAL 15:8
 `define ISK_CSRC_IMM 3'd0
@@ -262,9 +306,12 @@
 `define ISK_LD_KIND_DIGEST 2'd1
 `define ISK_LD_KIND_RAW 2'd2
 `define ISK_LD_KIND_SIG 2'd3
+`define ISK_LD_LONG 6
+`define ISK_LD_ELEN 7
 
 // STORE immediate fields
 `define ISK_ST_ELEM 3:0
+`define ISK_ST_LONG 6
 
 // SCAL sub-operations: imm[3:0], stream imm[4], window imm[7:5]
 `define ISK_SC_SUB 3:0
@@ -276,6 +323,8 @@
 `define ISK_SC_FIXED 4'd3
 `define ISK_SC_NEXTD 4'd4
 `define ISK_SC_BLIND 4'd5
+`define ISK_SC_LWIN 4'd6
+`define ISK_SC_FIRST 8
 
 // KLD and KST immediate: key slot, placed by isk_seq from the descriptor
 `define ISK_KY_SLOT 4:0
@@ -290,6 +339,7 @@
 `define ISK_PR_SUB 3:0
 `define ISK_PR_MODCHK 4'd0
 `define ISK_PR_ACLASS 4'd1
+`define ISK_PR_LCHK 4'd2
 
 // Context constant store fields (CLD and CST imm[5:0])
 `define ISK_CF_W 6

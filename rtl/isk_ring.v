@@ -374,7 +374,7 @@ module isk_ring #(
     end else begin
       cpl_record_status = slot_status_reg[cpl_slot];
     end
-    cpl_record[`ISK_CPL_STATUS] = {4'd0, cpl_record_status};
+    cpl_record[`ISK_CPL_STATUS] = {{(8 - `ISK_STATUS_W) {1'b0}}, cpl_record_status};
     cpl_record[`ISK_CPL_INDEX]  = {{(16 - IDX_W) {1'b0}}, comp_reg[cpl_ring]};
   end
 
@@ -736,7 +736,8 @@ module isk_ring #(
     done_addr = {ADDR_W{1'b0}};
     done_info[`ISK_ERR_INDEX] = comp_reg[s_cpl_done_ring];
     done_info[`ISK_ERR_RING] = s_cpl_done_ring;
-    done_info[`ISK_ERR_STATUS] = done_status;
+    done_info[`ISK_ERR_STATUS] = done_status[3:0];
+    done_info[`ISK_ERR_STATUS_HI] = done_status[4];
     if (s_cpl_done_error) begin
       done_info[`ISK_ERR_RESP] = s_cpl_done_resp;
       done_info[`ISK_ERR_WRITE] = 1'b1;
