@@ -109,6 +109,11 @@ module isk_ucode_entry (
         valid_value = 1'b1;
         full_only_value = 1'b1;
       end
+      `ISK_OPC_MODEXP: begin
+        entry_value = 12'd2704;
+        valid_value = 1'b1;
+        full_only_value = 1'b0;
+      end
       default: ;
     endcase
   end

@@ -46,6 +46,16 @@ def prefixed(defs, prefix):
     return {k[len(prefix):].lower(): v for k, v in defs.items() if k.startswith(prefix)}
 
 
+# The STORE immediate fields share the ISK_ST_ prefix with the status codes
+STORE_FIELDS = ("ELEM", "LONG")
+
+
+def status_codes(defs):
+    return {k[len("ISK_ST_"):]: v for k, v in defs.items()
+            if k.startswith("ISK_ST_") and isinstance(v, int) and
+            k[len("ISK_ST_"):] not in STORE_FIELDS}
+
+
 class Isa:
     def __init__(self, defs):
         self.defs = defs
@@ -53,8 +63,7 @@ class Isa:
                     if isinstance(v, int) and not k.endswith("_w")}
         self.flags = {k: v for k, v in prefixed(defs, "ISK_FLAG_").items()}
         self.xconds = prefixed(defs, "ISK_XCOND_")
-        self.status = {k.upper(): v for k, v in prefixed(defs, "ISK_ST_").items()
-                       if k != "w" and isinstance(v, int)}
+        self.status = status_codes(defs)
         self.fields = {k.upper(): v for k, v in prefixed(defs, "ISK_CF_").items()
                        if k not in ("w", "fields", "tab")}
         self.fields["TAB_X"] = defs["ISK_CF_TAB"]
@@ -229,6 +238,21 @@ class Assembler:
             raise AsmError("%s: bad register '%s'" % (where, text))
         return int(match.group(1))
 
+    def value(self, text, where):
+        text = self.aliases.get(text, text)
+        match = re.fullmatch(r"v(\d+)", text)
+        if not match or int(match.group(1)) >= 1 << self.isa.field("ISK_LVAL_W"):
+            raise AsmError("%s: bad store value '%s'" % (where, text))
+        return int(match.group(1))
+
+    def long_register(self, text, where):
+        number = self.register(text, where)
+        if number % self.isa.field("ISK_LONG_REGS") or \
+                number + self.isa.field("ISK_LONG_REGS") > self.isa.field("ISK_NREGS"):
+            raise AsmError("%s: a long operand starts at a multiple of %d, not at '%s'" % (
+                where, self.isa.field("ISK_LONG_REGS"), text))
+        return number
+
     def indexed(self, text, where):
         xmode = 0
         match = re.fullmatch(r"(.+?)\s*\+\s*idx([01])", text)
@@ -249,7 +273,10 @@ class Assembler:
                 match = re.fullmatch(r"\.reg\s+(\w+)\s*=\s*(\w+)", text)
                 if not match:
                     raise AsmError("%s: bad .reg" % line.where)
-                self.register(match.group(2), line.where)
+                if match.group(2).startswith("v"):
+                    self.value(match.group(2), line.where)
+                else:
+                    self.register(match.group(2), line.where)
                 pending.append(("reg", match.group(1), match.group(2), line))
                 continue
             if words[0] == ".entry":
@@ -340,7 +367,8 @@ class Assembler:
         mnemonic = words[0].lower()
         operands = split_operands(words[1]) if len(words) > 1 else []
         msel = 0
-        if "." in mnemonic:
+        suffixed = "." in mnemonic
+        if suffixed:
             mnemonic, suffix = mnemonic.split(".", 1)
             if suffix not in ("p", "n"):
                 raise AsmError("bad modulus suffix .%s" % suffix)
@@ -361,6 +389,12 @@ class Assembler:
                 raise AsmError("missing %s=" % name)
             return default
 
+        def switch(name):
+            setting = key(name, "0")
+            if setting not in ("0", "1"):
+                raise AsmError("%s must be 0 or 1" % name)
+            return int(setting)
+
         fields = {"dst": 0, "srca": 0, "srcb": 0, "xmode": 0, "imm": 0}
 
         def regs(roles):
@@ -374,6 +408,31 @@ class Assembler:
                 if xmode:
                     fields["xmode"] = xmode
 
+        def long_operands(kinds):
+            """Operands of a long micro-op: a store value, a long operand or a register."""
+            if len(positional) != len(kinds):
+                raise AsmError("%s takes %d operands" % (mnemonic, len(kinds)))
+            for (role, kind), operand in zip(kinds, positional):
+                name, xmode = self.indexed(operand, where)
+                if xmode and (role != "srca" or kind != "value"):
+                    raise AsmError("index mode only on a first source that is a store value")
+                if kind == "value":
+                    fields[role] = self.value(name, where)
+                elif kind == "long":
+                    fields[role] = self.long_register(name, where)
+                else:
+                    fields[role] = self.register(name, where)
+                fields["xmode"] = fields["xmode"] or xmode
+
+        long_kinds = {
+            "lbind": [("srca", "register")],
+            "lrmod": [("dst", "value")],
+            "ldbl": [("dst", "value"), ("srca", "value")],
+            "lcopy": [("dst", "value"), ("srca", "value")],
+            "lcmp": [("srca", "value"), ("srcb", "value")],
+            "lmvi": [("dst", "value"), ("srca", "long")],
+            "lmvo": [("dst", "long"), ("srca", "value")],
+        }
         alu_roles = {
             "madd": "dab", "msub": "dab", "mhalf": "da", "cmp": "ab", "msml": "da",
             "add": "dab", "sub": "dab", "shr": "da", "copy": "da", "sel": "dab",
@@ -393,6 +452,37 @@ class Assembler:
                 fields["imm"] = self.select(keys, used)
             elif mnemonic == "seti":
                 fields["imm"] = self.number(key("value"))
+        elif mnemonic in long_kinds or mnemonic == "lmul":
+            if suffixed:
+                raise AsmError("long micro-ops take no modulus suffix")
+            op = isa.ops[mnemonic]
+            if mnemonic == "lmul":
+                one = switch("one")
+                kinds = [("dst", "value"), ("srca", "value")] + ([] if one else [("srcb", "value")])
+                long_operands(kinds)
+                fields["imm"] = one << isa.field("ISK_LI_ONE")
+            else:
+                long_operands(long_kinds[mnemonic])
+                if mnemonic == "lbind":
+                    fields["imm"] = switch("whole") << isa.field("ISK_LI_WHOLE")
+                elif mnemonic == "lmvi":
+                    fields["imm"] = switch("check") << isa.field("ISK_LI_CHECK")
+        elif mnemonic == "lchk":
+            op = isa.ops["pre"]
+            if suffixed:
+                raise AsmError("lchk takes no modulus suffix")
+            long_operands([("dst", "register"), ("srca", "long")])
+            fields["imm"] = isa.field("ISK_PR_LCHK")
+        elif mnemonic == "lwin":
+            op = isa.ops["scal"]
+            if suffixed:
+                raise AsmError("lwin takes no modulus suffix")
+            long_operands([("srca", "long")])
+            window = self.number(key("win"))
+            if not 1 <= window <= 7:
+                raise AsmError("window out of range")
+            imm = put(isa.field("ISK_SC_LWIN"), isa.field("ISK_SC_WIN"), window, "window")
+            fields["imm"] = imm | switch("first") << isa.field("ISK_SC_FIRST")
         elif mnemonic in ("nop", "end", "ret", "sync"):
             op = isa.ops[mnemonic]
             regs([])
@@ -438,7 +528,8 @@ class Assembler:
             op = isa.ops["fail"]
             if len(positional) != 1 or positional[0] not in isa.status:
                 raise AsmError("fail takes a status name")
-            fields["imm"] = isa.status[positional[0]]
+            fields["imm"] = put(0, isa.field("ISK_CI_STATUS"), isa.status[positional[0]],
+                                "status")
         elif mnemonic == "setf":
             op = isa.ops["setf"]
             regs([])
@@ -452,21 +543,36 @@ class Assembler:
             fields["imm"] = mask | (value << 8)
         elif mnemonic == "load":
             op = isa.ops["load"]
-            regs(["dst"])
-            part = {"whole": 0, "hi": 1, "lo": 2}.get(key("part", "whole"))
-            kind = {"elem": 0, "digest": 1, "raw": 2, "sig": 3}.get(key("kind", "elem"))
-            if part is None or kind is None:
-                raise AsmError("bad part or kind")
             opnd = self.number(key("opnd"))
             if opnd > 3:
                 raise AsmError("operand out of range")
-            fields["imm"] = opnd | (part << 2) | (kind << 4)
+            if switch("long"):
+                if "part" in keys or "kind" in keys or suffixed:
+                    raise AsmError("a long load takes no part, kind or modulus suffix")
+                long_operands([("dst", "long")])
+                imm = put(opnd, (isa.field("ISK_LD_LONG"),) * 2, 1, "long")
+                fields["imm"] = put(imm, (isa.field("ISK_LD_ELEN"),) * 2, switch("elen"), "elen")
+            else:
+                if switch("elen"):
+                    raise AsmError("elen needs long=1")
+                regs(["dst"])
+                part = {"whole": 0, "hi": 1, "lo": 2}.get(key("part", "whole"))
+                kind = {"elem": 0, "digest": 1, "raw": 2, "sig": 3}.get(key("kind", "elem"))
+                if part is None or kind is None:
+                    raise AsmError("bad part or kind")
+                fields["imm"] = opnd | (part << 2) | (kind << 4)
         elif mnemonic == "store":
             op = isa.ops["store"]
-            regs(["srca"])
-            fields["imm"] = self.number(key("elem", "0"))
-            if fields["imm"] > 15:
-                raise AsmError("element out of range")
+            element = self.number(key("elem", "0"))
+            imm = put(0, isa.field("ISK_ST_ELEM"), element, "element")
+            if switch("long"):
+                if suffixed:
+                    raise AsmError("a long store takes no modulus suffix")
+                long_operands([("srca", "long"), ("srcb", "register")])
+                imm = put(imm, (isa.field("ISK_ST_LONG"),) * 2, 1, "long")
+            else:
+                regs(["srca"])
+            fields["imm"] = imm
         elif mnemonic in ("cld", "cst"):
             op = isa.ops[mnemonic]
             regs(["dst"] if mnemonic == "cld" else ["srca"])

@@ -6,10 +6,13 @@ import re
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from isk_ucasm import read_defs  # noqa: E402
+from isk_ucasm import read_defs, status_codes  # noqa: E402
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 STEP_LIMIT = 20000000
+LONG_OPS = ("LBIND", "LMUL", "LRMOD", "LDBL", "LCOPY", "LCMP", "LMVI", "LMVO")
+PIECE_DIGITS = 128
+WORD_MASK = (1 << 64) - 1
 
 
 class MicrocodeError(Exception):
@@ -89,6 +92,23 @@ class Modulus:
         self.rinv = pow(1 << (64 * self.nw), -1, value)
 
 
+class Binding:
+    """Long context of a MODEXP: N, bitlen(m), m' and the store values of its region."""
+
+    def __init__(self, defs, nw, bitlen, mprime, whole):
+        self.nw = nw
+        self.bitlen = bitlen
+        self.mprime = mprime
+        self.whole = whole
+        self.beats = -(-nw // defs["ISK_BEAT_WORDS"])
+        spacing = 4 if nw <= 16 else 8 if nw <= 32 else 16
+        rows = defs["ISK_LSTORE_ROWS"] if whole else defs["ISK_LSTORE_HALF_ROWS"]
+        self.count = min(rows // spacing, 1 << defs["ISK_LVAL_W"])
+        self.values = {}
+        self.modulus = None
+        self.rinv = None
+
+
 class Context:
     def __init__(self):
         self.fields = {}
@@ -109,8 +129,7 @@ class Machine:
             if name.startswith("ISK_UOP_") and isinstance(value, int) and \
                     not name.endswith("_W") and name[8:] not in ("W",):
                 self.op_names[value] = name[8:]
-        self.status_names = {v: k[7:] for k, v in d.items()
-                             if k.startswith("ISK_ST_") and isinstance(v, int) and k != "ISK_ST_ELEM"}
+        self.status_names = {v: k for k, v in status_codes(d).items()}
 
     def run(self, opcode, context, operands, flags=0, keys=None, key_slot=0, entropy=None,
             trace=False):
@@ -143,7 +162,12 @@ class Job:
         self.digest_len = None
         self.status = 0
         self.result = {}
-        self.counts = {"MMUL": 0, "ALU": 0, "AUX": 0, "CONTROL": 0}
+        self.counts = {"MMUL": 0, "ALU": 0, "AUX": 0, "CONTROL": 0, "LONG": 0}
+        self.long_counts = {}
+        self.binding = None
+        self.exponent_length = None
+        self.pieces_left = None
+        self.piece_window = None
         self.steps = 0
         self.keys = {}
         self.key_slot = 0
@@ -231,6 +255,10 @@ class Job:
             imm = self.select(imm)
         target = imm & 0xFFF
         op = d["ISK_UOP_" + name]
+        if name in LONG_OPS:
+            self.counts["LONG"] += 1
+            self.long_op(name, dst, srca, srcb, imm, xmode)
+            return pc + 1
         if op < 0x10:
             self.counts["CONTROL"] += 1
             return self.control(pc, name, imm, msel, target)
@@ -246,13 +274,17 @@ class Job:
             self.alu(name, dst, srca, srcb, msel, imm)
             return pc + 1
         self.counts["AUX"] += 1
-        self.aux(name, dst, srca, msel, imm, index, xmode)
+        self.aux(name, dst, srca, srcb, msel, imm, index)
         return pc + 1
 
     def resolved(self, word, name, srca, imm, index, xmode):
-        """The word as issued: index modes applied, a SEL's condition left as data."""
+        """The word as issued: index modes applied, a SEL's condition left as data.
+
+        A long micro-op keeps its index mode too, because the table entry it
+        picks is data to the lane, which reads every value in the same cycles.
+        """
         d = self.d
-        if not xmode:
+        if not xmode or name in LONG_OPS:
             return word
         low = d["ISK_UOP_XMODE"][1]
         word &= ~(3 << low)
@@ -331,7 +363,7 @@ class Job:
             self.counters[counter] = (self.counters[counter] - 1) & 0xFFF
             return target if self.counters[counter] != 0 else pc + 1
         if name == "FAIL":
-            self.status = imm & 0xF
+            self.status = bits(imm, d["ISK_CI_STATUS"])
             return None
         if name == "SETF":
             mask = imm & 0xFF
@@ -391,10 +423,12 @@ class Job:
         else:
             raise MicrocodeError("unhandled ALU op %s" % name)
 
-    def aux(self, name, dst, srca, msel, imm, index, xmode):
+    def aux(self, name, dst, srca, srcb, msel, imm, index):
         d = self.d
         if name == "LOAD":
             self.load(dst, msel, imm)
+        elif name == "STORE" and imm >> d["ISK_ST_LONG"] & 1:
+            self.store_long(srca, srcb, imm)
         elif name == "STORE":
             mod = self.modulus(msel)
             length = (mod.bitlen + 7) // 8
@@ -453,6 +487,9 @@ class Job:
     def load(self, dst, msel, imm):
         d = self.d
         data = self.operands[bits(imm, d["ISK_LD_OPND"])]
+        if imm >> d["ISK_LD_LONG"] & 1:
+            self.load_long(dst, data, imm >> d["ISK_LD_ELEN"] & 1)
+            return
         part = bits(imm, d["ISK_LD_PART"])
         kind = bits(imm, d["ISK_LD_KIND"])
         if part != d["ISK_LD_PART_WHOLE"]:
@@ -492,6 +529,8 @@ class Job:
             mod = Modulus(value)
             self.ctx.moduli[msel] = mod
             self.write(dst, (1 << (64 * mod.nw)) % value, mod.nw)
+        elif sub == d["ISK_PR_LCHK"]:
+            self.long_check(dst, srca)
         elif sub == d["ISK_PR_ACLASS"]:
             p = self.modulus(0)
             a = self.read(srca, p.nw)
@@ -505,6 +544,12 @@ class Job:
         sub = bits(imm, d["ISK_SC_SUB"])
         stream = imm >> d["ISK_SC_STREAM"] & 1
         window = bits(imm, d["ISK_SC_WIN"])
+        if sub == d["ISK_SC_NEXTD"]:
+            self.next_digit(stream)
+            return
+        if sub == d["ISK_SC_LWIN"]:
+            self.long_window(srca, window, imm >> d["ISK_SC_FIRST"] & 1)
+            return
         n = self.modulus(1)
         if sub == d["ISK_SC_DIGEST"]:
             if self.digest_len is None:
@@ -552,21 +597,185 @@ class Job:
             count = -(-(n.bitlen + 65) // window) + 1
             self.streams[stream] = ("regular", regular_digits(value, window, count))
             self.blinded.append(value)
-        elif sub == d["ISK_SC_NEXTD"]:
-            if self.streams[stream] is None:
-                raise MicrocodeError("NEXTD on an empty stream")
-            kind, digits = self.streams[stream]
-            if not digits:
-                self.set_flags(dend=1, dzero=1, dsign=0)
-                return
-            digit = digits.pop(0)
-            self.set_flags(dend=0, dzero=digit == 0, dsign=digit < 0)
-            if kind in ("wnaf", "regular"):
-                self.index[stream] = (abs(digit) - 1) // 2 if digit else 0
-            else:
-                self.index[stream] = digit
         else:
             raise MicrocodeError("bad SCAL sub-operation")
+
+    def next_digit(self, stream):
+        if self.streams[stream] is None:
+            raise MicrocodeError("NEXTD on an empty stream")
+        kind, digits = self.streams[stream]
+        if not digits:
+            self.set_flags(dend=1, dzero=1, dsign=0)
+            return
+        digit = digits.pop(0)
+        self.set_flags(dend=0, dzero=digit == 0, dsign=digit < 0)
+        if kind in ("wnaf", "regular"):
+            self.index[stream] = (abs(digit) - 1) // 2 if digit else 0
+        else:
+            self.index[stream] = digit
+
+    # Long operands in eight registers, word j in word j mod 8 of register base + j / 8
+    def read_long(self, base, words):
+        per = self.d["ISK_LONG_REG_WORDS"]
+        value = 0
+        for position in range(self.d["ISK_LONG_REGS"]):
+            count = min(per, words - per * position)
+            if count > 0:
+                value |= self.read(base + position, count) << (64 * per * position)
+        return value
+
+    def write_long(self, base, value, words):
+        per = self.d["ISK_LONG_REG_WORDS"]
+        if value >= 1 << (64 * words):
+            raise MicrocodeError("long value wider than %d words" % words)
+        for position in range(self.d["ISK_LONG_REGS"]):
+            count = min(per, words - per * position)
+            if count > 0:
+                chunk = value >> (64 * per * position) & ((1 << (64 * count)) - 1)
+                self.write(base + position, chunk, count)
+
+    def load_long(self, dst, data, effective):
+        """Keep the low min(L, 512) bytes; a nonzero byte above them is RANGE."""
+        keep = min(len(data), self.d["ISK_LONG_BYTES"])
+        if any(data[:len(data) - keep]):
+            self.kill("RANGE")
+        self.write_long(dst, int.from_bytes(data[len(data) - keep:], "big"),
+                        self.d["ISK_LONG_WORDS"])
+        if effective:
+            self.exponent_length = keep
+
+    def store_long(self, srca, srcb, imm):
+        d = self.d
+        info = self.read_info(srcb)
+        length = (info["bitlen"] + 7) // 8
+        value = self.read_long(srca, -(-info["bitlen"] // 64))
+        if value >= 1 << (8 * length):
+            raise MicrocodeError("long STORE value wider than the modulus")
+        offset = bits(imm, d["ISK_ST_ELEM"]) * length
+        for position, byte in enumerate(value.to_bytes(length, "big")):
+            self.result[offset + position] = byte
+
+    def read_info(self, reg):
+        d = self.d
+        info = self.read(reg, 2)
+        word = info >> 64
+        return {"mprime": info & WORD_MASK, "nw": bits(word, d["ISK_LINFO_NW"]),
+                "bitlen": bits(word, d["ISK_LINFO_BITLEN"])}
+
+    def long_check(self, dst, srca):
+        d = self.d
+        value = self.read_long(srca, d["ISK_LONG_WORDS"])
+        if value % 2 == 0 or value < 3:
+            self.kill("MODULUS")
+        nw = words_of(value)
+        mprime = -pow(value, -1, 1 << 64) & WORD_MASK
+        word = (nw << d["ISK_LINFO_NW"][1]) | (value.bit_length() << d["ISK_LINFO_BITLEN"][1])
+        self.write(dst, mprime | word << 64, d["ISK_WORDS"])
+        self.set_flags(zero=nw > d["ISK_LONG_HALF_WORDS"], carry=nw > d["ISK_LONG_W4_WORDS"])
+
+    def long_window(self, srca, window, first):
+        """Recode the next piece of the exponent into stream 0, most significant first."""
+        if not 1 <= window <= 7:
+            raise MicrocodeError("LWIN window out of range")
+        if first:
+            if self.exponent_length is None:
+                raise MicrocodeError("LWIN without a LOAD with ELEN")
+            self.pieces_left = -(-8 * self.exponent_length // window)
+            self.piece_window = window
+        elif self.pieces_left is None or window != self.piece_window:
+            raise MicrocodeError("LWIN without FIRST at this window")
+        left = self.pieces_left
+        if left == 0:
+            self.streams[0] = ("fixed", [])
+            self.set_flags(zero=1)
+            return
+        size = (left - 1) % PIECE_DIGITS + 1
+        value = self.read_long(srca, self.d["ISK_LONG_WORDS"])
+        mask = (1 << window) - 1
+        digits = [value >> (window * k) & mask for k in range(left - 1, left - 1 - size, -1)]
+        self.streams[0] = ("fixed", digits)
+        self.pieces_left = left - size
+        self.set_flags(zero=0)
+
+    # Long micro-ops on the bound region
+    def long_op(self, name, dst, srca, srcb, imm, xmode):
+        d = self.d
+        if name != "LMUL":
+            self.long_counts[name] = self.long_counts.get(name, 0) + 1
+        if name == "LBIND":
+            if self.binding is not None:
+                raise MicrocodeError("second LBIND")
+            info = self.read_info(srca)
+            whole = imm >> d["ISK_LI_WHOLE"] & 1
+            if not 1 <= info["nw"] <= d["ISK_LONG_WORDS"]:
+                raise MicrocodeError("LBIND of %d words" % info["nw"])
+            if info["nw"] > d["ISK_LONG_HALF_WORDS"] and not whole:
+                raise MicrocodeError("LBIND of half a store for %d words" % info["nw"])
+            self.binding = Binding(d, info["nw"], info["bitlen"], info["mprime"], whole)
+            return
+        bind = self.binding
+        if bind is None:
+            raise MicrocodeError("%s before LBIND" % name)
+        for number in (dst, srca, srcb):
+            if number >= bind.count:
+                raise MicrocodeError("%s names value %d of a region of %d" % (
+                    name, number, bind.count))
+        nw = bind.nw
+        if name == "LMVI":
+            words = d["ISK_LONG_WORDS"] if imm >> d["ISK_LI_CHECK"] & 1 else 4 * bind.beats
+            value = self.read_long(srca, words)
+            if imm >> d["ISK_LI_CHECK"] & 1:
+                self.set_flags(carry=value >> (64 * nw) != 0)
+            self.put_value(dst, value & ((1 << (64 * nw)) - 1))
+            return
+        if name == "LCMP":
+            a, b = self.get_value(srca), self.get_value(srcb)
+            self.set_flags(eq=a == b, lt=a < b)
+            return
+        m, rinv = self.long_modulus()
+        if name == "LMUL":
+            a = self.get_value(srca, m)
+            one = imm >> d["ISK_LI_ONE"] & 1
+            b = 1 if one else self.get_value(srcb, m)
+            kind = ("one" if one else "indexed" if xmode else
+                    "square" if dst == srca == srcb else "plain")
+            self.long_counts[kind] = self.long_counts.get(kind, 0) + 1
+            self.put_value(dst, a * b * rinv % m)
+        elif name == "LRMOD":
+            self.put_value(dst, (1 << (64 * nw)) % m)
+        elif name == "LDBL":
+            self.put_value(dst, (self.get_value(srca, m) << nw) % m)
+        elif name == "LCOPY":
+            self.put_value(dst, self.get_value(srca, m))
+        elif name == "LMVO":
+            self.write_long(dst, self.get_value(srca, m), 4 * bind.beats)
+        else:
+            raise MicrocodeError("unhandled long op %s" % name)
+
+    def get_value(self, number, below=None):
+        if number not in self.binding.values:
+            raise MicrocodeError("value %d read before written" % number)
+        value = self.binding.values[number]
+        if below is not None and value >= below:
+            raise MicrocodeError("value %d not reduced" % number)
+        return value
+
+    def put_value(self, number, value):
+        if value >= 1 << (64 * self.binding.nw):
+            raise MicrocodeError("value %d wider than the binding" % number)
+        self.binding.values[number] = value
+
+    def long_modulus(self):
+        """m is value 0, which must match the binding's N, bitlen(m) and m'."""
+        bind = self.binding
+        m = self.get_value(0)
+        if bind.modulus != m:
+            if m % 2 == 0 or m.bit_length() != bind.bitlen or words_of(m) != bind.nw or \
+                    (m * bind.mprime + 1) & WORD_MASK:
+                raise MicrocodeError("value 0 does not hold the bound modulus")
+            bind.modulus = m
+            bind.rinv = pow(1 << (64 * bind.nw), -1, m)
+        return bind.modulus, bind.rinv
 
 
 def result_bytes(job, count, length):
