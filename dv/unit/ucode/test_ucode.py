@@ -1065,6 +1065,191 @@ class FullRunner(Runner):
             curve.name, extra, good))
 
 
+# Modular exponentiation
+def odd_modulus(rng, bits):
+    if bits == 2:
+        return 3
+    return rng.getrandbits(bits) | 1 | 1 << (bits - 1)
+
+
+def big_endian(value, length=None):
+    if length is None:
+        length = (value.bit_length() + 7) // 8
+    return value.to_bytes(length, "big")
+
+
+# Status by the interface's order of checks, from the operand bytes
+def modexp_status(operands):
+    if any(any(data[:-512]) for data in operands if len(data) > 512):
+        return "RANGE"
+    m, b = (int.from_bytes(data, "big") for data in operands[:2])
+    if m % 2 == 0 or m < 3:
+        return "MODULUS"
+    if b >= m:
+        return "RANGE"
+    return "OK"
+
+
+class ModexpRunner(Runner):
+    def __init__(self, machine, quick, build):
+        Runner.__init__(self, machine, quick)
+        self.build = build
+
+    def case(self, name, m, b, e, trace=False):
+        """b^e mod m; each operand an integer or its big-endian bytes."""
+        operands = [x if isinstance(x, bytes) else big_endian(x) for x in (m, b, e)]
+        expected = modexp_status(operands)
+        label = "MODEXP %s %s" % (self.build, name)
+        try:
+            got, job = self.machine.run(self.d["ISK_OPC_MODEXP"], isk_ucsim.Context(), operands,
+                                        trace=trace)
+        except isk_ucsim.MicrocodeError as error:
+            self.check(label, False, "microcode error: %s" % error)
+            return None
+        got = self.status_name(got)
+        if got != expected:
+            self.check(label, False, "status %s, expected %s" % (got, expected))
+            return None
+        if expected != "OK":
+            self.check(label + " " + expected, not job.result,
+                       "%d result bytes written" % len(job.result))
+            return job
+        modulus, base, exponent = (int.from_bytes(data, "big") for data in operands)
+        length = (modulus.bit_length() + 7) // 8
+        result = pow(base, exponent, modulus).to_bytes(length, "big")
+        try:
+            data = isk_ucsim.result_bytes(job, 1, length)
+        except isk_ucsim.MicrocodeError as error:
+            self.check(label, False, str(error))
+            return None
+        good = data == result and len(job.result) == length
+        self.check(label, good, "result %s, expected %s" % (data.hex(), result.hex()))
+        return job if good else None
+
+    # Every word count, at a whole number of words and below it
+    def word_counts(self, rng):
+        sizes = range(1, 65) if not self.quick else (1, 2, 15, 16, 17, 32, 33, 63, 64)
+        for words in sizes:
+            for bits in (64 * words, max(2, 64 * words - rng.randrange(1, 64))):
+                m = odd_modulus(rng, bits)
+                e = rng.getrandbits(8 * rng.randrange(1, 17))
+                self.case("%d words, %d bits" % (words, bits), m, rng.randrange(m), e)
+
+    def special_values(self, rng, bits):
+        m = odd_modulus(rng, bits)
+        size = (bits + 7) // 8
+        b = rng.randrange(m)
+        e = rng.getrandbits(8 * size)
+        zeros = bytes(5)
+        cases = [("b = 0", 0, e), ("b = 1", 1, e), ("b = m - 1", m - 1, e),
+                 ("b = m - 1, e = 2", m - 1, 2), ("e = 0", b, b"\x00"), ("e = 1", b, 1),
+                 ("e = 2", b, 2), ("Le = 0", b, b""), ("b = 0, e = 0", 0, b"\x00"),
+                 ("b = 0, Le = 0", b"", b""), ("e of 2 Lm bytes", b, rng.getrandbits(16 * size)),
+                 ("e of zero bytes only", b, bytes(size)),
+                 ("b of 520 bytes with leading zeros", bytes(520 - size) + big_endian(b, size), e)]
+        for name, base, exponent in cases:
+            self.case("%d bits %s" % (bits, name), m, base, exponent)
+        self.case("%d bits leading zero bytes" % bits, zeros + big_endian(m),
+                  zeros + big_endian(b), zeros + big_endian(e))
+
+    def statuses(self, rng):
+        m = odd_modulus(rng, 1024)
+        b, e = rng.randrange(m), rng.getrandbits(1024)
+        high = b"\x01" + bytes(512)
+        cases = [("even m", m - 1, b % (m - 1), e), ("m = 1", 1, 0, e), ("m = 0", 0, 0, e),
+                 ("empty m", b"", b"", e), ("m = 2", 2, 1, e), ("m = 3", 3, 2, e),
+                 ("m = 2^4096 - 1", (1 << 4096) - 1, (1 << 4096) - 2, 3),
+                 ("b = m", m, m, e), ("b = m + 1", m, m + 1, e),
+                 ("b of 2^(64 N)", m, 1 << 1024, e), ("b of 1100 bits", m, m << 76, e),
+                 ("m above 512 bytes", high + big_endian(m, 512), b, e),
+                 ("b above 512 bytes", m, high + big_endian(b, 512), e),
+                 ("e above 512 bytes", m, b, high + big_endian(e, 512)),
+                 ("e above 512 bytes, even m", m - 1, b % (m - 1), high + big_endian(e, 512)),
+                 ("even m, b >= m", m - 1, m + 7, e),
+                 ("513 bytes of m with a zero top byte", bytes(1) + big_endian(m, 512), b, e)]
+        for name, modulus, base, exponent in cases:
+            self.case(name, modulus, base, exponent)
+
+    def counts(self, rng, bits):
+        m = odd_modulus(rng, bits)
+        job = self.case("%d-bit m and e" % bits, m, rng.randrange(m), rng.getrandbits(bits))
+        if job is None:
+            return
+        kinds = job.long_counts
+        self.log.append("  MODEXP %s %d bits: squarings %d (6 for R^2), table and b R %d, window "
+                        "products %d, conversion %d; long %d, AUX %d, control %d" % (
+                            self.build, bits, kinds.get("square", 0), kinds.get("plain", 0),
+                            kinds.get("indexed", 0), kinds.get("one", 0), job.counts["LONG"],
+                            job.counts["AUX"], job.counts["CONTROL"]))
+
+    # Build F: one trace per class of N and effective length of e
+    def trace_suite(self, rng):
+        runs = 3 if self.quick else 6
+        classes = [("N <= 16", (1, 2, 7, 16), 32), ("17 <= N <= 32", (17, 24, 32), 48),
+                   ("N > 32", (33, 50, 64), 20)]
+        for label, sizes, length in classes:
+            reference = None
+            same = 0
+            for index in range(runs):
+                bits = max(2, 64 * sizes[index % len(sizes)] - rng.randrange(64))
+                m = odd_modulus(rng, bits)
+                base = (rng.randrange(m), 0, 1, m - 1)[index % 4]
+                exponent = (rng.getrandbits(8 * length), 0, (1 << (8 * length)) - 1)[index % 3]
+                job = self.case("trace %s run %d" % (label, index), m, base,
+                                big_endian(exponent, length), trace=True)
+                if job is None:
+                    continue
+                if reference is None:
+                    reference = job.trace
+                    same += 1
+                    continue
+                where = first_difference(reference, job.trace)
+                if where is None:
+                    same += 1
+                else:
+                    self.check("CT MODEXP %s run %d" % (label, index), False,
+                               "trace differs at step %d (address %s)" % (
+                                   where, describe(job.trace, where)))
+            self.check("CT MODEXP %s, Le = %d" % (label, length), same == runs,
+                       "%d of %d runs matched" % (same, runs))
+            self.log.append("  CT MODEXP %s, Le = %d: %d runs, %d micro-ops each, identical "
+                            "traces: %s" % (label, length, runs, len(reference or []),
+                                            same == runs))
+
+        # An exponent of 520 bytes with leading zeros runs as one of 512 bytes
+        m = odd_modulus(rng, 1024)
+        traces = []
+        for name, exponent in (("512", big_endian(rng.getrandbits(4096), 512)),
+                               ("520", bytes(8) + big_endian(rng.getrandbits(4096), 512))):
+            job = self.case("trace e of %s bytes" % name, m, rng.randrange(m), exponent,
+                            trace=True)
+            traces.append(job.trace if job else None)
+        self.check("CT MODEXP e of 520 bytes with leading zeros as 512", None not in traces and
+                   first_difference(traces[0], traces[1]) is None)
+
+
+def run_modexp(rom, entry, quick, seed, full):
+    build = "F" if full else "V"
+    machine = isk_ucsim.Machine(rom, entry, full=full)
+    runner = ModexpRunner(machine, quick, build)
+    rng = random.Random("%d MODEXP %s" % (seed, build))
+    name = "MODEXP (%s)" % build
+    progress(name, runner, "started")
+    runner.word_counts(rng)
+    progress(name, runner, "word counts done")
+    runner.statuses(rng)
+    for bits in (64, 1024, 1025) if quick else (2, 64, 65, 1024, 1025, 2048, 4095):
+        runner.special_values(rng, bits)
+    progress(name, runner, "special values and statuses done")
+    for bits in (1024, 2048) if quick else (1024, 2048, 4096):
+        runner.counts(rng, bits)
+    progress(name, runner, "full-length exponents done")
+    if full:
+        runner.trace_suite(rng)
+        progress(name, runner, "constant-time check done")
+    return name, runner.passed, runner.failed, runner.log, None
+
+
 def first_difference(one, two):
     for index, (first, second) in enumerate(zip(one, two)):
         if first != second:
@@ -1152,6 +1337,8 @@ def progress(name, runner, what):
 
 def run_curve(job):
     name, rom, entry, quick, seed, full = job
+    if name == "MODEXP":
+        return run_modexp(rom, entry, quick, seed, full)
     if full:
         runner, counts = run_full_curve(name, rom, entry, quick, seed)
         return name + " (F)", runner.passed, runner.failed, runner.log, counts
@@ -1197,6 +1384,8 @@ def main():
                         help="comma-separated OpenSSL curve names for the build-V programs")
     parser.add_argument("--curves-f", default=None,
                         help="comma-separated OpenSSL curve names for SIGN, ECDH and KEYGEN")
+    parser.add_argument("--no-modexp", dest="modexp", action="store_false",
+                        help="leave out the MODEXP checks")
     parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1))
     args = parser.parse_args()
     machine = isk_ucsim.Machine(args.rom, args.entry)
@@ -1205,8 +1394,10 @@ def main():
     full_counts = {}
     if args.curves_f is None:
         args.curves_f = ",".join(CURVES_F_QUICK if args.quick else CURVES_F)
-    jobs = [(name, args.rom, args.entry, args.quick, args.seed, True)
-            for name in args.curves_f.split(",") if name]
+    jobs = [("MODEXP", args.rom, args.entry, args.quick, args.seed, full)
+            for full in (True, False) if args.modexp]
+    jobs += [(name, args.rom, args.entry, args.quick, args.seed, True)
+             for name in args.curves_f.split(",") if name]
     jobs += [(name, args.rom, args.entry, args.quick, args.seed, False)
              for name in args.curves.split(",") if name]
     with multiprocessing.Pool(args.jobs) as pool:
