@@ -26,8 +26,9 @@ Command                    Effect
 ``UCODE_BUILD`` moves the build folder, and ``UCODE_FLAGS`` passes options to
 ``dv/unit/ucode/test_ucode.py``: ``--quick``, ``--curves secp256k1,secp160r1``
 to check some curves only with the build-V programs, ``--curves-f`` to do the
-same for SIGN, ECDH and KEYGEN, ``--jobs N`` for the number of worker
-processes and ``--seed N``. The checker prints a line per curve as each group
+same for SIGN, ECDH and KEYGEN, ``--no-modexp`` to leave out MODEXP, ``--jobs
+N`` for the number of worker processes and ``--seed N``. ``--curves=
+--curves-f=`` runs the MODEXP checks alone, which takes a few seconds. The checker prints a line per curve as each group
 of checks (context load, verification, field commands, point commands, and
 for build F each program and the constant-time check) ends. When a curve's
 checks are done it prints their totals and then one line per check,
@@ -51,12 +52,13 @@ its address, encoding, text and source line.
 
 ``tools/isk_ucsim.py`` executes the ROM words of the generated files one at a
 time with Python integers. It models LOAD, STORE, CLD, CST, PRE, SCAL, KLD,
-KST, RND and the SEL condition sources as the micro-architecture guide
-describes them, and it stops with an error when a program breaks a rule of
+KST, RND, the long micro-ops and the SEL condition sources as the
+micro-architecture guide describes them, and it stops with an error when a program breaks a rule of
 the machine: a modular operand that is not fully reduced, a register read over
 more beats than its writer wrote, a modulus used before its MODCHK, a return
-stack deeper than four, a CLD of a field never stored, or an entropy stream
-that runs dry. The checks in ``dv/unit/ucode/test_ucode.py`` take curve
+stack deeper than four, a CLD of a field never stored, an entropy stream
+that runs dry, a long micro-op before LBIND or on a value outside the region,
+or a long product whose operand is not below m. The checks in ``dv/unit/ucode/test_ucode.py`` take curve
 parameters from ``openssl ecparam`` at run time and compare every result with
 plain Python arithmetic and a Python ECDSA signer and verifier.
 
@@ -82,7 +84,9 @@ Files are assembled in name order, so ``10_point.uc`` comes first.
 Form                                  Meaning
 ====================================  ========================================
 ``name:``                             label
-``.reg t0 = r6``                      register alias, valid from this line on
+``.reg t0 = r6``                      alias of a register or a store value
+                                      (``.reg table = v3``), valid from this
+                                      line on
 ``.entry SIGN, sign [, full]``        entry point of an opcode; ``full``
                                       marks an opcode that only build F
                                       accepts
@@ -138,6 +142,34 @@ LDCNT, LOOP                            ``ldcnt c0, nw.p``, ``ldcnt c1, 12``,
 FAIL, SETF                             ``fail SIG_INVALID``, ``setf inf=1``
 =====================================  ========================================
 
+The long micro-ops of MODEXP name store values of the bound region as ``v0``
+to ``v31`` and a long operand by its first register, which must be a multiple
+of 8. They take no modulus suffix. Switches are written ``name=1`` and default
+to 0.
+
+=========================================  ====================================
+Micro-op                                   Example
+=========================================  ====================================
+LBIND                                      ``lbind r24``, ``lbind r24, whole=1``
+LMUL                                       ``lmul v1, v1, v1``,
+                                           ``lmul v1, v3+idx0, v1``,
+                                           ``lmul v1, v1, one=1``
+LRMOD                                      ``lrmod v3``
+LDBL, LCOPY                                ``ldbl v1, v3``, ``lcopy v1, v3``
+LCMP                                       ``lcmp v4, v0``
+LMVI, LMVO                                 ``lmvi v4, r8, check=1``,
+                                           ``lmvo r0, v1``
+PRE LCHK                                   ``lchk r24, r0``
+SCAL LWIN                                  ``lwin r16, win=4, first=1``
+LOAD, STORE of a long operand              ``load r16, opnd=2, long=1,
+                                           elen=1``, ``store r0, r24,
+                                           long=1``
+=========================================  ====================================
+
+Only the first source of a long micro-op takes an index mode, and only when
+it is a store value, so ``v3+idx0`` is entry d of a table that starts at v3.
+FAIL takes any status of ``ISK_ST_``, MODULUS (16) included.
+
 A SEL takes exactly one condition: ``pick=a`` or ``pick=b`` (source 0),
 ``idx0=J`` or ``idx1=J`` for the index of stream 0 or 1 equal to J (source 1),
 or ``flag=NAME`` for a set flag (source 2). The condition true picks the first
@@ -171,6 +203,7 @@ ECDH        ecdh              x of d Q with the slot's key, after a check of
                               n Q on a context without the group-order record
                               (build F)
 KEYGEN      keygen            new key into the slot, Q = d G (build F)
+MODEXP      modexp            b^e mod m to 4,096 bits on a bound lane
 ==========  ================  ==================================================
 
 The entries of SIGN, ECDH and KEYGEN are marked ``full``, so the sequencer of
@@ -343,13 +376,16 @@ Constant-time rules
 ~~~~~~~~~~~~~~~~~~~
 
 No branch, loop count, register number or constant-store field of the
-build-F programs depends on the key, the nonce, lambda, z or anything
-computed from them. The programs branch only on the a-class, on DEND (the
-digit count depends on the curve alone), on P_MINUS_N against N in SIGN, on
-public results (a zero r or s, a
-zero Z of the shared point) and on the checks of the inputs. Table entries are
-read whole and picked by selects, the digit's sign is applied by a select,
-and the Fermat inversions run over the public exponents p - 2 and n - 2.
+build-F programs depends on the key, the nonce, lambda, z, the exponent of
+MODEXP or anything computed from them. The programs branch only on the
+a-class, on DEND (the digit count depends on the curve alone, or on the class
+of N and Le in MODEXP), on ZERO after LWIN, on P_MINUS_N against N in SIGN,
+on public results (a zero r or s, a zero Z of the shared point) and on the
+checks of the inputs. Table entries are read whole and picked by selects, the
+digit's sign is applied by a select, and the Fermat inversions run over the
+public exponents p - 2 and n - 2. MODEXP picks its table entry by the index
+mode of an LMUL, which names a store value that the lane reads in the same
+cycles whichever it is.
 
 ``test_ucode.py`` checks these rules by trace. For each curve and program it
 runs 20 random keys and entropy streams (3 with ``--quick``) and requires the
@@ -521,6 +557,89 @@ KEYGEN P-521      521      10,250  18,914  5,167  3,229
 
 The brainpool curves take the generic forms and cost about a fifth more
 products than P-256, P-384 and P-521 of the same size.
+
+MODEXP
+~~~~~~
+
+MODEXP works in the long-operand store of the lane it binds. The job's
+registers only stage the operands and the result, and every value of the
+exponentiation stays in the store. The program follows the interface's order
+of checks. The three long LOADs end with RANGE on a nonzero byte above 512
+bytes, and a SYNC lets all three report before ``lchk`` can end the job with
+MODULUS. b is then moved into the store with ``check=1``, so a b with a
+nonzero word at or above N is RANGE by CARRY, and an LCMP with m catches the
+rest.
+
+=========  =====================================================
+Register   Use
+=========  =====================================================
+r0..r7     m, later the result
+r8..r15    b
+r16..r23   e, read piece by piece by LWIN until the end
+r24        info word of ``lchk``: m', N and bitlen(m)
+=========  =====================================================
+
+=============  ===========================================================
+Store value    Use
+=============  ===========================================================
+v0             m, from which the lane takes the modulus
+v1             accumulator X
+v3             table entry 0, R mod m (one in Montgomery form)
+v4 to v18      entry d = b^d R mod m in v(3 + d), 16 entries for w = 4 and
+               8 for w = 3
+=============  ===========================================================
+
+The flags of ``lchk`` pick one of three paths. An m of at most 16 words binds
+half a store and one of at most 32 words the whole store, both with w = 4,
+and a longer m binds the whole store with w = 3. R^2 mod m is formed without
+a constant: LRMOD gives R mod m, LDBL doubles it N times into 2^N R, and six
+squarings turn that into 2^(64 N) R = R^2 mod m. One product by R^2 converts
+b into entry 1, and the table takes 2^w - 2 more products.
+
+The exponent is recoded by LWIN into pieces of at most 128 digits, the top
+piece first. Each NEXTD hands out one digit of the piece, DEND ends the piece,
+and an LWIN that finds no piece left sets ZERO. Each digit squares X w times
+and multiplies it by entry d through ``v3+idx0``. The result is converted by a
+product with one, moved to r0..r7 by LMVO and written by the long STORE, which
+takes bitlen(m) from r24. An exponent of zero, or an empty one, leaves X at
+R mod m, so the result is 1.
+
+Build V skips the product of a zero digit, and it skips the leading zero
+digits altogether. X is still one there, so the squarings are left out and
+the first nonzero digit only multiplies. A short exponent padded with zero
+bytes therefore costs no more than the short one. Build F squares w times
+and multiplies for every one of the ``ceil(8 Le / w)`` digits, entry 0
+included, so its micro-ops depend on the class of N (up to 16, up to 32,
+above) and on Le alone. It ends with a plain END. The sequencer marks the
+job secret when it issues the LOAD with ``elen=1``, so the slot is scrubbed
+as after SIGN, also when a check fails.
+
+``test_ucode.py`` compares the trace of build F for six values of m, b and e
+(three with ``--quick``) per class of N, including b of 0, 1 and m - 1 and
+an exponent of zero. An LMUL keeps its index mode in the traced word, because
+the entry is data to the lane, which reads every value in the same cycles. A
+520-byte exponent with eight leading zero bytes must give the trace of a
+512-byte one. The checks also run both builds against Python's ``pow`` at
+every word count from 1 to 64, with lengths that are and are not multiples
+of 64, and on the special values and statuses of the interface.
+
+A full-length exponent with random m, b and e took these long micro-ops. The
+squarings include the six for R^2, and the table count includes the product
+that converts b. Each run also takes one LBIND, two LMVIs, one LCMP, one
+LRMOD, one LDBL, one LCOPY, one LMVO and one product with one.
+
+=======  =====  =========  =====  =======  ==========  ========
+Bits     Build  Squarings  Table  Window   Long total  Control
+=======  =====  =========  =====  =======  ==========  ========
+1,024    V      1,026      15     239      1,289       768
+2,048    V      2,050      15     482      2,556       1,527
+4,096    V      4,098      7      1,181    5,295       3,947
+1,024    F      1,030      15     256      1,310       529
+2,048    F      2,054      15     512      2,590       1,047
+4,096    F      4,104      7      1,366    5,486       2,775
+=======  =====  =========  =====  =======  ==========  ========
+
+The build-V counts vary with the number of zero digits in e.
 
 Limits
 ------
