@@ -621,7 +621,10 @@ the entry is data to the lane, which reads every value in the same cycles. A
 520-byte exponent with eight leading zero bytes must give the trace of a
 512-byte one. The checks also run both builds against Python's ``pow`` at
 every word count from 1 to 64, with lengths that are and are not multiples
-of 64, and on the special values and statuses of the interface.
+of 64, on the special values and statuses of the interface, and on
+exponents with a single bit at each end of an LWIN piece. Each form of the
+long micro-op syntax is assembled and its fields compared with
+``rtl/isk_defs.vh``, and malformed forms must be refused.
 
 A full-length exponent with random m, b and e took these long micro-ops. The
 squarings include the six for R^2, and the table count includes the product

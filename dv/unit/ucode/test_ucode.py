@@ -13,6 +13,7 @@ import tempfile
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
 sys.path.insert(0, os.path.join(ROOT, "tools"))
+import isk_ucasm  # noqa: E402
 import isk_ucsim  # noqa: E402
 
 CURVES = ["secp256k1", "prime256v1", "secp160r1", "secp384r1", "secp521r1", "brainpoolP256r1",
@@ -1152,6 +1153,24 @@ class ModexpRunner(Runner):
         self.case("%d bits leading zero bytes" % bits, zeros + big_endian(m),
                   zeros + big_endian(b), zeros + big_endian(e))
 
+    # Single bits at the ends of the LWIN pieces, for w = 4 and w = 3
+    def piece_boundaries(self, rng):
+        for bits, length, positions in ((1024, 200, (0, 511, 512, 1023, 1024, 1535, 1536, 1599)),
+                                        (2100, 100, (0, 383, 384, 767, 768, 799))):
+            m = odd_modulus(rng, bits)
+            b = rng.randrange(m)
+            for position in positions:
+                self.case("%d bits, e = 2^%d in %d bytes" % (bits, position, length), m, b,
+                          big_endian(1 << position, length))
+
+        # A short exponent padded to 512 bytes
+        m = odd_modulus(rng, 1024)
+        job = self.case("e = 65537 in 512 bytes", m, rng.randrange(m), big_endian(65537, 512))
+        if job is not None and self.build == "V":
+            squarings = job.long_counts.get("square", 0)
+            self.check("MODEXP V skips the leading zero digits", squarings <= 6 + 17,
+                       "%d squarings" % squarings)
+
     def statuses(self, rng):
         m = odd_modulus(rng, 1024)
         b, e = rng.randrange(m), rng.getrandbits(1024)
@@ -1228,6 +1247,58 @@ class ModexpRunner(Runner):
                    first_difference(traces[0], traces[1]) is None)
 
 
+# Encodings of the long micro-op syntax, field by field, and forms the assembler must refuse
+def long_syntax_checks():
+    isa = isk_ucasm.Isa(isk_ucasm.read_defs(os.path.join(ROOT, "rtl", "isk_defs.vh")))
+    d = isa.defs
+    forms = [
+        ("lbind r24, whole=1", "LBIND", {"SRCA": 24, "IMM": 1 << d["ISK_LI_WHOLE"]}),
+        ("lmul v1, v3+idx0, v1", "LMUL", {"DST": 1, "SRCA": 3, "SRCB": 1,
+                                          "XMODE": d["ISK_XMODE_IDX0"], "IMM": 0}),
+        ("lmul v1, v2, one=1", "LMUL", {"DST": 1, "SRCA": 2, "IMM": 1 << d["ISK_LI_ONE"]}),
+        ("lrmod v3", "LRMOD", {"DST": 3}),
+        ("ldbl v1, v3", "LDBL", {"DST": 1, "SRCA": 3}),
+        ("lcopy v1, v3", "LCOPY", {"DST": 1, "SRCA": 3}),
+        ("lcmp v4, v0", "LCMP", {"SRCA": 4, "SRCB": 0}),
+        ("lmvi v4, r8, check=1", "LMVI", {"DST": 4, "SRCA": 8, "IMM": 1 << d["ISK_LI_CHECK"]}),
+        ("lmvo r0, v1", "LMVO", {"DST": 0, "SRCA": 1}),
+        ("lchk r24, r0", "PRE", {"DST": 24, "SRCA": 0, "IMM": d["ISK_PR_LCHK"]}),
+        ("lwin r16, win=3, first=1", "SCAL", {"SRCA": 16, "IMM": d["ISK_SC_LWIN"] | 3 << 5 |
+                                              1 << d["ISK_SC_FIRST"]}),
+        ("load r16, opnd=2, long=1, elen=1", "LOAD", {"DST": 16, "IMM": 2 | 1 << d["ISK_LD_LONG"] |
+                                                      1 << d["ISK_LD_ELEN"]}),
+        ("store r0, r24, long=1", "STORE", {"SRCA": 0, "SRCB": 24, "IMM": 1 << d["ISK_ST_LONG"]}),
+        ("fail MODULUS", "FAIL", {"IMM": d["ISK_ST_MODULUS"]}),
+    ]
+    refused = ["lmvi v4, r9", "lmul.p v1, v1, v1", "lmul v1, v1, v3+idx0", "lcmp v4, r0",
+               "load r16, opnd=2, elen=1", "fail LONG", "lwin r16, win=8", "lmvi v4+idx0, r8",
+               "lmvo r8+idx0, v1", "store r0, long=1"]
+    results = []
+
+    def assemble(text):
+        asm = isk_ucasm.Assembler(isa)
+        asm.assemble([isk_ucasm.Line(text, "check")])
+        return asm.words[0]
+
+    for text, op, fields in forms:
+        try:
+            word = assemble(text)
+        except isk_ucasm.AsmError as error:
+            results.append((False, "syntax %s" % text, str(error)))
+            continue
+        got = {name: isk_ucsim.bits(word, d["ISK_UOP_" + name]) for name in fields}
+        got_op = isk_ucsim.bits(word, d["ISK_UOP_OP"])
+        results.append((got == fields and got_op == d["ISK_UOP_" + op], "syntax %s" % text,
+                        "op %#x, fields %s" % (got_op, got)))
+    for text in refused:
+        try:
+            assemble(text)
+            results.append((False, "syntax refuses %s" % text, "assembled"))
+        except isk_ucasm.AsmError:
+            results.append((True, "syntax refuses %s" % text, ""))
+    return results
+
+
 def run_modexp(rom, entry, quick, seed, full):
     build = "F" if full else "V"
     machine = isk_ucsim.Machine(rom, entry, full=full)
@@ -1238,6 +1309,7 @@ def run_modexp(rom, entry, quick, seed, full):
     runner.word_counts(rng)
     progress(name, runner, "word counts done")
     runner.statuses(rng)
+    runner.piece_boundaries(rng)
     for bits in (64, 1024, 1025) if quick else (2, 64, 65, 1024, 1025, 2048, 4095):
         runner.special_values(rng, bits)
     progress(name, runner, "special values and statuses done")
@@ -1430,6 +1502,10 @@ def main():
         else:
             failed += 1
             print("FAIL %s is not BAD_OPCODE in build V (%s)" % (opcode, status))
+    for good, name, detail in long_syntax_checks():
+        passed += int(good)
+        failed += int(not good)
+        print("PASS %s" % name if good else "FAIL %s %s" % (name, detail))
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0
 
