@@ -626,23 +626,26 @@ exponents with a single bit at each end of an LWIN piece. Each form of the
 long micro-op syntax is assembled and its fields compared with
 ``rtl/isk_defs.vh``, and malformed forms must be refused.
 
-A full-length exponent with random m, b and e took these long micro-ops. The
-squarings include the six for R^2, and the table count includes the product
-that converts b. Each run also takes one LBIND, two LMVIs, one LCMP, one
-LRMOD, one LDBL, one LCOPY, one LMVO and one product with one.
+With a full-length exponent and random m, b and e, the simulator counted
+these long micro-ops in ``make test-ucode``. The squarings include the six
+for R^2, and the table count includes the product that converts b. Each run
+also takes one LBIND, two LMVIs, one LCMP, one LRMOD, one LDBL, one LCOPY,
+one LMVO and one product with one. At 4,096 bits build F squares 4,098
+times, because the 1,366 digits of 3 bits reach two bits above e.
 
 =======  =====  =========  =====  =======  ==========  ========
 Bits     Build  Squarings  Table  Window   Long total  Control
 =======  =====  =========  =====  =======  ==========  ========
-1,024    V      1,026      15     239      1,289       768
-2,048    V      2,050      15     482      2,556       1,527
-4,096    V      4,098      7      1,181    5,295       3,947
+1,024    V      1,022      15     242      1,288       771
+2,048    V      2,050      15     484      2,558       1,529
+4,096    V      4,101      7      1,191    5,308       3,957
 1,024    F      1,030      15     256      1,310       529
 2,048    F      2,054      15     512      2,590       1,047
 4,096    F      4,104      7      1,366    5,486       2,775
 =======  =====  =========  =====  =======  ==========  ========
 
-The build-V counts vary with the number of zero digits in e.
+The build-V counts vary with the number of zero digits in e, and
+``make test-ucode`` prints them for its own random values.
 
 Limits
 ------
