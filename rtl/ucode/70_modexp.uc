@@ -22,7 +22,7 @@ modexp:
   sync
   lchk info, modulus
 
-  # Bind by N: half a store, the whole store, the whole store with 3-bit windows
+  # Bind half or all of a store by N
   br carry, modexp_bind_three
   br zero, modexp_bind_whole
   lbind info
@@ -65,7 +65,7 @@ modexp_setup:
 .endif
 .endm
 
-# Table of b^d R in v(3 + d) and the window loops for w-bit windows
+# Table and window loops for w-bit windows
 .macro modexp_body w
 modexp_w{w}:
   call modexp_setup
