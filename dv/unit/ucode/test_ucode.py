@@ -13,6 +13,7 @@ import tempfile
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
 sys.path.insert(0, os.path.join(ROOT, "tools"))
+import isk_ucasm  # noqa: E402
 import isk_ucsim  # noqa: E402
 
 CURVES = ["secp256k1", "prime256v1", "secp160r1", "secp384r1", "secp521r1", "brainpoolP256r1",
@@ -1065,6 +1066,262 @@ class FullRunner(Runner):
             curve.name, extra, good))
 
 
+# Modular exponentiation
+def odd_modulus(rng, bits):
+    if bits == 2:
+        return 3
+    return rng.getrandbits(bits) | 1 | 1 << (bits - 1)
+
+
+def big_endian(value, length=None):
+    if length is None:
+        length = (value.bit_length() + 7) // 8
+    return value.to_bytes(length, "big")
+
+
+# Status by the interface's order of checks, from the operand bytes
+def modexp_status(operands):
+    if any(any(data[:-512]) for data in operands if len(data) > 512):
+        return "RANGE"
+    m, b = (int.from_bytes(data, "big") for data in operands[:2])
+    if m % 2 == 0 or m < 3:
+        return "MODULUS"
+    if b >= m:
+        return "RANGE"
+    return "OK"
+
+
+class ModexpRunner(Runner):
+    def __init__(self, machine, quick, build):
+        Runner.__init__(self, machine, quick)
+        self.build = build
+
+    def case(self, name, m, b, e, trace=False):
+        """b^e mod m; each operand an integer or its big-endian bytes."""
+        operands = [x if isinstance(x, bytes) else big_endian(x) for x in (m, b, e)]
+        expected = modexp_status(operands)
+        label = "MODEXP %s %s" % (self.build, name)
+        try:
+            got, job = self.machine.run(self.d["ISK_OPC_MODEXP"], isk_ucsim.Context(), operands,
+                                        trace=trace)
+        except isk_ucsim.MicrocodeError as error:
+            self.check(label, False, "microcode error: %s" % error)
+            return None
+        got = self.status_name(got)
+        if got != expected:
+            self.check(label, False, "status %s, expected %s" % (got, expected))
+            return None
+        if expected != "OK":
+            self.check(label + " " + expected, not job.result,
+                       "%d result bytes written" % len(job.result))
+            return job
+        modulus, base, exponent = (int.from_bytes(data, "big") for data in operands)
+        length = (modulus.bit_length() + 7) // 8
+        result = pow(base, exponent, modulus).to_bytes(length, "big")
+        try:
+            data = isk_ucsim.result_bytes(job, 1, length)
+        except isk_ucsim.MicrocodeError as error:
+            self.check(label, False, str(error))
+            return None
+        good = data == result and len(job.result) == length
+        self.check(label, good, "result %s, expected %s" % (data.hex(), result.hex()))
+        return job if good else None
+
+    # Every word count, at a whole number of words and below it
+    def word_counts(self, rng):
+        sizes = range(1, 65) if not self.quick else (1, 2, 15, 16, 17, 32, 33, 63, 64)
+        for words in sizes:
+            for bits in (64 * words, max(2, 64 * words - rng.randrange(1, 64))):
+                m = odd_modulus(rng, bits)
+                e = rng.getrandbits(8 * rng.randrange(1, 17))
+                self.case("%d words, %d bits" % (words, bits), m, rng.randrange(m), e)
+
+    def special_values(self, rng, bits):
+        m = odd_modulus(rng, bits)
+        size = (bits + 7) // 8
+        b = rng.randrange(m)
+        e = rng.getrandbits(8 * size)
+        zeros = bytes(5)
+        cases = [("b = 0", 0, e), ("b = 1", 1, e), ("b = m - 1", m - 1, e),
+                 ("b = m - 1, e = 2", m - 1, 2), ("e = 0", b, b"\x00"), ("e = 1", b, 1),
+                 ("e = 2", b, 2), ("Le = 0", b, b""), ("b = 0, e = 0", 0, b"\x00"),
+                 ("b = 0, Le = 0", b"", b""), ("e of 2 Lm bytes", b, rng.getrandbits(16 * size)),
+                 ("e of zero bytes only", b, bytes(size)),
+                 ("b of 520 bytes with leading zeros", bytes(520 - size) + big_endian(b, size), e)]
+        for name, base, exponent in cases:
+            self.case("%d bits %s" % (bits, name), m, base, exponent)
+        self.case("%d bits leading zero bytes" % bits, zeros + big_endian(m),
+                  zeros + big_endian(b), zeros + big_endian(e))
+
+    # Single bits at the ends of the LWIN pieces, for w = 4 and w = 3
+    def piece_boundaries(self, rng):
+        for bits, length, positions in ((1024, 200, (0, 511, 512, 1023, 1024, 1535, 1536, 1599)),
+                                        (2100, 100, (0, 383, 384, 767, 768, 799))):
+            m = odd_modulus(rng, bits)
+            b = rng.randrange(m)
+            for position in positions:
+                self.case("%d bits, e = 2^%d in %d bytes" % (bits, position, length), m, b,
+                          big_endian(1 << position, length))
+
+        # A short exponent padded to 512 bytes
+        m = odd_modulus(rng, 1024)
+        job = self.case("e = 65537 in 512 bytes", m, rng.randrange(m), big_endian(65537, 512))
+        if job is not None and self.build == "V":
+            squarings = job.long_counts.get("square", 0)
+            self.check("MODEXP V skips the leading zero digits", squarings <= 6 + 17,
+                       "%d squarings" % squarings)
+
+    def statuses(self, rng):
+        m = odd_modulus(rng, 1024)
+        b, e = rng.randrange(m), rng.getrandbits(1024)
+        high = b"\x01" + bytes(512)
+        cases = [("even m", m - 1, b % (m - 1), e), ("m = 1", 1, 0, e), ("m = 0", 0, 0, e),
+                 ("empty m", b"", b"", e), ("m = 2", 2, 1, e), ("m = 3", 3, 2, e),
+                 ("m = 2^4096 - 1", (1 << 4096) - 1, (1 << 4096) - 2, 3),
+                 ("b = m", m, m, e), ("b = m + 1", m, m + 1, e),
+                 ("b of 2^(64 N)", m, 1 << 1024, e), ("b of 1100 bits", m, m << 76, e),
+                 ("m above 512 bytes", high + big_endian(m, 512), b, e),
+                 ("b above 512 bytes", m, high + big_endian(b, 512), e),
+                 ("e above 512 bytes", m, b, high + big_endian(e, 512)),
+                 ("e above 512 bytes, even m", m - 1, b % (m - 1), high + big_endian(e, 512)),
+                 ("even m, b >= m", m - 1, m + 7, e),
+                 ("513 bytes of m with a zero top byte", bytes(1) + big_endian(m, 512), b, e)]
+        for name, modulus, base, exponent in cases:
+            self.case(name, modulus, base, exponent)
+
+    def counts(self, rng, bits):
+        m = odd_modulus(rng, bits)
+        job = self.case("%d-bit m and e" % bits, m, rng.randrange(m), rng.getrandbits(bits))
+        if job is None:
+            return
+        kinds = job.long_counts
+        self.log.append("  MODEXP %s %d bits: squarings %d (6 for R^2), table and b R %d, window "
+                        "products %d, conversion %d; long %d, AUX %d, control %d" % (
+                            self.build, bits, kinds.get("square", 0), kinds.get("plain", 0),
+                            kinds.get("indexed", 0), kinds.get("one", 0), job.counts["LONG"],
+                            job.counts["AUX"], job.counts["CONTROL"]))
+
+    # Build F: one trace per class of N and effective length of e
+    def trace_suite(self, rng):
+        runs = 3 if self.quick else 6
+        classes = [("N <= 16", (1, 2, 7, 16), 32), ("17 <= N <= 32", (17, 24, 32), 48),
+                   ("N > 32", (33, 50, 64), 20)]
+        for label, sizes, length in classes:
+            reference = None
+            same = 0
+            for index in range(runs):
+                bits = max(2, 64 * sizes[index % len(sizes)] - rng.randrange(64))
+                m = odd_modulus(rng, bits)
+                base = (rng.randrange(m), 0, 1, m - 1)[index % 4]
+                exponent = (rng.getrandbits(8 * length), 0, (1 << (8 * length)) - 1)[index % 3]
+                job = self.case("trace %s run %d" % (label, index), m, base,
+                                big_endian(exponent, length), trace=True)
+                if job is None:
+                    continue
+                if reference is None:
+                    reference = job.trace
+                    same += 1
+                    continue
+                where = first_difference(reference, job.trace)
+                if where is None:
+                    same += 1
+                else:
+                    self.check("CT MODEXP %s run %d" % (label, index), False,
+                               "trace differs at step %d (address %s)" % (
+                                   where, describe(job.trace, where)))
+            self.check("CT MODEXP %s, Le = %d" % (label, length), same == runs,
+                       "%d of %d runs matched" % (same, runs))
+            self.log.append("  CT MODEXP %s, Le = %d: %d runs, %d micro-ops each, identical "
+                            "traces: %s" % (label, length, runs, len(reference or []),
+                                            same == runs))
+
+        # An exponent of 520 bytes with leading zeros runs as one of 512 bytes
+        m = odd_modulus(rng, 1024)
+        traces = []
+        for name, exponent in (("512", big_endian(rng.getrandbits(4096), 512)),
+                               ("520", bytes(8) + big_endian(rng.getrandbits(4096), 512))):
+            job = self.case("trace e of %s bytes" % name, m, rng.randrange(m), exponent,
+                            trace=True)
+            traces.append(job.trace if job else None)
+        self.check("CT MODEXP e of 520 bytes with leading zeros as 512", None not in traces and
+                   first_difference(traces[0], traces[1]) is None)
+
+
+# Encodings of the long micro-op syntax, field by field, and forms the assembler must refuse
+def long_syntax_checks():
+    isa = isk_ucasm.Isa(isk_ucasm.read_defs(os.path.join(ROOT, "rtl", "isk_defs.vh")))
+    d = isa.defs
+    forms = [
+        ("lbind r24, whole=1", "LBIND", {"SRCA": 24, "IMM": 1 << d["ISK_LI_WHOLE"]}),
+        ("lmul v1, v3+idx0, v1", "LMUL", {"DST": 1, "SRCA": 3, "SRCB": 1,
+                                          "XMODE": d["ISK_XMODE_IDX0"], "IMM": 0}),
+        ("lmul v1, v2, one=1", "LMUL", {"DST": 1, "SRCA": 2, "IMM": 1 << d["ISK_LI_ONE"]}),
+        ("lrmod v3", "LRMOD", {"DST": 3}),
+        ("ldbl v1, v3", "LDBL", {"DST": 1, "SRCA": 3}),
+        ("lcopy v1, v3", "LCOPY", {"DST": 1, "SRCA": 3}),
+        ("lcmp v4, v0", "LCMP", {"SRCA": 4, "SRCB": 0}),
+        ("lmvi v4, r8, check=1", "LMVI", {"DST": 4, "SRCA": 8, "IMM": 1 << d["ISK_LI_CHECK"]}),
+        ("lmvo r0, v1", "LMVO", {"DST": 0, "SRCA": 1}),
+        ("lchk r24, r0", "PRE", {"DST": 24, "SRCA": 0, "IMM": d["ISK_PR_LCHK"]}),
+        ("lwin r16, win=3, first=1", "SCAL", {"SRCA": 16, "IMM": d["ISK_SC_LWIN"] | 3 << 5 |
+                                              1 << d["ISK_SC_FIRST"]}),
+        ("load r16, opnd=2, long=1, elen=1", "LOAD", {"DST": 16, "IMM": 2 | 1 << d["ISK_LD_LONG"] |
+                                                      1 << d["ISK_LD_ELEN"]}),
+        ("store r0, r24, long=1", "STORE", {"SRCA": 0, "SRCB": 24, "IMM": 1 << d["ISK_ST_LONG"]}),
+        ("fail MODULUS", "FAIL", {"IMM": d["ISK_ST_MODULUS"]}),
+    ]
+    refused = ["lmvi v4, r9", "lmul.p v1, v1, v1", "lmul v1, v1, v3+idx0", "lcmp v4, r0",
+               "load r16, opnd=2, elen=1", "fail LONG", "lwin r16, win=8", "lmvi v4+idx0, r8",
+               "lmvo r8+idx0, v1", "store r0, long=1"]
+    results = []
+
+    def assemble(text):
+        asm = isk_ucasm.Assembler(isa)
+        asm.assemble([isk_ucasm.Line(text, "check")])
+        return asm.words[0]
+
+    for text, op, fields in forms:
+        try:
+            word = assemble(text)
+        except isk_ucasm.AsmError as error:
+            results.append((False, "syntax %s" % text, str(error)))
+            continue
+        got = {name: isk_ucsim.bits(word, d["ISK_UOP_" + name]) for name in fields}
+        got_op = isk_ucsim.bits(word, d["ISK_UOP_OP"])
+        results.append((got == fields and got_op == d["ISK_UOP_" + op], "syntax %s" % text,
+                        "op %#x, fields %s" % (got_op, got)))
+    for text in refused:
+        try:
+            assemble(text)
+            results.append((False, "syntax refuses %s" % text, "assembled"))
+        except isk_ucasm.AsmError:
+            results.append((True, "syntax refuses %s" % text, ""))
+    return results
+
+
+def run_modexp(rom, entry, quick, seed, full):
+    build = "F" if full else "V"
+    machine = isk_ucsim.Machine(rom, entry, full=full)
+    runner = ModexpRunner(machine, quick, build)
+    rng = random.Random("%d MODEXP %s" % (seed, build))
+    name = "MODEXP (%s)" % build
+    progress(name, runner, "started")
+    runner.word_counts(rng)
+    progress(name, runner, "word counts done")
+    runner.statuses(rng)
+    runner.piece_boundaries(rng)
+    for bits in (64, 1024, 1025) if quick else (2, 64, 65, 1024, 1025, 2048, 4095):
+        runner.special_values(rng, bits)
+    progress(name, runner, "special values and statuses done")
+    for bits in (1024, 2048) if quick else (1024, 2048, 4096):
+        runner.counts(rng, bits)
+    progress(name, runner, "full-length exponents done")
+    if full:
+        runner.trace_suite(rng)
+        progress(name, runner, "constant-time check done")
+    return name, runner.passed, runner.failed, runner.log, None
+
+
 def first_difference(one, two):
     for index, (first, second) in enumerate(zip(one, two)):
         if first != second:
@@ -1152,6 +1409,8 @@ def progress(name, runner, what):
 
 def run_curve(job):
     name, rom, entry, quick, seed, full = job
+    if name == "MODEXP":
+        return run_modexp(rom, entry, quick, seed, full)
     if full:
         runner, counts = run_full_curve(name, rom, entry, quick, seed)
         return name + " (F)", runner.passed, runner.failed, runner.log, counts
@@ -1197,6 +1456,8 @@ def main():
                         help="comma-separated OpenSSL curve names for the build-V programs")
     parser.add_argument("--curves-f", default=None,
                         help="comma-separated OpenSSL curve names for SIGN, ECDH and KEYGEN")
+    parser.add_argument("--no-modexp", dest="modexp", action="store_false",
+                        help="leave out the MODEXP checks")
     parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1))
     args = parser.parse_args()
     machine = isk_ucsim.Machine(args.rom, args.entry)
@@ -1205,8 +1466,10 @@ def main():
     full_counts = {}
     if args.curves_f is None:
         args.curves_f = ",".join(CURVES_F_QUICK if args.quick else CURVES_F)
-    jobs = [(name, args.rom, args.entry, args.quick, args.seed, True)
-            for name in args.curves_f.split(",") if name]
+    jobs = [("MODEXP", args.rom, args.entry, args.quick, args.seed, full)
+            for full in (True, False) if args.modexp]
+    jobs += [(name, args.rom, args.entry, args.quick, args.seed, True)
+             for name in args.curves_f.split(",") if name]
     jobs += [(name, args.rom, args.entry, args.quick, args.seed, False)
              for name in args.curves.split(",") if name]
     with multiprocessing.Pool(args.jobs) as pool:
@@ -1239,6 +1502,10 @@ def main():
         else:
             failed += 1
             print("FAIL %s is not BAD_OPCODE in build V (%s)" % (opcode, status))
+    for good, name, detail in long_syntax_checks():
+        passed += int(good)
+        failed += int(not good)
+        print("PASS %s" % name if good else "FAIL %s %s" % (name, detail))
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0
 
