@@ -38,6 +38,8 @@ module isk_regs #(
     output wire [                `ISK_RINGS-1:0] ctl_enable_clr,
     output wire [                `ISK_RINGS-1:0] ctl_abort,
     output wire [                `ISK_RINGS-1:0] ctl_idx_clear,
+    output wire [                `ISK_RINGS-1:0] ring_long,
+    output wire [         `ISK_LONG_LIMIT_W-1:0] long_limit,
 
     // ring status
     input wire [`ISK_RINGS*`ISK_RING_IDX_W-1:0] sts_fetch,
@@ -46,6 +48,7 @@ module isk_regs #(
     input wire [              `ISK_RINGS*5-1:0] sts_inflight,
     input wire [                `ISK_RINGS-1:0] evt_cpl,
     input wire [                `ISK_RINGS-1:0] evt_cpl_error,
+    input wire [                 `ISK_SLOT_W:0] long_used,
 
     // error records from isk_ring
     input wire                       evt_err_valid,
@@ -78,6 +81,8 @@ module isk_regs #(
   localparam integer DATA_W = `ISK_AXIL_DATA_W;
   localparam integer IDX_W = `ISK_RING_IDX_W;
   localparam integer BASE_W = `ISK_AXI_ADDR_W;
+  localparam integer LIMIT_W = `ISK_LONG_LIMIT_W;
+  localparam integer USED_W = `ISK_SLOT_W + 1;
   localparam FULL = (FULL_BUILD != 0);
 
   localparam [1:0] RESP_OKAY = 2'b00;
@@ -86,6 +91,7 @@ module isk_regs #(
 
   localparam [IDX_W-1:0] SIZE_MIN = 13'd2;
   localparam [IDX_W-1:0] SIZE_MAX = 13'd4096;
+  localparam [LIMIT_W-1:0] LONG_LIMIT_MIN = 4'd1;
 
   // Global offsets
   localparam [ADDR_W-1:0] A_ID = 12'h000;
@@ -102,6 +108,8 @@ module isk_regs #(
   localparam [ADDR_W-1:0] A_ERR_ADDR_HI = 12'h03C;
   localparam [ADDR_W-1:0] A_ERR_CTRL = 12'h040;
   localparam [ADDR_W-1:0] A_COAL_TICK = 12'h044;
+  localparam [ADDR_W-1:0] A_LONG_LIMIT = 12'h048;
+  localparam [ADDR_W-1:0] A_LONG_USED = 12'h04C;
   localparam [ADDR_W-1:0] A_KEY_VALID = 12'h050;
   localparam [ADDR_W-1:0] A_KEY_CTRL = 12'h054;
   localparam [ADDR_W-1:0] A_KEY_STATUS = 12'h058;
@@ -140,6 +148,7 @@ module isk_regs #(
   localparam integer C_ENABLE = 0;
   localparam integer C_ABORT = 1;
   localparam integer C_LEVEL = 4;
+  localparam integer C_LONG = 5;
   localparam integer C_WEIGHT = 8;
   localparam integer C_LIMIT = 12;
 
@@ -159,8 +168,10 @@ module isk_regs #(
   reg [3:0] weight_reg[0:RINGS-1];
   reg [3:0] limit_reg[0:RINGS-1];
   reg [RINGS-1:0] level_reg;
+  reg [RINGS-1:0] long_reg;
   reg [IRQ_W-1:0] irq_reg[0:RINGS-1];
   reg [IRQ_W-1:0] irq_en_reg[0:RINGS-1];
+  reg [LIMIT_W-1:0] long_limit_reg;
 
   // Control pulses
   reg [RINGS-1:0] enable_set_reg;
@@ -277,6 +288,7 @@ module isk_regs #(
     ctrl_value = {DATA_W{1'b0}};
     ctrl_value[C_ENABLE] = read_state == ST_RUNNING;
     ctrl_value[C_LEVEL] = level_reg[read_index];
+    ctrl_value[C_LONG] = long_reg[read_index];
     ctrl_value[C_WEIGHT+:4] = weight_reg[read_index];
     ctrl_value[C_LIMIT+:4] = limit_reg[read_index];
 
@@ -313,6 +325,8 @@ module isk_regs #(
         A_ERR_ADDR_LO: read_value = err_addr[31:0];
         A_ERR_ADDR_HI: read_value = err_addr[63:32];
         A_COAL_TICK:   read_value = {16'd0, tick_value};
+        A_LONG_LIMIT:  read_value = {{(DATA_W - LIMIT_W) {1'b0}}, long_limit_reg};
+        A_LONG_USED:   read_value = {{(DATA_W - USED_W) {1'b0}}, long_used};
         A_KEY_VALID:   read_value = key_valid_value;
         A_KEY_STATUS:  read_value = key_status_value;
         default:       read_value = {DATA_W{1'b0}};
@@ -384,6 +398,7 @@ module isk_regs #(
         irq_en_reg[r]  <= {IRQ_W{1'b0}};
       end
       level_reg       <= {RINGS{1'b0}};
+      long_reg        <= {RINGS{1'b0}};
       enable_set_reg  <= {RINGS{1'b0}};
       enable_clr_reg  <= {RINGS{1'b0}};
       abort_reg       <= {RINGS{1'b0}};
@@ -457,6 +472,7 @@ module isk_regs #(
               enable_clr_reg[write_index] <= !w_data_reg[C_ENABLE];
               abort_reg[write_index] <= w_data_reg[C_ABORT];
               level_reg[write_index] <= w_data_reg[C_LEVEL];
+              long_reg[write_index] <= w_data_reg[C_LONG];
             end
             if (w_strb_reg[1]) begin
               weight_reg[write_index] <= w_data_reg[C_WEIGHT+:4];
@@ -494,12 +510,29 @@ module isk_regs #(
   wire tick_write = write_global && (aw_addr_reg == A_COAL_TICK);
   wire [DATA_W-1:0] tick_next = merge({16'd0, tick_value}, w_data_reg, strb_mask);
   wire key_write = write_global && (aw_addr_reg == A_KEY_CTRL) && w_strb_reg[0];
+  wire limit_write = write_global && (aw_addr_reg == A_LONG_LIMIT);
+  wire [DATA_W-1:0] limit_next = merge(
+      {{(DATA_W - LIMIT_W) {1'b0}}, long_limit_reg}, w_data_reg, strb_mask
+  );
 
   // Decode CPL acknowledgements and COAL writes per ring
   wire [RINGS-1:0] cpl_ack;
   wire [RINGS-1:0] coal_write;
   wire [DATA_W-1:0] coal_next = merge(coal_value[write_index*32+:32], w_data_reg, strb_mask);
-  wire unused_command_bits = &{1'b0, tick_next[DATA_W-1:16]};
+  wire unused_command_bits = &{1'b0, tick_next[DATA_W-1:16], limit_next[DATA_W-1:LIMIT_W]};
+
+  // Store a long-slot limit of 0 as 1
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      long_limit_reg <= `ISK_LONG_LIMIT_RESET;
+    end else if (limit_write) begin
+      if (limit_next[LIMIT_W-1:0] == {LIMIT_W{1'b0}}) begin
+        long_limit_reg <= LONG_LIMIT_MIN;
+      end else begin
+        long_limit_reg <= limit_next[LIMIT_W-1:0];
+      end
+    end
+  end
 
   genvar ga;
   generate
@@ -581,6 +614,8 @@ module isk_regs #(
   endgenerate
 
   assign cfg_level      = level_reg;
+  assign ring_long      = long_reg;
+  assign long_limit     = long_limit_reg;
   assign ctl_enable_set = enable_set_reg;
   assign ctl_enable_clr = enable_clr_reg;
   assign ctl_abort      = abort_reg;

@@ -22,6 +22,8 @@ module isk_ring #(
     input wire [                RINGS-1:0] ctl_enable_clr,
     input wire [                RINGS-1:0] ctl_abort,
     input wire [                RINGS-1:0] ctl_idx_clear,
+    input wire [                RINGS-1:0] ring_long,
+    input wire [    `ISK_LONG_LIMIT_W-1:0] long_limit,
 
     // ring status to isk_regs
     output wire [RINGS*`ISK_RING_IDX_W-1:0] sts_fetch,
@@ -30,6 +32,7 @@ module isk_ring #(
     output wire [              RINGS*5-1:0] sts_inflight,
     output wire [                RINGS-1:0] evt_cpl,
     output wire [                RINGS-1:0] evt_cpl_error,
+    output wire [                 SLOT_W:0] long_used,
 
     // error records to isk_regs
     output wire                       evt_err_valid,
@@ -103,6 +106,8 @@ module isk_ring #(
   localparam integer CNT_W = 5;
   localparam integer CREDIT_W = 5;
   localparam integer LEVELS = 2;
+  localparam integer USED_W = SLOT_W + 1;
+  localparam integer LIMIT_W = `ISK_LONG_LIMIT_W;
 
   localparam [1:0] ST_STOPPED = 2'd0;
   localparam [1:0] ST_RUNNING = 2'd1;
@@ -163,6 +168,8 @@ module isk_ring #(
   reg [SLOTS-1:0] slot_done_reg;
   reg [RING_W-1:0] slot_ring_reg[0:SLOTS-1];
   reg [`ISK_STATUS_W-1:0] slot_status_reg[0:SLOTS-1];
+  reg [SLOTS-1:0] slot_long_reg;
+  reg [USED_W-1:0] long_used_reg;
 
   // Descriptor buffer
   reg [SLOTS*DESC_W-1:0] desc_buf_reg;
@@ -249,13 +256,18 @@ module isk_ring #(
     end
   end
 
+  // Hold long rings at the long-slot limit. One fetch is granted per cycle and counts from the edge
+  // of its grant, so the registered count never lets a second grant overshoot the limit.
+  wire long_room = {{LIMIT_W{1'b0}}, long_used_reg} < {{USED_W{1'b0}}, long_limit};
+
   // Find rings eligible to fetch
   reg [RINGS-1:0] fetch_eligible;
 
   always @(*) begin
     for (ring_i2 = 0; ring_i2 < RINGS; ring_i2 = ring_i2 + 1) begin
       fetch_eligible[ring_i2] = (state_reg[ring_i2] == ST_RUNNING) && (prod[ring_i2] != issue_reg[ring_i2]) &&
-          (count_reg[ring_i2] <= {1'b0, limit_m1[ring_i2]}) && !ctl_idx_clear[ring_i2] && free_any && fa_open;
+          (count_reg[ring_i2] <= {1'b0, limit_m1[ring_i2]}) && !ctl_idx_clear[ring_i2] && free_any && fa_open &&
+          (!ring_long[ring_i2] || long_room);
     end
   end
 
@@ -493,6 +505,10 @@ module isk_ring #(
     end
   end
 
+  // Take and free long slots
+  wire long_take = fetch_grant && ring_long[fetch_ring];
+  wire long_free = s_cpl_done_valid && slot_long_reg[head_slot[s_cpl_done_ring]];
+
   // Slot state
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -502,6 +518,8 @@ module isk_ring #(
       slot_issued_reg     <= {SLOTS{1'b0}};
       slot_started_reg    <= {SLOTS{1'b0}};
       slot_done_reg       <= {SLOTS{1'b0}};
+      slot_long_reg       <= {SLOTS{1'b0}};
+      long_used_reg       <= {USED_W{1'b0}};
       for (slot_i10 = 0; slot_i10 < SLOTS; slot_i10 = slot_i10 + 1) begin
         slot_ring_reg[slot_i10]   <= {RING_W{1'b0}};
         slot_status_reg[slot_i10] <= `ISK_ST_OK;
@@ -522,6 +540,14 @@ module isk_ring #(
         slot_done_reg[free_slot]       <= 1'b0;
         slot_ring_reg[free_slot]       <= fetch_ring;
         slot_status_reg[free_slot]     <= `ISK_ST_OK;
+        slot_long_reg[free_slot]       <= ring_long[fetch_ring];
+      end
+
+      // Count the slots of long rings
+      if (long_take && !long_free) begin
+        long_used_reg <= long_used_reg + 1'b1;
+      end else if (!long_take && long_free) begin
+        long_used_reg <= long_used_reg - 1'b1;
       end
 
       // Record the descriptor read
@@ -790,6 +816,7 @@ module isk_ring #(
     end
   endgenerate
 
+  assign long_used      = long_used_reg;
   assign evt_cpl        = evt_cpl_reg;
   assign evt_cpl_error  = evt_cpl_error_reg;
 

@@ -19,6 +19,8 @@
 #define ISK_ERR_ADDR_HI 0x03Cu
 #define ISK_ERR_CTRL 0x040u
 #define ISK_COAL_TICK 0x044u
+#define ISK_LONG_LIMIT 0x048u
+#define ISK_LONG_USED 0x04Cu
 #define ISK_KEY_VALID 0x050u
 #define ISK_KEY_CTRL 0x054u
 #define ISK_KEY_STATUS 0x058u
@@ -51,11 +53,13 @@
 /* ERR_INFO fields */
 #define ISK_ERR_INFO_INDEX(v) ((v) & 0x1FFFu)
 #define ISK_ERR_INFO_RING(v) (((v) >> 16) & 0x7u)
-#define ISK_ERR_INFO_STATUS(v) (((v) >> 20) & 0xFu)
+/* the whole status: bits 3:0 from STATUS, bit 4 from STATUS_HI */
+#define ISK_ERR_INFO_STATUS(v) ((((v) >> 20) & 0xFu) | (((v) >> 25) & 0x10u))
 #define ISK_ERR_INFO_RESP(v) (((v) >> 24) & 0x3u)
 #define ISK_ERR_INFO_WRITE (1u << 26)
 #define ISK_ERR_INFO_CPL (1u << 27)
 #define ISK_ERR_INFO_ADDR (1u << 28)
+#define ISK_ERR_INFO_STATUS_HI (1u << 29)
 #define ISK_ERR_INFO_VALID (1u << 31)
 #define ISK_RESP_SLVERR 2u
 #define ISK_RESP_DECERR 3u
@@ -67,6 +71,15 @@
 /* COAL_TICK: clock cycles per coalescing tick, minus one */
 #define ISK_COAL_TICK_RESET 449u
 #define ISK_COAL_TICK_MASK 0xFFFFu
+
+/* LONG_LIMIT: job slots that descriptors of long rings may hold; a write of 0 is stored as 1 */
+#define ISK_LONG_LIMIT_RESET 4u
+#define ISK_LONG_LIMIT_MIN 1u
+#define ISK_LONG_LIMIT_MAX 15u
+#define ISK_LONG_LIMIT_MASK 0xFu
+
+/* LONG_USED field */
+#define ISK_LONG_USED_COUNT(v) ((v) & 0x1Fu)
 
 /* KEY_CTRL bits (build F) */
 #define ISK_KEY_CTRL_ZEROIZE (1u << 0)
@@ -113,6 +126,7 @@
 #define ISK_CTRL_ENABLE (1u << 0)
 #define ISK_CTRL_ABORT (1u << 1)
 #define ISK_CTRL_LEVEL_HIGH (1u << 4)
+#define ISK_CTRL_LONG (1u << 5)
 #define ISK_CTRL_WEIGHT(w) ((((w) - 1u) & 0xFu) << 8)
 #define ISK_CTRL_LIMIT(n) ((((n) - 1u) & 0xFu) << 12)
 
@@ -160,6 +174,7 @@
 #define ISK_OP_SIGN 0x30u
 #define ISK_OP_ECDH 0x31u
 #define ISK_OP_KEYGEN 0x32u
+#define ISK_OP_MODEXP 0x40u
 
 /* Descriptor flags */
 #define ISK_DFLAG_MOD_N (1u << 0)
@@ -182,6 +197,7 @@
 #define ISK_ST_ABORTED 13u
 #define ISK_ST_KEY_INVALID 14u
 #define ISK_ST_SUBGROUP 15u
+#define ISK_ST_MODULUS 16u
 
 /* Descriptor, 64 bytes, little-endian fields */
 struct isk_desc {

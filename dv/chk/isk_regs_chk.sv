@@ -24,7 +24,9 @@ module isk_regs_chk #(
     input logic [`ISK_RINGS-1:0] ctl_idx_clear,
     input logic m_inval_valid,
     input logic m_zeroize,
-    input logic m_key_err_clear
+    input logic m_key_err_clear,
+    input logic [`ISK_RINGS-1:0] ring_long,
+    input logic [`ISK_LONG_LIMIT_W-1:0] long_limit
 );
 
   // Count writes and reads in flight
@@ -96,6 +98,13 @@ module isk_regs_chk #(
       !m_key_err_clear);
   a_key_quiet_after_reset :
   assert property (@(posedge clk) !rst_n |=> !m_zeroize && !m_key_err_clear);
+
+  // Keep the long-slot limit at 1 to 15, and reset it to 4 with no long ring
+  a_long_limit_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) long_limit != '0);
+  a_long_reset :
+  assert property (@(posedge clk) !rst_n |=> long_limit == `ISK_LONG_LIMIT_RESET &&
+      ring_long == '0);
 
 endmodule
 
@@ -277,5 +286,7 @@ bind isk_regs isk_regs_chk #(
     .ctl_idx_clear  (ctl_idx_clear),
     .m_inval_valid  (m_inval_valid),
     .m_zeroize      (m_zeroize),
-    .m_key_err_clear(m_key_err_clear)
+    .m_key_err_clear(m_key_err_clear),
+    .ring_long      (ring_long),
+    .long_limit     (long_limit)
 );

@@ -40,7 +40,13 @@ module isk_ring_chk #(
     input logic [RING_W-1:0] s_cpl_done_ring,
     input logic [RINGS-1:0] cfg_level,
     input logic [RINGS-1:0] fetch_eligible,
-    input logic [SLOTS-1:0] slot_busy_reg
+    input logic [SLOTS-1:0] slot_busy_reg,
+    input logic [RINGS-1:0] ring_long,
+    input logic [`ISK_LONG_LIMIT_W-1:0] long_limit,
+    input logic [SLOT_W:0] long_used,
+    input logic fetch_grant,
+    input logic [RING_W-1:0] fetch_ring,
+    input logic [SLOT_W-1:0] free_slot
 );
 
   localparam int IDX_W = `ISK_RING_IDX_W;
@@ -141,6 +147,9 @@ module isk_ring_chk #(
   a_start_slot_read :
   assert property (@(posedge clk) disable iff (!rst_n) start_fire |->
       readable[m_start_slot] && !running[m_start_slot] && !reading[m_start_slot]);
+  a_status_width :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_fire |->
+      m_cpl_data[`ISK_CPL_STATUS] < 8'(1 << `ISK_STATUS_W));
   a_kill_mask :
   assert property (@(posedge clk) disable iff (!rst_n) m_kill_valid == (m_kill_mask != '0));
 
@@ -166,6 +175,51 @@ module isk_ring_chk #(
     a_inflight_bound :
     assert property (@(posedge clk) disable iff (!rst_n) sts_inflight[gr*5+:5] <= 5'(SLOTS));
   end
+
+  // Mark each slot taken by a long ring at its grant
+  logic [SLOTS-1:0] long_slot;
+  logic live_q;
+  wire long_grant = fetch_grant && ring_long[fetch_ring];
+  wire [SLOTS-1:0] held_long = long_slot & slot_busy_reg;
+
+  always_ff @(posedge clk) begin
+    live_q <= rst_n;
+    if (!rst_n) begin
+      long_slot <= '0;
+    end else if (fetch_grant) begin
+      long_slot[free_slot] <= ring_long[fetch_ring];
+    end
+  end
+
+  // Count each held long slot once, from its grant until it is freed
+  a_long_used_held :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(long_used) == $countones(held_long));
+  a_long_used_step :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |->
+      32'(long_used) == 32'($past(long_used)) + 32'($past(long_grant)) -
+      $countones($past(held_long) & ~slot_busy_reg));
+  a_long_grant_free :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_grant |-> !slot_busy_reg[free_slot]);
+
+  // Grant a long ring only below the limit, so no fetch takes the count past it
+  a_long_limit_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) long_grant |->
+      32'(long_used) < 32'(long_limit));
+  a_long_used_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q && long_used > $past(long_used) |->
+      32'(long_used) <= 32'($past(long_limit)) && long_used == $past(long_used) + 1'b1);
+  a_long_used_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(long_used) <= SLOTS);
+
+  // Cover the limit reached, lowered below use, and short rings fetching past it
+  cov_long_at_limit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      long_limit != 0 && 32'(long_used) == 32'(long_limit));
+  cov_long_over_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) 32'(long_used) > 32'(long_limit));
+  cov_short_fetch_at_limit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fetch_grant && !ring_long[fetch_ring] && 32'(long_used) >= 32'(long_limit));
 
   // Cover slot, level, wrap and abort corners
   wire [IDX_W-1:0] cpl_expect = expect_index[m_cpl_ring];
@@ -229,6 +283,9 @@ module isk_ring_chk #(
   cov_status_key_invalid :
   cover property (@(posedge clk) disable iff (!rst_n)
       cpl_fire && cpl_status == `ISK_ST_KEY_INVALID);
+  cov_status_modulus :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_status == `ISK_ST_MODULUS);
 
 endmodule
 
@@ -271,5 +328,11 @@ bind isk_ring isk_ring_chk #(
     .s_cpl_done_ring  (s_cpl_done_ring),
     .cfg_level        (cfg_level),
     .fetch_eligible   (fetch_eligible),
-    .slot_busy_reg    (slot_busy_reg)
+    .slot_busy_reg    (slot_busy_reg),
+    .ring_long        (ring_long),
+    .long_limit       (long_limit),
+    .long_used        (long_used),
+    .fetch_grant      (fetch_grant),
+    .fetch_ring       (fetch_ring),
+    .free_slot        (free_slot)
 );

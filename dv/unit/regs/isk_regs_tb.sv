@@ -68,6 +68,11 @@ module isk_regs_tb;
   wire [RINGS-1:0] ctl_enable_clr;
   wire [RINGS-1:0] ctl_abort;
   wire [RINGS-1:0] ctl_idx_clear;
+  wire [RINGS-1:0] ring_long;
+  wire [3:0] long_limit;
+  logic [4:0] long_used = '0;
+  wire [RINGS-1:0] unused_long_f;
+  wire [3:0] unused_long_limit_f;
   logic [RINGS*IDX_W-1:0] sts_fetch = '0;
   logic [RINGS*IDX_W-1:0] sts_comp = '0;
   logic [RINGS*2-1:0] sts_state = '0;
@@ -145,12 +150,15 @@ module isk_regs_tb;
       .ctl_enable_clr (ctl_enable_clr),
       .ctl_abort      (ctl_abort),
       .ctl_idx_clear  (ctl_idx_clear),
+      .ring_long      (ring_long),
+      .long_limit     (long_limit),
       .sts_fetch      (sts_fetch),
       .sts_comp       (sts_comp),
       .sts_state      (sts_state),
       .sts_inflight   (sts_inflight),
       .evt_cpl        (evt_cpl),
       .evt_cpl_error  (evt_cpl_error),
+      .long_used      (long_used),
       .evt_err_valid  (err_valid),
       .evt_err_info   (err_info),
       .evt_err_addr   (err_addr),
@@ -203,12 +211,15 @@ module isk_regs_tb;
       .ctl_enable_clr (unused_clr_f),
       .ctl_abort      (unused_abort_f),
       .ctl_idx_clear  (unused_clear_f),
+      .ring_long      (unused_long_f),
+      .long_limit     (unused_long_limit_f),
       .sts_fetch      (sts_fetch),
       .sts_comp       (sts_comp),
       .sts_state      (sts_state),
       .sts_inflight   (sts_inflight),
       .evt_cpl        (evt_cpl),
       .evt_cpl_error  (evt_cpl_error),
+      .long_used      (long_used),
       .evt_err_valid  (err_valid),
       .evt_err_info   (err_info),
       .evt_err_addr   (err_addr),
@@ -358,6 +369,8 @@ module isk_regs_tb;
   logic [2:0] m_irq_en[RINGS];
   logic [31:0] m_coal[RINGS];
   logic [15:0] m_tick;
+  logic [3:0] m_long_limit;
+  logic [4:0] long_used_values[4] = '{5'd0, 5'd16, 5'd5, 5'd15};
 
   // Error log model
   typedef struct {
@@ -385,6 +398,7 @@ module isk_regs_tb;
       m_coal[r] = 32'h0000_0001;
     end
     m_tick = 16'd449;
+    m_long_limit = 4'd4;
     m_log.delete();
     m_overflow = 0;
     m_lost = 0;
@@ -426,6 +440,8 @@ module isk_regs_tb;
     if (addr == 12'h020) return {24'd0, irq};
     if (addr >= 12'h030 && addr <= 12'h03C) return expect_err(int'(addr));
     if (addr == 12'h044) return {16'd0, m_tick};
+    if (addr == 12'h048) return {28'd0, m_long_limit};
+    if (addr == 12'h04C) return {27'd0, long_used};
     if (addr == 12'h050) return full_build ? key_valid : 0;
     if (addr == 12'h058) begin
       return full_build ? {8'd0, key_err_slot, key_err_count, 1'b0, key_err_reason, 2'd0,
@@ -440,7 +456,9 @@ module isk_regs_tb;
       'h08: return {m_cq[r][31:4], 4'd0};
       'h0C: return m_cq[r][63:32];
       'h10: return {19'd0, m_size[r]};
-      'h14: return {16'd0, m_ctrl[r][15:8], 3'd0, m_ctrl[r][4], 3'd0, sts_state[r*2+:2] == 2'd1};
+      'h14: begin
+        return {16'd0, m_ctrl[r][15:8], 2'd0, m_ctrl[r][5:4], 3'd0, sts_state[r*2+:2] == 2'd1};
+      end
       'h18: return {19'd0, m_prod[r]};
       'h1C: return {19'd0, sts_fetch[r*IDX_W+:IDX_W]};
       'h20: return {19'd0, sts_comp[r*IDX_W+:IDX_W]};
@@ -468,7 +486,7 @@ module isk_regs_tb;
         end
       end
       'h14: begin
-        if (strb[0]) m_ctrl[r][7:0] = data[7:0] & 8'h10;
+        if (strb[0]) m_ctrl[r][7:0] = data[7:0] & 8'h30;
         if (strb[1]) m_ctrl[r][15:8] = data[15:8];
       end
       'h18: m_prod[r] = 13'(merge({19'd0, m_prod[r]}, data, strb));
@@ -477,6 +495,13 @@ module isk_regs_tb;
       default: ;
     endcase
     axil_write(ring_reg(r, offset), data, strb);
+  endtask
+
+  // Write LONG_LIMIT through the model: a stored 0 becomes 1
+  task automatic limit_write(logic [31:0] data, logic [3:0] strb = 4'hF, int order = -1);
+    logic [31:0] value = merge({28'd0, m_long_limit}, data, strb);
+    m_long_limit = value[3:0] == 0 ? 4'd1 : value[3:0];
+    axil_write(12'h048, data, strb, order);
   endtask
 
   task automatic check_all(string name);
@@ -499,8 +524,9 @@ module isk_regs_tb;
       if (cfg_size[r*IDX_W+:IDX_W] != m_size[r] || cfg_prod[r*IDX_W+:IDX_W] != m_prod[r]) return 0;
       if (cfg_level[r] != m_ctrl[r][4] || cfg_weight[r*4+:4] != m_ctrl[r][11:8]) return 0;
       if (cfg_limit[r*4+:4] != m_ctrl[r][15:12]) return 0;
+      if (ring_long[r] != m_ctrl[r][5]) return 0;
     end
-    return 1;
+    return long_limit == m_long_limit;
   endfunction
 
   // Completions, one per cycle; evt_cpl high in a cycle stands for COMP advancing at its start
@@ -787,7 +813,7 @@ module isk_regs_tb;
   // so that no cycle both drops and raises the valid
   task automatic push_record(int r, logic [31:0] info, logic [63:0] addr);
     record_t rec;
-    rec.info = (info & 32'h1FF8_FFFF) | (32'(r) << 16);
+    rec.info = (info & 32'h3FF8_FFFF) | (32'(r) << 16);
     rec.addr = rec.info[28] ? addr : 64'd0;
     err_valid <= 1'b1;
     err_info  <= rec.info;
@@ -808,8 +834,10 @@ module isk_regs_tb;
 
   function automatic logic [31:0] random_info();
     logic [31:0] info = $urandom;
-    int statuses[3] = '{2, 11, 12};
-    info[23:20] = 4'(statuses[$urandom%3]);
+    int statuses[4] = '{2, 11, 12, 16};
+    logic [4:0] status = 5'(statuses[$urandom%4]);
+    info[23:20] = status[3:0];
+    info[29] = status[4];
     return info;
   endfunction
 
@@ -898,7 +926,7 @@ module isk_regs_tb;
       bit kept;
       for (int n = m_log.size(); n < 16; n++) push_record(1, random_info(), {$urandom, $urandom});
       push_idle();
-      rec.info = random_info() & 32'h1FF8_FFFF | 32'h0001_0000;
+      rec.info = random_info() & 32'h3FF8_FFFF | 32'h0001_0000;
       rec.addr = rec.info[28] ? {$urandom, $urandom} : 64'd0;
       fork
         axil_write(12'h040, 32'h1, 4'hF, 2);
@@ -952,7 +980,7 @@ module isk_regs_tb;
   // Push the same record of ring r in each of count cycles into a full log
   task automatic lose(int r, int count, logic [31:0] info);
     err_valid <= 1'b1;
-    err_info  <= (info & 32'h1FF8_FFFF) | (32'(r) << 16);
+    err_info  <= (info & 32'h3FF8_FFFF) | (32'(r) << 16);
     err_addr  <= 64'd0;
     repeat (count) @(posedge clk);
     err_valid <= 1'b0;
@@ -1136,6 +1164,57 @@ module isk_regs_tb;
     check("KEY_CTRL pulses nothing in build V", zeroize_pulses[0] == 0 && key_clear_pulses[0] == 0);
   endtask
 
+  // Long-slot registers: LONG_LIMIT clamp and strobes, LONG_USED, CTRL LONG
+  task automatic phase_long();
+    logic [31:0] value;
+    bit ok = 1;
+    $display("long-slot registers");
+    limit_write(32'h0);
+    axil_read(12'h048, value);
+    check("LONG_LIMIT write of 0 reads 1", value == 32'd1 && long_limit == 4'd1);
+    limit_write(32'hF);
+    axil_read(12'h048, value);
+    check("LONG_LIMIT write of 15 reads 15", value == 32'd15 && long_limit == 4'd15);
+    limit_write(32'hFFFF_FFF7);
+    axil_read(12'h048, value);
+    check("LONG_LIMIT keeps bits 3:0 only", value == 32'd7 && long_limit == 4'd7);
+    limit_write(32'h0000_0002, 4'b1110);
+    axil_read(12'h048, value);
+    check("LONG_LIMIT write without byte 0 changes nothing", value == 32'd7);
+    limit_write(32'hFFFF_FF10, 4'b0001);
+    axil_read(12'h048, value);
+    check("LONG_LIMIT byte 0 of 0x10 stores 1", value == 32'd1 && long_limit == 4'd1);
+    for (int n = 1; n <= 15; n++) begin
+      limit_write(32'(n), 4'hF);
+      axil_read(12'h048, value);
+      if (value != 32'(n) || long_limit != 4'(n)) ok = 0;
+    end
+    check("LONG_LIMIT holds every value from 1 to 15", ok);
+
+    ok = 1;
+    foreach (long_used_values[k]) begin
+      long_used = long_used_values[k];
+      axil_read(12'h04C, value);
+      if (value != {27'd0, long_used_values[k]}) ok = 0;
+    end
+    axil_write(12'h04C, 32'hFFFF_FFFF);
+    axil_read(12'h04C, value);
+    check("LONG_USED reads the ring count and ignores writes",
+          ok && value == {27'd0, long_used} && long_limit == m_long_limit);
+
+    clear_seen();
+    model_write(6, 'h14, 32'h0000_0020, 4'hF);
+    axil_read(ring_reg(6, 'h14), value);
+    check("CTRL LONG reads back and drives ring_long",
+          value == 32'h0000_0020 && ring_long == 8'h40 && seen_clr == 8'h40);
+    model_write(6, 'h14, 32'h0000_0010, 4'b0010);
+    check("CTRL LONG needs byte 0", ring_long == 8'h40 && cfg_matches());
+    model_write(6, 'h14, 32'h0000_0010, 4'hF);
+    check("CTRL LONG clears with LEVEL set", ring_long == 8'h00 && cfg_level[6] && cfg_matches());
+    model_write(6, 'h14, 32'h0000_0000, 4'hF);
+    limit_write(32'h4);
+  endtask
+
   initial begin
     logic [31:0] value;
     int seed = 1;
@@ -1181,6 +1260,7 @@ module isk_regs_tb;
       end else begin
         model_write(r, offset, $urandom, strb);
       end
+      if (n % 20 == 0) limit_write($urandom, 4'($urandom));
       if (n % 40 == 0) begin
         logic [31:0] tick = $urandom;
         axil_write(12'h044, tick, strb);
@@ -1191,6 +1271,7 @@ module isk_regs_tb;
           sts_state[k*2+:2] = 2'($urandom % 3);
           sts_inflight[k*5+:5] = ($urandom % 2) ? 5'd0 : 5'($urandom);
         end
+        long_used = 5'($urandom % 17);
         sts_fetch = {RINGS{13'($urandom)}};
         sts_comp = {RINGS{13'($urandom)}};
         ctx_state = $urandom;
@@ -1309,7 +1390,8 @@ module isk_regs_tb;
     phase_push_pop();
     phase_lost_saturation();
     phase_key();
-    check_all("registers after the coalescing, error log and key phases");
+    phase_long();
+    check_all("registers after the coalescing, error log, key and long-slot phases");
 
     // Reset in mid-activity, then an access in the first cycle after reset
     $display("reset in mid-activity");
@@ -1369,6 +1451,40 @@ module isk_regs_tb;
     axil_read(ring_reg(1, 'h34), value);
     check("reset clears PENDING", value == 0);
     check("no control pulse out of the second reset", !reset_pulse);
+
+    // LONG_LIMIT written and read in the first cycle after a reset
+    $display("LONG_LIMIT access in the first cycle after reset");
+    limit_write(32'd11);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    awaddr  <= 12'h048;
+    awvalid <= 1'b1;
+    wvalid  <= 1'b1;
+    wdata   <= 32'd9;
+    wstrb   <= 4'hF;
+    araddr  <= 12'h048;
+    arvalid <= 1'b1;
+    rst_n   <= 1'b1;
+    reset_model();
+    @(posedge clk);
+    ok = long_limit == 4'd4;
+    @(posedge clk);
+    check("first LONG_LIMIT write and read after reset accepted", awready && wready && arready);
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    arvalid <= 1'b0;
+    rready  <= 1'b1;
+    bready  <= 1'b1;
+    do @(posedge clk); while (!rvalid);
+    value = rdata;
+    @(posedge clk);
+    rready <= 1'b0;
+    bready <= 1'b0;
+    m_long_limit = 4'd9;
+    check("LONG_LIMIT resets to 4 and the read with the write returns 4", ok && value == 32'd4);
+    axil_read(12'h048, value);
+    check("the first write after reset sets LONG_LIMIT", value == 32'd9 && long_limit == 4'd9);
+    check("configuration outputs after the LONG_LIMIT reset", cfg_matches() && ring_long == 0);
 
     check("every response OKAY", !response_error);
     $display("%0d passed, %0d failed", passed, failed);

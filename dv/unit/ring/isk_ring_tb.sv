@@ -30,9 +30,10 @@ module isk_ring_tb;
     bit started;
     bit job_done;
     bit killed;
-    logic [3:0] job_status;
+    logic [`ISK_STATUS_W-1:0] job_status;
     bit record_sent;
     bit retired;
+    bit long_ring;
     bit xfer;
     bit xfer_write;
     logic [1:0] xfer_resp;
@@ -55,6 +56,8 @@ module isk_ring_tb;
   logic [RINGS-1:0] enable_clr;
   logic [RINGS-1:0] abort;
   logic [RINGS-1:0] idx_clear;
+  logic [RINGS-1:0] ring_long;
+  logic [3:0] long_limit;
 
   wire [RINGS*64-1:0] cfg_sq_base;
   wire [RINGS*64-1:0] cfg_cq_base;
@@ -78,6 +81,7 @@ module isk_ring_tb;
   wire [RINGS*5-1:0] sts_inflight;
   wire [RINGS-1:0] evt_cpl;
   wire [RINGS-1:0] evt_cpl_error;
+  wire [SLOT_W:0] long_used;
 
   wire m_fetch_valid;
   logic m_fetch_ready;
@@ -103,7 +107,7 @@ module isk_ring_tb;
   wire [7:0] m_start_flags;
   logic s_job_done_valid;
   logic [SLOT_W-1:0] s_job_done_slot;
-  logic [3:0] s_job_done_status;
+  logic [`ISK_STATUS_W-1:0] s_job_done_status;
   wire m_kill_valid;
   wire [SLOTS-1:0] m_kill_mask;
 
@@ -143,12 +147,15 @@ module isk_ring_tb;
       .ctl_enable_clr   (enable_clr),
       .ctl_abort        (abort),
       .ctl_idx_clear    (idx_clear),
+      .ring_long        (ring_long),
+      .long_limit       (long_limit),
       .sts_fetch        (sts_fetch),
       .sts_comp         (sts_comp),
       .sts_state        (sts_state),
       .sts_inflight     (sts_inflight),
       .evt_cpl          (evt_cpl),
       .evt_cpl_error    (evt_cpl_error),
+      .long_used        (long_used),
       .evt_err_valid    (evt_err_valid),
       .evt_err_info     (evt_err_info),
       .evt_err_addr     (evt_err_addr),
@@ -241,6 +248,7 @@ module isk_ring_tb;
   int record_errors;
   int desc_errors;
   int aborted_records;
+  int modulus_records;
   int kills;
 
   // Knobs
@@ -255,6 +263,25 @@ module isk_ring_tb;
   int cpl_ready_pct = 70;
   int cpl_latency_max = 12;
   bit submit_on = 1'b1;
+  bit long_slow = 1'b0;
+  int long_job_min = 300;
+  int long_job_max = 600;
+  logic [`ISK_STATUS_W-1:0] job_statuses[14] = '{
+      `ISK_ST_SIG_INVALID,
+      `ISK_ST_RANGE,
+      `ISK_ST_NOT_ON_CURVE,
+      `ISK_ST_NOT_SQUARE,
+      `ISK_ST_INFINITY,
+      `ISK_ST_CTX_INVALID,
+      `ISK_ST_CTX_BUSY,
+      `ISK_ST_CTX_PARAM,
+      `ISK_ST_KEY_EMPTY,
+      `ISK_ST_BAD_OPCODE,
+      `ISK_ST_BUS_ERROR,
+      `ISK_ST_KEY_INVALID,
+      `ISK_ST_SUBGROUP,
+      `ISK_ST_MODULUS
+  };
 
   function automatic int pct(int p);
     return (($urandom % 100) < p) ? 1 : 0;
@@ -354,6 +381,11 @@ module isk_ring_tb;
         e.key = host_key[ring][index];
         e.flags = host_flags[ring][index];
         e.desc_error = pct(desc_error_pct);
+        if (grant_long[ring].size() == 0) begin
+          fail($sformatf("ring %0d fetched with no grant seen", ring));
+        end else begin
+          e.long_ring = grant_long[ring].pop_front();
+        end
         entries[ring].push_back(e);
         slot_entry[m_fetch_slot] = e;
         fetch_pos[ring]++;
@@ -447,7 +479,8 @@ module isk_ring_tb;
         start_pos[r] = e.pos + 1;
         e.started = 1'b1;
         job_running[e.slot] = 1'b1;
-        job_left[e.slot] = range(job_min, job_max);
+        job_left[e.slot] = (long_slow && e.long_ring) ? range(long_job_min, long_job_max) :
+            range(job_min, job_max);
         rd_check = 1'b1;
         rd_slot = e.slot;
       end
@@ -475,10 +508,10 @@ module isk_ring_tb;
     for (int s = 0; s < SLOTS; s++) begin
       if (job_running[s] && job_left[s] == 0) begin
         entry_t e = slot_entry[s];
-        logic [3:0] status;
+        logic [`ISK_STATUS_W-1:0] status;
         if (e.killed) status = `ISK_ST_ABORTED;
         else if (pct(80)) status = `ISK_ST_OK;
-        else status = 4'(range(1, 10));
+        else status = job_statuses[$urandom%$size(job_statuses)];
         e.job_done = 1'b1;
         e.job_status = status;
         job_running[s] = 1'b0;
@@ -499,7 +532,7 @@ module isk_ring_tb;
   } write_t;
   write_t writes[$];
   bit record_outstanding[RINGS];
-  logic [3:0] record_status[RINGS];
+  logic [`ISK_STATUS_W-1:0] record_status[RINGS];
   logic [63:0] record_addr[RINGS];
   bit err_check;
   bit err_expect;
@@ -589,7 +622,7 @@ module isk_ring_tb;
       end else begin
         entry_t e = entries[r][record_pos[r]];
         logic [IDX_W-1:0] index = pos_index(r, e.pos);
-        logic [3:0] status = m_cpl_data[`ISK_CPL_STATUS];
+        logic [`ISK_STATUS_W-1:0] status = m_cpl_data[`ISK_CPL_STATUS];
         if (record_outstanding[r]) fail($sformatf("ring %0d has two records in flight", r));
         if (m_cpl_addr != cq_base[r] + 64'(index[IDX_W-2:0]) * 16) begin
           fail($sformatf("ring %0d record address %h", r, m_cpl_addr));
@@ -598,7 +631,9 @@ module isk_ring_tb;
           fail($sformatf(
                "ring %0d record index %h, expected %h", r, m_cpl_data[`ISK_CPL_INDEX], index));
         end
-        if (m_cpl_data[127:96] != 0 || m_cpl_data[71:68] != 0) fail("record reserved bits set");
+        if (m_cpl_data[127:96] != 0 || m_cpl_data[71:64+`ISK_STATUS_W] != 0) begin
+          fail("record reserved bits set");
+        end
         if (!e.desc_done) fail($sformatf("ring %0d record before the descriptor read ended", r));
         if (e.started && !e.job_done) fail($sformatf("ring %0d record before its job ended", r));
         if (e.desc_error) begin
@@ -621,6 +656,7 @@ module isk_ring_tb;
           end
         end
         if (status == `ISK_ST_ABORTED) aborted_records++;
+        if (status == `ISK_ST_MODULUS) modulus_records++;
         e.record_sent = 1'b1;
         record_pos[r]++;
         record_outstanding[r] = 1'b1;
@@ -649,7 +685,8 @@ module isk_ring_tb;
       err_check = 1'b1;
       err_expect = driven_error || record_status[r] == `ISK_ST_RANGE ||
           record_status[r] == `ISK_ST_DESC_ERROR || record_status[r] == `ISK_ST_BUS_ERROR;
-      err_expect_info = 32'(pos_index(r, e.pos)) | (32'(r) << 16) | (32'(record_status[r]) << 20);
+      err_expect_info = 32'(pos_index(r, e.pos)) | (32'(r) << 16) |
+          (32'(record_status[r][3:0]) << 20) | (32'(record_status[r][4]) << 29);
       err_expect_addr = '0;
       if (driven_error) begin
         err_expect_info |= (32'(driven_resp) << 24) | (32'h7 << 26);
@@ -705,10 +742,90 @@ module isk_ring_tb;
     end
   endtask
 
+  // Long-slot model: a ring's in-flight count rises in the cycle after its grant
+  bit grant_long[RINGS][$];
+  bit held_long[RINGS][$];
+  int model_long_used;
+  bit long_snap_valid;
+  logic [RINGS-1:0] snap_long;
+  logic [3:0] snap_limit;
+  logic [SLOT_W:0] snap_used;
+  logic [RINGS*5-1:0] snap_inflight;
+  bit snap_done_valid;
+  int snap_done_ring;
+  int max_long_used;
+  int long_grants;
+  int short_grants_at_limit;
+  int long_wait_cycles;
+  int over_limit_cycles;
+
+  function automatic bit long_waiting();
+    for (int r = 0; r < RINGS; r++) begin
+      if (ring_long[r] && state_of(r) == ST_RUNNING && fetch_pos[r] < submitted[r]) return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic long_step();
+    if (long_snap_valid) begin
+      int grants = 0;
+
+      // Take the grant of the last cycle with the LONG bit of that cycle
+      for (int r = 0; r < RINGS; r++) begin
+        int delta = int'(sts_inflight[r*5+:5]) - int'(snap_inflight[r*5+:5]) +
+            int'(snap_done_valid && snap_done_ring == r);
+        if (delta == 1) begin
+          grants++;
+          grant_long[r].push_back(snap_long[r]);
+          held_long[r].push_back(snap_long[r]);
+          if (snap_long[r]) begin
+            long_grants++;
+            model_long_used++;
+            if (int'(snap_used) >= int'(snap_limit)) begin
+              fail($sformatf("long ring %0d granted with LONG_USED %0d at LONG_LIMIT %0d", r,
+                             snap_used, snap_limit));
+            end
+          end else if (int'(snap_used) >= int'(snap_limit)) begin
+            short_grants_at_limit++;
+          end
+        end else if (delta != 0) begin
+          fail($sformatf("ring %0d in-flight count moved by %0d", r, delta));
+        end
+      end
+      if (grants > 1) fail($sformatf("%0d grants in one cycle", grants));
+
+      // Free the slot whose record response the last edge took
+      if (snap_done_valid) begin
+        if (held_long[snap_done_ring].size() == 0) begin
+          fail($sformatf("ring %0d freed a slot it does not hold", snap_done_ring));
+        end else if (held_long[snap_done_ring].pop_front()) begin
+          model_long_used--;
+        end
+      end
+
+      if (int'(long_used) != model_long_used) begin
+        fail($sformatf("LONG_USED %0d, model %0d", long_used, model_long_used));
+      end
+      if (model_long_used > max_long_used) max_long_used = model_long_used;
+      if (int'(long_used) > int'(long_limit)) over_limit_cycles++;
+      if (int'(long_used) >= int'(long_limit) && long_waiting()) long_wait_cycles++;
+    end
+
+    // Keep this cycle's inputs for the next step
+    snap_long = ring_long;
+    snap_limit = long_limit;
+    snap_used = long_used;
+    snap_inflight = sts_inflight;
+    snap_done_valid = s_cpl_done_valid;
+    snap_done_ring = int'(s_cpl_done_ring);
+    long_snap_valid = 1'b1;
+  endtask
+
   // Run the models every cycle
   bit models_on = 1'b0;
   always @(posedge clk) begin
     if (models_on) begin
+      long_step();
       submit_step();
       status_step();
       cpl_step();
@@ -754,7 +871,13 @@ module isk_ring_tb;
     s_wr_err_resp <= 2'b00;
     s_wr_err_addr <= '0;
     level <= '0;
+    ring_long <= '0;
+    long_limit <= 4'd4;
+    long_snap_valid = 1'b0;
+    model_long_used = 0;
     for (int r = 0; r < RINGS; r++) begin
+      grant_long[r].delete();
+      held_long[r].delete();
       sq_base[r] <= 64'(r + 1) << 32;
       cq_base[r] <= (64'(r + 1) << 32) | 64'h8000_0000;
       size[r] <= 13'd16;
@@ -866,6 +989,13 @@ module isk_ring_tb;
     return 1;
   endfunction
 
+  // Enable every ring, restarting those an abort stopped
+  task automatic run_all();
+    logic [RINGS-1:0] stopped = '0;
+    for (int r = 0; r < RINGS; r++) stopped[r] = state_of(r) == ST_STOPPED;
+    if (stopped != 0) pulse_enable(stopped);
+  endtask
+
   // Test phases
   task automatic phase_random();
     bit ok;
@@ -923,12 +1053,7 @@ module isk_ring_tb;
       pulse_abort(8'(1 << (round % 4)) | 8'h10);
       repeat (range(5, 50)) @(posedge clk);
       drain(100000, ok);
-      for (int r = 0; r < RINGS; r++) begin
-        if (state_of(r) == ST_STOPPED && budget[r] == 0 && fetch_pos[r] != submitted[r]) begin
-          pulse_enable(8'(1 << r));
-        end
-      end
-      for (int r = 0; r < RINGS; r++) if (state_of(r) == ST_STOPPED) pulse_enable(8'(1 << r));
+      run_all();
       drain(100000, ok);
       if (!ok) break;
     end
@@ -998,6 +1123,153 @@ module isk_ring_tb;
     check("weights phase drains", ok && all_retired());
   endtask
 
+  // Give long rings slow jobs and set their budgets
+  task automatic long_traffic(logic [RINGS-1:0] long_mask, int long_budget, int short_budget);
+    long_slow = 1'b1;
+    ring_long <= long_mask;
+    for (int r = 0; r < RINGS; r++) begin
+      limit_m1[r] <= 4'd15;
+      budget[r] = long_mask[r] ? long_budget : short_budget;
+    end
+    @(posedge clk);
+    run_all();
+  endtask
+
+  task automatic long_done();
+    long_slow = 1'b0;
+    long_job_min = 300;
+    long_job_max = 600;
+    ring_long <= '0;
+    long_limit <= 4'd4;
+    @(posedge clk);
+  endtask
+
+  task automatic phase_long_limit();
+    bit ok;
+    int errors_before = errors;
+    int short_before = short_grants_at_limit;
+    int wait_before = long_wait_cycles;
+    $display("phase long limit: four long rings of slow jobs at LONG_LIMIT 3 beside four short rings");
+    long_limit <= 4'd3;
+    max_long_used = 0;
+    long_traffic(8'h0F, 10, 80);
+    drain(400000, ok);
+    $display("  most long slots %0d, short grants at the limit %0d, long rings held %0d cycles",
+             max_long_used, short_grants_at_limit - short_before, long_wait_cycles - wait_before);
+    check("long-slot limit 3 reached and never passed", ok && max_long_used == 3 &&
+          errors == errors_before);
+    check("long rings wait at the limit", long_wait_cycles - wait_before > 100);
+    check("short rings fetch while long rings are held", short_grants_at_limit - short_before > 20);
+    check("LONG_USED back to zero after the drain", long_used == 0 && model_long_used == 0);
+    long_done();
+  endtask
+
+  task automatic phase_long_lower();
+    bit ok;
+    int errors_before = errors;
+    int over_before = over_limit_cycles;
+    int grants_lowered;
+    int cycles = 0;
+    $display("phase long lower: LONG_LIMIT lowered from 8 to 2 under LONG_USED");
+    long_limit <= 4'd8;
+    long_traffic(8'hF0, 12, 30);
+    while (long_used < 6 && cycles < 20000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    check("LONG_USED reaches 6 under LONG_LIMIT 8", long_used >= 6);
+    long_limit <= 4'd2;
+    @(posedge clk);
+    grants_lowered = long_grants;
+    drain(400000, ok);
+    $display("  %0d cycles over the limit, %0d long grants after lowering",
+             over_limit_cycles - over_before, long_grants - grants_lowered);
+    check("lowered limit holds long rings until LONG_USED falls under it",
+          ok && errors == errors_before && over_limit_cycles - over_before > 100);
+    check("long rings fetch again under the lowered limit", long_grants - grants_lowered > 10);
+    check("LONG_USED back to zero after the lowered drain", long_used == 0);
+    long_done();
+  endtask
+
+  task automatic phase_long_toggle();
+    bit ok;
+    int errors_before = errors;
+    int toggles_held = 0;
+    $display("phase long toggle: LONG and LONG_LIMIT changed with descriptors outstanding");
+    long_job_min = 20;
+    long_job_max = 200;
+    long_traffic(8'h55, 60, 60);
+    for (int n = 0; n < 300; n++) begin
+      int r = range(0, RINGS - 1);
+      repeat (range(3, 40)) @(posedge clk);
+      foreach (held_long[r][i]) begin
+        if (held_long[r][i]) begin
+          toggles_held++;
+          break;
+        end
+      end
+      ring_long[r] <= !ring_long[r];
+      if (n % 5 == 0) long_limit <= 4'(range(1, 15));
+    end
+    drain(400000, ok);
+    $display("  %0d toggles of rings holding long slots, %0d long grants", toggles_held,
+             long_grants);
+    check("LONG toggles keep LONG_USED equal to the long slots held",
+          ok && all_retired() && errors == errors_before);
+    check("LONG toggled on rings holding long slots", toggles_held > 20);
+    check("LONG_USED back to zero after the toggles", long_used == 0 && model_long_used == 0);
+    long_done();
+  endtask
+
+  task automatic phase_long_abort();
+    bit ok;
+    int errors_before = errors;
+    int aborted_before = aborted_records;
+    int used_at_abort;
+    $display("phase long abort: abort two long rings with long slots held");
+    long_limit <= 4'd6;
+    long_job_min = 200;
+    long_job_max = 400;
+    long_traffic(8'h0F, 8, 20);
+    repeat (range(400, 700)) @(posedge clk);
+    used_at_abort = int'(long_used);
+    $display("  abort rings 0 and 1 at LONG_USED %0d", used_at_abort);
+    pulse_abort(8'h03);
+    drain(200000, ok);
+    check("abort of long rings frees their long slots",
+          ok && used_at_abort > 0 && long_used == 0 && errors == errors_before);
+    check("aborted long ring records complete as ABORTED", aborted_records > aborted_before);
+    run_all();
+    drain(200000, ok);
+    check("long rings restart after the abort", ok && all_retired() && errors == errors_before);
+    long_done();
+  endtask
+
+  task automatic phase_long_reset();
+    bit ok;
+    int errors_before = errors;
+    int cycles = 0;
+    $display("phase long reset: reset with long slots held");
+    long_limit <= 4'd5;
+    long_traffic(8'h3C, 10, 30);
+    while (long_used < 3 && cycles < 20000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    check("long slots held before the reset", long_used >= 3);
+    reset_all();
+    check("reset clears LONG_USED", long_used == 0);
+    long_limit <= 4'd2;
+    max_long_used = 0;
+    long_traffic(8'h3C, 6, 10);
+    drain(400000, ok);
+    $display("  after the reset: most long slots %0d, drained %0b, all retired %0b", max_long_used,
+             ok, all_retired());
+    check("long rings run to the limit after the reset",
+          ok && all_retired() && max_long_used == 2 && long_used == 0 && errors == errors_before);
+    long_done();
+  endtask
+
   initial begin
     int seed = 1;
     bit ok;
@@ -1010,8 +1282,14 @@ module isk_ring_tb;
     phase_abort();
     phase_idle_abort();
     phase_weights();
+    phase_long_limit();
+    phase_long_lower();
+    phase_long_toggle();
+    phase_long_abort();
+    phase_long_reset();
     $display("error records checked: %0d, transfer reports driven: %0d", err_records, xfer_reports);
     check("error records pushed and checked", err_records > 0 && xfer_reports > 0);
+    check("MODULUS records written", modulus_records > 0);
     check("model checks clean", errors == 0);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "isk_ring unit test failed");
