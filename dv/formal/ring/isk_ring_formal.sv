@@ -22,6 +22,8 @@ module isk_ring_formal #(
     input logic [      RINGS-1:0] ctl_enable_clr,
     input logic [      RINGS-1:0] ctl_abort,
     input logic [      RINGS-1:0] ctl_idx_clear,
+    input logic [      RINGS-1:0] ring_long,
+    input logic [              3:0] long_limit,
 
     // descriptor reads
     input logic                        m_fetch_ready,
@@ -69,6 +71,7 @@ module isk_ring_formal #(
   wire [RINGS*5-1:0] sts_inflight;
   wire [RINGS-1:0] evt_cpl;
   wire [RINGS-1:0] evt_cpl_error;
+  wire [SLOT_W:0] long_used;
   wire m_fetch_valid;
   wire [SLOT_W-1:0] m_fetch_slot;
   wire [63:0] m_fetch_addr;
@@ -106,12 +109,15 @@ module isk_ring_formal #(
       .ctl_enable_clr   (ctl_enable_clr),
       .ctl_abort        (ctl_abort),
       .ctl_idx_clear    (ctl_idx_clear),
+      .ring_long        (ring_long),
+      .long_limit       (long_limit),
       .sts_fetch        (sts_fetch),
       .sts_comp         (sts_comp),
       .sts_state        (sts_state),
       .sts_inflight     (sts_inflight),
       .evt_cpl          (evt_cpl),
       .evt_cpl_error    (evt_cpl_error),
+      .long_used        (long_used),
       .m_fetch_valid    (m_fetch_valid),
       .m_fetch_ready    (m_fetch_ready),
       .m_fetch_slot     (m_fetch_slot),
@@ -364,6 +370,32 @@ module isk_ring_formal #(
       cover (rst_n && record_hit);
       cover (rst_n && record_hit && records == 3'd2 && size == IDX_W'(2));
     end
+  end
+
+  // Mark the slots granted to long rings
+  logic [SLOTS-1:0] slot_long;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) slot_long <= '0;
+    else if (dut.fetch_grant) slot_long[dut.free_slot] <= ring_long[dut.fetch_ring];
+  end
+
+  wire [SLOTS-1:0] held_long = slot_long & dut.slot_busy_reg;
+
+  always_comb begin
+    // Count each held long slot once
+    assert (!rst_n || 32'(long_used) == $countones(held_long));
+
+    // Grant a long ring only below the limit
+    assert (!rst_n || !dut.fetch_grant || !ring_long[dut.fetch_ring] || 32'(long_used) < 32'(long_limit));
+
+    // Hold the long flags that make the proof inductive
+    assert (!rst_n || held_long == (dut.slot_long_reg & dut.slot_busy_reg));
+  end
+
+  // Reach the limit with a short ring fetching past it
+  always_comb begin
+    cover (rst_n && long_limit == 4'd2 && 32'(long_used) == 32'd2 && dut.fetch_grant && !ring_long[dut.fetch_ring]);
   end
 
   // Give every busy slot exactly one queue entry
