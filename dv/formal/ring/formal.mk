@@ -8,7 +8,7 @@ FORMAL += formal-ring
 .PHONY: formal-ring
 formal-ring:
 	@mkdir -p $(FORMAL_RING_BUILD)
-	@echo "formal-ring: two rings, four slots; covers, then record order and exactly-once completion, unbounded by k-induction at depth 2"
+	@echo "formal-ring: two rings, four slots; covers, then record order, exactly-once completion and the long-slot count, unbounded by k-induction at depth 2"
 	$(call sby_suite,$(FORMAL_RING_RESULTS))
 
 # Tasks run side by side in the caller's job pool
