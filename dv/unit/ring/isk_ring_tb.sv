@@ -782,8 +782,12 @@ module isk_ring_tb;
             long_grants++;
             model_long_used++;
             if (int'(snap_used) >= int'(snap_limit)) begin
-              fail($sformatf("long ring %0d granted with LONG_USED %0d at LONG_LIMIT %0d", r,
-                             snap_used, snap_limit));
+              fail($sformatf(
+                   "long ring %0d granted with LONG_USED %0d at LONG_LIMIT %0d",
+                   r,
+                   snap_used,
+                   snap_limit
+                   ));
             end
           end else if (int'(snap_used) >= int'(snap_limit)) begin
             short_grants_at_limit++;
@@ -1139,7 +1143,7 @@ module isk_ring_tb;
     long_slow = 1'b0;
     long_job_min = 300;
     long_job_max = 600;
-    ring_long <= '0;
+    ring_long  <= '0;
     long_limit <= 4'd4;
     @(posedge clk);
   endtask
@@ -1149,15 +1153,16 @@ module isk_ring_tb;
     int errors_before = errors;
     int short_before = short_grants_at_limit;
     int wait_before = long_wait_cycles;
-    $display("phase long limit: four long rings of slow jobs at LONG_LIMIT 3 beside four short rings");
+    $display(
+        "phase long limit: four long rings of slow jobs at LONG_LIMIT 3 beside four short rings");
     long_limit <= 4'd3;
     max_long_used = 0;
     long_traffic(8'h0F, 10, 80);
     drain(400000, ok);
     $display("  most long slots %0d, short grants at the limit %0d, long rings held %0d cycles",
              max_long_used, short_grants_at_limit - short_before, long_wait_cycles - wait_before);
-    check("long-slot limit 3 reached and never passed", ok && max_long_used == 3 &&
-          errors == errors_before);
+    check("long-slot limit 3 reached and never passed",
+          ok && max_long_used == 3 && errors == errors_before);
     check("long rings wait at the limit", long_wait_cycles - wait_before > 100);
     check("short rings fetch while long rings are held", short_grants_at_limit - short_before > 20);
     check("LONG_USED back to zero after the drain", long_used == 0 && model_long_used == 0);
