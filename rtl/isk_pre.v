@@ -51,10 +51,12 @@ module isk_pre (
     output wire [    `ISK_BEAT_W-1:0] m_wr_data,
     output wire                       m_wr_final,
 
-    // completion
+    // completion with the flags of LCHK
     output wire                     m_done_valid,
     output wire [  `ISK_SLOT_W-1:0] m_done_slot,
-    output wire [`ISK_STATUS_W-1:0] m_done_status
+    output wire [`ISK_STATUS_W-1:0] m_done_status,
+    output wire [ `ISK_FLAGS_W-1:0] m_done_fmask,
+    output wire [ `ISK_FLAGS_W-1:0] m_done_fval
 );
 
   localparam integer WORD_W = `ISK_WORD_W;
@@ -70,19 +72,32 @@ module isk_pre (
   localparam [`ISK_BITLEN_W-1:0] P_MAX = 10'd521;
   localparam [`ISK_BITLEN_W-1:0] N_MIN = 10'd160;
 
-  localparam [3:0] ST_IDLE = 4'd0;
-  localparam [3:0] ST_READ = 4'd1;
-  localparam [3:0] ST_WAIT = 4'd2;
-  localparam [3:0] ST_FIND_WORD = 4'd3;
-  localparam [3:0] ST_FIND_BIT = 4'd4;
-  localparam [3:0] ST_CHECK = 4'd5;
-  localparam [3:0] ST_MPRIME = 4'd6;
-  localparam [3:0] ST_RINIT = 4'd7;
-  localparam [3:0] ST_DOUBLE = 4'd8;
-  localparam [3:0] ST_SELECT = 4'd9;
-  localparam [3:0] ST_WRITE = 4'd10;
-  localparam [3:0] ST_CLASS = 4'd11;
-  localparam [3:0] ST_DONE = 4'd12;
+  localparam integer STATE_W = 5;
+  localparam [STATE_W-1:0] ST_IDLE = 5'd0;
+  localparam [STATE_W-1:0] ST_READ = 5'd1;
+  localparam [STATE_W-1:0] ST_WAIT = 5'd2;
+  localparam [STATE_W-1:0] ST_FIND_WORD = 5'd3;
+  localparam [STATE_W-1:0] ST_FIND_BIT = 5'd4;
+  localparam [STATE_W-1:0] ST_CHECK = 5'd5;
+  localparam [STATE_W-1:0] ST_MPRIME = 5'd6;
+  localparam [STATE_W-1:0] ST_RINIT = 5'd7;
+  localparam [STATE_W-1:0] ST_DOUBLE = 5'd8;
+  localparam [STATE_W-1:0] ST_SELECT = 5'd9;
+  localparam [STATE_W-1:0] ST_WRITE = 5'd10;
+  localparam [STATE_W-1:0] ST_CLASS = 5'd11;
+  localparam [STATE_W-1:0] ST_DONE = 5'd12;
+  localparam [STATE_W-1:0] ST_LREAD = 5'd13;
+  localparam [STATE_W-1:0] ST_LWAIT = 5'd14;
+  localparam [STATE_W-1:0] ST_LBIT = 5'd15;
+  localparam [STATE_W-1:0] ST_LCHECK = 5'd16;
+  localparam [STATE_W-1:0] ST_LWRITE = 5'd17;
+
+  // Long moduli: 8 registers of 2 beats, word counts above 16 and 32
+  localparam integer LBEAT_W = 4;
+  localparam [LBEAT_W-1:0] LBEAT_LAST = 4'd15;
+  localparam integer LWIDX_W = 6;
+  localparam [`ISK_LNW_W-1:0] LNW_HALF = `ISK_LONG_HALF_WORDS;
+  localparam [`ISK_LNW_W-1:0] LNW_W4 = `ISK_LONG_W4_WORDS;
 
   // Last beat index of an nw-word value
   function [1:0] last_beat;
@@ -94,7 +109,7 @@ module isk_pre (
     end
   endfunction
 
-  reg  [               3:0] state_reg;
+  reg  [       STATE_W-1:0] state_reg;
 
   // Request
   reg  [   `ISK_SLOT_W-1:0] slot_reg;
@@ -135,6 +150,16 @@ module isk_pre (
   wire                      wr_grant = m_wr_valid && m_wr_ready;
 
   assign s_uop_ready = (state_reg == ST_IDLE);
+
+  // Long check state
+  reg long_reg;
+  reg [LBEAT_W-1:0] lrd_beat_reg;
+  reg [LBEAT_W-1:0] lrsp_beat_reg;
+  reg [LWIDX_W-1:0] ltop_index_reg;
+  reg lhigh_reg;
+  reg [`ISK_LBITLEN_W-1:0] lbitlen_reg;
+  reg lok_reg;
+  reg [1:0] lwr_beat_reg;
 
   // Select word index_reg
   wire [WORD_W-1:0] x_word = x_reg[index_reg*WORD_W+:WORD_W];
@@ -198,7 +223,7 @@ module isk_pre (
     end else begin
       case (state_reg)
         ST_IDLE: begin
-          if (accept) state_reg <= ST_READ;
+          if (accept) state_reg <= (s_uop_imm[3:0] == `ISK_PR_LCHK) ? ST_LREAD : ST_READ;
         end
         ST_READ: begin
           if (rd_grant && m_rd_final) state_reg <= ST_WAIT;
@@ -212,7 +237,7 @@ module isk_pre (
         ST_FIND_BIT: state_reg <= ST_CHECK;
         ST_CHECK: state_reg <= (odd_ok && range_ok) ? ST_MPRIME : ST_DONE;
         ST_MPRIME: begin
-          if (bit_reg == LAST_BIT) state_reg <= ST_RINIT;
+          if (bit_reg == LAST_BIT) state_reg <= long_reg ? ST_LWRITE : ST_RINIT;
         end
         ST_RINIT: state_reg <= ST_DOUBLE;
         ST_DOUBLE: begin
@@ -229,6 +254,17 @@ module isk_pre (
           if (index_last) state_reg <= ST_DONE;
         end
         ST_DONE: state_reg <= ST_IDLE;
+        ST_LREAD: begin
+          if (rd_grant && (lrd_beat_reg == LBEAT_LAST)) state_reg <= ST_LWAIT;
+        end
+        ST_LWAIT: begin
+          if (m_rd_rsp_valid && (lrsp_beat_reg == LBEAT_LAST)) state_reg <= ST_LBIT;
+        end
+        ST_LBIT: state_reg <= ST_LCHECK;
+        ST_LCHECK: state_reg <= lok_reg ? ST_MPRIME : ST_DONE;
+        ST_LWRITE: begin
+          if (wr_grant && m_wr_final) state_reg <= ST_DONE;
+        end
         default: state_reg <= ST_IDLE;
       endcase
     end
@@ -244,6 +280,7 @@ module isk_pre (
       srca_reg   <= s_uop_srca;
       nw_reg     <= s_uop_nw;
       aclass_reg <= (s_uop_imm[3:0] == `ISK_PR_ACLASS);
+      long_reg   <= (s_uop_imm[3:0] == `ISK_PR_LCHK);
       last_reg   <= (s_uop_imm[3:0] == `ISK_PR_ACLASS) ? last_beat(s_uop_nw) : 2'd2;
     end else if (state_reg == ST_CHECK) begin
       nw_reg <= bitlen_nw;
@@ -261,16 +298,72 @@ module isk_pre (
     end
   end
 
-  assign m_rd_valid = (state_reg == ST_READ);
+  // Read beats 0 and 1 of the eight long registers
+  always @(posedge clk) begin
+    if (accept) begin
+      lrd_beat_reg  <= {LBEAT_W{1'b0}};
+      lrsp_beat_reg <= {LBEAT_W{1'b0}};
+    end else begin
+      if (rd_grant) lrd_beat_reg <= lrd_beat_reg + 1'b1;
+      if (m_rd_rsp_valid) lrsp_beat_reg <= lrsp_beat_reg + 1'b1;
+    end
+  end
+
+  wire lread = (state_reg == ST_LREAD);
+
+  assign m_rd_valid = (state_reg == ST_READ) || lread;
   assign m_rd_slot  = slot_reg;
-  assign m_rd_reg   = srca_reg;
-  assign m_rd_beat  = rd_beat_reg;
-  assign m_rd_final = (rd_beat_reg == last_reg);
+  assign m_rd_reg   = lread ? srca_reg + {2'b00, lrd_beat_reg[LBEAT_W-1:1]} : srca_reg;
+  assign m_rd_beat  = lread ? {1'b0, lrd_beat_reg[0]} : rd_beat_reg;
+  assign m_rd_final = lread ? lrd_beat_reg[0] : (rd_beat_reg == last_reg);
+
+  // Find the top nonzero word of a long beat
+  reg           lbeat_nonzero;
+  reg     [1:0] lbeat_top;
+  integer       k;
+  always @(*) begin
+    lbeat_nonzero = 1'b0;
+    lbeat_top     = 2'd0;
+    for (k = 0; k < `ISK_BEAT_WORDS; k = k + 1) begin
+      if (m_rd_rsp_data[k*WORD_W+:WORD_W] != 0) begin
+        lbeat_nonzero = 1'b1;
+        lbeat_top     = k[1:0];
+      end
+    end
+  end
+
+  wire [WORD_W-1:0] lbeat_word = m_rd_rsp_data[lbeat_top*WORD_W+:WORD_W];
+  wire lbeat_first = (lrsp_beat_reg == 0);
+  wire lbeat_high = lbeat_first ? ((m_rd_rsp_data[BEAT_W-1:WORD_W] != 0) ||
+      (m_rd_rsp_data[WORD_W-1:0] >= 64'd3)) : lbeat_nonzero;
+
+  // Track the top word, the low word and m >= 3 over the beats
+  always @(posedge clk) begin
+    if (accept) begin
+      ltop_index_reg <= {LWIDX_W{1'b0}};
+      lhigh_reg      <= 1'b0;
+    end else if (long_reg && m_rd_rsp_valid) begin
+      if (lbeat_nonzero) ltop_index_reg <= {lrsp_beat_reg, lbeat_top};
+      if (lbeat_high) lhigh_reg <= 1'b1;
+    end
+  end
+
+  // Bit length, N and the checks
+  wire [`ISK_LNW_W-1:0] lnw = {1'b0, ltop_index_reg} + 1'b1;
+
+  always @(posedge clk) begin
+    if (state_reg == ST_LBIT) begin
+      lbitlen_reg <= top_zero ? {`ISK_LBITLEN_W{1'b0}} : {1'b0, ltop_index_reg, top_bit} + 1'b1;
+      lok_reg     <= value_reg[0] && lhigh_reg;
+    end
+  end
 
   // Collect the returned beats
   always @(posedge clk) begin
     if (accept) begin
       value_reg <= {REG_W{1'b0}};
+    end else if (long_reg && m_rd_rsp_valid) begin
+      if (lbeat_first) value_reg[WORD_W-1:0] <= m_rd_rsp_data[WORD_W-1:0];
     end else if (m_rd_rsp_valid) begin
       case (rsp_beat_reg)
         2'd0: value_reg[0+:BEAT_W] <= m_rd_rsp_data;
@@ -289,6 +382,11 @@ module isk_pre (
     if (state_reg == ST_FIND_BIT) begin
       bitlen_reg <= top_zero ? {`ISK_BITLEN_W{1'b0}} : {top_index_reg, top_bit} + 1'b1;
     end
+    if (accept) begin
+      top_word_reg <= {WORD_W{1'b0}};
+    end else if (long_reg && m_rd_rsp_valid && lbeat_nonzero) begin
+      top_word_reg <= lbeat_word;
+    end
   end
 
   // Record p's bit length for the n check of the same load
@@ -304,16 +402,18 @@ module isk_pre (
   // Status
   always @(posedge clk) begin
     if (accept) begin
-      status_reg <= ((s_uop_imm[3:0] == `ISK_PR_MODCHK) || (s_uop_imm[3:0] == `ISK_PR_ACLASS)) ?
-          `ISK_ST_OK : `ISK_ST_BAD_OPCODE;
+      status_reg <= ((s_uop_imm[3:0] == `ISK_PR_MODCHK) || (s_uop_imm[3:0] == `ISK_PR_ACLASS) ||
+          (s_uop_imm[3:0] == `ISK_PR_LCHK)) ? `ISK_ST_OK : `ISK_ST_BAD_OPCODE;
     end else if ((state_reg == ST_CHECK) && !(odd_ok && range_ok)) begin
       status_reg <= `ISK_ST_CTX_PARAM;
+    end else if ((state_reg == ST_LCHECK) && !lok_reg) begin
+      status_reg <= `ISK_ST_MODULUS;
     end
   end
 
   // Word count and m'
   always @(posedge clk) begin
-    if (state_reg == ST_CHECK) begin
+    if ((state_reg == ST_CHECK) || (state_reg == ST_LCHECK)) begin
       hensel_reg <= 64'd1;
       bit_reg    <= {POS_W{1'b0}};
       mprime_reg <= {WORD_W{1'b0}};
@@ -419,12 +519,29 @@ module isk_pre (
 
   wire [1:0] wr_last = last_beat(nw_reg);
 
-  assign m_wr_valid = (state_reg == ST_WRITE);
+  // Write m' and the long information word, zeros elsewhere
+  always @(posedge clk) begin
+    if (state_reg == ST_LCHECK) lwr_beat_reg <= 2'd0;
+    else if (wr_grant) lwr_beat_reg <= lwr_beat_reg + 2'd1;
+  end
+
+  reg [WORD_W-1:0] linfo;
+  always @(*) begin
+    linfo = {WORD_W{1'b0}};
+    linfo[`ISK_LINFO_NW] = lnw;
+    linfo[`ISK_LINFO_BITLEN] = lbitlen_reg;
+  end
+
+  wire lwrite = (state_reg == ST_LWRITE);
+  wire [BEAT_W-1:0] lwr_data = (lwr_beat_reg == 2'd0) ?
+      {{(BEAT_W - 2 * WORD_W) {1'b0}}, linfo, mprime_reg} : {BEAT_W{1'b0}};
+
+  assign m_wr_valid = (state_reg == ST_WRITE) || lwrite;
   assign m_wr_slot = slot_reg;
   assign m_wr_reg = dst_reg;
-  assign m_wr_beat = wr_beat_reg;
-  assign m_wr_final = (wr_beat_reg == wr_last);
-  assign m_wr_data = (wr_beat_reg == 2'd2) ?
+  assign m_wr_beat = lwrite ? lwr_beat_reg : wr_beat_reg;
+  assign m_wr_final = lwrite ? (lwr_beat_reg == 2'd2) : (wr_beat_reg == wr_last);
+  assign m_wr_data = lwrite ? lwr_data : (wr_beat_reg == 2'd2) ?
       {{(BEAT_W - WORD_W) {1'b0}}, x_reg[2*BEAT_W+:WORD_W]} :
       x_reg[wr_beat_reg[0]*BEAT_W+:BEAT_W];
 
@@ -439,8 +556,20 @@ module isk_pre (
     else done_valid_reg <= (state_reg == ST_DONE);
   end
 
+  // Report the store size and window width of a checked long modulus
+  localparam [`ISK_FLAGS_W-1:0] LCHK_FLAGS = (8'd1 << `ISK_FLAG_ZERO) | (8'd1 << `ISK_FLAG_CARRY);
+  wire lflags = long_reg && (status_reg == `ISK_ST_OK);
+  reg [`ISK_FLAGS_W-1:0] lfval;
+  always @(*) begin
+    lfval = {`ISK_FLAGS_W{1'b0}};
+    lfval[`ISK_FLAG_ZERO] = (lnw > LNW_HALF);
+    lfval[`ISK_FLAG_CARRY] = (lnw > LNW_W4);
+  end
+
   assign m_done_valid  = done_valid_reg;
   assign m_done_slot   = slot_reg;
   assign m_done_status = status_reg;
+  assign m_done_fmask  = lflags ? LCHK_FLAGS : {`ISK_FLAGS_W{1'b0}};
+  assign m_done_fval   = lflags ? lfval : {`ISK_FLAGS_W{1'b0}};
 
 endmodule

@@ -20,9 +20,15 @@ module isk_pre_chk (
     input logic [255:0] m_wr_data,
     input logic m_wr_final,
     input logic m_done_valid,
-    input logic [3:0] m_done_status,
+    input logic [4:0] m_done_status,
+    input logic [7:0] m_done_fmask,
+    input logic [7:0] m_done_fval,
     input logic m_mod_wr_valid,
-    input logic [9:0] m_mod_wr_bitlen
+    input logic [9:0] m_mod_wr_bitlen,
+    input logic [4:0] state_reg,
+    input logic long_reg,
+    input logic [4:0] srca_reg,
+    input logic [1:0] lwr_beat_reg
 );
 
   default clocking cb @(posedge clk);
@@ -48,6 +54,28 @@ module isk_pre_chk (
   // Table entries only for moduli in range
   a_table_range :
   assert property (m_mod_wr_valid |-> m_mod_wr_bitlen >= 10'd160 && m_mod_wr_bitlen <= 10'd522);
+
+  // Long check reads words 0 to 7 of its eight registers only
+  a_long_read :
+  assert property (m_rd_valid && long_reg |-> m_rd_beat < 2'd2 &&
+      5'(m_rd_reg - srca_reg) < 5'd8 && m_rd_final == m_rd_beat[0]);
+
+  // Long check writes beats 0, 1, 2 in order, the last one final
+  a_long_write :
+  assert property (m_wr_valid && long_reg |-> m_wr_beat == lwr_beat_reg &&
+      m_wr_final == (m_wr_beat == 2'd2) && (m_wr_beat == 2'd0 || m_wr_data == '0));
+
+  // Flags only on a long check that passed, within ZERO and CARRY
+  a_long_flags :
+  assert property (m_done_valid && m_done_fmask != 0 |-> long_reg && m_done_status == 0 &&
+      m_done_fmask == 8'h84 && (m_done_fval & ~m_done_fmask) == 0);
+  a_long_carry_zero :
+  assert property (m_done_valid && m_done_fval[7] |-> m_done_fval[2]);
+
+  // A rejected modulus writes nothing
+  a_modulus_no_write :
+  assert property (m_done_valid && m_done_status == 5'd16 |-> long_reg &&
+      $past(!m_wr_valid, 1) && $past(!m_wr_valid, 2));
 
 endmodule
 

@@ -11,6 +11,10 @@ module tb_pre;
     output isk_val_t r
   );
   import "DPI-C" function int isk_pre_ref_bits(input isk_val_t m);
+  import "DPI-C" function int isk_pre_ref_long(
+    input bit [4095:0] m,
+    output bit [63:0] mprime
+  );
 
   bit clk = 0;
   bit rst_n = 0;
@@ -44,7 +48,9 @@ module tb_pre;
   `include "isk_opm_wires.svh"
   wire m_done_valid;
   wire [3:0] m_done_slot;
-  wire [3:0] m_done_status;
+  wire [4:0] m_done_status;
+  wire [7:0] m_done_fmask;
+  wire [7:0] m_done_fval;
 
   isk_pre dut (.*);
 
@@ -147,11 +153,81 @@ module tb_pre;
           "%s a-class %0d expected %0d", name, aclass[ctx], expect_class));
   endtask
 
+  // LCHK of a long modulus in registers 8 to 15 into register 24
+  task automatic lchk(int slot, bit [4095:0] m, string name);
+    bit [63:0] mp;
+    bit [575:0] got;
+    bit [575:0] expect_info;
+    int bits, nw, status, waited, writes;
+    bit [7:0] fmask, fval;
+    bits = isk_pre_ref_long(m, mp);
+    nw = (bits + 63) / 64;
+    for (int r = 0; r < 8; r++) begin
+      bit [575:0] word8;
+      word8 = {$urandom, $urandom};
+      opm.preload(slot, 8 + r, {word8[63:0], m[512*r+:512]});
+    end
+    opm.preload(slot, 24, '1);
+    writes = opm.final_writes;
+    @(negedge clk);
+    s_uop_valid = 1;
+    s_uop_slot = slot;
+    s_uop_ctx = 15 - slot;
+    s_uop_nw = 4'($urandom);
+    s_uop_srca = 8;
+    s_uop_dst = 24;
+    s_uop_imm = `ISK_PR_LCHK;
+    @(posedge clk);
+    while (!s_uop_ready) @(posedge clk);
+    @(negedge clk);
+    s_uop_valid = 0;
+    waited = 0;
+    while (!m_done_valid && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    status = m_done_status;
+    fmask = m_done_fmask;
+    fval = m_done_fval;
+    check(m_done_valid && m_done_slot == slot, {name, " done"});
+    if (m[0] == 1'b1 && bits >= 2) begin
+      check(status == `ISK_ST_OK, $sformatf("%s LCHK status %0d", name, status));
+      expect_info = '0;
+      expect_info[63:0] = mp;
+      expect_info[64+:7] = 7'(nw);
+      expect_info[80+:13] = 13'(bits);
+      got = opm.read_back(slot, 24);
+      check(got == expect_info, $sformatf("%s register %h expected %h", name, got[127:0],
+                                          expect_info[127:0]));
+      check(fmask == 8'h84, $sformatf("%s flag mask %h", name, fmask));
+      check(fval[2] == (nw > 16) && fval[7] == (nw > 32) && (fval & 8'h7b) == 0,
+            $sformatf("%s flags %h for N %0d", name, fval, nw));
+    end else begin
+      check(status == `ISK_ST_MODULUS, $sformatf("%s rejected, status %0d", name, status));
+      check(fmask == 0, $sformatf("%s no flags", name));
+      check(opm.final_writes == writes && opm.read_back(slot, 24) == '1, {name, " no writes"});
+    end
+    @(posedge clk);
+  endtask
+
+  // Draw an odd long modulus of exactly bits bits
+  function automatic bit [4095:0] long_modulus(int bits);
+    bit [4095:0] m;
+    for (int w = 0; w < 128; w++) m[32*w+:32] = $urandom;
+    if (bits < 4096) m &= (4096'(1) << bits) - 1;
+    m[bits-1] = 1'b1;
+    m[0] = 1'b1;
+    return m;
+  endfunction
+
   // Count doubling steps that address a word at or above the word count
   int wild_steps = 0;
   always @(posedge clk) begin
     if (rst_n && dut.state_reg == dut.ST_DOUBLE && dut.index_reg >= dut.nw_reg) wild_steps++;
   end
+
+  int long_bits[] = '{2, 63, 127, 128, 129, 512, 1023, 1024, 1025, 1088, 2047, 2048, 2049, 2112, 3071,
+                       4032, 4033, 4095};
 
   initial begin
     bit [575:0] p, a, b, n, gx, gy, m;
@@ -217,6 +293,25 @@ module tb_pre;
     modchk_ok(3, 0, m, "p521");
     isk_ref_rand_modulus(522, m);
     modchk_ok(3, 1, m, "n of 522 bits");
+
+    $display("pre: long moduli");
+    lchk(1, 0, "m = 0");
+    lchk(2, 1, "m = 1");
+    lchk(3, 2, "m = 2");
+    lchk(4, 3, "m = 3");
+    lchk(5, long_modulus(2048) - 1, "even 2048-bit m");
+    lchk(6, long_modulus(4096) ^ 1, "even 4096-bit m");
+    lchk(7, long_modulus(64), "64-bit m");
+    lchk(8, long_modulus(65), "65-bit m");
+    lchk(9, long_modulus(4096), "4096-bit m");
+    lchk(10, '1, "all ones");
+    foreach (long_bits[i]) begin
+      lchk(i % 16, long_modulus(long_bits[i]), $sformatf("%0d-bit m", long_bits[i]));
+    end
+    for (int i = 0; i < 60; i++) begin
+      int bits = $urandom_range(2, 4096);
+      lchk(i % 16, long_modulus(bits), $sformatf("random %0d-bit m", bits));
+    end
 
     check(wild_steps == 0, $sformatf("doubling steps past the word count: %0d", wild_steps));
     repeat (10) @(posedge clk);
