@@ -125,6 +125,7 @@ module isk_dma (
   localparam [CREDIT_W-1:0] LD_CREDITS = 3'd4;
   localparam [CREDIT_W-1:0] ST_CREDITS = 3'd4;
   localparam integer OFF_W = `ISK_DESC_LEN_W;
+  localparam integer IMM_W = 8;
 
   wire uop_accept = s_uop_valid && s_uop_ready;
   wire uop_store = (s_uop_op == `ISK_UOP_STORE);
@@ -137,7 +138,7 @@ module isk_dma (
   reg [`ISK_NW_W-1:0] a_nw_reg;
   reg [`ISK_REG_IDX_W-1:0] a_reg_reg;
   reg a_msel_reg;
-  reg [5:0] a_imm_reg;
+  reg [IMM_W-1:0] a_imm_reg;
 
   // decode stage R: wait for the descriptor
   reg r_valid_reg;
@@ -147,7 +148,7 @@ module isk_dma (
   reg [`ISK_NW_W-1:0] r_nw_reg;
   reg [`ISK_REG_IDX_W-1:0] r_reg_reg;
   reg r_msel_reg;
-  reg [5:0] r_imm_reg;
+  reg [IMM_W-1:0] r_imm_reg;
 
   // decode stage B: descriptor fields and bit length
   reg b_valid_reg;
@@ -155,7 +156,7 @@ module isk_dma (
   reg [`ISK_SLOT_W-1:0] b_slot_reg;
   reg [`ISK_NW_W-1:0] b_nw_reg;
   reg [`ISK_REG_IDX_W-1:0] b_reg_reg;
-  reg [5:0] b_imm_reg;
+  reg [IMM_W-1:0] b_imm_reg;
   reg [`ISK_AXI_ADDR_W-1:0] b_addr_reg;
   reg [`ISK_DESC_LEN_W-1:0] b_len_reg;
   reg [`ISK_BITLEN_W-1:0] b_bitlen_reg;
@@ -172,6 +173,8 @@ module isk_dma (
   reg [`ISK_DESC_LEN_W-1:0] c_len_reg;
   reg [`ISK_DESC_LEN_W-1:0] c_dig_len_reg;
   reg [`ISK_STATUS_W-1:0] c_status_reg;
+  reg c_long_reg;
+  reg c_elen_reg;
 
   // decode stage D: final address
   reg d_valid_reg;
@@ -184,6 +187,8 @@ module isk_dma (
   reg [`ISK_DESC_LEN_W-1:0] d_len_reg;
   reg [`ISK_DESC_LEN_W-1:0] d_dig_len_reg;
   reg [`ISK_STATUS_W-1:0] d_status_reg;
+  reg d_long_reg;
+  reg d_elen_reg;
 
   reg [CREDIT_W-1:0] ld_credit_reg;
   reg [CREDIT_W-1:0] st_credit_reg;
@@ -191,6 +196,7 @@ module isk_dma (
 
   wire ld_free;
   wire st_free;
+  wire long_free;
 
   // accept only with room for either kind
   assign s_uop_ready = run_reg && (ld_credit_reg != 0) && (st_credit_reg != 0);
@@ -203,7 +209,7 @@ module isk_dma (
     end else begin
       run_reg <= 1'b1;
       ld_credit_reg <= ld_credit_reg - ((uop_accept && !uop_store) ? 3'd1 : 3'd0) +
-          (ld_free ? 3'd1 : 3'd0);
+          (ld_free ? 3'd1 : 3'd0) + (long_free ? 3'd1 : 3'd0);
       st_credit_reg <= st_credit_reg - ((uop_accept && uop_store) ? 3'd1 : 3'd0) +
           (st_free ? 3'd1 : 3'd0);
     end
@@ -226,7 +232,7 @@ module isk_dma (
       a_nw_reg <= s_uop_nw;
       a_reg_reg <= uop_store ? s_uop_srca : s_uop_dst;
       a_msel_reg <= s_uop_msel;
-      a_imm_reg <= s_uop_imm[5:0];
+      a_imm_reg <= s_uop_imm[IMM_W-1:0];
     end
   end
 
@@ -288,6 +294,7 @@ module isk_dma (
   wire [7:0] b_bytes = (b_bytes_raw == 0) ? 8'd1 : {1'b0, b_bytes_raw};
   wire [`ISK_DESC_LEN_W-1:0] b_dig_keep = ({8'd0, b_bytes} < b_part_len) ? {8'd0, b_bytes} : b_part_len;
   wire [11:0] b_elem_off = b_imm_reg[`ISK_ST_ELEM] * b_bytes;
+  wire b_long_load = !b_store_reg && b_imm_reg[`ISK_LD_LONG];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -305,8 +312,13 @@ module isk_dma (
     c_kind_reg <= b_kind;
     c_addr_reg <= b_addr_reg;
     c_dig_len_reg <= b_part_len;
-    c_status_reg <= (b_half && b_len_reg[0]) ? `ISK_ST_RANGE : `ISK_ST_OK;
-    if (b_store_reg) begin
+    c_status_reg <= (b_half && b_len_reg[0] && !b_long_load) ? `ISK_ST_RANGE : `ISK_ST_OK;
+    c_long_reg <= b_long_load;
+    c_elen_reg <= b_imm_reg[`ISK_LD_ELEN];
+    if (b_long_load) begin
+      c_off_reg <= {OFF_W{1'b0}};
+      c_len_reg <= b_len_reg;
+    end else if (b_store_reg) begin
       c_off_reg <= {4'd0, b_elem_off};
       c_len_reg <= {8'd0, b_bytes};
     end else begin
@@ -334,9 +346,33 @@ module isk_dma (
     d_len_reg <= c_len_reg;
     d_dig_len_reg <= c_dig_len_reg;
     d_status_reg <= c_status_reg;
+    d_long_reg <= c_long_reg;
+    d_elen_reg <= c_elen_reg;
   end
 
-  // read engine
+  // read engine and long load engine
+  wire long_ar_valid;
+  wire long_ar_grant;
+  wire [`ISK_AXI_ADDR_W-5:0] long_ar_addr;
+  wire [4:0] long_ar_beats;
+  wire long_r_valid;
+  wire [`ISK_AXI_DATA_W-1:0] long_r_data;
+  wire [1:0] long_r_resp;
+  wire long_r_last;
+  wire rd_wr_valid;
+  wire rd_wr_ready;
+  wire [`ISK_SLOT_W-1:0] rd_wr_slot;
+  wire [`ISK_REG_IDX_W-1:0] rd_wr_reg;
+  wire [`ISK_BEAT_IDX_W-1:0] rd_wr_beat;
+  wire [`ISK_BEAT_W-1:0] rd_wr_data;
+  wire rd_wr_final;
+  wire rd_dig_valid;
+  wire [`ISK_SLOT_W-1:0] rd_dig_slot;
+  wire [`ISK_DESC_LEN_W-1:0] rd_dig_len;
+  wire rd_err_valid;
+  wire [`ISK_SLOT_W-1:0] rd_err_slot;
+  wire [1:0] rd_err_resp;
+  wire [`ISK_AXI_ADDR_W-1:0] rd_err_addr;
   wire ld_done_valid;
   wire ld_done_ready;
   wire [`ISK_SLOT_W-1:0] ld_done_slot;
@@ -367,7 +403,7 @@ module isk_dma (
       .m_desc_done_valid(m_desc_done_valid),
       .m_desc_done_slot (m_desc_done_slot),
       .m_desc_done_error(m_desc_done_error),
-      .s_ld_valid       (d_valid_reg && !d_store_reg),
+      .s_ld_valid       (d_valid_reg && !d_store_reg && !d_long_reg),
       .s_ld_slot        (d_slot_reg),
       .s_ld_dst         (d_reg_reg),
       .s_ld_kind        (d_kind_reg),
@@ -377,25 +413,125 @@ module isk_dma (
       .s_ld_status      (d_status_reg),
       .s_ld_dig_len     (d_dig_len_reg),
       .m_ld_free        (ld_free),
-      .m_wr_valid       (m_wr_valid),
-      .m_wr_ready       (m_wr_ready),
-      .m_wr_slot        (m_wr_slot),
-      .m_wr_reg         (m_wr_reg),
-      .m_wr_beat        (m_wr_beat),
-      .m_wr_data        (m_wr_data),
-      .m_wr_final       (m_wr_final),
-      .m_dig_valid      (m_dig_valid),
-      .m_dig_slot       (m_dig_slot),
-      .m_dig_len        (m_dig_len),
-      .m_err_valid      (m_rd_err_valid),
-      .m_err_slot       (m_rd_err_slot),
-      .m_err_resp       (m_rd_err_resp),
-      .m_err_addr       (m_rd_err_addr),
+      .s_long_ar_valid  (long_ar_valid),
+      .s_long_ar_grant  (long_ar_grant),
+      .s_long_ar_addr   (long_ar_addr),
+      .s_long_ar_beats  (long_ar_beats),
+      .m_long_r_valid   (long_r_valid),
+      .m_long_r_data    (long_r_data),
+      .m_long_r_resp    (long_r_resp),
+      .m_long_r_last    (long_r_last),
+      .m_wr_valid       (rd_wr_valid),
+      .m_wr_ready       (rd_wr_ready),
+      .m_wr_slot        (rd_wr_slot),
+      .m_wr_reg         (rd_wr_reg),
+      .m_wr_beat        (rd_wr_beat),
+      .m_wr_data        (rd_wr_data),
+      .m_wr_final       (rd_wr_final),
+      .m_dig_valid      (rd_dig_valid),
+      .m_dig_slot       (rd_dig_slot),
+      .m_dig_len        (rd_dig_len),
+      .m_err_valid      (rd_err_valid),
+      .m_err_slot       (rd_err_slot),
+      .m_err_resp       (rd_err_resp),
+      .m_err_addr       (rd_err_addr),
       .m_done_valid     (ld_done_valid),
       .m_done_ready     (ld_done_ready),
       .m_done_slot      (ld_done_slot),
       .m_done_status    (ld_done_status)
   );
+
+  wire lg_wr_valid;
+  wire lg_wr_ready;
+  wire [`ISK_SLOT_W-1:0] lg_wr_slot;
+  wire [`ISK_REG_IDX_W-1:0] lg_wr_reg;
+  wire [`ISK_BEAT_IDX_W-1:0] lg_wr_beat;
+  wire [`ISK_BEAT_W-1:0] lg_wr_data;
+  wire lg_wr_final;
+  wire lg_dig_valid;
+  wire [`ISK_SLOT_W-1:0] lg_dig_slot;
+  wire [`ISK_DESC_LEN_W-1:0] lg_dig_len;
+  wire lg_err_valid;
+  wire [`ISK_SLOT_W-1:0] lg_err_slot;
+  wire [1:0] lg_err_resp;
+  wire [`ISK_AXI_ADDR_W-1:0] lg_err_addr;
+  wire lg_done_valid;
+  wire lg_done_ready;
+  wire [`ISK_SLOT_W-1:0] lg_done_slot;
+  wire [`ISK_STATUS_W-1:0] lg_done_status;
+
+  isk_dma_lrd u_lrd (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_ld_valid   (d_valid_reg && !d_store_reg && d_long_reg),
+      .s_ld_slot    (d_slot_reg),
+      .s_ld_dst     (d_reg_reg),
+      .s_ld_elen    (d_elen_reg),
+      .s_ld_addr    (d_addr_reg),
+      .s_ld_len     (d_len_reg),
+      .m_ld_free    (long_free),
+      .m_ar_valid   (long_ar_valid),
+      .m_ar_grant   (long_ar_grant),
+      .m_ar_addr    (long_ar_addr),
+      .m_ar_beats   (long_ar_beats),
+      .s_r_valid    (long_r_valid),
+      .s_r_data     (long_r_data),
+      .s_r_resp     (long_r_resp),
+      .s_r_last     (long_r_last),
+      .m_err_valid  (lg_err_valid),
+      .m_err_slot   (lg_err_slot),
+      .m_err_resp   (lg_err_resp),
+      .m_err_addr   (lg_err_addr),
+      .m_wr_valid   (lg_wr_valid),
+      .m_wr_ready   (lg_wr_ready),
+      .m_wr_slot    (lg_wr_slot),
+      .m_wr_reg     (lg_wr_reg),
+      .m_wr_beat    (lg_wr_beat),
+      .m_wr_data    (lg_wr_data),
+      .m_wr_final   (lg_wr_final),
+      .m_dig_valid  (lg_dig_valid),
+      .m_dig_ready  (!rd_dig_valid),
+      .m_dig_slot   (lg_dig_slot),
+      .m_dig_len    (lg_dig_len),
+      .m_done_valid (lg_done_valid),
+      .m_done_ready (lg_done_ready),
+      .m_done_slot  (lg_done_slot),
+      .m_done_status(lg_done_status)
+  );
+
+  // Share the register write port by whole registers: switch owners only between registers
+  reg  wr_long_reg;
+  wire wr_owner_valid = wr_long_reg ? lg_wr_valid : rd_wr_valid;
+  wire wr_other_valid = wr_long_reg ? rd_wr_valid : lg_wr_valid;
+  wire wr_owner_final_hs = m_wr_valid && m_wr_ready && m_wr_final;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_long_reg <= 1'b0;
+    end else if ((!wr_owner_valid || wr_owner_final_hs) && wr_other_valid) begin
+      wr_long_reg <= !wr_long_reg;
+    end
+  end
+
+  assign m_wr_valid  = wr_owner_valid;
+  assign m_wr_slot   = wr_long_reg ? lg_wr_slot : rd_wr_slot;
+  assign m_wr_reg    = wr_long_reg ? lg_wr_reg : rd_wr_reg;
+  assign m_wr_beat   = wr_long_reg ? lg_wr_beat : rd_wr_beat;
+  assign m_wr_data   = wr_long_reg ? lg_wr_data : rd_wr_data;
+  assign m_wr_final  = wr_long_reg ? lg_wr_final : rd_wr_final;
+  assign rd_wr_ready = m_wr_ready && !wr_long_reg;
+  assign lg_wr_ready = m_wr_ready && wr_long_reg;
+
+  // Send lengths of both engines; a long one waits a cycle for a digest length
+  assign m_dig_valid = rd_dig_valid || lg_dig_valid;
+  assign m_dig_slot  = rd_dig_valid ? rd_dig_slot : lg_dig_slot;
+  assign m_dig_len   = rd_dig_valid ? rd_dig_len : lg_dig_len;
+
+  // Merge the failing beats, which come from distinct R beats and never meet
+  assign m_rd_err_valid = rd_err_valid || lg_err_valid;
+  assign m_rd_err_slot  = lg_err_valid ? lg_err_slot : rd_err_slot;
+  assign m_rd_err_resp  = lg_err_valid ? lg_err_resp : rd_err_resp;
+  assign m_rd_err_addr  = lg_err_valid ? lg_err_addr : rd_err_addr;
 
   // write engine
   wire st_done_valid;
@@ -469,6 +605,9 @@ module isk_dma (
   assign ld_done_ready = ld_done_valid && (!st_done_valid || !prefer_store_reg);
   assign st_done_ready = st_done_valid && !ld_done_ready;
 
+  // Long loads take the port when neither engine reports
+  assign lg_done_ready = lg_done_valid && !ld_done_valid && !st_done_valid;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       done_valid_reg <= 1'b0;
@@ -476,7 +615,7 @@ module isk_dma (
       done_status_reg <= 0;
       prefer_store_reg <= 1'b0;
     end else begin
-      done_valid_reg <= ld_done_ready || st_done_ready;
+      done_valid_reg <= ld_done_ready || st_done_ready || lg_done_ready;
       if (ld_done_ready) begin
         done_slot_reg <= ld_done_slot;
         done_status_reg <= ld_done_status;
@@ -485,6 +624,9 @@ module isk_dma (
         done_slot_reg <= st_done_slot;
         done_status_reg <= st_done_status;
         prefer_store_reg <= 1'b0;
+      end else if (lg_done_ready) begin
+        done_slot_reg   <= lg_done_slot;
+        done_status_reg <= lg_done_status;
       end
     end
   end
@@ -494,6 +636,6 @@ module isk_dma (
   assign m_done_status = done_status_reg;
 
   // tie off bits that carry no information here
-  wire unused_bits = &{1'b0, s_uop_imm[`ISK_UOP_IMM_W-1:6], b_bitlen_up[2:0]};
+  wire unused_bits = &{1'b0, s_uop_imm[`ISK_UOP_IMM_W-1:IMM_W], b_bitlen_up[2:0]};
 
 endmodule

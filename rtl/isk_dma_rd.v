@@ -43,6 +43,16 @@ module isk_dma_rd (
     input  wire [`ISK_DESC_LEN_W-1:0] s_ld_dig_len,
     output wire                       m_ld_free,
 
+    // long load bursts and their beats
+    input  wire                       s_long_ar_valid,
+    output wire                       s_long_ar_grant,
+    input  wire [`ISK_AXI_ADDR_W-5:0] s_long_ar_addr,
+    input  wire [                4:0] s_long_ar_beats,
+    output wire                       m_long_r_valid,
+    output wire [`ISK_AXI_DATA_W-1:0] m_long_r_data,
+    output wire [                1:0] m_long_r_resp,
+    output wire                       m_long_r_last,
+
     // operand memory write port
     output wire                       m_wr_valid,
     input  wire                       m_wr_ready,
@@ -72,8 +82,9 @@ module isk_dma_rd (
 
   localparam integer LD_CTXS = 4;
   localparam integer FETCHES = 4;
-  localparam integer REQS = LD_CTXS + 1;
+  localparam integer REQS = LD_CTXS + 2;
   localparam integer REQ_FETCH = LD_CTXS;
+  localparam integer REQ_LONG = LD_CTXS + 1;
   localparam [3:0] MAX_READS = 4'd8;
   localparam integer MAX_BURST = 16;
   localparam integer BEATS_W = 13;
@@ -88,6 +99,7 @@ module isk_dma_rd (
   localparam signed [RTOP_W-1:0] TOP_STEP = LANES[RTOP_W-1:0];
   localparam integer ADDR_HI_W = `ISK_AXI_ADDR_W - 4;
   localparam integer FETCH_ID_BIT = 3;
+  localparam integer LONG_ID_BIT = 2;
 
   localparam [1:0] CTX_FREE = 2'd0;
   localparam [1:0] CTX_BUSY = 2'd1;
@@ -264,6 +276,7 @@ module isk_dma_rd (
       ar_req[i] = (ctx_state_reg[i] == CTX_BUSY) && (ctx_ar_left_reg[i] != 0) && ctx_ar_fresh_reg[i];
     end
     ar_req[REQ_FETCH] = fetch_pend_reg;
+    ar_req[REQ_LONG]  = s_long_ar_valid;
   end
 
   wire r_hs = m_axi_rvalid && rready_reg;
@@ -282,6 +295,10 @@ module isk_dma_rd (
     end
   end
 
+  wire ar_ctx_load = ar_load && !ar_grant[REQ_FETCH] && !ar_grant[REQ_LONG];
+
+  assign s_long_ar_grant = ar_grant[REQ_LONG];
+
   // issue AR
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -299,6 +316,10 @@ module isk_dma_rd (
           ar_id_reg   <= {1'b1, 1'b0, fetch_pend_id_reg};
           ar_addr_reg <= fetch_pend_addr_reg;
           ar_len_reg  <= `ISK_DESC_BEATS - 1;
+        end else if (ar_grant[REQ_LONG]) begin
+          ar_id_reg   <= {2'b01, 2'b00};
+          ar_addr_reg <= s_long_ar_addr;
+          ar_len_reg  <= {3'b000, s_long_ar_beats} - 1'b1;
         end else begin
           ar_id_reg   <= {2'b00, ar_ctx};
           ar_addr_reg <= ctx_addr_reg[ar_ctx];
@@ -346,6 +367,13 @@ module isk_dma_rd (
 
   // mask, reverse and range-check the beat of a load
   wire r0_fetch = r0_id_reg[FETCH_ID_BIT];
+  wire r0_long = !r0_fetch && r0_id_reg[LONG_ID_BIT];
+  wire r0_load = r0_valid_reg && !r0_fetch && !r0_long;
+
+  assign m_long_r_valid = r0_valid_reg && r0_long;
+  assign m_long_r_data  = r0_data_reg;
+  assign m_long_r_resp  = r0_resp_reg;
+  assign m_long_r_last  = r0_last_reg;
   wire [1:0] r0_ctx = r0_id_reg[1:0];
   wire signed [RTOP_W-1:0] r0_top = ctx_top_reg[r0_ctx];
   wire signed [RTOP_W-1:0] r0_rtop = ctx_rtop_reg[r0_ctx];
@@ -372,7 +400,7 @@ module isk_dma_rd (
       r1_land_reg  <= 1'b0;
       r1_final_reg <= 1'b0;
     end else begin
-      r1_valid_reg <= r0_valid_reg && !r0_fetch;
+      r1_valid_reg <= r0_load;
       r1_ctx_reg   <= r0_ctx;
       r1_shift_reg <= r0_top[SHIFT_W-1:0];
       r1_land_reg  <= r0_land;
@@ -474,7 +502,7 @@ module isk_dma_rd (
   wire [ADDR_HI_W-1:0] r0_burst_addr = ctx_rx_new_reg[r0_ctx] ? r0_beat_addr : ctx_rx_burst_reg[r0_ctx];
 
   always @(posedge clk) begin
-    if (r0_valid_reg && !r0_fetch) begin
+    if (r0_load) begin
       ctx_rx_addr_reg[r0_ctx]  <= r0_beat_addr + 1'b1;
       ctx_rx_burst_reg[r0_ctx] <= r0_burst_addr;
     end
@@ -489,7 +517,7 @@ module isk_dma_rd (
         ctx_rx_new_reg[i] <= 1'b1;
       end
     end else begin
-      if (r0_valid_reg && !r0_fetch) ctx_rx_new_reg[r0_ctx] <= r0_last_reg;
+      if (r0_load) ctx_rx_new_reg[r0_ctx] <= r0_last_reg;
       if (s_ld_valid) ctx_rx_new_reg[free_ctx] <= 1'b1;
     end
   end
@@ -507,7 +535,7 @@ module isk_dma_rd (
       err_resp_reg  <= 2'b00;
       err_addr_reg  <= 0;
     end else begin
-      err_valid_reg <= r0_valid_reg && r0_err_reg;
+      err_valid_reg <= r0_valid_reg && r0_err_reg && !r0_long;
       err_resp_reg  <= r0_resp_reg;
       if (r0_fetch) begin
         err_slot_reg <= fetch_slot_reg[r0_fetch_id];
@@ -605,12 +633,12 @@ module isk_dma_rd (
         end
       end
 
-      if (ar_load && !ar_grant[REQ_FETCH]) begin
+      if (ar_ctx_load) begin
         ctx_addr_reg[ar_ctx] <= ctx_addr_reg[ar_ctx] + {{(ADDR_HI_W - 5) {1'b0}}, ctx_ar_len_reg[ar_ctx]};
         ctx_ar_left_reg[ar_ctx] <= ctx_ar_left_reg[ar_ctx] - {{(BEATS_W - 5) {1'b0}}, ctx_ar_len_reg[ar_ctx]};
       end
 
-      if (r0_valid_reg && !r0_fetch) begin
+      if (r0_load) begin
         ctx_top_reg[r0_ctx] <= r0_top - TOP_STEP;
         ctx_rtop_reg[r0_ctx] <= r0_rtop - TOP_STEP;
         ctx_first_reg[r0_ctx] <= 1'b0;

@@ -19,6 +19,7 @@ rtl/isk_key_rx.v
 rtl/isk_key.v
 rtl/isk_scal_store.v
 rtl/isk_scal_recode.v
+rtl/isk_scal_lwin.v
 rtl/isk_scal_nextd.v
 rtl/isk_scal_rng.v
 rtl/isk_scal_mul.v
@@ -27,6 +28,7 @@ rtl/isk_scal_ent.v
 rtl/isk_scal_full.v
 rtl/isk_scal.v
 rtl/isk_dma_rd.v
+rtl/isk_dma_lrd.v
 rtl/isk_dma_wr.v
 rtl/isk_dma.v
 rtl/isk_ring.v

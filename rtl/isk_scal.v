@@ -100,11 +100,13 @@ module isk_scal #(
   localparam [3:0] ST_WRITE = 4'd5;
   localparam [3:0] ST_HAND = 4'd6;
   localparam [3:0] ST_REPLY = 4'd7;
+  localparam [3:0] ST_LWIN = 4'd8;
 
   localparam [SUB_W-1:0] SUB_DIGEST = 3'd0;
   localparam [SUB_W-1:0] SUB_RANGE = 3'd1;
   localparam [SUB_W-1:0] SUB_WNAF = 3'd2;
   localparam [SUB_W-1:0] SUB_FIXED = 3'd3;
+  localparam [SUB_W-1:0] SUB_LWIN = 3'd6;
 
   // Last beat index of an nw-word value
   function [1:0] last_beat;
@@ -132,7 +134,7 @@ module isk_scal #(
     end
   endfunction
 
-  wire unused_scal = ^{s_uop_imm[`ISK_UOP_IMM_W-1:8], s_uop_imm[3]};
+  wire unused_scal = ^{s_uop_imm[`ISK_UOP_IMM_W-1:9], s_uop_imm[3]};
 
   // Kill a slot on its ring's abort or on a failing completion of any unit
   // The sequencer kills a job on the same completions and keeps the first failing status, and the
@@ -182,19 +184,24 @@ module isk_scal #(
 
   assign s_uop_ready = (opq_count_reg != OPQ_FULL) && (ndq_count_reg != NDQ_FULL) && ent_ready;
 
+  // LWIN takes windows of 3 or 4 bits only
+  wire uop_lwin_ok = (s_uop_imm[3:0] == `ISK_SC_LWIN) &&
+      ((s_uop_imm[`ISK_SC_WIN] == 3'd3) || (s_uop_imm[`ISK_SC_WIN] == 3'd4));
+
   // Operand queue
-  reg [   `ISK_SLOT_W-1:0] opq_slot_reg  [0:OPQ_DEPTH-1];
-  reg [    `ISK_CTX_W-1:0] opq_ctx_reg   [0:OPQ_DEPTH-1];
-  reg [     `ISK_NW_W-1:0] opq_nw_reg    [0:OPQ_DEPTH-1];
-  reg                      opq_msel_reg  [0:OPQ_DEPTH-1];
-  reg [`ISK_REG_IDX_W-1:0] opq_dst_reg   [0:OPQ_DEPTH-1];
-  reg [`ISK_REG_IDX_W-1:0] opq_srca_reg  [0:OPQ_DEPTH-1];
-  reg [         SUB_W-1:0] opq_sub_reg   [0:OPQ_DEPTH-1];
-  reg                      opq_stream_reg[0:OPQ_DEPTH-1];
-  reg [               2:0] opq_width_reg [0:OPQ_DEPTH-1];
-  reg                      opq_bad_reg   [0:OPQ_DEPTH-1];
-  reg [     OPQ_PTR_W-1:0] opq_head_reg;
-  reg [     OPQ_PTR_W-1:0] opq_tail_reg;
+  reg [`ISK_SLOT_W-1:0] opq_slot_reg[0:OPQ_DEPTH-1];
+  reg [`ISK_CTX_W-1:0] opq_ctx_reg[0:OPQ_DEPTH-1];
+  reg [`ISK_NW_W-1:0] opq_nw_reg[0:OPQ_DEPTH-1];
+  reg opq_msel_reg[0:OPQ_DEPTH-1];
+  reg [`ISK_REG_IDX_W-1:0] opq_dst_reg[0:OPQ_DEPTH-1];
+  reg [`ISK_REG_IDX_W-1:0] opq_srca_reg[0:OPQ_DEPTH-1];
+  reg [SUB_W-1:0] opq_sub_reg[0:OPQ_DEPTH-1];
+  reg opq_stream_reg[0:OPQ_DEPTH-1];
+  reg [2:0] opq_width_reg[0:OPQ_DEPTH-1];
+  reg opq_bad_reg[0:OPQ_DEPTH-1];
+  reg opq_first_reg[0:OPQ_DEPTH-1];
+  reg [OPQ_PTR_W-1:0] opq_head_reg;
+  reg [OPQ_PTR_W-1:0] opq_tail_reg;
 
   always @(posedge clk) begin
     if (opq_push) begin
@@ -207,7 +214,8 @@ module isk_scal #(
       opq_sub_reg[opq_tail_reg]    <= s_uop_imm[SUB_W-1:0];
       opq_stream_reg[opq_tail_reg] <= s_uop_imm[`ISK_SC_STREAM];
       opq_width_reg[opq_tail_reg]  <= s_uop_imm[`ISK_SC_WIN];
-      opq_bad_reg[opq_tail_reg]    <= (s_uop_imm[3:0] > `ISK_SC_FIXED);
+      opq_bad_reg[opq_tail_reg]    <= (s_uop_imm[3:0] > `ISK_SC_FIXED) && !uop_lwin_ok;
+      opq_first_reg[opq_tail_reg]  <= s_uop_imm[`ISK_SC_FIRST];
     end
   end
 
@@ -291,6 +299,10 @@ module isk_scal #(
 
   assign opq_pop = (state_reg == ST_IDLE) && (opq_count_reg != 0);
 
+  wire head_bad = opq_bad_reg[opq_head_reg];
+  wire head_lwin = (opq_sub_reg[opq_head_reg] == SUB_LWIN) && !head_bad;
+  wire lwin_sub = (sub_reg == SUB_LWIN);
+
   wire [`ISK_CTX_W-1:0] head_ctx = opq_ctx_reg[opq_head_reg];
   wire [`ISK_BITLEN_W-1:0] head_bitlen = opq_msel_reg[opq_head_reg] ?
       ctx_bitlen_n[head_ctx*`ISK_BITLEN_W+:`ISK_BITLEN_W] :
@@ -319,7 +331,7 @@ module isk_scal #(
     end else begin
       case (state_reg)
         ST_IDLE: begin
-          if (opq_pop) state_reg <= opq_bad_reg[opq_head_reg] ? ST_REPLY : ST_READ;
+          if (opq_pop) state_reg <= head_bad ? ST_REPLY : head_lwin ? ST_LWIN : ST_READ;
         end
         ST_READ:   if (rd_grant && op_rd_final) state_reg <= ST_WAIT;
         ST_WAIT: begin
@@ -331,6 +343,7 @@ module isk_scal #(
         ST_DECIDE: state_reg <= (sub_reg == SUB_DIGEST) ? ST_WRITE : ST_REPLY;
         ST_WRITE:  if (wr_grant && op_wr_final) state_reg <= ST_REPLY;
         ST_HAND:   if (recode_ready) state_reg <= ST_IDLE;
+        ST_LWIN:   if (lwin_valid) state_reg <= ST_HAND;
         ST_REPLY:  if (op_done_ready) state_reg <= ST_IDLE;
         default:   state_reg <= ST_IDLE;
       endcase
@@ -392,9 +405,48 @@ module isk_scal #(
     end
   end
 
-  // Read srca
-  assign op_rd_valid = (state_reg == ST_READ);
-  assign op_rd_final = (rd_beat_reg == last_reg);
+  // Long exponent windows
+  wire                       lwin_rd_valid;
+  wire [ `ISK_REG_IDX_W-1:0] lwin_rd_reg;
+  wire [`ISK_BEAT_IDX_W-1:0] lwin_rd_beat;
+  wire                       lwin_rd_final;
+  wire                       lwin_valid;
+  wire [          REG_W-1:0] lwin_value;
+  wire [  `ISK_BITLEN_W-1:0] lwin_bits;
+  wire                       lwin_zero;
+
+  isk_scal_lwin u_lwin (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_dig_valid(s_dig_valid),
+      .s_dig_slot (s_dig_slot),
+      .s_dig_len  (s_dig_len),
+      .s_valid    (opq_pop && head_lwin),
+      .s_ready    (),
+      .s_slot     (opq_slot_reg[opq_head_reg]),
+      .s_srca     (opq_srca_reg[opq_head_reg]),
+      .s_three    (opq_width_reg[opq_head_reg] == 3'd3),
+      .s_first    (opq_first_reg[opq_head_reg]),
+      .m_rd_valid (lwin_rd_valid),
+      .m_rd_ready (op_rd_ready),
+      .m_rd_reg   (lwin_rd_reg),
+      .m_rd_beat  (lwin_rd_beat),
+      .m_rd_final (lwin_rd_final),
+      .s_rsp_valid(op_rsp_valid && (state_reg == ST_LWIN)),
+      .s_rsp_data (m_rd_rsp_data),
+      .m_valid    (lwin_valid),
+      .m_ready    ((state_reg == ST_HAND) && recode_ready && lwin_sub),
+      .m_value    (lwin_value),
+      .m_bits     (lwin_bits),
+      .m_zero     (lwin_zero)
+  );
+
+  // Read srca, or the exponent registers of LWIN
+  wire [ `ISK_REG_IDX_W-1:0] op_rd_reg = lwin_rd_valid ? lwin_rd_reg : srca_reg;
+  wire [`ISK_BEAT_IDX_W-1:0] op_rd_beat = lwin_rd_valid ? lwin_rd_beat : rd_beat_reg;
+
+  assign op_rd_valid = (state_reg == ST_READ) || lwin_rd_valid;
+  assign op_rd_final = lwin_rd_valid ? lwin_rd_final : (rd_beat_reg == last_reg);
 
   // Write the reduced digest
   always @(posedge clk) begin
@@ -430,11 +482,11 @@ module isk_scal #(
       .s_valid      (state_reg == ST_HAND),
       .s_ready      (recode_ready),
       .s_slot       (slot_reg),
-      .s_stream     (stream_reg),
-      .s_fixed      (sub_reg == SUB_FIXED),
+      .s_stream     (stream_reg && !lwin_sub),
+      .s_fixed      ((sub_reg == SUB_FIXED) || lwin_sub),
       .s_width      (width_reg),
-      .s_bitlen     (bitlen_reg),
-      .s_value      (value_reg),
+      .s_bitlen     (lwin_sub ? lwin_bits : bitlen_reg),
+      .s_value      (lwin_sub ? lwin_value : value_reg),
       .m_wr_valid   (recode_wr_valid),
       .m_wr_ready   (recode_wr_ready),
       .m_wr_addr    (recode_wr_addr),
@@ -552,8 +604,8 @@ module isk_scal #(
           .s_op_rd_valid    (op_rd_valid),
           .s_op_rd_ready    (op_rd_ready),
           .s_op_rd_slot     (slot_reg),
-          .s_op_rd_reg      (srca_reg),
-          .s_op_rd_beat     (rd_beat_reg),
+          .s_op_rd_reg      (op_rd_reg),
+          .s_op_rd_beat     (op_rd_beat),
           .s_op_rd_final    (op_rd_final),
           .s_op_rd_rsp_valid(op_rsp_valid),
           .s_op_wr_valid    (op_wr_valid),
@@ -623,8 +675,8 @@ module isk_scal #(
       assign m_mod_msel         = msel_reg;
       assign m_rd_valid         = op_rd_valid;
       assign m_rd_slot          = slot_reg;
-      assign m_rd_reg           = srca_reg;
-      assign m_rd_beat          = rd_beat_reg;
+      assign m_rd_reg           = op_rd_reg;
+      assign m_rd_beat          = op_rd_beat;
       assign m_rd_final         = op_rd_final;
       assign op_rd_ready        = m_rd_ready;
       assign op_rsp_valid       = m_rd_rsp_valid;
@@ -668,17 +720,33 @@ module isk_scal #(
   reg [  `ISK_SLOT_W-1:0] done_slot_reg;
   reg [`ISK_STATUS_W-1:0] done_status_reg;
   reg                     done_digit_reg;
-  reg [ `ISK_FLAGS_W-1:0] done_fval_reg;
-  reg                     done_stream_reg;
-  reg [   `ISK_IDX_W-1:0] done_idx_reg;
+  reg                     done_lwin_reg;
+  reg                     recode_lwin_reg;
+  reg                     recode_zero_reg;
+
+  // Remember whether the recoder runs an LWIN piece, and whether none was left
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      recode_lwin_reg <= 1'b0;
+      recode_zero_reg <= 1'b0;
+    end else if ((state_reg == ST_HAND) && recode_ready) begin
+      recode_lwin_reg <= lwin_sub;
+      recode_zero_reg <= lwin_sub && lwin_zero;
+    end
+  end
+  reg [`ISK_FLAGS_W-1:0] done_fval_reg;
+  reg                    done_stream_reg;
+  reg [  `ISK_IDX_W-1:0] done_idx_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       done_valid_reg <= 1'b0;
       done_digit_reg <= 1'b0;
+      done_lwin_reg  <= 1'b0;
     end else begin
       done_valid_reg <= nextd_done_valid || recode_done_valid || ent_done_valid || op_done_valid;
       done_digit_reg <= nextd_done_valid;
+      done_lwin_reg  <= !nextd_done_valid && recode_done_valid && recode_lwin_reg;
     end
   end
 
@@ -693,8 +761,9 @@ module isk_scal #(
       done_fval_reg[`ISK_FLAG_DZERO] <= nextd_done_zero;
       done_fval_reg[`ISK_FLAG_DEND]  <= nextd_done_end;
     end else if (recode_done_valid) begin
-      done_slot_reg   <= recode_done_slot;
+      done_slot_reg <= recode_done_slot;
       done_status_reg <= `ISK_ST_OK;
+      done_fval_reg[`ISK_FLAG_ZERO] <= recode_zero_reg;
     end else if (ent_done_valid) begin
       done_slot_reg   <= ent_done_slot;
       done_status_reg <= ent_done_status;
@@ -707,13 +776,16 @@ module isk_scal #(
   localparam [`ISK_FLAGS_W-1:0] DIGIT_FLAGS = (8'd1 << `ISK_FLAG_DSIGN) |
       (8'd1 << `ISK_FLAG_DZERO) | (8'd1 << `ISK_FLAG_DEND);
 
-  assign m_done_valid      = done_valid_reg;
-  assign m_done_slot       = done_slot_reg;
-  assign m_done_status     = done_status_reg;
-  assign m_done_fmask      = done_digit_reg ? DIGIT_FLAGS : {`ISK_FLAGS_W{1'b0}};
-  assign m_done_fval       = done_fval_reg;
-  assign m_done_idx_we     = done_digit_reg;
+  assign m_done_valid  = done_valid_reg;
+  assign m_done_slot   = done_slot_reg;
+  assign m_done_status = done_status_reg;
+  localparam [`ISK_FLAGS_W-1:0] LWIN_FLAGS = 8'd1 << `ISK_FLAG_ZERO;
+
+  assign m_done_fmask      = done_digit_reg ? DIGIT_FLAGS : done_lwin_reg ? LWIN_FLAGS :
+      {`ISK_FLAGS_W{1'b0}};
+  assign m_done_fval = done_fval_reg;
+  assign m_done_idx_we = done_digit_reg;
   assign m_done_idx_stream = done_stream_reg;
-  assign m_done_idx        = done_idx_reg;
+  assign m_done_idx = done_idx_reg;
 
 endmodule

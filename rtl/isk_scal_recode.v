@@ -117,7 +117,9 @@ module isk_scal_recode (
       state_reg <= ST_IDLE;
     end else begin
       case (state_reg)
-        ST_IDLE:  if (s_valid) state_reg <= ST_RUN;
+        ST_IDLE: begin
+          if (s_valid) state_reg <= (s_fixed && (s_bitlen == 0)) ? ST_FLUSH : ST_RUN;
+        end
         ST_RUN:   if (last_step) state_reg <= ST_FLUSH;
         ST_FLUSH: if (flush) state_reg <= ST_DONE;
         ST_DONE:  if (m_done_valid && m_done_ready) state_reg <= ST_IDLE;

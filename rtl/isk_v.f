@@ -17,9 +17,11 @@ rtl/isk_ctx.v
 rtl/isk_pre.v
 rtl/isk_scal_store.v
 rtl/isk_scal_recode.v
+rtl/isk_scal_lwin.v
 rtl/isk_scal_nextd.v
 rtl/isk_scal.v
 rtl/isk_dma_rd.v
+rtl/isk_dma_lrd.v
 rtl/isk_dma_wr.v
 rtl/isk_dma.v
 rtl/isk_ring.v

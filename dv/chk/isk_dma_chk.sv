@@ -251,3 +251,79 @@ endmodule
 bind isk_dma isk_dma_chk u_chk (.*);
 bind isk_dma_rd isk_dma_rd_chk u_rd_chk (.*);
 bind isk_dma_wr isk_dma_wr_chk u_wr_chk (.*);
+
+// Long load engine: bursts, the eight-register write and its reports
+module isk_dma_lrd_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire m_ar_valid,
+    input wire m_ar_grant,
+    input wire [`ISK_AXI_ADDR_W-5:0] m_ar_addr,
+    input wire [4:0] m_ar_beats,
+    input wire s_r_valid,
+    input wire m_wr_valid,
+    input wire m_wr_ready,
+    input wire [`ISK_REG_IDX_W-1:0] m_wr_reg,
+    input wire [`ISK_BEAT_IDX_W-1:0] m_wr_beat,
+    input wire [`ISK_BEAT_W-1:0] m_wr_data,
+    input wire m_wr_final,
+    input wire m_dig_valid,
+    input wire m_dig_ready,
+    input wire [`ISK_DESC_LEN_W-1:0] m_dig_len,
+    input wire m_done_valid,
+    input wire m_done_ready,
+    input wire [`ISK_STATUS_W-1:0] m_done_status,
+    input wire [2:0] state_reg,
+    input wire [`ISK_REG_IDX_W-1:0] dst_reg,
+    input wire [4:0] out_index_reg,
+    input wire [12:0] rx_left_reg,
+    input wire [12:0] ar_left_reg
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Bursts of 1 to 16 beats inside one 4 KB page, never more than the beats left
+  a_burst_size :
+  assert property (m_ar_valid |-> m_ar_beats != 0 && m_ar_beats <= 5'd16 &&
+      {1'b0, m_ar_addr[7:0]} + 9'(m_ar_beats) <= 9'd256 && 13'(m_ar_beats) <= ar_left_reg);
+  a_grant_valid :
+  assert property (m_ar_grant |-> m_ar_valid);
+
+  // Beats only while streaming, and no more than were requested
+  a_beat_expected :
+  assert property (s_r_valid |-> state_reg == 3'd1 && rx_left_reg != 0);
+
+  // Write registers dst to dst + 7, beats 0 to 2 in order, word 8 zero, final on beat 2
+  a_wr_hold :
+  assert property (m_wr_valid && !m_wr_ready |=> m_wr_valid && $stable(
+      {m_wr_reg, m_wr_beat, m_wr_data, m_wr_final}
+  ));
+  a_wr_order :
+  assert property (m_wr_valid |-> dst_reg[2:0] == 3'd0 &&
+      m_wr_reg == dst_reg + 5'(out_index_reg / 3) && m_wr_beat == 2'(out_index_reg % 3) &&
+      m_wr_final == (m_wr_beat == 2'd2) && (m_wr_beat != 2'd2 || m_wr_data == '0));
+  a_wr_count :
+  assert property (m_wr_valid |-> out_index_reg <= 5'd23);
+  a_wr_all :
+  assert property (state_reg == 3'd4 ##1 state_reg == 3'd5 |-> $past(
+      m_wr_valid && m_wr_ready && out_index_reg == 5'd23
+  ));
+
+  // Effective lengths of at most 512 bytes, held until taken, before the done
+  a_dig_hold :
+  assert property (m_dig_valid && !m_dig_ready |=> m_dig_valid && $stable(m_dig_len));
+  a_dig_len :
+  assert property (m_dig_valid |-> m_dig_len <= 16'd512);
+  a_done_after_dig :
+  assert property (m_done_valid |-> !m_dig_valid);
+  a_done_hold :
+  assert property (m_done_valid && !m_done_ready |=> m_done_valid && $stable(m_done_status));
+  a_done_status :
+  assert property (m_done_valid |-> m_done_status == `ISK_ST_OK ||
+      m_done_status == `ISK_ST_RANGE || m_done_status == `ISK_ST_BUS_ERROR);
+
+endmodule
+
+bind isk_dma_lrd isk_dma_lrd_chk u_lrd_chk (.*);

@@ -11,7 +11,7 @@ module isk_scal_chk (
     input logic [15:0] kill_mask,
     input logic [`ISK_DONE_PORTS-1:0] s_done_valid,
     input logic [`ISK_DONE_PORTS*4-1:0] s_done_slot,
-    input logic [`ISK_DONE_PORTS*4-1:0] s_done_status,
+    input logic [`ISK_DONE_PORTS*`ISK_STATUS_W-1:0] s_done_status,
     input logic s_rng_valid,
     input logic s_rng_ready,
     input logic m_rd_valid,
@@ -29,6 +29,7 @@ module isk_scal_chk (
     input logic m_wr_final,
     input logic m_done_valid,
     input logic [3:0] m_done_slot,
+    input logic [`ISK_STATUS_W-1:0] m_done_status,
     input logic m_done_idx_we,
     input logic [7:0] m_done_fmask,
     input logic [7:0] m_done_fval
@@ -52,7 +53,8 @@ module isk_scal_chk (
   a_digit_reply :
   assert property (m_done_valid && m_done_idx_we |-> m_done_fmask == 8'h70);
   a_other_reply :
-  assert property (m_done_valid && !m_done_idx_we |-> m_done_fmask == 8'h00);
+  assert property (m_done_valid && !m_done_idx_we |-> m_done_fmask == 8'h00 ||
+      (m_done_fmask == 8'h04 && m_done_status == `ISK_ST_OK));
 
   // No flag value outside the mask, since the sequencer ORs the values of all units finishing together
   a_fval_in_mask :
@@ -99,7 +101,7 @@ module isk_scal_chk (
   // A failing completion of any unit kills its slot as a ring abort does, and nothing else does
   for (genvar p = 0; p < `ISK_DONE_PORTS; p++) begin : g_done_kill
     a_done_kill :
-    assert property (s_done_valid[p] && s_done_status[p*4+:4] != `ISK_ST_OK |->
+    assert property (s_done_valid[p] && s_done_status[p*`ISK_STATUS_W+:`ISK_STATUS_W] != `ISK_ST_OK |->
         isk_scal.job_kill_mask[s_done_slot[p*4+:4]]);
   end
 
@@ -107,7 +109,7 @@ module isk_scal_chk (
   always_comb begin
     fail_expect = kill_valid ? kill_mask : 16'd0;
     for (int p = 0; p < `ISK_DONE_PORTS; p++) begin
-      if (s_done_valid[p] && s_done_status[p*4+:4] != `ISK_ST_OK) begin
+      if (s_done_valid[p] && s_done_status[p*`ISK_STATUS_W+:`ISK_STATUS_W] != `ISK_ST_OK) begin
         fail_expect[s_done_slot[p*4+:4]] = 1'b1;
       end
     end
@@ -189,7 +191,7 @@ module isk_scal_ent_chk (
     input logic m_done_valid,
     input logic m_done_ready,
     input logic [3:0] m_done_slot,
-    input logic [3:0] m_done_status
+    input logic [`ISK_STATUS_W-1:0] m_done_status
 );
 
   default clocking cb @(posedge clk);
@@ -324,3 +326,65 @@ bind isk_scal isk_scal_chk u_scal_chk (.*);
 bind isk_scal_rng isk_scal_rng_chk u_rng_chk (.*);
 bind isk_scal_ent isk_scal_ent_chk u_ent_chk (.*);
 bind isk_scal_mul isk_scal_mul_chk u_mul_chk (.*);
+
+// Long exponent windows: cursor, reads and piece size
+module isk_scal_lwin_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic s_valid,
+    input logic s_ready,
+    input logic m_rd_valid,
+    input logic m_rd_ready,
+    input logic [4:0] m_rd_reg,
+    input logic [1:0] m_rd_beat,
+    input logic m_rd_final,
+    input logic m_valid,
+    input logic m_ready,
+    input logic [9:0] m_bits,
+    input logic m_zero,
+    input logic [2:0] state_reg,
+    input logic [4:0] srca_reg,
+    input logic three_reg,
+    input logic [3:0] slot_reg,
+    input logic [3:0] piece_reg,
+    input logic [3:0] pieces_reg,
+    input logic zero_reg
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Hold the piece until the recoder takes it, and take one request at a time
+  a_piece_hold :
+  assert property (m_valid && !m_ready |=> m_valid && $stable({m_bits, m_zero}));
+  a_one_request :
+  assert property (s_valid && s_ready |=> !s_ready);
+
+  // Read only beats 0 and 1 of the eight exponent registers, and only for a piece
+  a_read_range :
+  assert property (m_rd_valid |-> m_rd_beat < 2'd2 && 5'(m_rd_reg - srca_reg) < 5'd8 &&
+      m_rd_final == m_rd_beat[0] && !zero_reg);
+
+  // A piece holds 1 to 128 whole windows; none when the cursor ran out
+  a_piece_bits :
+  assert property (m_valid |-> m_zero ? m_bits == 0 : (m_bits != 0 && m_bits <= (three_reg ?
+      10'd384 : 10'd512) && (three_reg ? m_bits % 3 == 0 : m_bits[1:0] == 2'b00)));
+
+  // The cursor only steps down: after a piece it names the piece below
+  a_cursor_step :
+  assert property (state_reg == 3'd4 |-> isk_scal_lwin.cursor_reg[slot_reg] ==
+      (zero_reg ? 4'd0 : piece_reg));
+  a_piece_below_count :
+  assert property (state_reg == 3'd4 && !zero_reg |-> piece_reg < pieces_reg ||
+      !isk_scal_lwin.first_reg);
+  for (genvar s = 0; s < 16; s++) begin : g_cursor
+    a_cursor_bound :
+    assert property (isk_scal_lwin.cursor_reg[s] <= 4'd11);
+    a_length_bound :
+    assert property (isk_scal_lwin.len_reg[s] <= 10'd512);
+  end
+
+endmodule
+
+bind isk_scal_lwin isk_scal_lwin_chk u_scal_lwin_chk (.*);

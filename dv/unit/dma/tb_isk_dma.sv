@@ -92,7 +92,8 @@ module tb_isk_dma;
   logic [3:0] dig_slot;
   logic [15:0] dig_len;
   logic done_valid;
-  logic [3:0] done_slot, done_status;
+  logic [3:0] done_slot;
+  logic [`ISK_STATUS_W-1:0] done_status;
 
   isk_dma u_dut (
       .clk              (clk),
@@ -472,7 +473,9 @@ module tb_isk_dma;
   bit job_store[SLOTS];
   int job_nb[SLOTS];
   int job_reg[SLOTS];
-  bit [3:0] job_status[SLOTS];
+  bit [`ISK_STATUS_W-1:0] job_status[SLOTS];
+  bit job_long[SLOTS];
+  bit [575:0] job_long_value[SLOTS][8];
   bit [575:0] job_value[SLOTS];
   bit job_dig[SLOTS];
   int job_dig_len[SLOTS];
@@ -513,7 +516,15 @@ module tb_isk_dma;
         automatic logic [767:0] v = {192'b0, opm[wr_slot][wr_reg]};
         v[256*wr_beat+:256]  = wr_data;
         opm[wr_slot][wr_reg] = v[575:0];
-        if (!job_busy[wr_slot] || job_store[wr_slot] || wr_reg != job_reg[wr_slot])
+        if (job_busy[wr_slot] && job_long[wr_slot]) begin
+          automatic int n = job_beats[wr_slot];
+          if (wr_reg != job_reg[wr_slot] + n / 3 || wr_beat != n % 3)
+            fail($sformatf("long load write reg %0d beat %0d, expected reg %0d beat %0d", wr_reg,
+                           wr_beat, job_reg[wr_slot] + n / 3, n % 3));
+          if (wr_final != (wr_beat == 2)) fail("long load write final flag");
+          job_beats[wr_slot]++;
+          if (wr_final) job_finals[wr_slot]++;
+        end else if (!job_busy[wr_slot] || job_store[wr_slot] || wr_reg != job_reg[wr_slot])
           fail($sformatf("unexpected register write slot %0d reg %0d", wr_slot, wr_reg));
         else begin
           if (wr_beat != job_beats[wr_slot]) fail("load write beat out of order");
@@ -545,7 +556,7 @@ module tb_isk_dma;
           fail($sformatf("%s: status %0d, expected %0d", job_name[s], done_status, job_status[s]));
           ok = 0;
         end
-        if (job_finals[s] != 1 || job_beats[s] != job_nb[s]) begin
+        if (job_finals[s] != (job_long[s] ? 8 : 1) || job_beats[s] != job_nb[s]) begin
           fail($sformatf(
                "%s: %0d beats %0d finals, expected %0d beats",
                job_name[s],
@@ -565,6 +576,19 @@ module tb_isk_dma;
               ok = 0;
             end
             allowed.delete(a);
+          end
+        end else if (job_long[s]) begin
+          if (job_dig[s] && !job_dig_seen[s]) begin
+            fail($sformatf("%s: no effective length before done", job_name[s]));
+            ok = 0;
+          end
+          for (int r = 0; r < 8 && job_status[s] == `ISK_ST_OK; r++) begin
+            if (opm[s][job_reg[s]+r] != job_long_value[s][r]) begin
+              if (ok)
+                fail($sformatf("%s: register %0d is %h, expected %h", job_name[s], r,
+                               opm[s][job_reg[s]+r], job_long_value[s][r]));
+              ok = 0;
+            end
           end
         end else begin
           automatic int nw = job_nb[s] * 4;
@@ -705,7 +729,8 @@ module tb_isk_dma;
     job_store[s] = 0;
     job_nb[s] = (kind == 2) ? 3 : (nw + 3) / 4;
     job_reg[s] = $urandom_range(31);
-    job_status[s] = st[3:0];
+    job_status[s] = st[`ISK_STATUS_W-1:0];
+    job_long[s] = 0;
     job_value[s] = val;
     job_dig[s] = (kind == 1);
     job_dig_len[s] = hl;
@@ -723,6 +748,42 @@ module tb_isk_dma;
         bits_n
     );
     uq.push_back('{s, `ISK_UOP_LOAD, nw, job_reg[s], 1'b1, opnd | (part << 2) | (kind << 4)});
+  endtask
+
+  // Long LOAD: value of the low min(L, 512) bytes in eight registers, RANGE above them
+  task automatic issue_long_load(longint unsigned a, int len, bit elen, string tag);
+    int s, le, st, opnd;
+    bit range = 0;
+    get_slot(s);
+    opnd = $urandom_range(3);
+    for (int k = 0; k < 16; k++) desc[s][32*k+:32] = $urandom;
+    desc[s][192+64*opnd+:64] = a;
+    desc[s][32+16*opnd+:16] = len[15:0];
+    read_spans[s].push_back('{addr: a, resp: 0});
+    read_lens[s].push_back(len);
+    le = (len > 512) ? 512 : len;
+    for (int r = 0; r < 8; r++) job_long_value[s][r] = '0;
+    for (int j = 0; j < len; j++) begin
+      byte unsigned b = mem_rd(a + len - 1 - j);
+      if (j < le) job_long_value[s][j/64][8*(j%64)+:8] = b;
+      else if (b != 0) range = 1;
+    end
+    st = span_err(a, len) ? `ISK_ST_BUS_ERROR : range ? `ISK_ST_RANGE : `ISK_ST_OK;
+    for (int r = 0; r < 32; r++) opm[s][r] = {$urandom, $urandom, $urandom, $urandom} ^ 576'(r);
+    job_store[s] = 0;
+    job_long[s] = 1;
+    job_nb[s] = 24;
+    job_reg[s] = 8 * $urandom_range(3);
+    job_status[s] = st[`ISK_STATUS_W-1:0];
+    job_dig[s] = elen;
+    job_dig_len[s] = le;
+    job_dig_seen[s] = 0;
+    job_beats[s] = 0;
+    job_finals[s] = 0;
+    job_name[s] = $sformatf("%s long load a=%h len=%0d elen=%0d", tag, a, len, elen);
+    uq.push_back('{s, `ISK_UOP_LOAD, $urandom_range(15), job_reg[s], 1'b1,
+                   opnd | ($urandom_range(15) << 2) | (1 << `ISK_LD_LONG) | (elen << `ISK_LD_ELEN)
+                   });
   endtask
 
   // STORE: expected bytes of the big-endian string
@@ -771,6 +832,7 @@ module tb_isk_dma;
     job_store[s] = 1;
     job_nb[s] = (nw + 3) / 4;
     job_status[s] = span_err(d, len) ? `ISK_ST_BUS_ERROR : `ISK_ST_OK;
+    job_long[s] = 0;
     job_dig[s] = 0;
     job_beats[s] = 0;
     job_finals[s] = 0;
@@ -1132,6 +1194,43 @@ module tb_isk_dma;
     wait_idle();
   endtask
 
+  task automatic test_long_load();
+    int lens[] = '{0, 1, 63, 64, 65, 511, 512, 513, 520, 1000};
+    $display("[%0d] long loads: lengths 0 to 1000, odd addresses, 4 KB crossings, ELEN", cycle);
+    foreach (lens[i]) begin
+      for (int t = 0; t < 6; t++) begin
+        int len = lens[i];
+        longint unsigned a = next_region() + ((t < 2) ? $urandom_range(15) :
+            (t < 4) ? 4096 - $urandom_range(1, 300) : $urandom_range(4095));
+        // leading bytes zero, or one nonzero, above the low 512
+        fill(a, len, (len > 512) ? len - 512 : 0, 0);
+        if (len > 512 && t % 2 == 1) mem[a+$urandom_range(len-513)] = 8'($urandom_range(1, 255));
+        issue_long_load(a, len, t % 3 != 2, "long");
+      end
+    end
+    for (int i = 0; i < 6; i++) begin
+      int len = 512 + $urandom_range(1, 9000);
+      longint unsigned a = next_region() + $urandom_range(4095);
+      fill(a, len, len - 512, 0);
+      if (i % 3 == 0) mem[a+$urandom_range(len-513)] = 8'($urandom_range(1, 255));
+      issue_long_load(a, len, i % 2, "long leading");
+    end
+    for (int i = 0; i < 4; i++) begin
+      int len = $urandom_range(1, 700);
+      longint unsigned a = err_region(i % 2) + $urandom_range(4095);
+      issue_long_load(a, len, 1, "long bus error");
+    end
+    for (int i = 0; i < 12; i++) begin
+      int len = $urandom_range(0, 600);
+      longint unsigned a = next_region() + $urandom_range(4095);
+      fill(a, len, (len > 512) ? len - 512 : 0, 0);
+      if (coin(50)) issue_load(next_region() + $urandom_range(4095), $urandom_range(80), 0, 0,
+                               $urandom_range(3), 9, 521, "beside long");
+      issue_long_load(a, len, i % 2, "long mixed");
+    end
+    wait_idle();
+  endtask
+
   task automatic test_range();
     $display("[%0d] range errors and long strings", cycle);
     for (int i = 0; i < 120; i++) begin
@@ -1404,6 +1503,7 @@ module tb_isk_dma;
       test_page_cross();
       test_digest();
       test_range();
+      test_long_load();
       test_fetch_cpl();
       test_bus_errors();
       test_random(400);

@@ -10,7 +10,7 @@ extern "C" {
 
 // Convert between little-endian bit vectors of 32-bit chunks and BIGNUMs
 static BIGNUM *scal_from_sv(const svBitVecVal *v, int chunks) {
-  unsigned char be[128];
+  unsigned char be[512];
   for (int i = 0; i < chunks; i++) {
     uint32_t w = v[i];
     int o = 4 * (chunks - 1 - i);
@@ -62,6 +62,18 @@ void scal_ref_blind(const svBitVecVal *k, const svBitVecVal *lambda, const svBit
   BN_free(bn);
   BN_free(t);
   BN_CTX_free(ctx);
+}
+
+// Digit k of the fixed w-bit windows of e, keeping the low 8 le bits of the 4,096-bit e
+int scal_ref_lwin_digit(const svBitVecVal *e, int le, int w, int k) {
+  BIGNUM *be = scal_from_sv(e, 128);
+  int digit = 0;
+  for (int b = w - 1; b >= 0; b--) {
+    int pos = k * w + b;
+    digit = 2 * digit + (pos < 8 * le && BN_is_bit_set(be, pos));
+  }
+  BN_free(be);
+  return digit;
 }
 
 #ifdef __cplusplus

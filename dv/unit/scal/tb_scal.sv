@@ -15,6 +15,9 @@ module tb_scal #(
   import "DPI-C" function void scal_ref_blind(
     input bit [575:0] k, input bit [63:0] lambda, input bit [575:0] n, output wide_t kp);
 
+  import "DPI-C" function int scal_ref_lwin_digit(
+    input bit [4095:0] e, input int le, input int w, input int k);
+
   bit clk = 0;
   bit rst_n = 0;
   always #5 clk = !clk;
@@ -51,16 +54,16 @@ module tb_scal #(
   // Completion bus: other units' ports driven by the test, the unit's own port as in the core
   logic [`ISK_DONE_PORTS-1:0] unit_done_valid = 0;
   logic [`ISK_DONE_PORTS*4-1:0] unit_done_slot = 0;
-  logic [`ISK_DONE_PORTS*4-1:0] unit_done_status = 0;
+  logic [`ISK_DONE_PORTS*`ISK_STATUS_W-1:0] unit_done_status = 0;
   logic [`ISK_DONE_PORTS-1:0] s_done_valid;
   logic [`ISK_DONE_PORTS*4-1:0] s_done_slot;
-  logic [`ISK_DONE_PORTS*4-1:0] s_done_status;
+  logic [`ISK_DONE_PORTS*`ISK_STATUS_W-1:0] s_done_status;
 
   `include "isk_opm_wires.svh"
 
   wire m_done_valid;
   wire [3:0] m_done_slot;
-  wire [3:0] m_done_status;
+  wire [`ISK_STATUS_W-1:0] m_done_status;
   wire [7:0] m_done_fmask;
   wire [7:0] m_done_fval;
   wire m_done_idx_we;
@@ -81,7 +84,7 @@ module tb_scal #(
     s_done_status = unit_done_status;
     s_done_valid[`ISK_DONE_SCAL] = m_done_valid;
     s_done_slot[`ISK_DONE_SCAL*4+:4] = m_done_slot;
-    s_done_status[`ISK_DONE_SCAL*4+:4] = m_done_status;
+    s_done_status[`ISK_DONE_SCAL*`ISK_STATUS_W+:`ISK_STATUS_W] = m_done_status;
   end
 
   // Modulus table model
@@ -91,7 +94,7 @@ module tb_scal #(
 
   // Completions per slot
   typedef struct {
-    bit [3:0] status;
+    bit [`ISK_STATUS_W-1:0] status;
     bit [7:0] fmask;
     bit [7:0] fval;
     bit idx_we;
@@ -283,6 +286,85 @@ module tb_scal #(
     read_stream(slot, stream, fixed, w, bits, big_t'(k), worst);
     check(worst <= 16, $sformatf("NEXTD worst latency %0d cycles", worst));
   endtask
+
+  // Send the effective length of a long exponent
+  task automatic send_len(int slot, int len);
+    @(negedge clk);
+    s_dig_valid = 1;
+    s_dig_slot = slot;
+    s_dig_len = len;
+    @(negedge clk);
+    s_dig_valid = 0;
+  endtask
+
+  // Recode a long exponent piece by piece with LWIN and read every digit, top first
+  task automatic test_lwin(int slot, int srca, int le, int w, bit [4095:0] e, string name,
+                           output longint recode_cycles);
+    done_t d;
+    int digits, count, k, pieces, expect_pieces;
+    bit ok, first;
+    longint start;
+    count = (8 * le + w - 1) / w;
+    expect_pieces = (count + 127) / 128;
+    for (int r = 0; r < 8; r++) begin
+      bit [63:0] word8;
+      word8 = {$urandom, $urandom};
+      opm.preload(slot, srca + r, {word8, e[512*r+:512]});
+    end
+    send_len(slot, le);
+    k = count - 1;
+    ok = 1;
+    pieces = 0;
+    first = 1;
+    recode_cycles = 0;
+    forever begin
+      issue(slot, slot, 0, srca, 0, `ISK_SC_LWIN | (w << 5) | (first << 8));
+      start = cycle;
+      wait_done(slot, d);
+      recode_cycles += d.cycle - start;
+      first = 0;
+      if (d.status != `ISK_ST_OK || d.fmask != 8'h04 || d.idx_we) begin
+        ok = 0;
+        $display("  bad LWIN reply status %0d mask %h", d.status, d.fmask);
+        break;
+      end
+      if (d.fval[`ISK_FLAG_ZERO]) break;
+      pieces++;
+      digits = 0;
+      forever begin
+        issue(slot, slot, 0, 0, 0, `ISK_SC_NEXTD);
+        wait_done(slot, d);
+        if (d.fmask != 8'h70 || !d.idx_we || d.idx_stream != 0) ok = 0;
+        if (d.fval[`ISK_FLAG_DEND]) break;
+        if (k < 0 || d.idx != scal_ref_lwin_digit(e, le, w, k) ||
+            d.fval[`ISK_FLAG_DZERO] != (d.idx == 0) || d.fval[`ISK_FLAG_DSIGN]) begin
+          if (ok) $display("  digit %0d: %0d expected %0d", k, d.idx,
+                           k < 0 ? -1 : scal_ref_lwin_digit(e, le, w, k));
+          ok = 0;
+        end
+        k--;
+        digits++;
+        if (digits > 200) break;
+      end
+      if (digits != ((pieces == 1) ? count - 128 * (expect_pieces - 1) : 128)) ok = 0;
+      if (pieces > 12) break;
+    end
+    check(ok && k == -1 && pieces == expect_pieces, $sformatf(
+          "LWIN %s le %0d w %0d: %0d pieces expected %0d, digits left %0d", name, le, w, pieces,
+          expect_pieces, k + 1));
+    // Check that the stream is empty after the last piece
+    issue(slot, slot, 0, 0, 0, `ISK_SC_NEXTD);
+    wait_done(slot, d);
+    check(d.fval[`ISK_FLAG_DEND], $sformatf("LWIN %s le %0d w %0d stream empty", name, le, w));
+  endtask
+
+  // Random long exponent of le bytes, with nonzero bits above it when dirty
+  function automatic bit [4095:0] long_exponent(int le, bit dirty);
+    bit [4095:0] e;
+    for (int i = 0; i < 128; i++) e[32*i+:32] = $urandom;
+    if (!dirty && le < 512) e &= (4096'(1) << (8 * le)) - 1;
+    return e;
+  endfunction
 
   // Scalar with a random odd digit every w+1 positions, top digit positive
   function automatic bit [575:0] dense(int bits, int w);
@@ -680,7 +762,7 @@ module tb_scal #(
     @(negedge clk);
     unit_done_valid[unit_port] = 1;
     unit_done_slot[unit_port*4+:4] = slot;
-    unit_done_status[unit_port*4+:4] = status;
+    unit_done_status[unit_port*`ISK_STATUS_W+:`ISK_STATUS_W] = status;
     seen_at = cycle;
     @(negedge clk);
     unit_done_valid[unit_port] = 0;
@@ -797,6 +879,7 @@ module tb_scal #(
   int widths[] = '{160, 161, 192, 224, 255, 256, 320, 384, 448, 512, 521};
   int digest_bits[] = '{160, 161, 256, 384, 521};
   int digest_lens[] = '{20, 32, 48, 64, 66, 80};
+  int lwin_lens[] = '{0, 1, 47, 48, 49, 64, 65, 128, 511, 512};
   int rnd_bits[] = '{160, 193, 255, 256, 320, 384, 448, 512, 521};
   int blind_bits[] = '{160, 161, 192, 256, 257, 384, 448, 512, 521, 522};
   int timing_bits[] = '{160, 256, 521};
@@ -857,6 +940,40 @@ module tb_scal #(
       end
     end
 
+    $display("scal: LWIN");
+    begin
+      longint cycles, cycles_zero, cycles_ones;
+      foreach (lwin_lens[i]) begin
+        for (int w = 3; w <= 4; w++) begin
+          test_lwin(9, 16, lwin_lens[i], w, long_exponent(lwin_lens[i], i & 1), "random",
+                    cycles);
+          test_lwin(10, 8 * (i % 4), lwin_lens[i], w, '1, "ones", cycles);
+        end
+      end
+      for (int t = 0; t < 12; t++) begin
+        int le = $urandom_range(1, 512);
+        test_lwin(11, 8, le, 3 + (t & 1), long_exponent(le, t & 2), "random length", cycles);
+      end
+      $display("scal: LWIN recoding time against the exponent's value");
+      opm.set_ready(100);
+      for (int w = 3; w <= 4; w++) begin
+        foreach (lwin_lens[i]) begin
+          test_lwin(12, 16, lwin_lens[i], w, long_exponent(lwin_lens[i], 0), "timed", cycles);
+          test_lwin(12, 16, lwin_lens[i], w, 0, "timed zero", cycles_zero);
+          test_lwin(12, 16, lwin_lens[i], w, '1, "timed ones", cycles_ones);
+          check(cycles == cycles_zero && cycles == cycles_ones, $sformatf(
+                "LWIN le %0d w %0d cycles %0d, %0d for zero, %0d for ones", lwin_lens[i], w,
+                cycles, cycles_zero, cycles_ones));
+        end
+      end
+      opm.set_ready(70);
+      begin
+        done_t d;
+        issue(9, 9, 0, 16, 0, `ISK_SC_LWIN | (5 << 5) | (1 << 8));
+        wait_done(9, d);
+        check(d.status == `ISK_ST_BAD_OPCODE, "LWIN w 5 status");
+      end
+    end
     $display("scal: NEXTD while another job recodes");
     begin
       bit [575:0] n, k;

@@ -1,7 +1,7 @@
 # Scalar unit test
 RAM_SP ?= rtl/isk_ram_sp.v
 SCAL_DIR := $(BUILD)/scal
-SCAL_SRC := rtl/isk_scal.v rtl/isk_scal_recode.v rtl/isk_scal_nextd.v rtl/isk_scal_store.v \
+SCAL_SRC := rtl/isk_scal.v rtl/isk_scal_recode.v rtl/isk_scal_lwin.v rtl/isk_scal_nextd.v rtl/isk_scal_store.v \
 	rtl/isk_scal_rng.v rtl/isk_scal_mul.v rtl/isk_scal_regular.v rtl/isk_scal_ent.v rtl/isk_scal_full.v \
 	$(RAM_SP) dv/chk/isk_scal_chk.sv dv/unit/common/isk_unit_pkg.sv dv/unit/common/isk_opm_model.sv \
 	dv/unit/scal/tb_scal.sv dv/unit/scal/scal_ref.c
