@@ -90,6 +90,7 @@ module isk_dma (
     input  wire [ `ISK_UOP_OP_W-1:0] s_uop_op,
     input  wire [`ISK_REG_IDX_W-1:0] s_uop_dst,
     input  wire [`ISK_REG_IDX_W-1:0] s_uop_srca,
+    input  wire [`ISK_REG_IDX_W-1:0] s_uop_srcb,
     input  wire                      s_uop_msel,
     input  wire [`ISK_UOP_IMM_W-1:0] s_uop_imm,
 
@@ -126,6 +127,8 @@ module isk_dma (
   localparam [CREDIT_W-1:0] ST_CREDITS = 3'd4;
   localparam integer OFF_W = `ISK_DESC_LEN_W;
   localparam integer IMM_W = 8;
+  localparam integer LONG_ID_BIT = 2;
+  localparam [`ISK_AXI_ID_W-1:0] LONG_WRITE_ID = 4'b0100;
 
   wire uop_accept = s_uop_valid && s_uop_ready;
   wire uop_store = (s_uop_op == `ISK_UOP_STORE);
@@ -137,6 +140,7 @@ module isk_dma (
   reg [`ISK_CTX_W-1:0] a_ctx_reg;
   reg [`ISK_NW_W-1:0] a_nw_reg;
   reg [`ISK_REG_IDX_W-1:0] a_reg_reg;
+  reg [`ISK_REG_IDX_W-1:0] a_srcb_reg;
   reg a_msel_reg;
   reg [IMM_W-1:0] a_imm_reg;
 
@@ -147,6 +151,7 @@ module isk_dma (
   reg [`ISK_CTX_W-1:0] r_ctx_reg;
   reg [`ISK_NW_W-1:0] r_nw_reg;
   reg [`ISK_REG_IDX_W-1:0] r_reg_reg;
+  reg [`ISK_REG_IDX_W-1:0] r_srcb_reg;
   reg r_msel_reg;
   reg [IMM_W-1:0] r_imm_reg;
 
@@ -156,6 +161,7 @@ module isk_dma (
   reg [`ISK_SLOT_W-1:0] b_slot_reg;
   reg [`ISK_NW_W-1:0] b_nw_reg;
   reg [`ISK_REG_IDX_W-1:0] b_reg_reg;
+  reg [`ISK_REG_IDX_W-1:0] b_srcb_reg;
   reg [IMM_W-1:0] b_imm_reg;
   reg [`ISK_AXI_ADDR_W-1:0] b_addr_reg;
   reg [`ISK_DESC_LEN_W-1:0] b_len_reg;
@@ -167,6 +173,7 @@ module isk_dma (
   reg [`ISK_SLOT_W-1:0] c_slot_reg;
   reg [`ISK_NW_W-1:0] c_nw_reg;
   reg [`ISK_REG_IDX_W-1:0] c_reg_reg;
+  reg [`ISK_REG_IDX_W-1:0] c_srcb_reg;
   reg [1:0] c_kind_reg;
   reg [`ISK_AXI_ADDR_W-1:0] c_addr_reg;
   reg [OFF_W-1:0] c_off_reg;
@@ -175,6 +182,8 @@ module isk_dma (
   reg [`ISK_STATUS_W-1:0] c_status_reg;
   reg c_long_reg;
   reg c_elen_reg;
+  reg c_lstore_reg;
+  reg [3:0] c_elem_reg;
 
   // decode stage D: final address
   reg d_valid_reg;
@@ -182,6 +191,7 @@ module isk_dma (
   reg [`ISK_SLOT_W-1:0] d_slot_reg;
   reg [`ISK_NW_W-1:0] d_nw_reg;
   reg [`ISK_REG_IDX_W-1:0] d_reg_reg;
+  reg [`ISK_REG_IDX_W-1:0] d_srcb_reg;
   reg [1:0] d_kind_reg;
   reg [`ISK_AXI_ADDR_W-1:0] d_addr_reg;
   reg [`ISK_DESC_LEN_W-1:0] d_len_reg;
@@ -189,6 +199,8 @@ module isk_dma (
   reg [`ISK_STATUS_W-1:0] d_status_reg;
   reg d_long_reg;
   reg d_elen_reg;
+  reg d_lstore_reg;
+  reg [3:0] d_elem_reg;
 
   reg [CREDIT_W-1:0] ld_credit_reg;
   reg [CREDIT_W-1:0] st_credit_reg;
@@ -197,6 +209,7 @@ module isk_dma (
   wire ld_free;
   wire st_free;
   wire long_free;
+  wire lstore_free;
 
   // accept only with room for either kind
   assign s_uop_ready = run_reg && (ld_credit_reg != 0) && (st_credit_reg != 0);
@@ -211,7 +224,7 @@ module isk_dma (
       ld_credit_reg <= ld_credit_reg - ((uop_accept && !uop_store) ? 3'd1 : 3'd0) +
           (ld_free ? 3'd1 : 3'd0) + (long_free ? 3'd1 : 3'd0);
       st_credit_reg <= st_credit_reg - ((uop_accept && uop_store) ? 3'd1 : 3'd0) +
-          (st_free ? 3'd1 : 3'd0);
+          (st_free ? 3'd1 : 3'd0) + (lstore_free ? 3'd1 : 3'd0);
     end
   end
 
@@ -231,6 +244,7 @@ module isk_dma (
       a_ctx_reg <= s_uop_ctx;
       a_nw_reg <= s_uop_nw;
       a_reg_reg <= uop_store ? s_uop_srca : s_uop_dst;
+      a_srcb_reg <= s_uop_srcb;
       a_msel_reg <= s_uop_msel;
       a_imm_reg <= s_uop_imm[IMM_W-1:0];
     end
@@ -252,6 +266,7 @@ module isk_dma (
     r_ctx_reg <= a_ctx_reg;
     r_nw_reg <= a_nw_reg;
     r_reg_reg <= a_reg_reg;
+    r_srcb_reg <= a_srcb_reg;
     r_msel_reg <= a_msel_reg;
     r_imm_reg <= a_imm_reg;
   end
@@ -276,6 +291,7 @@ module isk_dma (
     b_slot_reg <= r_slot_reg;
     b_nw_reg <= r_nw_reg;
     b_reg_reg <= r_reg_reg;
+    b_srcb_reg <= r_srcb_reg;
     b_imm_reg <= r_imm_reg;
     b_addr_reg <= r_store_reg ? m_desc_rd_data[`ISK_DESC_RESULT] : opnd_addr;
     b_len_reg <= opnd_len;
@@ -295,6 +311,7 @@ module isk_dma (
   wire [`ISK_DESC_LEN_W-1:0] b_dig_keep = ({8'd0, b_bytes} < b_part_len) ? {8'd0, b_bytes} : b_part_len;
   wire [11:0] b_elem_off = b_imm_reg[`ISK_ST_ELEM] * b_bytes;
   wire b_long_load = !b_store_reg && b_imm_reg[`ISK_LD_LONG];
+  wire b_long_store = b_store_reg && b_imm_reg[`ISK_ST_LONG];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -309,6 +326,9 @@ module isk_dma (
     c_slot_reg <= b_slot_reg;
     c_nw_reg <= b_nw_reg;
     c_reg_reg <= b_reg_reg;
+    c_srcb_reg <= b_srcb_reg;
+    c_elem_reg <= b_imm_reg[`ISK_ST_ELEM];
+    c_lstore_reg <= b_long_store;
     c_kind_reg <= b_kind;
     c_addr_reg <= b_addr_reg;
     c_dig_len_reg <= b_part_len;
@@ -318,6 +338,9 @@ module isk_dma (
     if (b_long_load) begin
       c_off_reg <= {OFF_W{1'b0}};
       c_len_reg <= b_len_reg;
+    end else if (b_long_store) begin
+      c_off_reg <= {OFF_W{1'b0}};
+      c_len_reg <= {`ISK_DESC_LEN_W{1'b0}};
     end else if (b_store_reg) begin
       c_off_reg <= {4'd0, b_elem_off};
       c_len_reg <= {8'd0, b_bytes};
@@ -341,6 +364,9 @@ module isk_dma (
     d_slot_reg <= c_slot_reg;
     d_nw_reg <= c_nw_reg;
     d_reg_reg <= c_reg_reg;
+    d_srcb_reg <= c_srcb_reg;
+    d_elem_reg <= c_elem_reg;
+    d_lstore_reg <= c_lstore_reg;
     d_kind_reg <= c_kind_reg;
     d_addr_reg <= c_addr_reg + {{(`ISK_AXI_ADDR_W - OFF_W) {1'b0}}, c_off_reg};
     d_len_reg <= c_len_reg;
@@ -533,7 +559,114 @@ module isk_dma (
   assign m_rd_err_resp  = lg_err_valid ? lg_err_resp : rd_err_resp;
   assign m_rd_err_addr  = lg_err_valid ? lg_err_addr : rd_err_addr;
 
-  // write engine
+  // write engine and long store engine
+  wire [`ISK_AXI_ID_W-1:0] wr_awid;
+  wire [`ISK_AXI_ADDR_W-1:0] wr_awaddr;
+  wire [7:0] wr_awlen;
+  wire wr_awvalid;
+  wire [`ISK_AXI_DATA_W-1:0] wr_wdata;
+  wire [`ISK_AXI_STRB_W-1:0] wr_wstrb;
+  wire wr_wlast;
+  wire wr_wvalid;
+  wire wr_bready;
+  wire wr_rd_valid;
+  wire [`ISK_SLOT_W-1:0] wr_rd_slot;
+  wire [`ISK_REG_IDX_W-1:0] wr_rd_reg;
+  wire [`ISK_BEAT_IDX_W-1:0] wr_rd_beat;
+  wire wr_rd_final;
+  wire wr_err_valid;
+  wire [`ISK_SLOT_W-1:0] wr_err_slot;
+  wire [1:0] wr_err_resp;
+  wire [`ISK_AXI_ADDR_W-1:0] wr_err_addr;
+  wire wr_idle;
+  wire lw_hold;
+  wire lw_owner;
+  wire [`ISK_AXI_ADDR_W-1:0] lw_awaddr;
+  wire [7:0] lw_awlen;
+  wire lw_awvalid;
+  wire [`ISK_AXI_DATA_W-1:0] lw_wdata;
+  wire [`ISK_AXI_STRB_W-1:0] lw_wstrb;
+  wire lw_wlast;
+  wire lw_wvalid;
+  wire lw_rd_valid;
+  wire [`ISK_SLOT_W-1:0] lw_rd_slot;
+  wire [`ISK_REG_IDX_W-1:0] lw_rd_reg;
+  wire [`ISK_BEAT_IDX_W-1:0] lw_rd_beat;
+  wire lw_rd_final;
+  wire lw_err_valid;
+  wire [`ISK_SLOT_W-1:0] lw_err_slot;
+  wire [1:0] lw_err_resp;
+  wire [`ISK_AXI_ADDR_W-1:0] lw_err_addr;
+  wire lw_done_valid;
+  wire lw_done_ready;
+  wire [`ISK_SLOT_W-1:0] lw_done_slot;
+  wire [`ISK_STATUS_W-1:0] lw_done_status;
+  wire b_long = m_axi_bid[LONG_ID_BIT];
+
+  isk_dma_lwr u_lwr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_st_valid    (d_valid_reg && d_store_reg && d_lstore_reg),
+      .s_st_slot     (d_slot_reg),
+      .s_st_srca     (d_reg_reg),
+      .s_st_srcb     (d_srcb_reg),
+      .s_st_elem     (d_elem_reg),
+      .s_st_addr     (d_addr_reg),
+      .m_st_free     (lstore_free),
+      .m_hold        (lw_hold),
+      .s_other_idle  (wr_idle),
+      .m_owner       (lw_owner),
+      .m_axi_awaddr  (lw_awaddr),
+      .m_axi_awlen   (lw_awlen),
+      .m_axi_awvalid (lw_awvalid),
+      .m_axi_awready (m_axi_awready && lw_owner),
+      .m_axi_wdata   (lw_wdata),
+      .m_axi_wstrb   (lw_wstrb),
+      .m_axi_wlast   (lw_wlast),
+      .m_axi_wvalid  (lw_wvalid),
+      .m_axi_wready  (m_axi_wready && lw_owner),
+      .s_b_valid     (m_axi_bvalid && b_long),
+      .s_b_resp      (m_axi_bresp),
+      .m_rd_valid    (lw_rd_valid),
+      .m_rd_ready    (m_rd_ready && lw_owner),
+      .m_rd_slot     (lw_rd_slot),
+      .m_rd_reg      (lw_rd_reg),
+      .m_rd_beat     (lw_rd_beat),
+      .m_rd_final    (lw_rd_final),
+      .m_rd_rsp_valid(m_rd_rsp_valid),
+      .m_rd_rsp_data (m_rd_rsp_data),
+      .m_err_valid   (lw_err_valid),
+      .m_err_slot    (lw_err_slot),
+      .m_err_resp    (lw_err_resp),
+      .m_err_addr    (lw_err_addr),
+      .m_done_valid  (lw_done_valid),
+      .m_done_ready  (lw_done_ready),
+      .m_done_slot   (lw_done_slot),
+      .m_done_status (lw_done_status)
+  );
+
+  // Hand the write channels and the register read port to the long store engine while it owns them
+  assign m_axi_awid = lw_owner ? LONG_WRITE_ID : wr_awid;
+  assign m_axi_awaddr = lw_owner ? lw_awaddr : wr_awaddr;
+  assign m_axi_awlen = lw_owner ? lw_awlen : wr_awlen;
+  assign m_axi_awvalid = lw_owner ? lw_awvalid : wr_awvalid;
+  assign m_axi_wdata = lw_owner ? lw_wdata : wr_wdata;
+  assign m_axi_wstrb = lw_owner ? lw_wstrb : wr_wstrb;
+  assign m_axi_wlast = lw_owner ? lw_wlast : wr_wlast;
+  assign m_axi_wvalid = lw_owner ? lw_wvalid : wr_wvalid;
+  assign m_axi_bready = b_long || wr_bready;
+  assign m_rd_valid = lw_owner ? lw_rd_valid : wr_rd_valid;
+  assign m_rd_slot = lw_owner ? lw_rd_slot : wr_rd_slot;
+  assign m_rd_reg = lw_owner ? lw_rd_reg : wr_rd_reg;
+  assign m_rd_beat = lw_owner ? lw_rd_beat : wr_rd_beat;
+  assign m_rd_final = lw_owner ? lw_rd_final : wr_rd_final;
+
+  // Merge failing bursts, which come from distinct write responses and never meet
+  assign m_wr_err_valid = wr_err_valid || lw_err_valid;
+  assign m_wr_err_slot = lw_err_valid ? lw_err_slot : wr_err_slot;
+  assign m_wr_err_resp = lw_err_valid ? lw_err_resp : wr_err_resp;
+  assign m_wr_err_addr = lw_err_valid ? lw_err_addr : wr_err_addr;
+
   wire st_done_valid;
   wire st_done_ready;
   wire [`ISK_SLOT_W-1:0] st_done_slot;
@@ -542,20 +675,20 @@ module isk_dma (
   isk_dma_wr u_wr (
       .clk             (clk),
       .rst_n           (rst_n),
-      .m_axi_awid      (m_axi_awid),
-      .m_axi_awaddr    (m_axi_awaddr),
-      .m_axi_awlen     (m_axi_awlen),
-      .m_axi_awvalid   (m_axi_awvalid),
-      .m_axi_awready   (m_axi_awready),
-      .m_axi_wdata     (m_axi_wdata),
-      .m_axi_wstrb     (m_axi_wstrb),
-      .m_axi_wlast     (m_axi_wlast),
-      .m_axi_wvalid    (m_axi_wvalid),
-      .m_axi_wready    (m_axi_wready),
+      .m_axi_awid      (wr_awid),
+      .m_axi_awaddr    (wr_awaddr),
+      .m_axi_awlen     (wr_awlen),
+      .m_axi_awvalid   (wr_awvalid),
+      .m_axi_awready   (m_axi_awready && !lw_owner),
+      .m_axi_wdata     (wr_wdata),
+      .m_axi_wstrb     (wr_wstrb),
+      .m_axi_wlast     (wr_wlast),
+      .m_axi_wvalid    (wr_wvalid),
+      .m_axi_wready    (m_axi_wready && !lw_owner),
       .m_axi_bid       (m_axi_bid),
       .m_axi_bresp     (m_axi_bresp),
       .m_axi_bvalid    (m_axi_bvalid),
-      .m_axi_bready    (m_axi_bready),
+      .m_axi_bready    (wr_bready),
       .s_cpl_valid     (s_cpl_valid),
       .s_cpl_ready     (s_cpl_ready),
       .s_cpl_ring      (s_cpl_ring),
@@ -566,25 +699,27 @@ module isk_dma (
       .m_cpl_done_error(m_cpl_done_error),
       .m_cpl_done_resp (m_cpl_done_resp),
       .m_cpl_done_addr (m_cpl_done_addr),
-      .s_st_valid      (d_valid_reg && d_store_reg),
+      .s_st_valid      (d_valid_reg && d_store_reg && !d_lstore_reg),
       .s_st_slot       (d_slot_reg),
       .s_st_srca       (d_reg_reg),
       .s_st_nw         (d_nw_reg),
       .s_st_addr       (d_addr_reg),
       .s_st_len        (d_len_reg[7:0]),
       .m_st_free       (st_free),
-      .m_rd_valid      (m_rd_valid),
-      .m_rd_ready      (m_rd_ready),
-      .m_rd_slot       (m_rd_slot),
-      .m_rd_reg        (m_rd_reg),
-      .m_rd_beat       (m_rd_beat),
-      .m_rd_final      (m_rd_final),
+      .m_rd_valid      (wr_rd_valid),
+      .m_rd_ready      (m_rd_ready && !lw_owner),
+      .m_rd_slot       (wr_rd_slot),
+      .m_rd_reg        (wr_rd_reg),
+      .m_rd_beat       (wr_rd_beat),
+      .m_rd_final      (wr_rd_final),
       .m_rd_rsp_valid  (m_rd_rsp_valid),
       .m_rd_rsp_data   (m_rd_rsp_data),
-      .m_err_valid     (m_wr_err_valid),
-      .m_err_slot      (m_wr_err_slot),
-      .m_err_resp      (m_wr_err_resp),
-      .m_err_addr      (m_wr_err_addr),
+      .m_err_valid     (wr_err_valid),
+      .m_err_slot      (wr_err_slot),
+      .m_err_resp      (wr_err_resp),
+      .m_err_addr      (wr_err_addr),
+      .s_hold          (lw_hold),
+      .m_idle          (wr_idle),
       .m_done_valid    (st_done_valid),
       .m_done_ready    (st_done_ready),
       .m_done_slot     (st_done_slot),
@@ -607,6 +742,7 @@ module isk_dma (
 
   // Long loads take the port when neither engine reports
   assign lg_done_ready = lg_done_valid && !ld_done_valid && !st_done_valid;
+  assign lw_done_ready = lw_done_valid && !ld_done_valid && !st_done_valid && !lg_done_valid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -615,7 +751,7 @@ module isk_dma (
       done_status_reg <= 0;
       prefer_store_reg <= 1'b0;
     end else begin
-      done_valid_reg <= ld_done_ready || st_done_ready || lg_done_ready;
+      done_valid_reg <= ld_done_ready || st_done_ready || lg_done_ready || lw_done_ready;
       if (ld_done_ready) begin
         done_slot_reg <= ld_done_slot;
         done_status_reg <= ld_done_status;
@@ -627,6 +763,9 @@ module isk_dma (
       end else if (lg_done_ready) begin
         done_slot_reg   <= lg_done_slot;
         done_status_reg <= lg_done_status;
+      end else if (lw_done_ready) begin
+        done_slot_reg   <= lw_done_slot;
+        done_status_reg <= lw_done_status;
       end
     end
   end

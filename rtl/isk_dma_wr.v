@@ -58,6 +58,10 @@ module isk_dma_wr (
     output wire [                1:0] m_err_resp,
     output wire [`ISK_AXI_ADDR_W-1:0] m_err_addr,
 
+    // write channel hand-over with the long store engine
+    input  wire s_hold,
+    output wire m_idle,
+
     // store completion
     output wire                     m_done_valid,
     input  wire                     m_done_ready,
@@ -73,6 +77,8 @@ module isk_dma_wr (
   localparam integer LANES = `ISK_AXI_DATA_W / 8;
   localparam integer TOP_W = 9;
   localparam signed [TOP_W:0] TOP_STEP = 16;
+
+  localparam integer LONG_ID_BIT = 2;
 
   localparam [1:0] JOB_IDLE = 2'd0;
   localparam [1:0] JOB_CPL = 2'd1;
@@ -163,8 +169,8 @@ module isk_dma_wr (
   wire can_cpl = cpl_pend_reg && (writes_reg < MAX_WRITES);
   wire can_store = (q_count_reg != 0) && ({1'b0, writes_reg} + {2'b00, head_bursts} <= {1'b0, MAX_WRITES});
   wire job_idle = (job_reg == JOB_IDLE);
-  wire pick_cpl = job_idle && can_cpl && (prefer_cpl_reg || !can_store);
-  wire pick_store = job_idle && can_store && !pick_cpl;
+  wire pick_cpl = job_idle && !s_hold && can_cpl && (prefer_cpl_reg || !can_store);
+  wire pick_store = job_idle && !s_hold && can_store && !pick_cpl;
 
   reg [1:0] free_id;
   always @(*) begin
@@ -176,7 +182,7 @@ module isk_dma_wr (
 
   wire aw_hs = aw_valid_reg && m_axi_awready;
   wire w_hs = w_valid_reg && m_axi_wready;
-  wire b_hs = m_axi_bvalid && m_axi_bready;
+  wire b_hs = m_axi_bvalid && m_axi_bready && !m_axi_bid[LONG_ID_BIT];
   wire [1:0] b_id = m_axi_bid[1:0];
   wire b_final = (id_count_reg[b_id] == 2'd1);
   wire [1:0] aw_sent_next = job_aw_sent_reg + (aw_hs ? 2'd1 : 2'd0);
@@ -515,12 +521,13 @@ module isk_dma_wr (
   assign m_cpl_done_error = cpl_done_error_reg;
 
   assign m_st_free = st_free_reg;
+  assign m_idle = job_idle && !aw_valid_reg && !w_valid_reg;
 
   assign m_done_valid = done_pend_reg;
   assign m_done_slot = done_slot_reg;
   assign m_done_status = done_status_reg;
 
   // tie off bits that carry no information here
-  wire unused_bits = &{1'b0, m_axi_bid[`ISK_AXI_ID_W-1:2], s_cpl_addr[3:0], head_nw_up[1:0]};
+  wire unused_bits = &{1'b0, m_axi_bid[`ISK_AXI_ID_W-1:3], s_cpl_addr[3:0], head_nw_up[1:0]};
 
 endmodule

@@ -22,6 +22,7 @@ rtl/isk_scal_nextd.v
 rtl/isk_scal.v
 rtl/isk_dma_rd.v
 rtl/isk_dma_lrd.v
+rtl/isk_dma_lwr.v
 rtl/isk_dma_wr.v
 rtl/isk_dma.v
 rtl/isk_ring.v

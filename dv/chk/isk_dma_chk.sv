@@ -202,8 +202,8 @@ endmodule
 module isk_dma_rd_chk (
     input wire       clk,
     input wire       rst_n,
-    input wire [4:0] ar_req,
-    input wire [4:0] ar_last_reg,
+    input wire [5:0] ar_req,
+    input wire [5:0] ar_last_reg,
     input wire [3:0] done_req,
     input wire [3:0] out_last_reg,
     input wire [1:0] out_state_reg,
@@ -213,7 +213,7 @@ module isk_dma_rd_chk (
 
   // Restart the read order whenever nothing requests a read
   a_ar_restart :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_req == 5'd0 |=> ar_last_reg == 5'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) ar_req == 6'd0 |=> ar_last_reg == 6'd0)
   else $error("read round-robin order kept across a cycle without requests");
 
   // Restart the write-back order whenever no load waits for it
@@ -327,3 +327,78 @@ module isk_dma_lrd_chk (
 endmodule
 
 bind isk_dma_lrd isk_dma_lrd_chk u_lrd_chk (.*);
+
+// Long store engine: channel hand-over, bursts and the writes in flight
+module isk_dma_lwr_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire m_hold,
+    input wire s_other_idle,
+    input wire m_owner,
+    input wire [`ISK_AXI_ADDR_W-1:0] m_axi_awaddr,
+    input wire [7:0] m_axi_awlen,
+    input wire m_axi_awvalid,
+    input wire m_axi_awready,
+    input wire [`ISK_AXI_STRB_W-1:0] m_axi_wstrb,
+    input wire m_axi_wlast,
+    input wire m_axi_wvalid,
+    input wire m_axi_wready,
+    input wire m_rd_valid,
+    input wire m_rd_ready,
+    input wire [`ISK_REG_IDX_W-1:0] m_rd_reg,
+    input wire [`ISK_BEAT_IDX_W-1:0] m_rd_beat,
+    input wire m_rd_final,
+    input wire m_done_valid,
+    input wire m_done_ready,
+    input wire [3:0] state_reg,
+    input wire [2:0] writes_reg,
+    input wire [5:0] w_index_reg,
+    input wire [5:0] aw_taken_reg,
+    input wire [5:0] total_reg
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Take the channels only from an idle element store engine, after holding it a cycle
+  a_take_idle :
+  assert property (!m_owner ##1 m_owner |-> $past(s_other_idle && m_hold));
+  a_owner_held :
+  assert property (m_owner |-> m_hold);
+  a_traffic_owner :
+  assert property (m_axi_awvalid || m_axi_wvalid || m_rd_valid |-> m_owner);
+
+  // Hold AW, W and register reads until taken
+  a_aw_hold :
+  assert property (m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      {m_axi_awaddr, m_axi_awlen}
+  ));
+  a_w_hold :
+  assert property (m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      {m_axi_wstrb, m_axi_wlast}
+  ));
+  a_rd_hold :
+  assert property (m_rd_valid && !m_rd_ready |=> m_rd_valid && $stable(
+      {m_rd_reg, m_rd_beat, m_rd_final}
+  ));
+
+  // Bursts of at most 16 beats inside one 4 KB page, at most 4 in flight
+  a_burst_size :
+  assert property (m_axi_awvalid |-> m_axi_awlen < 8'd16 &&
+      {1'b0, m_axi_awaddr[11:4]} + 9'(m_axi_awlen) < 9'd256);
+  a_writes :
+  assert property (writes_reg <= 3'd4);
+
+  // W beats only for bursts whose address was taken, never more than the store's beats
+  a_w_after_aw :
+  assert property (w_index_reg <= aw_taken_reg && aw_taken_reg <= total_reg);
+  a_w_strobe :
+  assert property (m_axi_wvalid |-> m_axi_wstrb != 0);
+
+  a_done_hold :
+  assert property (m_done_valid && !m_done_ready |=> m_done_valid);
+
+endmodule
+
+bind isk_dma_lwr isk_dma_lwr_chk u_lwr_chk (.*);

@@ -74,7 +74,7 @@ module tb_isk_dma;
   logic uop_valid, uop_ready;
   logic [3:0] uop_slot, uop_ctx, uop_nw;
   logic [5:0] uop_op;
-  logic [4:0] uop_dst, uop_srca;
+  logic [4:0] uop_dst, uop_srca, uop_srcb;
   logic uop_msel;
   logic [23:0] uop_imm;
 
@@ -168,6 +168,7 @@ module tb_isk_dma;
       .s_uop_op         (uop_op),
       .s_uop_dst        (uop_dst),
       .s_uop_srca       (uop_srca),
+      .s_uop_srcb       (uop_srcb),
       .s_uop_msel       (uop_msel),
       .s_uop_imm        (uop_imm),
       .m_rd_valid       (rd_valid),
@@ -475,6 +476,7 @@ module tb_isk_dma;
   int job_reg[SLOTS];
   bit [`ISK_STATUS_W-1:0] job_status[SLOTS];
   bit job_long[SLOTS];
+  int job_srcb[SLOTS];
   bit [575:0] job_long_value[SLOTS][8];
   bit [575:0] job_value[SLOTS];
   bit job_dig[SLOTS];
@@ -503,7 +505,16 @@ module tb_isk_dma;
       if (rd_valid && rd_ready) begin
         automatic logic [767:0] v = {192'b0, opm[rd_slot][rd_reg]};
         rsp_data_pipe[0] <= v[256*rd_beat+:256];
-        if (!job_busy[rd_slot] || !job_store[rd_slot] || rd_reg != job_reg[rd_slot])
+        if (job_busy[rd_slot] && job_store[rd_slot] && job_long[rd_slot]) begin
+          automatic int n = job_beats[rd_slot];
+          automatic int want_reg = (n == 0) ? job_srcb[rd_slot] : job_reg[rd_slot] + (n - 1) / 2;
+          automatic int want_beat = (n == 0) ? 0 : (n - 1) % 2;
+          if (rd_reg != want_reg || rd_beat != want_beat || rd_final != (n == 0 || want_beat == 1))
+            fail($sformatf("long store read reg %0d beat %0d final %0d, expected reg %0d beat %0d",
+                           rd_reg, rd_beat, rd_final, want_reg, want_beat));
+          job_beats[rd_slot]++;
+          if (rd_final) job_finals[rd_slot]++;
+        end else if (!job_busy[rd_slot] || !job_store[rd_slot] || rd_reg != job_reg[rd_slot])
           fail($sformatf("unexpected register read slot %0d reg %0d", rd_slot, rd_reg));
         else begin
           if (rd_beat != job_beats[rd_slot]) fail("store read beat out of order");
@@ -556,7 +567,8 @@ module tb_isk_dma;
           fail($sformatf("%s: status %0d, expected %0d", job_name[s], done_status, job_status[s]));
           ok = 0;
         end
-        if (job_finals[s] != (job_long[s] ? 8 : 1) || job_beats[s] != job_nb[s]) begin
+        if (job_finals[s] != (job_long[s] ? (job_store[s] ? 9 : 8) : 1) ||
+            job_beats[s] != job_nb[s]) begin
           fail($sformatf(
                "%s: %0d beats %0d finals, expected %0d beats",
                job_name[s],
@@ -637,6 +649,7 @@ module tb_isk_dma;
           uop_op <= u.op[5:0];
           uop_dst <= u.reg_idx[4:0];
           uop_srca <= u.reg_idx[4:0];
+          uop_srcb <= job_srcb[u.slot][4:0];
           uop_msel <= u.msel;
           uop_imm <= 24'(u.imm) | 24'hABC000;
         end
@@ -784,6 +797,47 @@ module tb_isk_dma;
     uq.push_back('{s, `ISK_UOP_LOAD, $urandom_range(15), job_reg[s], 1'b1,
                    opnd | ($urandom_range(15) << 2) | (1 << `ISK_LD_LONG) | (elen << `ISK_LD_ELEN)
                    });
+  endtask
+
+  // Long STORE: ceil(bitlen/8) bytes of eight registers at element elem of that length
+  task automatic issue_long_store(longint unsigned result, int elem, int bits, string tag);
+    int s, len;
+    longint unsigned d;
+    bit [575:0] info;
+    get_slot(s);
+    for (int k = 0; k < 16; k++) desc[s][32*k+:32] = $urandom;
+    desc[s][448+:64] = result;
+    write_bases[s].push_back(result);
+    len = (bits + 7) / 8;
+    d = result + elem * len;
+    for (int r = 0; r < 32; r++) opm[s][r] = {$urandom, $urandom, $urandom, $urandom} ^ 576'(r);
+    job_reg[s] = 8 * $urandom_range(3);
+    job_srcb[s] = 8 * ((job_reg[s] / 8 + $urandom_range(1, 3)) % 4) + $urandom_range(7);
+    info = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    info[64+:64] = 64'(((bits + 63) / 64) | (bits << 16));
+    opm[s][job_srcb[s]] = info;
+    for (int r = 0; r < 8; r++) begin
+      bit [575:0] v = opm[s][job_reg[s]+r];
+      for (int b = 0; b < 512; b++) if (512 * r + b >= bits) v[b] = 0;
+      if (r == (bits - 1) / 512) v[(bits-1)%512] = 1;
+      opm[s][job_reg[s]+r] = v;
+    end
+    for (int k = 0; k < len; k++) begin
+      int j = len - 1 - k;
+      allowed[d+k] = opm[s][job_reg[s]+j/64][8*(j%64)+:8];
+    end
+    job_store[s] = 1;
+    job_long[s] = 1;
+    job_nb[s] = 17;
+    job_status[s] = span_err(d, len) ? `ISK_ST_BUS_ERROR : `ISK_ST_OK;
+    job_dig[s] = 0;
+    job_beats[s] = 0;
+    job_finals[s] = 0;
+    job_addr[s] = d;
+    job_len[s] = len;
+    job_name[s] = $sformatf("%s long store r=%h elem=%0d bits=%0d", tag, result, elem, bits);
+    uq.push_back('{s, `ISK_UOP_STORE, $urandom_range(15), job_reg[s], 1'b1,
+                   elem | (1 << `ISK_ST_LONG) | ($urandom_range(15) << 8)});
   endtask
 
   // STORE: expected bytes of the big-endian string
@@ -1231,6 +1285,29 @@ module tb_isk_dma;
     wait_idle();
   endtask
 
+  task automatic test_long_store();
+    int bits[] = '{2, 8, 9, 63, 64, 65, 1000, 1024, 2047, 2048, 2049, 4095, 4096};
+    $display("[%0d] long stores: bit lengths 2 to 4096, odd addresses, 4 KB crossings", cycle);
+    foreach (bits[i]) begin
+      for (int t = 0; t < 4; t++) begin
+        longint unsigned r = next_region() + ((t < 2) ? $urandom_range(15) :
+            4096 - $urandom_range(1, 600));
+        issue_long_store(r, (t == 3) ? $urandom_range(1, 3) : 0, bits[i], "long");
+      end
+    end
+    for (int i = 0; i < 4; i++) begin
+      issue_long_store(err_region(i % 2) + $urandom_range(4095), i % 2, $urandom_range(2, 4096),
+                       "long bus error");
+    end
+    for (int i = 0; i < 12; i++) begin
+      if (coin(50)) issue_store(next_region() + $urandom_range(4095), $urandom_range(3),
+                                $urandom_range(160, 521), $urandom_range(1), "beside long");
+      issue_long_store(next_region() + $urandom_range(4095), $urandom_range(3),
+                       $urandom_range(2, 4096), "long mixed");
+    end
+    wait_idle();
+  endtask
+
   task automatic test_range();
     $display("[%0d] range errors and long strings", cycle);
     for (int i = 0; i < 120; i++) begin
@@ -1504,6 +1581,7 @@ module tb_isk_dma;
       test_digest();
       test_range();
       test_long_load();
+      test_long_store();
       test_fetch_cpl();
       test_bus_errors();
       test_random(400);
