@@ -33,7 +33,8 @@ enum {
   OPC_PMUL2 = 0x24,
   OPC_SIGN = 0x30,
   OPC_ECDH = 0x31,
-  OPC_KEYGEN = 0x32
+  OPC_KEYGEN = 0x32,
+  OPC_MODEXP = 0x40
 };
 
 enum {
@@ -48,7 +49,8 @@ enum {
   ST_KEY_EMPTY = 9,
   ST_BAD_OPCODE = 10,
   ST_KEY_INVALID = 14,
-  ST_SUBGROUP = 15
+  ST_SUBGROUP = 15,
+  ST_MODULUS = 16
 };
 
 enum { FLAG_MOD_N = 1, FLAG_Y_ODD = 2 };
@@ -84,6 +86,18 @@ enum {
   GEN_X_BELOW_N = 25
 };
 
+// MODEXP operand kinds, shared with the testbench package
+enum { MODEXP_M_ODD = 0, MODEXP_M_EVEN = 1, MODEXP_M_ONE = 2, MODEXP_M_ZERO = 3, MODEXP_M_ONES = 4 };
+enum {
+  MODEXP_B_RANDOM = 0,
+  MODEXP_B_ZERO = 1,
+  MODEXP_B_ONE = 2,
+  MODEXP_B_M_MINUS_1 = 3,
+  MODEXP_B_M = 4,
+  MODEXP_B_ABOVE_M = 5
+};
+enum { MODEXP_E_RANDOM = 0, MODEXP_E_ZERO = 1, MODEXP_E_EMPTY = 2, MODEXP_E_ONE = 3, MODEXP_E_TWO = 4, MODEXP_E_ONES = 5 };
+
 #define MAX_CURVES 512
 #define MAX_OPERANDS 4
 #define CURVE_FIELDS 6
@@ -115,6 +129,7 @@ static int predict_slot = -1;
 static int predicted_key = -1;
 
 static int predict_keyed(const curve_t *c, int opcode, const char *h0);
+static int predict_modexp(const char *hm, const char *hb, const char *he);
 static void gen_keyed(const curve_t *c, int opcode, int kind, int digest_len);
 
 static BN_CTX *ctx(void) {
@@ -883,6 +898,7 @@ int isk_model_predict(int handle, int opcode, int flags, const char *h0, const c
   predicted_key = -1;
   switch (opcode) {
     case OPC_CTX_LOAD: return predict_load(h0, h1, h2, h3);
+    case OPC_MODEXP: return predict_modexp(h0, h1, h2);
     case OPC_VERIFY:
     case OPC_KEY_CHECK:
     case OPC_DECOMPRESS:
@@ -1360,6 +1376,148 @@ void isk_model_gen(int handle, int opcode, int flags, int kind, int digest_len) 
       set_operand(1, field_value(m, kind == GEN_Q_RANGE ? GEN_VALID : kind));
       break;
   }
+}
+
+// MODEXP: the engine keeps the low 512 bytes of an operand, and a nonzero byte above them is RANGE
+#define MODEXP_BYTES 512
+
+static BIGNUM *modexp_operand(const char *hex, int *wide) {
+  int len;
+  unsigned char *b = hex_to_bytes(hex, &len);
+  int keep = len < MODEXP_BYTES ? len : MODEXP_BYTES;
+  for (int i = 0; i < len - keep; i++)
+    if (b[i]) *wide = 1;
+  BIGNUM *v = BN_bin2bn(b + len - keep, keep, NULL);
+  free(b);
+  return v;
+}
+
+static int predict_modexp(const char *hm, const char *hb, const char *he) {
+  int wide = 0;
+  BIGNUM *m = modexp_operand(hm, &wide);
+  BIGNUM *b = modexp_operand(hb, &wide);
+  BIGNUM *e = modexp_operand(he, &wide);
+  int st = ST_OK;
+  if (wide)
+    st = ST_RANGE;
+  else if (!BN_is_odd(m) || BN_cmp(m, BN_value_one()) <= 0)
+    st = ST_MODULUS;
+  else if (BN_cmp(b, m) >= 0)
+    st = ST_RANGE;
+  if (st == ST_OK) {
+    // Both OpenSSL paths must agree; build F's result comes from the constant-time one
+    BIGNUM *plain = BN_new();
+    BIGNUM *fixed = BN_new();
+    BN_mod_exp(plain, b, e, m, ctx());
+    BN_mod_exp_mont_consttime(fixed, b, e, m, ctx(), NULL);
+    if (BN_cmp(plain, fixed)) {
+      fprintf(stderr, "model: BN_mod_exp and BN_mod_exp_mont_consttime disagree for m %s\n", hm);
+      abort();
+    }
+    set_string(&result_hex, bn_to_hex(full_build ? fixed : plain, bytes_of(m)));
+    BN_free(plain);
+    BN_free(fixed);
+  }
+  BN_free(m);
+  BN_free(b);
+  BN_free(e);
+  return st;
+}
+
+// Random value of exactly bits bits, or zero for no bits
+static BIGNUM *rand_bits(int bits) {
+  BIGNUM *v = BN_new();
+  if (bits <= 0) return v;
+  int len = (bits + 7) / 8;
+  unsigned char *buf = (unsigned char *)malloc(len);
+  rng_bytes(buf, len);
+  BN_bin2bn(buf, len, v);
+  free(buf);
+  BN_mask_bits(v, bits);
+  BN_set_bit(v, bits - 1);
+  return v;
+}
+
+// MODEXP operands m, b and e; read them back with isk_model_operand. m takes m_bits bits and b m's byte
+// length, e takes e_bits bits in ceil(e_bits / 8) bytes.
+void isk_model_gen_modexp(int m_bits, int m_kind, int b_kind, int e_bits, int e_kind) {
+  BIGNUM *m;
+  for (int i = 0; i < MAX_OPERANDS; i++) set_operand(i, strdup(""));
+  switch (m_kind) {
+    case MODEXP_M_EVEN:
+      m = rand_bits(m_bits < 2 ? 2 : m_bits);
+      BN_clear_bit(m, 0);
+      break;
+    case MODEXP_M_ONE:
+      m = BN_new();
+      BN_one(m);
+      break;
+    case MODEXP_M_ZERO: m = BN_new(); break;
+    case MODEXP_M_ONES:
+      m = BN_new();
+      BN_set_bit(m, m_bits);
+      BN_sub_word(m, 1);
+      break;
+    default:
+      m = rand_bits(m_bits < 2 ? 2 : m_bits);
+      BN_set_bit(m, 0);
+      break;
+  }
+  int width = bytes_of(m) ? bytes_of(m) : 1;
+  BIGNUM *b;
+  if (BN_cmp(m, BN_value_one()) <= 0) {
+    b = BN_new();
+    BN_set_word(b, b_kind == MODEXP_B_ZERO ? 0 : isk_model_urandom(256));
+  } else {
+    switch (b_kind) {
+      case MODEXP_B_ZERO: b = BN_new(); break;
+      case MODEXP_B_ONE:
+        b = BN_new();
+        BN_one(b);
+        break;
+      case MODEXP_B_M_MINUS_1:
+        b = BN_dup(m);
+        BN_sub_word(b, 1);
+        break;
+      case MODEXP_B_M: b = BN_dup(m); break;
+      case MODEXP_B_ABOVE_M: {
+        // Any value of m's byte length from m up
+        BIGNUM *room = BN_new();
+        BN_set_bit(room, 8 * width);
+        BN_sub(room, room, m);
+        b = rand_below(room);
+        BN_add(b, b, m);
+        BN_free(room);
+        break;
+      }
+      default: b = rand_below(m); break;
+    }
+  }
+  BIGNUM *e;
+  switch (e_kind) {
+    case MODEXP_E_ZERO:
+    case MODEXP_E_EMPTY: e = BN_new(); break;
+    case MODEXP_E_ONE:
+    case MODEXP_E_TWO:
+      e = BN_new();
+      BN_set_word(e, e_kind == MODEXP_E_ONE ? 1 : 2);
+      break;
+    case MODEXP_E_ONES:
+      e = BN_new();
+      BN_set_bit(e, e_bits);
+      BN_sub_word(e, 1);
+      break;
+    default: e = rand_bits(e_bits); break;
+  }
+  int e_width = e_kind == MODEXP_E_EMPTY ? 0 : (e_bits + 7) / 8;
+  if (e_kind != MODEXP_E_EMPTY && e_width < bytes_of(e)) e_width = bytes_of(e);
+  if (e_kind == MODEXP_E_ZERO && e_width == 0) e_width = 1;
+  set_operand(0, bn_to_hex(m, width));
+  set_operand(1, bn_to_hex(b, width));
+  set_operand(2, bn_to_hex(e, e_width));
+  BN_free(m);
+  BN_free(b);
+  BN_free(e);
 }
 
 // Build F: key store, entropy stream and the checks of SIGN, ECDH and KEYGEN
@@ -2852,6 +3010,47 @@ static void check_composite(void) {
   printf("model self-check %-24s n %d bits with factor %d, sign, verify and ecdh\n", name, BN_num_bits(c->n), q);
 }
 
+// MODEXP checks in order, a known value, and the agreement of the two OpenSSL paths
+static void check_modexp(void) {
+  char *zeros = (char *)calloc(2 * 600 + 1, 1);
+  memset(zeros, '0', 2 * 600);
+  expect(isk_model_predict(-1, OPC_MODEXP, 0, "01f1", "04", "0d", "") == ST_OK && !strcmp(result_hex, "01bd"),
+         "4^13 mod 497", "modexp", 0);
+  expect(isk_model_predict(-1, OPC_MODEXP, 0, "01f1", "04", "", "") == ST_OK && !strcmp(result_hex, "0001"),
+         "empty e", "modexp", 0);
+  expect(isk_model_predict(-1, OPC_MODEXP, 0, "01f0", "04", "0d", "") == ST_MODULUS, "even m", "modexp", 0);
+  expect(isk_model_predict(-1, OPC_MODEXP, 0, "01", "00", "0d", "") == ST_MODULUS, "m = 1", "modexp", 0);
+  expect(isk_model_predict(-1, OPC_MODEXP, 0, "", "00", "0d", "") == ST_MODULUS, "empty m", "modexp", 0);
+  expect(isk_model_predict(-1, OPC_MODEXP, 0, "01f1", "01f1", "0d", "") == ST_RANGE, "b = m", "modexp", 0);
+  expect(isk_model_predict(-1, OPC_MODEXP, 0, "01f0", "ffff", "0d", "") == ST_MODULUS, "even m before b >= m",
+         "modexp", 0);
+
+  // A byte above the low 512 checks first, and zero bytes there are ignored
+  char *wide = (char *)malloc(2 * 600 + 8);
+  snprintf(wide, 2 * 600 + 8, "01%s", zeros + 2 * (600 - 512));
+  expect(strlen(wide) == 2 * 513 && isk_model_predict(-1, OPC_MODEXP, 0, "01f0", "04", wide, "") == ST_RANGE,
+         "nonzero byte 513 of e", "modexp", 0);
+  snprintf(wide, 2 * 600 + 8, "%s01f1", zeros);
+  expect(isk_model_predict(-1, OPC_MODEXP, 0, wide, "04", "0d", "") == ST_OK && !strcmp(result_hex, "01bd"),
+         "602-byte m with leading zeros", "modexp", 0);
+  free(wide);
+  free(zeros);
+
+  // Generated operands at every word count, in both builds
+  for (int full = 0; full < 2; full++) {
+    isk_model_set_full(full);
+    for (int words = 1; words <= 64; words++) {
+      int bits = 64 * words - (words & 1) * (1 + isk_model_urandom(63));
+      isk_model_gen_modexp(bits, MODEXP_M_ODD, MODEXP_B_RANDOM, 2 * words + 17, MODEXP_E_RANDOM);
+      int st = isk_model_predict(-1, OPC_MODEXP, 0, gen_operand[0], gen_operand[1], gen_operand[2], "");
+      expect(st == ST_OK && (int)strlen(result_hex) == (int)strlen(gen_operand[0]), "random modexp", "modexp",
+             bits);
+    }
+  }
+  isk_model_set_full(0);
+  printf("model self-check modexp\n");
+}
+
 int main(void) {
   isk_model_seed(1);
   int count = isk_model_curve_count();
@@ -2896,6 +3095,7 @@ int main(void) {
   check_directed();
   check_order_curves();
   check_composite();
+  check_modexp();
   printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;
 }

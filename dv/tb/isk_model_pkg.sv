@@ -53,6 +53,13 @@ package isk_model_pkg;
     input int digest_len
   );
   import "DPI-C" function string isk_model_operand(input int k);
+  import "DPI-C" function void isk_model_gen_modexp(
+    input int m_bits,
+    input int m_kind,
+    input int b_kind,
+    input int e_bits,
+    input int e_kind
+  );
   import "DPI-C" function int isk_model_gen_hit();
 
   // Build F: key records, entropy stream and result checks
@@ -155,4 +162,23 @@ package isk_model_pkg;
 
   // A valid signature whose x(u1 G + u2 Q) is below n, from isk_model_gen_order
   localparam int GenXBelowN = 25;
+
+  // MODEXP operand kinds of isk_model_gen_modexp
+  localparam int ModOdd = 0;
+  localparam int ModEven = 1;
+  localparam int ModOne = 2;
+  localparam int ModZero = 3;
+  localparam int ModOnes = 4;
+  localparam int BaseRandom = 0;
+  localparam int BaseZero = 1;
+  localparam int BaseOne = 2;
+  localparam int BaseMMinus1 = 3;
+  localparam int BaseM = 4;
+  localparam int BaseAboveM = 5;
+  localparam int ExpRandom = 0;
+  localparam int ExpZero = 1;
+  localparam int ExpEmpty = 2;
+  localparam int ExpOne = 3;
+  localparam int ExpTwo = 4;
+  localparam int ExpOnes = 5;
 endpackage

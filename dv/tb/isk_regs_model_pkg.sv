@@ -62,7 +62,7 @@ package isk_regs_model_pkg;
   typedef struct {
     bit [12:0] index;
     bit [2:0] ring;
-    bit [3:0] status;
+    bit [4:0] status;
     bit [1:0] resp;
     bit write;
     bit cpl;
@@ -74,12 +74,13 @@ package isk_regs_model_pkg;
   function automatic bit [31:0] record_info(err_record_t rec);
     return {
       1'b1,
-      2'b0,
+      1'b0,
+      rec.status[4],
       rec.has_addr,
       rec.cpl,
       rec.write,
       rec.resp,
-      rec.status,
+      rec.status[3:0],
       1'b0,
       rec.ring,
       3'b0,
@@ -160,6 +161,8 @@ package isk_regs_model_pkg;
     bit [12:0] count[Rings];
     bit [15:0] timeout[Rings];
     bit [15:0] coal_tick;
+    bit [3:0] long_limit;
+    int window_long = 0;
 
     // Timer of each ring: start, tick bounds since then, and the window in which CPL may rise
     bit timer_on[Rings];
@@ -269,6 +272,8 @@ package isk_regs_model_pkg;
 
     function void reset_state();
       coal_tick = 16'(CoalTickReset);
+      long_limit = 4'(LongLimitReset);
+      window_long = 0;
       foreach (state[r]) begin
         state[r] = '{0, Low, Low, Low, 3'b0, 1'b0};
         count[r] = 13'(CoalReset);
@@ -353,6 +358,8 @@ package isk_regs_model_pkg;
       if (addr == RegCoalTick) begin
         tick_written = 1;
         tick_value   = 16'((coal_tick & ~mask) | (data & mask));
+      end else if (addr == RegLongLimit) begin
+        if (strb[0]) long_limit = data[3:0] == 0 ? 4'd1 : data[3:0];
       end else if (addr >= RingBase && addr < RingBase + Rings * RingStride) begin
         int r = (int'(addr) - int'(RingBase)) / int'(RingStride);
         bit [11:0] offset = addr & 12'h3F;
@@ -371,6 +378,7 @@ package isk_regs_model_pkg;
 
     // Open (step 1) or close (step -1) the window of a held write on the registers it writes
     function void window(held_write_t w, int step);
+      if (w.addr == RegLongLimit) window_long += step;
       if (w.addr == RegCoalTick) begin
         bit [31:0] mask = {{8{w.strb[3]}}, {8{w.strb[2]}}, {8{w.strb[1]}}, {8{w.strb[0]}}};
         window_tick += step;
@@ -443,6 +451,12 @@ package isk_regs_model_pkg;
         check.value = {16'd0, coal_tick};
         check.mask  = window_tick > 0 ? 32'h0 : 32'hFFFF_FFFF;
         if (window_tick > 0) window_reads++;
+      end else if (addr == RegLongLimit) begin
+        check.value = 32'(long_limit);
+        check.mask  = window_long > 0 ? 32'h0 : 32'hFFFF_FFFF;
+        if (window_long > 0) window_reads++;
+      end else if (addr == RegLongUsed) begin
+        check.mask = 32'hFFFF_FFE0;
       end else if (addr == RegIrqStatus) begin
         for (int r = 0; r < Rings; r++) begin
           level_t l = irq_level(history[0][r]);
@@ -504,7 +518,7 @@ package isk_regs_model_pkg;
 
     // Find the job of a record and the first failed transfer that names it
     function err_record_t job_record(int r, bit [12:0] index, int status);
-      err_record_t rec = '{index, 3'(r), 4'(status), 2'd0, 1'b0, 1'b0, 1'b0, 64'd0, 1'b1};
+      err_record_t rec = '{index, 3'(r), 5'(status), 2'd0, 1'b0, 1'b0, 1'b0, 64'd0, 1'b1};
       isk_job job = null;
       isk_ring ring = env.rings[r];
       if (status == StRangeCode) return rec;
@@ -566,7 +580,7 @@ package isk_regs_model_pkg;
         pushed[r] = 1;
       end
       if (resp != RespOkay) begin
-        expected[r].push_back('{index, 3'(r), 4'(status), resp, 1'b1, 1'b1, 1'b1, burst_addr, 1'b1
+        expected[r].push_back('{index, 3'(r), 5'(status), resp, 1'b1, 1'b1, 1'b1, burst_addr, 1'b1
                               });
         failed[r] = 1;
         pushed[r] = 1;

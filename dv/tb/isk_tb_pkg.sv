@@ -13,6 +13,8 @@ package isk_tb_pkg;
   localparam bit [11:0] RegIrqStatus = 12'h020;
   localparam bit [11:0] RegErrStatus = 12'h030;
   localparam bit [11:0] RegCoalTick = 12'h044;
+  localparam bit [11:0] RegLongLimit = 12'h048;
+  localparam bit [11:0] RegLongUsed = 12'h04C;
   localparam bit [11:0] RegKeyValid = 12'h050;
   localparam bit [11:0] RegKeyCtrl = 12'h054;
   localparam bit [11:0] RegKeyStatus = 12'h058;
@@ -58,6 +60,7 @@ package isk_tb_pkg;
   localparam int OpSign = 8'h30;
   localparam int OpEcdh = 8'h31;
   localparam int OpKeygen = 8'h32;
+  localparam int OpModexp = 8'h40;
 
   // Status codes
   localparam int StOk = 0;
@@ -76,6 +79,12 @@ package isk_tb_pkg;
   localparam int StAborted = 13;
   localparam int StKeyInvalid = 14;
   localparam int StSubgroup = 15;
+  localparam int StModulus = 16;
+
+  // MODEXP operand bytes the engine keeps, and the long-slot limit after reset
+  localparam int ModexpBytes = 512;
+  localparam int LongLimitReset = 4;
+  localparam bit [31:0] CtrlLong = 32'h20;
 
   localparam int KeySlots = 32;
 
@@ -118,6 +127,12 @@ package isk_tb_pkg;
   longint watch_fetch = -1;
   longint watch_record = -1;
 
+  // Last read beat and first write burst of the watched result, for a job alone on the bus
+  bit [63:0] watch_result_lo;
+  bit [63:0] watch_result_hi;
+  longint watch_read_last = -1;
+  longint watch_result = -1;
+
   // The sequencer resolves a SEL's condition into imm[8] before issue, so that bit carries secret data
   // by design and is left out; the issue cycle and every other field must not depend on a secret
   function automatic void probe_issue(longint cycle, int port, int op, int dst, int srca, int srcb, int imm);
@@ -141,6 +156,11 @@ package isk_tb_pkg;
     if (!probe_on) return;
     if (!write && addr >= watch_sq_lo && addr < watch_sq_hi && watch_fetch < 0) watch_fetch = cycle;
     if (write && addr >= watch_cq_lo && addr < watch_cq_hi) watch_record = cycle;
+    if (write && addr >= watch_result_lo && addr < watch_result_hi && watch_result < 0) watch_result = cycle;
+  endfunction
+
+  function automatic void watch_read_beat(longint cycle);
+    if (probe_on && watch_result < 0) watch_read_last = cycle;
   endfunction
 
   // Engine state printed by the top module at a hang report, when the hang probe is built in
@@ -615,14 +635,17 @@ package isk_tb_pkg;
     int ring;
     bit [12:0] index;
 
-    // Outcomes the scoreboard accepts, and the result bytes for OK
-    bit [15:0] allowed;
+    // Outcomes the scoreboard accepts, one bit per status, and the result bytes for OK
+    bit [31:0] allowed;
     string ok_results[$];
     int load_handle = -1;
     int phase_status[$];
     string phase_result[$];
     bit skip_record;
     bit check_untouched = 1;
+
+    // Operands and result placed across a 4 KB page boundary, operand k in bit k and the result in bit 4
+    bit [4:0] cross_page = 0;
 
     // Build F: key slot, the model's key record and the entropy offsets the job may draw from
     int key_slot = 0;
@@ -874,6 +897,7 @@ package isk_tb_pkg;
     longint beats = 0;
     longint reads = 0;
     int keys = 0;
+    int secrets = 0;
 
     function new(virtual isk_axi_if axi_vif, virtual isk_axil_if axil_vif);
       this.axi_vif  = axi_vif;
@@ -901,6 +925,22 @@ package isk_tb_pkg;
       keys++;
     endfunction
 
+    // Register every 8-byte window of a secret that is not a key, such as a MODEXP exponent
+    function void add_secret(string hex);
+      for (int offset = 0; offset < 8 && 2 * offset + 16 <= hex.len(); offset++) begin
+        string rest = hex.substr(2 * offset, hex.len() - 1);
+        for (int i = 0; i + 16 <= rest.len(); i += 16) begin
+          bit [63:0] word = hex_word(rest.substr(i, i + 15));
+          bit [63:0] swapped;
+          if ($countones(word) < 12 || $countones(word) > 52) continue;
+          swapped = {<<8{word}};
+          secret64[word] = 1;
+          secret64[swapped] = 1;
+        end
+      end
+      secrets++;
+    endfunction
+
     task run();
       forever begin
         @(posedge axi_vif.clk);
@@ -916,7 +956,7 @@ package isk_tb_pkg;
             if (tail.size() == 8) begin
               bit [63:0] word = {tail[0], tail[1], tail[2], tail[3], tail[4], tail[5], tail[6], tail[7]};
               if (secret64.exists(word))
-                fail($sformatf("key word %h written on m_axi at %h", word, axi_vif.awaddr));
+                fail($sformatf("secret word %h written on m_axi at %h", word, axi_vif.awaddr));
             end
           end
         end
@@ -991,9 +1031,16 @@ package isk_tb_pkg;
       return addr;
     endfunction
 
+    // Allocate a buffer that starts below a 4 KB boundary and ends above it
+    function bit [63:0] alloc_across(int len);
+      bit [63:0] block = alloc(len + 4096 + 64);
+      bit [63:0] page = (block + 4095) & ~64'hFFF;
+      return page - $urandom_range(1, len - 1);
+    endfunction
+
     // Set up ring r stopped, with random bases, and enable it
     task setup_ring(int r, int size, bit level = 0, int weight = 1, int inflight = 16,
-                    bit enable = 1);
+                    bit enable = 1, bit long_ring = 0);
       isk_ring ring = rings[r];
       bit [31:0] ctrl;
       ring.size = size;
@@ -1019,13 +1066,13 @@ package isk_tb_pkg;
       axil.write(ring.reg_addr(RingCqBaseHi), ring.cq_base[63:32]);
       axil.write(ring.reg_addr(RingSize), size);
       axil.write(ring.reg_addr(RingIrqEn), 32'h3);
-      ctrl = {16'd0, 4'(inflight - 1), 4'(weight - 1), 3'd0, level, 3'd0, enable};
+      ctrl = {16'd0, 4'(inflight - 1), 4'(weight - 1), 2'd0, long_ring, level, 3'd0, enable};
       axil.write(ring.reg_addr(RingCtrl), ctrl);
     endtask
 
-    task set_ctrl(int r, bit enable, bit level = 0, int weight = 1, int inflight = 16);
+    task set_ctrl(int r, bit enable, bit level = 0, int weight = 1, int inflight = 16, bit long_ring = 0);
       axil.write(rings[r].reg_addr(RingCtrl), {
-                 16'd0, 4'(inflight - 1), 4'(weight - 1), 3'd0, level, 3'd0, enable});
+                 16'd0, 4'(inflight - 1), 4'(weight - 1), 2'd0, long_ring, level, 3'd0, enable});
     endtask
 
     // Build a job from model-generated operands
@@ -1043,6 +1090,39 @@ package isk_tb_pkg;
       end else begin
         for (int k = 0; k < 4; k++) job.operand[k] = "";
       end
+      return job;
+    endfunction
+
+    // Build a MODEXP from model-generated operands; its ctx, key and flags fields are random since the
+    // engine ignores them
+    function isk_job make_modexp(int m_bits, int e_bits, int m_kind = ModOdd, int b_kind = BaseRandom,
+                                 int e_kind = ExpRandom);
+      isk_job job = new();
+      job.opcode = OpModexp;
+      job.ctx = 4'($urandom);
+      job.flags = 8'($urandom);
+      isk_model_gen_modexp(m_bits, m_kind, b_kind, e_bits, e_kind);
+      for (int k = 0; k < 4; k++) job.operand[k] = isk_model_operand(k);
+      return job;
+    endfunction
+
+    // MODEXP for the random mixes: mostly valid, with each operand fault now and then
+    function isk_job random_modexp(int max_m_bits, int max_e_bits);
+      int m_kind = ModOdd;
+      int b_kind = BaseRandom;
+      int e_kind = ExpRandom;
+      int pick = $urandom_range(19);
+      isk_job job;
+      case (pick)
+        0: m_kind = ModEven;
+        1: m_kind = $urandom_range(1) ? ModOne : ModZero;
+        2: b_kind = $urandom_range(1) ? BaseM : BaseAboveM;
+        3: b_kind = $urandom_range(BaseZero, BaseMMinus1);
+        4: e_kind = $urandom_range(ExpZero, ExpOnes);
+        default: ;
+      endcase
+      job = make_modexp($urandom_range(2, max_m_bits), $urandom_range(1, max_e_bits), m_kind, b_kind, e_kind);
+      if ($urandom_range(3) == 0) job.operand[2] = {"00", job.operand[2]};
       return job;
     endfunction
 
@@ -1079,11 +1159,14 @@ package isk_tb_pkg;
           job.operand[3]
       );
       job.key_id = isk_model_predicted_key();
-      job.allowed = 16'(isk_model_allowed(st));
+      job.allowed = 32'(isk_model_allowed(st));
       job.ok_results.delete();
       job.phase_status = '{st};
       job.phase_result = '{isk_model_result()};
       if (st == StOk) job.ok_results.push_back(isk_model_result());
+
+      // Build F treats a MODEXP exponent as secret, so its bytes must never be written on m_axi
+      if (full_build && job.opcode == OpModexp && st == StOk) leaks.add_secret(job.operand[2]);
       if (job.opcode == OpCtxLoad) begin
         job.load_handle = isk_model_load_handle();
         ctx_handle[job.ctx] = job.load_handle;
@@ -1103,7 +1186,7 @@ package isk_tb_pkg;
           job.operand[2],
           job.operand[3]
       );
-      job.allowed |= 16'(isk_model_allowed(st));
+      job.allowed |= 32'(isk_model_allowed(st));
       job.phase_status.push_back(st);
       job.phase_result.push_back(isk_model_result());
       if (st == StOk) job.ok_results.push_back(isk_model_result());
@@ -1129,7 +1212,9 @@ package isk_tb_pkg;
     function void place(isk_job job);
       for (int k = 0; k < 4; k++) begin
         bytes_t data = hex_to_bytes(job.operand[k]);
-        job.operand_addr[k] = data.size() > 0 ? alloc(data.size()) : 64'(64'h0BAD_0000 + k);
+        if (data.size() == 0) job.operand_addr[k] = 64'(64'h0BAD_0000 + k);
+        else if (job.cross_page[k] && data.size() > 1) job.operand_addr[k] = alloc_across(data.size());
+        else job.operand_addr[k] = alloc(data.size());
         mem.write(job.operand_addr[k], data);
       end
       job.result_len = 0;
@@ -1137,7 +1222,8 @@ package isk_tb_pkg;
       if (job.ok_results[i].len() / 2 > job.result_len)
         job.result_len = job.ok_results[i].len() / 2;
       if (job.result_len == 0) job.result_len = 132;
-      job.result_addr = alloc(job.result_len + 32) + 16;
+      if (job.cross_page[4] && job.result_len > 1) job.result_addr = alloc_across(job.result_len + 32) + 16;
+      else job.result_addr = alloc(job.result_len + 32) + 16;
       mem.fill(job.result_addr - 16, job.result_len + 32, 8'hA5);
     endfunction
 

@@ -4,6 +4,7 @@ package isk_tests_f_pkg;
   import isk_tb_pkg::*;
   import isk_tests_pkg::*;
   import isk_tests_regs_pkg::*;
+  import isk_tests_modexp_pkg::*;
 
   // Directed cases: curves with a chosen generator, chosen draws and digests that make s zero
   import "DPI-C" function int isk_model_curve_moved(
@@ -47,7 +48,7 @@ package isk_tests_f_pkg;
     input string digest
   );
 
-  class isk_tests_f extends isk_regs_tests;
+  class isk_tests_f extends isk_tests_modexp;
     // Curves of the keyed tests; PART picks one, and the per-change run keeps those up to 256 bits
     string keyed_curves[$] = '{
         "secp160r1",
@@ -200,7 +201,7 @@ package isk_tests_f_pkg;
           keygens.push_back(job);
         end else job = keyed_job(p256, i % 2 ? OpEcdh : OpSign, 0, i % 8);
         env.predict(job);
-        job.allowed |= 16'(1) << StKeyEmpty;
+        job.allowed |= 32'(1) << StKeyEmpty;
         q.push_back(job);
       end
       env.submit(0, q);
@@ -475,7 +476,7 @@ package isk_tests_f_pkg;
       q.push_back(keyed_job(p256, OpSign, 0, 0));
       q.push_back(keyed_job(p256, OpKeygen, 0, 1));
       q.push_back(keyed_job(p256, OpSign, 0, 0));
-      foreach (q[i]) q[i].allowed = 16'(1) << StAborted;
+      foreach (q[i]) q[i].allowed = 32'(1) << StAborted;
       env.submit(0, q);
       repeat (20000) @(posedge axi_vif.clk);
       env.axil.read(env.rings[0].reg_addr(RingComp), comp);
@@ -566,7 +567,7 @@ package isk_tests_f_pkg;
     // Keyed jobs mixed with build V traffic on several rings
     task test_keyed_random();
       int handles[2] = '{secp256k1, p256};
-      int opcodes[$] = '{OpSign, OpSign, OpEcdh, OpEcdh, OpKeygen, OpVerify, OpPmul, OpFmul, OpKeyCheck};
+      int opcodes[$] = '{OpSign, OpSign, OpEcdh, OpEcdh, OpKeygen, OpVerify, OpPmul, OpFmul, OpKeyCheck, OpModexp};
       require_full();
       env.rng.pause_percent = 5;
       env.rng.pause_max = 10000;
@@ -585,7 +586,8 @@ package isk_tests_f_pkg;
           int h = $urandom_range(1);
           int opcode = opcodes[$urandom_range(opcodes.size() - 1)];
           int slot = opcode == OpKeygen ? 16 + 2 * $urandom_range(7) + h : 2 * $urandom_range(7) + h;
-          isk_job job = keyed_job(handles[h], opcode, h, slot, GenValid, $urandom_range(20, 66));
+          isk_job job = opcode == OpModexp ? env.random_modexp(256, 64) :
+              keyed_job(handles[h], opcode, h, slot, GenValid, $urandom_range(20, 66));
           queues[r].push_back(job);
         end
         fork
@@ -1237,7 +1239,7 @@ package isk_tests_f_pkg;
         env.predict(job);
 
         // The specification does not say whether an empty point is malformed or (0, 0)
-        if (peers[i] == "") job.allowed |= 16'(1) << StRange;
+        if (peers[i] == "") job.allowed |= 32'(1) << StRange;
         q.push_back(job);
       end
       q.push_back(keyed_job(p256, OpEcdh, 0, 0, GenOffCurve));
@@ -1375,7 +1377,7 @@ package isk_tests_f_pkg;
       env.submit(0, q, 0);
       if (hold) env.mem.add_hold(job.operand_addr[0], job.operand[0].len() / 2);
       env.mem.add_error(job.operand_addr[0] + job.operand[0].len() / 4, 1, resp, 1, 0);
-      job.allowed = 16'(1) << StBusError;
+      job.allowed = 32'(1) << StBusError;
       env.axil.write(env.rings[0].reg_addr(RingProd), 32'(env.rings[0].prod));
 
       // Hold the read long enough for the job to reach its first draw, then answer it with the error
@@ -1424,7 +1426,7 @@ package isk_tests_f_pkg;
       $display("s_rng stopped: a SIGN empties the entropy queue and is aborted");
       env.rng.paused = 1;
       q.push_back(keyed_job(p256, OpSign, 0, 0));
-      q[0].allowed = 16'(1) << StAborted;
+      q[0].allowed = 32'(1) << StAborted;
       env.submit(0, q);
       repeat (20000) @(posedge axi_vif.clk);
       abort_ring(0, held);

@@ -109,6 +109,8 @@ package isk_tests_pkg;
       env.axil.expect_reg(RegCtxBusy, 0, "CTX_BUSY");
       env.axil.expect_reg(RegCtxRefused, 0, "CTX_REFUSED");
       env.axil.expect_reg(RegIrqStatus, 0, "IRQ_STATUS");
+      env.axil.expect_reg(RegLongLimit, LongLimitReset, "LONG_LIMIT");
+      env.axil.expect_reg(RegLongUsed, 0, "LONG_USED");
       for (int r = 0; r < Rings; r++)
         for (int offset = 0; offset < 'h40; offset += 4) begin
           bit [11:0] addr = RingBase + RingStride * r + offset;
@@ -127,7 +129,7 @@ package isk_tests_pkg;
       env.axil.expect_reg(12'h00C, 0, "unmapped offset");
       env.axil.expect_reg(RegCoalTick, 449, "COAL_TICK");
       for (int addr = 'h24; addr < 'h100; addr += 4)
-        if (addr != RegCoalTick) env.axil.expect_reg(12'(addr), 0, "reserved offset");
+        if (addr != RegCoalTick && addr != RegLongLimit) env.axil.expect_reg(12'(addr), 0, "reserved offset");
       for (int addr = 'h300; addr < 'h1000; addr += 'h44)
         env.axil.expect_reg(12'(addr), 0, "unmapped offset");
       env.axil.write(12'hFFC, 32'hFFFF_FFFF);
@@ -157,9 +159,11 @@ package isk_tests_pkg;
       env.axil.expect_reg(ring.reg_addr(RingSize), 100, "SIZE 100", 32'h1FFF);
 
       $display("checking CTRL, IRQ_EN and read-only registers");
+      env.axil.write(ring.reg_addr(RingCtrl), 32'h0000_5330);
+      env.axil.expect_reg(ring.reg_addr(RingCtrl), 32'h0000_5330, "CTRL level, long, weight, limit",
+                          32'h0000_FF33);
       env.axil.write(ring.reg_addr(RingCtrl), 32'h0000_5310);
-      env.axil.expect_reg(ring.reg_addr(RingCtrl), 32'h0000_5310, "CTRL level, weight, limit",
-                          32'h0000_FF13);
+      env.axil.expect_reg(ring.reg_addr(RingCtrl), 32'h0000_5310, "CTRL long cleared", 32'h0000_FF33);
       env.axil.write(ring.reg_addr(RingCtrl), 32'h0000_0002);
       env.axil.expect_reg(ring.reg_addr(RingCtrl), 0, "CTRL after ABORT of an idle ring", 32'h3);
       env.axil.write(ring.reg_addr(RingIrqEn), 32'h3);
@@ -176,6 +180,19 @@ package isk_tests_pkg;
       env.axil.expect_reg(ring.reg_addr(RingProd), 32'h0000_1003, "PROD");
       env.axil.write(ring.reg_addr(RingSize), 64);
       env.axil.expect_reg(ring.reg_addr(RingProd), 0, "PROD after a SIZE write");
+
+      $display("checking LONG_LIMIT and LONG_USED");
+      env.axil.write(RegLongLimit, 0);
+      env.axil.expect_reg(RegLongLimit, 1, "LONG_LIMIT written with 0");
+      env.axil.write(RegLongLimit, 32'hFFFF_FFF7);
+      env.axil.expect_reg(RegLongLimit, 7, "LONG_LIMIT written with 7 and upper bits set");
+      env.axil.write(RegLongLimit, 32'h0000_000F, 4'b1110);
+      env.axil.expect_reg(RegLongLimit, 7, "LONG_LIMIT written without its byte strobe");
+      env.axil.write(RegLongLimit, 32'h0000_001F);
+      env.axil.expect_reg(RegLongLimit, 15, "LONG_LIMIT written with 15");
+      env.axil.write(RegLongUsed, 32'h0000_0005);
+      env.axil.expect_reg(RegLongUsed, 0, "LONG_USED is read-only");
+      env.axil.write(RegLongLimit, LongLimitReset);
 
       $display("checking that a running ring keeps its bases");
       env.setup_ring(2, 8);
@@ -568,7 +585,7 @@ package isk_tests_pkg;
         load = env.make_job(target, OpCtxLoad, 5);
         env.predict(load);
         new_handle = load.load_handle;
-        load.allowed |= 16'(1) << StCtxBusy;
+        load.allowed |= 32'(1) << StCtxBusy;
         fork
           env.submit(0, q);
           begin
@@ -619,7 +636,7 @@ package isk_tests_pkg;
       for (int i = 0; i < 8; i++) begin
         isk_job job = env.make_job(curve, OpVerify, 0);
         env.predict(job);
-        job.allowed |= 16'(1) << StAborted;
+        job.allowed |= 32'(1) << StAborted;
         q.push_back(job);
       end
       env.submit(0, q);
@@ -653,7 +670,7 @@ package isk_tests_pkg;
           while (ring.pending.size() > i) held.push_front(ring.pending.pop_back());
           break;
         end
-      foreach (held[i]) held[i].allowed &= ~(16'(1) << StAborted);
+      foreach (held[i]) held[i].allowed &= ~(32'(1) << StAborted);
       ring.abort_tail = 1;
     endtask
 
@@ -676,7 +693,7 @@ package isk_tests_pkg;
       for (int i = 0; i < 3; i++) begin
         isk_job job = env.make_job(secp256k1, OpVerify, 0);
         env.predict(job);
-        job.allowed |= 16'(1) << StAborted;
+        job.allowed |= 32'(1) << StAborted;
         q.push_back(job);
       end
       env.submit(0, q);
@@ -708,8 +725,8 @@ package isk_tests_pkg;
       env.mem.add_error(env.rings[4].sq_base + 64 * ((env.rings[4].prod[11:0] + 5) % 8) + 40, 1,
                         RespDecerr, 1, 0);
       foreach (q[i]) env.predict(q[i]);
-      q[2].allowed = 16'(1) << StDescError;
-      q[5].allowed = 16'(1) << StDescError;
+      q[2].allowed = 32'(1) << StDescError;
+      q[5].allowed = 32'(1) << StDescError;
       q[2].check_untouched = 0;
       q[5].check_untouched = 0;
       env.submit(4, q);
@@ -733,7 +750,7 @@ package isk_tests_pkg;
       q.push_back(env.make_job(secp256k1, OpVerify, 2));
       env.submit(0, q, 0);
       env.mem.add_error(job.operand_addr[1] + 3, 1, RespSlverr, 1, 0);
-      job.allowed = 16'(1) << StBusError;
+      job.allowed = 32'(1) << StBusError;
       env.axil.write(env.rings[0].reg_addr(RingProd), 32'(env.rings[0].prod));
       env.drain(1);
       env.mem.clear_errors();
@@ -747,7 +764,7 @@ package isk_tests_pkg;
         q.push_back(env.make_job(secp256k1, OpPdbl, 2));
         env.submit(0, q, 0);
         env.mem.add_error(job.result_addr + 5, 1, result_resps[r], 0, 1);
-        job.allowed = 16'(1) << StBusError;
+        job.allowed = 32'(1) << StBusError;
         env.axil.write(env.rings[0].reg_addr(RingProd), 32'(env.rings[0].prod));
         env.drain(1);
         env.mem.clear_errors();
@@ -784,7 +801,7 @@ package isk_tests_pkg;
       q.push_back(env.make_job(p256, OpVerify, 6));
       env.submit(1, q, 0);
       env.mem.add_error(load.operand_addr[2] + 7, 1, RespSlverr, 1, 0);
-      load.allowed = 16'(1) << StBusError;
+      load.allowed = 32'(1) << StBusError;
       env.ctx_handle[6] = -1;
       q[1].allowed = 0;
       env.predict(q[1]);
@@ -799,7 +816,7 @@ package isk_tests_pkg;
       q.delete();
       load = env.make_job(named("secp521r1"), OpCtxLoad, 6);
       env.predict(load);
-      load.allowed |= 16'(1) << StAborted;
+      load.allowed |= 32'(1) << StAborted;
       q.push_back(load);
       env.submit(1, q);
       repeat ($urandom_range(20, 400)) @(posedge axi_vif.clk);
@@ -1047,7 +1064,8 @@ package isk_tests_pkg;
           OpPmul,
           OpPmul2,
           OpDecompress,
-          OpPcheck
+          OpPcheck,
+          OpModexp
       };
       bit [Rings-1:0] used = 0;
       isk_job submit_queue[Rings][$];
@@ -1056,7 +1074,7 @@ package isk_tests_pkg;
         if (used[r]) continue;
         used[r] = 1;
         env.setup_ring(r, 1 << $urandom_range(1, 6), $urandom_range(1), $urandom_range(1, 16),
-                       $urandom_range(1, 16));
+                       $urandom_range(1, 16), 1, $urandom_range(3) == 0);
       end
       foreach (handles[h]) env.load_curve($clog2(used & -used), h, handles[h]);
       for (int round = 0; round < 3; round++) begin
@@ -1078,6 +1096,10 @@ package isk_tests_pkg;
             opcode = opcodes[job.kind%opcodes.size()];
             if (opcode >= OpFadd && opcode <= OpFexp) flags = job.flags & FlagModN;
             if (opcode == OpDecompress) flags = job.flags & FlagYOdd;
+            if (opcode == OpModexp) begin
+              q.push_back(env.random_modexp(256, 64));
+              continue;
+            end
             q.push_back(env.make_job(
                         handles[h],
                         opcode,

@@ -647,14 +647,14 @@ package isk_tests_regs_pkg;
             q.push_back(job);
             env.submit(r, q, 0);
             env.mem.add_error(job.operand_addr[1] + 3, 1, RespSlverr, 1, 0);
-            job.allowed = 16'(1) << StBusError;
+            job.allowed = 32'(1) << StBusError;
           end
           1: begin
             job = env.make_job(secp256k1, OpFadd, 0);
             q.push_back(job);
             env.submit(r, q, 0);
             env.mem.add_error(job.operand_addr[0], 1, RespDecerr, 1, 0);
-            job.allowed = 16'(1) << StBusError;
+            job.allowed = 32'(1) << StBusError;
           end
           2: begin
             job = env.make_job(secp256k1, OpFmul, 0);
@@ -662,11 +662,11 @@ package isk_tests_regs_pkg;
             env.submit(r, q, 0);
             env.mem.add_error(job.result_addr + 5, 1, $urandom_range(1) ? RespSlverr : RespDecerr,
                               0, 1);
-            job.allowed = 16'(1) << StBusError;
+            job.allowed = 32'(1) << StBusError;
           end
           3: begin
             job = env.make_job(secp256k1, OpFsqr, 0);
-            job.allowed = 16'(1) << StDescError;
+            job.allowed = 32'(1) << StDescError;
             job.check_untouched = 0;
             env.mem.add_error(slot + 16 * $urandom_range(3), 1, $urandom_range(1
                               ) ? RespSlverr : RespDecerr, 1, 0);
@@ -684,7 +684,7 @@ package isk_tests_regs_pkg;
           default: begin
             job = env.make_job(secp256k1, OpFadd, 0, 0, GenQRange);
             env.predict(job);
-            if (job.allowed != 16'(1) << StRange)
+            if (job.allowed != 32'(1) << StRange)
               fail($sformatf("model predicts mask %h for an out-of-range operand", job.allowed));
             q.push_back(job);
             env.submit(r, q, 0);
@@ -743,7 +743,7 @@ package isk_tests_regs_pkg;
       isk_ring ring = env.rings[r];
       for (int i = 0; i < count; i++) begin
         isk_job job = quick_job();
-        job.allowed = 16'(1) << StDescError;
+        job.allowed = 32'(1) << StDescError;
         job.check_untouched = 0;
         q.push_back(job);
       end

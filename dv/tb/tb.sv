@@ -5,6 +5,7 @@ module tb;
   import isk_tests_f_pkg::*;
   import isk_model_pkg::*;
   import isk_tests_regs_pkg::*;
+  import isk_tests_modexp_pkg::*;
 
   logic clk = 0;
   longint unsigned cycles = 0;
@@ -298,6 +299,7 @@ module tb;
   always @(posedge clk) begin
     if (axi.rst_n && axi.arvalid && axi.arready) watch_bus(cycles, axi.araddr, 0);
     if (axi.rst_n && axi.awvalid && axi.awready) watch_bus(cycles, axi.awaddr, 1);
+    if (axi.rst_n && axi.rvalid && axi.rready) watch_read_beat(cycles);
   end
 
   isk_env env;
@@ -387,8 +389,8 @@ module tb;
     $display("test %s: %0d jobs checked, %0d errors, peak %0d reads and %0d writes outstanding",
              name, env.jobs_checked, errors, env.slave.peak_reads, env.slave.peak_writes);
     if (full_build)
-      $display("test %s: %0d write beats and %0d register reads searched for %0d keys", name,
-               env.leaks.beats, env.leaks.reads, env.leaks.keys);
+      $display("test %s: %0d write beats and %0d register reads searched for %0d keys and %0d exponents", name,
+               env.leaks.beats, env.leaks.reads, env.leaks.keys, env.leaks.secrets);
     if (errors == 0) $display("1 passed, 0 failed");
     else $display("0 passed, 1 failed");
     if (errors != 0) $fatal(1, "test %s failed", name);
