@@ -193,7 +193,7 @@ tests on the wider curves. The tests are ``reg_reset``, ``reg_access``,
 ``ring_wrap``, ``ctx_inval``, ``ctx_fence``, ``ctx_reload_traffic``,
 ``ctx_reload_busy``, ``abort``, ``abort_desc_read``, ``desc_error``,
 ``bus_error``, ``ctx_load_killed``, ``field_raw``, ``even_order``,
-``even_order_verify``, ``reset_traffic`` and ``random``. A result checker bound in the core recomputes every multiplier and ALU result from the operands at issue
+``even_order_verify``, ``reset_traffic``, ``random`` and the MODEXP tests below. A result checker bound in the core recomputes every multiplier and ALU result from the operands at issue
 and checks every digit the scalar unit returns. A run fails when the checker
 reports an error, even when the test itself passed.
 
@@ -269,6 +269,102 @@ VERIFY prediction with ``ECDSA_do_verify``. DECOMPRESS takes x of each Q
 with both root choices. The test ends with the ECDSA operands of the usual
 generator on the same curve.
 
+Modular exponentiation
+~~~~~~~~~~~~~~~~~~~~~~
+
+The MODEXP tests run in both builds. The reference model predicts each job
+with OpenSSL's ``BN_mod_exp`` and ``BN_mod_exp_mont_consttime`` and stops
+the run when the two disagree. Build V compares the result with the first
+and build F with the second. The model applies the checks of the interface
+specification in order (a nonzero byte above the low 512 bytes of any
+operand, then an even m or one below 3, then b not below m), and a valid job
+writes ``ceil(bitlen(m)/8)`` bytes. Operands are placed at random byte
+addresses, and now and then across a 4 KB boundary. Every MODEXP carries a
+random ``ctx``, ``key`` and ``flags`` field. In build F every exponent of a
+job that completes with OK is added to the secret search of the
+testbench, which fails the run when any 8 consecutive bytes of it appear in
+an ``m_axi`` write beat. Exponent words with fewer than 12 or more than 52
+ones are left out of the search, as for keys.
+
+``+MODEXP_FULL_BITS=N`` (1,024 unless set) is the widest modulus that gets
+an exponent of its own length. Wider moduli get an exponent of 17 to 40
+bits. ``test-top-long`` and ``test-top-long-f`` set it to 4,096.
+
+=======================  =====================================================
+Test                     What it checks
+=======================  =====================================================
+``modexp_sizes``         moduli of every word count, 16 word counts per part
+                         (part 0: 1 to 16 words, part 3: 49 to 64), each at
+                         a whole number of words and at a length that is not
+                         one (1,024 and 1,025 bits among them), and at every
+                         fourth word count an exponent of all ones for back
+                         to back squarings; the jobs go to two long rings
+                         and a normal ring
+``modexp_values``        at 2 to 63, 64, 65, 127, 521, 1,024 and 1,025 bits:
+                         b = 0, 1 and m - 1; e = 0 as one byte and as several,
+                         an empty e, e = 1 and 2, e longer than m; m of all
+                         ones; leading zero bytes on each operand and on all
+                         three beyond 512 bytes; m even, 1, 0 and empty; b = m
+                         and b above m; an even m with b above m (MODULUS); a
+                         nonzero byte above 4,096 bits in each operand and in
+                         e beside an even m (RANGE); ``ctx`` naming a VALID
+                         and an INVALID context; every operand and the
+                         result across a 4 KB boundary. It checks that
+                         ``CTX_BUSY`` stays clear and ``CTX_STATE``
+                         unchanged, and compares the error log with the
+                         register model
+``modexp_bus_error``     SLVERR and DECERR on a byte of m, b and e and on the
+                         result write (DECERR on the second burst of a
+                         result across a 4 KB boundary), between two good
+                         MODEXPs; a failed record write of a MODEXP that
+                         ends with MODULUS, whose log record has
+                         ``STATUS_HI`` set; MODEXPs after them
+``modexp_abort``         an abort of a long ring with 12 MODEXPs of 1,024
+                         bits (2,048 in the long runs) running and waiting
+                         under ``LONG_LIMIT`` 12, then MODEXPs on another
+                         ring and the held jobs of the aborted one
+``modexp_reset``         a reset while 16 MODEXPs run and wait on a long and
+                         a normal ring, the reset values (``LONG_LIMIT`` 4,
+                         ``LONG_USED`` 0), then MODEXPs and verifies
+``modexp_mix``           three rounds of 10 MODEXPs on a long ring, 12
+                         verifies on a high ring, CTX_LOADs of the contexts
+                         that the MODEXPs name (each must end with OK), and
+                         raw commands mixed with small MODEXPs
+``modexp_limit``         ``LONG_LIMIT`` 1, 2, 3 and 4 with 30 MODEXPs of up
+                         to 512 bits on three long rings and 12 verifies on
+                         a normal ring; ``LONG_USED`` sampled every 50 to
+                         400 cycles must stay at or below the limit and
+                         reach it; then the limit lowered from 6 to 2, after
+                         which ``LONG_USED`` may not rise until it is below 2
+``modexp_ct``            build F, one job in flight, in-order bus with no
+                         stall: a 512-byte exponent, the same exponent as
+                         520 bytes, other m, b and e of the same lengths, and
+                         e = 1 as 512 bytes with b = 1, at m of one and two
+                         words. The cycles from the last operand read beat
+                         to the first result write must be equal, and the
+                         cycles from descriptor fetch to record write must
+                         be equal for equal operand lengths
+``modexp_long_verify``   four MODEXPs of 4,096 bits with full exponents on a
+                         long ring beside batches of 8 verifies that run
+                         until the MODEXPs are done (long run)
+``modexp_long_rings``    sixteen MODEXPs of 4,096 bits with full exponents on
+                         four long rings beside batches of 8 verifies on a
+                         normal ring; ``LONG_USED`` stays at or below 4, and
+                         every batch of verifies completes within 2,000,000
+                         cycles (long run)
+=======================  =====================================================
+
+The random mixes of both builds (``random`` and ``keyed_random``) draw
+MODEXPs of up to 256 bits with exponents of up to 64 bits, mostly valid and
+now and then with one of the faults above, and the build V mix sets about
+a quarter of its rings ``LONG``.
+
+The bus-timing part of the constant-time rule cannot be held to one count
+across exponent lengths, because a 520-byte exponent takes more read beats
+than a 512-byte one. ``modexp_ct`` therefore compares the compute time
+between the operand reads and the result write for those two, and the whole
+job only where the operand lengths match.
+
 Per-change coverage
 ~~~~~~~~~~~~~~~~~~~
 
@@ -299,6 +395,11 @@ FINV, FEXP                 ``ring_order.1``, ``ctx_reload_traffic.1`` and
 PADD, PDBL, PCHECK, PMUL,  ``field_raw.1.0``; PADD, PDBL, PMUL and PMUL2 on a
 PMUL2                      curve of even order in ``pmul_even.1``
                            (``isk_top_f``)
+MODEXP                     ``modexp_sizes.1.0`` to ``modexp_sizes.1.3``,
+                           ``modexp_values.1``, ``modexp_bus_error.1`` on
+                           both builds; ``modexp_mix.1``, ``modexp_limit.1``,
+                           ``modexp_abort.1`` and ``modexp_reset.1`` on
+                           ``isk_top_v``; ``modexp_ct.1`` on ``isk_top_f``
 SIGN, ECDH, KEYGEN         ``keyed.1.0`` (secp160r1), ``keyed_random.1``,
                            ``key_zeroize.1``, ``blind_even.1``,
                            ``key_errors.1``, ``rng_abort.1`` and ``ct-short``
@@ -310,7 +411,8 @@ OK                         every run
 SIG_INVALID                ``verify.1.0`` (r or s zero, r = n, s >= n,
                            flipped signature or digest, forged signatures)
 RANGE                      ``verify.1.0`` (Q out of range), ``field_raw.1.0``,
-                           ``errlog_kinds.1``
+                           ``errlog_kinds.1``, ``modexp_values.1`` (an
+                           operand byte above 4,096 bits, b not below m)
 NOT_ON_CURVE               ``verify.1.0``, ``field_raw.1.0``
 NOT_SQUARE                 ``field_raw.1.0`` draws x at random for each of
                            its DECOMPRESS jobs on secp160r1 (p = 3 mod 4), so
@@ -342,6 +444,9 @@ KEY_INVALID                ``key_errors.1`` (zero, n, wider than n, a P-521
                            key on P-256)
 SUBGROUP                   ``ecdh_even_order.1`` (peers of order 2, 4, 2n
                            and 4n on a curve of even order)
+MODULUS                    ``modexp_values.1`` (m even, 1, 0 and empty),
+                           ``modexp_bus_error.1`` (with a failed record
+                           write)
 build V                    ``test-top``
 build F                    ``test-top-f``, ``ct-short``
 abort                      ``abort.1`` (both builds), ``abort_desc_read.1``,
@@ -365,6 +470,8 @@ curves of even order       ``even_order_verify.1.2`` (VERIFY, KEY_CHECK,
                            ``pmul_even.1`` (``isk_top_f``)
 failure while a job waits  ``kill_entropy.1`` and ``rng_abort.1``
 for entropy                (``isk_top_f``)
+long rings and the         ``modexp_limit.1`` (limits 1 to 4 and a lowered
+long-slot limit            limit), ``modexp_values.1``, ``modexp_sizes``
 random mix                 ``keyed_random.1`` (``isk_top_f``); the build V
                            random mix (``random.1`` to ``random.3``) is not in
                            the per-change run
@@ -1463,6 +1570,30 @@ Cover point                    Status
 ``cov_status_aborted``         ABORTED
 ``cov_status_key_invalid``     KEY_INVALID (build F)
 =============================  ======================================================
+
+MODEXP adds the cover points below. They are plan entries: the checkers that
+hold them are written with the long-mode units, and ``make coverage`` counts
+a point only once its checker has it. Each MODEXP status is also covered by
+the completion record of a MODEXP that carries it.
+
+=================================  ============================================  ==========================
+Cover point                        Event                                         Run expected to hit it
+=================================  ============================================  ==========================
+``cov_long_both_contexts``         both long contexts of one lane bound          ``modexp_sizes.1.0``
+``cov_long_wait_phase``            a long product waiting while phases 4 and 5   ``modexp_mix.1``
+                                   of its lane take no new product
+``cov_bind_wait``                  a BIND waiting for a free store region        ``modexp_abort.1``
+``cov_long_limit_reached``         ``LONG_USED`` equal to ``LONG_LIMIT`` with a  ``modexp_limit.1``
+                                   long ring holding a descriptor to fetch
+``cov_long_uop_<name>``            each long micro-op of the microarchitecture   ``modexp_values.1``
+                                   (BIND, the product, doubling, copy, compare,
+                                   the moves and NEXTD in long mode)
+``cov_modexp_status_ok``           a MODEXP completing with OK                   ``modexp_values.1``
+``cov_modexp_status_range``        a MODEXP completing with RANGE                ``modexp_values.1``
+``cov_modexp_status_modulus``      a completion with MODULUS                     ``modexp_values.1``
+``cov_modexp_status_bus_error``    a MODEXP completing with BUS_ERROR            ``modexp_bus_error.1``
+``cov_modexp_status_aborted``      a MODEXP completing with ABORTED              ``modexp_abort.1``
+=================================  ============================================  ==========================
 
 The corner cases of the requirements have their own cover points in
 ``dv/chk/isk_cover_chk.sv``, a checker bound in the top-level testbench
