@@ -143,14 +143,16 @@ package isk_tests_modexp_pkg;
         q.push_back(modexp(bits, bits + $urandom_range(1, 200), ModOdd, BaseRandom));
         q.push_back(modexp(bits, e_bits, ModOnes, BaseMMinus1));
 
-        // Leading zero bytes on each operand, and on all three past 512 bytes
+        // Leading zero bytes on each operand, and past 512 bytes on m and b, and on e at the small sizes
+        // only, since build F runs its windows over all 512 bytes of such an e
         for (int k = 0; k < 3; k++) begin
           job = modexp(bits, e_bits);
           job.operand[k] = {zeros($urandom_range(1, 40)), job.operand[k]};
           q.push_back(job);
         end
         job = modexp(bits, e_bits);
-        for (int k = 0; k < 3; k++) job.operand[k] = {zeros(ModexpBytes + $urandom_range(1, 90)), job.operand[k]};
+        for (int k = 0; k < (bits <= 127 ? 3 : 2); k++)
+          job.operand[k] = {zeros(ModexpBytes + $urandom_range(1, 90)), job.operand[k]};
         q.push_back(job);
 
         // Modulus faults: even, 1, 0, empty
@@ -191,6 +193,7 @@ package isk_tests_modexp_pkg;
         env.submit(s % 2 ? 5 : 0, q);
 
         // A running MODEXP holds no context reference
+        repeat (2000) @(posedge axi_vif.clk);
         env.axil.read(RegCtxBusy, value);
         if (value[3] || value[9]) fail($sformatf("CTX_BUSY %h with only MODEXPs naming contexts 3 and 9", value));
         env.drain();

@@ -22,7 +22,8 @@ TOP_EXTRA_RUNS ?= random.1 random.2 random.3 ctx_load.1.1 ctx_load.1.2 ctx_load.
 # with exponents of their modulus length above 1,024 bits (MODEXP_FULL_BITS)
 TOP_CI_BITS ?= 256
 TOP_LONG_FULL_BITS ?= 4096
-TOP_LONG_RUNS ?= modexp_long_rings.1 modexp_long_verify.1 modexp_sizes.1.3 modexp_sizes.1.2 random.1 verify.1.3 verify.1.4 verify.1.5 field_raw.1.4 field_raw.1.5 field_raw.1.6 field_raw.1.7 abort.1 \
+TOP_LONG_RUNS ?= modexp_long_rings.1 modexp_long_verify.1 modexp_sizes.1.3 modexp_sizes.1.2 modexp_sizes.1.1 \
+	random.1 verify.1.3 verify.1.4 verify.1.5 field_raw.1.4 field_raw.1.5 field_raw.1.6 field_raw.1.7 abort.1 \
 	ctx_load.1.0 ctx_load.1.1 ctx_load.1.2 ctx_load.1.3
 TOP_TIMEOUT ?= 2400
 TOP_PERF_TIMEOUT ?= 900
