@@ -384,6 +384,7 @@ package isk_tests_modexp_pkg;
     task test_modexp_limit();
       int limits[4] = '{1, 2, 3, LongLimitReset};
       env.hang_cycles = 4_000_000;
+      env.setup_ring(0, 16);
       env.load_curve(0, 0, secp256k1);
       foreach (limits[l]) begin
         isk_job queues[4][$];
