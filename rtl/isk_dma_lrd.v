@@ -68,7 +68,7 @@ module isk_dma_lrd (
   localparam integer MAX_BURST = 16;
   localparam [LEN_W-1:0] LEN_MAX = `ISK_LONG_BYTES;
   localparam [OUT_W-1:0] OUT_LAST = 5'd23;
-  localparam signed [TOP_W-1:0] TOP_STEP = LANES;
+  localparam signed [TOP_W-1:0] TOP_STEP = LANES[TOP_W-1:0];
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_STREAM = 3'd1;
@@ -235,8 +235,8 @@ module isk_dma_lrd (
     r_range = 1'b0;
     for (i = 0; i < LANES; i = i + 1) begin
       r_rev[8*(LANES-1-i)+:8] = 8'h00;
-      if ((top_reg >= i) && (!first_reg || (lo_reg <= i[3:0]))) begin
-        if (lead_top >= i) begin
+      if ((top_reg >= $signed(i[TOP_W-1:0])) && (!first_reg || (lo_reg <= i[3:0]))) begin
+        if (lead_top >= $signed(i[TOP_W-1:0])) begin
           if (s_r_data[8*i+:8] != 8'h00) r_range = 1'b1;
         end else begin
           r_rev[8*(LANES-1-i)+:8] = s_r_data[8*i+:8];
@@ -370,7 +370,7 @@ module isk_dma_lrd (
   );
 
   // write registers dst to dst + 7, beats 0 to 2, zero above the value
-  wire [LEN_W:0] beat_base = {1'b0, out_reg_reg[2:0], out_beat_reg[0], 5'd0};
+  wire [LEN_W:0] beat_base = {2'b00, out_reg_reg[2:0], out_beat_reg[0], 5'd0};
   wire even_kept = (beat_base < {1'b0, le_reg});
   wire odd_kept = (beat_base + 11'd16 < {1'b0, le_reg});
   wire [`ISK_BEAT_W-1:0] out_data = out_final ? {`ISK_BEAT_W{1'b0}} : {

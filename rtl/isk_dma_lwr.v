@@ -67,7 +67,7 @@ module isk_dma_lwr (
   localparam integer ROW_W = 4;
   localparam integer MAX_BURST = 16;
   localparam [2:0] MAX_WRITES = 3'd4;
-  localparam signed [TOP_W:0] TOP_STEP = LANES;
+  localparam signed [TOP_W:0] TOP_STEP = LANES[TOP_W:0];
 
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_WAIT = 4'd1;
@@ -299,7 +299,7 @@ module isk_dma_lwr (
   reg [LANES-1:0] beat_strb;
   always @(*) begin
     for (i = 0; i < LANES; i = i + 1) begin
-      beat_strb[i] = (data_top_reg >= $signed(i)) && (!data_first_reg || (lo_reg <= i[3:0]));
+      beat_strb[i] = (data_top_reg >= $signed(i[TOP_W:0])) && (!data_first_reg || (lo_reg <= i[3:0]));
       beat_data[8*i+:8] = beat_strb[i] ? window_pair[8*(LANES-1-i)+:8] : 8'h00;
     end
   end
@@ -377,8 +377,8 @@ module isk_dma_lwr (
         burst_w_ptr_reg <= burst_w_ptr_reg + 1'b1;
       end
       if (state_reg == ST_PLACE) begin
-        aw_left_reg <= first_top[TOP_W-1:4] + 1'b1;
-        total_reg <= first_top[TOP_W-1:4] + 1'b1;
+        aw_left_reg <= first_top[TOP_W-2:4] + 1'b1;
+        total_reg <= first_top[TOP_W-2:4] + 1'b1;
         aw_sent_reg <= 0;
         aw_taken_reg <= 0;
         aw_fresh_reg <= 1'b0;

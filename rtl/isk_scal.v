@@ -134,7 +134,7 @@ module isk_scal #(
     end
   endfunction
 
-  wire unused_scal = ^{s_uop_imm[`ISK_UOP_IMM_W-1:9], s_uop_imm[3]};
+  wire unused_scal = ^{s_uop_imm[`ISK_UOP_IMM_W-1:9], s_uop_imm[3], lwin_ready};
 
   // Kill a slot on its ring's abort or on a failing completion of any unit
   // The sequencer kills a job on the same completions and keeps the first failing status, and the
@@ -415,6 +415,9 @@ module isk_scal #(
   wire [  `ISK_BITLEN_W-1:0] lwin_bits;
   wire                       lwin_zero;
 
+  // The scalar unit starts LWIN only from its idle state, when the window unit is idle too
+  wire lwin_ready;
+
   isk_scal_lwin u_lwin (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -422,7 +425,7 @@ module isk_scal #(
       .s_dig_slot (s_dig_slot),
       .s_dig_len  (s_dig_len),
       .s_valid    (opq_pop && head_lwin),
-      .s_ready    (),
+      .s_ready    (lwin_ready),
       .s_slot     (opq_slot_reg[opq_head_reg]),
       .s_srca     (opq_srca_reg[opq_head_reg]),
       .s_three    (opq_width_reg[opq_head_reg] == 3'd3),
