@@ -23,6 +23,8 @@ module ring_miter #(
     input logic [RINGS-1:0] ctl_enable_clr,
     input logic [RINGS-1:0] ctl_abort,
     input logic [RINGS-1:0] ctl_idx_clear,
+    input logic [RINGS-1:0] ring_long,
+    input logic [`ISK_LONG_LIMIT_W-1:0] long_limit,
     input logic m_fetch_ready,
     input logic s_desc_wr_valid,
     input logic [SLOT_W-1:0] s_desc_wr_slot,
@@ -70,10 +72,13 @@ module ring_miter #(
 
   wire [OUT_W-1:0] g_out;
   wire [OUT_W-1:0] t_out;
+  wire [SLOT_W:0] g_used;
+  wire [SLOT_W:0] t_used;
 
   isk_ring g (
       .clk, .rst_n, .cfg_sq_base, .cfg_cq_base, .cfg_size, .cfg_prod, .cfg_level, .cfg_weight,
-      .cfg_limit, .ctl_enable_set, .ctl_enable_clr, .ctl_abort, .ctl_idx_clear, .m_fetch_ready,
+      .cfg_limit, .ctl_enable_set, .ctl_enable_clr, .ctl_abort, .ctl_idx_clear, .ring_long, .long_limit,
+      .m_fetch_ready,
       .s_desc_wr_valid, .s_desc_wr_slot, .s_desc_wr_beat, .s_desc_wr_data, .s_desc_done_valid,
       .s_desc_done_slot, .s_desc_done_error, .s_desc_rd_slot, .m_start_ready, .s_job_done_valid,
       .s_job_done_slot, .s_job_done_status, .m_cpl_ready, .s_cpl_done_valid, .s_cpl_done_ring,
@@ -102,12 +107,14 @@ module ring_miter #(
       .m_cpl_valid(g_out[P_CPL]),
       .m_cpl_ring(g_out[P_CPL+1+:RING_W]),
       .m_cpl_addr(g_out[P_CPL+1+RING_W+:`ISK_AXI_ADDR_W]),
-      .m_cpl_data(g_out[P_CPL+1+RING_W+`ISK_AXI_ADDR_W+:`ISK_CPL_W])
+      .m_cpl_data(g_out[P_CPL+1+RING_W+`ISK_AXI_ADDR_W+:`ISK_CPL_W]),
+      .long_used(g_used)
   );
 
   isk_ring_gate t (
       .clk, .rst_n, .cfg_sq_base, .cfg_cq_base, .cfg_size, .cfg_prod, .cfg_level, .cfg_weight,
-      .cfg_limit, .ctl_enable_set, .ctl_enable_clr, .ctl_abort, .ctl_idx_clear, .m_fetch_ready,
+      .cfg_limit, .ctl_enable_set, .ctl_enable_clr, .ctl_abort, .ctl_idx_clear, .ring_long, .long_limit,
+      .m_fetch_ready,
       .s_desc_wr_valid, .s_desc_wr_slot, .s_desc_wr_beat, .s_desc_wr_data, .s_desc_done_valid,
       .s_desc_done_slot, .s_desc_done_error, .s_desc_rd_slot, .m_start_ready, .s_job_done_valid,
       .s_job_done_slot, .s_job_done_status, .m_cpl_ready, .s_cpl_done_valid, .s_cpl_done_ring,
@@ -136,7 +143,8 @@ module ring_miter #(
       .m_cpl_valid(t_out[P_CPL]),
       .m_cpl_ring(t_out[P_CPL+1+:RING_W]),
       .m_cpl_addr(t_out[P_CPL+1+RING_W+:`ISK_AXI_ADDR_W]),
-      .m_cpl_data(t_out[P_CPL+1+RING_W+`ISK_AXI_ADDR_W+:`ISK_CPL_W])
+      .m_cpl_data(t_out[P_CPL+1+RING_W+`ISK_AXI_ADDR_W+:`ISK_CPL_W]),
+      .long_used(t_used)
   );
 
   // Every state register but the completion base
@@ -154,7 +162,8 @@ module ring_miter #(
       `SAME(sv_ring_reg) && `SAME(sv_opcode_reg) && `SAME(sv_ctx_reg) && `SAME(sv_key_reg) &&
       `SAME(sv_flags_reg) && `SAME(kill_mask_reg) && `SAME(cpl_turn_reg) && `SAME(ca_valid_reg) &&
       `SAME(ca_ring_reg) && `SAME(ca_index_reg) && `SAME(ca_data_reg) && `SAME(cb_valid_reg) &&
-      `SAME(cb_ring_reg) && `SAME(cb_addr_reg) && `SAME(cb_data_reg);
+      `SAME(cb_ring_reg) && `SAME(cb_addr_reg) && `SAME(cb_data_reg) && `SAME(slot_long_reg) &&
+      `SAME(long_used_reg);
 
   // Same power-up state, then equal outputs; the base counts only while valid
   always_comb begin
@@ -162,6 +171,7 @@ module ring_miter #(
       assume (same_state && `SAME(ca_base_reg));
     end else begin
       assert (g_out == t_out);
+      assert (g_used == t_used);
       assert (same_state);
       assert (!g.ca_valid_reg || `SAME(ca_base_reg));
     end
