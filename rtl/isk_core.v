@@ -92,6 +92,11 @@ module isk_core #(
   wire [`ISK_RINGS-1:0] evt_cpl;
   wire [`ISK_RINGS-1:0] evt_cpl_error;
 
+  // long rings and the long-slot limit
+  wire [`ISK_RINGS-1:0] ring_long;
+  wire [`ISK_LONG_LIMIT_W-1:0] long_limit;
+  wire [`ISK_SLOT_W:0] long_used;
+
   // error records and failing transfers
   wire evt_err_valid;
   wire [`ISK_ERR_W-1:0] evt_err_info;
@@ -193,6 +198,12 @@ module isk_core #(
   wire [`ISK_REG_IDX_W-1:0] mul_srca;
   wire [`ISK_REG_IDX_W-1:0] mul_srcb;
   wire mul_msel;
+  wire mul_long;
+  wire [`ISK_UOP_OP_W-1:0] mul_op;
+  wire [`ISK_LIMM_W-1:0] mul_imm;
+  wire [`ISK_LANE_W-1:0] mul_lane;
+  wire [`ISK_LCTX_W-1:0] mul_lctx;
+  wire [LANES*`ISK_LCTXS-1:0] long_ready;
   wire alu_valid;
   wire alu_ready;
   wire [`ISK_SLOT_W-1:0] alu_slot;
@@ -245,6 +256,8 @@ module isk_core #(
 
   wire [LANES-1:0] lane_done_valid;
   wire [LANES*`ISK_SLOT_W-1:0] lane_done_slot;
+  wire [LANES*`ISK_FLAGS_W-1:0] lane_done_fmask;
+  wire [LANES*`ISK_FLAGS_W-1:0] lane_done_fval;
   wire alu_done_valid;
   wire [`ISK_SLOT_W-1:0] alu_done_slot;
   wire [`ISK_FLAGS_W-1:0] alu_done_fmask;
@@ -258,6 +271,8 @@ module isk_core #(
   wire pre_done_valid;
   wire [`ISK_SLOT_W-1:0] pre_done_slot;
   wire [`ISK_STATUS_W-1:0] pre_done_status;
+  wire [`ISK_FLAGS_W-1:0] pre_done_fmask;
+  wire [`ISK_FLAGS_W-1:0] pre_done_fval;
   wire scal_done_valid;
   wire [`ISK_SLOT_W-1:0] scal_done_slot;
   wire [`ISK_STATUS_W-1:0] scal_done_status;
@@ -318,16 +333,18 @@ module isk_core #(
   assign done_fmask = {
     {`ISK_FLAGS_W{1'b0}},
     scal_done_fmask,
-    {3 * `ISK_FLAGS_W{1'b0}},
+    pre_done_fmask,
+    {2 * `ISK_FLAGS_W{1'b0}},
     alu_done_fmask,
-    {LANES * `ISK_FLAGS_W{1'b0}}
+    lane_done_fmask
   };
   assign done_fval = {
     {`ISK_FLAGS_W{1'b0}},
     scal_done_fval,
-    {3 * `ISK_FLAGS_W{1'b0}},
+    pre_done_fval,
+    {2 * `ISK_FLAGS_W{1'b0}},
     alu_done_fval,
-    {LANES * `ISK_FLAGS_W{1'b0}}
+    lane_done_fval
   };
   assign done_idx_we = {1'b0, scal_done_idx_we, {(`ISK_DONE_PORTS - 2) {1'b0}}};
   assign done_idx_stream = {1'b0, scal_done_idx_stream, {(`ISK_DONE_PORTS - 2) {1'b0}}};
@@ -445,12 +462,15 @@ module isk_core #(
       .ctl_enable_clr (ctl_enable_clr),
       .ctl_abort      (ctl_abort),
       .ctl_idx_clear  (ctl_idx_clear),
+      .ring_long      (ring_long),
+      .long_limit     (long_limit),
       .sts_fetch      (sts_fetch),
       .sts_comp       (sts_comp),
       .sts_state      (sts_state),
       .sts_inflight   (sts_inflight),
       .evt_cpl        (evt_cpl),
       .evt_cpl_error  (evt_cpl_error),
+      .long_used      (long_used),
       .evt_err_valid  (evt_err_valid),
       .evt_err_info   (evt_err_info),
       .evt_err_addr   (evt_err_addr),
@@ -484,12 +504,15 @@ module isk_core #(
       .ctl_enable_clr   (ctl_enable_clr),
       .ctl_abort        (ctl_abort),
       .ctl_idx_clear    (ctl_idx_clear),
+      .ring_long        (ring_long),
+      .long_limit       (long_limit),
       .sts_fetch        (sts_fetch),
       .sts_comp         (sts_comp),
       .sts_state        (sts_state),
       .sts_inflight     (sts_inflight),
       .evt_cpl          (evt_cpl),
       .evt_cpl_error    (evt_cpl_error),
+      .long_used        (long_used),
       .evt_err_valid    (evt_err_valid),
       .evt_err_info     (evt_err_info),
       .evt_err_addr     (evt_err_addr),
@@ -680,6 +703,12 @@ module isk_core #(
       .m_mul_srca        (mul_srca),
       .m_mul_srcb        (mul_srcb),
       .m_mul_msel        (mul_msel),
+      .m_mul_long        (mul_long),
+      .m_mul_op          (mul_op),
+      .m_mul_imm         (mul_imm),
+      .m_mul_lane        (mul_lane),
+      .m_mul_lctx        (mul_lctx),
+      .long_ready        (long_ready),
       .m_alu_valid       (alu_valid),
       .m_alu_ready       (alu_ready),
       .m_alu_slot        (alu_slot),
@@ -825,7 +854,9 @@ module isk_core #(
       .m_wr_final       (opm_final[`ISK_OPM_P_PRE_W]),
       .m_done_valid     (pre_done_valid),
       .m_done_slot      (pre_done_slot),
-      .m_done_status    (pre_done_status)
+      .m_done_status    (pre_done_status),
+      .m_done_fmask     (pre_done_fmask),
+      .m_done_fval      (pre_done_fval)
   );
 
   // The entropy port reaches the scalar unit in build F only
@@ -900,6 +931,12 @@ module isk_core #(
       .s_uop_srca    (mul_srca),
       .s_uop_srcb    (mul_srcb),
       .s_uop_msel    (mul_msel),
+      .s_uop_long    (mul_long),
+      .s_uop_op      (mul_op),
+      .s_uop_imm     (mul_imm),
+      .s_uop_lane    (mul_lane),
+      .s_uop_lctx    (mul_lctx),
+      .long_ready    (long_ready),
       .ctx_gen       (ctx_gen),
       .m_mod_ctx     (mod_ctx[`ISK_MOD_P_LANE*`ISK_CTX_W+:`ISK_CTX_W]),
       .m_mod_msel    (mod_msel[`ISK_MOD_P_LANE]),
@@ -922,6 +959,8 @@ module isk_core #(
       .m_wr_final    (opm_final[`ISK_OPM_P_LANE_W0+:LANES]),
       .m_done_valid  (lane_done_valid),
       .m_done_slot   (lane_done_slot),
+      .m_done_fmask  (lane_done_fmask),
+      .m_done_fval   (lane_done_fval),
       .lane_busy     (lane_busy)
   );
 

@@ -35,9 +35,13 @@ rtl/isk_regs_errlog.v
 rtl/isk_regs.v
 rtl/isk_ucode_rom.v
 rtl/isk_ucode_entry.v
+rtl/isk_seq_decode.v
 rtl/isk_seq_window.v
 rtl/isk_seq_job.v
 rtl/isk_seq_popcount.v
+rtl/isk_seq_events.v
+rtl/isk_seq_bind.v
+rtl/isk_seq_start.v
 rtl/isk_seq_arb.v
 rtl/isk_seq_port.v
 rtl/isk_seq_issue.v

@@ -1,5 +1,6 @@
 // Microcoded job sequencer
 `include "isk_defs.vh"
+`include "isk_seq_class.vh"
 
 module isk_seq #(
     parameter integer FULL_BUILD = 0,
@@ -47,15 +48,21 @@ module isk_seq #(
     output wire                               m_load_end_ok,
 
     // MUL issue port
-    output wire                      m_mul_valid,
-    input  wire                      m_mul_ready,
-    output wire [   `ISK_SLOT_W-1:0] m_mul_slot,
-    output wire [    `ISK_CTX_W-1:0] m_mul_ctx,
-    output wire [     `ISK_NW_W-1:0] m_mul_nw,
-    output wire [`ISK_REG_IDX_W-1:0] m_mul_dst,
-    output wire [`ISK_REG_IDX_W-1:0] m_mul_srca,
-    output wire [`ISK_REG_IDX_W-1:0] m_mul_srcb,
-    output wire                      m_mul_msel,
+    output wire                             m_mul_valid,
+    input  wire                             m_mul_ready,
+    output wire [          `ISK_SLOT_W-1:0] m_mul_slot,
+    output wire [           `ISK_CTX_W-1:0] m_mul_ctx,
+    output wire [            `ISK_NW_W-1:0] m_mul_nw,
+    output wire [       `ISK_REG_IDX_W-1:0] m_mul_dst,
+    output wire [       `ISK_REG_IDX_W-1:0] m_mul_srca,
+    output wire [       `ISK_REG_IDX_W-1:0] m_mul_srcb,
+    output wire                             m_mul_msel,
+    output wire                             m_mul_long,
+    output wire [        `ISK_UOP_OP_W-1:0] m_mul_op,
+    output wire [          `ISK_LIMM_W-1:0] m_mul_imm,
+    output wire [          `ISK_LANE_W-1:0] m_mul_lane,
+    output wire [          `ISK_LCTX_W-1:0] m_mul_lctx,
+    input  wire [`ISK_LANES*`ISK_LCTXS-1:0] long_ready,
 
     // ALU issue port
     output wire                      m_alu_valid,
@@ -103,6 +110,8 @@ module isk_seq #(
   localparam integer FETCH_PORTS = 4;
   localparam integer FETCH_JOBS = SLOTS / FETCH_PORTS;
   localparam integer UNITS = `ISK_AUX_UNITS;
+  localparam integer MUL_UNITS = `ISK_SEQ_MUL_UNITS;
+  localparam integer REGIONS = `ISK_LANES * `ISK_LCTXS;
 
   // The ring of a job and the index fields of units other than the scalar unit are not
   // needed here.
@@ -111,67 +120,36 @@ module isk_seq #(
   wire unused_done_idx = ^{s_done_idx_we, s_done_idx_stream, s_done_idx};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Look up the entry point
-  wire [`ISK_UADDR_W-1:0] entry_addr;
-  wire entry_valid;
-  wire entry_full_only;
-
-  isk_ucode_entry u_entry (
-      .opcode   (s_start_opcode),
-      .entry    (entry_addr),
-      .valid    (entry_valid),
-      .full_only(entry_full_only)
-  );
-
   // Check the start against the build and the context
-  reg ref_inc_valid_reg;
-  reg [`ISK_CTX_W-1:0] ref_inc_ctx_reg;
-  reg load_begin_valid_reg;
+  wire start_fire;
+  wire [`ISK_STATUS_W-1:0] start_status;
+  wire start_accept;
+  wire start_is_load;
+  wire start_is_long;
+  wire [`ISK_UADDR_W-1:0] entry_addr;
 
-  wire start_fire = s_start_valid && s_start_ready;
-  wire start_is_load = (s_start_opcode == `ISK_OPC_CTX_LOAD);
-  wire [`ISK_CTX_ST_W-1:0] ctx_state_raw = ctx_state[s_start_ctx*`ISK_CTX_ST_W+:`ISK_CTX_ST_W];
-  wire recent_ref = ref_inc_valid_reg && ref_inc_ctx_reg == s_start_ctx;
-  wire recent_load = recent_ref && load_begin_valid_reg;
-
-  // The context store sees last cycle's ref_inc and load_begin one cycle late, so overlay them.
-  wire [`ISK_CTX_ST_W-1:0] ctx_state_now = recent_load ? `ISK_CTX_LOADING : ctx_state_raw;
-  wire ctx_busy_now = ctx_busy[s_start_ctx] || recent_ref;
-  wire bad_opcode = !entry_valid || (entry_full_only && FULL_BUILD == 0);
-
-  reg [`ISK_STATUS_W-1:0] start_status;
-  always @* begin
-    if (bad_opcode) begin
-      start_status = `ISK_ST_BAD_OPCODE;
-    end else if (start_is_load) begin
-      start_status = (ctx_state_now == `ISK_CTX_LOADING || ctx_busy_now) ?
-          `ISK_ST_CTX_BUSY : `ISK_ST_OK;
-    end else begin
-      start_status = (ctx_state_now == `ISK_CTX_VALID) ? `ISK_ST_OK : `ISK_ST_CTX_INVALID;
-    end
-  end
-  wire start_accept = (start_status == `ISK_ST_OK);
-
-  reg  start_ready_reg;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      start_ready_reg <= 1'b0;
-      ref_inc_valid_reg <= 1'b0;
-      ref_inc_ctx_reg <= {`ISK_CTX_W{1'b0}};
-      load_begin_valid_reg <= 1'b0;
-    end else begin
-      start_ready_reg <= 1'b1;
-      ref_inc_valid_reg <= start_fire && start_accept;
-      ref_inc_ctx_reg <= s_start_ctx;
-      load_begin_valid_reg <= start_fire && start_accept && start_is_load;
-    end
-  end
-
-  assign s_start_ready = start_ready_reg;
-  assign m_ref_inc_valid = ref_inc_valid_reg;
-  assign m_ref_inc_ctx = ref_inc_ctx_reg;
-  assign m_load_begin_valid = load_begin_valid_reg;
-  assign m_load_begin_ctx = ref_inc_ctx_reg;
+  isk_seq_start #(
+      .FULL_BUILD(FULL_BUILD)
+  ) u_start (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_start_valid     (s_start_valid),
+      .s_start_ready     (s_start_ready),
+      .s_start_opcode    (s_start_opcode),
+      .s_start_ctx       (s_start_ctx),
+      .ctx_state         (ctx_state),
+      .ctx_busy          (ctx_busy),
+      .start_fire        (start_fire),
+      .start_status      (start_status),
+      .start_accept      (start_accept),
+      .start_is_load     (start_is_load),
+      .start_is_long     (start_is_long),
+      .entry_addr        (entry_addr),
+      .m_ref_inc_valid   (m_ref_inc_valid),
+      .m_ref_inc_ctx     (m_ref_inc_ctx),
+      .m_load_begin_valid(m_load_begin_valid),
+      .m_load_begin_ctx  (m_load_begin_ctx)
+  );
 
   // Offers of the jobs, and the grant and port state registers returned to each job
   wire [SLOTS-1:0] mul_offer;
@@ -184,6 +162,23 @@ module isk_seq #(
   wire [SLOTS-1:0] alu_room_hint;
   wire [SLOTS-1:0] aux_room_hint;
   wire [SLOTS*UNITS-1:0] aux_unit_hint;
+  wire [SLOTS*MUL_UNITS-1:0] mul_unit_hint;
+
+  // Long context binding
+  wire [SLOTS-1:0] bind_request;
+  wire [SLOTS-1:0] bind_whole;
+  wire [SLOTS-1:0] bind_grant;
+  wire [`ISK_LANE_W-1:0] bind_lane;
+  wire [`ISK_LCTX_W-1:0] bind_lctx;
+  wire [SLOTS-1:0] job_bound;
+  wire [SLOTS-1:0] job_whole;
+  wire [SLOTS*`ISK_LANE_W-1:0] job_lane;
+  wire [SLOTS*`ISK_LCTX_W-1:0] job_lctx;
+  // Binding views for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REGIONS-1:0] bind_bound;
+  wire [SLOTS-1:0] bind_oldest;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Job arrays
   wire [SLOTS-1:0] fetch_request;
@@ -191,6 +186,8 @@ module isk_seq #(
   wire [SLOTS-1:0] fetch_grant;
   wire [FETCH_PORTS*`ISK_UOP_W-1:0] rom_data;
   wire [SLOTS*UNITS-1:0] job_unit;
+  wire [SLOTS*MUL_UNITS-1:0] job_mul_unit;
+  wire [SLOTS-1:0] job_long;
   wire [SLOTS*`ISK_UOP_OP_W-1:0] job_op;
   wire [SLOTS*`ISK_REG_IDX_W-1:0] job_dst;
   wire [SLOTS*`ISK_REG_IDX_W-1:0] job_srca;
@@ -234,84 +231,54 @@ module isk_seq #(
   wire alu_room;
   wire aux_room;
   wire [UNITS-1:0] aux_unit_ok;
-  wire mul_skid_valid;
+  wire [MUL_UNITS-1:0] mul_skid_unit;
   wire alu_skid_valid;
   wire [UNITS-1:0] aux_skid_unit;
-  wire mul_unit_ok;
+  wire [MUL_UNITS-1:0] mul_unit_ok;
   wire alu_unit_ok;
-  wire [SLOTS-1:0] mul_unit_hint;
   wire [SLOTS-1:0] alu_unit_hint;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar j;
-  genvar b;
   generate
     for (j = 0; j < SLOTS; j = j + 1) begin : g_job
 
-      // Decode operand memory events of this slot
       wire [`ISK_NREGS-1:0] write_hits;
       wire [`ISK_NREGS-1:0] read_hits;
-      for (b = 0; b < `ISK_NREGS; b = b + 1) begin : g_reg
-        localparam integer BANK = (b + j) % `ISK_BANKS;
-        wire hit = s_ev_valid[BANK] &&
-            s_ev_slot[BANK*`ISK_SLOT_W+:`ISK_SLOT_W] == j &&
-            s_ev_reg[BANK*`ISK_REG_IDX_W+:`ISK_REG_IDX_W] == b;
-        assign write_hits[b] = hit && s_ev_we[BANK];
-        assign read_hits[b]  = hit && !s_ev_we[BANK];
-      end
-
-      // Count unit completions of this slot
-      wire [`ISK_DONE_PORTS-1:0] done_match;
       wire [3:0] done_count;
-      for (b = 0; b < `ISK_DONE_PORTS; b = b + 1) begin : g_done
-        assign done_match[b] = s_done_valid[b] && s_done_slot[b*`ISK_SLOT_W+:`ISK_SLOT_W] == j;
-      end
+      wire done_kill;
+      wire [`ISK_STATUS_W-1:0] done_status;
+      wire [`ISK_FLAGS_W-1:0] done_fmask;
+      wire [`ISK_FLAGS_W-1:0] done_fval;
+      wire scal_done;
 
-      isk_seq_popcount #(
-          .WIDTH  (`ISK_DONE_PORTS),
-          .COUNT_W(4)
-      ) u_done_count (
-          .bits (done_match),
-          .count(done_count)
+      isk_seq_events #(
+          .SLOT(j)
+      ) u_events (
+          .s_ev_valid   (s_ev_valid),
+          .s_ev_we      (s_ev_we),
+          .s_ev_slot    (s_ev_slot),
+          .s_ev_reg     (s_ev_reg),
+          .s_done_valid (s_done_valid),
+          .s_done_slot  (s_done_slot),
+          .s_done_status(s_done_status),
+          .s_done_fmask (s_done_fmask),
+          .s_done_fval  (s_done_fval),
+          .event_write  (write_hits),
+          .event_read   (read_hits),
+          .done_count   (done_count),
+          .done_kill    (done_kill),
+          .done_status  (done_status),
+          .done_fmask   (done_fmask),
+          .done_fval    (done_fval),
+          .scal_done    (scal_done)
       );
-
-      // Gather the status and flags of those completions
-      reg done_kill;
-      reg [`ISK_STATUS_W-1:0] done_status;
-      reg [`ISK_FLAGS_W-1:0] done_fmask;
-      reg [`ISK_FLAGS_W-1:0] done_fval;
-      reg [1:0] done_idx_we;
-      reg [`ISK_IDX_W-1:0] done_idx0;
-      reg [`ISK_IDX_W-1:0] done_idx1;
-      integer d;
-      always @* begin
-        done_kill   = 1'b0;
-        done_status = `ISK_ST_OK;
-        done_fmask  = {`ISK_FLAGS_W{1'b0}};
-        done_fval   = {`ISK_FLAGS_W{1'b0}};
-        for (d = `ISK_DONE_PORTS - 1; d >= 0; d = d - 1) begin
-          if (done_match[d]) begin
-            done_fmask = done_fmask | s_done_fmask[d*`ISK_FLAGS_W+:`ISK_FLAGS_W];
-            done_fval  = done_fval | s_done_fval[d*`ISK_FLAGS_W+:`ISK_FLAGS_W];
-            if (s_done_status[d*`ISK_STATUS_W+:`ISK_STATUS_W] != `ISK_ST_OK) begin
-              done_kill   = 1'b1;
-              done_status = s_done_status[d*`ISK_STATUS_W+:`ISK_STATUS_W];
-            end
-          end
-        end
-      end
-      wire scal_done = s_done_valid[`ISK_DONE_SCAL] &&
-          s_done_slot[`ISK_DONE_SCAL*`ISK_SLOT_W+:`ISK_SLOT_W] == j;
 
       // Take digit indices from the scalar unit only, the one unit that reports them
       wire scal_idx_we = scal_done && s_done_idx_we[`ISK_DONE_SCAL];
       wire scal_stream = s_done_idx_stream[`ISK_DONE_SCAL];
       wire [`ISK_IDX_W-1:0] scal_idx = s_done_idx[`ISK_DONE_SCAL*`ISK_IDX_W+:`ISK_IDX_W];
-      always @* begin
-        done_idx_we = {scal_idx_we && scal_stream, scal_idx_we && !scal_stream};
-        done_idx0   = scal_idx;
-        done_idx1   = scal_idx;
-      end
+      wire [1:0] done_idx_we = {scal_idx_we && scal_stream, scal_idx_we && !scal_stream};
 
       isk_seq_job #(
           .FULL_BUILD(FULL_BUILD)
@@ -323,6 +290,7 @@ module isk_seq #(
           .start_status   (start_status),
           .start_entry    (entry_addr),
           .start_is_load  (start_is_load),
+          .start_is_long  (start_is_long),
           .start_ctx      (s_start_ctx),
           .start_key      (s_start_key),
           .start_flags    (s_start_flags),
@@ -344,10 +312,20 @@ module isk_seq #(
           .done_fmask     (done_fmask),
           .done_fval      (done_fval),
           .done_idx_we    (done_idx_we),
-          .done_idx0      (done_idx0),
-          .done_idx1      (done_idx1),
+          .done_idx0      (scal_idx),
+          .done_idx1      (scal_idx),
           .scal_done      (scal_done),
+          .bind_request   (bind_request[j]),
+          .bind_whole     (bind_whole[j]),
+          .bind_grant     (bind_grant[j]),
+          .bind_lane      (bind_lane),
+          .bind_lctx      (bind_lctx),
+          .job_bound      (job_bound[j]),
+          .job_whole      (job_whole[j]),
+          .job_lane       (job_lane[j*`ISK_LANE_W+:`ISK_LANE_W]),
+          .job_lctx       (job_lctx[j*`ISK_LCTX_W+:`ISK_LCTX_W]),
           .mul_free       (mul_room_hint[j]),
+          .mul_ready      (mul_unit_hint[j*MUL_UNITS+:MUL_UNITS]),
           .alu_free       (alu_room_hint[j]),
           .aux_free       (aux_room_hint[j]),
           .aux_ready      (aux_unit_hint[j*UNITS+:UNITS]),
@@ -355,6 +333,8 @@ module isk_seq #(
           .request_alu    (alu_offer[j]),
           .request_aux    (aux_offer[j]),
           .issue_unit     (job_unit[j*UNITS+:UNITS]),
+          .issue_mul_unit (job_mul_unit[j*MUL_UNITS+:MUL_UNITS]),
+          .issue_long     (job_long[j]),
           .issue_op       (job_op[j*`ISK_UOP_OP_W+:`ISK_UOP_OP_W]),
           .issue_dst      (job_dst[j*`ISK_REG_IDX_W+:`ISK_REG_IDX_W]),
           .issue_srca     (job_srca[j*`ISK_REG_IDX_W+:`ISK_REG_IDX_W]),
@@ -430,8 +410,10 @@ module isk_seq #(
   endgenerate
 
   // Issue ports
-  localparam integer MUL_PAYLOAD_W = `ISK_SLOT_W + `ISK_CTX_W + `ISK_NW_W + 3 * `ISK_REG_IDX_W + 1;
-  localparam integer ALU_PAYLOAD_W = MUL_PAYLOAD_W + `ISK_UOP_OP_W + `ISK_UOP_IMM_W;
+  localparam integer COMMON_W = `ISK_SLOT_W + `ISK_CTX_W + `ISK_NW_W + 3 * `ISK_REG_IDX_W + 1;
+  localparam integer MUL_PAYLOAD_W = COMMON_W + 1 + `ISK_UOP_OP_W + `ISK_LIMM_W + `ISK_LANE_W +
+      `ISK_LCTX_W;
+  localparam integer ALU_PAYLOAD_W = COMMON_W + `ISK_UOP_OP_W + `ISK_UOP_IMM_W;
   localparam integer AUX_PAYLOAD_W = ALU_PAYLOAD_W;
 
   wire [SLOTS*MUL_PAYLOAD_W-1:0] mul_offer_payload;
@@ -442,7 +424,7 @@ module isk_seq #(
   generate
     for (j = 0; j < SLOTS; j = j + 1) begin : g_payload
       localparam [`ISK_SLOT_W-1:0] SLOT = j;
-      wire [MUL_PAYLOAD_W-1:0] common = {
+      wire [COMMON_W-1:0] common = {
         SLOT,
         job_ctx[j*`ISK_CTX_W+:`ISK_CTX_W],
         job_nw[j*`ISK_NW_W+:`ISK_NW_W],
@@ -454,40 +436,54 @@ module isk_seq #(
       wire [ALU_PAYLOAD_W-1:0] full = {
         common, job_op[j*`ISK_UOP_OP_W+:`ISK_UOP_OP_W], job_imm[j*`ISK_UOP_IMM_W+:`ISK_UOP_IMM_W]
       };
-      assign mul_offer_payload[j*MUL_PAYLOAD_W+:MUL_PAYLOAD_W] = common;
+      wire [MUL_PAYLOAD_W-1:0] mul = {
+        common,
+        job_long[j],
+        job_op[j*`ISK_UOP_OP_W+:`ISK_UOP_OP_W],
+        job_imm[j*`ISK_UOP_IMM_W+:`ISK_LIMM_W],
+        job_lane[j*`ISK_LANE_W+:`ISK_LANE_W],
+        job_lctx[j*`ISK_LCTX_W+:`ISK_LCTX_W]
+      };
+      assign mul_offer_payload[j*MUL_PAYLOAD_W+:MUL_PAYLOAD_W] = mul;
       assign alu_offer_payload[j*ALU_PAYLOAD_W+:ALU_PAYLOAD_W] = full;
       assign aux_offer_payload[j*AUX_PAYLOAD_W+:AUX_PAYLOAD_W] = full;
     end
   endgenerate
 
-  // Arbitrate and buffer the MUL port
+  // Arbitrate and buffer the MUL port. Short products go to any lane and take no wait for a
+  // ready. A long micro-op goes to its long context, which must take it when presented, so that
+  // it never holds the port. isk_mmul is ready for a long micro-op exactly when its target is.
+  localparam [MUL_UNITS-1:0] MUL_FREE = {{(MUL_UNITS - 1) {1'b0}}, 1'b1};
   wire [MUL_PAYLOAD_W-1:0] mul_payload;
+  wire [MUL_UNITS-1:0] mul_valid;
 
   isk_seq_issue #(
-      .JOBS     (SLOTS),
-      .PAYLOAD_W(MUL_PAYLOAD_W),
-      .UNITS    (1)
+      .JOBS      (SLOTS),
+      .PAYLOAD_W (MUL_PAYLOAD_W),
+      .UNITS     (MUL_UNITS),
+      .FREE_UNITS(MUL_FREE)
   ) u_mul_issue (
       .clk        (clk),
       .rst_n      (rst_n),
       .s_request  (mul_offer),
-      .s_unit     ({SLOTS{1'b1}}),
+      .s_unit     (job_mul_unit),
       .s_payload  (mul_offer_payload),
       .granted    (mul_granted),
       .room_hint  (mul_room_hint),
       .unit_hint  (mul_unit_hint),
-      .m_valid    (m_mul_valid),
-      .m_ready    (m_mul_ready),
+      .m_valid    (mul_valid),
+      .m_ready    ({long_ready, m_mul_ready}),
       .m_payload  (mul_payload),
       .arb_request(mul_arb_req),
       .arb_grant  (mul_arb_grant),
       .room       (mul_room),
-      .skid_unit  (mul_skid_valid),
+      .skid_unit  (mul_skid_unit),
       .unit_ok    (mul_unit_ok)
   );
 
-  assign {m_mul_slot, m_mul_ctx, m_mul_nw, m_mul_dst, m_mul_srca, m_mul_srcb, m_mul_msel} =
-      mul_payload;
+  assign m_mul_valid = |mul_valid;
+  assign {m_mul_slot, m_mul_ctx, m_mul_nw, m_mul_dst, m_mul_srca, m_mul_srcb, m_mul_msel,
+          m_mul_long, m_mul_op, m_mul_imm, m_mul_lane, m_mul_lctx} = mul_payload;
 
   // Arbitrate and buffer the ALU port
   wire [ALU_PAYLOAD_W-1:0] alu_payload;
@@ -546,6 +542,25 @@ module isk_seq #(
 
   assign {m_aux_slot, m_aux_ctx, m_aux_nw, m_aux_dst, m_aux_srca, m_aux_srcb, m_aux_msel,
           m_aux_op, m_aux_imm} = aux_payload;
+
+  // Bind long contexts and release them at job done
+  isk_seq_bind #(
+      .SLOTS(SLOTS)
+  ) u_bind (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_request      (bind_request),
+      .s_whole        (bind_whole),
+      .grant          (bind_grant),
+      .grant_lane     (bind_lane),
+      .grant_lctx     (bind_lctx),
+      .s_release      (finish_grant & job_bound),
+      .s_release_lane (job_lane),
+      .s_release_lctx (job_lctx),
+      .s_release_whole(job_whole),
+      .bound          (bind_bound),
+      .oldest         (bind_oldest)
+  );
 
   // Report one finished job per cycle
   isk_rr_arb #(

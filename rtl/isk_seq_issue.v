@@ -3,7 +3,9 @@
 module isk_seq_issue #(
     parameter integer JOBS = 16,
     parameter integer PAYLOAD_W = 32,
-    parameter integer UNITS = 1
+    parameter integer UNITS = 1,
+    // Units that take micro-ops back to back, with no wait for their ready
+    parameter [UNITS-1:0] FREE_UNITS = {UNITS{1'b0}}
 ) (
     input wire clk,
     input wire rst_n,
@@ -66,8 +68,9 @@ module isk_seq_issue #(
   end
 
   isk_seq_port #(
-      .PAYLOAD_W(PAYLOAD_W),
-      .UNITS    (UNITS)
+      .PAYLOAD_W (PAYLOAD_W),
+      .UNITS     (UNITS),
+      .FREE_UNITS(FREE_UNITS)
   ) u_port (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -85,7 +88,7 @@ module isk_seq_issue #(
   // Predict the port state of the next cycle without this cycle's push
   wire advance = !(|m_valid) || (|(m_valid & m_ready));
   wire room_hint_next = advance || room;
-  wire [UNITS-1:0] unit_hint_next = m_ready & ~m_valid & ~skid_unit;
+  wire [UNITS-1:0] unit_hint_next = (m_ready & ~m_valid & ~skid_unit) | FREE_UNITS;
 
   // Keep one register of each kind per job, so that no register of the issue loop drives all
   // jobs. Yosys merges equal registers despite keep on the register, so keep is also set on the
@@ -100,7 +103,7 @@ module isk_seq_issue #(
         if (!rst_n) begin
           granted_reg   <= 1'b0;
           room_hint_reg <= 1'b1;
-          unit_hint_reg <= {UNITS{1'b0}};
+          unit_hint_reg <= FREE_UNITS;
         end else begin
           granted_reg   <= arb_grant[j];
           room_hint_reg <= room_hint_next;

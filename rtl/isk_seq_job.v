@@ -1,5 +1,6 @@
 // Sequencer job context
 `include "isk_defs.vh"
+`include "isk_seq_class.vh"
 
 module isk_seq_job #(
     parameter integer FULL_BUILD = 0
@@ -13,6 +14,7 @@ module isk_seq_job #(
     input wire [  `ISK_STATUS_W-1:0] start_status,
     input wire [   `ISK_UADDR_W-1:0] start_entry,
     input wire                       start_is_load,
+    input wire                       start_is_long,
     input wire [     `ISK_CTX_W-1:0] start_ctx,
     input wire [`ISK_KEY_SLOT_W-1:0] start_key,
     input wire [                7:0] start_flags,
@@ -48,24 +50,38 @@ module isk_seq_job #(
     input wire [   `ISK_IDX_W-1:0] done_idx1,
     input wire                     scal_done,
 
+    // long context binding
+    output wire                   bind_request,
+    output wire                   bind_whole,
+    input  wire                   bind_grant,
+    input  wire [`ISK_LANE_W-1:0] bind_lane,
+    input  wire [`ISK_LCTX_W-1:0] bind_lctx,
+    output wire                   job_bound,
+    output wire                   job_whole,
+    output wire [`ISK_LANE_W-1:0] job_lane,
+    output wire [`ISK_LCTX_W-1:0] job_lctx,
+
     // issue request and grant
-    input  wire                      mul_free,
-    input  wire                      alu_free,
-    input  wire                      aux_free,
-    input  wire [`ISK_AUX_UNITS-1:0] aux_ready,
-    output wire                      request_mul,
-    output wire                      request_alu,
-    output wire                      request_aux,
-    output wire [`ISK_AUX_UNITS-1:0] issue_unit,
-    output wire [ `ISK_UOP_OP_W-1:0] issue_op,
-    output wire [`ISK_REG_IDX_W-1:0] issue_dst,
-    output wire [`ISK_REG_IDX_W-1:0] issue_srca,
-    output wire [`ISK_REG_IDX_W-1:0] issue_srcb,
-    output wire                      issue_msel,
-    output wire [`ISK_UOP_IMM_W-1:0] issue_imm,
-    output wire [     `ISK_NW_W-1:0] issue_nw,
-    output wire                      issue_writes,
-    input  wire                      grant,
+    input  wire                          mul_free,
+    input  wire [`ISK_SEQ_MUL_UNITS-1:0] mul_ready,
+    input  wire                          alu_free,
+    input  wire                          aux_free,
+    input  wire [    `ISK_AUX_UNITS-1:0] aux_ready,
+    output wire                          request_mul,
+    output wire                          request_alu,
+    output wire                          request_aux,
+    output wire [    `ISK_AUX_UNITS-1:0] issue_unit,
+    output wire [`ISK_SEQ_MUL_UNITS-1:0] issue_mul_unit,
+    output wire                          issue_long,
+    output wire [     `ISK_UOP_OP_W-1:0] issue_op,
+    output wire [    `ISK_REG_IDX_W-1:0] issue_dst,
+    output wire [    `ISK_REG_IDX_W-1:0] issue_srca,
+    output wire [    `ISK_REG_IDX_W-1:0] issue_srcb,
+    output wire                          issue_msel,
+    output wire [    `ISK_UOP_IMM_W-1:0] issue_imm,
+    output wire [         `ISK_NW_W-1:0] issue_nw,
+    output wire                          issue_writes,
+    input  wire                          grant,
 
     // job done
     output wire                     finish_request,
@@ -95,6 +111,8 @@ module isk_seq_job #(
   localparam integer COUNT_W = 12;
 
   localparam [`ISK_AUX_UNITS-1:0] UNIT_KEY = 1 << `ISK_AUX_KEY;
+  localparam [`ISK_NW_W-1:0] LONG_NW = `ISK_WORDS;
+  localparam [`ISK_SEQ_MUL_UNITS-1:0] MUL_SHORT = 1 << `ISK_SEQ_MUL_SHORT;
 
   // Job registers
   reg active_reg;
@@ -102,6 +120,12 @@ module isk_seq_job #(
   reg killed_reg;
   reg took_ref_reg;
   reg is_load_reg;
+  reg is_long_reg;
+  reg bind_wait_reg;
+  reg bound_reg;
+  reg whole_reg;
+  reg [`ISK_LANE_W-1:0] lane_reg;
+  reg [`ISK_LCTX_W-1:0] lctx_reg;
   reg [`ISK_STATUS_W-1:0] status_reg;
   reg [`ISK_CTX_W-1:0] ctx_reg;
   // Only the descriptor flags that BRX tests are read.
@@ -157,17 +181,14 @@ module isk_seq_job #(
   wire cand_aux;
   wire [`ISK_AUX_UNITS-1:0] cand_unit;
   wire cand_write;
+  wire cand_long;
   wire head_ctrl;
+  wire head_bind;
   wire ctrl_go;
   wire issue;
   wire window_offer;
-  wire [`ISK_REG_IDX_W-1:0] offer_dst;
-  wire [`ISK_REG_IDX_W-1:0] offer_srca;
-  wire [`ISK_REG_IDX_W-1:0] offer_srcb;
-  wire offer_same;
-  wire offer_write;
-  wire offer_read_a;
-  wire offer_read_b;
+  wire [`ISK_NREGS-1:0] offer_write_mask;
+  wire [`ISK_NREGS-1:0] offer_read_mask;
   wire offer_flag_write;
   wire offer_scal;
   wire offer_stream;
@@ -203,6 +224,7 @@ module isk_seq_job #(
       .alu_free        (alu_free),
       .aux_free        (aux_free),
       .aux_ready       (aux_ready),
+      .long_free       (long_free),
       .candidate_valid (candidate_valid),
       .cand_word       (cand_word),
       .cand_srca       (cand_srca),
@@ -212,17 +234,13 @@ module isk_seq_job #(
       .cand_aux        (cand_aux),
       .cand_unit       (cand_unit),
       .cand_write      (cand_write),
+      .cand_long       (cand_long),
       .cand_entry      (cand_entry),
       .offer           (window_offer),
       .issue           (issue),
       .offer_entry     (offer_entry),
-      .offer_dst       (offer_dst),
-      .offer_srca      (offer_srca),
-      .offer_srcb      (offer_srcb),
-      .offer_same      (offer_same),
-      .offer_write     (offer_write),
-      .offer_read_a    (offer_read_a),
-      .offer_read_b    (offer_read_b),
+      .offer_write_mask(offer_write_mask),
+      .offer_read_mask (offer_read_mask),
       .offer_flag_write(offer_flag_write),
       .offer_scal      (offer_scal),
       .offer_stream    (offer_stream),
@@ -230,6 +248,7 @@ module isk_seq_job #(
       .offer_secret    (offer_secret),
       .issued          (window_issued),
       .head_ctrl       (head_ctrl),
+      .head_bind       (head_bind),
       .head_word       (head_word)
   );
 
@@ -237,7 +256,7 @@ module isk_seq_job #(
   reg scrub_offer_reg;
   wire offer_any = window_offer || scrub_offer_reg;
   wire quiet = active_reg && (ended_reg || killed_reg) && inflight_reg == {INFLIGHT_W{1'b0}} &&
-      !offer_any;
+      !offer_any && !bind_wait_reg && !bind_grant;
   wire scrub_due = (FULL_BUILD != 0) && quiet && secret_reg && !scrub_issued_reg;
   wire scrub_go = scrub_due && aux_free && aux_ready[`ISK_AUX_KEY];
 
@@ -250,7 +269,7 @@ module isk_seq_job #(
   assign issue_srca = cand_srca;
   assign issue_srcb = cand_word[`ISK_UOP_SRCB];
   assign issue_msel = cand_word[`ISK_UOP_MSEL];
-  assign issue_nw = cand_word[`ISK_UOP_MSEL] ? nw_n_reg : nw_p_reg;
+  assign issue_nw = is_long_reg ? LONG_NW : cand_word[`ISK_UOP_MSEL] ? nw_n_reg : nw_p_reg;
   assign issue_imm = cand_imm;
   assign issue_writes = cand_write && !scrub_due;
 
@@ -263,6 +282,52 @@ module isk_seq_job #(
       scrub_offer_reg <= scrub_go;
     end
   end
+
+  // Aim long micro-ops at the bound long context
+  localparam integer LONG_TARGETS = `ISK_LANES * `ISK_LCTXS;
+  wire [LONG_TARGETS-1:0] target_bits = {{(LONG_TARGETS - 1) {1'b0}}, 1'b1} << {lane_reg, lctx_reg};
+  wire [`ISK_SEQ_MUL_UNITS-1:0] long_unit = {target_bits, 1'b0};
+  wire long_free = bound_reg && |(mul_ready & long_unit);
+
+  assign issue_mul_unit = cand_long ? long_unit : MUL_SHORT;
+  assign issue_long = cand_long;
+
+  // Wait for a long context while an LBIND heads the window. A grant may still arrive in the
+  // cycle after the request drops, so the job reports done only after that cycle.
+  wire bind_wait_next = running && head_bind && !bound_reg && !bind_grant;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bind_wait_reg <= 1'b0;
+      bound_reg <= 1'b0;
+      whole_reg <= 1'b0;
+      lane_reg <= {`ISK_LANE_W{1'b0}};
+      lctx_reg <= {`ISK_LCTX_W{1'b0}};
+    end else if (start_valid) begin
+      bind_wait_reg <= 1'b0;
+      bound_reg <= 1'b0;
+      whole_reg <= 1'b0;
+    end else begin
+      bind_wait_reg <= bind_wait_next;
+      if (bind_wait_next) begin
+        whole_reg <= head_word[`ISK_LI_WHOLE];
+      end
+      if (bind_grant) begin
+        bound_reg <= 1'b1;
+        lane_reg  <= bind_lane;
+        lctx_reg  <= bind_lctx;
+      end else if (finish_ack) begin
+        bound_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign bind_request = bind_wait_reg;
+  assign bind_whole = whole_reg;
+  assign job_bound = bound_reg;
+  assign job_whole = whole_reg;
+  assign job_lane = lane_reg;
+  assign job_lctx = lctx_reg;
 
   // Control micro-op at the head
   /* verilator lint_off UNUSEDSIGNAL */
@@ -309,13 +374,8 @@ module isk_seq_job #(
       {{(INFLIGHT_W - 1) {1'b0}}, issue || scrub_issue} - {{(INFLIGHT_W - 4) {1'b0}}, done_count};
 
   // Update the scoreboard
-  wire [`ISK_NREGS-1:0] set_write = (issue && offer_write) ?
-      ({{(`ISK_NREGS - 1) {1'b0}}, 1'b1} << offer_dst) : {`ISK_NREGS{1'b0}};
-  wire [`ISK_NREGS-1:0] add_read_a = (issue && offer_read_a) ?
-      ({{(`ISK_NREGS - 1) {1'b0}}, 1'b1} << offer_srca) : {`ISK_NREGS{1'b0}};
-  wire [`ISK_NREGS-1:0] add_read_b = (issue && offer_read_b && !offer_same) ?
-      ({{(`ISK_NREGS - 1) {1'b0}}, 1'b1} << offer_srcb) : {`ISK_NREGS{1'b0}};
-  wire [`ISK_NREGS-1:0] add_read = add_read_a | add_read_b;
+  wire [`ISK_NREGS-1:0] set_write = issue ? offer_write_mask : {`ISK_NREGS{1'b0}};
+  wire [`ISK_NREGS-1:0] add_read = issue ? offer_read_mask : {`ISK_NREGS{1'b0}};
   wire [`ISK_NREGS-1:0] step_up = add_read & ~event_read;
   wire [`ISK_NREGS-1:0] step_down = event_read & ~add_read;
   wire [`ISK_NREGS-1:0] rc_lo_next = rc_lo_reg ^ (step_up | step_down);
@@ -383,6 +443,7 @@ module isk_seq_job #(
       killed_reg <= 1'b0;
       took_ref_reg <= 1'b0;
       is_load_reg <= 1'b0;
+      is_long_reg <= 1'b0;
       status_reg <= `ISK_ST_OK;
       ctx_reg <= {`ISK_CTX_W{1'b0}};
       key_reg <= {`ISK_KEY_SLOT_W{1'b0}};
@@ -398,8 +459,9 @@ module isk_seq_job #(
       active_reg <= 1'b1;
       ended_reg <= !start_accept;
       killed_reg <= 1'b0;
-      took_ref_reg <= start_accept;
+      took_ref_reg <= start_accept && !start_is_long;
       is_load_reg <= start_is_load;
+      is_long_reg <= start_is_long;
       status_reg <= start_status;
       ctx_reg <= start_ctx;
       key_reg <= start_key;

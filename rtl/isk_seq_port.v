@@ -2,7 +2,8 @@
 
 module isk_seq_port #(
     parameter integer PAYLOAD_W = 32,
-    parameter integer UNITS = 1
+    parameter integer UNITS = 1,
+    parameter [UNITS-1:0] FREE_UNITS = {UNITS{1'b0}}
 ) (
     input wire clk,
     input wire rst_n,
@@ -39,13 +40,14 @@ module isk_seq_port #(
       valid_reg <= {UNITS{1'b0}};
       skid_unit_reg <= {UNITS{1'b0}};
       room_reg <= 1'b1;
-      unit_ok_reg <= {UNITS{1'b0}};
+      unit_ok_reg <= FREE_UNITS;
     end else begin
       // Grant toward a unit only on last cycle's ready, while the port holds no micro-op for it,
       // and not in the two cycles after a micro-op was presented to it, because the unit may
       // turn busy on taking it. A micro-op that waited in the shared register for a busy unit
       // would hold back the other units.
-      unit_ok_reg <= m_ready & ~valid_reg & ~skid_unit_reg & ~(s_push ? s_unit : {UNITS{1'b0}});
+      unit_ok_reg <= (m_ready & ~valid_reg & ~skid_unit_reg & ~(s_push ? s_unit : {UNITS{1'b0}})) |
+          FREE_UNITS;
       if (advance) begin
         if (skid_valid) begin
           valid_reg <= skid_unit_reg;

@@ -1,5 +1,6 @@
 // Sequencer micro-op window
 `include "isk_defs.vh"
+`include "isk_seq_class.vh"
 
 module isk_seq_window #(
     parameter integer FULL_BUILD = 0
@@ -43,6 +44,7 @@ module isk_seq_window #(
     input wire                      alu_free,
     input wire                      aux_free,
     input wire [`ISK_AUX_UNITS-1:0] aux_ready,
+    input wire                      long_free,
 
     // oldest eligible entry
     output wire                      candidate_valid,
@@ -54,28 +56,25 @@ module isk_seq_window #(
     output wire                      cand_aux,
     output wire [`ISK_AUX_UNITS-1:0] cand_unit,
     output wire                      cand_write,
+    output wire                      cand_long,
     output wire [               1:0] cand_entry,
 
     // entry offered last cycle
-    output wire                      offer,
-    output wire                      issue,
-    output wire [               1:0] offer_entry,
-    output wire [`ISK_REG_IDX_W-1:0] offer_dst,
-    output wire [`ISK_REG_IDX_W-1:0] offer_srca,
-    output wire [`ISK_REG_IDX_W-1:0] offer_srcb,
-    output wire                      offer_same,
-    output wire                      offer_write,
-    output wire                      offer_read_a,
-    output wire                      offer_read_b,
-    output wire                      offer_flag_write,
-    output wire                      offer_scal,
-    output wire                      offer_stream,
-    output wire                      offer_stream_sel,
-    output wire                      offer_secret,
-    output wire [               3:0] issued,
+    output wire                  offer,
+    output wire                  issue,
+    output wire [           1:0] offer_entry,
+    output wire [`ISK_NREGS-1:0] offer_write_mask,
+    output wire [`ISK_NREGS-1:0] offer_read_mask,
+    output wire                  offer_flag_write,
+    output wire                  offer_scal,
+    output wire                  offer_stream,
+    output wire                  offer_stream_sel,
+    output wire                  offer_secret,
+    output wire [           3:0] issued,
 
     // entry at the head
     output wire                  head_ctrl,
+    output wire                  head_bind,
     output wire [`ISK_UOP_W-1:0] head_word
 );
 
@@ -83,162 +82,29 @@ module isk_seq_window #(
   localparam [2:0] WIN_FULL = 3'd4;
 
   // Decoded micro-op classes
-  localparam integer D_CTRL = 0;
-  localparam integer D_MUL = 1;
-  localparam integer D_ALU = 2;
-  localparam integer D_AUX = 3;
-  localparam integer D_UNIT_LO = 4;
-  localparam integer D_WR = 9;
-  localparam integer D_RDA = 10;
-  localparam integer D_RDB = 11;
-  localparam integer D_FW = 12;
-  localparam integer D_SCAL = 13;
-  localparam integer D_STREAM = 14;
-  localparam integer D_PRE = 15;
-  localparam integer D_CLD = 16;
-  localparam integer D_CST = 17;
-  localparam integer D_SECRET = 18;
-  localparam integer D_FRD = 19;
-  localparam integer D_IDXRD = 20;
-  localparam integer D_W = 21;
-
-  localparam [`ISK_AUX_UNITS-1:0] UNIT_DMA = 1 << `ISK_AUX_DMA;
-  localparam [`ISK_AUX_UNITS-1:0] UNIT_CTX = 1 << `ISK_AUX_CTX;
-  localparam [`ISK_AUX_UNITS-1:0] UNIT_PRE = 1 << `ISK_AUX_PRE;
-  localparam [`ISK_AUX_UNITS-1:0] UNIT_SCAL = 1 << `ISK_AUX_SCAL;
-  localparam [`ISK_AUX_UNITS-1:0] UNIT_KEY = 1 << `ISK_AUX_KEY;
-
-  function [D_W-1:0] decode;
-    input [`ISK_UOP_OP_W-1:0] op;
-    input [3:0] sub;
-    input [1:0] sel_src;
-    reg [D_W-1:0] d;
-    begin
-      d = {D_W{1'b0}};
-      case (op)
-        `ISK_UOP_MMUL: begin
-          d[D_MUL] = 1'b1;
-          d[D_WR]  = 1'b1;
-          d[D_RDA] = 1'b1;
-          d[D_RDB] = 1'b1;
-        end
-        `ISK_UOP_MADD, `ISK_UOP_MSUB: begin
-          d[D_ALU] = 1'b1;
-          d[D_WR]  = 1'b1;
-          d[D_RDA] = 1'b1;
-          d[D_RDB] = 1'b1;
-        end
-        `ISK_UOP_SEL: begin
-          d[D_ALU]   = 1'b1;
-          d[D_WR]    = 1'b1;
-          d[D_RDA]   = 1'b1;
-          d[D_RDB]   = 1'b1;
-          d[D_IDXRD] = (FULL_BUILD != 0) && (sel_src == `ISK_SELSRC_INDEX);
-          d[D_FRD]   = (FULL_BUILD != 0) && (sel_src == `ISK_SELSRC_FLAG);
-        end
-        `ISK_UOP_ADD, `ISK_UOP_SUB: begin
-          d[D_ALU] = 1'b1;
-          d[D_WR]  = 1'b1;
-          d[D_RDA] = 1'b1;
-          d[D_RDB] = 1'b1;
-          d[D_FW]  = 1'b1;
-        end
-        `ISK_UOP_MHALF, `ISK_UOP_MSML, `ISK_UOP_SHR, `ISK_UOP_COPY, `ISK_UOP_MNEG: begin
-          d[D_ALU] = 1'b1;
-          d[D_WR]  = 1'b1;
-          d[D_RDA] = 1'b1;
-        end
-        `ISK_UOP_CMP: begin
-          d[D_ALU] = 1'b1;
-          d[D_RDA] = 1'b1;
-          d[D_RDB] = 1'b1;
-          d[D_FW]  = 1'b1;
-        end
-        `ISK_UOP_CMPM: begin
-          d[D_ALU] = 1'b1;
-          d[D_RDA] = 1'b1;
-          d[D_FW]  = 1'b1;
-        end
-        `ISK_UOP_SETI: begin
-          d[D_ALU] = 1'b1;
-          d[D_WR]  = 1'b1;
-        end
-        `ISK_UOP_LOAD: begin
-          d[D_AUX] = 1'b1;
-          d[D_UNIT_LO+:`ISK_AUX_UNITS] = UNIT_DMA;
-          d[D_WR] = 1'b1;
-        end
-        `ISK_UOP_STORE: begin
-          d[D_AUX] = 1'b1;
-          d[D_UNIT_LO+:`ISK_AUX_UNITS] = UNIT_DMA;
-          d[D_RDA] = 1'b1;
-        end
-        `ISK_UOP_CLD: begin
-          d[D_AUX] = 1'b1;
-          d[D_UNIT_LO+:`ISK_AUX_UNITS] = UNIT_CTX;
-          d[D_WR] = 1'b1;
-          d[D_CLD] = 1'b1;
-        end
-        `ISK_UOP_CST: begin
-          d[D_AUX] = 1'b1;
-          d[D_UNIT_LO+:`ISK_AUX_UNITS] = UNIT_CTX;
-          d[D_RDA] = 1'b1;
-          d[D_CST] = 1'b1;
-        end
-        `ISK_UOP_PRE: begin
-          d[D_AUX] = 1'b1;
-          d[D_UNIT_LO+:`ISK_AUX_UNITS] = UNIT_PRE;
-          d[D_RDA] = 1'b1;
-          d[D_WR] = (sub == `ISK_PR_MODCHK);
-          d[D_PRE] = 1'b1;
-        end
-        `ISK_UOP_SCAL: begin
-          d[D_AUX] = 1'b1;
-          d[D_UNIT_LO+:`ISK_AUX_UNITS] = UNIT_SCAL;
-          d[D_SCAL] = 1'b1;
-          d[D_WR] = (sub == `ISK_SC_DIGEST);
-          d[D_RDA] = (sub != `ISK_SC_NEXTD);
-          d[D_FW] = (sub == `ISK_SC_NEXTD);
-          d[D_STREAM] = (sub == `ISK_SC_WNAF) || (sub == `ISK_SC_FIXED) || (sub == `ISK_SC_NEXTD) ||
-              ((FULL_BUILD != 0) && (sub == `ISK_SC_BLIND));
-          d[D_SECRET] = (FULL_BUILD != 0) && (sub == `ISK_SC_BLIND);
-        end
-        `ISK_UOP_KLD: begin
-          if (FULL_BUILD != 0) begin
-            d[D_AUX] = 1'b1;
-            d[D_UNIT_LO+:`ISK_AUX_UNITS] = UNIT_KEY;
-            d[D_WR] = 1'b1;
-            d[D_SECRET] = 1'b1;
-          end else begin
-            d[D_CTRL] = 1'b1;
-          end
-        end
-        `ISK_UOP_KST: begin
-          if (FULL_BUILD != 0) begin
-            d[D_AUX] = 1'b1;
-            d[D_UNIT_LO+:`ISK_AUX_UNITS] = UNIT_KEY;
-            d[D_RDA] = 1'b1;
-            d[D_SECRET] = 1'b1;
-          end else begin
-            d[D_CTRL] = 1'b1;
-          end
-        end
-        `ISK_UOP_RND: begin
-          if (FULL_BUILD != 0) begin
-            d[D_AUX] = 1'b1;
-            d[D_UNIT_LO+:`ISK_AUX_UNITS] = UNIT_SCAL;
-            d[D_SCAL] = 1'b1;
-            d[D_WR] = 1'b1;
-            d[D_SECRET] = 1'b1;
-          end else begin
-            d[D_CTRL] = 1'b1;
-          end
-        end
-        default: d[D_CTRL] = 1'b1;
-      endcase
-      decode = d;
-    end
-  endfunction
+  localparam integer D_CTRL = `ISK_SEQ_D_CTRL;
+  localparam integer D_MUL = `ISK_SEQ_D_MUL;
+  localparam integer D_ALU = `ISK_SEQ_D_ALU;
+  localparam integer D_AUX = `ISK_SEQ_D_AUX;
+  localparam integer D_UNIT_LO = `ISK_SEQ_D_UNIT_LO;
+  localparam integer D_WR = `ISK_SEQ_D_WR;
+  localparam integer D_RDA = `ISK_SEQ_D_RDA;
+  localparam integer D_RDB = `ISK_SEQ_D_RDB;
+  localparam integer D_FW = `ISK_SEQ_D_FW;
+  localparam integer D_SCAL = `ISK_SEQ_D_SCAL;
+  localparam integer D_STREAM = `ISK_SEQ_D_STREAM;
+  localparam integer D_PRE = `ISK_SEQ_D_PRE;
+  localparam integer D_CLD = `ISK_SEQ_D_CLD;
+  localparam integer D_CST = `ISK_SEQ_D_CST;
+  localparam integer D_SECRET = `ISK_SEQ_D_SECRET;
+  localparam integer D_FRD = `ISK_SEQ_D_FRD;
+  localparam integer D_IDXRD = `ISK_SEQ_D_IDXRD;
+  localparam integer D_LONG = `ISK_SEQ_D_LONG;
+  localparam integer D_LBIND = `ISK_SEQ_D_LBIND;
+  localparam integer D_RDA8 = `ISK_SEQ_D_RDA8;
+  localparam integer D_WR8 = `ISK_SEQ_D_WR8;
+  localparam integer D_W = `ISK_SEQ_D_W;
+  localparam integer GROUPS = `ISK_NREGS / `ISK_LONG_REGS;
 
   // Window registers
   reg [1:0] head_reg;
@@ -250,7 +116,6 @@ module isk_seq_window #(
   reg [D_W-1:0] class_reg[0:WIN-1];
   reg [`ISK_REG_IDX_W-1:0] srca_reg[0:WIN-1];
   reg [`ISK_CF_W-1:0] field_reg[0:WIN-1];
-  reg [WIN-1:0] same_reg;
   reg land_pending_reg;
   reg [1:0] land_index_reg;
   reg stop_reg;
@@ -259,12 +124,20 @@ module isk_seq_window #(
   reg [`ISK_REG_IDX_W-1:0] offer_dst_reg;
   reg [`ISK_REG_IDX_W-1:0] offer_srca_reg;
   reg [`ISK_REG_IDX_W-1:0] offer_srcb_reg;
-  reg offer_same_reg;
   reg [D_W-1:0] offer_class_reg;
   reg offer_stream_sel_reg;
 
   // Decode the landing word
-  wire [D_W-1:0] rom_class = decode(rom_data[`ISK_UOP_OP], rom_data[3:0], rom_data[`ISK_SEL_SRC]);
+  wire [D_W-1:0] rom_class;
+
+  isk_seq_decode #(
+      .FULL_BUILD(FULL_BUILD)
+  ) u_decode (
+      .op       (rom_data[`ISK_UOP_OP]),
+      .imm      (rom_data[`ISK_UOP_IMM]),
+      .uop_class(rom_class)
+  );
+
   wire land = land_pending_reg;
   wire land_ctrl = land && rom_class[D_CTRL];
 
@@ -278,14 +151,7 @@ module isk_seq_window #(
   reg [`ISK_UOP_W-1:0] word_next[0:WIN-1];
   reg [`ISK_REG_IDX_W-1:0] srca_next[0:WIN-1];
   reg [`ISK_CF_W-1:0] field_next[0:WIN-1];
-  reg [WIN-1:0] same_next;
   reg [`ISK_IDX_W-1:0] index_sel;
-  reg [`ISK_REG_IDX_W-1:0] source_gap;
-  reg indexed_srca;
-  reg gap_old0;
-  reg gap_old1;
-  reg gap_new0;
-  reg gap_new1;
   integer e;
   always @* begin
     for (e = 0; e < WIN; e = e + 1) begin
@@ -296,21 +162,6 @@ module isk_seq_window #(
         default: index_sel = {`ISK_IDX_W{1'b0}};
       endcase
 
-      // Compare the sources against the index before the index is known. The unit's index
-      // update arrives late in the cycle, so it only selects between compares made ahead.
-      source_gap = word_next[e][`ISK_UOP_SRCB] - word_next[e][`ISK_UOP_SRCA];
-      indexed_srca = (word_next[e][`ISK_UOP_OP] != `ISK_UOP_CLD);
-      gap_old0 = ({1'b0, index0} == source_gap);
-      gap_old1 = ({1'b0, index1} == source_gap);
-      gap_new0 = ({1'b0, done_idx0} == source_gap);
-      gap_new1 = ({1'b0, done_idx1} == source_gap);
-      if (indexed_srca && word_next[e][`ISK_UOP_XMODE] == `ISK_XMODE_IDX0) begin
-        same_next[e] = done_idx_we[0] ? gap_new0 : gap_old0;
-      end else if (indexed_srca && word_next[e][`ISK_UOP_XMODE] == `ISK_XMODE_IDX1) begin
-        same_next[e] = done_idx_we[1] ? gap_new1 : gap_old1;
-      end else begin
-        same_next[e] = (source_gap == {`ISK_REG_IDX_W{1'b0}});
-      end
       if (word_next[e][`ISK_UOP_OP] == `ISK_UOP_CLD) begin
         srca_next[e]  = word_next[e][`ISK_UOP_SRCA];
         field_next[e] = word_next[e][`ISK_CF_W-1:0] + {1'b0, index_sel, 1'b0};
@@ -342,6 +193,22 @@ module isk_seq_window #(
     end
   endgenerate
 
+  // A long operand covers the eight registers of its group, so it overlaps a register of the
+  // group and any operand whose group is the same
+  function overlap;
+    input [`ISK_REG_IDX_W-1:0] reg_a;
+    input long_a;
+    input [`ISK_REG_IDX_W-1:0] reg_b;
+    input long_b;
+    begin
+      if (long_a || long_b) begin
+        overlap = reg_a[`ISK_REG_IDX_W-1:3] == reg_b[`ISK_REG_IDX_W-1:3];
+      end else begin
+        overlap = reg_a == reg_b;
+      end
+    end
+  endfunction
+
   reg [WIN-1:0] blocked;
   reg hazard;
   integer o;
@@ -352,13 +219,18 @@ module isk_seq_window #(
       for (o = 0; o < WIN; o = o + 1) begin
         hazard = 1'b0;
         if (class_reg[o][D_WR]) begin
-          hazard = hazard | (class_reg[y][D_RDA] && srca_reg[y] == dst[o]);
-          hazard = hazard | (class_reg[y][D_RDB] && srcb[y] == dst[o]);
-          hazard = hazard | (class_reg[y][D_WR] && dst[y] == dst[o]);
+          hazard = hazard | (class_reg[y][D_RDA] && overlap(srca_reg[y], class_reg[y][D_RDA8],
+                                                            dst[o], class_reg[o][D_WR8]));
+          hazard = hazard |
+              (class_reg[y][D_RDB] && overlap(srcb[y], 1'b0, dst[o], class_reg[o][D_WR8]));
+          hazard = hazard | (class_reg[y][D_WR] &&
+                             overlap(dst[y], class_reg[y][D_WR8], dst[o], class_reg[o][D_WR8]));
         end
         if (class_reg[y][D_WR]) begin
-          hazard = hazard | (class_reg[o][D_RDA] && srca_reg[o] == dst[y]);
-          hazard = hazard | (class_reg[o][D_RDB] && srcb[o] == dst[y]);
+          hazard = hazard | (class_reg[o][D_RDA] && overlap(srca_reg[o], class_reg[o][D_RDA8],
+                                                            dst[y], class_reg[y][D_WR8]));
+          hazard = hazard |
+              (class_reg[o][D_RDB] && overlap(srcb[o], 1'b0, dst[y], class_reg[y][D_WR8]));
         end
         hazard = hazard | (class_reg[o][D_FW] && class_reg[y][D_FW]);
         hazard = hazard | (class_reg[o][D_SCAL] && (class_reg[y][D_SCAL] || xmode[y] != 2'd0));
@@ -374,12 +246,32 @@ module isk_seq_window #(
         hazard = hazard | (class_reg[o][D_FRD] && class_reg[y][D_FW]);
         hazard = hazard | (class_reg[o][D_SCAL] && class_reg[y][D_IDXRD]);
         hazard = hazard | (class_reg[o][D_IDXRD] && class_reg[y][D_SCAL]);
+
+        // Keep long micro-ops in program order. The long context runs them in the order it
+        // takes them, so store values need no scoreboard.
+        hazard = hazard | (class_reg[o][D_LONG] && class_reg[y][D_LONG]);
         if (o != y && live[o] && offset[o] < offset[y] && hazard) begin
           blocked[y] = 1'b1;
         end
       end
     end
   end
+
+  // Expand the offered micro-op's operands into register masks
+  localparam [`ISK_NREGS-1:0] ONE_REG = {{(`ISK_NREGS - 1) {1'b0}}, 1'b1};
+  localparam [`ISK_NREGS-1:0] ONE_GROUP = {
+    {(`ISK_NREGS - `ISK_LONG_REGS) {1'b0}}, {`ISK_LONG_REGS{1'b1}}
+  };
+  wire [`ISK_NREGS-1:0] offer_dst_bits = offer_class_reg[D_WR8] ?
+      (ONE_GROUP << {offer_dst_reg[`ISK_REG_IDX_W-1:3], 3'b000}) : (ONE_REG << offer_dst_reg);
+  wire [`ISK_NREGS-1:0] offer_srca_bits = offer_class_reg[D_RDA8] ?
+      (ONE_GROUP << {offer_srca_reg[`ISK_REG_IDX_W-1:3], 3'b000}) : (ONE_REG << offer_srca_reg);
+  wire [`ISK_NREGS-1:0] offer_srcb_bits = ONE_REG << offer_srcb_reg;
+  wire [`ISK_NREGS-1:0] offer_write_bits = offer_class_reg[D_WR] ? offer_dst_bits :
+      {`ISK_NREGS{1'b0}};
+  wire [`ISK_NREGS-1:0] offer_read_bits =
+      (offer_class_reg[D_RDA] ? offer_srca_bits : {`ISK_NREGS{1'b0}}) |
+      (offer_class_reg[D_RDB] ? offer_srcb_bits : {`ISK_NREGS{1'b0}});
 
   // Hold back the entry offered last cycle once its grant returns. Its issued mark is set
   // only at the end of this cycle.
@@ -388,15 +280,22 @@ module isk_seq_window #(
 
   // Count the granted micro-op's reads as pending. A register's read count saturates at three,
   // and the grant reaches the count only at the end of this cycle.
-  wire offer_reads_a = issue_now && offer_class_reg[D_RDA];
-  wire offer_reads_b = issue_now && offer_class_reg[D_RDB];
-  function read_full;
-    input [`ISK_REG_IDX_W-1:0] source;
-    begin
-      read_full = pending_read_hi[source] && (pending_read_lo[source] ||
-          (offer_reads_a && offer_srca_reg == source) || (offer_reads_b && offer_srcb_reg == source));
+  wire [`ISK_NREGS-1:0] granted_reads = issue_now ? offer_read_bits : {`ISK_NREGS{1'b0}};
+  wire [`ISK_NREGS-1:0] read_full = pending_read_hi & (pending_read_lo | granted_reads);
+  wire [`ISK_NREGS-1:0] read_any = pending_read_hi | pending_read_lo;
+
+  // Gather the scoreboard per group of eight registers for long operands
+  reg [GROUPS-1:0] group_write;
+  reg [GROUPS-1:0] group_full;
+  reg [GROUPS-1:0] group_read;
+  integer g;
+  always @* begin
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      group_write[g] = |pending_write[g*`ISK_LONG_REGS+:`ISK_LONG_REGS];
+      group_full[g]  = |read_full[g*`ISK_LONG_REGS+:`ISK_LONG_REGS];
+      group_read[g]  = |read_any[g*`ISK_LONG_REGS+:`ISK_LONG_REGS];
     end
-  endfunction
+  end
 
   // Check the scoreboard per entry
   reg [WIN-1:0] eligible;
@@ -406,14 +305,20 @@ module isk_seq_window #(
   always @* begin
     for (k = 0; k < WIN; k = k + 1) begin
       operands_ok = 1'b1;
-      if (class_reg[k][D_RDA]) begin
-        operands_ok = operands_ok && !pending_write[srca_reg[k]] && !read_full(srca_reg[k]);
+      if (class_reg[k][D_RDA] && class_reg[k][D_RDA8]) begin
+        operands_ok = !group_write[srca_reg[k][`ISK_REG_IDX_W-1:3]] &&
+            !group_full[srca_reg[k][`ISK_REG_IDX_W-1:3]];
+      end else if (class_reg[k][D_RDA]) begin
+        operands_ok = !pending_write[srca_reg[k]] && !read_full[srca_reg[k]];
       end
       if (class_reg[k][D_RDB]) begin
-        operands_ok = operands_ok && !pending_write[srcb[k]] && !read_full(srcb[k]);
+        operands_ok = operands_ok && !pending_write[srcb[k]] && !read_full[srcb[k]];
       end
-      if (class_reg[k][D_WR]) begin
-        operands_ok = operands_ok && !pending_write[dst[k]] && !pending_read_lo[dst[k]] && !pending_read_hi[dst[k]];
+      if (class_reg[k][D_WR] && class_reg[k][D_WR8]) begin
+        operands_ok = operands_ok && !group_write[dst[k][`ISK_REG_IDX_W-1:3]] &&
+            !group_read[dst[k][`ISK_REG_IDX_W-1:3]];
+      end else if (class_reg[k][D_WR]) begin
+        operands_ok = operands_ok && !pending_write[dst[k]] && !read_any[dst[k]];
       end
       if (class_reg[k][D_FW]) begin
         operands_ok = operands_ok && !flag_pending;
@@ -433,9 +338,15 @@ module isk_seq_window #(
       if (xmode[k] == `ISK_XMODE_IDX1) begin
         operands_ok = operands_ok && !stream_pending[1];
       end
-      port_ok = (class_reg[k][D_MUL] && mul_free) || (class_reg[k][D_ALU] && alu_free) ||
-          (class_reg[k][D_AUX] && aux_free &&
-           |(class_reg[k][D_UNIT_LO+:`ISK_AUX_UNITS] & aux_ready));
+
+      // Send a long micro-op only to the bound long context, when it can take one at once
+      if (class_reg[k][D_LONG]) begin
+        port_ok = mul_free && long_free;
+      end else begin
+        port_ok = (class_reg[k][D_MUL] && mul_free) || (class_reg[k][D_ALU] && alu_free) ||
+            (class_reg[k][D_AUX] && aux_free &&
+             |(class_reg[k][D_UNIT_LO+:`ISK_AUX_UNITS] & aux_ready));
+      end
       eligible[k] = running && live[k] && !offered[k] && filled_reg[k] && !class_reg[k][D_CTRL] &&
           !blocked[k] && operands_ok && port_ok;
     end
@@ -469,19 +380,15 @@ module isk_seq_window #(
   assign cand_aux = cand_class[D_AUX];
   assign cand_unit = cand_class[D_UNIT_LO+:`ISK_AUX_UNITS];
   assign cand_write = cand_class[D_WR];
+  assign cand_long = cand_class[D_LONG];
   assign cand_entry = candidate;
 
   // Present the offered micro-op for the scoreboard
   assign offer = offer_reg;
   assign issue = issue_now;
   assign offer_entry = offer_entry_reg;
-  assign offer_dst = offer_dst_reg;
-  assign offer_srca = offer_srca_reg;
-  assign offer_srcb = offer_srcb_reg;
-  assign offer_same = offer_same_reg;
-  assign offer_write = offer_class_reg[D_WR];
-  assign offer_read_a = offer_class_reg[D_RDA];
-  assign offer_read_b = offer_class_reg[D_RDB];
+  assign offer_write_mask = offer_write_bits;
+  assign offer_read_mask = offer_read_bits;
   assign offer_flag_write = offer_class_reg[D_FW];
   assign offer_scal = offer_class_reg[D_SCAL];
   assign offer_stream = offer_class_reg[D_STREAM];
@@ -523,6 +430,7 @@ module isk_seq_window #(
   // Entry at the head
   assign head_word = word_reg[head_reg];
   assign head_ctrl = live[head_reg] && filled_reg[head_reg] && class_reg[head_reg][D_CTRL];
+  assign head_bind = live[head_reg] && filled_reg[head_reg] && class_reg[head_reg][D_LBIND];
 
   // Retire leading issued entries
   reg [WIN-1:0] gone;
@@ -606,7 +514,6 @@ module isk_seq_window #(
     offer_dst_reg <= cand_word[`ISK_UOP_DST];
     offer_srca_reg <= cand_srca;
     offer_srcb_reg <= cand_word[`ISK_UOP_SRCB];
-    offer_same_reg <= same_reg[candidate];
     offer_class_reg <= cand_class;
     offer_stream_sel_reg <= cand_word[`ISK_SC_STREAM];
   end
@@ -617,7 +524,6 @@ module isk_seq_window #(
       word_reg[r]  <= word_next[r];
       srca_reg[r]  <= srca_next[r];
       field_reg[r] <= field_next[r];
-      same_reg[r]  <= same_next[r];
       if (land && land_index_reg == r[1:0]) begin
         class_reg[r] <= rom_class;
       end

@@ -1,5 +1,6 @@
 // Sequencer checker
 `include "isk_defs.vh"
+`include "isk_seq_class.vh"
 
 module isk_seq_chk (
     input wire clk,
@@ -33,6 +34,19 @@ module isk_seq_chk (
     input wire [             `ISK_SLOTS*2-1:0] job_cand_entry,
     input wire [             `ISK_SLOTS*4-1:0] job_window_issued,
     input wire [               `ISK_SLOTS-1:0] job_scrub_request,
+
+    input wire [             `ISK_SLOTS-1:0] job_long,
+    input wire [             `ISK_SLOTS-1:0] job_bound,
+    input wire [             `ISK_SLOTS-1:0] job_whole,
+    input wire [ `ISK_SLOTS*`ISK_LANE_W-1:0] job_lane,
+    input wire [ `ISK_SLOTS*`ISK_LCTX_W-1:0] job_lctx,
+    input wire [             `ISK_SLOTS-1:0] bind_grant,
+    input wire [            `ISK_LANE_W-1:0] bind_lane,
+    input wire [            `ISK_LCTX_W-1:0] bind_lctx,
+    input wire [`ISK_LANES*`ISK_LCTXS-1:0] long_ready,
+    input wire                             m_mul_long,
+    input wire [            `ISK_LANE_W-1:0] m_mul_lane,
+    input wire [            `ISK_LCTX_W-1:0] m_mul_lctx,
 
     input wire [                  `ISK_BANKS-1:0] s_ev_valid,
     input wire [                  `ISK_BANKS-1:0] s_ev_we,
@@ -265,6 +279,91 @@ module isk_seq_chk (
     end
   endgenerate
 
+  // Long micro-ops: isk_mmul takes one exactly when its target is ready, and the target is the
+  // long context bound to the job
+  wire [`ISK_LANE_W+`ISK_LCTX_W-1:0] mul_target = {m_mul_lane, m_mul_lctx};
+  wire [`ISK_LANE_W+`ISK_LCTX_W-1:0] slot_target = {
+    job_lane[m_mul_slot*`ISK_LANE_W+:`ISK_LANE_W], job_lctx[m_mul_slot*`ISK_LCTX_W+:`ISK_LCTX_W]
+  };
+  long_ready_contract :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_mul_valid && m_mul_long |-> m_mul_ready == long_ready[mul_target]);
+  long_to_bound_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_mul_valid && m_mul_long |-> job_bound[m_mul_slot] && mul_target == slot_target);
+
+  // Keep the owner of every region, and release each binding once, at the done of its job
+  localparam int Regions = `ISK_LANES * `ISK_LCTXS;
+  logic [Regions-1:0] owned;
+  logic [`ISK_SLOT_W-1:0] owner[Regions];
+  logic [`ISK_SLOTS-1:0] holds;
+  logic [Regions-1:0] grant_regions;
+  logic [Regions-1:0] release_regions;
+  logic [`ISK_SLOT_W-1:0] release_slot;
+  logic release_valid;
+  always_comb begin
+    grant_regions = '0;
+    release_regions = '0;
+    release_slot = '0;
+    release_valid = 1'b0;
+    for (int s = 0; s < `ISK_SLOTS; s++) begin
+      if (bind_grant[s]) begin
+        grant_regions = grant_regions | (Regions'(job_whole[s] ? 3 : 1) << {bind_lane, bind_lctx});
+      end
+      if (finish_grant[s] && job_bound[s]) begin
+        release_valid = 1'b1;
+        release_slot = s[`ISK_SLOT_W-1:0];
+        release_regions = release_regions | (Regions'(job_whole[s] ? 3 : 1) <<
+            {job_lane[s*`ISK_LANE_W+:`ISK_LANE_W], job_lctx[s*`ISK_LCTX_W+:`ISK_LCTX_W]});
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owned <= '0;
+      holds <= '0;
+    end else begin
+      for (int r = 0; r < Regions; r++) begin
+        if (release_regions[r]) owned[r] <= 1'b0;
+        if (grant_regions[r]) begin
+          owned[r] <= 1'b1;
+          for (int s = 0; s < `ISK_SLOTS; s++) if (bind_grant[s]) owner[r] <= s[`ISK_SLOT_W-1:0];
+        end
+      end
+      holds <= (holds | bind_grant) & ~(finish_grant & job_bound);
+    end
+  end
+
+  region_bound_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant_regions & owned) == '0);
+  one_bind_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bind_grant));
+  genvar r;
+  generate
+    for (r = 0; r < Regions; r = r + 1) begin : g_region
+      release_by_owner :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          release_valid && release_regions[r] |-> owned[r] && owner[r] == release_slot);
+    end
+  endgenerate
+
+  generate
+    for (j = 0; j < `ISK_SLOTS; j = j + 1) begin : g_bind
+      grant_unbound_job :
+      assert property (@(posedge clk) disable iff (!rst_n) bind_grant[j] |-> !holds[j]);
+      bound_while_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !bind_grant[j] |-> job_bound[j] == holds[j]);
+      release_at_done :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          finish_grant[j] |-> !bind_grant[j] && holds[j] == job_bound[j]);
+      long_issue_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          mul_arb_grant[j] && job_long[j] |-> job_bound[j]);
+    end
+  endgenerate
+
   // Cover a wait of many grants and an issue on every port
   cover_long_wait :
   cover property (@(posedge clk) disable iff (!rst_n) mul_wait[0] >= 5'd8);
@@ -276,7 +375,7 @@ endmodule
 
 bind isk_seq isk_seq_chk u_isk_seq_chk (
     .*,
-    .mul_skid_valid_reg(mul_skid_valid),
+    .mul_skid_valid_reg(|mul_skid_unit),
     .alu_skid_valid_reg(alu_skid_valid),
     .aux_skid_unit_reg (aux_skid_unit)
 );
@@ -322,3 +421,119 @@ module isk_rr_arb_chk #(
 endmodule
 
 bind isk_rr_arb isk_rr_arb_chk #(.WIDTH(WIDTH)) u_rr_arb_chk (.*);
+
+// Window checker: long micro-ops of a job issue in program order
+module isk_seq_window_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire issue_now,
+    input wire [1:0] offer_entry_reg,
+    input wire [1:0] head_reg,
+    input wire [3:0] live,
+    input wire [3:0] long_entries,
+    input wire offer_long
+);
+
+  // Find no older live long entry when a long entry issues
+  logic older_long;
+  always_comb begin
+    logic [1:0] issued_offset;
+    issued_offset = offer_entry_reg - head_reg;
+    older_long = 1'b0;
+    for (int e = 0; e < 4; e++) begin
+      if (e[1:0] != offer_entry_reg && live[e] && long_entries[e] &&
+          2'(e[1:0] - head_reg) < issued_offset) begin
+        older_long = 1'b1;
+      end
+    end
+  end
+
+  long_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_now && offer_long |-> !older_long);
+
+endmodule
+
+bind isk_seq_window isk_seq_window_chk u_isk_seq_window_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .issue_now      (issue_now),
+    .offer_entry_reg(offer_entry_reg),
+    .head_reg       (head_reg),
+    .live           (live),
+    .long_entries   ({
+      class_reg[3][`ISK_SEQ_D_LONG],
+      class_reg[2][`ISK_SEQ_D_LONG],
+      class_reg[1][`ISK_SEQ_D_LONG],
+      class_reg[0][`ISK_SEQ_D_LONG]
+    }),
+    .offer_long     (offer_class_reg[`ISK_SEQ_D_LONG])
+);
+
+// Binding checker: waiting LBINDs are served oldest first, and a region is bound once
+module isk_seq_bind_chk #(
+    parameter int SLOTS = 16
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [SLOTS-1:0] waiting,
+    input wire [SLOTS-1:0] s_request,
+    input wire grant_now,
+    input wire [SLOTS-1:0] oldest,
+    input wire [`ISK_LANES*`ISK_LCTXS-1:0] bound_reg,
+    input wire [`ISK_LANES*`ISK_LCTXS-1:0] grant_mask,
+    input wire [`ISK_LANES*`ISK_LCTXS-1:0] release_mask
+);
+
+  // Count the cycles each job has waited
+  int unsigned waited[SLOTS];
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!rst_n || !s_request[s]) waited[s] <= 0;
+      else waited[s] <= waited[s] + 1;
+    end
+  end
+
+  // Find a waiter that has waited longer than the one served, or as long with a lower slot
+  logic passed_over;
+  always_comb begin
+    passed_over = 1'b0;
+    for (int g = 0; g < SLOTS; g++) begin
+      if (oldest[g]) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          if (s != g && waiting[s] && (waited[s] > waited[g] || (waited[s] == waited[g] && s < g)))
+            passed_over = 1'b1;
+        end
+      end
+    end
+  end
+
+  oldest_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(oldest));
+  oldest_first :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_now |-> !passed_over);
+  grant_free_region :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant_mask & bound_reg) == '0);
+  release_bound_region :
+  assert property (@(posedge clk) disable iff (!rst_n) (release_mask & ~bound_reg) == '0);
+
+  // Cover two waiters and a whole store bound beside halves
+  cov_two_waiters :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(waiting) >= 2);
+  cov_full_table :
+  cover property (@(posedge clk) disable iff (!rst_n) &bound_reg);
+
+endmodule
+
+bind isk_seq_bind isk_seq_bind_chk #(
+    .SLOTS(SLOTS)
+) u_isk_seq_bind_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .waiting     (waiting),
+    .s_request   (s_request),
+    .grant_now   (grant_now),
+    .oldest      (oldest),
+    .bound_reg   (bound_reg),
+    .grant_mask  (grant_mask),
+    .release_mask(release_mask)
+);

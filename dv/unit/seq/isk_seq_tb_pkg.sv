@@ -23,13 +23,19 @@ package isk_seq_tb_pkg;
   localparam int SUB = 'h16, SHR = 'h17, COPY = 'h18, SEL = 'h19, MNEG = 'h1A, SETI = 'h1B;
   localparam int CMPM = 'h1C, MMUL = 'h20, LOAD = 'h28, STORE = 'h29, CLD = 'h2A, CST = 'h2B;
   localparam int PRE = 'h2C, SCAL = 'h2D, KLD = 'h2E, RND = 'h2F, KST = 'h30, SCRUB = 'h31;
+  localparam int LBIND = 'h38, LMUL = 'h39, LRMOD = 'h3A, LDBL = 'h3B, LCOPY = 'h3C, LCMP = 'h3D;
+  localparam int LMVI = 'h3E, LMVO = 'h3F;
+
+  // Long-mode immediates
+  localparam int LD_LONG = 'h40, LD_ELEN = 'h80, ST_LONG = 'h40, PR_LCHK = 2, SC_LWIN = 6;
+  localparam int SC_FIRST = 'h100, LI_WHOLE = 1, LI_ONE = 1, LI_CHECK = 1;
 
   // Flags
   localparam int F_EQ = 0, F_LT = 1, F_ZERO = 2, F_INF = 3, F_DSIGN = 4, F_DZERO = 5;
   localparam int F_DEND = 6, F_CARRY = 7;
 
   // Marker for a LOAD that returns a bus error
-  localparam int LOAD_FAULT = 'h80;
+  localparam int LOAD_FAULT = 'h800;
 
   function automatic int br_imm(int flag, int neg, int target);
     return target | (flag << 12) | (neg << 15);
@@ -66,6 +72,7 @@ package isk_seq_tb_pkg;
   localparam int P_FAULT = 160, P_LOAD = 192, P_MULRATE = 224, P_INDEX = 256;
   localparam int P_SECRET = 288, P_SELECT = 320, P_BLIND = 352, P_SECRET_FAULT = 384;
   localparam int P_DUAL = 416, P_AUX_MIX = 448, P_MUL_RUN = 1024, P_ALU_RUN = 1536;
+  localparam int P_LONG = 480;
   localparam int RUN_LENGTH = 256;
 
   // One micro-op of a long run of independent MMUL or ALU micro-ops
@@ -314,6 +321,60 @@ package isk_seq_tb_pkg;
       456: return uop(STORE, 0, 4, 0, 0, 0, 1);
       457: return uop(STORE, 0, 5, 0, 0, 0, 2);
       458: return uop(END);
+
+      // Long mode: staging, a binding of the size PRE LCHK reports, and long micro-ops mixed
+      // with short products and ALU work on other registers
+      480: return uop(BRX, 0, 0, 0, 0, 0, brx_imm(4, 0, 544));
+      481: return uop(LOAD, 0, 0, 0, 0, 0, LD_LONG | 0);
+      482: return uop(LOAD, 8, 0, 0, 0, 0, LD_LONG | 1);
+      483: return uop(LOAD, 16, 0, 0, 0, 0, LD_LONG | LD_ELEN | 2);
+      484: return uop(SYNC);
+      485: return uop(PRE, 24, 0, 0, 0, 0, PR_LCHK);
+      486: return uop(BR, 0, 0, 0, 0, 0, br_imm(F_ZERO, 0, 489));
+      487: return uop(LBIND, 0, 24);
+      488: return uop(JMP, 0, 0, 0, 0, 0, 490);
+      489: return uop(LBIND, 0, 24, 0, 0, 0, LI_WHOLE);
+      490: return uop(LMVI, 0, 0);
+      491: return uop(LMVI, 4, 8, 0, 0, 0, LI_CHECK);
+      492: return uop(BR, 0, 0, 0, 0, 0, br_imm(F_CARRY, 0, 494));
+      493: return uop(LCMP, 0, 4, 0);
+      494: return uop(LRMOD, 3);
+      495: return uop(LDBL, 1, 3);
+      496: return uop(LDCNT, 0, 0, 0, 0, 0, ldcnt_imm(0, 0, 3));
+      497: return uop(LMUL, 1, 1, 1);
+      498: return uop(MADD, 25, 26, 27);
+      499: return uop(MMUL, 28, 29, 30);
+      500: return uop(LOOP, 0, 0, 0, 0, 0, loop_imm(0, 497));
+      501: return uop(SCAL, 0, 16, 0, 0, 0, SC_LWIN | (4 << 5) | SC_FIRST);
+      502: return uop(SCAL, 0, 0, 0, 0, 0, 4);
+      503: return uop(LMUL, 1, 3, 1, 0, 1);
+      504: return uop(MMUL, 29, 28, 31);
+      505: return uop(LCOPY, 2, 1);
+      506: return uop(LMUL, 1, 1, 0, 0, 0, LI_ONE);
+      507: return uop(LMVO, 0, 1);
+      508: return uop(STORE, 0, 0, 24, 0, 0, ST_LONG | 0);
+      509: return uop(COPY, 31, 3);
+      510: return uop(STORE, 0, 31, 0, 0, 0, 1);
+      511: return uop(STORE, 0, 25, 0, 0, 0, 2);
+      512: return uop(END);
+
+      // Long products that keep the long context busy
+      544: return uop(LOAD, 8, 0, 0, 0, 0, LD_LONG | 1);
+      545: return uop(LOAD, 16, 0, 0, 0, 0, LD_LONG | LD_ELEN | 2);
+      546: return uop(PRE, 24, 8, 0, 0, 0, PR_LCHK);
+      547: return uop(BR, 0, 0, 0, 0, 0, br_imm(F_ZERO, 1, 550));
+      548: return uop(LBIND, 0, 24, 0, 0, 0, LI_WHOLE);
+      549: return uop(JMP, 0, 0, 0, 0, 0, 551);
+      550: return uop(LBIND, 0, 24);
+      551: return uop(LMVI, 5, 8);
+      552: return uop(SETI, 12, 0, 0, 0, 0, 77);
+      553: return uop(LDCNT, 1, 0, 0, 0, 0, ldcnt_imm(1, 0, 6));
+      554: return uop(LMUL, 5, 5, 5);
+      555: return uop(LMUL, 6, 5, 5);
+      556: return uop(LOOP, 0, 0, 0, 0, 0, loop_imm(1, 554));
+      557: return uop(LMVO, 8, 6);
+      558: return uop(STORE, 0, 8, 24, 0, 0, ST_LONG | 0);
+      559: return uop(END);
       default: return uop(END);
     endcase
   endfunction
@@ -338,6 +399,7 @@ package isk_seq_tb_pkg;
       8'h20: entry = P_HAZARD;
       8'h23: entry = P_STREAM;
       8'h24: entry = P_INDEX;
+      8'h40: entry = P_LONG;
       8'h30: begin
         entry = P_SECRET;
         full_only = 1;
@@ -422,7 +484,9 @@ package isk_seq_tb_pkg;
   endfunction
 
   // Register use of a micro-op
-  function automatic void uses(int op, int sub, output bit wr, output bit rda, output bit rdb);
+  function automatic void uses(int op, int imm, output bit wr, output bit rda, output bit rdb);
+    int sub;
+    sub = imm & 15;
     wr  = 0;
     rda = 0;
     rdb = 0;
@@ -440,12 +504,16 @@ package isk_seq_tb_pkg;
         rda = 1;
         rdb = 1;
       end
-      CMPM, STORE, CST: rda = 1;
-      SETI, LOAD, CLD, KLD, RND: wr = 1;
+      CMPM, CST, LBIND, LMVI: rda = 1;
+      STORE: begin
+        rda = 1;
+        rdb = (imm & ST_LONG) != 0;
+      end
+      SETI, LOAD, CLD, KLD, RND, LMVO: wr = 1;
       KST: rda = 1;
       PRE: begin
         rda = 1;
-        wr  = (sub == 0);
+        wr  = (sub == 0 || sub == PR_LCHK);
       end
       SCAL: begin
         rda = (sub != 4);
@@ -455,12 +523,88 @@ package isk_seq_tb_pkg;
     endcase
   endfunction
 
+  // Long operands, eight registers from a multiple of 8
+  function automatic bit long_source(int op, int imm);
+    return (op == STORE && (imm & ST_LONG) != 0) || (op == PRE && (imm & 15) == PR_LCHK) ||
+        (op == SCAL && (imm & 15) == SC_LWIN) || op == LMVI;
+  endfunction
+  function automatic bit long_dest(int op, int imm);
+    return (op == LOAD && (imm & LD_LONG) != 0) || op == LMVO;
+  endfunction
+  function automatic bit is_long_op(int op);
+    return op >= LBIND && op <= LMVO;
+  endfunction
+
+  // Registers a micro-op writes and reads
+  function automatic void reg_masks(int op, int imm, int dst, int a, int b, output bit [31:0] wm,
+                                    output bit [31:0] rm);
+    bit wr, rda, rdb;
+    uses(op, imm, wr, rda, rdb);
+    wm = 0;
+    rm = 0;
+    if (wr) wm = long_dest(op, imm) ? (32'hff << (dst & 24)) : (32'd1 << dst);
+    if (rda) rm = long_source(op, imm) ? (32'hff << (a & 24)) : (32'd1 << a);
+    if (rdb) rm |= 32'd1 << b;
+  endfunction
+
+  // Value of register i of a long destination
+  function automatic bit [31:0] long_word(bit [31:0] v, int i);
+    return v + 32'(i) * 32'h9e37;
+  endfunction
+
+  // Effect of a long micro-op on the store values and the flags. va is the fold of the source
+  // registers of LMVI.
+  function automatic void long_exec(int op, int imm, bit [31:0] la, bit [31:0] lb, bit [31:0] va,
+                                    output bit wr, output bit [31:0] value, output bit [7:0] fm,
+                                    output bit [7:0] fv);
+    wr = 1;
+    value = 0;
+    fm = 0;
+    fv = 0;
+    case (op)
+      LMUL: value = mix(op, la, (imm & LI_ONE) ? 32'd1 : lb, 0);
+      LRMOD: value = mix(op, 0, 0, 0);
+      LDBL: value = mix(op, la, 0, 0);
+      LCOPY: value = la;
+      LMVI: begin
+        value = va;
+        if (imm & LI_CHECK) begin
+          fm = 1 << F_CARRY;
+          fv[F_CARRY] = va[0];
+        end
+      end
+      LCMP: begin
+        wr = 0;
+        fm = (1 << F_EQ) | (1 << F_LT);
+        fv[F_EQ] = la[1:0] == lb[1:0];
+        fv[F_LT] = la[1:0] < lb[1:0];
+      end
+      default: wr = 0;
+    endcase
+  endfunction
+
+  // Flags of PRE LCHK and SCAL LWIN from their folded source
+  function automatic void aux_long_flags(int op, bit [31:0] va, output bit [7:0] fm,
+                                         output bit [7:0] fv);
+    fm = 0;
+    fv = 0;
+    if (op == PRE) begin
+      fm = (1 << F_ZERO) | (1 << F_CARRY);
+      fv[F_ZERO] = va[0];
+      fv[F_CARRY] = va[1];
+    end else if (op == SCAL) begin
+      fm = 1 << F_ZERO;
+      fv[F_ZERO] = va[2];
+    end
+  endfunction
+
   // In-order reference run of one job
   typedef struct {
     bit [31:0] regs[32];
     bit [31:0] stores[int];
     bit [3:0]  status;
     int        uops;
+    bit [47:0] longs[$];
   } iss_result_t;
 
   function automatic void run_iss(int entry, int slot, int ctx, bit [7:0] dflags, int aclass,
@@ -473,7 +617,10 @@ package isk_seq_tb_pkg;
     int count[2];
     int digit_k[2];
     bit [3:0] idx[2];
+    bit [31:0] lv[32];
     for (int r = 0; r < 32; r++) regs[r] = init_value(slot, r);
+    for (int v = 0; v < 32; v++) lv[v] = 0;
+    res.longs.delete();
     flags = 0;
     pc = entry;
     sp = 0;
@@ -507,10 +654,28 @@ package isk_seq_tb_pkg;
       end
       if (full && (op == KLD || op == KST)) imm = (imm & ~31) | (key & 31);
       if (full && op == SEL) imm = sel_resolve(imm, idx[0], idx[1], flags);
-      uses(op, sub, wr, rda, rdb);
+      uses(op, imm, wr, rda, rdb);
       if (op >= MADD) res.uops++;
       va = rda ? regs[a] : 0;
       vb = rdb ? regs[b] : 0;
+      if (long_source(op, imm)) begin
+        va = 0;
+        for (int r = a & 24; r < (a & 24) + 8; r++) va = va * 32'd31 + regs[r];
+      end
+      if (is_long_op(op)) begin
+        uop_t lw;
+        bit lwr;
+        bit [31:0] value;
+        bit [7:0] fm, fv;
+        lw = w;
+        lw[36:32] = a[4:0];
+        res.longs.push_back(lw);
+        long_exec(op, imm, lv[a], lv[b], va, lwr, value, fm, fv);
+        if (lwr) lv[dst] = value;
+        if (op == LMVO) for (int i = 0; i < 8; i++) regs[(dst&24)+i] = long_word(lv[a], i);
+        flags = (flags & ~fm) | (fv & fm);
+        continue;
+      end
       case (op)
         NOP, SYNC: ;
         END: break;
@@ -569,8 +734,13 @@ package isk_seq_tb_pkg;
             digit_k[s]++;
             idx[s] = ix;
             flags  = (flags & ~DIGIT_FMASK) | (fv & DIGIT_FMASK);
-          end else if (sub == 2 || sub == 3 || sub == 5) begin
+          end else if (sub == 2 || sub == 3 || sub == 5 || sub == SC_LWIN) begin
             digit_k[(imm>>4)&1] = 0;
+            if (sub == SC_LWIN) begin
+              bit [7:0] fm, fv;
+              aux_long_flags(op, va, fm, fv);
+              flags = (flags & ~fm) | (fv & fm);
+            end
           end else if (wr) begin
             regs[dst] = op_value(op, slot, ctx, va, vb, imm);
           end
@@ -578,8 +748,14 @@ package isk_seq_tb_pkg;
         default: begin
           bit [7:0] fm, fv;
           alu_flags(op, va, vb, fm, fv);
+          if (op == PRE && sub == PR_LCHK) aux_long_flags(op, va, fm, fv);
           flags = (flags & ~fm) | (fv & fm);
-          if (wr) regs[dst] = op_value(op, slot, ctx, va, vb, imm);
+          if (wr && long_dest(op, imm)) begin
+            for (int i = 0; i < 8; i++)
+              regs[(dst&24)+i] = long_word(op_value(op, slot, ctx, va, vb, imm), i);
+          end else if (wr) begin
+            regs[dst] = op_value(op, slot, ctx, va, vb, imm);
+          end
         end
       endcase
     end

@@ -93,6 +93,26 @@ module tb_isk_seq;
   logic [PORTS-1:0] s_done_idx_stream = 0;
   logic [PORTS*4-1:0] s_done_idx = 0;
 
+  // Long contexts: one micro-op at a time, the owner of each region and the values of each job
+  localparam int TARGETS = 8;
+  bit [TARGETS-1:0] long_ready = '1;
+  wire m_mul_long;
+  wire [5:0] m_mul_op;
+  wire [7:0] m_mul_imm;
+  wire [1:0] m_mul_lane;
+  wire m_mul_lctx;
+  bit lbusy[TARGETS];
+  int region_owner[TARGETS];
+  int job_target[SLOTS];
+  int job_binds[SLOTS];
+  bit [31:0] lvals[SLOTS][32];
+  int long_checked = 0;
+  int binds_whole = 0;
+  int binds_half = 0;
+  int bind_waits = 0;
+  int short_while_long = 0;
+  int long_busy_cycles = 0;
+
   isk_seq #(
       .FULL_BUILD(FULL)
   ) dut (
@@ -136,6 +156,12 @@ module tb_isk_seq;
       .m_mul_srca        (m_mul_srca),
       .m_mul_srcb        (m_mul_srcb),
       .m_mul_msel        (m_mul_msel),
+      .m_mul_long        (m_mul_long),
+      .m_mul_op          (m_mul_op),
+      .m_mul_imm         (m_mul_imm),
+      .m_mul_lane        (m_mul_lane),
+      .m_mul_lctx        (m_mul_lctx),
+      .long_ready        (long_ready),
       .m_alu_valid       (m_alu_valid),
       .m_alu_ready       (m_alu_ready),
       .m_alu_slot        (m_alu_slot),
@@ -223,6 +249,7 @@ module tb_isk_seq;
   bit accepted[SLOTS];
   bit aborted[SLOTS];
   bit is_load[SLOTS];
+  bit is_long_job[SLOTS];
   int exp_status[SLOTS];
   int job_entry[SLOTS];
   int job_ctx[SLOTS];
@@ -245,11 +272,12 @@ module tb_isk_seq;
   int dones = 0;
   int done_checked = 0;
 
-  // Unit model
+  // Unit model. A long operand is read and written one register per cycle, lowest first.
   typedef struct {
-    int slot, op, sub, dst, a, b, imm, ctx, port, lane;
-    bit wr, rda, rdb;
+    int slot, op, sub, dst, a, b, imm, ctx, port, lane, target;
+    bit wr, rda, rdb, long_a, long_w;
     bit read_a, read_b, wrote;
+    bit [31:0] left_a, left_w;
     bit [31:0] va, vb;
     int t_a, t_b, t_w, t_done;
   } op_rec_t;
@@ -321,6 +349,17 @@ module tb_isk_seq;
   bit log_on = 0;
   int log_base = 0;
 
+  function automatic int lowest(bit [31:0] m);
+    for (int r = 0; r < 32; r++) if (m[r]) return r;
+    return 0;
+  endfunction
+
+  // Keep a long context busy for a while on products, so short work has to flow beside it
+  function automatic int long_time(op_rec_t r);
+    if (r.op == LMUL || r.op == LDBL || r.op == LRMOD) return 10 + int'(rnd() % 30);
+    return 0;
+  endfunction
+
   // Drive events and completions for this cycle
   task automatic step_units();
     bit [3:0] bank_used;
@@ -336,39 +375,52 @@ module tb_isk_seq;
     s_done_status = 0;
     for (int i = 0; i < ops.size(); i++) begin
       int bk;
+      int r;
       // Writes first
       if (ops[i].wr && !ops[i].wrote && ops[i].read_a && ops[i].read_b && cyc >= ops[i].t_w &&
           !(ops[i].op == LOAD && ops[i].imm == LOAD_FAULT)) begin
-        bk = (ops[i].dst + ops[i].slot) % 4;
+        r = lowest(ops[i].left_w);
+        bk = (r + ops[i].slot) % 4;
         if (!bank_used[bk]) begin
+          bit [31:0] value;
           bank_used[bk] = 1;
           s_ev_valid[bk] = 1;
           s_ev_we[bk] = 1;
           s_ev_slot[bk*4+:4] = 4'(ops[i].slot);
-          s_ev_reg[bk*5+:5] = 5'(ops[i].dst);
-          regs[ops[i].slot][ops[i].dst] =
-              op_value(ops[i].op, ops[i].slot, ops[i].ctx, ops[i].va, ops[i].vb, ops[i].imm);
-          tb_event(ops[i].slot, ops[i].dst, 1);
-          ops[i].wrote  = 1;
-          ops[i].t_done = cyc + ((rnd() % 3 == 0) ? int'(rnd() % 3) : 0);
+          s_ev_reg[bk*5+:5] = 5'(r);
+          if (ops[i].op == LMVO) value = lvals[ops[i].slot][ops[i].a];
+          else value = op_value(ops[i].op, ops[i].slot, ops[i].ctx, ops[i].va, ops[i].vb, ops[i].imm);
+          regs[ops[i].slot][r] = ops[i].long_w ? long_word(value, r & 7) : value;
+          tb_event(ops[i].slot, r, 1);
+          ops[i].left_w[r] = 0;
+          if (ops[i].left_w == 0) begin
+            ops[i].wrote  = 1;
+            ops[i].t_done = cyc + ((rnd() % 3 == 0) ? int'(rnd() % 3) : 0);
+          end
         end
       end
     end
     for (int i = 0; i < ops.size(); i++) begin
       int bk;
+      int r;
       if (!ops[i].read_a && cyc >= ops[i].t_a) begin
-        bk = (ops[i].a + ops[i].slot) % 4;
+        r = lowest(ops[i].left_a);
+        bk = (r + ops[i].slot) % 4;
         if (!bank_used[bk]) begin
           bank_used[bk] = 1;
           s_ev_valid[bk] = 1;
           s_ev_we[bk] = 0;
           s_ev_slot[bk*4+:4] = 4'(ops[i].slot);
-          s_ev_reg[bk*5+:5] = 5'(ops[i].a);
-          ops[i].va = regs[ops[i].slot][ops[i].a];
-          if (ops[i].rdb && ops[i].b == ops[i].a) ops[i].vb = ops[i].va;
-          tb_event(ops[i].slot, ops[i].a, 0);
-          ops[i].read_a = 1;
-          if (ops[i].read_b) ops[i].t_w = cyc + 1 + int'(rnd() % max_delay);
+          s_ev_reg[bk*5+:5] = 5'(r);
+          ops[i].va = ops[i].long_a ? ops[i].va * 32'd31 + regs[ops[i].slot][r] :
+              regs[ops[i].slot][r];
+          tb_event(ops[i].slot, r, 0);
+          ops[i].left_a[r] = 0;
+          if (ops[i].left_a == 0) begin
+            if (ops[i].rdb && ops[i].b == ops[i].a && !ops[i].long_a) ops[i].vb = ops[i].va;
+            ops[i].read_a = 1;
+            if (ops[i].read_b) ops[i].t_w = cyc + 1 + int'(rnd() % max_delay) + long_time(ops[i]);
+          end
         end
       end
       if (!ops[i].read_b && cyc >= ops[i].t_b) begin
@@ -382,7 +434,7 @@ module tb_isk_seq;
           ops[i].vb = regs[ops[i].slot][ops[i].b];
           tb_event(ops[i].slot, ops[i].b, 0);
           ops[i].read_b = 1;
-          if (ops[i].read_a) ops[i].t_w = cyc + 1 + int'(rnd() % max_delay);
+          if (ops[i].read_a) ops[i].t_w = cyc + 1 + int'(rnd() % max_delay) + long_time(ops[i]);
         end
       end
       if (ops[i].read_a && ops[i].read_b && ops[i].op == STORE && ops[i].t_done < 0) begin
@@ -421,8 +473,23 @@ module tb_isk_seq;
           s_done_idx_stream[p] = s[0];
           s_done_idx[p*4+:4] = ix;
         end
-        if (ops[i].op == SCAL && (ops[i].sub == 2 || ops[i].sub == 3 || ops[i].sub == 5)) begin
+        if (ops[i].op == SCAL && (ops[i].sub == 2 || ops[i].sub == 3 || ops[i].sub == 5 ||
+                                  ops[i].sub == SC_LWIN)) begin
           digit_k[ops[i].slot][(ops[i].imm>>4)&1] = 0;
+        end
+        if ((ops[i].op == SCAL && ops[i].sub == SC_LWIN) ||
+            (ops[i].op == PRE && ops[i].sub == PR_LCHK)) begin
+          aux_long_flags(ops[i].op, ops[i].va, fm, fv);
+        end
+
+        // Apply a long micro-op when its long context completes it
+        if (is_long_op(ops[i].op)) begin
+          bit lwr;
+          bit [31:0] value;
+          long_exec(ops[i].op, ops[i].imm, lvals[ops[i].slot][ops[i].a],
+                    lvals[ops[i].slot][ops[i].b], ops[i].va, lwr, value, fm, fv);
+          if (lwr) lvals[ops[i].slot][ops[i].dst] = value;
+          lbusy[ops[i].target] = 0;
         end
         s_done_fmask[p*8+:8] = fm;
         s_done_fval[p*8+:8]  = fv;
@@ -461,8 +528,16 @@ module tb_isk_seq;
     r.b = b;
     r.imm = imm;
     r.ctx = ctx;
-    uses(op, r.sub, r.wr, r.rda, r.rdb);
-    if (port < 0) begin
+    uses(op, imm, r.wr, r.rda, r.rdb);
+    r.long_a = long_source(op, imm);
+    r.long_w = long_dest(op, imm);
+    r.left_a = r.rda ? (r.long_a ? (32'hff << (a & 24)) : (32'd1 << a)) : 0;
+    r.left_w = r.wr ? (r.long_w ? (32'hff << (dst & 24)) : (32'd1 << dst)) : 0;
+    r.target = -1;
+    if (port < -1) begin
+      r.target = -2 - port;
+      r.port = r.target / 2;
+    end else if (port < 0) begin
       r.port = lane_next;
       lane_next = (lane_next + 1) % 4;
     end else begin
@@ -470,10 +545,11 @@ module tb_isk_seq;
     end
     hold = (rnd() % 100 < hold_pct) ? 20 + int'(rnd() % 20) : 0;
     r.read_a = !r.rda;
-    r.read_b = !r.rdb || (r.b == r.a && r.rda);
+    r.read_b = !r.rdb || (r.b == r.a && r.rda && !r.long_a);
     r.t_a = cyc + 1 + (fast_units ? 0 : int'(rnd() % max_delay)) + hold;
     r.t_b = cyc + 1 + (fast_units ? 0 : int'(rnd() % max_delay)) + hold;
     r.t_w = cyc + 1 + (fast_units ? 0 : int'(rnd() % max_delay));
+    if (!r.rda && !r.rdb) r.t_w += long_time(r);
     r.t_done = -1;
     r.wrote = 0;
     r.va = 0;
@@ -485,11 +561,41 @@ module tb_isk_seq;
     ops.push_back(r);
   endfunction
 
+  // Check a long micro-op against the job's program order and its binding
+  function automatic void check_long(int slot, int op, int dst, int a, int b, int imm);
+    uop_t w;
+    int t;
+    t = 2 * m_mul_lane + m_mul_lctx;
+    check(expect_res[slot].longs.size() > 0, $sformatf("slot %0d long micro-op beyond its program",
+                                                         slot));
+    if (expect_res[slot].longs.size() == 0) return;
+    w = expect_res[slot].longs.pop_front();
+    check(w[47:42] == 6'(op) && w[41:37] == 5'(dst) && w[36:32] == 5'(a) && w[31:27] == 5'(b) &&
+          w[7:0] == 8'(imm), $sformatf(
+          "slot %0d long micro-op %0h %0d %0d %0d out of program order", slot, op, dst, a, b));
+    if (op == LBIND) begin
+      bit whole;
+      whole = (imm & LI_WHOLE) != 0;
+      check(job_binds[slot] == 0, $sformatf("slot %0d binds twice", slot));
+      check(!whole || m_mul_lctx == 0, "whole store bound through long context 1");
+      check(region_owner[t] < 0 && (!whole || region_owner[t^1] < 0), $sformatf(
+            "slot %0d bound to a region of slot %0d", slot, region_owner[t]));
+      region_owner[t] = slot;
+      if (whole) region_owner[t^1] = slot;
+      if (whole) binds_whole++;
+      else binds_half++;
+      job_target[slot] = t;
+      job_binds[slot]++;
+    end
+    check(job_target[slot] == t, $sformatf("slot %0d long micro-op to long context %0d, bound %0d",
+                                           slot, t, job_target[slot]));
+    long_checked++;
+  endfunction
+
   // Check a newly visible micro-op against the reference scoreboard
   function automatic void check_issue(string port, int slot, int op, int dst, int a, int b, int imm,
-                                      int queued_since);
-    bit wr, rda, rdb;
-    uses(op, imm & 15, wr, rda, rdb);
+                                      int queued_since, int nw_seen);
+    bit [31:0] wm, rm;
     check(active[slot] && accepted[slot], $sformatf("%s issue from idle slot %0d", port, slot));
     check(scrub_seen[slot] == 0, $sformatf("%s issue from slot %0d after its SCRUB", port, slot));
     if (op == SCRUB) begin
@@ -514,27 +620,30 @@ module tb_isk_seq;
       check(!FULL || imm[10:9] == 0, "SEL condition resolved before issue");
       sel_checked++;
     end
-    if (op == KLD || op == KST || op == RND || (op == SCAL && (imm & 15) == 5))
+    if (op == KLD || op == KST || op == RND || (op == SCAL && (imm & 15) == 5) ||
+        (op == LOAD && (imm & LD_ELEN) != 0))
       secret_exp[slot] = 1;
-    if (wr) begin
-      check(tb_pw[slot][dst] == 0 && tb_rc[slot][dst] == 0, $sformatf(
-            "%s slot %0d writes r%0d with pending write %0d reads %0d",
-            port,
-            slot,
-            dst,
-            tb_pw[slot][dst],
-            tb_rc[slot][dst]
-            ));
+    if (is_long_job[slot]) check(nw_seen == 9, $sformatf("%s nw %0d of a MODEXP", port, nw_seen));
+    reg_masks(op, imm, dst, a, b, wm, rm);
+    for (int r = 0; r < 32; r++) begin
+      if (wm[r])
+        check(tb_pw[slot][r] == 0 && tb_rc[slot][r] == 0, $sformatf(
+              "%s slot %0d writes r%0d with pending write %0d reads %0d",
+              port,
+              slot,
+              r,
+              tb_pw[slot][r],
+              tb_rc[slot][r]
+              ));
+      if (rm[r])
+        check(tb_pw[slot][r] == 0, $sformatf("%s slot %0d reads r%0d before its write", port, slot, r
+              ));
     end
-    if (rda)
-      check(tb_pw[slot][a] == 0, $sformatf("%s slot %0d reads r%0d before its write", port, slot, a
-            ));
-    if (rdb)
-      check(tb_pw[slot][b] == 0, $sformatf("%s slot %0d reads r%0d before its write", port, slot, b
-            ));
-    if (wr) tb_pw[slot][dst]++;
-    if (rda) tb_rc[slot][a]++;
-    if (rdb && !(rda && a == b)) tb_rc[slot][b]++;
+    for (int r = 0; r < 32; r++) begin
+      if (wm[r]) tb_pw[slot][r]++;
+      if (rm[r]) tb_rc[slot][r]++;
+    end
+    if (is_long_op(op)) check_long(slot, op, dst, a, b, imm);
     outstanding[slot]++;
     job_uops[slot]++;
   endfunction
@@ -696,7 +805,20 @@ module tb_isk_seq;
   logic [127:0] mul_held, alu_held, aux_held;
 
   function automatic logic [127:0] mul_payload();
-    return 128'({m_mul_slot, m_mul_ctx, m_mul_nw, m_mul_dst, m_mul_srca, m_mul_srcb, m_mul_msel});
+    return 128'({
+      m_mul_slot,
+      m_mul_ctx,
+      m_mul_nw,
+      m_mul_dst,
+      m_mul_srca,
+      m_mul_srcb,
+      m_mul_msel,
+      m_mul_long,
+      m_mul_op,
+      m_mul_imm,
+      m_mul_lane,
+      m_mul_lctx
+    });
   endfunction
 
   function automatic logic [127:0] alu_payload();
@@ -743,19 +865,27 @@ module tb_isk_seq;
       check(|m_aux_valid && aux_payload() == aux_held, "AUX micro-op kept while held off");
 
     if (mul_new) begin
+      int op, imm;
+      op  = m_mul_long ? int'(m_mul_op) : MMUL;
+      imm = m_mul_long ? int'(m_mul_imm) : 0;
       queued_since = (mul_prev_valid && cyc - mul_present >= 2) ? mul_present : cyc;
-      check_issue("MUL", m_mul_slot, MMUL, m_mul_dst, m_mul_srca, m_mul_srcb, 0, queued_since);
-      check(m_mul_nw == 4'(m_mul_msel ? nw_n_of(job_ctx[m_mul_slot]) : nw_p_of(job_ctx[m_mul_slot]
-            )), "MUL nw of the job's context");
+      check_issue("MUL", m_mul_slot, op, m_mul_dst, m_mul_srca, m_mul_srcb, imm, queued_since,
+                  m_mul_nw);
+      if (!is_long_job[m_mul_slot])
+        check(m_mul_nw == 4'(m_mul_msel ? nw_n_of(job_ctx[m_mul_slot]) :
+                             nw_p_of(job_ctx[m_mul_slot])), "MUL nw of the job's context");
+      if (!m_mul_long) begin
+        for (int t = 0; t < TARGETS; t++) if (lbusy[t]) short_while_long++;
+      end
       mul_present = cyc;
       mul_held = mul_payload();
       note_issue();
-      note_present(0, m_mul_slot, MMUL, m_mul_dst, m_mul_srca, m_mul_srcb, 0);
+      note_present(0, m_mul_slot, op, m_mul_dst, m_mul_srca, m_mul_srcb, imm);
     end
     if (alu_new) begin
       queued_since = (alu_prev_valid && cyc - alu_present >= 2) ? alu_present : cyc;
       check_issue("ALU", m_alu_slot, m_alu_op, m_alu_dst, m_alu_srca, m_alu_srcb, m_alu_imm,
-                  queued_since);
+                  queued_since, m_alu_nw);
       alu_present = cyc;
       alu_held = alu_payload();
       note_issue();
@@ -764,7 +894,7 @@ module tb_isk_seq;
     if (aux_new) begin
       queued_since = (aux_prev_valid && cyc - aux_present >= 2) ? aux_present : cyc;
       check_issue("AUX", m_aux_slot, m_aux_op, m_aux_dst, m_aux_srca, m_aux_srcb, m_aux_imm,
-                  queued_since);
+                  queued_since, m_aux_nw);
       check($onehot(m_aux_valid), "AUX valid one-hot");
       aux_present = cyc;
       aux_held = aux_payload();
@@ -799,8 +929,16 @@ module tb_isk_seq;
     end
 
     // Accept transfers at the coming edge
-    if (m_mul_valid && m_mul_ready)
+    if (m_mul_valid && m_mul_ready && m_mul_long) begin
+      int t;
+      t = 2 * m_mul_lane + m_mul_lctx;
+      check(!lbusy[t], $sformatf("long context %0d takes a second micro-op", t));
+      lbusy[t] = 1;
+      accept_op(-2 - t, m_mul_slot, m_mul_op, m_mul_dst, m_mul_srca, m_mul_srcb, m_mul_imm,
+                m_mul_ctx);
+    end else if (m_mul_valid && m_mul_ready) begin
       accept_op(-1, m_mul_slot, MMUL, m_mul_dst, m_mul_srca, m_mul_srcb, 0, m_mul_ctx);
+    end
     if (m_alu_valid && m_alu_ready)
       accept_op(4, m_alu_slot, m_alu_op, m_alu_dst, m_alu_srca, m_alu_srcb, m_alu_imm, m_alu_ctx);
     if (|(m_aux_valid & m_aux_ready)) begin
@@ -818,10 +956,16 @@ module tb_isk_seq;
   endtask
 
   task automatic randomize_ready();
+    for (int t = 0; t < TARGETS; t++) begin
+      long_ready[t] = !lbusy[t];
+      if (lbusy[t]) long_busy_cycles++;
+    end
     m_mul_ready = (rnd() % 100) < ready_pct;
     m_alu_ready = (rnd() % 100) < ready_pct;
     for (int u = 0; u < UNITS; u++) m_aux_ready[u] = (rnd() % 100) < ready_pct;
     if (busy_unit >= 0) apply_busy();
+    // Take a long micro-op exactly when its long context is ready
+    if (m_mul_valid && m_mul_long) m_mul_ready = long_ready[2*m_mul_lane+m_mul_lctx];
   endtask
 
   function automatic void set_busy_ready(bit r);
@@ -885,10 +1029,16 @@ module tb_isk_seq;
     check(active[s], $sformatf("done for idle slot %0d", s));
     check(outstanding[s] == 0, $sformatf(
           "slot %0d done with %0d micro-ops in flight", s, outstanding[s]));
-    check(m_ref_dec_valid == accepted[s], $sformatf("slot %0d ref_dec %0b", s, m_ref_dec_valid));
+    check(m_ref_dec_valid == (accepted[s] && !is_long_job[s]), $sformatf(
+          "slot %0d ref_dec %0b", s, m_ref_dec_valid));
+    check(job_binds[s] <= 1, $sformatf("slot %0d bound %0d times", s, job_binds[s]));
+    for (int t = 0; t < TARGETS; t++) if (region_owner[t] == s) region_owner[t] = -1;
+    if (is_long_job[s] && accepted[s] && !aborted[s])
+      check(expect_res[s].longs.size() == 0, $sformatf(
+            "slot %0d done with %0d long micro-ops not issued", s, expect_res[s].longs.size()));
     check(scrub_seen[s] == int'(secret_exp[s]), $sformatf(
           "slot %0d done after %0d SCRUBs, secrets %0b", s, scrub_seen[s], secret_exp[s]));
-    if (accepted[s]) check(m_ref_dec_ctx == 4'(job_ctx[s]), "ref_dec context");
+    if (accepted[s] && !is_long_job[s]) check(m_ref_dec_ctx == 4'(job_ctx[s]), "ref_dec context");
     check(m_load_end_valid == (accepted[s] && is_load[s]), $sformatf("slot %0d load_end", s));
     // Require a job killed while it ran to end ABORTED or with its own earlier failure
     if (kill_strict && aborted[s]) begin
@@ -944,7 +1094,7 @@ module tb_isk_seq;
       end
     end
     if (m_load_end_valid) check(m_load_end_ok == (m_job_done_status == `ISK_ST_OK), "load_end ok");
-    if (accepted[s]) begin
+    if (accepted[s] && !is_long_job[s]) begin
       true_ref[job_ctx[s]]--;
       if (is_load[s])
         true_st[job_ctx[s]] = (m_job_done_status == `ISK_ST_OK) ? `ISK_CTX_VALID : `ISK_CTX_INVALID;
@@ -959,7 +1109,12 @@ module tb_isk_seq;
     int st;
     entry_of(opcode, entry, valid, full_only);
     load = (opcode == 8'h01);
+    is_long_job[slot] = (opcode == 8'h40);
+    job_binds[slot] = 0;
+    job_target[slot] = -1;
+    for (int v = 0; v < 32; v++) lvals[slot][v] = 0;
     if (!valid || (full_only && !FULL)) st = `ISK_ST_BAD_OPCODE;
+    else if (is_long_job[slot]) st = 0;
     else if (load)
       st = (true_st[ctx] == `ISK_CTX_LOADING || true_ref[ctx] != 0) ? `ISK_ST_CTX_BUSY : 0;
     else st = (true_st[ctx] == `ISK_CTX_VALID) ? 0 : `ISK_ST_CTX_INVALID;
@@ -1003,7 +1158,7 @@ module tb_isk_seq;
     if (st != 0) begin
       exp_status[slot] = st;
     end else begin
-      true_ref[ctx]++;
+      if (!is_long_job[slot]) true_ref[ctx]++;
       if (load) true_st[ctx] = `ISK_CTX_LOADING;
       run_iss(entry, slot, ctx, flags, ctx % 3, nw_p_of(ctx), nw_n_of(ctx), nw_p_of(ctx) * 64 - 3,
               nw_n_of(ctx) * 64 - 5, job_key[slot], FULL, expect_res[slot]);
@@ -1380,6 +1535,122 @@ module tb_isk_seq;
     end
   endtask
 
+  // Count the jobs waiting for a long context
+  int max_waiters = 0;
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if ($countones(dut.bind_request) > max_waiters) max_waiters = $countones(dut.bind_request);
+      bind_waits += $countones(dut.bind_request);
+    end
+  end
+
+  // Kill one slot in the current cycle
+  task automatic kill_slot(int s);
+    tick();
+    kill_valid = 1;
+    kill_mask = 16'(1 << s);
+    if (active[s]) begin
+      aborted[s]   = 1;
+      kill_seen[s] = cyc;
+    end
+    finish_cycle_checks();
+  endtask
+
+  // Long mode: binding, waiting, release, ordering and short work beside long contexts
+  task automatic case_long_mode();
+    int s0;
+    int waited;
+    int short0;
+    bit [7:0] mix[$];
+    $display("tb_isk_seq: long mode");
+    for (int rep = 0; rep < 4; rep++) begin
+      single("long program", 8'h40, 10 + rep % 3, 8'h00);
+      single("long products", 8'h40, rep, 8'h01);
+    end
+    check(long_checked > 0, "long micro-ops checked against program order");
+
+    // Start more jobs than there are regions, so that LBINDs wait and are served in turn
+    $display("  sixteen long jobs at once");
+    max_waiters = 0;
+    for (int rep = 0; rep < 3; rep++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        tick();
+        start_job(s, 8'h40, s % 16, 8'h01);
+        finish_cycle_checks();
+      end
+      drain(40000);
+    end
+    $display("  %0d whole and %0d half bindings, up to %0d jobs waiting at once", binds_whole,
+             binds_half, max_waiters);
+    check(max_waiters >= 2, "LBINDs waited for a region");
+    check(binds_whole > 0 && binds_half > 0, "whole and half bindings");
+
+    // Kill a job that waits for LBIND
+    $display("  kill while waiting for LBIND");
+    for (int rep = 0; rep < 4; rep++) begin
+      for (int s = 0; s < 9; s++) begin
+        tick();
+        start_job(s, 8'h40, 1, 8'h01);
+        finish_cycle_checks();
+      end
+      waited = 0;
+      s0 = -1;
+      for (int c = 0; c < 4000 && s0 < 0; c++) begin
+        run_cycles(1);
+        for (int s = 0; s < 9; s++) if (dut.bind_request[s] && s0 < 0) s0 = s;
+      end
+      check(s0 >= 0, "a job waits for LBIND");
+      if (s0 >= 0) begin
+        run_cycles(int'($urandom % 4));
+        kill_slot(s0);
+        waited++;
+      end
+      drain(40000);
+    end
+
+    // Kill a job while its long context runs a product
+    $display("  kill with long micro-ops in flight");
+    for (int rep = 0; rep < 6; rep++) begin
+      bit seen;
+      s0 = free_slot();
+      tick();
+      start_job(s0, 8'h40, 2, 8'h01);
+      finish_cycle_checks();
+      seen = 0;
+      for (int c = 0; c < 3000 && !seen; c++) begin
+        run_cycles(1);
+        seen = job_target[s0] >= 0 && lbusy[job_target[s0]];
+      end
+      check(seen, "long micro-op in flight before the kill");
+      kill_slot(s0);
+      check(active[s0], "killed job waits for its long micro-op");
+      drain(5000);
+      // Bind the whole store again, which needs the released region
+      for (int s = 0; s < 4; s++) begin
+        tick();
+        start_job(s, 8'h40, 3, 8'h01);
+        finish_cycle_checks();
+      end
+      drain(40000);
+    end
+
+    // Run short products and ALU work beside long products
+    $display("  short work beside long contexts");
+    short0 = short_while_long;
+    mix = '{8'h40, 8'h40, 8'h13, 8'h04, 8'h10, 8'h14, 8'h23};
+    for (int c = 0; c < 6000; c++) begin
+      tick();
+      start_some(mix, 40);
+      finish_cycle_checks();
+    end
+    drain(40000);
+    $display("  %0d short products presented while a long context was busy",
+             short_while_long - short0);
+    check(short_while_long > short0, "short products flow while a long context is busy");
+    $display("  %0d long micro-ops checked, %0d job-cycles waiting for LBIND", long_checked,
+             bind_waits);
+  endtask
+
   initial begin
     int s0, s1;
     int started;
@@ -1389,7 +1660,14 @@ module tb_isk_seq;
       ctx_ref[c]  = 0;
       true_ref[c] = 0;
     end
+    for (int t = 0; t < TARGETS; t++) begin
+      region_owner[t] = -1;
+      lbusy[t] = 0;
+    end
     for (int s = 0; s < SLOTS; s++) begin
+      job_target[s] = -1;
+      job_binds[s] = 0;
+      is_long_job[s] = 0;
       active[s] = 0;
       outstanding[s] = 0;
       kill_seen[s] = -1;
@@ -1561,6 +1839,7 @@ module tb_isk_seq;
     end
     drain(5000);
 
+    case_long_mode();
     case_two_ports();
     case_busy_unit();
     case_kill_at_grant();
