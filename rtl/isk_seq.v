@@ -209,6 +209,8 @@ module isk_seq #(
   wire [SLOTS*`ISK_NREGS-1:0] job_pending_read_lo;
   wire [SLOTS*`ISK_NREGS-1:0] job_pending_read_hi;
   wire [SLOTS-1:0] job_flag_pending;
+  wire [SLOTS-1:0] job_part_read;
+  wire [SLOTS*2-1:0] job_part_group;
   wire [SLOTS*6-1:0] job_inflight;
   wire [SLOTS-1:0] job_branch_resolve;
   wire [SLOTS-1:0] job_secret;
@@ -251,27 +253,29 @@ module isk_seq #(
       wire [`ISK_FLAGS_W-1:0] done_fmask;
       wire [`ISK_FLAGS_W-1:0] done_fval;
       wire scal_done;
+      wire [2:0] lane_done_count;
 
       isk_seq_events #(
           .SLOT(j)
       ) u_events (
-          .s_ev_valid   (s_ev_valid),
-          .s_ev_we      (s_ev_we),
-          .s_ev_slot    (s_ev_slot),
-          .s_ev_reg     (s_ev_reg),
-          .s_done_valid (s_done_valid),
-          .s_done_slot  (s_done_slot),
-          .s_done_status(s_done_status),
-          .s_done_fmask (s_done_fmask),
-          .s_done_fval  (s_done_fval),
-          .event_write  (write_hits),
-          .event_read   (read_hits),
-          .done_count   (done_count),
-          .done_kill    (done_kill),
-          .done_status  (done_status),
-          .done_fmask   (done_fmask),
-          .done_fval    (done_fval),
-          .scal_done    (scal_done)
+          .s_ev_valid     (s_ev_valid),
+          .s_ev_we        (s_ev_we),
+          .s_ev_slot      (s_ev_slot),
+          .s_ev_reg       (s_ev_reg),
+          .s_done_valid   (s_done_valid),
+          .s_done_slot    (s_done_slot),
+          .s_done_status  (s_done_status),
+          .s_done_fmask   (s_done_fmask),
+          .s_done_fval    (s_done_fval),
+          .event_write    (write_hits),
+          .event_read     (read_hits),
+          .done_count     (done_count),
+          .done_kill      (done_kill),
+          .done_status    (done_status),
+          .done_fmask     (done_fmask),
+          .done_fval      (done_fval),
+          .scal_done      (scal_done),
+          .lane_done_count(lane_done_count)
       );
 
       // Take digit indices from the scalar unit only, the one unit that reports them
@@ -315,6 +319,7 @@ module isk_seq #(
           .done_idx0      (scal_idx),
           .done_idx1      (scal_idx),
           .scal_done      (scal_done),
+          .lane_done_count(lane_done_count),
           .bind_request   (bind_request[j]),
           .bind_whole     (bind_whole[j]),
           .bind_grant     (bind_grant[j]),
@@ -355,6 +360,8 @@ module isk_seq #(
           .pending_read_lo(job_pending_read_lo[j*`ISK_NREGS+:`ISK_NREGS]),
           .pending_read_hi(job_pending_read_hi[j*`ISK_NREGS+:`ISK_NREGS]),
           .flag_pending   (job_flag_pending[j]),
+          .part_read_busy (job_part_read[j]),
+          .part_read_group(job_part_group[j*2+:2]),
           .inflight       (job_inflight[j*6+:6]),
           .branch_resolve (job_branch_resolve[j]),
           .job_secret     (job_secret[j]),

@@ -24,7 +24,9 @@
 `define ISK_SEQ_D_LBIND 22
 `define ISK_SEQ_D_RDA8 23
 `define ISK_SEQ_D_WR8 24
-`define ISK_SEQ_D_W 25
+`define ISK_SEQ_D_PART_RD 25
+`define ISK_SEQ_D_PART_WR 26
+`define ISK_SEQ_D_W 27
 
 // MUL port targets: the lanes for short products, then one per long context
 `define ISK_SEQ_MUL_UNITS 9

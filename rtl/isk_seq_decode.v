@@ -31,6 +31,8 @@ module isk_seq_decode #(
   localparam integer D_LBIND = `ISK_SEQ_D_LBIND;
   localparam integer D_RDA8 = `ISK_SEQ_D_RDA8;
   localparam integer D_WR8 = `ISK_SEQ_D_WR8;
+  localparam integer D_PART_RD = `ISK_SEQ_D_PART_RD;
+  localparam integer D_PART_WR = `ISK_SEQ_D_PART_WR;
 
   localparam [`ISK_AUX_UNITS-1:0] UNIT_DMA = 1 << `ISK_AUX_DMA;
   localparam [`ISK_AUX_UNITS-1:0] UNIT_CTX = 1 << `ISK_AUX_CTX;
@@ -139,6 +141,7 @@ module isk_seq_decode #(
         uop_class[D_WR] = (sub == `ISK_SC_DIGEST);
         uop_class[D_RDA] = (sub != `ISK_SC_NEXTD);
         uop_class[D_RDA8] = (sub == `ISK_SC_LWIN);
+        uop_class[D_PART_RD] = (sub == `ISK_SC_LWIN);
         uop_class[D_FW] = (sub == `ISK_SC_NEXTD) || (sub == `ISK_SC_LWIN);
         uop_class[D_STREAM] = (sub == `ISK_SC_WNAF) || (sub == `ISK_SC_FIXED) ||
             (sub == `ISK_SC_NEXTD) || (sub == `ISK_SC_LWIN) ||
@@ -201,10 +204,11 @@ module isk_seq_decode #(
         uop_class[D_FW]   = imm[`ISK_LI_CHECK];
       end
       `ISK_UOP_LMVO: begin
-        uop_class[D_MUL]  = 1'b1;
+        uop_class[D_MUL] = 1'b1;
         uop_class[D_LONG] = 1'b1;
-        uop_class[D_WR]   = 1'b1;
-        uop_class[D_WR8]  = 1'b1;
+        uop_class[D_WR] = 1'b1;
+        uop_class[D_WR8] = 1'b1;
+        uop_class[D_PART_WR] = 1'b1;
       end
       default: uop_class[D_CTRL] = 1'b1;
     endcase

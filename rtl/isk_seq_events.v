@@ -25,7 +25,8 @@ module isk_seq_events #(
     output reg  [`ISK_STATUS_W-1:0] done_status,
     output reg  [ `ISK_FLAGS_W-1:0] done_fmask,
     output reg  [ `ISK_FLAGS_W-1:0] done_fval,
-    output wire                     scal_done
+    output wire                     scal_done,
+    output wire [              2:0] lane_done_count
 );
 
   localparam [`ISK_SLOT_W-1:0] SLOT_ID = SLOT[`ISK_SLOT_W-1:0];
@@ -78,5 +79,10 @@ module isk_seq_events #(
     end
   end
   assign scal_done = done_match[`ISK_DONE_SCAL];
+
+  // Count the lane completions of this slot
+  wire [`ISK_LANES-1:0] lane_match = done_match[`ISK_DONE_LANE0+:`ISK_LANES];
+  assign lane_done_count = {2'b00, lane_match[0]} + {2'b00, lane_match[1]} +
+      {2'b00, lane_match[2]} + {2'b00, lane_match[3]};
 
 endmodule

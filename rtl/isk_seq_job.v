@@ -49,6 +49,7 @@ module isk_seq_job #(
     input wire [   `ISK_IDX_W-1:0] done_idx0,
     input wire [   `ISK_IDX_W-1:0] done_idx1,
     input wire                     scal_done,
+    input wire [              2:0] lane_done_count,
 
     // long context binding
     output wire                   bind_request,
@@ -97,6 +98,8 @@ module isk_seq_job #(
     output wire [`ISK_NREGS-1:0] pending_read_lo,
     output wire [`ISK_NREGS-1:0] pending_read_hi,
     output wire                  flag_pending,
+    output wire                  part_read_busy,
+    output wire [           1:0] part_read_group,
     output wire [           5:0] inflight,
     output wire                  branch_resolve,
     output wire                  job_secret,
@@ -184,12 +187,23 @@ module isk_seq_job #(
   wire cand_long;
   wire head_ctrl;
   wire head_bind;
+  wire long_free;
+  reg part_read_reg;
+  reg [1:0] part_read_group_reg;
+  reg part_write_reg;
+  reg [1:0] part_write_group_reg;
+  reg [INFLIGHT_W-1:0] lane_inflight_reg;
   wire ctrl_go;
   wire issue;
   wire window_offer;
   wire [`ISK_NREGS-1:0] offer_write_mask;
   wire [`ISK_NREGS-1:0] offer_read_mask;
   wire offer_flag_write;
+  wire offer_mul;
+  wire offer_part_read;
+  wire offer_part_write;
+  wire [1:0] offer_read_group;
+  wire [1:0] offer_write_group;
   wire offer_scal;
   wire offer_stream;
   wire offer_stream_sel;
@@ -198,58 +212,67 @@ module isk_seq_job #(
   isk_seq_window #(
       .FULL_BUILD(FULL_BUILD)
   ) u_window (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .start_valid     (start_valid),
-      .running         (running),
-      .ctrl_go         (ctrl_go),
-      .grant           (grant),
-      .fetch_request   (fetch_request),
-      .fetch_grant     (fetch_grant),
-      .rom_data        (rom_data),
-      .index0          (idx_reg[0]),
-      .index1          (idx_reg[1]),
-      .done_idx_we     (done_idx_we),
-      .done_idx0       (done_idx0),
-      .done_idx1       (done_idx1),
-      .flags           (flags_reg),
-      .key             (key_reg),
-      .pending_write   (pw_reg),
-      .pending_read_lo (rc_lo_reg),
-      .pending_read_hi (rc_hi_reg),
-      .flag_pending    (fpend_reg),
-      .stream_pending  (spend_reg),
-      .scal_busy       (scal_busy_reg),
-      .mul_free        (mul_free),
-      .alu_free        (alu_free),
-      .aux_free        (aux_free),
-      .aux_ready       (aux_ready),
-      .long_free       (long_free),
-      .candidate_valid (candidate_valid),
-      .cand_word       (cand_word),
-      .cand_srca       (cand_srca),
-      .cand_imm        (cand_imm),
-      .cand_mul        (cand_mul),
-      .cand_alu        (cand_alu),
-      .cand_aux        (cand_aux),
-      .cand_unit       (cand_unit),
-      .cand_write      (cand_write),
-      .cand_long       (cand_long),
-      .cand_entry      (cand_entry),
-      .offer           (window_offer),
-      .issue           (issue),
-      .offer_entry     (offer_entry),
-      .offer_write_mask(offer_write_mask),
-      .offer_read_mask (offer_read_mask),
-      .offer_flag_write(offer_flag_write),
-      .offer_scal      (offer_scal),
-      .offer_stream    (offer_stream),
-      .offer_stream_sel(offer_stream_sel),
-      .offer_secret    (offer_secret),
-      .issued          (window_issued),
-      .head_ctrl       (head_ctrl),
-      .head_bind       (head_bind),
-      .head_word       (head_word)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start_valid      (start_valid),
+      .running          (running),
+      .ctrl_go          (ctrl_go),
+      .grant            (grant),
+      .fetch_request    (fetch_request),
+      .fetch_grant      (fetch_grant),
+      .rom_data         (rom_data),
+      .index0           (idx_reg[0]),
+      .index1           (idx_reg[1]),
+      .done_idx_we      (done_idx_we),
+      .done_idx0        (done_idx0),
+      .done_idx1        (done_idx1),
+      .flags            (flags_reg),
+      .key              (key_reg),
+      .pending_write    (pw_reg),
+      .pending_read_lo  (rc_lo_reg),
+      .pending_read_hi  (rc_hi_reg),
+      .flag_pending     (fpend_reg),
+      .stream_pending   (spend_reg),
+      .scal_busy        (scal_busy_reg),
+      .mul_free         (mul_free),
+      .alu_free         (alu_free),
+      .aux_free         (aux_free),
+      .aux_ready        (aux_ready),
+      .long_free        (long_free),
+      .part_read_busy   (part_read_reg),
+      .part_read_group  (part_read_group_reg),
+      .part_write_busy  (part_write_reg),
+      .lane_quiet       (lane_inflight_reg == {INFLIGHT_W{1'b0}}),
+      .candidate_valid  (candidate_valid),
+      .cand_word        (cand_word),
+      .cand_srca        (cand_srca),
+      .cand_imm         (cand_imm),
+      .cand_mul         (cand_mul),
+      .cand_alu         (cand_alu),
+      .cand_aux         (cand_aux),
+      .cand_unit        (cand_unit),
+      .cand_write       (cand_write),
+      .cand_long        (cand_long),
+      .cand_entry       (cand_entry),
+      .offer            (window_offer),
+      .issue            (issue),
+      .offer_entry      (offer_entry),
+      .offer_write_mask (offer_write_mask),
+      .offer_read_mask  (offer_read_mask),
+      .offer_flag_write (offer_flag_write),
+      .offer_mul        (offer_mul),
+      .offer_part_read  (offer_part_read),
+      .offer_part_write (offer_part_write),
+      .offer_read_group (offer_read_group),
+      .offer_write_group(offer_write_group),
+      .offer_scal       (offer_scal),
+      .offer_stream     (offer_stream),
+      .offer_stream_sel (offer_stream_sel),
+      .offer_secret     (offer_secret),
+      .issued           (window_issued),
+      .head_ctrl        (head_ctrl),
+      .head_bind        (head_bind),
+      .head_word        (head_word)
   );
 
   // Offer a SCRUB once a job that touched secrets has drained
@@ -287,7 +310,7 @@ module isk_seq_job #(
   localparam integer LONG_TARGETS = `ISK_LANES * `ISK_LCTXS;
   wire [LONG_TARGETS-1:0] target_bits = {{(LONG_TARGETS - 1) {1'b0}}, 1'b1} << {lane_reg, lctx_reg};
   wire [`ISK_SEQ_MUL_UNITS-1:0] long_unit = {target_bits, 1'b0};
-  wire long_free = bound_reg && |(mul_ready & long_unit);
+  assign long_free = bound_reg && |(mul_ready & long_unit);
 
   assign issue_mul_unit = cand_long ? long_unit : MUL_SHORT;
   assign issue_long = cand_long;
@@ -376,8 +399,26 @@ module isk_seq_job #(
   // Update the scoreboard
   wire [`ISK_NREGS-1:0] set_write = issue ? offer_write_mask : {`ISK_NREGS{1'b0}};
   wire [`ISK_NREGS-1:0] add_read = issue ? offer_read_mask : {`ISK_NREGS{1'b0}};
-  wire [`ISK_NREGS-1:0] step_up = add_read & ~event_read;
-  wire [`ISK_NREGS-1:0] step_down = event_read & ~add_read;
+  // Drop the read events of a partial reader. It reads only some registers of its group, and
+  // holds the group alone while it runs.
+  localparam [`ISK_NREGS-1:0] ONE_GROUP = {
+    {(`ISK_NREGS - `ISK_LONG_REGS) {1'b0}}, {`ISK_LONG_REGS{1'b1}}
+  };
+  wire [`ISK_NREGS-1:0] part_read_mask = part_read_reg ?
+      (ONE_GROUP << {part_read_group_reg, 3'b000}) : {`ISK_NREGS{1'b0}};
+  wire [`ISK_NREGS-1:0] counted_read = event_read & ~part_read_mask;
+  wire [`ISK_NREGS-1:0] step_up = add_read & ~counted_read;
+  wire [`ISK_NREGS-1:0] step_down = counted_read & ~add_read;
+
+  // Clear the pending writes that a partial writer left, at its completion. It runs alone on
+  // the lanes, so the first lane completion of the job is its own.
+  wire part_write_done = part_write_reg && lane_done_count != 3'd0;
+  wire [`ISK_NREGS-1:0] part_write_clear = part_write_done ?
+      (ONE_GROUP << {part_write_group_reg, 3'b000}) : {`ISK_NREGS{1'b0}};
+
+  // Count the job's micro-ops on the lanes
+  wire [INFLIGHT_W-1:0] lane_inflight_next = lane_inflight_reg +
+      {{(INFLIGHT_W - 1) {1'b0}}, issue && offer_mul} - {{(INFLIGHT_W - 3) {1'b0}}, lane_done_count};
   wire [`ISK_NREGS-1:0] rc_lo_next = rc_lo_reg ^ (step_up | step_down);
   wire [`ISK_NREGS-1:0] rc_hi_next = rc_hi_reg ^ ((step_up & rc_lo_reg) | (step_down & ~rc_lo_reg));
 
@@ -392,6 +433,11 @@ module isk_seq_job #(
       inflight_reg <= {INFLIGHT_W{1'b0}};
       secret_reg <= 1'b0;
       scrub_issued_reg <= 1'b0;
+      part_read_reg <= 1'b0;
+      part_read_group_reg <= 2'd0;
+      part_write_reg <= 1'b0;
+      part_write_group_reg <= 2'd0;
+      lane_inflight_reg <= {INFLIGHT_W{1'b0}};
     end else if (start_valid) begin
       pw_reg <= {`ISK_NREGS{1'b0}};
       rc_lo_reg <= {`ISK_NREGS{1'b0}};
@@ -402,8 +448,26 @@ module isk_seq_job #(
       inflight_reg <= {INFLIGHT_W{1'b0}};
       secret_reg <= 1'b0;
       scrub_issued_reg <= 1'b0;
+      part_read_reg <= 1'b0;
+      part_write_reg <= 1'b0;
+      lane_inflight_reg <= {INFLIGHT_W{1'b0}};
     end else begin
-      pw_reg <= (pw_reg & ~event_write) | set_write;
+      lane_inflight_reg <= lane_inflight_next;
+
+      // Track the one partial reader and the one partial writer in flight
+      if (issue && offer_part_read) begin
+        part_read_reg <= 1'b1;
+        part_read_group_reg <= offer_read_group;
+      end else if (scal_done) begin
+        part_read_reg <= 1'b0;
+      end
+      if (issue && offer_part_write) begin
+        part_write_reg <= 1'b1;
+        part_write_group_reg <= offer_write_group;
+      end else if (part_write_done) begin
+        part_write_reg <= 1'b0;
+      end
+      pw_reg <= (pw_reg & ~event_write & ~part_write_clear) | set_write;
 
       // Mark a job that touched a key or entropy, and its one SCRUB
       if (issue && offer_secret) begin
@@ -555,6 +619,8 @@ module isk_seq_job #(
   assign pending_read_lo = rc_lo_reg;
   assign pending_read_hi = rc_hi_reg;
   assign flag_pending = fpend_reg;
+  assign part_read_busy = part_read_reg;
+  assign part_read_group = part_read_group_reg;
   assign inflight = inflight_reg;
   assign job_secret = secret_reg;
   assign scrub_request = scrub_due;

@@ -46,6 +46,12 @@ module isk_seq_window #(
     input wire [`ISK_AUX_UNITS-1:0] aux_ready,
     input wire                      long_free,
 
+    // partial long operands in flight
+    input wire       part_read_busy,
+    input wire [1:0] part_read_group,
+    input wire       part_write_busy,
+    input wire       lane_quiet,
+
     // oldest eligible entry
     output wire                      candidate_valid,
     output wire [    `ISK_UOP_W-1:0] cand_word,
@@ -66,6 +72,11 @@ module isk_seq_window #(
     output wire [`ISK_NREGS-1:0] offer_write_mask,
     output wire [`ISK_NREGS-1:0] offer_read_mask,
     output wire                  offer_flag_write,
+    output wire                  offer_mul,
+    output wire                  offer_part_read,
+    output wire                  offer_part_write,
+    output wire [           1:0] offer_read_group,
+    output wire [           1:0] offer_write_group,
     output wire                  offer_scal,
     output wire                  offer_stream,
     output wire                  offer_stream_sel,
@@ -103,6 +114,8 @@ module isk_seq_window #(
   localparam integer D_LBIND = `ISK_SEQ_D_LBIND;
   localparam integer D_RDA8 = `ISK_SEQ_D_RDA8;
   localparam integer D_WR8 = `ISK_SEQ_D_WR8;
+  localparam integer D_PART_RD = `ISK_SEQ_D_PART_RD;
+  localparam integer D_PART_WR = `ISK_SEQ_D_PART_WR;
   localparam integer D_W = `ISK_SEQ_D_W;
   localparam integer GROUPS = `ISK_NREGS / `ISK_LONG_REGS;
 
@@ -209,6 +222,17 @@ module isk_seq_window #(
     end
   endfunction
 
+  // Find whether an entry reads or writes a register of a group
+  function touches;
+    input [1:0] entry;
+    input [1:0] group;
+    begin
+      touches = (class_reg[entry][D_RDA] && srca_reg[entry][`ISK_REG_IDX_W-1:3] == group) ||
+          (class_reg[entry][D_RDB] && srcb[entry][`ISK_REG_IDX_W-1:3] == group) ||
+          (class_reg[entry][D_WR] && dst[entry][`ISK_REG_IDX_W-1:3] == group);
+    end
+  endfunction
+
   reg [WIN-1:0] blocked;
   reg hazard;
   integer o;
@@ -247,6 +271,12 @@ module isk_seq_window #(
         hazard = hazard | (class_reg[o][D_SCAL] && class_reg[y][D_IDXRD]);
         hazard = hazard | (class_reg[o][D_IDXRD] && class_reg[y][D_SCAL]);
 
+        // Let nothing that touches the group of a partial reader pass it either way
+        hazard = hazard |
+            (class_reg[o][D_PART_RD] && touches(y[1:0], srca_reg[o][`ISK_REG_IDX_W-1:3]));
+        hazard = hazard |
+            (class_reg[y][D_PART_RD] && touches(o[1:0], srca_reg[y][`ISK_REG_IDX_W-1:3]));
+
         // Keep long micro-ops in program order. The long context runs them in the order it
         // takes them, so store values need no scoreboard.
         hazard = hazard | (class_reg[o][D_LONG] && class_reg[y][D_LONG]);
@@ -270,7 +300,8 @@ module isk_seq_window #(
   wire [`ISK_NREGS-1:0] offer_write_bits = offer_class_reg[D_WR] ? offer_dst_bits :
       {`ISK_NREGS{1'b0}};
   wire [`ISK_NREGS-1:0] offer_read_bits =
-      (offer_class_reg[D_RDA] ? offer_srca_bits : {`ISK_NREGS{1'b0}}) |
+      ((offer_class_reg[D_RDA] && !offer_class_reg[D_PART_RD]) ?
+       offer_srca_bits : {`ISK_NREGS{1'b0}}) |
       (offer_class_reg[D_RDB] ? offer_srcb_bits : {`ISK_NREGS{1'b0}});
 
   // Hold back the entry offered last cycle once its grant returns. Its issued mark is set
@@ -288,12 +319,15 @@ module isk_seq_window #(
   reg [GROUPS-1:0] group_write;
   reg [GROUPS-1:0] group_full;
   reg [GROUPS-1:0] group_read;
+  reg [GROUPS-1:0] group_read_now;
   integer g;
   always @* begin
     for (g = 0; g < GROUPS; g = g + 1) begin
       group_write[g] = |pending_write[g*`ISK_LONG_REGS+:`ISK_LONG_REGS];
-      group_full[g]  = |read_full[g*`ISK_LONG_REGS+:`ISK_LONG_REGS];
-      group_read[g]  = |read_any[g*`ISK_LONG_REGS+:`ISK_LONG_REGS];
+      group_full[g] = |read_full[g*`ISK_LONG_REGS+:`ISK_LONG_REGS];
+      group_read[g] = |read_any[g*`ISK_LONG_REGS+:`ISK_LONG_REGS];
+      group_read_now[g] = |(read_any[g*`ISK_LONG_REGS+:`ISK_LONG_REGS] |
+                            granted_reads[g*`ISK_LONG_REGS+:`ISK_LONG_REGS]);
     end
   end
 
@@ -337,6 +371,23 @@ module isk_seq_window #(
       end
       if (xmode[k] == `ISK_XMODE_IDX1) begin
         operands_ok = operands_ok && !stream_pending[1];
+      end
+
+      // Give a partial reader its group alone. Its read events then need no count, since no
+      // other reader of the group is pending while it runs.
+      if (part_read_busy && touches(k[1:0], part_read_group)) begin
+        operands_ok = 1'b0;
+      end
+      if (class_reg[k][D_PART_RD] && group_read_now[srca_reg[k][`ISK_REG_IDX_W-1:3]]) begin
+        operands_ok = 1'b0;
+      end
+
+      // Keep a partial writer alone on the lanes, so that the next lane completion is its own
+      if (class_reg[k][D_MUL] && part_write_busy) begin
+        operands_ok = 1'b0;
+      end
+      if (class_reg[k][D_PART_WR] && (!lane_quiet || (issue_now && offer_class_reg[D_MUL]))) begin
+        operands_ok = 1'b0;
       end
 
       // Send a long micro-op only to the bound long context, when it can take one at once
@@ -390,6 +441,11 @@ module isk_seq_window #(
   assign offer_write_mask = offer_write_bits;
   assign offer_read_mask = offer_read_bits;
   assign offer_flag_write = offer_class_reg[D_FW];
+  assign offer_mul = offer_class_reg[D_MUL];
+  assign offer_part_read = offer_class_reg[D_PART_RD];
+  assign offer_part_write = offer_class_reg[D_PART_WR];
+  assign offer_read_group = offer_srca_reg[`ISK_REG_IDX_W-1:3];
+  assign offer_write_group = offer_dst_reg[`ISK_REG_IDX_W-1:3];
   assign offer_scal = offer_class_reg[D_SCAL];
   assign offer_stream = offer_class_reg[D_STREAM];
   assign offer_stream_sel = offer_stream_sel_reg;

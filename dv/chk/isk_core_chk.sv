@@ -35,6 +35,8 @@ module isk_core_chk
     input logic [`ISK_REG_IDX_W-1:0]  mul_srca,
     input logic [`ISK_REG_IDX_W-1:0]  mul_srcb,
     input logic                       mul_msel,
+    input logic                       mul_long,
+    input logic [ `ISK_UOP_OP_W-1:0]  mul_op,
 
     input logic                       alu_valid,
     input logic                       alu_ready,
@@ -73,6 +75,10 @@ module isk_core_chk
     input logic                      scal_done_idx_stream,
     input logic [    `ISK_IDX_W-1:0] scal_done_idx,
 
+    input logic                          dig_valid,
+    input logic [         `ISK_SLOT_W-1:0] dig_slot,
+    input logic [`ISK_DESC_LEN_W-1:0]      dig_len,
+
     input logic                      mod_wr_valid,
     input logic [    `ISK_CTX_W-1:0] mod_wr_ctx,
     input logic                      mod_wr_msel,
@@ -110,6 +116,8 @@ module isk_core_chk
   value_t regular_scalar[Slots][2];
   value_t regular_order[Slots][2];
   wide_t regular_value[Slots][2];
+  int exp_len[Slots];
+  int piece_cursor[Slots];
   int errors = 0;
   int checked = 0;
 
@@ -269,8 +277,19 @@ module isk_core_chk
       // Keep the moduli loaded by context preparation
       if (mod_wr_valid) modulus[mod_wr_ctx][mod_wr_msel] = mod_wr_m;
 
+      // Keep the effective exponent length of each job
+      if (dig_valid) exp_len[dig_slot] = int'(dig_len);
+
+      // Check the registers that long micro-ops read; the lane's values are not predicted here
+      if (mul_valid && mul_ready && mul_long) begin
+        if (mul_op == `ISK_UOP_LBIND) check_source(mul_slot, mul_srca, "LBIND");
+        if (mul_op == `ISK_UOP_LMVI)
+          for (int r = 0; r < `ISK_LONG_REGS; r++)
+            check_source(mul_slot, (mul_srca & 5'b11000) + r, "LMVI");
+      end
+
       // Predict multiplier results
-      if (mul_valid && mul_ready) begin
+      if (mul_valid && mul_ready && !mul_long) begin
         value_t a;
         value_t b;
         value_t r;
@@ -368,6 +387,26 @@ module isk_core_chk
                 regular_order[aux_slot][stream] = modulus[aux_ctx][1];
                 regular_value[aux_slot][stream] = '0;
               end
+              6: begin
+                bit [`ISK_LONG_BITS-1:0] e;
+                int width;
+                int count;
+                int base;
+                width = int'(aux_imm[7:5]);
+                base = int'(aux_srca) & 24;
+                for (int j = 0; j < `ISK_LONG_WORDS; j++)
+                  e[j*64+:64] = shadow[aux_slot][base+j/8][(j%8)*64+:64];
+                if (aux_imm[`ISK_SC_FIRST] && width > 0)
+                  piece_cursor[aux_slot] = (8 * exp_len[aux_slot] + width - 1) / width;
+                count = piece_cursor[aux_slot] - 128 * ((piece_cursor[aux_slot] - 1) / 128);
+                if (piece_cursor[aux_slot] == 0) count = 0;
+                regular[aux_slot][0] = 1'b0;
+                digits_wnaf[aux_slot][0] = 1'b0;
+                digits[aux_slot][0].delete();
+                for (int k = piece_cursor[aux_slot] - 1; k >= piece_cursor[aux_slot] - count; k--)
+                  digits[aux_slot][0].push_back(int'((e >> (k * width)) & ((1 << width) - 1)));
+                piece_cursor[aux_slot] = piece_cursor[aux_slot] - count;
+              end
               4: begin
                 int stream;
                 stream = aux_imm[4];
@@ -445,6 +484,8 @@ bind isk_core isk_core_chk u_core_chk (
     .mul_srca      (mul_srca),
     .mul_srcb      (mul_srcb),
     .mul_msel      (mul_msel),
+    .mul_long      (mul_long),
+    .mul_op        (mul_op),
     .alu_valid     (alu_valid),
     .alu_ready     (alu_ready),
     .alu_slot      (alu_slot),
@@ -478,6 +519,9 @@ bind isk_core isk_core_chk u_core_chk (
     .scal_done_idx_we(scal_done_idx_we),
     .scal_done_idx_stream(scal_done_idx_stream),
     .scal_done_idx (scal_done_idx),
+    .dig_valid     (dig_valid),
+    .dig_slot      (dig_slot),
+    .dig_len       (dig_len),
     .mod_wr_valid  (mod_wr_valid),
     .mod_wr_ctx    (mod_wr_ctx),
     .mod_wr_msel   (mod_wr_msel),

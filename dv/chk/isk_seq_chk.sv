@@ -23,6 +23,8 @@ module isk_seq_chk (
     input wire [    `ISK_SLOTS*`ISK_NREGS-1:0] job_pending_read_lo,
     input wire [    `ISK_SLOTS*`ISK_NREGS-1:0] job_pending_read_hi,
     input wire [               `ISK_SLOTS-1:0] job_flag_pending,
+    input wire [               `ISK_SLOTS-1:0] job_part_read,
+    input wire [             `ISK_SLOTS*2-1:0] job_part_group,
     input wire [               `ISK_SLOTS-1:0] job_branch_resolve,
     input wire [               `ISK_SLOTS-1:0] job_writes,
     input wire [`ISK_SLOTS*`ISK_REG_IDX_W-1:0] job_dst,
@@ -252,7 +254,7 @@ module isk_seq_chk (
   // Find the pending bit of every scoreboard event set. The scoreboard takes an issue one
   // cycle after the port buffer took the micro-op, so a unit may report nothing on it
   // in the cycle in which it takes the micro-op. A SCRUB writes registers that no
-  // micro-op left pending.
+  // micro-op left pending, and the reads of a partial reader (SCAL LWIN) are not counted.
   genvar b;
   generate
     for (b = 0; b < `ISK_BANKS; b = b + 1) begin : g_event
@@ -265,7 +267,8 @@ module isk_seq_chk (
       read_event_pending :
       assert property (@(posedge clk) disable iff (!rst_n)
           s_ev_valid[b] && !s_ev_we[b] |->
-          job_pending_read_lo[bit_index] || job_pending_read_hi[bit_index]);
+          job_pending_read_lo[bit_index] || job_pending_read_hi[bit_index] ||
+          (job_part_read[slot] && job_part_group[slot*2+:2] == register[`ISK_REG_IDX_W-1:3]));
     end
     for (b = 0; b < `ISK_DONE_PORTS; b = b + 1) begin : g_done
       wire [`ISK_SLOT_W-1:0] slot = s_done_slot[b*`ISK_SLOT_W+:`ISK_SLOT_W];

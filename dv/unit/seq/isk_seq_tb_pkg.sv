@@ -547,6 +547,11 @@ package isk_seq_tb_pkg;
     if (rdb) rm |= 32'd1 << b;
   endfunction
 
+  // Registers an LMVO writes, standing for ceil(N/8) of the value's word count
+  function automatic int mvo_regs(bit [31:0] v);
+    return 1 + int'(v % 8);
+  endfunction
+
   // Value of register i of a long destination
   function automatic bit [31:0] long_word(bit [31:0] v, int i);
     return v + 32'(i) * 32'h9e37;
@@ -588,13 +593,14 @@ package isk_seq_tb_pkg;
                                          output bit [7:0] fv);
     fm = 0;
     fv = 0;
+    bit [31:0] h;
+    h = va * 32'h9e3779b1;
     if (op == PRE) begin
       fm = (1 << F_ZERO) | (1 << F_CARRY);
-      fv[F_ZERO] = va[0];
-      fv[F_CARRY] = va[1];
+      fv[F_ZERO] = h[29];
+      fv[F_CARRY] = h[30];
     end else if (op == SCAL) begin
       fm = 1 << F_ZERO;
-      fv[F_ZERO] = va[2];
     end
   endfunction
 
@@ -602,7 +608,7 @@ package isk_seq_tb_pkg;
   typedef struct {
     bit [31:0] regs[32];
     bit [31:0] stores[int];
-    bit [3:0]  status;
+    bit [4:0]  status;
     int        uops;
     bit [47:0] longs[$];
   } iss_result_t;
@@ -672,7 +678,8 @@ package isk_seq_tb_pkg;
         res.longs.push_back(lw);
         long_exec(op, imm, lv[a], lv[b], va, lwr, value, fm, fv);
         if (lwr) lv[dst] = value;
-        if (op == LMVO) for (int i = 0; i < 8; i++) regs[(dst&24)+i] = long_word(lv[a], i);
+        if (op == LMVO)
+          for (int i = 0; i < mvo_regs(lv[a]); i++) regs[(dst&24)+i] = long_word(lv[a], i);
         flags = (flags & ~fm) | (fv & fm);
         continue;
       end
@@ -719,7 +726,7 @@ package isk_seq_tb_pkg;
           if (count[c] != 0) pc = imm & 'h7ff;
         end
         FAIL: begin
-          res.status = imm & 15;
+          res.status = imm & 31;
           break;
         end
         SETF: flags = (flags & ~imm[7:0]) | (imm[15:8] & imm[7:0]);

@@ -30,7 +30,7 @@ module tb_isk_seq;
   logic [7:0] s_start_flags = 0;
   wire m_job_done_valid;
   wire [3:0] m_job_done_slot;
-  wire [3:0] m_job_done_status;
+  wire [`ISK_STATUS_W-1:0] m_job_done_status;
   logic kill_valid = 0;
   logic [SLOTS-1:0] kill_mask = 0;
   logic [CTXS*2-1:0] ctx_state;
@@ -86,7 +86,7 @@ module tb_isk_seq;
   logic [19:0] s_ev_reg = 0;
   logic [PORTS-1:0] s_done_valid = 0;
   logic [PORTS*4-1:0] s_done_slot = 0;
-  logic [PORTS*4-1:0] s_done_status = 0;
+  logic [PORTS*`ISK_STATUS_W-1:0] s_done_status = 0;
   logic [PORTS*8-1:0] s_done_fmask = 0;
   logic [PORTS*8-1:0] s_done_fval = 0;
   logic [PORTS-1:0] s_done_idx_we = 0;
@@ -275,7 +275,7 @@ module tb_isk_seq;
   // Unit model. A long operand is read and written one register per cycle, lowest first.
   typedef struct {
     int slot, op, sub, dst, a, b, imm, ctx, port, lane, target;
-    bit wr, rda, rdb, long_a, long_w;
+    bit wr, rda, rdb, long_a, long_w, partial;
     bit read_a, read_b, wrote;
     bit [31:0] left_a, left_w;
     bit [31:0] va, vb;
@@ -414,7 +414,7 @@ module tb_isk_seq;
           s_ev_reg[bk*5+:5] = 5'(r);
           ops[i].va = ops[i].long_a ? ops[i].va * 32'd31 + regs[ops[i].slot][r] :
               regs[ops[i].slot][r];
-          tb_event(ops[i].slot, r, 0);
+          if (!ops[i].partial) tb_event(ops[i].slot, r, 0);
           ops[i].left_a[r] = 0;
           if (ops[i].left_a == 0) begin
             if (ops[i].rdb && ops[i].b == ops[i].a && !ops[i].long_a) ops[i].vb = ops[i].va;
@@ -461,7 +461,7 @@ module tb_isk_seq;
         s_done_slot[p*4+:4] = 4'(ops[i].slot);
         alu_flags(ops[i].op, ops[i].va, ops[i].vb, fm, fv);
         if (ops[i].op == LOAD && ops[i].imm == LOAD_FAULT)
-          s_done_status[p*4+:4] = `ISK_ST_BUS_ERROR;
+          s_done_status[p*`ISK_STATUS_W+:`ISK_STATUS_W] = `ISK_ST_BUS_ERROR;
         if (ops[i].op == SCAL && ops[i].sub == 4) begin
           bit [3:0] ix;
           int s;
@@ -490,6 +490,12 @@ module tb_isk_seq;
                     lvals[ops[i].slot][ops[i].b], ops[i].va, lwr, value, fm, fv);
           if (lwr) lvals[ops[i].slot][ops[i].dst] = value;
           lbusy[ops[i].target] = 0;
+          // Clear the registers an LMVO left unwritten, as the sequencer does at its done
+          if (ops[i].op == LMVO) begin
+            for (int r = ops[i].dst & 24; r < (ops[i].dst & 24) + 8; r++)
+              if (r - (ops[i].dst & 24) >= mvo_regs(lvals[ops[i].slot][ops[i].a]))
+                tb_event(ops[i].slot, r, 1);
+          end
         end
         s_done_fmask[p*8+:8] = fm;
         s_done_fval[p*8+:8]  = fv;
@@ -533,6 +539,10 @@ module tb_isk_seq;
     r.long_w = long_dest(op, imm);
     r.left_a = r.rda ? (r.long_a ? (32'hff << (a & 24)) : (32'd1 << a)) : 0;
     r.left_w = r.wr ? (r.long_w ? (32'hff << (dst & 24)) : (32'd1 << dst)) : 0;
+    // Read two registers of the exponent for SCAL LWIN, and write ceil(N/8) registers for LMVO
+    r.partial = op == SCAL && r.sub == SC_LWIN;
+    if (r.partial) r.left_a = 32'd3 << ((a & 24) + int'(rnd() % 7));
+    if (op == LMVO) r.left_w = ((32'd1 << mvo_regs(lvals[slot][a])) - 1) << (dst & 24);
     r.target = -1;
     if (port < -1) begin
       r.target = -2 - port;
@@ -621,7 +631,7 @@ module tb_isk_seq;
       sel_checked++;
     end
     if (op == KLD || op == KST || op == RND || (op == SCAL && (imm & 15) == 5) ||
-        (op == LOAD && (imm & LD_ELEN) != 0))
+        (FULL && op == LOAD && (imm & LD_ELEN) != 0))
       secret_exp[slot] = 1;
     if (is_long_job[slot]) check(nw_seen == 9, $sformatf("%s nw %0d of a MODEXP", port, nw_seen));
     reg_masks(op, imm, dst, a, b, wm, rm);
@@ -641,7 +651,7 @@ module tb_isk_seq;
     end
     for (int r = 0; r < 32; r++) begin
       if (wm[r]) tb_pw[slot][r]++;
-      if (rm[r]) tb_rc[slot][r]++;
+      if (rm[r] && !(op == SCAL && (imm & 15) == SC_LWIN)) tb_rc[slot][r]++;
     end
     if (is_long_op(op)) check_long(slot, op, dst, a, b, imm);
     outstanding[slot]++;
@@ -1051,7 +1061,7 @@ module tb_isk_seq;
     end else if (aborted[s] && exp_status[s] < 0) begin
       check(1, "aborted late");
     end else begin
-      check(m_job_done_status == 4'(exp_status[s]), $sformatf(
+      check(m_job_done_status == 5'(exp_status[s]), $sformatf(
             "slot %0d status %0d expected %0d (entry %0d)",
             s,
             m_job_done_status,
