@@ -591,10 +591,10 @@ package isk_seq_tb_pkg;
   // Flags of PRE LCHK and SCAL LWIN from their folded source
   function automatic void aux_long_flags(int op, bit [31:0] va, output bit [7:0] fm,
                                          output bit [7:0] fv);
+    bit [31:0] h;
     fm = 0;
     fv = 0;
-    bit [31:0] h;
-    h = va * 32'h9e3779b1;
+    h  = va * 32'h9e3779b1;
     if (op == PRE) begin
       fm = (1 << F_ZERO) | (1 << F_CARRY);
       fv[F_ZERO] = h[29];
