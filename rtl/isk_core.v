@@ -635,6 +635,7 @@ module isk_core #(
       .s_uop_op         (aux_op),
       .s_uop_dst        (aux_dst),
       .s_uop_srca       (aux_srca),
+      .s_uop_srcb       (aux_srcb),
       .s_uop_msel       (aux_msel),
       .s_uop_imm        (aux_imm),
       .m_rd_valid       (opm_valid[`ISK_OPM_P_DMA_R]),

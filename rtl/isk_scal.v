@@ -134,6 +134,8 @@ module isk_scal #(
     end
   endfunction
 
+  // The scalar unit starts LWIN only from its idle state, when the window unit is idle too
+  wire lwin_ready;
   wire unused_scal = ^{s_uop_imm[`ISK_UOP_IMM_W-1:9], s_uop_imm[3], lwin_ready};
 
   // Kill a slot on its ring's abort or on a failing completion of any unit
@@ -414,9 +416,6 @@ module isk_scal #(
   wire [          REG_W-1:0] lwin_value;
   wire [  `ISK_BITLEN_W-1:0] lwin_bits;
   wire                       lwin_zero;
-
-  // The scalar unit starts LWIN only from its idle state, when the window unit is idle too
-  wire lwin_ready;
 
   isk_scal_lwin u_lwin (
       .clk        (clk),
