@@ -17,6 +17,12 @@ module isk_mmul #(
     input  wire [`ISK_REG_IDX_W-1:0] s_uop_srca,
     input  wire [`ISK_REG_IDX_W-1:0] s_uop_srcb,
     input  wire                      s_uop_msel,
+    input  wire                      s_uop_long,
+    input  wire [ `ISK_UOP_OP_W-1:0] s_uop_op,
+    input  wire [   `ISK_LIMM_W-1:0] s_uop_imm,
+    input  wire [   `ISK_LANE_W-1:0] s_uop_lane,
+    input  wire [   `ISK_LCTX_W-1:0] s_uop_lctx,
+    output wire [LANES*`ISK_LCTXS-1:0] long_ready,
 
     // context load generations
     input wire [`ISK_CTXS*`ISK_GEN_W-1:0] ctx_gen,
@@ -45,8 +51,10 @@ module isk_mmul #(
     output wire [                LANES-1:0] m_wr_final,
 
     // completion, one port per lane
-    output wire [            LANES-1:0] m_done_valid,
-    output wire [LANES*`ISK_SLOT_W-1:0] m_done_slot,
+    output wire [              LANES-1:0] m_done_valid,
+    output wire [  LANES*`ISK_SLOT_W-1:0] m_done_slot,
+    output wire [LANES*`ISK_FLAGS_W-1:0] m_done_fmask,
+    output wire [LANES*`ISK_FLAGS_W-1:0] m_done_fval,
 
     // lane activity, a step entering the array
     output wire [LANES-1:0] lane_busy
@@ -91,7 +99,9 @@ module isk_mmul #(
     if (pick_found_idle || pick_found_ready) lane_pick[pick_index] = 1'b1;
   end
 
-  assign s_uop_ready = |lane_ready;
+  // Take a long micro-op only at its bound long context
+  wire [`ISK_LANE_W+`ISK_LCTX_W-1:0] long_target = {s_uop_lane, s_uop_lctx};
+  assign s_uop_ready = s_uop_long ? long_ready[long_target] : |lane_ready;
 
   // Count multiplications from issue to completion
   localparam integer FLIGHT_W = $clog2(LANES * 16 + 1);
@@ -106,6 +116,7 @@ module isk_mmul #(
   end
 
   wire issue_take = s_uop_valid && s_uop_ready;
+  wire ec_take = issue_take && !s_uop_long;
   wire pool_empty = flight_reg == {FLIGHT_W{1'b0}};
 
   always @(posedge clk) begin
@@ -121,7 +132,7 @@ module isk_mmul #(
   always @(posedge clk) begin
     if (!rst_n) begin
       issue_ptr_reg <= {LANE_W{1'b0}};
-    end else if (issue_take) begin
+    end else if (ec_take) begin
       issue_ptr_reg <= (pick_index == LAST_LANE[LANE_W-1:0]) ? {LANE_W{1'b0}} : pick_index + 1'b1;
     end else if (pool_empty) begin
       issue_ptr_reg <= {LANE_W{1'b0}};
@@ -186,7 +197,7 @@ module isk_mmul #(
       ) u_lane (
           .clk           (clk),
           .rst_n         (rst_n),
-          .s_uop_valid   (s_uop_valid && lane_pick[lane]),
+          .s_uop_valid   (s_uop_valid && (s_uop_long ? s_uop_lane == lane : lane_pick[lane])),
           .s_uop_ready   (lane_ready[lane]),
           .s_uop_slot    (s_uop_slot),
           .s_uop_ctx     (s_uop_ctx),
@@ -196,6 +207,11 @@ module isk_mmul #(
           .s_uop_srcb    (s_uop_srcb),
           .s_uop_msel    (s_uop_msel),
           .lane_idle     (lane_idle[lane]),
+          .s_uop_long    (s_uop_long),
+          .s_uop_op      (s_uop_op),
+          .s_uop_imm     (s_uop_imm),
+          .s_uop_lctx    (s_uop_lctx),
+          .long_ready    (long_ready[lane*`ISK_LCTXS+:`ISK_LCTXS]),
           .ctx_gen       (ctx_gen),
           .m_mod_valid   (lane_mod_valid[lane]),
           .m_mod_ready   (lane_mod_ready[lane]),
@@ -220,6 +236,8 @@ module isk_mmul #(
           .m_wr_final    (m_wr_final[lane]),
           .m_done_valid  (m_done_valid[lane]),
           .m_done_slot   (m_done_slot[lane*`ISK_SLOT_W+:`ISK_SLOT_W]),
+          .m_done_fmask  (m_done_fmask[lane*`ISK_FLAGS_W+:`ISK_FLAGS_W]),
+          .m_done_fval   (m_done_fval[lane*`ISK_FLAGS_W+:`ISK_FLAGS_W]),
           .lane_busy     (lane_busy[lane])
       );
     end

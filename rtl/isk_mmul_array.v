@@ -11,6 +11,7 @@ module isk_mmul_array #(
 
     // step operands, registered by the lane
     input wire                          step_valid,
+    input wire                          step_long,
     input wire [WORD_W*CHUNK_WORDS-1:0] step_x,
     input wire [            WORD_W-1:0] step_y,
     input wire [       CHUNK_IDX_W-1:0] step_chunk,
@@ -27,7 +28,11 @@ module isk_mmul_array #(
     output wire                              tap_valid,
     output wire [                 TAG_W-1:0] tap_tag,
     output wire [WORD_W*(MAX_WORDS+1)+2-1:0] tap_sum,
-    output wire [WORD_W*(MAX_WORDS+1)+2-1:0] tap_carry
+    output wire [WORD_W*(MAX_WORDS+1)+2-1:0] tap_carry,
+
+    // product of a long step, which leaves the ring alone
+    output wire [WORD_W*(CHUNK_WORDS+1)-1:0] prod_sum,
+    output wire [WORD_W*(CHUNK_WORDS+1)-1:0] prod_carry
 );
 
   localparam integer CHUNK_W = WORD_W * CHUNK_WORDS;
@@ -61,6 +66,7 @@ module isk_mmul_array #(
   );
 
   reg                         a2_valid_reg;
+  reg                         a2_long_reg;
   reg [FIRST_ROWS*PROD_W-1:0] a2_rows_reg;
   reg [      CHUNK_IDX_W-1:0] a2_chunk_reg;
   reg                         a2_first_reg;
@@ -70,8 +76,10 @@ module isk_mmul_array #(
   always @(posedge clk) begin
     if (!rst_n) begin
       a2_valid_reg <= 1'b0;
+      a2_long_reg  <= 1'b0;
     end else begin
       a2_valid_reg <= step_valid;
+      a2_long_reg  <= step_long;
     end
     a2_rows_reg  <= first_rows;
     a2_chunk_reg <= step_chunk;
@@ -92,6 +100,7 @@ module isk_mmul_array #(
   );
 
   reg                       a3_valid_reg;
+  reg                       a3_long_reg;
   reg [MID_ROWS*PROD_W-1:0] a3_rows_reg;
   reg [    CHUNK_IDX_W-1:0] a3_chunk_reg;
   reg                       a3_first_reg;
@@ -101,8 +110,10 @@ module isk_mmul_array #(
   always @(posedge clk) begin
     if (!rst_n) begin
       a3_valid_reg <= 1'b0;
+      a3_long_reg  <= 1'b0;
     end else begin
       a3_valid_reg <= a2_valid_reg;
+      a3_long_reg  <= a2_long_reg;
     end
     a3_rows_reg  <= mid_rows;
     a3_chunk_reg <= a2_chunk_reg;
@@ -123,6 +134,7 @@ module isk_mmul_array #(
   );
 
   reg                   a4_valid_reg;
+  reg                   a4_long_reg;
   reg [     PROD_W-1:0] a4_sum_reg;
   reg [     PROD_W-1:0] a4_carry_reg;
   reg [CHUNK_IDX_W-1:0] a4_chunk_reg;
@@ -133,8 +145,10 @@ module isk_mmul_array #(
   always @(posedge clk) begin
     if (!rst_n) begin
       a4_valid_reg <= 1'b0;
+      a4_long_reg  <= 1'b0;
     end else begin
       a4_valid_reg <= a3_valid_reg;
+      a4_long_reg  <= a3_long_reg;
     end
     a4_sum_reg   <= last_rows[PROD_W-1:0];
     a4_carry_reg <= last_rows[2*PROD_W-1:PROD_W];
@@ -176,6 +190,8 @@ module isk_mmul_array #(
     end
   end
 
+  wire ring_step = a4_valid_reg && !a4_long_reg;
+
   // Merge the product and the pending carry into the accumulator
   wire [ACC_W-1:0] acc_sum = a4_first_reg ? {ACC_W{1'b0}} : ring_sum_reg[RING-1];
   wire [ACC_W-1:0] acc_carry = a4_first_reg ? {ACC_W{1'b0}} : ring_carry_reg[RING-1];
@@ -202,11 +218,11 @@ module isk_mmul_array #(
     if (!rst_n) begin
       a5_valid_reg <= 1'b0;
     end else begin
-      a5_valid_reg <= a4_valid_reg;
+      a5_valid_reg <= ring_step;
     end
     a5_shift_reg <= a4_shift_reg;
     a5_tag_reg   <= a4_tag_reg;
-    if (a4_valid_reg) begin
+    if (ring_step) begin
       ring_sum_reg[0]   <= merged[ACC_W-1:0];
       ring_carry_reg[0] <= merged[2*ACC_W-1:ACC_W];
       ring_cin_reg[0]   <= 1'b0;
@@ -251,5 +267,7 @@ module isk_mmul_array #(
   assign tap_tag       = a5_tag_reg;
   assign tap_sum       = ring_sum_reg[0];
   assign tap_carry     = ring_carry_reg[0];
+  assign prod_sum      = a4_sum_reg;
+  assign prod_carry    = a4_carry_reg;
 
 endmodule

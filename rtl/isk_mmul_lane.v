@@ -1,4 +1,6 @@
 // Montgomery multiplier lane
+`include "isk_defs.vh"
+
 module isk_mmul_lane #(
     parameter integer WORD_W      = 64,
     parameter integer CHUNK_WORDS = 4,
@@ -26,6 +28,13 @@ module isk_mmul_lane #(
     input  wire [REG_IDX_W-1:0] s_uop_srcb,
     input  wire                 s_uop_msel,
     output wire                 lane_idle,
+
+    // long micro-ops, to the long context s_uop_lctx
+    input  wire                      s_uop_long,
+    input  wire [`ISK_UOP_OP_W-1:0]  s_uop_op,
+    input  wire [  `ISK_LIMM_W-1:0]  s_uop_imm,
+    input  wire [  `ISK_LCTX_W-1:0]  s_uop_lctx,
+    output wire [   `ISK_LCTXS-1:0]  long_ready,
 
     // context load generations
     input wire [CTXS*GEN_W-1:0] ctx_gen,
@@ -58,8 +67,10 @@ module isk_mmul_lane #(
     output wire                          m_wr_final,
 
     // completion
-    output wire              m_done_valid,
-    output wire [SLOT_W-1:0] m_done_slot,
+    output wire                     m_done_valid,
+    output wire [       SLOT_W-1:0] m_done_slot,
+    output wire [`ISK_FLAGS_W-1:0]  m_done_fmask,
+    output wire [`ISK_FLAGS_W-1:0]  m_done_fval,
 
     // a step entering the array
     output wire lane_busy
@@ -169,6 +180,13 @@ module isk_mmul_lane #(
     endcase
   end
 
+  // Close phases 4 and 5 to new products while a long product runs
+  wire long_hold;
+  reg  phase_open[0:PHASES-1];
+  always @* begin
+    for (q = 0; q < PHASES; q = q + 1) phase_open[q] = !nxt_valid_reg[q] && !(long_hold && q >= 4);
+  end
+
   // Pick a phase for a new multiplication, idle ones first
   reg [PHASE_W-1:0] pick_phase;
   reg               pick_found_idle;
@@ -181,7 +199,7 @@ module isk_mmul_lane #(
     for (q = 0; q < PHASES; q = q + 1) begin
       probe = {1'b0, aim_phase} + q[PHASE_W:0];
       if (probe >= PHASE_COUNT) probe = probe - PHASE_COUNT;
-      if (!nxt_valid_reg[probe[PHASE_W-1:0]]) begin
+      if (phase_open[probe[PHASE_W-1:0]]) begin
         if (!cur_valid_reg[probe[PHASE_W-1:0]]) begin
           if (!pick_found_idle) begin
             pick_phase = probe[PHASE_W-1:0];
@@ -204,8 +222,8 @@ module isk_mmul_lane #(
     any_free = 1'b0;
     any_idle = 1'b0;
     for (q = 0; q < PHASES; q = q + 1) begin
-      if (!nxt_valid_reg[q]) any_free = 1'b1;
-      if (!nxt_valid_reg[q] && !cur_valid_reg[q]) any_idle = 1'b1;
+      if (phase_open[q]) any_free = 1'b1;
+      if (phase_open[q] && !cur_valid_reg[q]) any_idle = 1'b1;
     end
   end
 
@@ -223,7 +241,7 @@ module isk_mmul_lane #(
     end
   end
 
-  wire accept = s_uop_valid && any_free;
+  wire accept = s_uop_valid && !s_uop_long && any_free;
 
   // Restart the phase counter while the lane is empty and takes nothing, so that a job alone meets
   // the same phase whatever ran before. A product taken this cycle was aimed from the running count.
@@ -253,18 +271,21 @@ module isk_mmul_lane #(
   wire [BEAT_IDX_W-1:0] head_last_beat = {
     {(BEAT_IDX_W - CHUNK_IDX_W) {1'b0}}, nxt_last_chunk_reg[head_phase]
   };
-  wire rd_handshake = m_rd_valid && m_rd_ready;
-  wire rd_finish = rd_handshake && m_rd_final && (rd_second_reg || head_same);
+  wire ec_rd_valid;
+  wire ec_rd_ready;
+  wire rd_handshake = ec_rd_valid && ec_rd_ready;
+  wire ec_rd_final = rd_beat_reg == head_last_beat;
+  wire rd_finish = rd_handshake && ec_rd_final && (rd_second_reg || head_same);
   wire head_fetch = nxt_fetch_reg[head_phase];
   wire fetch_handshake = m_mod_valid && m_mod_ready;
   wire lq_pop = head_valid && (rd_done_reg || rd_finish) &&
       (!head_fetch || fetch_sent_reg || fetch_handshake);
 
-  assign m_rd_valid  = head_valid && !rd_done_reg;
-  assign m_rd_slot   = nxt_slot_reg[head_phase];
-  assign m_rd_reg    = rd_second_reg ? nxt_srcb_reg[head_phase] : nxt_srca_reg[head_phase];
-  assign m_rd_beat   = rd_beat_reg;
-  assign m_rd_final  = rd_beat_reg == head_last_beat;
+  assign ec_rd_valid = head_valid && !rd_done_reg;
+  wire [SLOT_W-1:0] ec_rd_slot = nxt_slot_reg[head_phase];
+  wire [REG_IDX_W-1:0] ec_rd_reg = rd_second_reg ? nxt_srcb_reg[head_phase] :
+      nxt_srca_reg[head_phase];
+  wire [BEAT_IDX_W-1:0] ec_rd_beat = rd_beat_reg;
 
   assign m_mod_valid = head_valid && head_fetch && !fetch_sent_reg;
   assign m_mod_ctx   = nxt_ctx_reg[head_phase];
@@ -293,7 +314,7 @@ module isk_mmul_lane #(
         if (rd_handshake) begin
           if (rd_finish) begin
             rd_done_reg <= 1'b1;
-          end else if (m_rd_final) begin
+          end else if (ec_rd_final) begin
             rd_second_reg <= 1'b1;
             rd_beat_reg   <= {BEAT_IDX_W{1'b0}};
           end else begin
@@ -363,6 +384,8 @@ module isk_mmul_lane #(
 
   // Read data timing is tracked locally; the checker compares it with the port
   wire                  unused_rsp_valid = m_rd_rsp_valid;
+  wire                  long_rsp_expected;
+  wire                  unused_long_rsp = long_rsp_expected;
 
   // Store read beats, clearing words from nw up
   always @(posedge clk) begin
@@ -402,6 +425,10 @@ module isk_mmul_lane #(
   wire issue_start = !dq_run && nxt_valid_reg[dq] && dq_read_ready && dq_fetch_ready;
   wire credit_take = issue_run && dq_last;
 
+  // Give a turn that no phase uses to a long step
+  wire long_step_req;
+  wire long_grant = long_step_req && !issue_run && !issue_start;
+
   wire [NW_W-1:0] step_iter = issue_start ? {NW_W{1'b0}} : cur_iter_reg[dq];
   wire step_kind = issue_start ? 1'b0 : cur_kind_reg[dq];
   wire [CHUNK_IDX_W-1:0] step_chunk = issue_start ? {CHUNK_IDX_W{1'b0}} : cur_chunk_reg[dq];
@@ -410,6 +437,7 @@ module isk_mmul_lane #(
   wire step_chunk_end = step_chunk == step_last_chunk;
 
   reg s1_valid_reg;
+  reg s1_long_reg;
   reg [PHASE_W-1:0] s1_phase_reg;
   reg [BUF_W-1:0] s1_buf_reg;
   reg [BUF_W-1:0] s1_mod_reg;
@@ -426,9 +454,11 @@ module isk_mmul_lane #(
   always @(posedge clk) begin
     if (!rst_n) begin
       s1_valid_reg  <= 1'b0;
+      s1_long_reg   <= 1'b0;
       dec_phase_reg <= {PHASE_W{1'b0}};
     end else begin
-      s1_valid_reg <= issue_run || issue_start;
+      s1_valid_reg <= issue_run || issue_start || long_grant;
+      s1_long_reg  <= long_grant;
       if (phase_restart || dec_phase_reg == LAST_PHASE[PHASE_W-1:0]) begin
         dec_phase_reg <= {PHASE_W{1'b0}};
       end else begin
@@ -568,9 +598,14 @@ module isk_mmul_lane #(
     end
   end
 
-  wire [     WORD_W-1:0] s1_y = s1_kind_reg ? mi_reg[s1_phase_reg] : s1_b;
+  wire [     WORD_W-1:0] s1_ec_y = s1_kind_reg ? mi_reg[s1_phase_reg] : s1_b;
+  wire [    CHUNK_W-1:0] long_s1_x;
+  wire [     WORD_W-1:0] long_s1_y;
+  wire [    CHUNK_W-1:0] s1_step_x = s1_long_reg ? long_s1_x : s1_x;
+  wire [     WORD_W-1:0] s1_y = s1_long_reg ? long_s1_y : s1_ec_y;
 
   reg                    s2_valid_reg;
+  reg                    s2_long_reg;
   reg  [    CHUNK_W-1:0] s2_x_reg;
   reg  [     WORD_W-1:0] s2_y_reg;
   reg  [CHUNK_IDX_W-1:0] s2_chunk_reg;
@@ -581,10 +616,12 @@ module isk_mmul_lane #(
   always @(posedge clk) begin
     if (!rst_n) begin
       s2_valid_reg <= 1'b0;
+      s2_long_reg  <= 1'b0;
     end else begin
       s2_valid_reg <= s1_valid_reg;
+      s2_long_reg  <= s1_long_reg;
     end
-    s2_x_reg <= s1_x;
+    s2_x_reg <= s1_step_x;
     s2_y_reg <= s1_y;
     s2_chunk_reg <= s1_chunk_reg;
     s2_first_reg <= s1_first_reg;
@@ -605,6 +642,8 @@ module isk_mmul_lane #(
   wire [WORD_W-1:0] ring_carry_lo;
   wire              ring_cin;
   wire              tap_valid;
+  wire [CHUNK_W+WORD_W-1:0] prod_sum;
+  wire [CHUNK_W+WORD_W-1:0] prod_carry;
   wire [ TAG_W-1:0] tap_tag;
   wire [ ACC_W-1:0] tap_sum;
   wire [ ACC_W-1:0] tap_carry;
@@ -619,6 +658,7 @@ module isk_mmul_lane #(
       .clk          (clk),
       .rst_n        (rst_n),
       .step_valid   (s2_valid_reg),
+      .step_long    (s2_long_reg),
       .step_x       (s2_x_reg),
       .step_y       (s2_y_reg),
       .step_chunk   (s2_chunk_reg),
@@ -631,39 +671,62 @@ module isk_mmul_lane #(
       .tap_valid    (tap_valid),
       .tap_tag      (tap_tag),
       .tap_sum      (tap_sum),
-      .tap_carry    (tap_carry)
+      .tap_carry    (tap_carry),
+      .prod_sum     (prod_sum),
+      .prod_carry   (prod_carry)
   );
 
   // Quotient side path, launched with the first A-step of each iteration
+  // Long steps launch with the long context's accumulator word and m'
   wire               mi_valid;
-  wire [PHASE_W-1:0] mi_phase;
+  wire [  PHASE_W:0] mi_tag;
   wire [ WORD_W-1:0] mi_value;
+  wire               long_s1_launch;
+  wire               long_s1_first;
+  wire               long_s1_lctx;
+  wire [ WORD_W-1:0] long_s1_b;
+  wire [ WORD_W-1:0] long_s1_mprime;
+  wire [ WORD_W-1:0] long_s1_t_sum;
+  wire [ WORD_W-1:0] long_s1_t_carry;
+  wire               long_s1_t_cin;
+  wire ec_launch = s1_valid_reg && !s1_long_reg && !s1_kind_reg &&
+      s1_chunk_reg == {CHUNK_IDX_W{1'b0}};
 
   isk_mmul_mi #(
       .WORD_W (WORD_W),
-      .PHASE_W(PHASE_W)
+      .PHASE_W(PHASE_W + 1)
   ) u_mi (
       .clk           (clk),
       .rst_n         (rst_n),
-      .launch_valid  (s1_valid_reg && !s1_kind_reg && s1_chunk_reg == {CHUNK_IDX_W{1'b0}}),
-      .launch_phase  (s1_phase_reg),
-      .launch_first  (s1_first_reg),
-      .launch_a0     (s1_a_wide[WORD_W-1:0]),
-      .launch_b      (s1_b),
-      .launch_t_sum  (ring_sum_lo),
-      .launch_t_carry(ring_carry_lo),
-      .launch_t_cin  (ring_cin),
-      .launch_mprime (mod_mprime_reg[s1_mod_reg]),
+      .launch_valid  (ec_launch || (s1_long_reg && long_s1_launch)),
+      .launch_phase  (s1_long_reg ? {1'b1, {(PHASE_W - 1) {1'b0}}, long_s1_lctx} :
+                                    {1'b0, s1_phase_reg}),
+      .launch_first  (s1_long_reg ? long_s1_first : s1_first_reg),
+      .launch_a0     (s1_long_reg ? long_s1_x[WORD_W-1:0] : s1_a_wide[WORD_W-1:0]),
+      .launch_b      (s1_long_reg ? long_s1_b : s1_b),
+      .launch_t_sum  (s1_long_reg ? long_s1_t_sum : ring_sum_lo),
+      .launch_t_carry(s1_long_reg ? long_s1_t_carry : ring_carry_lo),
+      .launch_t_cin  (s1_long_reg ? long_s1_t_cin : ring_cin),
+      .launch_mprime (s1_long_reg ? long_s1_mprime : mod_mprime_reg[s1_mod_reg]),
       .mi_valid      (mi_valid),
-      .mi_phase      (mi_phase),
+      .mi_phase      (mi_tag),
       .mi_value      (mi_value)
   );
 
   always @(posedge clk) begin
-    if (mi_valid) mi_reg[mi_phase] <= mi_value;
+    if (mi_valid && !mi_tag[PHASE_W]) mi_reg[mi_tag[PHASE_W-1:0]] <= mi_value;
   end
 
   // Output stage
+  wire                  ec_wr_valid;
+  wire                  ec_wr_ready;
+  wire [    SLOT_W-1:0] ec_wr_slot;
+  wire [ REG_IDX_W-1:0] ec_wr_reg;
+  wire [BEAT_IDX_W-1:0] ec_wr_beat;
+  wire [   CHUNK_W-1:0] ec_wr_data;
+  wire                  ec_wr_final;
+  wire                  ec_done_valid;
+  wire [    SLOT_W-1:0] ec_done_slot;
   wire                  tap_last = tap_tag[TAG_W-1];
   wire [     BUF_W-1:0] tap_mod = tap_tag[TAG_W-2-:BUF_W];
   wire [    SLOT_W-1:0] tap_slot = tap_tag[REG_IDX_W+BEAT_IDX_W+:SLOT_W];
@@ -689,15 +752,181 @@ module isk_mmul_lane #(
       .in_last_beat(tap_last_beat),
       .credit_take (credit_take),
       .credit_ok   (credit_ok),
-      .m_wr_valid  (m_wr_valid),
-      .m_wr_ready  (m_wr_ready),
-      .m_wr_slot   (m_wr_slot),
-      .m_wr_reg    (m_wr_reg),
-      .m_wr_beat   (m_wr_beat),
-      .m_wr_data   (m_wr_data),
-      .m_wr_final  (m_wr_final),
-      .m_done_valid(m_done_valid),
-      .m_done_slot (m_done_slot)
+      .m_wr_valid  (ec_wr_valid),
+      .m_wr_ready  (ec_wr_ready),
+      .m_wr_slot   (ec_wr_slot),
+      .m_wr_reg    (ec_wr_reg),
+      .m_wr_beat   (ec_wr_beat),
+      .m_wr_data   (ec_wr_data),
+      .m_wr_final  (ec_wr_final),
+      .m_done_valid(ec_done_valid),
+      .m_done_slot (ec_done_slot)
   );
+
+  // Long mode, for lanes of four-word chunks
+  wire                  long_rd_valid;
+  wire                  long_rd_ready;
+  wire [    SLOT_W-1:0] long_rd_slot;
+  wire [ REG_IDX_W-1:0] long_rd_reg;
+  wire [BEAT_IDX_W-1:0] long_rd_beat;
+  wire                  long_rd_final;
+  wire                  long_wr_valid;
+  wire                  long_wr_ready;
+  wire [    SLOT_W-1:0] long_wr_slot;
+  wire [ REG_IDX_W-1:0] long_wr_reg;
+  wire [BEAT_IDX_W-1:0] long_wr_beat;
+  wire [   CHUNK_W-1:0] long_wr_data;
+  wire                  long_wr_final;
+  wire                  long_done_valid;
+  wire [    SLOT_W-1:0] long_done_slot;
+  wire [`ISK_FLAGS_W-1:0] long_done_fmask;
+  wire [`ISK_FLAGS_W-1:0] long_done_fval;
+
+  generate
+    if (CHUNK_WORDS == `ISK_BEAT_WORDS) begin : g_long
+      isk_mmul_long #(
+          .WORD_W    (WORD_W),
+          .SLOT_W    (SLOT_W),
+          .REG_IDX_W (REG_IDX_W),
+          .BEAT_IDX_W(BEAT_IDX_W),
+          .RD_LAT    (RD_LAT)
+      ) u_long (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .s_valid      (s_uop_valid && s_uop_long),
+          .s_lctx       (s_uop_lctx),
+          .s_op         (s_uop_op),
+          .s_imm        (s_uop_imm),
+          .s_slot       (s_uop_slot),
+          .s_dst        (s_uop_dst),
+          .s_srca       (s_uop_srca),
+          .s_srcb       (s_uop_srcb),
+          .long_ready   (long_ready),
+          .product_busy (long_hold),
+          .step_req     (long_step_req),
+          .step_grant   (long_grant),
+          .s1_x         (long_s1_x),
+          .s1_y         (long_s1_y),
+          .s1_launch    (long_s1_launch),
+          .s1_first     (long_s1_first),
+          .s1_lctx      (long_s1_lctx),
+          .s1_b         (long_s1_b),
+          .s1_mprime    (long_s1_mprime),
+          .s1_t_sum     (long_s1_t_sum),
+          .s1_t_carry   (long_s1_t_carry),
+          .s1_t_cin     (long_s1_t_cin),
+          .prod_sum     (prod_sum),
+          .prod_carry   (prod_carry),
+          .mi_valid     (mi_valid && mi_tag[PHASE_W]),
+          .mi_lctx      (mi_tag[0]),
+          .mi_value     (mi_value),
+          .m_rd_valid   (long_rd_valid),
+          .m_rd_ready   (long_rd_ready),
+          .m_rd_slot    (long_rd_slot),
+          .m_rd_reg     (long_rd_reg),
+          .m_rd_beat    (long_rd_beat),
+          .m_rd_final   (long_rd_final),
+          .m_rd_rsp_data(m_rd_rsp_data),
+          .rsp_expected (long_rsp_expected),
+          .m_wr_valid   (long_wr_valid),
+          .m_wr_ready   (long_wr_ready),
+          .m_wr_slot    (long_wr_slot),
+          .m_wr_reg     (long_wr_reg),
+          .m_wr_beat    (long_wr_beat),
+          .m_wr_data    (long_wr_data),
+          .m_wr_final   (long_wr_final),
+          .done_valid   (long_done_valid),
+          .done_ready   (!ec_done_valid),
+          .done_slot    (long_done_slot),
+          .done_fmask   (long_done_fmask),
+          .done_fval    (long_done_fval)
+      );
+    end else begin : g_no_long
+      // Leave long mode out of lanes of other chunk sizes; such a lane never takes a long micro-op
+      wire unused_long = &{1'b0, s_uop_op, s_uop_imm, s_uop_lctx, prod_sum, prod_carry,
+                           mi_tag[PHASE_W-1:0], long_s1_x, long_s1_y};
+      assign long_ready        = {`ISK_LCTXS{1'b0}};
+      assign long_hold         = 1'b0;
+      assign long_step_req     = 1'b0;
+      assign long_s1_x         = {CHUNK_W{1'b0}};
+      assign long_s1_y         = {WORD_W{1'b0}};
+      assign long_s1_launch    = 1'b0;
+      assign long_s1_first     = 1'b0;
+      assign long_s1_lctx      = 1'b0;
+      assign long_s1_b         = {WORD_W{1'b0}};
+      assign long_s1_mprime    = {WORD_W{1'b0}};
+      assign long_s1_t_sum     = {WORD_W{1'b0}};
+      assign long_s1_t_carry   = {WORD_W{1'b0}};
+      assign long_s1_t_cin     = 1'b0;
+      assign long_rd_valid     = 1'b0;
+      assign long_rd_slot      = {SLOT_W{1'b0}};
+      assign long_rd_reg       = {REG_IDX_W{1'b0}};
+      assign long_rd_beat      = {BEAT_IDX_W{1'b0}};
+      assign long_rd_final     = 1'b0;
+      assign long_rsp_expected = 1'b0;
+      assign long_wr_valid     = 1'b0;
+      assign long_wr_slot      = {SLOT_W{1'b0}};
+      assign long_wr_reg       = {REG_IDX_W{1'b0}};
+      assign long_wr_beat      = {BEAT_IDX_W{1'b0}};
+      assign long_wr_data      = {CHUNK_W{1'b0}};
+      assign long_wr_final     = 1'b0;
+      assign long_done_valid   = 1'b0;
+      assign long_done_slot    = {SLOT_W{1'b0}};
+      assign long_done_fmask   = {`ISK_FLAGS_W{1'b0}};
+      assign long_done_fval    = {`ISK_FLAGS_W{1'b0}};
+    end
+  endgenerate
+
+  // Share the read port, holding a refused request, elliptic-curve loads first
+  reg rd_lock_reg;
+  reg rd_long_reg;
+  reg rd_turn_reg;
+  wire rd_long = rd_lock_reg ? rd_long_reg : long_rd_valid && (!ec_rd_valid || rd_turn_reg);
+  assign m_rd_valid    = rd_long ? long_rd_valid : ec_rd_valid;
+  assign m_rd_slot     = rd_long ? long_rd_slot : ec_rd_slot;
+  assign m_rd_reg      = rd_long ? long_rd_reg : ec_rd_reg;
+  assign m_rd_beat     = rd_long ? long_rd_beat : ec_rd_beat;
+  assign m_rd_final    = rd_long ? long_rd_final : ec_rd_final;
+  assign ec_rd_ready   = m_rd_ready && !rd_long;
+  assign long_rd_ready = m_rd_ready && rd_long;
+
+  // Share the write port the same way
+  reg wr_lock_reg;
+  reg wr_long_reg;
+  reg wr_turn_reg;
+  wire wr_long = wr_lock_reg ? wr_long_reg : long_wr_valid && (!ec_wr_valid || wr_turn_reg);
+  assign m_wr_valid    = wr_long ? long_wr_valid : ec_wr_valid;
+  assign m_wr_slot     = wr_long ? long_wr_slot : ec_wr_slot;
+  assign m_wr_reg      = wr_long ? long_wr_reg : ec_wr_reg;
+  assign m_wr_beat     = wr_long ? long_wr_beat : ec_wr_beat;
+  assign m_wr_data     = wr_long ? long_wr_data : ec_wr_data;
+  assign m_wr_final    = wr_long ? long_wr_final : ec_wr_final;
+  assign ec_wr_ready   = m_wr_ready && !wr_long;
+  assign long_wr_ready = m_wr_ready && wr_long;
+
+  // Alternate between the kinds while both wait
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_lock_reg <= 1'b0;
+      rd_long_reg <= 1'b0;
+      rd_turn_reg <= 1'b0;
+      wr_lock_reg <= 1'b0;
+      wr_long_reg <= 1'b0;
+      wr_turn_reg <= 1'b0;
+    end else begin
+      rd_lock_reg <= m_rd_valid && !m_rd_ready;
+      rd_long_reg <= rd_long;
+      if (m_rd_valid && m_rd_ready) rd_turn_reg <= !rd_long;
+      wr_lock_reg <= m_wr_valid && !m_wr_ready;
+      wr_long_reg <= wr_long;
+      if (m_wr_valid && m_wr_ready) wr_turn_reg <= !wr_long;
+    end
+  end
+
+  // Merge the dones, a long one waiting for a cycle without an elliptic-curve one
+  assign m_done_valid = ec_done_valid || long_done_valid;
+  assign m_done_slot  = ec_done_valid ? ec_done_slot : long_done_slot;
+  assign m_done_fmask = ec_done_valid ? {`ISK_FLAGS_W{1'b0}} : long_done_fmask;
+  assign m_done_fval  = ec_done_valid ? {`ISK_FLAGS_W{1'b0}} : long_done_fval;
 
 endmodule
