@@ -363,21 +363,20 @@ module isk_mmul_lctx #(
     end
   end
 
-  // LMVO beats through a two-entry buffer, one store read ahead
+  // LMVO beats through a four-entry buffer, so that reads never wait for the write grant
   reg [ROW_W-1:0] mvo_buf_reg[0:3];
   reg [      1:0] mvo_wr_ptr_reg;
   reg [      1:0] mvo_rd_ptr_reg;
   reg [      2:0] mvo_fill_reg;
   reg             mvo_flight_reg;
-  reg             mvo_zero_reg;
   reg [      4:0] mvo_sent_reg;
-  wire mvo_issue = state_reg == ST_MVO && !row_reg[4] &&
+  wire mvo_issue = state_reg == ST_MVO && !row_reg[4] && row_reg[3:0] <= last_row &&
       (mvo_fill_reg + {2'b00, mvo_flight_reg}) < 3'd3;
   wire mvo_pop = m_wr_valid && m_wr_ready;
   assign m_wr_valid = state_reg == ST_MVO && mvo_fill_reg != 3'd0;
   assign m_wr_reg   = cur_dst_reg + {{(REG_IDX_W - 3) {1'b0}}, mvo_sent_reg[3:1]};
   assign m_wr_beat  = {{(BEAT_IDX_W - 1) {1'b0}}, mvo_sent_reg[0]};
-  assign m_wr_final = mvo_sent_reg[0];
+  assign m_wr_final = mvo_sent_reg[0] || mvo_sent_reg[3:0] == last_row;
   assign m_wr_data  = mvo_buf_reg[mvo_rd_ptr_reg];
 
   // Store port
@@ -393,7 +392,7 @@ module isk_mmul_lctx #(
         st_row   = value_row(nw_reg, cur_dst_reg, rd_back_reg[3:0]);
         st_wdata = mvi_row;
       end
-      ST_MVO: st_en = mvo_issue && row_reg[3:0] <= last_row;
+      ST_MVO: st_en = mvo_issue;
       ST_COPY: begin
         st_en    = 1'b1;
         st_we    = phase_reg;
@@ -535,19 +534,18 @@ module isk_mmul_lctx #(
           end
         end
 
-        // Write sixteen beats, zeros above the value
+        // Write the value's rows, one beat each
         ST_MVO: begin
           if (mvo_issue) row_reg <= row_reg + 1'b1;
           mvo_flight_reg <= mvo_issue;
-          mvo_zero_reg   <= row_reg[3:0] > last_row;
           if (mvo_flight_reg) begin
-            mvo_buf_reg[mvo_wr_ptr_reg] <= mvo_zero_reg ? {ROW_W{1'b0}} : st_rdata;
+            mvo_buf_reg[mvo_wr_ptr_reg] <= st_rdata;
             mvo_wr_ptr_reg <= mvo_wr_ptr_reg + 1'b1;
           end
           if (mvo_pop) begin
             mvo_rd_ptr_reg <= mvo_rd_ptr_reg + 1'b1;
             mvo_sent_reg   <= mvo_sent_reg + 1'b1;
-            if (mvo_sent_reg == 5'd15) state_reg <= ST_WAIT;
+            if (mvo_sent_reg[3:0] == last_row) state_reg <= ST_WAIT;
           end
           mvo_fill_reg <= mvo_fill_reg + {2'b00, mvo_flight_reg} - {2'b00, mvo_pop};
         end

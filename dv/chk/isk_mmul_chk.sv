@@ -149,9 +149,10 @@ module isk_mmul_pool_chk #(
       $countones(m_done_valid) <= int'(flight_reg) + int'(issue_take))
   else $error("completion without a multiplication in flight");
 
-  // Six phases of two multiplications each, and two results waiting, per lane
+  // Six phases of two multiplications each and two results waiting, and per long context two
+  // queued, one running and one done waiting, per lane
   a_flight_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(flight_reg) <= LANES * 14)
+  assert property (@(posedge clk) disable iff (!rst_n) int'(flight_reg) <= LANES * 22)
   else $error("more multiplications in flight than the lanes hold");
 
   // A drained pool starts the next job from lane 0
@@ -193,7 +194,7 @@ bind isk_mmul_lane isk_mmul_chk #(
     .m_rd_beat     (m_rd_beat),
     .m_rd_final    (m_rd_final),
     .m_rd_rsp_valid(m_rd_rsp_valid),
-    .rsp_expected  (rsp_valid),
+    .rsp_expected  (rsp_valid || long_rsp_expected),
     .m_wr_valid    (m_wr_valid),
     .m_wr_ready    (m_wr_ready),
     .m_wr_slot     (m_wr_slot),
@@ -210,3 +211,148 @@ bind isk_mmul_lane isk_mmul_chk #(
     .credit_ok     (credit_ok),
     .load_fill     (lq_fill_reg)
 );
+
+// Long context checker
+module isk_mmul_lctx_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic s_valid,
+    input logic s_ready,
+    input logic [1:0] queue_fill_reg,
+    input logic queue_pop,
+    input logic done_valid,
+    input logic product_busy,
+    input logic step_req,
+    input logic step_grant,
+    input logic st_en,
+    input logic st_we,
+    input logic m_rd_valid,
+    input logic m_rd_ready,
+    input logic m_wr_valid,
+    input logic m_wr_ready
+);
+
+  // Ready falls only in a cycle that takes a micro-op
+  a_ready_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) s_ready && !s_valid |=> s_ready)
+  else $error("long ready fell without a micro-op taken");
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_fill_reg <= 2)
+  else $error("long queue overflow");
+
+  // A grant only answers a request
+  a_grant_req :
+  assert property (@(posedge clk) disable iff (!rst_n) step_grant |-> step_req)
+  else $error("long step granted without a request");
+
+  // One micro-op, and so one product, at a time: taken only by an idle engine, done once
+  int running;
+  always_ff @(posedge clk) begin
+    if (!rst_n) running <= 0;
+    else running <= running + int'(queue_pop) - int'(done_valid);
+  end
+
+  a_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) running >= 0 && running <= 1)
+  else $error("long context runs more than one micro-op");
+
+  a_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> running == 1)
+  else $error("long done without a micro-op running");
+
+  a_product_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) product_busy |-> running == 1)
+  else $error("long product outside a running micro-op");
+
+  // Steps read the store, so a product never writes it
+  a_product_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) product_busy |-> !(st_en && st_we))
+  else $error("store written while a product steps");
+
+endmodule
+
+bind isk_mmul_lctx isk_mmul_lctx_chk u_lctx_chk (.*);
+
+// Long mode checker of a lane
+module isk_mmul_long_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic s_valid,
+    input logic [1:0] long_ready,
+    input logic s_lctx,
+    input logic done_valid,
+    input logic done_ready,
+    input logic [1:0] ctx_done,
+    input logic [1:0] pend_reg,
+    input logic m_rd_valid,
+    input logic m_rd_ready,
+    input logic m_wr_valid,
+    input logic m_wr_ready,
+    input logic [1:0] st_en,
+    input logic [1:0] ctx_whole
+);
+
+  // A context's done never lands on one still waiting for the port
+  a_done_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_done[0] |-> !pend_reg[0] ||
+      done_valid && done_ready && !pend_reg[0])
+  else $error("long context 0 done lost");
+
+  a_done_pending1 :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_done[1] |-> !pend_reg[1] ||
+      done_valid && done_ready && pend_reg == 2'b10)
+  else $error("long context 1 done lost");
+
+  // Long context 1 stays idle while long context 0 holds the whole store
+  a_whole_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_whole[0] |-> !st_en[1])
+  else $error("long context 1 uses the store bound whole to context 0");
+
+  // A long done waits a bounded time for the port
+  a_done_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> ##[0:16] done_ready)
+  else $error("long done starved at the done port");
+
+endmodule
+
+bind isk_mmul_long isk_mmul_long_chk u_long_chk (.*);
+
+// Turn sharing between elliptic-curve phases and long steps
+module isk_mmul_share_chk #(
+    parameter int PHASES = 6
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic long_grant,
+    input logic issue_run,
+    input logic issue_start,
+    input logic long_hold,
+    input logic long_step_req,
+    input logic s_uop_valid,
+    input logic s_uop_long,
+    input logic s_uop_ready,
+    input logic m_done_valid,
+    input logic ec_done_valid,
+    input logic long_done_valid
+);
+
+  // A long step takes only a turn that no phase uses, so no phase waits for one
+  a_turn_free :
+  assert property (@(posedge clk) disable iff (!rst_n) long_grant |-> !issue_run && !issue_start)
+  else $error("long step took a phase's turn");
+
+  // A waiting long product gets a turn within a bounded wait, once phases 4 and 5 drain
+  a_long_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) long_step_req |-> ##[0:4096] long_grant)
+  else $error("long steps starved");
+
+  // Done port: exactly one done per cycle, nothing lost in the merge
+  a_done_merge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_done_valid == (ec_done_valid || long_done_valid))
+  else $error("done merge lost a done");
+
+endmodule
+
+bind isk_mmul_lane isk_mmul_share_chk #(.PHASES(PHASES)) u_share_chk (.*);
