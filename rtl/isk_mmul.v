@@ -8,20 +8,20 @@ module isk_mmul #(
     input wire rst_n,
 
     // micro-op issue
-    input  wire                      s_uop_valid,
-    output wire                      s_uop_ready,
-    input  wire [   `ISK_SLOT_W-1:0] s_uop_slot,
-    input  wire [    `ISK_CTX_W-1:0] s_uop_ctx,
-    input  wire [     `ISK_NW_W-1:0] s_uop_nw,
-    input  wire [`ISK_REG_IDX_W-1:0] s_uop_dst,
-    input  wire [`ISK_REG_IDX_W-1:0] s_uop_srca,
-    input  wire [`ISK_REG_IDX_W-1:0] s_uop_srcb,
-    input  wire                      s_uop_msel,
-    input  wire                      s_uop_long,
-    input  wire [ `ISK_UOP_OP_W-1:0] s_uop_op,
-    input  wire [   `ISK_LIMM_W-1:0] s_uop_imm,
-    input  wire [   `ISK_LANE_W-1:0] s_uop_lane,
-    input  wire [   `ISK_LCTX_W-1:0] s_uop_lctx,
+    input  wire                        s_uop_valid,
+    output wire                        s_uop_ready,
+    input  wire [     `ISK_SLOT_W-1:0] s_uop_slot,
+    input  wire [      `ISK_CTX_W-1:0] s_uop_ctx,
+    input  wire [       `ISK_NW_W-1:0] s_uop_nw,
+    input  wire [  `ISK_REG_IDX_W-1:0] s_uop_dst,
+    input  wire [  `ISK_REG_IDX_W-1:0] s_uop_srca,
+    input  wire [  `ISK_REG_IDX_W-1:0] s_uop_srcb,
+    input  wire                        s_uop_msel,
+    input  wire                        s_uop_long,
+    input  wire [   `ISK_UOP_OP_W-1:0] s_uop_op,
+    input  wire [     `ISK_LIMM_W-1:0] s_uop_imm,
+    input  wire [     `ISK_LANE_W-1:0] s_uop_lane,
+    input  wire [     `ISK_LCTX_W-1:0] s_uop_lctx,
     output wire [LANES*`ISK_LCTXS-1:0] long_ready,
 
     // context load generations
@@ -51,8 +51,8 @@ module isk_mmul #(
     output wire [                LANES-1:0] m_wr_final,
 
     // completion, one port per lane
-    output wire [              LANES-1:0] m_done_valid,
-    output wire [  LANES*`ISK_SLOT_W-1:0] m_done_slot,
+    output wire [             LANES-1:0] m_done_valid,
+    output wire [ LANES*`ISK_SLOT_W-1:0] m_done_slot,
     output wire [LANES*`ISK_FLAGS_W-1:0] m_done_fmask,
     output wire [LANES*`ISK_FLAGS_W-1:0] m_done_fval,
 

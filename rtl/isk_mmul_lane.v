@@ -30,11 +30,11 @@ module isk_mmul_lane #(
     output wire                 lane_idle,
 
     // long micro-ops, to the long context s_uop_lctx
-    input  wire                      s_uop_long,
-    input  wire [`ISK_UOP_OP_W-1:0]  s_uop_op,
-    input  wire [  `ISK_LIMM_W-1:0]  s_uop_imm,
-    input  wire [  `ISK_LCTX_W-1:0]  s_uop_lctx,
-    output wire [   `ISK_LCTXS-1:0]  long_ready,
+    input  wire                     s_uop_long,
+    input  wire [`ISK_UOP_OP_W-1:0] s_uop_op,
+    input  wire [  `ISK_LIMM_W-1:0] s_uop_imm,
+    input  wire [  `ISK_LCTX_W-1:0] s_uop_lctx,
+    output wire [   `ISK_LCTXS-1:0] long_ready,
 
     // context load generations
     input wire [CTXS*GEN_W-1:0] ctx_gen,
@@ -67,10 +67,10 @@ module isk_mmul_lane #(
     output wire                          m_wr_final,
 
     // completion
-    output wire                     m_done_valid,
-    output wire [       SLOT_W-1:0] m_done_slot,
-    output wire [`ISK_FLAGS_W-1:0]  m_done_fmask,
-    output wire [`ISK_FLAGS_W-1:0]  m_done_fval,
+    output wire                    m_done_valid,
+    output wire [      SLOT_W-1:0] m_done_slot,
+    output wire [`ISK_FLAGS_W-1:0] m_done_fmask,
+    output wire [`ISK_FLAGS_W-1:0] m_done_fval,
 
     // a step entering the array
     output wire lane_busy
@@ -638,15 +638,15 @@ module isk_mmul_lane #(
   assign lane_busy = s1_valid_reg;
 
   // Array and accumulator ring
-  wire [WORD_W-1:0] ring_sum_lo;
-  wire [WORD_W-1:0] ring_carry_lo;
-  wire              ring_cin;
-  wire              tap_valid;
+  wire [        WORD_W-1:0] ring_sum_lo;
+  wire [        WORD_W-1:0] ring_carry_lo;
+  wire                      ring_cin;
+  wire                      tap_valid;
   wire [CHUNK_W+WORD_W-1:0] prod_sum;
   wire [CHUNK_W+WORD_W-1:0] prod_carry;
-  wire [ TAG_W-1:0] tap_tag;
-  wire [ ACC_W-1:0] tap_sum;
-  wire [ ACC_W-1:0] tap_carry;
+  wire [         TAG_W-1:0] tap_tag;
+  wire [         ACC_W-1:0] tap_sum;
+  wire [         ACC_W-1:0] tap_carry;
 
   isk_mmul_array #(
       .WORD_W     (WORD_W),
@@ -678,17 +678,17 @@ module isk_mmul_lane #(
 
   // Quotient side path, launched with the first A-step of each iteration
   // Long steps launch with the long context's accumulator word and m'
-  wire               mi_valid;
-  wire [  PHASE_W:0] mi_tag;
-  wire [ WORD_W-1:0] mi_value;
-  wire               long_s1_launch;
-  wire               long_s1_first;
-  wire               long_s1_lctx;
-  wire [ WORD_W-1:0] long_s1_b;
-  wire [ WORD_W-1:0] long_s1_mprime;
-  wire [ WORD_W-1:0] long_s1_t_sum;
-  wire [ WORD_W-1:0] long_s1_t_carry;
-  wire               long_s1_t_cin;
+  wire mi_valid;
+  wire [PHASE_W:0] mi_tag;
+  wire [WORD_W-1:0] mi_value;
+  wire long_s1_launch;
+  wire long_s1_first;
+  wire long_s1_lctx;
+  wire [WORD_W-1:0] long_s1_b;
+  wire [WORD_W-1:0] long_s1_mprime;
+  wire [WORD_W-1:0] long_s1_t_sum;
+  wire [WORD_W-1:0] long_s1_t_carry;
+  wire long_s1_t_cin;
   wire ec_launch = s1_valid_reg && !s1_long_reg && !s1_kind_reg &&
       s1_chunk_reg == {CHUNK_IDX_W{1'b0}};
 
@@ -696,21 +696,21 @@ module isk_mmul_lane #(
       .WORD_W (WORD_W),
       .PHASE_W(PHASE_W + 1)
   ) u_mi (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .launch_valid  (ec_launch || (s1_long_reg && long_s1_launch)),
+      .clk(clk),
+      .rst_n(rst_n),
+      .launch_valid(ec_launch || (s1_long_reg && long_s1_launch)),
       .launch_phase  (s1_long_reg ? {1'b1, {(PHASE_W - 1) {1'b0}}, long_s1_lctx} :
                                     {1'b0, s1_phase_reg}),
-      .launch_first  (s1_long_reg ? long_s1_first : s1_first_reg),
-      .launch_a0     (s1_long_reg ? long_s1_x[WORD_W-1:0] : s1_a_wide[WORD_W-1:0]),
-      .launch_b      (s1_long_reg ? long_s1_b : s1_b),
-      .launch_t_sum  (s1_long_reg ? long_s1_t_sum : ring_sum_lo),
+      .launch_first(s1_long_reg ? long_s1_first : s1_first_reg),
+      .launch_a0(s1_long_reg ? long_s1_x[WORD_W-1:0] : s1_a_wide[WORD_W-1:0]),
+      .launch_b(s1_long_reg ? long_s1_b : s1_b),
+      .launch_t_sum(s1_long_reg ? long_s1_t_sum : ring_sum_lo),
       .launch_t_carry(s1_long_reg ? long_s1_t_carry : ring_carry_lo),
-      .launch_t_cin  (s1_long_reg ? long_s1_t_cin : ring_cin),
-      .launch_mprime (s1_long_reg ? long_s1_mprime : mod_mprime_reg[s1_mod_reg]),
-      .mi_valid      (mi_valid),
-      .mi_phase      (mi_tag),
-      .mi_value      (mi_value)
+      .launch_t_cin(s1_long_reg ? long_s1_t_cin : ring_cin),
+      .launch_mprime(s1_long_reg ? long_s1_mprime : mod_mprime_reg[s1_mod_reg]),
+      .mi_valid(mi_valid),
+      .mi_phase(mi_tag),
+      .mi_value(mi_value)
   );
 
   always @(posedge clk) begin
@@ -764,21 +764,21 @@ module isk_mmul_lane #(
   );
 
   // Long mode, for lanes of four-word chunks
-  wire                  long_rd_valid;
-  wire                  long_rd_ready;
-  wire [    SLOT_W-1:0] long_rd_slot;
-  wire [ REG_IDX_W-1:0] long_rd_reg;
-  wire [BEAT_IDX_W-1:0] long_rd_beat;
-  wire                  long_rd_final;
-  wire                  long_wr_valid;
-  wire                  long_wr_ready;
-  wire [    SLOT_W-1:0] long_wr_slot;
-  wire [ REG_IDX_W-1:0] long_wr_reg;
-  wire [BEAT_IDX_W-1:0] long_wr_beat;
-  wire [   CHUNK_W-1:0] long_wr_data;
-  wire                  long_wr_final;
-  wire                  long_done_valid;
-  wire [    SLOT_W-1:0] long_done_slot;
+  wire                    long_rd_valid;
+  wire                    long_rd_ready;
+  wire [      SLOT_W-1:0] long_rd_slot;
+  wire [   REG_IDX_W-1:0] long_rd_reg;
+  wire [  BEAT_IDX_W-1:0] long_rd_beat;
+  wire                    long_rd_final;
+  wire                    long_wr_valid;
+  wire                    long_wr_ready;
+  wire [      SLOT_W-1:0] long_wr_slot;
+  wire [   REG_IDX_W-1:0] long_wr_reg;
+  wire [  BEAT_IDX_W-1:0] long_wr_beat;
+  wire [     CHUNK_W-1:0] long_wr_data;
+  wire                    long_wr_final;
+  wire                    long_done_valid;
+  wire [      SLOT_W-1:0] long_done_slot;
   wire [`ISK_FLAGS_W-1:0] long_done_fmask;
   wire [`ISK_FLAGS_W-1:0] long_done_fval;
 
@@ -878,9 +878,9 @@ module isk_mmul_lane #(
   endgenerate
 
   // Share the read port, holding a refused request, elliptic-curve loads first
-  reg rd_lock_reg;
-  reg rd_long_reg;
-  reg rd_turn_reg;
+  reg  rd_lock_reg;
+  reg  rd_long_reg;
+  reg  rd_turn_reg;
   wire rd_long = rd_lock_reg ? rd_long_reg : long_rd_valid && (!ec_rd_valid || rd_turn_reg);
   assign m_rd_valid    = rd_long ? long_rd_valid : ec_rd_valid;
   assign m_rd_slot     = rd_long ? long_rd_slot : ec_rd_slot;
@@ -891,9 +891,9 @@ module isk_mmul_lane #(
   assign long_rd_ready = m_rd_ready && rd_long;
 
   // Share the write port the same way
-  reg wr_lock_reg;
-  reg wr_long_reg;
-  reg wr_turn_reg;
+  reg  wr_lock_reg;
+  reg  wr_long_reg;
+  reg  wr_turn_reg;
   wire wr_long = wr_lock_reg ? wr_long_reg : long_wr_valid && (!ec_wr_valid || wr_turn_reg);
   assign m_wr_valid    = wr_long ? long_wr_valid : ec_wr_valid;
   assign m_wr_slot     = wr_long ? long_wr_slot : ec_wr_slot;

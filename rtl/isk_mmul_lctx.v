@@ -16,34 +16,34 @@ module isk_mmul_lctx #(
     input wire rst_n,
 
     // long micro-ops in order
-    input  wire                      s_valid,
-    output wire                      s_ready,
-    input  wire [`ISK_UOP_OP_W-1:0]  s_op,
-    input  wire                      s_flag,
-    input  wire [       SLOT_W-1:0]  s_slot,
-    input  wire [    REG_IDX_W-1:0]  s_dst,
-    input  wire [    REG_IDX_W-1:0]  s_srca,
-    input  wire [    REG_IDX_W-1:0]  s_srcb,
-    output wire                      product_busy,
-    output wire                      bound_whole,
+    input  wire                     s_valid,
+    output wire                     s_ready,
+    input  wire [`ISK_UOP_OP_W-1:0] s_op,
+    input  wire                     s_flag,
+    input  wire [       SLOT_W-1:0] s_slot,
+    input  wire [    REG_IDX_W-1:0] s_dst,
+    input  wire [    REG_IDX_W-1:0] s_srca,
+    input  wire [    REG_IDX_W-1:0] s_srcb,
+    output wire                     product_busy,
+    output wire                     bound_whole,
 
     // store port, read data a cycle after the request
-    output reg                        st_en,
-    output reg                        st_we,
-    output reg  [`ISK_LROW_W-1:0]     st_row,
-    output reg  [     4*WORD_W-1:0]   st_wdata,
-    input  wire [     4*WORD_W-1:0]   st_rdata,
+    output reg                    st_en,
+    output reg                    st_we,
+    output reg  [`ISK_LROW_W-1:0] st_row,
+    output reg  [   4*WORD_W-1:0] st_wdata,
+    input  wire [   4*WORD_W-1:0] st_rdata,
 
     // array steps, granted in turns the lane leaves free
-    output wire                step_req,
-    input  wire                step_grant,
-    output wire                step_kind,
-    output wire                step_first,
-    output wire                step_chunk0,
-    output wire                step_last,
-    output wire [ POS_W-1:0]   step_base,
-    output wire [SIZE_W-1:0]   step_size,
-    output wire [ POS_W-1:0]   step_start,
+    output wire              step_req,
+    input  wire              step_grant,
+    output wire              step_kind,
+    output wire              step_first,
+    output wire              step_chunk0,
+    output wire              step_last,
+    output wire [ POS_W-1:0] step_base,
+    output wire [SIZE_W-1:0] step_size,
+    output wire [ POS_W-1:0] step_start,
 
     // step operands, the cycle after the grant
     output wire [4*WORD_W-1:0] s1_x,
@@ -78,21 +78,21 @@ module isk_mmul_lctx #(
     output wire [BEAT_IDX_W-1:0] m_rd_beat,
     output wire                  m_rd_final,
     input  wire                  m_rd_rsp_valid,
-    input  wire [4*WORD_W-1:0]   m_rd_rsp_data,
+    input  wire [  4*WORD_W-1:0] m_rd_rsp_data,
 
     // operand memory write
     output wire                  m_wr_valid,
     input  wire                  m_wr_ready,
     output wire [ REG_IDX_W-1:0] m_wr_reg,
     output wire [BEAT_IDX_W-1:0] m_wr_beat,
-    output wire [4*WORD_W-1:0]   m_wr_data,
+    output wire [  4*WORD_W-1:0] m_wr_data,
     output wire                  m_wr_final,
 
     // completion
-    output reg                     done_valid,
-    output reg  [      SLOT_W-1:0] done_slot,
-    output reg  [`ISK_FLAGS_W-1:0] done_fmask,
-    output reg  [`ISK_FLAGS_W-1:0] done_fval
+    output reg                    done_valid,
+    output reg [      SLOT_W-1:0] done_slot,
+    output reg [`ISK_FLAGS_W-1:0] done_fmask,
+    output reg [`ISK_FLAGS_W-1:0] done_fval
 );
 
   localparam integer ROW_W = 4 * WORD_W;
@@ -123,7 +123,7 @@ module isk_mmul_lctx #(
   localparam integer QUEUE_W = `ISK_UOP_OP_W + 1 + SLOT_W + 3 * REG_IDX_W;
 
   // Queue of accepted micro-ops
-  reg  [QUEUE_W-1:0] queue_reg   [0:1];
+  reg  [QUEUE_W-1:0] queue_reg                       [0:1];
   reg                queue_wr_reg;
   reg                queue_rd_reg;
   reg  [        1:0] queue_fill_reg;
@@ -151,22 +151,22 @@ module isk_mmul_lctx #(
   wire [`ISK_UOP_OP_W-1:0] head_op = queue_reg[queue_rd_reg][QUEUE_W-1-:`ISK_UOP_OP_W];
 
   // Current micro-op and binding
-  reg [    STATE_W-1:0] state_reg;
-  reg [`ISK_UOP_OP_W-1:0] cur_op_reg;
-  reg                   cur_imm_reg;
-  reg [     SLOT_W-1:0] cur_slot_reg;
-  reg [  REG_IDX_W-1:0] cur_dst_reg;
-  reg [  REG_IDX_W-1:0] cur_srca_reg;
-  reg [  REG_IDX_W-1:0] cur_srcb_reg;
-  reg [`ISK_LNW_W-1:0]  nw_reg;
-  reg [     WORD_W-1:0] mprime_reg;
-  reg                   whole_reg;
+  reg  [      STATE_W-1:0] state_reg;
+  reg  [`ISK_UOP_OP_W-1:0] cur_op_reg;
+  reg                      cur_imm_reg;
+  reg  [       SLOT_W-1:0] cur_slot_reg;
+  reg  [    REG_IDX_W-1:0] cur_dst_reg;
+  reg  [    REG_IDX_W-1:0] cur_srca_reg;
+  reg  [    REG_IDX_W-1:0] cur_srcb_reg;
+  reg  [   `ISK_LNW_W-1:0] nw_reg;
+  reg  [       WORD_W-1:0] mprime_reg;
+  reg                      whole_reg;
 
   // Rows per value and value stride
-  wire [`ISK_LNW_W-1:0] nw_less = nw_reg - 1'b1;
-  wire [4:0] rows = {1'b0, nw_less[5:2]} + 5'd1;
-  wire [3:0] last_row = nw_less[5:2];
-  wire [SIZE_W-1:0] t_size = {rows, 2'b00};
+  wire [   `ISK_LNW_W-1:0] nw_less = nw_reg - 1'b1;
+  wire [              4:0] rows = {1'b0, nw_less[5:2]} + 5'd1;
+  wire [              3:0] last_row = nw_less[5:2];
+  wire [       SIZE_W-1:0] t_size = {rows, 2'b00};
 
   function automatic [`ISK_LROW_W-1:0] value_row(input [`ISK_LNW_W-1:0] nw,
                                                  input [REG_IDX_W-1:0] value, input [3:0] k);
@@ -180,26 +180,26 @@ module isk_mmul_lctx #(
   endfunction
 
   // Counters shared by the operations
-  reg [ 4:0] row_reg;
-  reg [ 4:0] feed_reg;
-  reg        phase_reg;
-  reg [ 6:0] count_reg;
-  reg [ 3:0] wait_reg;
-  reg        sel_reg;
-  reg        ge_reg;
-  reg        flag_reg;
+  reg [4:0] row_reg;
+  reg [4:0] feed_reg;
+  reg phase_reg;
+  reg [6:0] count_reg;
+  reg [3:0] wait_reg;
+  reg sel_reg;
+  reg ge_reg;
+  reg flag_reg;
   reg [ROW_W-1:0] hold_reg;
 
   // Product position
   reg [`ISK_LNW_W-1:0] iter_reg;
-  reg                  pass_reg;
-  reg [           3:0] chunk_reg;
-  reg [     POS_W-1:0] ibase_reg;
-  reg                  b_fresh_reg;
-  reg                  b_fetch_reg;
-  reg [    ROW_W-1:0]  b_row_reg;
-  reg [           4:0] history_reg;
-  reg [    WORD_W-1:0] mi_reg;
+  reg pass_reg;
+  reg [3:0] chunk_reg;
+  reg [POS_W-1:0] ibase_reg;
+  reg b_fresh_reg;
+  reg b_fetch_reg;
+  reg [ROW_W-1:0] b_row_reg;
+  reg [4:0] history_reg;
+  reg [WORD_W-1:0] mi_reg;
 
   // Allow a step only while fewer than max(K-1, 1) steps entered in the last five cycles
   wire [2:0] recent = {2'b00, history_reg[0]} + {2'b00, history_reg[1]} +
@@ -240,11 +240,11 @@ module isk_mmul_lctx #(
   end
 
   // Step operands
-  reg             s1_kind_reg;
+  reg                s1_kind_reg;
   reg [MC_IDX_W-1:0] s1_chunk_reg;
-  reg [      1:0] s1_word_reg;
-  reg             s1_launch_reg;
-  reg             s1_first_reg;
+  reg [         1:0] s1_word_reg;
+  reg                s1_launch_reg;
+  reg                s1_first_reg;
 
   always @(posedge clk) begin
     s1_kind_reg   <= pass_reg;
@@ -267,26 +267,25 @@ module isk_mmul_lctx #(
   end
 
   // Row engine
-  reg               feed_valid_reg;
-  reg [        1:0] feed_mode_reg;
-  reg               feed_first_reg;
-  reg               feed_last_reg;
-  reg [        4:0] feed_tag_reg;
-  reg               feed_direct_reg;
-  wire              out_valid;
-  wire              out_last;
-  wire [       4:0] out_tag;
-  wire [ROW_W-1:0]  out_value;
-  wire [ROW_W-1:0]  out_diff;
-  wire              out_ge;
-  wire              out_eq;
+  reg feed_valid_reg;
+  reg [1:0] feed_mode_reg;
+  reg feed_first_reg;
+  reg feed_last_reg;
+  reg [4:0] feed_tag_reg;
+  reg feed_direct_reg;
+  wire out_valid;
+  wire out_last;
+  wire [4:0] out_tag;
+  wire [ROW_W-1:0] out_value;
+  wire [ROW_W-1:0] out_diff;
+  wire out_ge;
+  wire out_eq;
 
   wire [ROW_W-1:0] field = sel_reg ? row_rd_carry : row_rd_sum;
   wire [ROW_W-1:0] feed_sum = feed_direct_reg ? st_rdata :
       (feed_mode_reg == MODE_ADD) ? row_rd_sum : field;
   wire [ROW_W-1:0] feed_carry = (feed_mode_reg == MODE_ADD) ? row_rd_carry : {ROW_W{1'b0}};
-  wire [ROW_W-1:0] feed_sub = feed_direct_reg ? hold_reg :
-      mcache_reg[feed_tag_reg[MC_IDX_W-1:0]];
+  wire [ROW_W-1:0] feed_sub = feed_direct_reg ? hold_reg : mcache_reg[feed_tag_reg[MC_IDX_W-1:0]];
 
   isk_mmul_lrow #(
       .WORD_W(WORD_W),
@@ -319,10 +318,11 @@ module isk_mmul_lctx #(
   wire feed_now = (state_reg == ST_OUT || state_reg == ST_DBL || state_reg == ST_EMIT) &&
       wait_reg == 4'd0;
   wire [3:0] feed_row = feed_reg[3:0];
-  assign row_rd_base  = T_BASE;
-  assign row_rd_size  = t_size;
-  assign row_rd_start = (state_reg == ST_OUT) ? wrap(ibase_reg, {feed_row, 2'b00}, t_size) :
-      {feed_row, 2'b00};
+  assign row_rd_base = T_BASE;
+  assign row_rd_size = t_size;
+  assign row_rd_start = (state_reg == ST_OUT) ? wrap(
+      ibase_reg, {feed_row, 2'b00}, t_size
+  ) : {feed_row, 2'b00};
 
   // Write loaded, seeded and doubled rows
   wire load_write = state_reg == ST_LOAD && phase_reg;
@@ -336,21 +336,21 @@ module isk_mmul_lctx #(
   assign row_wr_carry = dbl_write ? out_diff : {ROW_W{1'b0}};
 
   // Operand memory reads of LBIND and LMVI
-  reg  [     4:0] rd_issue_reg;
-  reg  [     4:0] rd_back_reg;
+  reg [4:0] rd_issue_reg;
+  reg [4:0] rd_back_reg;
   wire rd_active = (state_reg == ST_BIND && rd_issue_reg == 5'd0) ||
       (state_reg == ST_MVI && !rd_issue_reg[4]);
   assign m_rd_valid = rd_active;
   assign m_rd_reg   = cur_srca_reg + {{(REG_IDX_W - 3) {1'b0}}, rd_issue_reg[3:1]};
   assign m_rd_beat  = {{(BEAT_IDX_W - 1) {1'b0}}, rd_issue_reg[0]};
   assign m_rd_final = state_reg == ST_BIND || rd_issue_reg[0];
-  wire rd_take = m_rd_valid && m_rd_ready;
+  wire                rd_take = m_rd_valid && m_rd_ready;
 
   // Mask words from N up and look for them
-  reg [ROW_W-1:0] mvi_row;
-  reg             mvi_high;
-  reg [      6:0] word_index;
-  integer w;
+  reg     [ROW_W-1:0] mvi_row;
+  reg                 mvi_high;
+  reg     [      6:0] word_index;
+  integer             w;
   always @* begin
     mvi_row  = m_rd_rsp_data;
     mvi_high = 1'b0;
@@ -365,11 +365,11 @@ module isk_mmul_lctx #(
 
   // LMVO beats through a four-entry buffer, so that reads never wait for the write grant
   reg [ROW_W-1:0] mvo_buf_reg[0:3];
-  reg [      1:0] mvo_wr_ptr_reg;
-  reg [      1:0] mvo_rd_ptr_reg;
-  reg [      2:0] mvo_fill_reg;
-  reg             mvo_flight_reg;
-  reg [      4:0] mvo_sent_reg;
+  reg [1:0] mvo_wr_ptr_reg;
+  reg [1:0] mvo_rd_ptr_reg;
+  reg [2:0] mvo_fill_reg;
+  reg mvo_flight_reg;
+  reg [4:0] mvo_sent_reg;
   wire mvo_issue = state_reg == ST_MVO && !row_reg[4] && row_reg[3:0] <= last_row &&
       (mvo_fill_reg + {2'b00, mvo_flight_reg}) < 3'd3;
   wire mvo_pop = m_wr_valid && m_wr_ready;
@@ -392,7 +392,7 @@ module isk_mmul_lctx #(
         st_row   = value_row(nw_reg, cur_dst_reg, rd_back_reg[3:0]);
         st_wdata = mvi_row;
       end
-      ST_MVO: st_en = mvo_issue;
+      ST_MVO:  st_en = mvo_issue;
       ST_COPY: begin
         st_en    = 1'b1;
         st_we    = phase_reg;
@@ -405,7 +405,7 @@ module isk_mmul_lctx #(
       end
       ST_LOAD: st_en = !phase_reg;
       ST_PROD: begin
-        st_en  = 1'b1;
+        st_en = 1'b1;
         st_row = need_fetch ? value_row(nw_reg, cur_srcb_reg, {iter_reg[5:2]}) :
             value_row(nw_reg, cur_srca_reg, chunk_reg);
       end
@@ -479,37 +479,37 @@ module isk_mmul_lctx #(
       mvo_flight_reg <= 1'b0;
       mvo_sent_reg   <= 5'd0;
     end else begin
-      done_valid     <= 1'b0;
+      done_valid <= 1'b0;
       feed_valid_reg <= 1'b0;
-      history_reg    <= {history_reg[3:0], step_grant};
+      history_reg <= {history_reg[3:0], step_grant};
       feed_mode_reg  <= (state_reg == ST_OUT) ? MODE_ADD :
           (state_reg == ST_DBL) ? MODE_SHIFT : MODE_PASS;
       feed_direct_reg <= state_reg == ST_CMP;
-      b_fetch_reg    <= 1'b0;
+      b_fetch_reg <= 1'b0;
       if (wait_reg != 4'd0) wait_reg <= wait_reg - 1'b1;
 
       case (state_reg)
         ST_IDLE: begin
           if (queue_pop) begin
-            state_reg    <= start_state;
-            cur_op_reg   <= head_op;
-            cur_imm_reg  <= head_flag;
+            state_reg <= start_state;
+            cur_op_reg <= head_op;
+            cur_imm_reg <= head_flag;
             {cur_slot_reg, cur_dst_reg, cur_srca_reg, cur_srcb_reg} <= head_rest;
-            row_reg      <= 5'd0;
-            feed_reg     <= 5'd0;
-            phase_reg    <= 1'b0;
-            wait_reg     <= 4'd0;
-            sel_reg      <= 1'b0;
-            flag_reg     <= 1'b0;
-            iter_reg     <= {`ISK_LNW_W{1'b0}};
-            pass_reg     <= 1'b0;
-            chunk_reg    <= 4'd0;
-            ibase_reg    <= {POS_W{1'b0}};
-            b_fresh_reg  <= 1'b0;
+            row_reg <= 5'd0;
+            feed_reg <= 5'd0;
+            phase_reg <= 1'b0;
+            wait_reg <= 4'd0;
+            sel_reg <= 1'b0;
+            flag_reg <= 1'b0;
+            iter_reg <= {`ISK_LNW_W{1'b0}};
+            pass_reg <= 1'b0;
+            chunk_reg <= 4'd0;
+            ibase_reg <= {POS_W{1'b0}};
+            b_fresh_reg <= 1'b0;
             rd_issue_reg <= 5'd0;
-            rd_back_reg  <= 5'd0;
+            rd_back_reg <= 5'd0;
             mvo_sent_reg <= 5'd0;
-            count_reg    <= (start_state == ST_SEED) ? RMOD_DOUBLINGS : nw_reg;
+            count_reg <= (start_state == ST_SEED) ? RMOD_DOUBLINGS : nw_reg;
           end
         end
 

@@ -55,7 +55,7 @@ module isk_mmul_long #(
     output wire [ REG_IDX_W-1:0] m_rd_reg,
     output wire [BEAT_IDX_W-1:0] m_rd_beat,
     output wire                  m_rd_final,
-    input  wire [4*WORD_W-1:0]   m_rd_rsp_data,
+    input  wire [  4*WORD_W-1:0] m_rd_rsp_data,
     output wire                  rsp_expected,
 
     // operand memory write, held until ready
@@ -64,15 +64,15 @@ module isk_mmul_long #(
     output wire [    SLOT_W-1:0] m_wr_slot,
     output wire [ REG_IDX_W-1:0] m_wr_reg,
     output wire [BEAT_IDX_W-1:0] m_wr_beat,
-    output wire [4*WORD_W-1:0]   m_wr_data,
+    output wire [  4*WORD_W-1:0] m_wr_data,
     output wire                  m_wr_final,
 
     // completion, taken in any cycle without another done
-    output wire                     done_valid,
-    input  wire                     done_ready,
-    output wire [       SLOT_W-1:0] done_slot,
-    output wire [`ISK_FLAGS_W-1:0]  done_fmask,
-    output wire [`ISK_FLAGS_W-1:0]  done_fval
+    output wire                    done_valid,
+    input  wire                    done_ready,
+    output wire [      SLOT_W-1:0] done_slot,
+    output wire [`ISK_FLAGS_W-1:0] done_fmask,
+    output wire [`ISK_FLAGS_W-1:0] done_fval
 );
 
   localparam integer ROW_W = 4 * WORD_W;
@@ -276,7 +276,7 @@ module isk_mmul_long #(
   assign st_rdata = {half1_rdata, row0_high_reg ? half1_rdata : half0_rdata};
 
   // Accumulator banks
-  reg step_ptr_reg;
+  reg  step_ptr_reg;
   wire step_pick = step_req_ctx[1] && (!step_req_ctx[0] || step_ptr_reg);
   assign step_req       = |step_req_ctx;
   assign step_grant_ctx = {step_grant && step_pick, step_grant && !step_pick};
@@ -292,8 +292,8 @@ module isk_mmul_long #(
   // Carry the step to the accumulator read, four cycles after the grant
   localparam integer INFO_W = 1 + 4 + POS_W + SIZE_W + POS_W;
   localparam integer INFO_STAGES = 4;
-  reg              info_valid_reg[0:INFO_STAGES-1];
-  reg [INFO_W-1:0] info_reg      [0:INFO_STAGES-1];
+  reg info_valid_reg[0:INFO_STAGES-1];
+  reg [INFO_W-1:0] info_reg[0:INFO_STAGES-1];
   wire [INFO_W-1:0] grant_info = {
     step_pick,
     step_kind[step_pick],
@@ -371,8 +371,8 @@ module isk_mmul_long #(
   assign s1_t_cin   = low_cin[s1_lctx_reg];
 
   // Share the read port, holding a refused request
-  reg rd_lock_reg;
-  reg rd_owner_reg;
+  reg  rd_lock_reg;
+  reg  rd_owner_reg;
   wire rd_owner = rd_lock_reg ? rd_owner_reg : !rd_valid[0];
   assign m_rd_valid = rd_valid[rd_owner];
   assign m_rd_slot  = ctx_slot_reg[rd_owner];
@@ -382,8 +382,8 @@ module isk_mmul_long #(
   assign rd_ready   = {m_rd_ready && rd_owner, m_rd_ready && !rd_owner};
 
   // Share the write port the same way
-  reg wr_lock_reg;
-  reg wr_owner_reg;
+  reg  wr_lock_reg;
+  reg  wr_owner_reg;
   wire wr_owner = wr_lock_reg ? wr_owner_reg : !wr_valid[0];
   assign m_wr_valid = wr_valid[wr_owner];
   assign m_wr_slot  = ctx_slot_reg[wr_owner];

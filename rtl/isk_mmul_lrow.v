@@ -8,17 +8,17 @@ module isk_mmul_lrow #(
     input wire rst_n,
 
     // one row per cycle, the first and last of a pass flagged
-    input wire                  in_valid,
-    input wire [           1:0] in_mode,
-    input wire                  in_first,
-    input wire                  in_last,
-    input wire [     TAG_W-1:0] in_tag,
-    input wire [  4*WORD_W-1:0] in_sum,
-    input wire [  4*WORD_W-1:0] in_carry,
-    input wire [  4*WORD_W-1:0] in_sub,
-    input wire                  in_cin,
-    input wire [    HIGH_W-1:0] in_top_sum,
-    input wire [    HIGH_W-1:0] in_top_carry,
+    input wire                in_valid,
+    input wire [         1:0] in_mode,
+    input wire                in_first,
+    input wire                in_last,
+    input wire [   TAG_W-1:0] in_tag,
+    input wire [4*WORD_W-1:0] in_sum,
+    input wire [4*WORD_W-1:0] in_carry,
+    input wire [4*WORD_W-1:0] in_sub,
+    input wire                in_cin,
+    input wire [  HIGH_W-1:0] in_top_sum,
+    input wire [  HIGH_W-1:0] in_top_carry,
 
     // value and value minus the subtrahend, five cycles later
     output wire                out_valid,
@@ -57,8 +57,7 @@ module isk_mmul_lrow #(
   end
 
   // Add each word for both carries in
-  wire [ROW_W-1:0] left = in_mode == MODE_ADD ? add_sum :
-      in_mode == MODE_SHIFT ? shifted : in_sum;
+  wire [ROW_W-1:0] left = in_mode == MODE_ADD ? add_sum : in_mode == MODE_SHIFT ? shifted : in_sum;
   wire [ROW_W-1:0] right = in_mode == MODE_ADD ? add_carry : {ROW_W{1'b0}};
   wire [4*SEG_W-1:0] add_zero;
   wire [4*SEG_W-1:0] add_one;
@@ -103,15 +102,14 @@ module isk_mmul_lrow #(
   end
 
   // Select the words along the carry chain, which runs on from the previous row
-  reg             row_carry_reg;
-  reg [ROW_W-1:0] value;
-  reg             chain;
-  integer k;
+  reg                 row_carry_reg;
+  reg     [ROW_W-1:0] value;
+  reg                 chain;
+  integer             k;
   always @* begin
     chain = r2_first_reg ? r2_cin_reg : row_carry_reg;
     for (k = 0; k < 4; k = k + 1) begin
-      value[k*WORD_W+:WORD_W] = chain ? r2_one_reg[k*SEG_W+:WORD_W] :
-          r2_zero_reg[k*SEG_W+:WORD_W];
+      value[k*WORD_W+:WORD_W] = chain ? r2_one_reg[k*SEG_W+:WORD_W] : r2_zero_reg[k*SEG_W+:WORD_W];
       chain = chain ? r2_one_reg[k*SEG_W+WORD_W] : r2_zero_reg[k*SEG_W+WORD_W];
     end
   end

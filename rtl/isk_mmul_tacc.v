@@ -31,15 +31,15 @@ module isk_mmul_tacc #(
     output wire [2*WORD_W-1:0] low_carry,
 
     // per long context: row port, read data registered, writes aligned to rows of the region
-    input  wire [     2*POS_W-1:0] row_rd_base,
-    input  wire [    2*SIZE_W-1:0] row_rd_size,
-    input  wire [     2*POS_W-1:0] row_rd_start,
-    output wire [2*4*WORD_W-1:0]   row_rd_sum,
-    output wire [2*4*WORD_W-1:0]   row_rd_carry,
-    input  wire [             1:0] row_wr_valid,
-    input  wire [     2*POS_W-1:0] row_wr_start,
-    input  wire [2*4*WORD_W-1:0]   row_wr_sum,
-    input  wire [2*4*WORD_W-1:0]   row_wr_carry
+    input  wire [   2*POS_W-1:0] row_rd_base,
+    input  wire [  2*SIZE_W-1:0] row_rd_size,
+    input  wire [   2*POS_W-1:0] row_rd_start,
+    output wire [2*4*WORD_W-1:0] row_rd_sum,
+    output wire [2*4*WORD_W-1:0] row_rd_carry,
+    input  wire [           1:0] row_wr_valid,
+    input  wire [   2*POS_W-1:0] row_wr_start,
+    input  wire [2*4*WORD_W-1:0] row_wr_sum,
+    input  wire [2*4*WORD_W-1:0] row_wr_carry
 );
 
   localparam integer ROW_W = 4 * WORD_W;
@@ -61,7 +61,7 @@ module isk_mmul_tacc #(
 
   // Row of bank b for a window, since word positions keep their bank across the wrap
   function automatic [ROW_IDX_W-1:0] bank_row(input [POS_W-1:0] base, input [SIZE_W-1:0] size,
-                                             input [POS_W-1:0] start, input [1:0] bank);
+                                              input [POS_W-1:0] start, input [1:0] bank);
     // The low bits of the position are the bank itself
     /* verilator lint_off UNUSEDSIGNAL */
     reg [POS_W-1:0] pos;
@@ -73,21 +73,21 @@ module isk_mmul_tacc #(
   endfunction
 
   // Step window read and row port addresses
-  reg [ROW_IDX_W-1:0] step_row[0:3];
-  reg [ROW_IDX_W-1:0] rd_row0 [0:3];
-  reg [ROW_IDX_W-1:0] rd_row1 [0:3];
-  reg [ROW_IDX_W-1:0] wr_row0;
-  reg [ROW_IDX_W-1:0] wr_row1;
+  reg     [ROW_IDX_W-1:0] step_row     [0:3];
+  reg     [ROW_IDX_W-1:0] rd_row0      [0:3];
+  reg     [ROW_IDX_W-1:0] rd_row1      [0:3];
+  reg     [ROW_IDX_W-1:0] wr_row0;
+  reg     [ROW_IDX_W-1:0] wr_row1;
   // Row writes start on a row, so the low position bits stay zero
-  reg                 unused_align;
-  integer b;
+  reg                     unused_align;
+  integer                 b;
   always @* begin
     for (b = 0; b < 4; b = b + 1) begin
       step_row[b] = bank_row(step_rd_base, step_rd_size, step_rd_start, b[1:0]);
-      rd_row0[b]  = bank_row(row_rd_base[0+:POS_W], row_rd_size[0+:SIZE_W],
-                             row_rd_start[0+:POS_W], b[1:0]);
-      rd_row1[b]  = bank_row(row_rd_base[POS_W+:POS_W], row_rd_size[SIZE_W+:SIZE_W],
-                             row_rd_start[POS_W+:POS_W], b[1:0]);
+      rd_row0[b] =
+          bank_row(row_rd_base[0+:POS_W], row_rd_size[0+:SIZE_W], row_rd_start[0+:POS_W], b[1:0]);
+      rd_row1[b] = bank_row(row_rd_base[POS_W+:POS_W], row_rd_size[SIZE_W+:SIZE_W],
+                            row_rd_start[POS_W+:POS_W], b[1:0]);
     end
     wr_row0 = row_wr_start[2+:ROW_IDX_W];
     wr_row1 = row_wr_start[POS_W+2+:ROW_IDX_W];
@@ -99,8 +99,8 @@ module isk_mmul_tacc #(
   wire [4*2*WORD_W-1:0] row0_bank_data;
   wire [4*2*WORD_W-1:0] row1_bank_data;
   reg                   wb_valid_reg;
-  reg [4*2*WORD_W-1:0]  wb_data_reg;
-  reg [ROW_IDX_W-1:0]   wb_row_reg [0:3];
+  reg  [4*2*WORD_W-1:0] wb_data_reg;
+  reg  [ ROW_IDX_W-1:0] wb_row_reg     [0:3];
 
   genvar bank;
   generate
@@ -115,9 +115,7 @@ module isk_mmul_tacc #(
       always @(posedge clk) begin
         if (wb_valid_reg) word_reg[wb_row_reg[bank]] <= wb_data_reg[bank*2*WORD_W+:2*WORD_W];
         if (row_wr_valid[0]) begin
-          word_reg[wr_row0] <= {
-            row_wr_carry[bank*WORD_W+:WORD_W], row_wr_sum[bank*WORD_W+:WORD_W]
-          };
+          word_reg[wr_row0] <= {row_wr_carry[bank*WORD_W+:WORD_W], row_wr_sum[bank*WORD_W+:WORD_W]};
         end
         if (row_wr_valid[1]) begin
           word_reg[wr_row1] <= {
@@ -142,23 +140,23 @@ module isk_mmul_tacc #(
     end
   endfunction
 
-  wire [2*ROW_W-1:0] step_words = rotate(step_bank_data, step_rd_start[1:0]);
-  wire [2*ROW_W-1:0] row0_words = rotate(row0_bank_data, row_rd_start[1:0]);
-  wire [2*ROW_W-1:0] row1_words = rotate(row1_bank_data, row_rd_start[POS_W+:2]);
+  wire [  2*ROW_W-1:0] step_words = rotate(step_bank_data, step_rd_start[1:0]);
+  wire [  2*ROW_W-1:0] row0_words = rotate(row0_bank_data, row_rd_start[1:0]);
+  wire [  2*ROW_W-1:0] row1_words = rotate(row1_bank_data, row_rd_start[POS_W+:2]);
 
   // Register the window and the row ports
-  reg                 m_valid_reg;
-  reg                 m_ctx_reg;
-  reg                 m_first_reg;
-  reg                 m_kind_reg;
-  reg                 m_chunk0_reg;
-  reg                 m_last_reg;
-  reg [        1:0]   m_align_reg;
-  reg [    ROW_W-1:0] m_sum_reg;
-  reg [    ROW_W-1:0] m_carry_reg;
-  reg [ROW_IDX_W-1:0] m_row_reg    [0:3];
-  reg [  2*ROW_W-1:0] row0_reg;
-  reg [  2*ROW_W-1:0] row1_reg;
+  reg                  m_valid_reg;
+  reg                  m_ctx_reg;
+  reg                  m_first_reg;
+  reg                  m_kind_reg;
+  reg                  m_chunk0_reg;
+  reg                  m_last_reg;
+  reg  [          1:0] m_align_reg;
+  reg  [    ROW_W-1:0] m_sum_reg;
+  reg  [    ROW_W-1:0] m_carry_reg;
+  reg  [ROW_IDX_W-1:0] m_row_reg                                                   [0:3];
+  reg  [  2*ROW_W-1:0] row0_reg;
+  reg  [  2*ROW_W-1:0] row1_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       m_valid_reg <= 1'b0;
@@ -182,20 +180,22 @@ module isk_mmul_tacc #(
   assign row_rd_carry = {row1_reg[2*ROW_W-1:ROW_W], row0_reg[2*ROW_W-1:ROW_W]};
 
   // Per-context words kept beside the banks
-  reg [HIGH_W-1:0] pend_sum_reg [0:1];
+  reg [HIGH_W-1:0] pend_sum_reg[0:1];
   reg [HIGH_W-1:0] pend_carry_reg[0:1];
-  reg [HIGH_W-1:0] top_sum_reg  [0:1];
+  reg [HIGH_W-1:0] top_sum_reg[0:1];
   reg [HIGH_W-1:0] top_carry_reg[0:1];
-  reg              cin_reg      [0:1];
-  reg [WORD_W-1:0] low_sum_reg  [0:1];
+  reg cin_reg[0:1];
+  reg [WORD_W-1:0] low_sum_reg[0:1];
   reg [WORD_W-1:0] low_carry_reg[0:1];
 
-  // Clear the window on the first iteration and take the top in place of a stale word 3
+  // Clear the window for the A-steps of the first iteration and take the top in place of a stale
+  // word 3
+  wire win_clear = m_first_reg && !m_kind_reg;
   wire top_at3 = !m_first_reg && !m_kind_reg && m_last_reg;
   wire top_at4 = m_kind_reg && m_last_reg;
-  wire [ROW_W-1:0] win_sum = m_first_reg ? {ROW_W{1'b0}} :
+  wire [ROW_W-1:0] win_sum = win_clear ? {ROW_W{1'b0}} :
       top_at3 ? {{WORD_W{1'b0}}, m_sum_reg[3*WORD_W-1:0]} : m_sum_reg;
-  wire [ROW_W-1:0] win_carry = m_first_reg ? {ROW_W{1'b0}} :
+  wire [ROW_W-1:0] win_carry = win_clear ? {ROW_W{1'b0}} :
       top_at3 ? {{WORD_W{1'b0}}, m_carry_reg[3*WORD_W-1:0]} : m_carry_reg;
 
   // Add the pending high words on later chunks, the dropped-word carry on chunk 0
