@@ -43,8 +43,9 @@ module isk_ram_sp #(
           .wd_in  (wdata),
           .rd_out (rdata)
       );
-    end else if (DEPTH == 128 && WIDTH == 256) begin : g_128x256
-      // Split the rows over two 64-row macros by the top address bit
+    end else if ((DEPTH == 128 || DEPTH == 96) && WIDTH == 256) begin : g_128x256
+      // Split the rows over two 64-row macros by the top address bit; a 96-row half of the long
+      // store leaves the upper macro's top 32 rows unused
       wire [WIDTH-1:0] rdata_lo;
       wire [WIDTH-1:0] rdata_hi;
       reg              high_reg;
