@@ -26,6 +26,7 @@ module isk_mmul_lctx #(
     input  wire [    REG_IDX_W-1:0] s_srcb,
     output wire                     product_busy,
     output wire                     bound_whole,
+    input  wire                     whole_release,
 
     // store port, read data a cycle after the request
     output reg                    st_en,
@@ -451,10 +452,12 @@ module isk_mmul_lctx #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg      <= ST_IDLE;
-      whole_reg      <= 1'b0;
-      nw_reg         <= {{(`ISK_LNW_W - 1) {1'b0}}, 1'b1};
-      done_valid     <= 1'b0;
+      state_reg  <= ST_IDLE;
+      whole_reg  <= 1'b0;
+      nw_reg     <= {{(`ISK_LNW_W - 1) {1'b0}}, 1'b1};
+      done_valid <= 1'b0;
+      // A micro-op for long context 1 comes only after the whole binding was released
+      if (whole_release) whole_reg <= 1'b0;
       row_reg        <= 5'd0;
       feed_reg       <= 5'd0;
       phase_reg      <= 1'b0;

@@ -164,6 +164,7 @@ module isk_mmul_long #(
           .s_srcb        (s_srcb),
           .product_busy  (ctx_busy[c]),
           .bound_whole   (ctx_whole[c]),
+          .whole_release (c == 0 && s_valid && s_lctx && ctx_ready[1]),
           .st_en         (st_en[c]),
           .st_we         (st_we[c]),
           .st_row        (st_row[c*`ISK_LROW_W+:`ISK_LROW_W]),

@@ -304,7 +304,8 @@ module isk_mmul_long_chk (
       done_valid && done_ready && pend_reg == 2'b10)
   else $error("long context 1 done lost");
 
-  // Long context 1 stays idle while long context 0 holds the whole store
+  // Long context 1 stays idle while long context 0 holds the whole store, which a micro-op to
+  // long context 1 releases
   a_whole_alone :
   assert property (@(posedge clk) disable iff (!rst_n) ctx_whole[0] |-> !st_en[1])
   else $error("long context 1 uses the store bound whole to context 0");
