@@ -45,3 +45,30 @@ $(BUILD)/logs/test/test-mmul-gen.log: $(MMUL_BUILD)/lane/Vtb_isk_mmul_lane
 test-mmul-gen: $(MMUL_BUILD)/lane/Vtb_isk_mmul_lane
 	@echo "test-mmul-gen: running the generation wrap test on the reduced lane"
 	$(MMUL_BUILD)/lane/Vtb_isk_mmul_lane +verilator+seed+1 +generation_wrap
+
+# Long mode unit test, with the lane's other modules found in rtl
+MMUL_LONG_SRC := $(MMUL_RTL) dv/chk/isk_mmul_chk.sv dv/unit/common/isk_unit_pkg.sv \
+	dv/unit/mmul/isk_mmul_long_ref.c dv/unit/mmul/tb_isk_mmul_long.sv
+MMUL_LONG := $(MMUL_BUILD)/long/Vtb_isk_mmul_long
+
+.PHONY: test-mmul-long test-mmul-long-sweep
+
+TESTS += test-mmul-long
+
+$(MMUL_LONG): $(MMUL_LONG_SRC) $(REF_SRC) rtl/isk_defs.vh $(wildcard rtl/isk_mmul*.v)
+	@echo "test-mmul-long: building the long mode test"
+	@mkdir -p $(MMUL_BUILD)/long
+	$(VERILATOR) $(VL_SIM_FLAGS) --build-jobs 2 -Idv/chk -y rtl --top-module tb_isk_mmul_long \
+		-Mdir $(MMUL_BUILD)/long -o Vtb_isk_mmul_long $(REF_SRC) $(MMUL_LONG_SRC)
+
+$(BUILD)/logs/test/test-mmul-long.log: $(MMUL_LONG)
+
+# Every N from 1 to 64, squaring chains, two contexts per lane, products beside long work and resets
+test-mmul-long: $(MMUL_LONG)
+	@echo "test-mmul-long: running"
+	$(MMUL_LONG) +verilator+seed+1 +seed=1
+
+# Four moduli per N and chains of 16 squarings
+test-mmul-long-sweep: $(MMUL_LONG)
+	@echo "test-mmul-long-sweep: running"
+	$(MMUL_LONG) +verilator+seed+2 +seed=2 +long_sweep
