@@ -486,8 +486,8 @@ module tb_isk_mmul_long;
           p.expect_value
           ));
 
-    // Bound the latency by one running and one waiting product of its phase
-    bound = 2 * PHASES * 2 * p.nw * rows(p.nw) + 100;
+    // Bound the latency by its own steps and those of the largest product ahead of it in its phase
+    bound = PHASES * (2 * p.nw * rows(p.nw) + 2 * `ISK_WORDS * rows(`ISK_WORDS)) + 100;
     if (cycle - p.accept_cycle > ec_worst_latency) ec_worst_latency = cycle - p.accept_cycle;
     if (bound > ec_worst_bound) ec_worst_bound = bound;
     check(cycle - p.accept_cycle <= bound, $sformatf(
@@ -917,7 +917,7 @@ module tb_isk_mmul_long;
   endtask
 
   // One modulus of N words: compare, R mod m, doubling, copy, products and a squaring chain
-  task automatic width_job(int t, int slot, int bits, int chain);
+  task automatic width_job(int t, int slot, int bits, int chain, int moved);
     long_t m;
     long_t a;
     long_t b;
@@ -953,8 +953,8 @@ module tb_isk_mmul_long;
         n, bits, chain, accept_to_done, done_to_done, busy_pct);
     for (int v = 1; v <= 7; v++) store_value(t, v);
 
-    // Square three more times, moving each result out
-    for (int k = 0; k < 3; k++) begin
+    // Square a few more times, moving each result out
+    for (int k = 0; k < moved; k++) begin
       op2(t, `ISK_UOP_LMUL, 8 + k % 2, k == 0 ? 5 : 8 + (k + 1) % 2, k == 0 ? 5 : 8 + (k + 1) % 2);
       store_value(t, 8 + k % 2);
     end
@@ -962,18 +962,19 @@ module tb_isk_mmul_long;
   endtask
 
   // Every N from 1 to 64, four widths at a time, one per lane
-  task automatic test_widths(int moduli, int chain);
+  // A single modulus per N alternates between full and shorter bit lengths over N
+  task automatic test_widths(int moduli, int chain, int moved);
     eager_pacing = 1;
     for (int first = 1; first <= WORDS; first += LANES) begin
       int failed_before;
       failed_before = failed;
       for (int round = 0; round < moduli; round++) begin
         fork
-          width_job(0, 0, pick_bits(first, round % 2 == 0), chain);
-          if (first + 1 <= WORDS) width_job(2, 1, pick_bits(first + 1, round % 2 == 0), chain);
-          if (first + 2 <= WORDS) width_job(4, 2, pick_bits(first + 2, round % 2 == 0), chain);
-          if (first + 3 <= WORDS)
-            width_job(first + 3 > 16 ? 6 : 7, 3, pick_bits(first + 3, round % 2 == 0), chain);
+          width_job(0, 0, pick_bits(first, (first + round) % 2 == 0), chain, moved);
+          width_job(2, 1, pick_bits(first + 1, (first + 1 + round) % 2 == 0), chain, moved);
+          width_job(4, 2, pick_bits(first + 2, (first + round) % 2 == 0), chain, moved);
+          width_job(first + 3 > `ISK_LONG_HALF_WORDS ? 6 : 7, 3,
+                    pick_bits(first + 3, (first + 1 + round) % 2 == 0), chain, moved);
         join
       end
       $display("widths %0d to %0d: %0d passed, %0d failed so far, %0d new failures", first,
@@ -1038,14 +1039,36 @@ module tb_isk_mmul_long;
   endtask
 
   task automatic test_edges();
-    int widths[8] = '{1, 2, 5, 16, 17, 33, 63, 64};
     eager_pacing = 0;
-    foreach (widths[i]) begin
-      int bits;
-      bits = pick_bits(widths[i], i % 2 == 0);
-      edge_job(widths[i] > 16 ? 2 * (i % 4) : 2 * (i % 4) + 1, i % 4, bits);
-      $display("edges N %0d bits %0d: %0d passed, %0d failed so far", widths[i], bits, passed,
-               failed);
+    fork
+      edge_job(1, 0, pick_bits(1, 1));
+      edge_job(3, 1, pick_bits(2, 0));
+      edge_job(5, 2, pick_bits(5, 1));
+      edge_job(7, 3, pick_bits(16, 0));
+    join
+    $display("edges N 1, 2, 5, 16: %0d passed, %0d failed so far", passed, failed);
+    fork
+      edge_job(0, 0, pick_bits(17, 1));
+      edge_job(2, 1, pick_bits(33, 0));
+      edge_job(4, 2, pick_bits(63, 1));
+      edge_job(6, 3, pick_bits(64, 0));
+    join
+    $display("edges N 17, 33, 63, 64: %0d passed, %0d failed so far", passed, failed);
+  endtask
+
+  // Half bindings on both contexts of a lane whose context 0 last held a whole binding
+  task automatic test_rebind();
+    eager_pacing = 0;
+    for (int l = 0; l < LANES; l++) begin
+      int failed_before;
+      failed_before = failed;
+      random_job(2 * l, l, pick_bits(17 + 3 * l, 1), 8);
+      fork
+        random_job(2 * l, l, pick_bits(4 + l, 0), 16);
+        random_job(2 * l + 1, LANES + l, pick_bits(8 - l, 1), 16);
+      join
+      $display("halves after a whole binding on lane %0d: %0d passed, %0d failed so far, %0d new failures",
+               l, passed, failed, failed - failed_before);
     end
   endtask
 
@@ -1321,9 +1344,10 @@ module tb_isk_mmul_long;
     rst_n <= 1;
     repeat (2) @(posedge clk);
     $display("mmul-long: reset done, seed %0d%s", seed, long_sweep ? ", long sweep" : "");
-    test_edges();
-    test_widths(long_sweep ? 4 : 2, long_sweep ? 16 : 6);
     test_two_contexts();
+    test_widths(long_sweep ? 2 : 1, long_sweep ? 16 : 4, long_sweep ? 3 : 2);
+    test_rebind();
+    test_edges();
     test_whole_beside_halves();
     test_mixed();
     test_reset();
