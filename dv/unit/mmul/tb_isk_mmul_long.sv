@@ -973,8 +973,8 @@ module tb_isk_mmul_long;
           width_job(0, 0, pick_bits(first, (first + round) % 2 == 0), chain, moved);
           width_job(2, 1, pick_bits(first + 1, (first + 1 + round) % 2 == 0), chain, moved);
           width_job(4, 2, pick_bits(first + 2, (first + round) % 2 == 0), chain, moved);
-          width_job(first + 3 > `ISK_LONG_HALF_WORDS ? 6 : 7, 3,
-                    pick_bits(first + 3, (first + 1 + round) % 2 == 0), chain, moved);
+          width_job(first + 3 > `ISK_LONG_HALF_WORDS ? 6 : 7, 3, pick_bits(
+                    first + 3, (first + 1 + round) % 2 == 0), chain, moved);
         join
       end
       $display("widths %0d to %0d: %0d passed, %0d failed so far, %0d new failures", first,
@@ -1067,8 +1067,9 @@ module tb_isk_mmul_long;
         random_job(2 * l, l, pick_bits(4 + l, 0), 16);
         random_job(2 * l + 1, LANES + l, pick_bits(8 - l, 1), 16);
       join
-      $display("halves after a whole binding on lane %0d: %0d passed, %0d failed so far, %0d new failures",
-               l, passed, failed, failed - failed_before);
+      $display(
+          "halves after a whole binding on lane %0d: %0d passed, %0d failed so far, %0d new failures",
+          l, passed, failed, failed - failed_before);
     end
   endtask
 
@@ -1316,8 +1317,8 @@ module tb_isk_mmul_long;
       check(long_ready == '1, $sformatf(
             "long_ready %b %0d cycles after reset", long_ready, wait_cycles));
       fork
-        width_job(0, 0, pick_bits(20, 0), 3);
-        width_job(3, 1, pick_bits(9, 1), 3);
+        width_job(0, 0, pick_bits(20, 0), 3, 1);
+        width_job(3, 1, pick_bits(9, 1), 3, 1);
         random_job(4, 2, pick_bits(6, 1), 30);
         ec_traffic(30);
       join
