@@ -26,7 +26,8 @@ module isk_mmul_lctx #(
     input  wire [    REG_IDX_W-1:0] s_srcb,
     output wire                     product_busy,
     output wire                     bound_whole,
-    input  wire                     whole_release,
+    input  wire                     other_bind,
+    output wire [       SLOT_W-1:0] cur_slot,
 
     // store port, read data a cycle after the request
     output reg                    st_en,
@@ -422,6 +423,7 @@ module isk_mmul_lctx #(
 
   assign product_busy = state_reg == ST_PROD || state_reg == ST_DRAIN;
   assign bound_whole  = whole_reg;
+  assign cur_slot     = cur_slot_reg;
 
   // Start the next micro-op from an idle engine
   always @* begin
@@ -456,8 +458,6 @@ module isk_mmul_lctx #(
       whole_reg  <= 1'b0;
       nw_reg     <= {{(`ISK_LNW_W - 1) {1'b0}}, 1'b1};
       done_valid <= 1'b0;
-      // A micro-op for long context 1 comes only after the whole binding was released
-      if (whole_release) whole_reg <= 1'b0;
       row_reg        <= 5'd0;
       feed_reg       <= 5'd0;
       phase_reg      <= 1'b0;
@@ -484,6 +484,8 @@ module isk_mmul_lctx #(
     end else begin
       done_valid <= 1'b0;
       feed_valid_reg <= 1'b0;
+      // Drop the whole store when the other long context is bound, since a new binding replaces it
+      if (other_bind) whole_reg <= 1'b0;
       history_reg <= {history_reg[3:0], step_grant};
       feed_mode_reg  <= (state_reg == ST_OUT) ? MODE_ADD :
           (state_reg == ST_DBL) ? MODE_SHIFT : MODE_PASS;

@@ -136,7 +136,8 @@ module isk_mmul_long #(
   wire [2*SLOT_W-1:0] ctx_done_slot;
   wire [2*`ISK_FLAGS_W-1:0] ctx_done_fmask;
   wire [2*`ISK_FLAGS_W-1:0] ctx_done_fval;
-  reg [SLOT_W-1:0] ctx_slot_reg[0:1];
+  wire [2*SLOT_W-1:0] ctx_slot;
+  wire [1:0] ctx_bind;
 
   genvar c;
   generate
@@ -164,7 +165,8 @@ module isk_mmul_long #(
           .s_srcb        (s_srcb),
           .product_busy  (ctx_busy[c]),
           .bound_whole   (ctx_whole[c]),
-          .whole_release (c == 0 && s_valid && s_lctx && ctx_ready[1]),
+          .other_bind    (ctx_bind[1-c]),
+          .cur_slot      (ctx_slot[c*SLOT_W+:SLOT_W]),
           .st_en         (st_en[c]),
           .st_we         (st_we[c]),
           .st_row        (st_row[c*`ISK_LROW_W+:`ISK_LROW_W]),
@@ -218,10 +220,8 @@ module isk_mmul_long #(
           .done_fval     (ctx_done_fval[c*`ISK_FLAGS_W+:`ISK_FLAGS_W])
       );
 
-      // Keep the job slot of the current micro-op for the operand memory requests
-      always @(posedge clk) begin
-        if (s_valid && ctx_ready[c] && s_lctx == c) ctx_slot_reg[c] <= s_slot;
-      end
+      // Note each context taking an LBIND
+      assign ctx_bind[c] = s_valid && s_lctx == c && ctx_ready[c] && s_op == `ISK_UOP_LBIND;
     end
   endgenerate
 
@@ -376,7 +376,7 @@ module isk_mmul_long #(
   reg  rd_owner_reg;
   wire rd_owner = rd_lock_reg ? rd_owner_reg : !rd_valid[0];
   assign m_rd_valid = rd_valid[rd_owner];
-  assign m_rd_slot  = ctx_slot_reg[rd_owner];
+  assign m_rd_slot  = ctx_slot[rd_owner*SLOT_W+:SLOT_W];
   assign m_rd_reg   = rd_reg[rd_owner*REG_IDX_W+:REG_IDX_W];
   assign m_rd_beat  = rd_beat[rd_owner*BEAT_IDX_W+:BEAT_IDX_W];
   assign m_rd_final = rd_final[rd_owner];
@@ -387,7 +387,7 @@ module isk_mmul_long #(
   reg  wr_owner_reg;
   wire wr_owner = wr_lock_reg ? wr_owner_reg : !wr_valid[0];
   assign m_wr_valid = wr_valid[wr_owner];
-  assign m_wr_slot  = ctx_slot_reg[wr_owner];
+  assign m_wr_slot  = ctx_slot[wr_owner*SLOT_W+:SLOT_W];
   assign m_wr_reg   = wr_reg[wr_owner*REG_IDX_W+:REG_IDX_W];
   assign m_wr_beat  = wr_beat[wr_owner*BEAT_IDX_W+:BEAT_IDX_W];
   assign m_wr_data  = wr_data[wr_owner*ROW_W+:ROW_W];

@@ -304,8 +304,8 @@ module isk_mmul_long_chk (
       done_valid && done_ready && pend_reg == 2'b10)
   else $error("long context 1 done lost");
 
-  // Long context 1 stays idle while long context 0 holds the whole store, which a micro-op to
-  // long context 1 releases
+  // Long context 1 stays idle while long context 0 holds the whole store, which an LBIND of
+  // long context 1 replaces
   a_whole_alone :
   assert property (@(posedge clk) disable iff (!rst_n) ctx_whole[0] |-> !st_en[1])
   else $error("long context 1 uses the store bound whole to context 0");
