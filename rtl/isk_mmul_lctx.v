@@ -454,10 +454,10 @@ module isk_mmul_lctx #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg  <= ST_IDLE;
-      whole_reg  <= 1'b0;
-      nw_reg     <= {{(`ISK_LNW_W - 1) {1'b0}}, 1'b1};
-      done_valid <= 1'b0;
+      state_reg      <= ST_IDLE;
+      whole_reg      <= 1'b0;
+      nw_reg         <= {{(`ISK_LNW_W - 1) {1'b0}}, 1'b1};
+      done_valid     <= 1'b0;
       row_reg        <= 5'd0;
       feed_reg       <= 5'd0;
       phase_reg      <= 1'b0;

@@ -717,6 +717,29 @@ module tb_isk_mmul_long;
     ops[r.id] = '{default: 0};
     ops[r.id].done = aborting;
     requests[t].push_back(r);
+
+    // Track the region's values in program order, since later picks are made before prepare runs
+    case (op)
+      `ISK_UOP_LBIND: begin
+        for (int v = 0; v < 24; v++) begin
+          defined[t][v] = 0;
+          below_m[t][v] = 0;
+        end
+      end
+      `ISK_UOP_LMVI: begin
+        defined[t][dst] = 1;
+        below_m[t][dst] = low_words(value, job_n[t]) < job_m[t] && dst != 0;
+      end
+      `ISK_UOP_LMUL, `ISK_UOP_LRMOD, `ISK_UOP_LDBL: begin
+        defined[t][dst] = 1;
+        below_m[t][dst] = 1;
+      end
+      `ISK_UOP_LCOPY: begin
+        defined[t][dst] = 1;
+        below_m[t][dst] = below_m[t][srca];
+      end
+      default: ;
+    endcase
     return r.id;
   endfunction
 
@@ -771,10 +794,6 @@ module tb_isk_mmul_long;
         o.srca = INFO_REG;
         o.reg_first = INFO_REG;
         o.reg_last = INFO_REG;
-        for (int v = 0; v < 24; v++) begin
-          defined[t][v] = 0;
-          below_m[t][v] = 0;
-        end
       end
       `ISK_UOP_LMVI: begin
         long_t full;
@@ -786,9 +805,7 @@ module tb_isk_mmul_long;
           regs[slot][o.srca+w/REG_WORDS][(w%REG_WORDS)*64+:64] = full[w*64+:64];
         end
         for (int k = 0; k < REG_WORDS; k++) regs[slot][o.srca+k][8*64+:64] = '0;
-        shadow[t][r.dst]  = low_words(full, n);
-        defined[t][r.dst] = 1;
-        below_m[t][r.dst] = shadow[t][r.dst] < job_m[t] && r.dst != 0;
+        shadow[t][r.dst] = low_words(full, n);
         if (r.imm[`ISK_LI_CHECK]) begin
           o.fmask = 1 << `ISK_FLAG_CARRY;
           o.fval[`ISK_FLAG_CARRY] = full != low_words(full, n);
@@ -798,26 +815,18 @@ module tb_isk_mmul_long;
         a = shadow[t][r.srca];
         b = r.imm[`ISK_LI_ONE] ? long_t'(1) : shadow[t][r.srcb];
         isk_long_ref_mont(a, b, job_m[t], n, result);
-        shadow[t][r.dst]  = result;
-        defined[t][r.dst] = 1;
-        below_m[t][r.dst] = 1;
+        shadow[t][r.dst] = result;
       end
       `ISK_UOP_LRMOD: begin
         isk_long_ref_rmod(job_m[t], n, result);
-        shadow[t][r.dst]  = result;
-        defined[t][r.dst] = 1;
-        below_m[t][r.dst] = 1;
+        shadow[t][r.dst] = result;
       end
       `ISK_UOP_LDBL: begin
         isk_long_ref_double(shadow[t][r.srca], job_m[t], n, result);
-        shadow[t][r.dst]  = result;
-        defined[t][r.dst] = 1;
-        below_m[t][r.dst] = 1;
+        shadow[t][r.dst] = result;
       end
       `ISK_UOP_LCOPY: begin
-        shadow[t][r.dst]  = shadow[t][r.srca];
-        defined[t][r.dst] = 1;
-        below_m[t][r.dst] = below_m[t][r.srca];
+        shadow[t][r.dst] = shadow[t][r.srca];
       end
       `ISK_UOP_LCMP: begin
         a = shadow[t][r.srca];
