@@ -134,6 +134,16 @@ module isk_scal #(
     end
   endfunction
 
+  // Long exponent window results
+  wire                       lwin_rd_valid;
+  wire [ `ISK_REG_IDX_W-1:0] lwin_rd_reg;
+  wire [`ISK_BEAT_IDX_W-1:0] lwin_rd_beat;
+  wire                       lwin_rd_final;
+  wire                       lwin_valid;
+  wire [          REG_W-1:0] lwin_value;
+  wire [  `ISK_BITLEN_W-1:0] lwin_bits;
+  wire                       lwin_zero;
+
   // The scalar unit starts LWIN only from its idle state, when the window unit is idle too
   wire lwin_ready;
   wire unused_scal = ^{s_uop_imm[`ISK_UOP_IMM_W-1:9], s_uop_imm[3], lwin_ready};
@@ -408,15 +418,6 @@ module isk_scal #(
   end
 
   // Long exponent windows
-  wire                       lwin_rd_valid;
-  wire [ `ISK_REG_IDX_W-1:0] lwin_rd_reg;
-  wire [`ISK_BEAT_IDX_W-1:0] lwin_rd_beat;
-  wire                       lwin_rd_final;
-  wire                       lwin_valid;
-  wire [          REG_W-1:0] lwin_value;
-  wire [  `ISK_BITLEN_W-1:0] lwin_bits;
-  wire                       lwin_zero;
-
   isk_scal_lwin u_lwin (
       .clk        (clk),
       .rst_n      (rst_n),
