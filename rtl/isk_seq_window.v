@@ -222,16 +222,17 @@ module isk_seq_window #(
     end
   endfunction
 
-  // Find whether an entry reads or writes a register of a group
-  function touches;
-    input [1:0] entry;
-    input [1:0] group;
-    begin
-      touches = (class_reg[entry][D_RDA] && srca_reg[entry][`ISK_REG_IDX_W-1:3] == group) ||
-          (class_reg[entry][D_RDB] && srcb[entry][`ISK_REG_IDX_W-1:3] == group) ||
-          (class_reg[entry][D_WR] && dst[entry][`ISK_REG_IDX_W-1:3] == group);
+  // Mark the register groups each entry reads or writes
+  reg [GROUPS-1:0] touch_mask[0:WIN-1];
+  integer t;
+  always @(*) begin
+    for (t = 0; t < WIN; t = t + 1) begin
+      touch_mask[t] = {GROUPS{1'b0}};
+      if (class_reg[t][D_RDA]) touch_mask[t][srca_reg[t][`ISK_REG_IDX_W-1:3]] = 1'b1;
+      if (class_reg[t][D_RDB]) touch_mask[t][srcb[t][`ISK_REG_IDX_W-1:3]] = 1'b1;
+      if (class_reg[t][D_WR]) touch_mask[t][dst[t][`ISK_REG_IDX_W-1:3]] = 1'b1;
     end
-  endfunction
+  end
 
   reg [WIN-1:0] blocked;
   reg hazard;
@@ -273,9 +274,9 @@ module isk_seq_window #(
 
         // Let nothing that touches the group of a partial reader pass it either way
         hazard = hazard |
-            (class_reg[o][D_PART_RD] && touches(y[1:0], srca_reg[o][`ISK_REG_IDX_W-1:3]));
+            (class_reg[o][D_PART_RD] && touch_mask[y][srca_reg[o][`ISK_REG_IDX_W-1:3]]);
         hazard = hazard |
-            (class_reg[y][D_PART_RD] && touches(o[1:0], srca_reg[y][`ISK_REG_IDX_W-1:3]));
+            (class_reg[y][D_PART_RD] && touch_mask[o][srca_reg[y][`ISK_REG_IDX_W-1:3]]);
 
         // Keep long micro-ops in program order. The long context runs them in the order it
         // takes them, so store values need no scoreboard.
@@ -375,7 +376,7 @@ module isk_seq_window #(
 
       // Give a partial reader its group alone. Its read events then need no count, since no
       // other reader of the group is pending while it runs.
-      if (part_read_busy && touches(k[1:0], part_read_group)) begin
+      if (part_read_busy && touch_mask[k][part_read_group]) begin
         operands_ok = 1'b0;
       end
       if (class_reg[k][D_PART_RD] && group_read_now[srca_reg[k][`ISK_REG_IDX_W-1:3]]) begin
