@@ -403,7 +403,7 @@ module isk_dma_lwr (
     end
   end
 
-  assign m_axi_awvalid = aw_valid_reg;
+  assign m_axi_awvalid = aw_valid_reg & rst_n;
   assign m_axi_awaddr  = {aw_out_addr_reg, 4'b0000};
   assign m_axi_awlen   = aw_out_len_reg;
 
@@ -436,7 +436,7 @@ module isk_dma_lwr (
     end
   end
 
-  assign m_axi_wvalid = w_valid_reg;
+  assign m_axi_wvalid = w_valid_reg & rst_n;
   assign m_axi_wdata  = w_data_reg;
   assign m_axi_wstrb  = w_strb_reg;
   assign m_axi_wlast  = w_last_reg;
