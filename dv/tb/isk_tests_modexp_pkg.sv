@@ -474,7 +474,8 @@ package isk_tests_modexp_pkg;
         int bits = 64 * word_counts[w];
         longint compute_ref = -1;
         longint e2e_ref = -1;
-        isk_job base = modexp(bits - $urandom_range(0, 40), 8 * ModexpBytes);
+        int base_bits = bits - $urandom_range(0, 40);
+        isk_job base = modexp(base_bits, 8 * ModexpBytes);
         for (int variant = 0; variant < 4; variant++) begin
           isk_job job;
           longint compute;
@@ -492,11 +493,11 @@ package isk_tests_modexp_pkg;
               what = "the same exponent as 520 bytes";
             end
             2: begin
-              job = modexp(bits - $urandom_range(0, 40), 8 * ModexpBytes);
+              job = modexp(base_bits, 8 * ModexpBytes);
               what = "other m, b and e of the same lengths";
             end
             default: begin
-              job = modexp(bits, 8, ModOdd, BaseOne, ExpOne);
+              job = modexp(base_bits, 8, ModOdd, BaseOne, ExpOne);
               job.operand[2] = {zeros(ModexpBytes - 1), "01"};
               what = "e = 1 as 512 bytes and b = 1";
             end
