@@ -736,7 +736,8 @@ The store holds the values of the bound region. Value v occupies
 ``ceil(N/4)`` rows from row ``base + v S``, where S is 4 for N <= 16, 8 for
 N <= 32 and 16 above, and ``base`` is 96 for long context 1 of a half
 binding and 0 otherwise. Row k of a value holds its words 4k to 4k + 3, and
-words from N up are zero. A region has 24 values (12 for N > 32).
+words from N up are zero. A region has 24 values (12 for N > 32). Value 0
+holds m, which the program moves in with LMVI before any arithmetic.
 
 Long micro-ops
 ~~~~~~~~~~~~~~
@@ -826,14 +827,396 @@ micro-op only when its target's ``long_ready`` is set and no micro-op to the
 same target is in the port or was presented in the previous cycle, as for
 an AUX unit, so a long micro-op never holds the MUL port.
 
-Binding
-~~~~~~~
+Long rings
+~~~~~~~~~~
 
-``isk_seq`` owns the binding table: each lane's two halves are free or bound
-to a job. LBIND waits at the head of its job's window until a region of the
-size it asks for is free. Waiting LBINDs are served in the order in which
-they started waiting. A job's long micro-ops issue in program order among
-themselves and carry the job's lane and long context. The binding is
-released when the job is done, which is after its last long micro-op has
-reported done, also when the job was killed. A killed job that waits for
-LBIND leaves the queue without a binding.
+A MODEXP holds its job slot for a long time, also while it waits for a lane,
+so you should submit MODEXP descriptors on long rings. A ring is long while
+``LONG`` is set in its ``CTRL``. ``isk_ring`` marks a job slot as long when it
+allocates the slot to a descriptor of a long ring, and ``LONG_USED`` counts the
+slots so marked from that allocation until the slot is freed after the
+completion record's write response. The mark stays with the slot, so setting or
+clearing ``LONG`` while descriptors of the ring are outstanding changes only the
+ring's later fetches.
+
+A long ring is eligible to fetch only while ``LONG_USED`` is below
+``LONG_LIMIT`` (1 to 15, reset value 4). The fetch arbiter compares the
+registered count, and because it grants at most one fetch per cycle and that
+fetch counts from the next edge, the count never passes the limit. Rings
+without ``LONG`` are not affected, so with the limit reached the other rings
+take the free slots, whatever their levels. When you lower ``LONG_LIMIT`` below
+``LONG_USED``, long rings wait until enough of their descriptors have
+completed. An abort completes the ring's descriptors as usual and frees their
+slots, and reset clears the count.
+
+``LONG_USED`` counts a descriptor from its slot allocation, which is up to two
+cycles before ``FETCH`` advances for it, as the in-flight count in ``STATUS``
+does.
+
+Sequencer long mode
+~~~~~~~~~~~~~~~~~~~
+
+``isk_seq`` starts a MODEXP in both builds without looking at its context.
+The start takes no reference on the context and begins no load, so a
+MODEXP whose ignored context field names an invalid or loading context
+still runs. Every micro-op of a MODEXP carries ``nw`` = 9 on its port.
+
+Long micro-ops travel on the MUL port. The port has nine targets: target 0
+takes short products for any lane, and target ``1 + 2 lane + lctx`` takes
+long micro-ops for one long context. A short product may be granted
+whenever the port has room, as before. A long micro-op is granted only
+toward a long context whose ``long_ready`` was set in the previous cycle,
+which has no micro-op in the port and was not presented one in the
+previous cycle, the rule that the AUX units follow. ``long_ready`` stays
+set until the long context takes a micro-op, so a long micro-op is taken
+in the cycle it is presented and never holds the port. A short product
+that waits for a lane can still hold the output register, and a long
+micro-op granted behind it waits in the skid entry.
+
+``isk_mmul`` must be ready for a presented long micro-op exactly when
+``long_ready`` of its target is set. ``isk_seq_chk`` asserts this.
+
+Operands
+^^^^^^^^
+
+A long operand names eight registers from a multiple of 8. It counts as
+eight sources or eight destinations in the scoreboard: it issues only when
+none of the eight has a pending write (and, for a destination, no pending
+read), and its issue sets the pending bit or adds a pending read to each of
+the eight.
+
+======================  =============================  ================
+Micro-op                Reads                          Writes
+======================  =============================  ================
+LOAD, imm[6] LONG       none                           ``dst`` to +7
+STORE, imm[6] LONG      ``srca`` to +7 and ``srcb``    none
+PRE LCHK                ``srca`` to +7                 ``dst``, flags
+SCAL LWIN               ``srca`` to +7                 stream 0, flags
+LBIND                   ``srca``                       none
+LMVI                    ``srca`` to +7                 flags with CHECK
+LMVO                    none                           ``dst`` to +7
+LCMP                    none                           flags
+LMUL, LRMOD, LDBL,      none                           none
+LCOPY
+======================  =============================  ================
+
+Two long micro-ops touch only part of their long operand, and the
+sequencer treats them apart, because a register that gets no event would
+keep its pending bit or count for ever.
+
+SCAL LWIN reads only the two registers that its piece spans. It adds no
+pending reads. Instead it issues only when no register of its group has a
+pending read or write, and while it is in flight no other micro-op of the
+job that reads or writes a register of the group issues, and no younger
+one passes it in the window. Its read events are then known to be its own
+and are dropped. The job keeps one LWIN in flight at a time, as for every
+SCAL micro-op, and the group is free again at its completion.
+
+LMVO writes only the registers that hold the value's ``ceil(N/4)`` rows. It
+sets the pending write of all eight registers, and its completion clears
+those that it did not write. To know its completion, LMVO issues only when
+none of the job's micro-ops is on a lane, and no other micro-op of the job
+goes to the MUL port while it is in flight, so the job's first lane
+completion after it is its own. In the MODEXP program it is the last
+long micro-op, so this costs nothing.
+
+Every other long operand is read or written in full. LOAD with ``LONG``,
+STORE with ``LONG``, PRE LCHK and LMVI report one event with ``final`` for
+each of the eight registers.
+
+Store values need no scoreboard. A long micro-op never passes an older
+long micro-op of its job in the window, and the long context runs its
+micro-ops one at a time in the order it takes them, so every long
+micro-op sees the values its predecessors wrote. Short micro-ops may pass
+long ones wherever their registers allow, so elliptic-curve style work of
+the same job and of other jobs keeps flowing while a long product runs.
+
+Binding
+^^^^^^^
+
+The binding table holds one bit per long context, eight in all, set while
+a job holds that half of the lane's store. A binding of the whole store
+sets both bits of its lane and uses long context 0.
+
+A job asks for a binding while an LBIND is at the head of its window and
+the job holds none. The request names the size, the whole store when
+imm[0] ``WHOLE`` is set and one half otherwise. Waiting jobs are kept in
+the order in which they started to wait, jobs that start in the same cycle
+in slot order. In each cycle the table serves only the oldest waiter, and
+only when a region of its size is free. A younger waiter that would fit
+waits behind it, so a job that needs a whole store is never passed by a
+stream of half bindings. Jobs that hold a binding always run to their end,
+so the oldest waiter is served at the latest when the bindings ahead of it
+are released.
+
+The table picks a region for a half binding in this order:
+
+1. a free half of a lane whose other half is bound, lowest lane first,
+2. otherwise a free half of a free lane, lowest lane and half first.
+
+A whole binding takes the lowest lane whose two halves are free. Packing
+halves into shared lanes keeps whole lanes free for jobs that need a whole
+store.
+
+The grant is a register that reaches the job in the next cycle, with the
+lane and long context in shared registers. The job keeps them, and its
+LBIND and every later long micro-op carry them in ``m_mul_lane`` and
+``m_mul_lctx``. A long micro-op of a job that holds no binding is not
+offered.
+
+Release
+^^^^^^^
+
+The table frees the region of a job in the cycle in which the job is
+reported done. A job is done when its program has ended or it was killed,
+none of its micro-ops is in flight and, in build F, its SCRUB has
+completed. A killed MODEXP therefore keeps its region until its last long
+micro-op has reported done, because units never cancel work. Each binding
+is released exactly once.
+
+A killed job that waits for LBIND drops its request in the cycle after the
+kill and leaves the queue. A grant that was already on its way still
+arrives, and the job then holds that region until it is reported done one
+cycle later. The job reports done only when it neither requests nor
+receives a grant.
+
+Build F
+^^^^^^^
+
+A LOAD with imm[7] ``ELEN`` brings the exponent. In build F its issue marks
+the job as secret-bearing, as KLD, KST, RND and SCAL BLIND do, so that
+``isk_seq`` issues a SCRUB of the job's registers once the job has ended
+or been killed and drained, and reports the job done after the SCRUB.
+``isk_secret_chk`` counts the registers that such a LOAD writes as secret
+and asserts that a STORE reads none of them and that none is left when the
+job is done.
+
+Checks
+^^^^^^
+
+``isk_seq_chk`` and the checkers it binds into ``isk_seq_window`` and
+``isk_seq_bind`` assert the following in every test that contains the
+sequencer.
+
+=======================  ======================================================
+Assertion                Statement
+=======================  ======================================================
+``region_bound_once``    a grant takes only regions that no job holds
+``release_by_owner``     a release frees only regions its job holds
+``grant_unbound_job``    a job is granted only while it holds no binding
+``release_at_done``      a job's binding is released in the cycle it is
+                         reported done, and only then
+``long_to_bound_target`` a presented long micro-op goes to its job's binding
+``long_ready_contract``  ``isk_mmul`` takes a long micro-op exactly when its
+                         target is ready
+``long_in_order``        no long micro-op issues while an older long
+                         micro-op of its job waits in the window
+``oldest_first``         the served waiter has waited longest, or as long with
+                         a lower slot
+=======================  ======================================================
+
+Lane long mode
+~~~~~~~~~~~~~~
+
+Each lane of four-word chunks carries the long mode in ``isk_mmul_long``: two
+long contexts (``isk_mmul_lctx``), the long-operand store, the accumulator
+banks (``isk_mmul_tacc``) and, per long context, a row engine
+(``isk_mmul_lrow``). A lane built with another chunk size (the reduced layout
+lane) has no long mode, and its ``long_ready`` stays low.
+
+Long contexts
+^^^^^^^^^^^^^
+
+A long context takes a micro-op into a queue of two whenever the queue has
+room, so ``long_ready`` falls only in a cycle in which it takes one, and the
+next product can be offered the cycle the previous one is accepted. The
+context runs one micro-op at a time in accept order. LBIND keeps m', N and
+the ``WHOLE`` bit. The context keeps the rows of m in flops (16 rows for long
+context 0, 4 for long context 1) and refreshes them on every store write to
+value 0, so m must be value 0 of the region. Neither a product, a doubling nor
+the output stage reads m from the store.
+
+Long store
+^^^^^^^^^^
+
+The two halves are ``isk_ram_sp`` instances of 96 rows of 256 bits. Long
+context 0 drives half 0, and half 1 as well while it holds the whole store.
+Long context 1 drives half 1. Since each context owns its half, the two
+contexts never wait for each other at the store.
+
+Accumulator banks
+^^^^^^^^^^^^^^^^^
+
+The running product T of a long context is held in flops as four banks,
+bank b holding the words whose position is b modulo 4, each word a sum and a
+carry of 64 bits. A lane has 64 word positions. Long context 0 uses
+positions 0 to 4 ceil(N/4) - 1, long context 1 positions 32 to 47. Instead of
+shifting T after each iteration, the context moves its window base by one
+position modulo 4 ceil(N/4), so any four consecutive words sit in four
+different banks and a step reads and writes each bank once.
+
+A step adds its five-word product to the four window words. The words above
+the window (66 bits of sum and carry) carry into the next step of the same
+pass. After the last chunk of a pass they become the top word of the
+context, which the next pass adds in place of the stale word. The carry of
+the dropped low word and the next low word for the side path are kept per
+context after M-chunk 0. The window is read four cycles after the grant,
+merged a cycle later with the product (a carry-save merge of eight rows, no
+carry-propagate add) and written back a cycle after that.
+
+Turn sharing
+^^^^^^^^^^^^
+
+A long step takes a turn in which no phase issues a step. While a long
+product runs, phases 4 and 5 take no new elliptic-curve product, so they
+drain within one product and their turns go to long steps. Phases 0 to 3 are
+never delayed by long work. The two long contexts of a lane alternate when
+both have a step ready.
+
+A long context lets a step enter only while fewer than max(ceil(N/4) - 1, 1)
+of its steps entered in the previous five cycles. This covers the bank
+write-back, the low word for the side path and the quotient word, so steps
+run back to back from N = 25 (ceil(N/4) at least 7) and leave gaps for the
+other context or for the phases below that.
+
+Serial tail
+^^^^^^^^^^^
+
+After its last step, a product waits 6 cycles for the step to leave the
+array. The row engine then reads the ceil(N/4) rows of T twice, one row per
+cycle. The first pass resolves the carries and subtracts m to learn whether
+T is at least m. The second pass resolves them again and writes T or T - m to
+the destination rows. Both passes always run, so the tail depends only on N.
+The row engine has five stages, each with at most one 64-bit carry-propagate
+add (carry-select words chained by multiplexers).
+
+Other operations
+^^^^^^^^^^^^^^^^
+
+====== ===================================================================
+Op     Sequence
+====== ===================================================================
+LBIND  one register read (beat 0 of ``srca``)
+LMVI   16 beats read, rows below ceil(N/4) written with words from N up
+       cleared; with ``CHECK`` the done carries CARRY
+LMVO   ceil(N/4) beats written, final on beat 1 of each register and on the
+       last beat
+LCOPY  read and write of each row, two cycles per row
+LCMP   B and A rows read in turn, A - B in the row engine, EQ and LT
+LDBL   A copied into the context's accumulator positions, N doublings,
+       then the rows written to the destination
+LRMOD  seed 2^(64 (N - 1)), which is below m, then 64 doublings
+====== ===================================================================
+
+A doubling keeps both candidates, 2x in the sum half and 2x - m in the carry
+half of each accumulator word, and picks one after the last row, so a
+doubling takes ceil(N/4) + 7 cycles whatever the value.
+
+Long operands in the DMA
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A LOAD with imm[6] ``LONG`` runs on the long load engine of ``isk_dma``
+instead of the element load contexts. It reads the whole operand of L bytes
+named by imm[1:0], at any byte address, and writes registers ``dst`` to
+``dst`` + 7 (``dst`` a multiple of 8). Word j of the value goes to word
+``j mod 8`` of register ``dst + j / 8``. All three beats of each register are
+written, in the order of the registers and their beats, so words above the
+value and word 8 of every register are zero. The imm[3:2] and imm[5:4]
+fields of an element load are ignored.
+
+The low ``Le = min(L, 512)`` bytes form the value. The engine reads the
+leading ``L - Le`` bytes as well and ends the load with RANGE when one of
+them is nonzero, so an operand of up to 65,535 bytes costs one beat per
+16 bytes. Bursts are at most 16 beats long and never cross a 4 KB page. The
+long engine shares the read arbiter and its limit of 8 outstanding bursts with
+the element loads and descriptor fetches, and uses AXI id 4. One long load
+runs at a time, and up to four wait in its queue. The engine realigns each
+read beat into 16-byte groups of the value as it arrives, at one beat per
+cycle, and stages the value in two 16 x 128-bit RAMs, even and odd groups, so
+that the 24 register beats follow at one beat per cycle.
+
+With imm[7] ``ELEN`` the engine sends Le on the digest-length channel to
+``isk_scal`` before it reports done. An empty operand (L = 0) gives the value
+0 and Le = 0. The status is BUS_ERROR when any beat failed, else RANGE when a
+leading byte was nonzero, else OK. Each failing beat is reported with the
+start address of its burst, as for element loads. The registers are written
+whatever the status.
+
+A STORE with imm[6] ``LONG`` runs on the long store engine. It first reads
+word 1 of register ``srcb`` and takes bitlen from bits 28:16, then reads beats
+0 and 1 of registers ``srca`` to ``srca`` + 7. It writes ``n = ceil(bitlen/8)``
+bytes, big-endian, at the result address plus ``imm[3:0] x n``, with byte
+strobes, in bursts of at most 16 beats that never cross a 4 KB page, and with
+up to 4 bursts outstanding on AXI id 4. A bitlen above 4,096 is taken as
+4,096 and a bitlen of 0 as 8. While a long store runs it owns the write
+channels and the register read port, so the element store engine finishes
+its current store or record first and takes no new one until the long store
+is done. The status is BUS_ERROR when any write response failed, each
+failing burst being reported with its address.
+
+The opcode's srcb field reaches ``isk_dma`` on the ``s_uop_srcb`` port.
+
+=====================  =====================================================
+Store or load          Engine, transfers
+=====================  =====================================================
+LOAD, ``LONG``         long load engine, ``ceil((L + a mod 16) / 16)`` read
+                       beats, 24 register write beats
+LOAD, ``LONG ELEN``    as above, then one digest-length message of Le
+STORE, ``LONG``        long store engine, 17 register read beats,
+                       ``ceil((n + a mod 16) / 16)`` write beats
+=====================  =====================================================
+
+Long modulus check
+~~~~~~~~~~~~~~~~~~
+
+PRE LCHK (imm[3:0] = 2) reads beats 0 and 1 of registers ``srca`` to
+``srca`` + 7, 16 beats in all, and keeps only the low word of m and the top
+nonzero word with its index as the beats arrive. It then finds bitlen(m) and
+``N = ceil(bitlen(m) / 64)``, checks that m is odd and at least 3, and runs
+the Hensel iteration of MODCHK for m' = -m^-1 mod 2^64, one bit per cycle. It
+writes register ``dst``: word 0 holds m', word 1 holds N in bits 6:0 and
+bitlen(m) in bits 28:16, and the other words are zero. The done carries the
+flag mask ZERO | CARRY with ZERO = (N > 16) and CARRY = (N > 32). An even m
+or an m below 3 completes with MODULUS, writes nothing and sets no flag.
+An LCHK takes about 16 read beats, 3 cycles, 64 Hensel steps and 3 write
+beats.
+
+``isk_pre`` reports its flags on ``m_done_fmask`` and ``m_done_fval``, which
+are zero for MODCHK and ACLASS.
+
+Long exponent windows
+~~~~~~~~~~~~~~~~~~~~~
+
+SCAL LWIN (imm[3:0] = 6) recodes the exponent in registers ``srca`` to
+``srca`` + 7 into fixed windows of w = imm[7:5] bits, 3 or 4, in stream 0 of
+the job. Other widths complete with BAD_OPCODE. The scalar unit keeps two
+values per job slot: Le, from the last digest-length message of the slot and
+capped at 512, and a piece cursor. With imm[8] ``FIRST`` the cursor starts at
+the top piece. Each LWIN takes the piece under the cursor and moves the
+cursor one piece down.
+
+The exponent has ``D = ceil(8 Le / w)`` digits, digit k holding bits ``k w``
+to ``k w + w - 1``, and bits from ``8 Le`` up count as zero whatever the
+registers hold. Piece p holds digits ``128 p`` up, 128 of them except the
+top piece, which holds ``D - 128 floor((D - 1) / 128)``. A piece of w = 4 is
+one register (512 bits). A piece of w = 3 is 384 bits starting at word
+``6 p``, which can span two registers. LWIN reads beats 0 and 1 of the two
+registers that can hold the piece, masks the bits from ``8 Le`` up, and hands
+the piece to the recoder of SCAL FIXED. NEXTD then returns the piece's digits
+most significant first, with DZERO for a zero digit and DEND after the last
+one, as for SCAL FIXED.
+
+LWIN completes with the flag mask ZERO. ZERO is set when no piece was left
+(D = 0, or every piece taken), and the stream is then empty, so the next
+NEXTD returns DEND. The time from issue to done depends on Le, w and the
+cursor only: the unit reads the same registers and runs one recoder step per
+digit whatever the exponent's bits.
+
+=========================  ===============================================
+Le (bytes)                 Pieces of w = 4, pieces of w = 3
+=========================  ===============================================
+0                          0, 0
+1 to 64                    1, 1 or 2 (2 above 48)
+65 to 128                  2, 2 or 3 (3 above 96)
+512                        8, 11
+=========================  ===============================================
