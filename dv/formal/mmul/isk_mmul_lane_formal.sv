@@ -1,4 +1,5 @@
 // Multiplier lane proof harness
+`include "isk_defs.vh"
 
 // Free inputs are ports of this top module because read_slang keeps the
 // anyseq and anyconst attributes as plain wire attributes.
@@ -152,6 +153,11 @@ module isk_mmul_lane_formal #(
       .s_uop_srcb    (srcb),
       .s_uop_msel    (1'b0),
       .lane_idle     (lane_idle),
+      .s_uop_long    (1'b0),
+      .s_uop_op      (`ISK_UOP_MMUL),
+      .s_uop_imm     ('0),
+      .s_uop_lctx    ('0),
+      .long_ready    (),
       .ctx_gen       (4'b0100),
       .m_mod_valid   (m_mod_valid),
       .m_mod_ready   (m_mod_ready),
@@ -176,6 +182,8 @@ module isk_mmul_lane_formal #(
       .m_wr_final    (m_wr_final),
       .m_done_valid  (m_done_valid),
       .m_done_slot   (m_done_slot),
+      .m_done_fmask  (),
+      .m_done_fval   (),
       .lane_busy     (lane_busy)
   );
 

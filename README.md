@@ -11,11 +11,13 @@ constant time, with a key store fed by a root of trust and an entropy input.
 The RTL is Verilog-2005, with a SystemVerilog testbench, bound checkers and
 an OpenSSL reference model.
 
-This is release 1.0, as the `VERSION` register reports, and this file
-describes the revision that contains it.
+The `VERSION` register reports release 1.0. This revision adds RSA modular
+exponentiation (MODEXP) on top of it, whose closure figures (cycle targets,
+constant time, coverage, proofs, synthesis and layout) are not measured
+yet, so it is not a release.
 
 ```
- s_axil --> isk_regs --> isk_ring --(slot, descriptor)--> isk_seq --+-- MUL --> isk_mmul (4 lanes)
+ s_axil --> isk_regs --> isk_ring --(slot, descriptor)--> isk_seq --+-- MUL --> isk_mmul (4 lanes, long stores)
                | irq[7:0]    |                             |        +-- ALU --> isk_alu
                |             v                             |        +-- AUX --> isk_dma, isk_ctx,
  m_axi <-------+-------> isk_dma <------ operands -------> |                    isk_pre, isk_scal
@@ -38,6 +40,14 @@ describes the revision that contains it.
   n and recoded into regular signed windows, points are added with complete
   projective formulas from a random projective Z, and a job slot's
   registers are scrubbed after every job that read a key or drew entropy.
+- MODEXP in both builds: b^e mod m for an odd m of 3 to 4,096 bits and
+  operands of any byte length, with RANGE and MODULUS checks in a fixed
+  order. Each MODEXP binds half or all of a multiplier lane's 192-row
+  long-operand store for its run, and its Montgomery products share the
+  lane's array with elliptic-curve products. Rings can be marked long, and
+  `LONG_LIMIT` bounds the job slots that long rings hold. Build F treats e
+  as secret: every digit is multiplied, so the cycle count depends only on
+  the word count of m and the length of e, and the job slot is scrubbed.
 - Curves over any prime of 160 to 521 bits in 16 contexts. The engine
   derives the Montgomery constants, checks the parameters and builds a
   16-point table of G.
