@@ -460,6 +460,7 @@ package isk_tb_pkg;
         bit [127:0] data = wbeats_data.pop_front();
         bit [15:0] strb = wbeats_strb.pop_front();
         if (b.resp == RespOkay) begin
+          if (trace) $display("[%0d] W addr %h strb %h data %h", cycle, base, strb, data);
           for (int i = 0; i < 16; i++) if (strb[i]) mem.bytes[base+i] = data[8*i+:8];
           if (strb != 0)
             mem.beat_writes[base] = mem.beat_writes.exists(base) ? mem.beat_writes[base] + 1 : 1;
@@ -1033,8 +1034,11 @@ package isk_tb_pkg;
 
     // Allocate a buffer that starts below a 4 KB boundary and ends above it
     function bit [63:0] alloc_across(int len);
-      bit [63:0] block = alloc(len + 4096 + 64);
-      bit [63:0] page = (block + 4095) & ~64'hFFF;
+      bit [63:0] block = alloc(2 * len + 4096 + 64);
+
+      // Take the boundary at least len bytes into the block, so that the buffer never reaches below
+      // it into the buffer allocated before
+      bit [63:0] page = (block + len + 4095) & ~64'hFFF;
       return page - $urandom_range(1, len - 1);
     endfunction
 
@@ -1338,7 +1342,10 @@ package isk_tb_pkg;
         string seen;
         bit match = 0;
         foreach (below[i])
-        if (below[i] != 8'hA5) fail($sformatf("%s: write below the result", job.describe()));
+        if (below[i] != 8'hA5) begin
+          fail($sformatf("%s: write below the result at %h", job.describe(), job.result_addr));
+          break;
+        end
         if (st == StOk && job.ok_results.size() > 0 && job.ok_results[0].len() > 0) begin
           seen = bytes_to_hex(mem.read(job.result_addr, job.ok_results[0].len() / 2));
           foreach (job.ok_results[i]) if (seen == job.ok_results[i]) match = 1;
@@ -1353,7 +1360,8 @@ package isk_tb_pkg;
           after = mem.read(job.result_addr, job.result_len);
           foreach (after[i])
           if (after[i] != 8'hA5) begin
-            fail($sformatf("%s: status %0d but result bytes written", job.describe(), st));
+            fail($sformatf("%s: status %0d but result bytes written at %h", job.describe(), st,
+                           job.result_addr));
             break;
           end
         end
