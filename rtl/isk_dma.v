@@ -526,27 +526,33 @@ module isk_dma (
   );
 
   // Share the register write port by whole registers: switch owners only between registers
+  //
+  // The other engine takes the port in the same cycle when the owner has nothing to write. A
+  // handover cycle would make a MODEXP's cycle count depend on the loads of the jobs before it.
   reg  wr_long_reg;
-  wire wr_owner_valid = wr_long_reg ? lg_wr_valid : rd_wr_valid;
-  wire wr_other_valid = wr_long_reg ? rd_wr_valid : lg_wr_valid;
-  wire wr_owner_final_hs = m_wr_valid && m_wr_ready && m_wr_final;
+  wire wr_owner_idle = wr_long_reg ? !lg_wr_valid : !rd_wr_valid;
+  wire wr_use_long = wr_owner_idle ? lg_wr_valid : wr_long_reg;
+  wire wr_other_valid = wr_use_long ? rd_wr_valid : lg_wr_valid;
+  wire wr_final_hs = m_wr_valid && m_wr_ready && m_wr_final;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       wr_long_reg <= 1'b0;
-    end else if ((!wr_owner_valid || wr_owner_final_hs) && wr_other_valid) begin
-      wr_long_reg <= !wr_long_reg;
+    end else if (wr_final_hs && wr_other_valid) begin
+      wr_long_reg <= !wr_use_long;
+    end else if (m_wr_valid) begin
+      wr_long_reg <= wr_use_long;
     end
   end
 
-  assign m_wr_valid  = wr_owner_valid;
-  assign m_wr_slot   = wr_long_reg ? lg_wr_slot : rd_wr_slot;
-  assign m_wr_reg    = wr_long_reg ? lg_wr_reg : rd_wr_reg;
-  assign m_wr_beat   = wr_long_reg ? lg_wr_beat : rd_wr_beat;
-  assign m_wr_data   = wr_long_reg ? lg_wr_data : rd_wr_data;
-  assign m_wr_final  = wr_long_reg ? lg_wr_final : rd_wr_final;
-  assign rd_wr_ready = m_wr_ready && !wr_long_reg;
-  assign lg_wr_ready = m_wr_ready && wr_long_reg;
+  assign m_wr_valid  = lg_wr_valid || rd_wr_valid;
+  assign m_wr_slot   = wr_use_long ? lg_wr_slot : rd_wr_slot;
+  assign m_wr_reg    = wr_use_long ? lg_wr_reg : rd_wr_reg;
+  assign m_wr_beat   = wr_use_long ? lg_wr_beat : rd_wr_beat;
+  assign m_wr_data   = wr_use_long ? lg_wr_data : rd_wr_data;
+  assign m_wr_final  = wr_use_long ? lg_wr_final : rd_wr_final;
+  assign rd_wr_ready = m_wr_ready && !wr_use_long;
+  assign lg_wr_ready = m_wr_ready && wr_use_long;
 
   // Send lengths of both engines; a long one waits a cycle for a digest length
   assign m_dig_valid = rd_dig_valid || lg_dig_valid;
