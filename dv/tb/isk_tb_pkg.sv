@@ -1032,13 +1032,14 @@ package isk_tb_pkg;
       return addr;
     endfunction
 
-    // Allocate a buffer that starts below a 4 KB boundary and ends above it
-    function bit [63:0] alloc_across(int len);
-      bit [63:0] block = alloc(2 * len + 4096 + 64);
+    // Allocate a buffer that starts below a 4 KB boundary and ends above it, with pad bytes free on
+    // either side
+    function bit [63:0] alloc_across(int len, int pad = 0);
+      bit [63:0] block = alloc(2 * (len + pad) + 4096 + 64);
 
-      // Take the boundary at least len bytes into the block, so that the buffer never reaches below
-      // it into the buffer allocated before
-      bit [63:0] page = (block + len + 4095) & ~64'hFFF;
+      // Take the boundary at least len + pad bytes into the block, so that the buffer never reaches
+      // below it into the buffer allocated before
+      bit [63:0] page = (block + len + pad + 4095) & ~64'hFFF;
       return page - $urandom_range(1, len - 1);
     endfunction
 
@@ -1226,7 +1227,7 @@ package isk_tb_pkg;
       if (job.ok_results[i].len() / 2 > job.result_len)
         job.result_len = job.ok_results[i].len() / 2;
       if (job.result_len == 0) job.result_len = 132;
-      if (job.cross_page[4] && job.result_len > 1) job.result_addr = alloc_across(job.result_len + 32) + 16;
+      if (job.cross_page[4] && job.result_len > 1) job.result_addr = alloc_across(job.result_len, 16);
       else job.result_addr = alloc(job.result_len + 32) + 16;
       mem.fill(job.result_addr - 16, job.result_len + 32, 8'hA5);
     endfunction
