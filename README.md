@@ -172,6 +172,13 @@ None of these is a wrong result or a hang. Each names its kind.
 
 | Issue | Kind | Figure or reason |
 | --- | --- | --- |
+| MODEXP's closure is not measured: its cycle targets (`make perf-rsa` does not exist yet), constant time over random m, b and e (`make ct-rsa`), coverage of the long-mode RTL and its cover points, mutants on the new lines, a long-mode task in the multiplier proof, synthesis with the long-operand stores mapped to macros, and the lane's layout with long mode. | unmeasured target | the top-level tests check values, statuses and build F's equal cycle counts for a 512-byte and a 520-byte exponent only |
+| The 4,096-bit MODEXP runs of `make test-top-long` and `make test-top-long-f` (`modexp_long_verify`, `modexp_long_rings` and full-length `modexp_sizes`) and the random mixes that draw MODEXP have not run to completion on this revision. | unmeasured check | each 4,096-bit MODEXP takes about 11.5 million cycles; `make test` runs full-length exponents up to 1,024 bits |
+| A long product takes 549 cycles at 32 words and 2,109 at 64 in a chain of squarings, 12 and 20 cycles more than the serial tail budgeted in the design. | performance limit | printed by `make test-mmul-long`; the RSA cycle targets are not measured yet |
+| The long contexts keep the rows of m in flops (16 rows for long context 0, 4 for long context 1, per lane), and each half of a long store is mapped onto two 64-row macros. | area | about 5 kbit of flops per lane beyond the design's budget |
+| In build F the DMA's long-load staging RAMs keep the last long operand of a job, which can be e, until the next long load overwrites it. | secret residue | the RAMs are read only by the long load engine, and no register, result or bus reads them |
+| `isk_mmul_lane.v` (932 lines), `isk_dma.v` (780), `isk_scal.v` (791), `isk_dma_rd.v` (762), `isk_mmul_lctx.v` (716) and `isk_seq_job.v` (629) are past the guide of about 600 lines. | style | most of the added lines are port wiring of the new long-mode modules |
+| `make formal-seq`, `make test-gate` and `make test-gate-top` have not been updated for the long-mode ports of the sequencer, the ring and the multiplier, and were not run on this revision. | unmeasured check | they run outside the test command |
 | `make pnr UNIT=isk_seq` at the full 16 slots has no routed result. The hardened job block routes and meets, but the top level's global routing fails on congestion, mostly on M6 and M7 above the blocks. The sequencer is routed flat at four slots (`PNR_SEQ_SLOTS=4`), which the specification allows past 40,000 cells. | missed target | best -58.0 ps setup at WC after the clock-tree stage at 16 slots; +417.5 ps routed at 4 slots (`doc/signoff.rst`) |
 | `make ct` has run 100 of 1,000 random keys per operation on each 256-bit curve, 10 on P-384 and brainpoolP384r1 and none on P-521 and brainpoolP512r1, so `make ct-report` fails. Every pair's directed set passes. | unmeasured target | about 29 core-hours more for 1,000 keys on each 256-bit curve and 100 on each wider one, and about 150 for 1,000 on every curve, at 28,600 cycles per CPU second (`doc/signoff.rst`) |
 | The ring and the lane are routed only at reduced sizes. | limit of the method | the specification allows reduced sizes past 40,000 cells |
