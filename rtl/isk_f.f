@@ -9,6 +9,10 @@ rtl/isk_mmul_tree.v
 rtl/isk_mmul_array.v
 rtl/isk_mmul_mi.v
 rtl/isk_mmul_out.v
+rtl/isk_mmul_tacc.v
+rtl/isk_mmul_lrow.v
+rtl/isk_mmul_lctx.v
+rtl/isk_mmul_long.v
 rtl/isk_mmul_lane.v
 rtl/isk_mmul.v
 rtl/isk_ctx_store.v
@@ -19,6 +23,7 @@ rtl/isk_key_rx.v
 rtl/isk_key.v
 rtl/isk_scal_store.v
 rtl/isk_scal_recode.v
+rtl/isk_scal_lwin.v
 rtl/isk_scal_nextd.v
 rtl/isk_scal_rng.v
 rtl/isk_scal_mul.v
@@ -27,6 +32,8 @@ rtl/isk_scal_ent.v
 rtl/isk_scal_full.v
 rtl/isk_scal.v
 rtl/isk_dma_rd.v
+rtl/isk_dma_lrd.v
+rtl/isk_dma_lwr.v
 rtl/isk_dma_wr.v
 rtl/isk_dma.v
 rtl/isk_ring.v
@@ -35,9 +42,13 @@ rtl/isk_regs_errlog.v
 rtl/isk_regs.v
 rtl/isk_ucode_rom.v
 rtl/isk_ucode_entry.v
+rtl/isk_seq_decode.v
 rtl/isk_seq_window.v
 rtl/isk_seq_job.v
 rtl/isk_seq_popcount.v
+rtl/isk_seq_events.v
+rtl/isk_seq_bind.v
+rtl/isk_seq_start.v
 rtl/isk_seq_arb.v
 rtl/isk_seq_port.v
 rtl/isk_seq_issue.v

@@ -1,5 +1,6 @@
 // Sequencer job context
 `include "isk_defs.vh"
+`include "isk_seq_class.vh"
 
 module isk_seq_job #(
     parameter integer FULL_BUILD = 0
@@ -13,6 +14,7 @@ module isk_seq_job #(
     input wire [  `ISK_STATUS_W-1:0] start_status,
     input wire [   `ISK_UADDR_W-1:0] start_entry,
     input wire                       start_is_load,
+    input wire                       start_is_long,
     input wire [     `ISK_CTX_W-1:0] start_ctx,
     input wire [`ISK_KEY_SLOT_W-1:0] start_key,
     input wire [                7:0] start_flags,
@@ -47,25 +49,40 @@ module isk_seq_job #(
     input wire [   `ISK_IDX_W-1:0] done_idx0,
     input wire [   `ISK_IDX_W-1:0] done_idx1,
     input wire                     scal_done,
+    input wire [              2:0] lane_done_count,
+
+    // long context binding
+    output wire                   bind_request,
+    output wire                   bind_whole,
+    input  wire                   bind_grant,
+    input  wire [`ISK_LANE_W-1:0] bind_lane,
+    input  wire [`ISK_LCTX_W-1:0] bind_lctx,
+    output wire                   job_bound,
+    output wire                   job_whole,
+    output wire [`ISK_LANE_W-1:0] job_lane,
+    output wire [`ISK_LCTX_W-1:0] job_lctx,
 
     // issue request and grant
-    input  wire                      mul_free,
-    input  wire                      alu_free,
-    input  wire                      aux_free,
-    input  wire [`ISK_AUX_UNITS-1:0] aux_ready,
-    output wire                      request_mul,
-    output wire                      request_alu,
-    output wire                      request_aux,
-    output wire [`ISK_AUX_UNITS-1:0] issue_unit,
-    output wire [ `ISK_UOP_OP_W-1:0] issue_op,
-    output wire [`ISK_REG_IDX_W-1:0] issue_dst,
-    output wire [`ISK_REG_IDX_W-1:0] issue_srca,
-    output wire [`ISK_REG_IDX_W-1:0] issue_srcb,
-    output wire                      issue_msel,
-    output wire [`ISK_UOP_IMM_W-1:0] issue_imm,
-    output wire [     `ISK_NW_W-1:0] issue_nw,
-    output wire                      issue_writes,
-    input  wire                      grant,
+    input  wire                          mul_free,
+    input  wire [`ISK_SEQ_MUL_UNITS-1:0] mul_ready,
+    input  wire                          alu_free,
+    input  wire                          aux_free,
+    input  wire [    `ISK_AUX_UNITS-1:0] aux_ready,
+    output wire                          request_mul,
+    output wire                          request_alu,
+    output wire                          request_aux,
+    output wire [    `ISK_AUX_UNITS-1:0] issue_unit,
+    output wire [`ISK_SEQ_MUL_UNITS-1:0] issue_mul_unit,
+    output wire                          issue_long,
+    output wire [     `ISK_UOP_OP_W-1:0] issue_op,
+    output wire [    `ISK_REG_IDX_W-1:0] issue_dst,
+    output wire [    `ISK_REG_IDX_W-1:0] issue_srca,
+    output wire [    `ISK_REG_IDX_W-1:0] issue_srcb,
+    output wire                          issue_msel,
+    output wire [    `ISK_UOP_IMM_W-1:0] issue_imm,
+    output wire [         `ISK_NW_W-1:0] issue_nw,
+    output wire                          issue_writes,
+    input  wire                          grant,
 
     // job done
     output wire                     finish_request,
@@ -81,6 +98,8 @@ module isk_seq_job #(
     output wire [`ISK_NREGS-1:0] pending_read_lo,
     output wire [`ISK_NREGS-1:0] pending_read_hi,
     output wire                  flag_pending,
+    output wire                  part_read_busy,
+    output wire [           1:0] part_read_group,
     output wire [           5:0] inflight,
     output wire                  branch_resolve,
     output wire                  job_secret,
@@ -95,6 +114,8 @@ module isk_seq_job #(
   localparam integer COUNT_W = 12;
 
   localparam [`ISK_AUX_UNITS-1:0] UNIT_KEY = 1 << `ISK_AUX_KEY;
+  localparam [`ISK_NW_W-1:0] LONG_NW = `ISK_WORDS;
+  localparam [`ISK_SEQ_MUL_UNITS-1:0] MUL_SHORT = 1 << `ISK_SEQ_MUL_SHORT;
 
   // Job registers
   reg active_reg;
@@ -102,6 +123,12 @@ module isk_seq_job #(
   reg killed_reg;
   reg took_ref_reg;
   reg is_load_reg;
+  reg is_long_reg;
+  reg bind_wait_reg;
+  reg bound_reg;
+  reg whole_reg;
+  reg [`ISK_LANE_W-1:0] lane_reg;
+  reg [`ISK_LCTX_W-1:0] lctx_reg;
   reg [`ISK_STATUS_W-1:0] status_reg;
   reg [`ISK_CTX_W-1:0] ctx_reg;
   // Only the descriptor flags that BRX tests are read.
@@ -157,18 +184,26 @@ module isk_seq_job #(
   wire cand_aux;
   wire [`ISK_AUX_UNITS-1:0] cand_unit;
   wire cand_write;
+  wire cand_long;
   wire head_ctrl;
+  wire head_bind;
+  wire long_free;
+  reg part_read_reg;
+  reg [1:0] part_read_group_reg;
+  reg part_write_reg;
+  reg [1:0] part_write_group_reg;
+  reg [INFLIGHT_W-1:0] lane_inflight_reg;
   wire ctrl_go;
   wire issue;
   wire window_offer;
-  wire [`ISK_REG_IDX_W-1:0] offer_dst;
-  wire [`ISK_REG_IDX_W-1:0] offer_srca;
-  wire [`ISK_REG_IDX_W-1:0] offer_srcb;
-  wire offer_same;
-  wire offer_write;
-  wire offer_read_a;
-  wire offer_read_b;
+  wire [`ISK_NREGS-1:0] offer_write_mask;
+  wire [`ISK_NREGS-1:0] offer_read_mask;
   wire offer_flag_write;
+  wire offer_mul;
+  wire offer_part_read;
+  wire offer_part_write;
+  wire [1:0] offer_read_group;
+  wire [1:0] offer_write_group;
   wire offer_scal;
   wire offer_stream;
   wire offer_stream_sel;
@@ -177,67 +212,74 @@ module isk_seq_job #(
   isk_seq_window #(
       .FULL_BUILD(FULL_BUILD)
   ) u_window (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .start_valid     (start_valid),
-      .running         (running),
-      .ctrl_go         (ctrl_go),
-      .grant           (grant),
-      .fetch_request   (fetch_request),
-      .fetch_grant     (fetch_grant),
-      .rom_data        (rom_data),
-      .index0          (idx_reg[0]),
-      .index1          (idx_reg[1]),
-      .done_idx_we     (done_idx_we),
-      .done_idx0       (done_idx0),
-      .done_idx1       (done_idx1),
-      .flags           (flags_reg),
-      .key             (key_reg),
-      .pending_write   (pw_reg),
-      .pending_read_lo (rc_lo_reg),
-      .pending_read_hi (rc_hi_reg),
-      .flag_pending    (fpend_reg),
-      .stream_pending  (spend_reg),
-      .scal_busy       (scal_busy_reg),
-      .mul_free        (mul_free),
-      .alu_free        (alu_free),
-      .aux_free        (aux_free),
-      .aux_ready       (aux_ready),
-      .candidate_valid (candidate_valid),
-      .cand_word       (cand_word),
-      .cand_srca       (cand_srca),
-      .cand_imm        (cand_imm),
-      .cand_mul        (cand_mul),
-      .cand_alu        (cand_alu),
-      .cand_aux        (cand_aux),
-      .cand_unit       (cand_unit),
-      .cand_write      (cand_write),
-      .cand_entry      (cand_entry),
-      .offer           (window_offer),
-      .issue           (issue),
-      .offer_entry     (offer_entry),
-      .offer_dst       (offer_dst),
-      .offer_srca      (offer_srca),
-      .offer_srcb      (offer_srcb),
-      .offer_same      (offer_same),
-      .offer_write     (offer_write),
-      .offer_read_a    (offer_read_a),
-      .offer_read_b    (offer_read_b),
-      .offer_flag_write(offer_flag_write),
-      .offer_scal      (offer_scal),
-      .offer_stream    (offer_stream),
-      .offer_stream_sel(offer_stream_sel),
-      .offer_secret    (offer_secret),
-      .issued          (window_issued),
-      .head_ctrl       (head_ctrl),
-      .head_word       (head_word)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start_valid      (start_valid),
+      .running          (running),
+      .ctrl_go          (ctrl_go),
+      .grant            (grant),
+      .fetch_request    (fetch_request),
+      .fetch_grant      (fetch_grant),
+      .rom_data         (rom_data),
+      .index0           (idx_reg[0]),
+      .index1           (idx_reg[1]),
+      .done_idx_we      (done_idx_we),
+      .done_idx0        (done_idx0),
+      .done_idx1        (done_idx1),
+      .flags            (flags_reg),
+      .key              (key_reg),
+      .pending_write    (pw_reg),
+      .pending_read_lo  (rc_lo_reg),
+      .pending_read_hi  (rc_hi_reg),
+      .flag_pending     (fpend_reg),
+      .stream_pending   (spend_reg),
+      .scal_busy        (scal_busy_reg),
+      .mul_free         (mul_free),
+      .alu_free         (alu_free),
+      .aux_free         (aux_free),
+      .aux_ready        (aux_ready),
+      .long_free        (long_free),
+      .part_read_busy   (part_read_reg),
+      .part_read_group  (part_read_group_reg),
+      .part_write_busy  (part_write_reg),
+      .lane_quiet       (lane_inflight_reg == {INFLIGHT_W{1'b0}}),
+      .candidate_valid  (candidate_valid),
+      .cand_word        (cand_word),
+      .cand_srca        (cand_srca),
+      .cand_imm         (cand_imm),
+      .cand_mul         (cand_mul),
+      .cand_alu         (cand_alu),
+      .cand_aux         (cand_aux),
+      .cand_unit        (cand_unit),
+      .cand_write       (cand_write),
+      .cand_long        (cand_long),
+      .cand_entry       (cand_entry),
+      .offer            (window_offer),
+      .issue            (issue),
+      .offer_entry      (offer_entry),
+      .offer_write_mask (offer_write_mask),
+      .offer_read_mask  (offer_read_mask),
+      .offer_flag_write (offer_flag_write),
+      .offer_mul        (offer_mul),
+      .offer_part_read  (offer_part_read),
+      .offer_part_write (offer_part_write),
+      .offer_read_group (offer_read_group),
+      .offer_write_group(offer_write_group),
+      .offer_scal       (offer_scal),
+      .offer_stream     (offer_stream),
+      .offer_stream_sel (offer_stream_sel),
+      .offer_secret     (offer_secret),
+      .issued           (window_issued),
+      .head_ctrl        (head_ctrl),
+      .head_bind        (head_bind),
+      .head_word        (head_word)
   );
 
   // Offer a SCRUB once a job that touched secrets has drained
   reg scrub_offer_reg;
   wire offer_any = window_offer || scrub_offer_reg;
   wire quiet = active_reg && (ended_reg || killed_reg) && inflight_reg == {INFLIGHT_W{1'b0}} &&
-      !offer_any;
+      !offer_any && !bind_wait_reg && !bind_grant;
   wire scrub_due = (FULL_BUILD != 0) && quiet && secret_reg && !scrub_issued_reg;
   wire scrub_go = scrub_due && aux_free && aux_ready[`ISK_AUX_KEY];
 
@@ -250,7 +292,7 @@ module isk_seq_job #(
   assign issue_srca = cand_srca;
   assign issue_srcb = cand_word[`ISK_UOP_SRCB];
   assign issue_msel = cand_word[`ISK_UOP_MSEL];
-  assign issue_nw = cand_word[`ISK_UOP_MSEL] ? nw_n_reg : nw_p_reg;
+  assign issue_nw = is_long_reg ? LONG_NW : cand_word[`ISK_UOP_MSEL] ? nw_n_reg : nw_p_reg;
   assign issue_imm = cand_imm;
   assign issue_writes = cand_write && !scrub_due;
 
@@ -263,6 +305,52 @@ module isk_seq_job #(
       scrub_offer_reg <= scrub_go;
     end
   end
+
+  // Aim long micro-ops at the bound long context
+  localparam integer LONG_TARGETS = `ISK_LANES * `ISK_LCTXS;
+  wire [LONG_TARGETS-1:0] target_bits = {{(LONG_TARGETS - 1) {1'b0}}, 1'b1} << {lane_reg, lctx_reg};
+  wire [`ISK_SEQ_MUL_UNITS-1:0] long_unit = {target_bits, 1'b0};
+  assign long_free = bound_reg && |(mul_ready & long_unit);
+
+  assign issue_mul_unit = cand_long ? long_unit : MUL_SHORT;
+  assign issue_long = cand_long;
+
+  // Wait for a long context while an LBIND heads the window. A grant may still arrive in the
+  // cycle after the request drops, so the job reports done only after that cycle.
+  wire bind_wait_next = running && head_bind && !bound_reg && !bind_grant;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bind_wait_reg <= 1'b0;
+      bound_reg <= 1'b0;
+      whole_reg <= 1'b0;
+      lane_reg <= {`ISK_LANE_W{1'b0}};
+      lctx_reg <= {`ISK_LCTX_W{1'b0}};
+    end else if (start_valid) begin
+      bind_wait_reg <= 1'b0;
+      bound_reg <= 1'b0;
+      whole_reg <= 1'b0;
+    end else begin
+      bind_wait_reg <= bind_wait_next;
+      if (bind_wait_next) begin
+        whole_reg <= head_word[`ISK_LI_WHOLE];
+      end
+      if (bind_grant) begin
+        bound_reg <= 1'b1;
+        lane_reg  <= bind_lane;
+        lctx_reg  <= bind_lctx;
+      end else if (finish_ack) begin
+        bound_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign bind_request = bind_wait_reg;
+  assign bind_whole = whole_reg;
+  assign job_bound = bound_reg;
+  assign job_whole = whole_reg;
+  assign job_lane = lane_reg;
+  assign job_lctx = lctx_reg;
 
   // Control micro-op at the head
   /* verilator lint_off UNUSEDSIGNAL */
@@ -309,15 +397,28 @@ module isk_seq_job #(
       {{(INFLIGHT_W - 1) {1'b0}}, issue || scrub_issue} - {{(INFLIGHT_W - 4) {1'b0}}, done_count};
 
   // Update the scoreboard
-  wire [`ISK_NREGS-1:0] set_write = (issue && offer_write) ?
-      ({{(`ISK_NREGS - 1) {1'b0}}, 1'b1} << offer_dst) : {`ISK_NREGS{1'b0}};
-  wire [`ISK_NREGS-1:0] add_read_a = (issue && offer_read_a) ?
-      ({{(`ISK_NREGS - 1) {1'b0}}, 1'b1} << offer_srca) : {`ISK_NREGS{1'b0}};
-  wire [`ISK_NREGS-1:0] add_read_b = (issue && offer_read_b && !offer_same) ?
-      ({{(`ISK_NREGS - 1) {1'b0}}, 1'b1} << offer_srcb) : {`ISK_NREGS{1'b0}};
-  wire [`ISK_NREGS-1:0] add_read = add_read_a | add_read_b;
-  wire [`ISK_NREGS-1:0] step_up = add_read & ~event_read;
-  wire [`ISK_NREGS-1:0] step_down = event_read & ~add_read;
+  wire [`ISK_NREGS-1:0] set_write = issue ? offer_write_mask : {`ISK_NREGS{1'b0}};
+  wire [`ISK_NREGS-1:0] add_read = issue ? offer_read_mask : {`ISK_NREGS{1'b0}};
+  // Drop the read events of a partial reader. It reads only some registers of its group, and
+  // holds the group alone while it runs.
+  localparam [`ISK_NREGS-1:0] ONE_GROUP = {
+    {(`ISK_NREGS - `ISK_LONG_REGS) {1'b0}}, {`ISK_LONG_REGS{1'b1}}
+  };
+  wire [`ISK_NREGS-1:0] part_read_mask = part_read_reg ?
+      (ONE_GROUP << {part_read_group_reg, 3'b000}) : {`ISK_NREGS{1'b0}};
+  wire [`ISK_NREGS-1:0] counted_read = event_read & ~part_read_mask;
+  wire [`ISK_NREGS-1:0] step_up = add_read & ~counted_read;
+  wire [`ISK_NREGS-1:0] step_down = counted_read & ~add_read;
+
+  // Clear the pending writes that a partial writer left, at its completion. It runs alone on
+  // the lanes, so the first lane completion of the job is its own.
+  wire part_write_done = part_write_reg && lane_done_count != 3'd0;
+  wire [`ISK_NREGS-1:0] part_write_clear = part_write_done ?
+      (ONE_GROUP << {part_write_group_reg, 3'b000}) : {`ISK_NREGS{1'b0}};
+
+  // Count the job's micro-ops on the lanes
+  wire [INFLIGHT_W-1:0] lane_inflight_next = lane_inflight_reg +
+      {{(INFLIGHT_W - 1) {1'b0}}, issue && offer_mul} - {{(INFLIGHT_W - 3) {1'b0}}, lane_done_count};
   wire [`ISK_NREGS-1:0] rc_lo_next = rc_lo_reg ^ (step_up | step_down);
   wire [`ISK_NREGS-1:0] rc_hi_next = rc_hi_reg ^ ((step_up & rc_lo_reg) | (step_down & ~rc_lo_reg));
 
@@ -332,6 +433,11 @@ module isk_seq_job #(
       inflight_reg <= {INFLIGHT_W{1'b0}};
       secret_reg <= 1'b0;
       scrub_issued_reg <= 1'b0;
+      part_read_reg <= 1'b0;
+      part_read_group_reg <= 2'd0;
+      part_write_reg <= 1'b0;
+      part_write_group_reg <= 2'd0;
+      lane_inflight_reg <= {INFLIGHT_W{1'b0}};
     end else if (start_valid) begin
       pw_reg <= {`ISK_NREGS{1'b0}};
       rc_lo_reg <= {`ISK_NREGS{1'b0}};
@@ -342,8 +448,26 @@ module isk_seq_job #(
       inflight_reg <= {INFLIGHT_W{1'b0}};
       secret_reg <= 1'b0;
       scrub_issued_reg <= 1'b0;
+      part_read_reg <= 1'b0;
+      part_write_reg <= 1'b0;
+      lane_inflight_reg <= {INFLIGHT_W{1'b0}};
     end else begin
-      pw_reg <= (pw_reg & ~event_write) | set_write;
+      lane_inflight_reg <= lane_inflight_next;
+
+      // Track the one partial reader and the one partial writer in flight
+      if (issue && offer_part_read) begin
+        part_read_reg <= 1'b1;
+        part_read_group_reg <= offer_read_group;
+      end else if (scal_done) begin
+        part_read_reg <= 1'b0;
+      end
+      if (issue && offer_part_write) begin
+        part_write_reg <= 1'b1;
+        part_write_group_reg <= offer_write_group;
+      end else if (part_write_done) begin
+        part_write_reg <= 1'b0;
+      end
+      pw_reg <= (pw_reg & ~event_write & ~part_write_clear) | set_write;
 
       // Mark a job that touched a key or entropy, and its one SCRUB
       if (issue && offer_secret) begin
@@ -383,6 +507,7 @@ module isk_seq_job #(
       killed_reg <= 1'b0;
       took_ref_reg <= 1'b0;
       is_load_reg <= 1'b0;
+      is_long_reg <= 1'b0;
       status_reg <= `ISK_ST_OK;
       ctx_reg <= {`ISK_CTX_W{1'b0}};
       key_reg <= {`ISK_KEY_SLOT_W{1'b0}};
@@ -398,8 +523,9 @@ module isk_seq_job #(
       active_reg <= 1'b1;
       ended_reg <= !start_accept;
       killed_reg <= 1'b0;
-      took_ref_reg <= start_accept;
+      took_ref_reg <= start_accept && !start_is_long;
       is_load_reg <= start_is_load;
+      is_long_reg <= start_is_long;
       status_reg <= start_status;
       ctx_reg <= start_ctx;
       key_reg <= start_key;
@@ -493,6 +619,8 @@ module isk_seq_job #(
   assign pending_read_lo = rc_lo_reg;
   assign pending_read_hi = rc_hi_reg;
   assign flag_pending = fpend_reg;
+  assign part_read_busy = part_read_reg;
+  assign part_read_group = part_read_group_reg;
   assign inflight = inflight_reg;
   assign job_secret = secret_reg;
   assign scrub_request = scrub_due;
