@@ -63,7 +63,8 @@ test-scal-f:
 test-seq-f:
 	mkdir -p $(SEQ_BUILD)
 	@echo "test-seq-f: build F sequencer"
-	$(VERILATOR) $(SEQ_VL_FLAGS) -j 2 +define+SEQ_FULL --top-module tb_isk_seq -Mdir $(SEQ_BUILD)/obj_f \
+	flock $(SEQ_COMPILE_LOCK) $(VERILATOR) $(SEQ_VL_FLAGS) -j 2 +define+SEQ_FULL --top-module tb_isk_seq \
+		-Mdir $(SEQ_BUILD)/obj_f \
 		-o tb_isk_seq $(SEQ_TB)
 	$(SEQ_BUILD)/obj_f/tb_isk_seq +verilator+seed+7
 
@@ -71,6 +72,7 @@ test-seq-f:
 test-seq-v:
 	mkdir -p $(SEQ_BUILD)
 	@echo "test-seq-v: build V sequencer"
-	$(VERILATOR) $(SEQ_VL_FLAGS) -j 2 --top-module tb_isk_seq -Mdir $(SEQ_BUILD)/obj -o tb_isk_seq \
+	flock $(SEQ_COMPILE_LOCK) $(VERILATOR) $(SEQ_VL_FLAGS) -j 2 --top-module tb_isk_seq -Mdir $(SEQ_BUILD)/obj \
+		-o tb_isk_seq \
 		$(SEQ_TB)
 	$(SEQ_BUILD)/obj/tb_isk_seq +verilator+seed+7

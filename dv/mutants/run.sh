@@ -146,12 +146,12 @@ lines = open(p).read().split("\n"); lines[n - 1] = t; open(p, "w").write("\n".jo
     [[ $test == build/top/runsf/* || $test == build/top/longf/* ]] && sim=simf
     (
       flock 9
-      timeout 1800 make -C "$dir" --no-print-directory BUILD=build POOL_PHASES= CCACHE_DIR="$build/ccache" \
+      timeout 1800 make -C "$dir" --no-print-directory BUILD=build POOL_PHASES= CCACHE_DIR="$build/ccache" SEQ_COMPILE_LOCK="$build/seq-compile.lock" \
         TOP_COMPILE_LOCK="$build/top/compile.lock" "build/top/$sim/Vtb"
     ) 9>"$build/mutants/top.lock" >"$log" 2>&1
     code=$?
     if [[ $code == 0 ]]; then
-      timeout 1500 make -C "$dir" --no-print-directory BUILD=build POOL_PHASES= CCACHE_DIR="$build/ccache" TOP_TIMEOUT=1200 "$test" \
+      timeout 1500 make -C "$dir" --no-print-directory BUILD=build POOL_PHASES= CCACHE_DIR="$build/ccache" SEQ_COMPILE_LOCK="$build/seq-compile.lock" TOP_TIMEOUT=1200 "$test" \
         >>"$log" 2>&1
       code=$?
       verdict=$(judge_top "$dir" "$test" "$code")
@@ -162,7 +162,7 @@ lines = open(p).read().split("\n"); lines[n - 1] = t; open(p, "w").write("\n".jo
     fi
   else
     # The DMA test's whole run takes under 150,000 cycles, so a hang trips its watchdog at two million
-    timeout 1200 make -C "$dir" --no-print-directory BUILD=build POOL_PHASES= CCACHE_DIR="$build/ccache" \
+    timeout 1200 make -C "$dir" --no-print-directory BUILD=build POOL_PHASES= CCACHE_DIR="$build/ccache" SEQ_COMPILE_LOCK="$build/seq-compile.lock" \
       DMA_ARGS=+cycle_limit=2000000 "$test" >"$log" 2>&1
     code=$?
     verdict=$(judge_unit "$log" "$code")

@@ -13,19 +13,21 @@ SEQ_VL_FLAGS := $(VL_SIM_FLAGS) -CFLAGS -O0
 
 TESTS += test-seq
 
-# Compile the build V and build F sequencers as separate targets, so that a job pool builds them side by side
+# Compile the build V and build F sequencers as separate targets, one at a time. Each compile takes about
+# 5 GB per compiler process, so every sequencer compile of the tree and of the mutant copies takes one lock.
+SEQ_COMPILE_LOCK ?= $(abspath $(BUILD))/seq-compile.lock
 SEQ_DEPS := $(SEQ_TB) $(wildcard dv/unit/seq/* rtl/*.v rtl/*.vh)
 
 $(SEQ_BUILD)/obj/tb_isk_seq: $(SEQ_DEPS)
 	@mkdir -p $(SEQ_BUILD)
 	@echo "test-seq: building the build V sequencer"
-	@$(VERILATOR) $(SEQ_VL_FLAGS) -j 2 --top-module tb_isk_seq -Mdir $(SEQ_BUILD)/obj -o tb_isk_seq $(SEQ_TB) \
+	@flock $(SEQ_COMPILE_LOCK) $(VERILATOR) $(SEQ_VL_FLAGS) -j 2 --top-module tb_isk_seq -Mdir $(SEQ_BUILD)/obj -o tb_isk_seq $(SEQ_TB) \
 		> $(SEQ_BUILD)/obj.build.log 2>&1 || { tail -40 $(SEQ_BUILD)/obj.build.log; exit 1; }
 
 $(SEQ_BUILD)/obj_f/tb_isk_seq: $(SEQ_DEPS)
 	@mkdir -p $(SEQ_BUILD)
 	@echo "test-seq: building the build F sequencer"
-	@$(VERILATOR) $(SEQ_VL_FLAGS) -j 2 +define+SEQ_FULL --top-module tb_isk_seq -Mdir $(SEQ_BUILD)/obj_f -o tb_isk_seq \
+	@flock $(SEQ_COMPILE_LOCK) $(VERILATOR) $(SEQ_VL_FLAGS) -j 2 +define+SEQ_FULL --top-module tb_isk_seq -Mdir $(SEQ_BUILD)/obj_f -o tb_isk_seq \
 		$(SEQ_TB) > $(SEQ_BUILD)/obj_f.build.log 2>&1 || { tail -40 $(SEQ_BUILD)/obj_f.build.log; exit 1; }
 
 $(BUILD)/logs/test/test-seq.log: $(SEQ_BUILD)/obj/tb_isk_seq $(SEQ_BUILD)/obj_f/tb_isk_seq
