@@ -115,29 +115,30 @@ Each run-list target stops with an error when its list is empty.
 ## Measured results
 
 The targets are those of the specification. The last column is the `rtl/`
-tree hash that the figure ran on. This revision's tree is e3a6b531
-(`git rev-parse HEAD:rtl`). A figure on another tree holds for this
-revision because the files it measures are the same in both trees: the
-lane's RTL files are unchanged since 5ef7db69 and the ring's since
-fc9ba55c, and tree e3a6b531 differs from 9ffe350b only in the sequencer's
-`SLOTS` parameter, whose default (`` `ISK_SLOTS ``, 16) gives the same
-sequencer.
+tree hash that the figure ran on. This revision's tree is e6ced392
+(`git rev-parse HEAD:rtl`), release 1.0's is e3a6b531. The figures of
+`make perf` and `make perf-widths` ran on tree efb56921, which differs from
+e6ced392 only in `isk_dma.v`'s sharing of the register write port between
+its element and long load engines, a path that elliptic-curve traffic never
+takes, so they hold for this revision. The other figures on trees e3a6b531,
+5ef7db69, fc9ba55c and 9ffe350b belong to release 1.0 and were not measured
+again on the MODEXP RTL (see the known issues).
 
 | Figure | Value | Target | Make target | `rtl/` tree |
 | --- | --- | --- | --- | --- |
-| secp256k1 verify, 64 queued on one ring, amortized | 9,050 cycles | at most 11,250 | `make perf` | e3a6b531 |
-| P-256 verify, 64 queued on one ring, amortized | 9,504 cycles | at most 11,250 | `make perf` | e3a6b531 |
-| Lanes busy, secp256k1 / P-256 | 75.2% / 76.9% | at least 65% | `make perf` | e3a6b531 |
-| Lanes busy, 16 in flight, 192 bits (prime192v1) | 66.1% | at least 65% | `make perf-widths` | e3a6b531 |
-| Lanes busy, 224 bits (secp224r1) | 77.1% | at least 65% | `make perf-widths` | e3a6b531 |
-| Lanes busy, 256 bits (secp256k1) | 74.7% | at least 65% | `make perf-widths` | e3a6b531 |
-| Lanes busy, 320 bits (brainpoolP320r1) | 86.8% | at least 65% | `make perf-widths` | e3a6b531 |
-| Lanes busy, 384 bits (secp384r1) | 87.9% | at least 65% | `make perf-widths` | e3a6b531 |
-| Lanes busy, 512 bits (brainpoolP512r1) | 90.7% | at least 65% | `make perf-widths` | e3a6b531 |
-| Lanes busy, 521 bits (secp521r1) | 91.2% | at least 65% | `make perf-widths` | e3a6b531 |
+| secp256k1 verify, 64 queued on one ring, amortized | 9,050 cycles | at most 11,250 | `make perf` | efb56921 |
+| P-256 verify, 64 queued on one ring, amortized | 9,504 cycles | at most 11,250 | `make perf` | efb56921 |
+| Lanes busy, secp256k1 / P-256 | 75.2% / 76.9% | at least 65% | `make perf` | efb56921 |
+| Lanes busy, 16 in flight, 192 bits (prime192v1) | 66.1% | at least 65% | `make perf-widths` | efb56921 |
+| Lanes busy, 224 bits (secp224r1) | 77.1% | at least 65% | `make perf-widths` | efb56921 |
+| Lanes busy, 256 bits (secp256k1) | 74.7% | at least 65% | `make perf-widths` | efb56921 |
+| Lanes busy, 320 bits (brainpoolP320r1) | 86.8% | at least 65% | `make perf-widths` | efb56921 |
+| Lanes busy, 384 bits (secp384r1) | 87.9% | at least 65% | `make perf-widths` | efb56921 |
+| Lanes busy, 512 bits (brainpoolP512r1) | 90.7% | at least 65% | `make perf-widths` | efb56921 |
+| Lanes busy, 521 bits (secp521r1) | 91.2% | at least 65% | `make perf-widths` | efb56921 |
 | One lane fed continuously, 256 / 521 bits | 100.0% / 100.0% | none | `make test-mmul` | e3a6b531 |
 | SIGN / ECDH / KEYGEN on P-256, one job in flight | 226,650 / 227,636 / 202,310 cycles, identical over 4 / 5 / 4 jobs | identical counts | `make ct-short` | e3a6b531 |
-| SIGN, ECDH, KEYGEN: directed set and random keys per operation | every pair's directed set (19 to 24 cases); random keys 100 (P-256, secp256k1, brainpoolP256r1), 10 (P-384, brainpoolP384r1), none (P-521, brainpoolP512r1); identical cycles and micro-op hash within each pair | 1,000 keys per curve, identical counts | `make ct`, `make ct-directed` | e3a6b531 |
+| SIGN, ECDH, KEYGEN: directed set and random keys per operation | every pair's directed set (19 to 24 cases); random keys per operation 300 (secp256k1, brainpoolP256r1, P-256 SIGN and ECDH), 400 (P-256 KEYGEN), 10 (P-384, brainpoolP384r1), none (P-521, brainpoolP512r1); identical cycles and micro-op hash within each pair | 1,000 keys per curve, identical counts | `make ct`, `make ct-directed` | e3a6b531 |
 | Test command on 8 cores | 1,170 s, every check passes | at most 30 minutes | `.ci/run` | e3a6b531 |
 | Long runs, build F | 72 of 72 runs pass | all pass | `make test-top-long-f` | e3a6b531 |
 | Long runs, build V, the 31 that `make test-top-long` adds | 31 of 31 runs pass | all pass | `make test-top-long` | e3a6b531 |
@@ -180,7 +181,7 @@ None of these is a wrong result or a hang. Each names its kind.
 | `isk_mmul_lane.v` (932 lines), `isk_dma.v` (780), `isk_scal.v` (791), `isk_dma_rd.v` (762), `isk_mmul_lctx.v` (716) and `isk_seq_job.v` (629) are past the guide of about 600 lines. | style | most of the added lines are port wiring of the new long-mode modules |
 | `make formal-seq`, `make test-gate` and `make test-gate-top` have not been updated for the long-mode ports of the sequencer, the ring and the multiplier, and were not run on this revision. | unmeasured check | they run outside the test command |
 | `make pnr UNIT=isk_seq` at the full 16 slots has no routed result. The hardened job block routes and meets, but the top level's global routing fails on congestion, mostly on M6 and M7 above the blocks. The sequencer is routed flat at four slots (`PNR_SEQ_SLOTS=4`), which the specification allows past 40,000 cells. | missed target | best -58.0 ps setup at WC after the clock-tree stage at 16 slots; +417.5 ps routed at 4 slots (`doc/signoff.rst`) |
-| `make ct` has run 100 of 1,000 random keys per operation on each 256-bit curve, 10 on P-384 and brainpoolP384r1 and none on P-521 and brainpoolP512r1, so `make ct-report` fails. Every pair's directed set passes. | unmeasured target | about 29 core-hours more for 1,000 keys on each 256-bit curve and 100 on each wider one, and about 150 for 1,000 on every curve, at 28,600 cycles per CPU second (`doc/signoff.rst`) |
+| `make ct` on release 1.0's tree has run 300 of 1,000 random keys per operation on secp256k1 and brainpoolP256r1 and for P-256 SIGN and ECDH, 400 for P-256 KEYGEN, 10 on P-384 and brainpoolP384r1 and none on P-521 and brainpoolP512r1, so `make ct-report` fails. Every pair's directed set passes. | unmeasured target | about 20 core-hours more for 1,000 keys on each 256-bit curve, and about 140 for 1,000 on every curve, at 28,600 cycles per CPU second (`doc/signoff.rst`) |
 | The ring and the lane are routed only at reduced sizes. | limit of the method | the specification allows reduced sizes past 40,000 cells |
 | No whole build is placed, so the timing margin left for placement and wires is not measured. | unmeasured check | +519 ps (V) and +549 ps (F) with ideal clocks and no wires |
 | `isk_seq` synthesized alone with every input at 60% of the period misses. | probe beyond the budget | -136.5 ps from `s_start_slot`; nothing fails at the 20% of `constraint.sdc` |
