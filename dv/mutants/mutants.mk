@@ -63,16 +63,14 @@ test-scal-f:
 test-seq-f:
 	mkdir -p $(SEQ_BUILD)
 	@echo "test-seq-f: build F sequencer"
-	flock $(SEQ_COMPILE_LOCK) $(VERILATOR) $(SEQ_VL_FLAGS) -j 2 +define+SEQ_FULL --top-module tb_isk_seq \
-		-Mdir $(SEQ_BUILD)/obj_f \
-		-o tb_isk_seq $(SEQ_TB)
+	$(call seq_locked,$(VERILATOR) $(SEQ_VL_FLAGS) -j 2 +define+SEQ_FULL --top-module tb_isk_seq \
+		-Mdir $(SEQ_BUILD)/obj_f -o tb_isk_seq $(SEQ_TB))
 	$(SEQ_BUILD)/obj_f/tb_isk_seq +verilator+seed+7
 
 # Build V half of the sequencer unit test, for rows that build V kills
 test-seq-v:
 	mkdir -p $(SEQ_BUILD)
 	@echo "test-seq-v: build V sequencer"
-	flock $(SEQ_COMPILE_LOCK) $(VERILATOR) $(SEQ_VL_FLAGS) -j 2 --top-module tb_isk_seq -Mdir $(SEQ_BUILD)/obj \
-		-o tb_isk_seq \
-		$(SEQ_TB)
+	$(call seq_locked,$(VERILATOR) $(SEQ_VL_FLAGS) -j 2 --top-module tb_isk_seq -Mdir $(SEQ_BUILD)/obj \
+		-o tb_isk_seq $(SEQ_TB))
 	$(SEQ_BUILD)/obj/tb_isk_seq +verilator+seed+7

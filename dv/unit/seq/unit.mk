@@ -6,29 +6,32 @@ SEQ_TB := dv/unit/seq/isk_seq_tb_pkg.sv dv/unit/seq/isk_ucode_rom.sv dv/unit/seq
 	dv/chk/isk_seq_chk.sv dv/unit/seq/tb_isk_seq.sv
 
 # Compile without optimization. A build at -O1 took about 170 s of CPU against 56 s at -O0, and the run
-# takes 0.5 s against 4.5 s.
-SEQ_VL_FLAGS := $(VL_SIM_FLAGS) -CFLAGS -O0
+# takes 0.5 s against 4.5 s. Unroll only short loops, because the testbench's checks are inlined into
+# every unrolled pass, which made one 58 MB source file and a 4.5 GB compiler process; at four passes the
+# largest process takes 2.3 GB.
+SEQ_VL_FLAGS := $(VL_SIM_FLAGS) -CFLAGS -O0 --unroll-count 4
 
 .PHONY: test-seq
 
 TESTS += test-seq
 
-# Compile the build V and build F sequencers as separate targets, one at a time. Each compile takes about
-# 5 GB per compiler process, so every sequencer compile of the tree and of the mutant copies takes one lock.
+# Compile the build V and build F sequencers as separate targets. Every sequencer compile of the tree and
+# of the mutant copies holds one of two lock files, so that at most two run at once.
 SEQ_COMPILE_LOCK ?= $(abspath $(BUILD))/seq-compile.lock
+seq_locked = flock -n -E 75 $(SEQ_COMPILE_LOCK).0 $(1) || { test $$? = 75 && flock $(SEQ_COMPILE_LOCK).1 $(1); }
 SEQ_DEPS := $(SEQ_TB) $(wildcard dv/unit/seq/* rtl/*.v rtl/*.vh)
 
 $(SEQ_BUILD)/obj/tb_isk_seq: $(SEQ_DEPS)
 	@mkdir -p $(SEQ_BUILD)
 	@echo "test-seq: building the build V sequencer"
-	@flock $(SEQ_COMPILE_LOCK) $(VERILATOR) $(SEQ_VL_FLAGS) -j 2 --top-module tb_isk_seq -Mdir $(SEQ_BUILD)/obj -o tb_isk_seq $(SEQ_TB) \
-		> $(SEQ_BUILD)/obj.build.log 2>&1 || { tail -40 $(SEQ_BUILD)/obj.build.log; exit 1; }
+	@$(call seq_locked,$(VERILATOR) $(SEQ_VL_FLAGS) -j 2 --top-module tb_isk_seq -Mdir $(SEQ_BUILD)/obj -o tb_isk_seq \
+		$(SEQ_TB)) > $(SEQ_BUILD)/obj.build.log 2>&1 || { tail -40 $(SEQ_BUILD)/obj.build.log; exit 1; }
 
 $(SEQ_BUILD)/obj_f/tb_isk_seq: $(SEQ_DEPS)
 	@mkdir -p $(SEQ_BUILD)
 	@echo "test-seq: building the build F sequencer"
-	@flock $(SEQ_COMPILE_LOCK) $(VERILATOR) $(SEQ_VL_FLAGS) -j 2 +define+SEQ_FULL --top-module tb_isk_seq -Mdir $(SEQ_BUILD)/obj_f -o tb_isk_seq \
-		$(SEQ_TB) > $(SEQ_BUILD)/obj_f.build.log 2>&1 || { tail -40 $(SEQ_BUILD)/obj_f.build.log; exit 1; }
+	@$(call seq_locked,$(VERILATOR) $(SEQ_VL_FLAGS) -j 2 +define+SEQ_FULL --top-module tb_isk_seq -Mdir $(SEQ_BUILD)/obj_f \
+		-o tb_isk_seq $(SEQ_TB)) > $(SEQ_BUILD)/obj_f.build.log 2>&1 || { tail -40 $(SEQ_BUILD)/obj_f.build.log; exit 1; }
 
 $(BUILD)/logs/test/test-seq.log: $(SEQ_BUILD)/obj/tb_isk_seq $(SEQ_BUILD)/obj_f/tb_isk_seq
 
