@@ -895,9 +895,10 @@ data), the operator, the old and the new text, and the catching test.
 ``dv/mutants/draw.sh`` draws the lines with ``shuf`` from a fixed seed, half
 control lines and half data lines, and gives each line the first operator of
 its fixed list that applies. ``draw.sh SEED COUNT FILE...`` draws over all the
-files together, ``--each`` draws COUNT rows from every file, an argument
-``@LIST`` names a file that lists RTL files, and ``--chosen`` appends a fault
-picked by hand. Generated files, the constant conditions of generate blocks
+files together, ``--each`` draws COUNT rows from every file,
+``--since REV`` draws only among the lines that revision REV does not have,
+an argument ``@LIST`` names a file that lists RTL files, and ``--chosen``
+appends a fault picked by hand. Generated files, the constant conditions of generate blocks
 and lines that already have a row are never drawn. Rows are only appended. A
 row leaves the table only when its copy does not build or its line is gone.
 

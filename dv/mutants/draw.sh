@@ -6,11 +6,14 @@
 # appended to mutants.tsv; rows are never rewritten. Usage:
 #   dv/mutants/draw.sh SEED COUNT FILE...          COUNT rows over all files
 #   dv/mutants/draw.sh --each SEED COUNT FILE...   COUNT rows from every file
+#   dv/mutants/draw.sh --since REV SEED COUNT FILE...
+#                                                  COUNT rows over the lines added or changed since REV
 #   dv/mutants/draw.sh --chosen FILE LINE CLASS NAME NEW TEST
 # A FILE written @LIST names a file that lists RTL files one per line. Half
 # of each draw is control lines and half data lines; a file short of one
 # class gives the other class its place. Generated files and the constant
 # conditions of generate blocks are never drawn.
+# --since may precede --each, and keeps every line of a file that REV lacks.
 # --chosen appends one fault picked by hand (a microcode line, for example)
 # with its replacement text and catching test.
 set -euo pipefail
@@ -42,6 +45,12 @@ candidates() {
     grep -v -E ':\s*//|^\S+:[0-9]+:\s*(input|output|wire|reg|localparam|parameter|`)' |
     grep -v -E '<= *\{?[0-9]+' |
     grep -v -E 'begin *: *g_' |
+    if [[ -n $since ]]; then
+      awk -v keep="$since_lines" 'BEGIN {while ((getline key < keep) > 0) wanted[key] = 1}
+        {split($0, field, ":"); if ((field[1] ":" field[2]) in wanted) print}'
+    else
+      cat
+    fi |
     if [[ $kind == control ]]; then
       grep -E "$control_words"
     else
@@ -56,6 +65,7 @@ unit_test() {
   case $base in
     isk_rr_arb) echo test-seq ;;
     isk_ram_sp) echo test-opm ;;
+    isk_mmul_long | isk_mmul_lctx | isk_mmul_tacc | isk_mmul_lrow) echo test-mmul-long ;;
     isk_scal_full | isk_scal_ent | isk_scal_rng | isk_scal_mul | isk_scal_regular) echo test-scal-f ;;
     isk_top_v) echo build/top/runs/reg_access.1.log ;;
     isk_core | isk_top_f | isk_ucode_entry) echo build/top/runsf/key_errors.1.log ;;
@@ -159,6 +169,12 @@ if [[ $1 == --chosen ]]; then
   exit 0
 fi
 
+since=""
+since_lines=""
+if [[ $1 == --since ]]; then
+  since=$2
+  shift 2
+fi
 each=0
 if [[ $1 == --each ]]; then
   each=1
@@ -187,6 +203,18 @@ for file in "${files[@]}"; do
     drawn+=("$file")
   fi
 done
+
+# List the lines that REV lacks as FILE:LINE, from the new side of each hunk
+if [[ -n $since ]]; then
+  git rev-parse --verify -q "$since^{commit}" >/dev/null || { echo "draw: $since names no commit"; exit 1; }
+  since_lines=$(mktemp)
+  trap 'rm -f "$since_lines"' EXIT
+  git diff -U0 --no-color "$since" -- "${drawn[@]}" |
+    awk '/^\+\+\+ b\// {file = substr($2, 3)}
+      /^@@ / {split(substr($3, 2), range, ","); count = (range[2] == "") ? 1 : range[2]
+        for (i = 0; i < count; i++) print file ":" (range[1] + i)}' >"$since_lines"
+  echo "draw: $(wc -l <"$since_lines") lines added or changed since $since"
+fi
 
 if [[ $each == 1 ]]; then
   for file in "${drawn[@]}"; do
