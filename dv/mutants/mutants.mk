@@ -27,9 +27,11 @@ $(BUILD)/mutants/rows/%.tsv:
 MUTANT_WARM_test-alu := $(ALU_BUILD)/Visk_alu_tb
 MUTANT_WARM_test-dma := $(DMA_BUILD)/tb_isk_dma
 MUTANT_WARM_test-mmul := $(MMUL_BUILD)/Vtb_isk_mmul
+MUTANT_WARM_test-mmul-long := $(MMUL_LONG)
 MUTANT_WARM_test-opm := $(OPM_BUILD)/Visk_opm_tb
 MUTANT_WARM_test-regs := $(REGS_BUILD)/Visk_regs_tb
 MUTANT_WARM_test-ring := $(RING_BUILD)/Visk_ring_tb
+MUTANT_WARM_test-seq := $(SEQ_BUILD)/obj/tb_isk_seq $(SEQ_BUILD)/obj_f/tb_isk_seq
 MUTANT_WARM_test-seq-v := $(SEQ_BUILD)/obj/tb_isk_seq
 MUTANT_WARM_test-seq-f := $(SEQ_BUILD)/obj_f/tb_isk_seq
 MUTANT_WARM_test-scal := $(SCAL_DIR)/f/tb_scal $(SCAL_DIR)/v/tb_scal
