@@ -44,7 +44,9 @@ test-seq       hazards (two readers then a writer, a held operand read),
                replayed from reset against a reference run, then runs a
                new job in the slot. "Sixteen jobs on one port" runs long
                runs of MMUL and of ALU micro-ops and checks how many other
-               jobs' issues a ready job waits behind
+               jobs' issues a ready job waits behind. In the long products
+               program an LMVO becomes ready while a short product of its
+               job is on the lanes, and must wait until it completes
 test-scal      wNAF and fixed-window recoding, digest truncation for 20- to
                80-byte digests, r and s range checks; in build F, killed RND
                and SCAL BLIND micro-ops with entropy stopped (running, waiting

@@ -372,9 +372,12 @@ package isk_seq_tb_pkg;
       554: return uop(LMUL, 5, 5, 5);
       555: return uop(LMUL, 6, 5, 5);
       556: return uop(LOOP, 0, 0, 0, 0, 0, loop_imm(1, 554));
-      557: return uop(LMVO, 8, 6);
-      558: return uop(STORE, 0, 8, 24, 0, 0, ST_LONG | 0);
-      559: return uop(END);
+      // Put a short product on the lanes as the LMVO becomes ready, since the LMVO must wait for it
+      557: return uop(SYNC);
+      558: return uop(MMUL, 29, 28, 30);
+      559: return uop(LMVO, 8, 6);
+      560: return uop(STORE, 0, 8, 24, 0, 0, ST_LONG | 0);
+      561: return uop(END);
       default: return uop(END);
     endcase
   endfunction
