@@ -178,12 +178,37 @@ assumption on unit readiness, so ``make formal-seq`` is not part of
 ``make formal``.
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
-the tree and runs the one test that the row names. The table holds 82 rows,
-M01 to M88 less M14, whose line ``rtl/`` does not contain, and five whose
-copies slang rejects. Of these, 67 are killed and 13 are proved equivalent
-in ``dv/eqy`` (listed in ``dv/mutants/equivalent.txt``). M57 and M86
-survive and are waived with their reasons in ``dv/mutants/waivers.txt``, so
-no mutant survives without a waiver.
+the tree and runs the one test that the row names. The table holds 92 rows,
+M01 to M98 less M14, whose line ``rtl/`` does not contain, and five whose
+copies slang rejects. On ``rtl/`` tree e3a6b531 the 82 rows up to M88 ran.
+Of these, 67 are killed and 13 are proved equivalent in ``dv/eqy`` (listed
+in ``dv/mutants/equivalent.txt``). M57 and M86 survive and are waived with
+their reasons in ``dv/mutants/waivers.txt``, so no mutant survives without a
+waiver. Those rows have not run again on the MODEXP RTL.
+
+Rows M89 to M98 were drawn among the lines that MODEXP added or changed.
+They ran on ``rtl/`` tree e6ced392 with
+``make mutants MUTANT_IDS="M89 ... M98" POOL_PHASES=mutants``, and all ten
+are killed:
+
+===  ====================  ==================  ================================
+Row  File                  Catching test       Killed by
+===  ====================  ==================  ================================
+M89  ``isk_dma_lwr.v``     ``test-dma``        the cycle watchdog
+M90  ``isk_dma_lrd.v``     ``test-dma``        ``a_wr_all``
+M91  ``isk_mmul_lctx.v``   ``test-mmul-long``  the LCMP flags
+M92  ``isk_dma_lwr.v``     ``test-dma``        the long store read order
+M93  ``isk_dma_lwr.v``     ``test-dma``        the long store read order
+M94  ``isk_seq_decode.v``  ``test-seq``        ``read_event_pending``, build F
+M95  ``isk_dma_lwr.v``     ``test-dma``        the cycle watchdog
+M96  ``isk_dma_lrd.v``     ``test-dma``        the long load values
+M97  ``isk_dma_lwr.v``     ``test-dma``        ``a_writes``
+M98  ``isk_seq_window.v``  ``test-seq``        ``write_event_pending``, build V
+===  ====================  ==================  ================================
+
+M98 lets an LMVO issue while a short product of its job is on the lanes. It
+survived ``test-seq`` until the long products program of the sequencer test
+put an MMUL on the lanes just before its LMVO.
 
 Synthesis of the whole builds
 -----------------------------

@@ -1019,6 +1019,11 @@ Row M14 left the table because its line is gone: the sequencer's auxiliary
 issue now advances through a skid buffer, and the condition it mutated no
 longer exists.
 
+Rows M89 to M98 were drawn with ``--since`` on release 1.0's commit, over
+every RTL file that MODEXP added or changed, so only the new and changed
+lines took part. The long-mode multiplier files take ``test-mmul-long`` as
+catching test.
+
 Other work changes ``rtl/isk_seq*.v``, ``rtl/isk_scal*.v``,
 ``rtl/isk_dma*.v``, ``rtl/isk_mmul_lane.v`` and ``rtl/ucode``. Their rows
 (M01, M11, M15, M20, M24, M28, M30 and M80 in the sequencer, M02, M13,

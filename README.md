@@ -148,6 +148,7 @@ again on the MODEXP RTL (see the known issues).
 | Cover points / reachable microcode words hit | 58 of 58 / 2,703 of 2,704 | all, or listed with a reason | `make coverage` | e3a6b531 |
 | Proofs | `formal-arb`, `formal-issue` (the issue port's bounded grant at 16 jobs, unbounded), `formal-ring`, `formal-mmul` and the mutant equivalence proofs pass | all pass | `make formal` | e3a6b531 |
 | Mutants | 82 rows: 67 killed, 13 proved equivalent, 2 waived | none survives, at most 2 waived | `make mutants` | e3a6b531 |
+| Mutants on the lines MODEXP added or changed, M89 to M98 | 10 rows: 10 killed | none survives, at most 2 waived | `make mutants` | e6ced392 |
 | Lane worst setup slack, slow corner, 450 MHz, after floorplan | +502.8 ps (293,898 cells, 40,662 um2) | 0 ps or more | `make syn-lane` | 5ef7db69 |
 | Build V worst setup slack, slow corner, 450 MHz, as synthesized / after floorplan | +519 ps / +519 ps, total negative slack 0 ps | 0 ps or more | `make synth` with `SYNTH_TIMING_STAGE=1_synth`, and `make synth` | e3a6b531 |
 | Build F worst setup slack, same | +549 ps / +549 ps, total negative slack 0 ps | 0 ps or more | `make synth` with `SYNTH_TIMING_STAGE=1_synth`, and `make synth` | e3a6b531 |
@@ -173,7 +174,7 @@ None of these is a wrong result or a hang. Each names its kind.
 
 | Issue | Kind | Figure or reason |
 | --- | --- | --- |
-| MODEXP's closure is not measured: its cycle targets (`make perf-rsa` does not exist yet), constant time over random m, b and e (`make ct-rsa`), coverage of the long-mode RTL and its cover points, mutants on the new lines, a long-mode task in the multiplier proof, synthesis with the long-operand stores mapped to macros, and the lane's layout with long mode. | unmeasured target | the top-level tests check values, statuses and build F's equal cycle counts for a 512-byte and a 520-byte exponent only |
+| MODEXP's closure is not measured: its cycle targets (`make perf-rsa` does not exist yet), constant time over random m, b and e (`make ct-rsa`), coverage of the long-mode RTL and its cover points, a long-mode task in the multiplier proof, synthesis with the long-operand stores mapped to macros, and the lane's layout with long mode. | unmeasured target | the top-level tests check values, statuses and build F's equal cycle counts for a 512-byte and a 520-byte exponent only |
 | The 4,096-bit MODEXP runs of `make test-top-long` and `make test-top-long-f` (`modexp_long_verify`, `modexp_long_rings` and full-length `modexp_sizes`) and the random mixes that draw MODEXP have not run to completion on this revision. | unmeasured check | each 4,096-bit MODEXP takes about 11.5 million cycles; `make test` runs full-length exponents up to 1,024 bits |
 | A long product takes 549 cycles at 32 words and 2,109 at 64 in a chain of squarings, 12 and 20 cycles more than the serial tail budgeted in the design. | performance limit | printed by `make test-mmul-long`; the RSA cycle targets are not measured yet |
 | The long contexts keep the rows of m in flops (16 rows for long context 0, 4 for long context 1, per lane), and each half of a long store is mapped onto two 64-row macros. | area | about 5 kbit of flops per lane beyond the design's budget |
@@ -195,6 +196,7 @@ None of these is a wrong result or a hang. Each names its kind.
 | SIGN on a context whose n is not prime gives no valid signature, because k is inverted by Fermat's little theorem. | limit of the specification | keyed commands are defined only on contexts whose n is prime; `doc/interface.rst` (Contexts whose n is not prime) gives what the engine returns on the others, and `keyed_composite.1` checks it |
 | On curves with p > 2n, SIGN reduces x mod n bit by bit, and `make ct` has not run on such a curve. | unmeasured check | its micro-op trace is identical across nonces in the instruction-level model |
 | The secret-register checker tracks only registers that a KLD wrote. | verification gap | copies of key-derived values, nonces and KEYGEN's key are covered by the check that a whole SCRUB of the slot precedes the completion |
+| The sequencer test runs SEL micro-ops only in build F, so its build V half passes with M94, a SEL whose B operand the scoreboard no longer tracks. | verification gap | the build F half kills M94, and build V's SEL runs at top level in CTX_LOAD |
 | `kill_entropy` cannot see whether a killed job was already waiting for entropy. | verification gap | `test-scal` checks that case at the unit |
 | An AUX unit takes at most one micro-op every three cycles. | performance limit | `make perf` shows no loss from it |
 | The modulus table (32 x 576 bits) and the ALU result queue (10 x 576 bits) are flop banks. | area | `make synth` allows inferred arrays up to the size of the microcode ROM |
