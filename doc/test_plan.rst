@@ -44,7 +44,9 @@ test-seq       hazards (two readers then a writer, a held operand read),
                replayed from reset against a reference run, then runs a
                new job in the slot. "Sixteen jobs on one port" runs long
                runs of MMUL and of ALU micro-ops and checks how many other
-               jobs' issues a ready job waits behind
+               jobs' issues a ready job waits behind. In the long products
+               program an LMVO becomes ready while a short product of its
+               job is on the lanes, and must wait until it completes
 test-scal      wNAF and fixed-window recoding, digest truncation for 20- to
                80-byte digests, r and s range checks; in build F, killed RND
                and SCAL BLIND micro-ops with entropy stopped (running, waiting
@@ -895,9 +897,10 @@ data), the operator, the old and the new text, and the catching test.
 ``dv/mutants/draw.sh`` draws the lines with ``shuf`` from a fixed seed, half
 control lines and half data lines, and gives each line the first operator of
 its fixed list that applies. ``draw.sh SEED COUNT FILE...`` draws over all the
-files together, ``--each`` draws COUNT rows from every file, an argument
-``@LIST`` names a file that lists RTL files, and ``--chosen`` appends a fault
-picked by hand. Generated files, the constant conditions of generate blocks
+files together, ``--each`` draws COUNT rows from every file,
+``--since REV`` draws only among the lines that revision REV does not have,
+an argument ``@LIST`` names a file that lists RTL files, and ``--chosen``
+appends a fault picked by hand. Generated files, the constant conditions of generate blocks
 and lines that already have a row are never drawn. Rows are only appended. A
 row leaves the table only when its copy does not build or its line is gone.
 
@@ -1015,6 +1018,11 @@ needed more than 3 GB and did not finish.
 Row M14 left the table because its line is gone: the sequencer's auxiliary
 issue now advances through a skid buffer, and the condition it mutated no
 longer exists.
+
+Rows M89 to M98 were drawn with ``--since`` on release 1.0's commit, over
+every RTL file that MODEXP added or changed, so only the new and changed
+lines took part. The long-mode multiplier files take ``test-mmul-long`` as
+catching test.
 
 Other work changes ``rtl/isk_seq*.v``, ``rtl/isk_scal*.v``,
 ``rtl/isk_dma*.v``, ``rtl/isk_mmul_lane.v`` and ``rtl/ucode``. Their rows
