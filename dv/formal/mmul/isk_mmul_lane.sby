@@ -23,10 +23,24 @@
 #               launch and each accumulator value match the reference
 #               recurrence, and the written result equals its t. It takes the
 #               array, mi and cios_low results as assumptions.
+#   long        one LMUL in the lane's long mode, four-word chunks and N = 9
+#               words (three rows, R = 2^72), bounded at 248 steps: each of the
+#               three rows written to the destination value equals its part of
+#               A B R^-1 mod m, computed by multiply-then-reduce, goes to its
+#               place, and the last is written at most 217 cycles after the
+#               LMUL's acceptance. m, B, the long context and the store values
+#               are fixed, and A has a free low word (256 values) and fixed
+#               other words. make formal-mmul runs the same assertions in a
+#               Verilator run of its own on random LMULs (long_sim).
 # The bound of 67 steps is reset, the issue, at most 64 cycles to the final
-# result write, and two more. The cios, control and lane tasks run with yices,
-# which is faster on them and alone gets the lane task past its second
-# accumulator value; the others run with bitwuzla, which is faster on mi.
+# result write, and two more. The bound of 248 steps is reset, the 30 cycles
+# to the LMUL's acceptance, by which LBIND and the LMVI of m have run, and 217
+# more. The cios, control and lane tasks run with yices, which is faster on them
+# and alone gets the lane task past its second accumulator value. The long task
+# runs with abc bmc3, which folds the fixed control and values frame by frame.
+# Yices, on a form of the harness with a free long context and free store
+# values, took about 15 minutes for the first 50 steps. The others run with
+# bitwuzla, which is faster on mi.
 [tasks]
 digit bitwuzla
 array bitwuzla
@@ -37,6 +51,7 @@ cios_bound cios_model bitwuzla
 control control_model yices
 cover lane_model bitwuzla
 lane lane_model yices
+long long_model abcbmc
 
 [options]
 digit: mode bmc
@@ -54,10 +69,13 @@ lane: depth 67
 cover: mode cover
 cover: depth 67
 cover: vcd off
+long: mode bmc
+long: depth 248
 
 [engines]
 bitwuzla: smtbmc bitwuzla
 yices: smtbmc yices
+abcbmc: abc bmc3
 
 [script]
 digit: read_slang isk_mmul_digit_formal.sv --top isk_mmul_digit_formal
@@ -74,6 +92,8 @@ control_model: read_slang -I . isk_mmul_tree.v isk_mmul_mi.v isk_mmul_array.v is
 lane_model: read_slang -I . isk_mmul_tree.v isk_mmul_mi.v isk_mmul_array.v isk_mmul_out.v isk_ram_sp.v isk_mmul_tacc.v isk_mmul_lrow.v isk_mmul_lctx.v isk_mmul_long.v isk_mmul_lane.v isk_mmul_cios_model.sv isk_mmul_lane_formal.sv --top isk_mmul_lane_formal
 control_model: prep -top isk_mmul_lane_formal
 lane_model: prep -top isk_mmul_lane_formal
+long_model: read_slang -I . isk_mmul_tree.v isk_mmul_mi.v isk_mmul_array.v isk_mmul_out.v isk_ram_sp.v isk_mmul_tacc.v isk_mmul_lrow.v isk_mmul_lctx.v isk_mmul_long.v isk_mmul_lane.v isk_mmul_long_formal.sv --top isk_mmul_long_formal
+long_model: prep -top isk_mmul_long_formal
 # Map the phase and step arrays to flip-flops, as for the ring proof
 memory_map
 
@@ -96,3 +116,4 @@ dv/formal/mmul/isk_mmul_formal_pkg.sv
 dv/formal/mmul/isk_mmul_cios_model.sv
 dv/formal/mmul/isk_mmul_cios_formal.sv
 dv/formal/mmul/isk_mmul_lane_formal.sv
+dv/formal/mmul/isk_mmul_long_formal.sv
