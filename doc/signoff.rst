@@ -160,8 +160,9 @@ Proofs and mutants
 ``make formal`` runs ``formal-arb`` (the bounded grant of the issue arbiters),
 ``formal-ring`` (ring order, exactly-once completion and slot safety for two
 rings and four slots, by induction), ``formal-mmul`` (one lane at 8-bit words
-and two-word moduli against multiply-then-reduce, ten tasks) and the
-equivalence proofs of surviving mutants in ``dv/eqy``. The test plan gives
+against multiply-then-reduce, ten tasks at two-word moduli, and one long
+product at nine words with a free low word of A, with its Verilator run) and
+the equivalence proofs of surviving mutants in ``dv/eqy``. The test plan gives
 each task's depth. The ``product`` task of ``formal-mmul`` enumerates all 2^32
 pairs of 16-bit factors in Verilator, because none of the installed solvers
 decides that equivalence within 300 s.

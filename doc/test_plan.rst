@@ -724,7 +724,8 @@ for two rings and four slots by induction, the bounded grant of the issue
 arbiters, and the equivalence of the surviving mutants.
 
 ``make formal-mmul`` checks one multiplier lane built with 8-bit words, one
-word per chunk and two-word moduli, so R is 2^16. The lane harness issues one
+word per chunk and two-word moduli, so R is 2^16, and in its long task one
+long product of the lane's long mode (below). The lane harness issues one
 multiplication after reset, serves the operand reads three cycles and the
 modulus two cycles after their grants, with free values on the buses at any
 other time, and takes the result write.
@@ -780,6 +781,19 @@ lane        bounded, 67      for every odd two-word m with its m' and every
                              quotient launch (a0, b_i, m' and the low
                              accumulator word), each accumulator value and
                              the written result equal the recurrence's
+long        bounded, 248     one LMUL at N = 9 words for the fixed m and B
+                             and every A of the free low word: each of the
+                             three rows written to the destination value is
+                             its part of A B R^-1 mod m and goes to its row
+                             of the region, in order, the last at most 217
+                             cycles after the LMUL's acceptance. The other
+                             long context never uses its store port, the
+                             reads name the slot and the micro-ops'
+                             registers, each micro-op reports one done with
+                             its slot and no flags, and no register write,
+                             modulus fetch or short step happens.
+long_sim    simulation       the long task's assertions on 2,000 LMULs with
+                             every input free (below)
 ==========  ===============  ===============================================
 
 The lane task takes three results as assumptions: the row sum of each step
@@ -802,28 +816,73 @@ equivalence is checked by enumeration because no solver here decides it:
 bitwuzla, yices, boolector and abc pdr each ran five minutes on it without
 a result, and so did ABC's ``cec`` and ``&cec`` on the two circuits.
 
-The cios, control and lane tasks use yices, and the others bitwuzla, which
-is the faster of the two on mi. With bitwuzla the lane task stayed at step 21,
-the second accumulator value, for two minutes before it was stopped.
-``make formal-mmul`` gives each task 420 s and took these times, 5 min 26 s
-in all, on the shared 8-core machine when its tasks ran one after another.
-The tasks of every proof target, and the mutant equivalence proofs, now run
-side by side in the job pool of ``make formal``.
+The ``long`` task takes the lane in its long mode, with 8-bit words in
+four-word chunks, so that a row of the long store holds 32 bits. The modulus
+has N = 9 words, which fill three rows, and R is 2^72. The harness
+(``dv/formal/mmul/isk_mmul_long_formal.sv``) issues LBIND, an LMVI of m into
+value 0, LMVIs of A and B into values 5 and 11 and an LMUL of A and B into
+value 5, all to long context 0. It serves the register reads three cycles
+after their grants and gives free words from N up, which the LMVIs must
+clear. The task fixes m = 0xC93A5E71F02B8D64E3, B = 0xB407F92E6DC1583A9F and
+the words of A above its low word (0x5DE21794C63F0BA8), and leaves the low
+word of A free, so it covers 256 products. The harness computes the expected
+value by multiply-then-reduce, as A (B R^-1 mod m) mod m with
+R^-1 mod m = (m (-m^-1 mod R) + 1) / R, each remainder by restoring division.
+The control of a long product does not depend on the values, so every
+product moves its accumulator window the same way. From the second iteration
+on the windows start off a row boundary, and the window of the last chunk
+passes the end of the context's twelve positions, so all these cases are in
+the proof.
 
-==========  ========
-Task        Time (s)
-==========  ========
-digit              1
-array              8
-mi                49
-cios_low           2
-cios             122
-cios_bound         2
-control           11
-cover             40
-lane              75
-product           16
-==========  ========
+The bound of 248 steps is reset, the 30 cycles to the LMUL's acceptance, by
+which LBIND and the LMVI of m have run, and 217 cycles to the last row write.
+The LMUL waits in the long context's queue behind the LMVIs of A and B.
+``long_sim`` runs the same harness with ``FIXED = 0`` in Verilator with
+``--assert`` (``dv/formal/mmul/isk_mmul_long_sim.sv``), so that every
+assertion is also checked with all inputs free: random odd m with a nonzero
+top word (all ones and 2^64 + 1 among them), A and B below m (0, 1 and m - 1
+among them), either long context, random store values 1 to 23 and slot, and
+at least one run in five a square with one value for A and B. Every run also has to
+write its result. It measures 217 cycles from acceptance to the last row in
+every run.
+
+The long task uses abc's ``bmc3``, which folds the fixed control and values
+frame by frame. On a form of the harness whose remainders came from the ``%``
+operator, with 16 free bits of A it ran more than four minutes on the first
+result row without an answer, and with all 72 bits free more than two
+minutes, so only the low word is free. Yices through smtbmc, on a form with a
+free long context and free store values, took about 15 minutes for the first
+50 steps.
+
+The cios, control and lane tasks use yices, and the others but long use
+bitwuzla, which is the faster of the two on mi. With bitwuzla the lane task
+stayed at step 21, the second accumulator value, for two minutes before it
+was stopped.
+``make formal-mmul`` gives each task 420 s and took the times of the first
+column, 5 min 26 s in all, on the shared 8-core machine when its tasks ran
+one after another. The second column is a later run of
+``make formal-mmul JOBS=2`` on ``rtl/`` tree e6ced392 with the long tasks,
+two at a time beside other users' jobs at a load average of about 16, which
+took 7 min 56 s in all. The long task's AIGER conversion took 122 s of it
+(38 s of CPU) and bmc3 54 s. The tasks of every proof target, and the mutant
+equivalence proofs, now run side by side in the job pool of ``make formal``.
+
+==========  ========  ================
+Task        Time (s)  JOBS=2, loaded
+==========  ========  ================
+digit              1                 2
+array              8                24
+mi                49                43
+cios_low           2                 4
+cios             122               292
+cios_bound         2                 3
+control           11                28
+cover             40                93
+lane              75               155
+product           16                87
+long                                206
+long_sim                             14
+==========  ========  ================
 
 The times grow with the load on the machine. In a ``make formal`` run beside
 the other proofs and other users' jobs, the lane task took 257 s. The cios
