@@ -847,12 +847,14 @@ write its result. It measures 217 cycles from acceptance to the last row in
 every run.
 
 The long task uses abc's ``bmc3``, which folds the fixed control and values
-frame by frame. On a form of the harness whose remainders came from the ``%``
-operator, with 16 free bits of A it ran more than four minutes on the first
-result row without an answer, and with all 72 bits free more than two
-minutes, so only the low word is free. Yices through smtbmc, on a form with a
-free long context and free store values, took about 15 minutes for the first
-50 steps.
+frame by frame. Its time grows steeply with the free bits of A. With the 12
+low bits free the task passed in 467 s on the loaded machine, past its 420 s,
+bmc3 taking 291 s of it (54 s with 8 free bits in the run below). On a form
+of the harness whose remainders came from the ``%`` operator, 16 free bits
+ran more than four minutes on the first result row without an answer, and
+all 72 bits more than two minutes, so only the low word is free. Yices
+through smtbmc, on a form with a free long context and free store values,
+took about 15 minutes for the first 50 steps.
 
 The cios, control and lane tasks use yices, and the others but long use
 bitwuzla, which is the faster of the two on mi. With bitwuzla the lane task

@@ -177,7 +177,7 @@ None of these is a wrong result or a hang. Each names its kind.
 | MODEXP's closure is not measured: its cycle targets (`make perf-rsa` does not exist yet), constant time over random m, b and e (`make ct-rsa`), coverage of the long-mode RTL and its cover points, mutants on the new lines, synthesis with the long-operand stores mapped to macros, and the lane's layout with long mode. | unmeasured target | the top-level tests check values, statuses and build F's equal cycle counts for a 512-byte and a 520-byte exponent only |
 | The 4,096-bit MODEXP runs of `make test-top-long` and `make test-top-long-f` (`modexp_long_verify`, `modexp_long_rings` and full-length `modexp_sizes`) and the random mixes that draw MODEXP have not run to completion on this revision. | unmeasured check | each 4,096-bit MODEXP takes about 11.5 million cycles; `make test` runs full-length exponents up to 1,024 bits |
 | A long product takes 549 cycles at 32 words and 2,109 at 64 in a chain of squarings, 12 and 20 cycles more than the serial tail budgeted in the design. | performance limit | printed by `make test-mmul-long`; the RSA cycle targets are not measured yet |
-| The long task of `make formal-mmul` proves one LMUL at N = 9 words and 8-bit words for one m, one B and the 256 values of A's low word, on long context 0 with fixed store values. Its Verilator run (`long_sim`) checks the same assertions on 2,000 random LMULs at N = 9. Other N, the whole-store binding, LMUL's `ONE` flag, a refused register read, a second long product or short products beside it, and LDBL, LRMOD, LCOPY, LCMP and LMVO are in neither, and LBIND and LMVI run only as the product's setup. LRMOD's seed of 2^(64 (N - 1)) and its 64 doublings are written for 64-bit words, so at the proof's 8-bit words it would not give R mod m. | limit of the method | 16 free bits of A ran more than four minutes on the first result row without an answer (`doc/test_plan.rst`) |
+| The long task of `make formal-mmul` proves one LMUL at N = 9 words and 8-bit words for one m, one B and the 256 values of A's low word, on long context 0 with fixed store values. Its Verilator run (`long_sim`) checks the same assertions on 2,000 random LMULs at N = 9. Other N, the whole-store binding, LMUL's `ONE` flag, a refused register read, a second long product or short products beside it, and LDBL, LRMOD, LCOPY, LCMP and LMVO are in neither, and LBIND and LMVI run only as the product's setup. LRMOD's seed of 2^(64 (N - 1)) and its 64 doublings are written for 64-bit words, so at the proof's 8-bit words it would not give R mod m. | limit of the method | with 12 free bits of A the task took 467 s, past its 420 s (`doc/test_plan.rst`) |
 | The long contexts keep the rows of m in flops (16 rows for long context 0, 4 for long context 1, per lane), and each half of a long store is mapped onto two 64-row macros. | area | about 5 kbit of flops per lane beyond the design's budget |
 | In build F the DMA's long-load staging RAMs keep the last long operand of a job, which can be e, until the next long load overwrites it. | secret residue | the RAMs are read only by the long load engine, and no register, result or bus reads them |
 | `isk_mmul_lane.v` (932 lines), `isk_dma.v` (780), `isk_scal.v` (791), `isk_dma_rd.v` (762), `isk_mmul_lctx.v` (716) and `isk_seq_job.v` (629) are past the guide of about 600 lines. | style | most of the added lines are port wiring of the new long-mode modules |
