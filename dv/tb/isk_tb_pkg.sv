@@ -171,6 +171,47 @@ package isk_tb_pkg;
   longint lane_busy_total = 0;
   bit lane_probe = 0;
 
+  // Long products seen by the lane probe, summed over every long context. A product's span counts the
+  // cycles from its first step's grant to its last step's, both included, and its tail the cycles after
+  // its last step until the next product of the same context takes its first, when no other long
+  // micro-op ran between them.
+  longint long_products = 0;
+  longint long_steps = 0;
+  longint long_span = 0;
+  longint long_span_peak = 0;
+  longint long_to_write = 0;
+  longint long_writes = 0;
+  longint long_tail = 0;
+  longint long_tail_peak = 0;
+  longint long_chained = 0;
+
+  // Per long context since its last LBIND: its lane, and the cycle and the lane busy sum at its first
+  // product step and at its latest product's last step
+  int long_lane[int];
+  longint long_first_at[int];
+  longint long_first_busy[int];
+  longint long_last_at[int];
+  longint long_last_busy[int];
+  longint long_bound_products[int];
+
+  function automatic void clear_long_probe();
+    long_products = 0;
+    long_steps = 0;
+    long_span = 0;
+    long_span_peak = 0;
+    long_to_write = 0;
+    long_writes = 0;
+    long_tail = 0;
+    long_tail_peak = 0;
+    long_chained = 0;
+    long_lane.delete();
+    long_first_at.delete();
+    long_first_busy.delete();
+    long_last_at.delete();
+    long_last_busy.delete();
+    long_bound_products.delete();
+  endfunction
+
   function automatic void fail(string msg);
     errors++;
     $display("[%0t] ERROR %s", $time, msg);

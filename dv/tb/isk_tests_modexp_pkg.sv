@@ -625,12 +625,139 @@ package isk_tests_modexp_pkg;
       if (gap_peak > 2_000_000) fail($sformatf("a batch of 8 verifies took %0d cycles beside the MODEXPs", gap_peak));
     endtask
 
+    // Build F: one MODEXP alone at 2,048 bits (PART 0) and 4,096 bits (PART 1), and eight 1,024-bit
+    // MODEXPs in flight (PART 2)
+    task test_perf_rsa();
+      if (!full_build) fail("perf_rsa run on a simulator without isk_top_f");
+      if (!lane_probe) fail("perf_rsa run on a simulator without the lane probe");
+      if (part < 0 || part == 0) perf_rsa_alone(2048, 1_450_000);
+      if (part < 0 || part == 1) perf_rsa_alone(4096, 11_800_000);
+      if (part < 0 || part == 2) perf_rsa_lanes(1024, 8, 85);
+    endtask
+
+    // One MODEXP of bits-long m and e alone on a bus at full speed, from descriptor fetch to record
+    task perf_rsa_alone(int bits, longint target);
+      int words = bits / 64;
+      int steps = 2 * words * ((words + 3) / 4);
+      int tail_budget = 6 + 2 * ((words + 3) / 4) + 3;
+      longint compute;
+      longint e2e;
+      longint product_cycles;
+      bit done = 0;
+      isk_job job;
+      env.hang_cycles = 2 * target;
+      env.slave.set_speed(100, 100, 0);
+      env.slave.in_order = 1;
+      env.axil.max_gap = 0;
+      env.fixed_layout = 1;
+      env.setup_ring(0, 4, 0, 1, 1, 1, 1);
+      job = modexp(bits, bits);
+      job.cross_page = 0;
+      $display("perf_rsa: one %0d-bit MODEXP with a %0d-bit exponent at cycle %0d", bits, bits, env.cycle());
+      clear_long_probe();
+      fork
+        begin
+          run_timed(job, compute, e2e);
+          done = 1;
+        end
+        while (!done) begin
+          repeat (1000) @(posedge axi_vif.clk);
+          if (env.cycle() % 1_000_000 < 1000)
+            $display("perf_rsa: %0d products at cycle %0d", long_products, env.cycle());
+        end
+      join
+      if (job.status != StOk) fail($sformatf("perf_rsa %0d bits: status %0d", bits, job.status));
+
+      // Print the job's span, then its products
+      $display("perf_rsa %0d-bit MODEXP alone: %0d cycles from descriptor fetch to completion record (target at most %0d)",
+               bits, e2e, target);
+      $display("perf_rsa %0d-bit MODEXP alone: %0d cycles from the last operand beat to the first result write",
+               bits, compute);
+      if (long_products == 0 || long_chained == 0 || long_writes != long_products) begin
+        fail($sformatf("perf_rsa %0d bits: the probe saw %0d products, %0d result writes and %0d chained pairs",
+                       bits, long_products, long_writes, long_chained));
+        return;
+      end
+      if (long_steps != longint'(steps) * long_products)
+        fail($sformatf("perf_rsa %0d bits: %0d steps in %0d products, expected %0d each", bits, long_steps,
+                       long_products, steps));
+      $display("perf_rsa long product at %0d words: %0d steps in %0.1f cycles from first to last step, %0.3f steps per cycle, over %0d products, longest %0d cycles",
+               words, steps, 1.0 * long_span / long_products, 1.0 * long_steps / long_span, long_products,
+               long_span_peak);
+      $display("perf_rsa serial tail at %0d words: %0.1f cycles from the last step to the result written, %0.1f to the next product's first step, over %0d pairs, longest %0d (design budget %0d)",
+               words, 1.0 * long_to_write / long_writes, 1.0 * long_tail / long_chained, long_chained,
+               long_tail_peak, tail_budget);
+      product_cycles = long_span + long_tail;
+      $display("perf_rsa %0d-bit MODEXP alone: %0d products, %0d cycles in their steps, %0d in %0d chained tails, %0d elsewhere (%0.1f%%)",
+               bits, long_products, long_span, long_tail, long_chained, e2e - product_cycles,
+               100.0 * (e2e - product_cycles) / e2e);
+      if (e2e > target) $display("perf_rsa %0d-bit MODEXP alone: target missed", bits);
+      env.slave.set_speed(70, 80, 30);
+      env.slave.in_order = 0;
+      env.fixed_layout = 0;
+    endtask
+
+    // MODEXPs of bits-long m and e on one ring, two to a lane, and the lanes' busy share from the last
+    // job's first product step to the earliest last product step of any job
+    task perf_rsa_lanes(int bits, int jobs, int target);
+      isk_job q[$];
+      longint start = -1;
+      longint finish = -1;
+      int ends_first = -1;
+      int starts_last = -1;
+      int per_lane[int];
+      real busy;
+      env.hang_cycles = 4_000_000;
+      env.slave.set_speed(100, 100, 8);
+      env.axil.max_gap = 0;
+      env.setup_ring(0, 16, 0, 1, 16);
+      for (int i = 0; i < jobs; i++) q.push_back(modexp(bits, bits));
+      $display("perf_rsa: %0d MODEXPs of %0d bits with %0d-bit exponents at cycle %0d", jobs, bits, bits, env.cycle());
+      clear_long_probe();
+      env.submit(0, q);
+      env.drain(1);
+      report("perf_rsa", q);
+      foreach (q[i]) if (q[i].status != StOk) fail($sformatf("%s: status %0d", q[i].describe(), q[i].status));
+
+      // Find the span in which every job runs its products
+      foreach (long_first_at[c]) begin
+        int lane = long_lane[c];
+        per_lane[lane] = per_lane.exists(lane) ? per_lane[lane] + 1 : 1;
+        if (long_first_at[c] > start) begin
+          start = long_first_at[c];
+          starts_last = c;
+        end
+        if (finish < 0 || long_last_at[c] < finish) begin
+          finish = long_last_at[c];
+          ends_first = c;
+        end
+      end
+      foreach (per_lane[lane]) begin
+        $display("perf_rsa: lane %0d ran %0d of the MODEXPs", lane, per_lane[lane]);
+        if (per_lane[lane] != 2) fail($sformatf("perf_rsa: lane %0d ran %0d MODEXPs, expected 2", lane, per_lane[lane]));
+      end
+      if (long_first_at.size() != jobs || finish <= start) begin
+        fail($sformatf("perf_rsa: %0d long contexts ran products, and the %0d jobs never all ran at once",
+                       long_first_at.size(), jobs));
+        return;
+      end
+      busy = 100.0 * (long_last_busy[ends_first] - long_first_busy[starts_last]) / (4.0 * (finish - start));
+      $display("perf_rsa %0d %0d-bit MODEXPs: %0.1f%% of lane cycles busy over %0d cycles with all %0d running (target at least %0d%%)",
+               jobs, bits, busy, finish - start, jobs, target);
+      $display("perf_rsa %0d %0d-bit MODEXPs: %0d products, %0.1f cycles from first to last step, %0.1f from the last step to the next product's first",
+               jobs, bits, long_products, 1.0 * long_span / long_products,
+               long_chained > 0 ? 1.0 * long_tail / long_chained : 0.0);
+      if (busy < target) $display("perf_rsa %0d %0d-bit MODEXPs: target missed", jobs, bits);
+      env.slave.set_speed(70, 80, 30);
+    endtask
+
     function longint cycle_budget(string name);
       case (name)
         "modexp_sizes", "modexp_values", "modexp_mix", "modexp_limit": return 40_000_000;
         "modexp_bus_error", "modexp_abort", "modexp_reset", "modexp_ct": return 20_000_000;
         "modexp_long_verify": return 100_000_000;
         "modexp_long_rings": return 400_000_000;
+        "perf_rsa": return 40_000_000;
         default: return super.cycle_budget(name);
       endcase
     endfunction
@@ -647,6 +774,7 @@ package isk_tests_modexp_pkg;
         "modexp_ct": test_modexp_ct();
         "modexp_long_verify": test_modexp_long_verify();
         "modexp_long_rings": test_modexp_long_rings();
+        "perf_rsa": test_perf_rsa();
         default: super.run(name);
       endcase
     endtask

@@ -103,7 +103,8 @@ module tb;
         dut.u_core.u_mmul.lane_busy
     ));
 
-  // Time each multiplication from lane accept to first step and from last step to write grant
+  // Time each multiplication from lane accept to first step and from last step to write grant. Only
+  // elliptic-curve writes close a product, because long moves share the lane's write port.
   longint probe_products[4];
   longint probe_to_first[4];
   longint probe_to_write[4];
@@ -123,8 +124,8 @@ module tb;
       if (dut.u_core.u_mmul.g_lane[l].u_lane.issue_start)
         probe_to_first[l] += cycles + 1 - accept_at[dut.u_core.u_mmul.g_lane[l].u_lane.dq];
       if (dut.u_core.u_mmul.g_lane[l].u_lane.credit_take) last_at.push_back(cycles + 1);
-      if (dut.u_core.u_mmul.m_wr_valid[l] && dut.u_core.u_mmul.m_wr_ready[l] &&
-          dut.u_core.u_mmul.m_wr_final[l]) begin
+      if (dut.u_core.u_mmul.g_lane[l].u_lane.ec_wr_valid && dut.u_core.u_mmul.g_lane[l].u_lane.ec_wr_ready &&
+          dut.u_core.u_mmul.g_lane[l].u_lane.ec_wr_final) begin
         probe_to_write[l] += cycles - last_at.pop_front();
         probe_products[l]++;
       end
@@ -139,6 +140,82 @@ module tb;
   always @(posedge clk) begin
     if (dut.u_core.u_seq.m_alu_valid && !dut.u_core.u_seq.m_alu_ready) probe_alu_stalls++;
     probe_conflicts += $countones(dut.u_core.u_opm.bank_conflict);
+  end
+
+  // Time long products and mark each binding's first and last product steps
+  for (genvar l = 0; l < `ISK_LANES; l++) begin : g_long_lane
+    for (genvar c = 0; c < `ISK_LCTXS; c++) begin : g_long_ctx
+      localparam int Context = l * `ISK_LCTXS + c;
+      wire step_grant = dut.u_core.u_mmul.g_lane[l].u_lane.g_long.u_long.g_ctx[c].u_ctx.step_grant;
+      wire first_step = step_grant && dut.u_core.u_mmul.g_lane[l].u_lane.g_long.u_long.g_ctx[c].u_ctx.step_first &&
+          !dut.u_core.u_mmul.g_lane[l].u_lane.g_long.u_long.g_ctx[c].u_ctx.pass_reg &&
+          dut.u_core.u_mmul.g_lane[l].u_lane.g_long.u_long.g_ctx[c].u_ctx.chunk_reg == 4'd0;
+      wire last_step = step_grant && dut.u_core.u_mmul.g_lane[l].u_lane.g_long.u_long.g_ctx[c].u_ctx.prod_last_step;
+      wire row_write = dut.u_core.u_mmul.g_lane[l].u_lane.g_long.u_long.g_ctx[c].u_ctx.st_en &&
+          dut.u_core.u_mmul.g_lane[l].u_lane.g_long.u_long.g_ctx[c].u_ctx.st_we &&
+          dut.u_core.u_mmul.g_lane[l].u_lane.g_long.u_long.g_ctx[c].u_ctx.out_valid &&
+          dut.u_core.u_mmul.g_lane[l].u_lane.g_long.u_long.g_ctx[c].u_ctx.out_last;
+      wire op_pop = dut.u_core.u_mmul.g_lane[l].u_lane.g_long.u_long.g_ctx[c].u_ctx.queue_pop;
+      wire [`ISK_UOP_OP_W-1:0] op = dut.u_core.u_mmul.g_lane[l].u_lane.g_long.u_long.g_ctx[c].u_ctx.head_op;
+      longint first_at = -1;
+      longint last_at = -1;
+      longint steps = 0;
+      bit writing = 0;
+      bit chained = 0;
+      always @(posedge clk) begin
+        longint gap;
+
+        // Start a binding, and break the chain at any micro-op but a product
+        if (op_pop && op == `ISK_UOP_LBIND) begin
+          long_lane.delete(Context);
+          long_first_at.delete(Context);
+          long_first_busy.delete(Context);
+          long_last_at.delete(Context);
+          long_last_busy.delete(Context);
+          long_bound_products.delete(Context);
+        end
+        if (op_pop && op != `ISK_UOP_LMUL) chained = 0;
+
+        // Count the tail behind the previous product at the next one's first step
+        if (first_step) begin
+          if (chained) begin
+            gap = cycles - last_at - 1;
+            long_tail += gap;
+            if (gap > long_tail_peak) long_tail_peak = gap;
+            long_chained++;
+          end
+          chained  = 0;
+          first_at = cycles;
+          steps    = 0;
+          if (!long_first_at.exists(Context)) begin
+            long_lane[Context]       = l;
+            long_first_at[Context]   = cycles;
+            long_first_busy[Context] = lane_busy_total;
+          end
+        end
+        if (step_grant) steps++;
+
+        // Close the product at its last step and at its last result row
+        if (last_step) begin
+          gap = cycles - first_at + 1;
+          long_span += gap;
+          if (gap > long_span_peak) long_span_peak = gap;
+          long_steps += steps;
+          long_products++;
+          last_at = cycles;
+          writing = 1;
+          long_last_at[Context] = cycles;
+          long_last_busy[Context] = lane_busy_total;
+          long_bound_products[Context] = long_bound_products.exists(Context) ? long_bound_products[Context] + 1 : 1;
+        end
+        if (writing && row_write) begin
+          long_to_write += cycles - last_at;
+          long_writes++;
+          writing = 0;
+          chained = 1;
+        end
+      end
+    end
   end
 
   // Report the whole run, context loads included

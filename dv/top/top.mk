@@ -185,6 +185,51 @@ perf-widths: $(TOP_BUILD)/perf/Vtb
 	echo "perf-widths: $$(( $(words $(PERF_WIDTH_PARTS)) - failed )) passed, $$failed failed"; \
 	test $$failed -eq 0
 
+# Build F with the lane probe, for make perf-rsa
+$(TOP_BUILD)/perff/Vtb: $(TOP_TB_SRC) $(TOP_C_SRC) $(REF_SRC) $(wildcard rtl/*.v) rtl/isk_defs.vh rtl/isk_f.f
+	$(call top_compile,$(TOP_SIM_FLAGS) +define+ISK_BUILD_F +define+ISK_LANE_PROBE,-f rtl/isk_f.f $(REF_SRC) $(TOP_TB_SRC) \
+		$(TOP_C_SRC))
+
+# Measure MODEXP on build F, one process per part, longest first: one 4,096-bit MODEXP alone (part 1), one
+# 2,048-bit MODEXP alone (part 0), and eight 1,024-bit MODEXPs in flight (part 2). A part fails when its run
+# fails, ends without its passed line or one of its figure lines, or a figure misses the target printed
+# beside it.
+PERF_RSA_PARTS := 1 0 2
+PERF_RSA_LINES_0 := '^perf_rsa 2048-bit MODEXP alone: [0-9]+ cycles from descriptor fetch' \
+	'^perf_rsa long product at 32 words: ' '^perf_rsa serial tail at 32 words: '
+PERF_RSA_LINES_1 := '^perf_rsa 4096-bit MODEXP alone: [0-9]+ cycles from descriptor fetch' \
+	'^perf_rsa long product at 64 words: ' '^perf_rsa serial tail at 64 words: '
+PERF_RSA_LINES_2 := '^perf_rsa 8 1024-bit MODEXPs: [0-9.]+% of lane cycles busy'
+PERF_RSA_TIMEOUT ?= $(TOP_LONG_TIMEOUT)
+.PHONY: perf-rsa
+perf-rsa: $(TOP_BUILD)/perff/Vtb
+	@mkdir -p $(TOP_BUILD)/logs
+	@echo "perf-rsa: $(words $(PERF_RSA_PARTS)) parts on rtl $(CT_RTL), one process each"; begin=$$(date +%s); \
+	for part in $(PERF_RSA_PARTS); do \
+		( start=$$(date +%s); timeout $(PERF_RSA_TIMEOUT) $(TOP_BUILD)/perff/Vtb +TEST=perf_rsa +PART=$$part \
+			+verilator+rand+reset+2 +verilator+seed+1 +SEED=1 > $(TOP_BUILD)/logs/perf_rsa.$$part.log 2>&1; \
+			echo $$? > $(TOP_BUILD)/logs/perf_rsa.$$part.status; \
+			echo "perf-rsa: part $$part ended in $$(( $$(date +%s) - start )) s" ) & \
+	done; wait; failed=0; \
+	for part in $(PERF_RSA_PARTS); do \
+		log=$(TOP_BUILD)/logs/perf_rsa.$$part.log; grep -E '^perf_rsa [^:]+: ' $$log; missing=0; \
+		case $$part in 0) lines=($(PERF_RSA_LINES_0));; 1) lines=($(PERF_RSA_LINES_1));; *) lines=($(PERF_RSA_LINES_2));; esac; \
+		for line in "$${lines[@]}"; do \
+			grep -qE "$$line" $$log || { echo "perf-rsa: part $$part printed no line matching $$line"; missing=1; }; \
+		done; \
+		if [ "$$(cat $(TOP_BUILD)/logs/perf_rsa.$$part.status)" != 0 ] || ! grep -q '^1 passed, 0 failed' $$log \
+			|| grep -q 'target missed' $$log || [ $$missing -ne 0 ] \
+			|| ! awk '/^perf_rsa .*\(target at (most|least) [0-9.]+%?\)$$/ { \
+					split($$0, halves, ": "); split(halves[2], words, " "); figure = words[1]; sub(/%$$/, "", figure); \
+					target = $$NF; sub(/%?\)$$/, "", target); seen++; \
+					if ($$0 ~ /target at most/ ? figure + 0 > target + 0 : figure + 0 < target + 0) missed++ } \
+				END {exit !(seen > 0 && missed == 0)}' $$log; then \
+			tail -3 $$log; echo "perf-rsa: part $$part failed"; failed=$$((failed + 1)); fi; \
+	done; \
+	echo "perf-rsa took $$(( $$(date +%s) - begin )) s"; \
+	echo "perf-rsa: $$(( $(words $(PERF_RSA_PARTS)) - failed )) passed, $$failed failed"; \
+	test $$failed -eq 0
+
 # Build F runs. A keyed job takes hundreds of thousands of cycles, so the per-change run keeps the keyed
 # curve of secp160r1, the key errors, zeroize, even blinded scalars, an abort of entropy waits, the keyed
 # random mix, the MODEXP constant-time check, sizes, values and bus errors and a few build V tests on
