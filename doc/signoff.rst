@@ -45,6 +45,53 @@ lane use has the thinnest margin, because there the ALU's issue-to-done
 latency limits the rate. ``make test-mmul`` also feeds one lane continuously
 at 256 and 521 bits and reports its use.
 
+``make perf-rsa`` runs the ``perf_rsa`` test on a build F simulator with the
+lane probe, in three parts that run as separate processes. Parts 0 and 1 each
+run one MODEXP with random m, b and e of full length alone, at 2,048 and
+4,096 bits, on a bus that answers at once and in order. They count the cycles
+from the first descriptor read to the write of the completion record, so the
+loads, R^2 mod m, the table and the result store are included. Part 2 queues
+eight 1,024-bit MODEXPs with 1,024-bit exponents on one ring, and they bind
+both long contexts of every lane. Its lane use is the share of lane cycles in
+which a step enters the array, counted from the first product step of the
+job that starts last to the last product step of the job that ends first, so
+that all eight run their products for the whole span. For each lone MODEXP
+the probe also reports the long product's steps per cycle and its serial
+tail. A product's cycles run from its first step's grant to its last step's,
+both counted. Its tail runs from its last step to the write of its last
+result row, and to the first step of the next product. Every result is
+checked against the reference model. The target fails when a part fails or
+times out, leaves out one of its figure lines, or prints a figure that misses
+its target.
+
+On ``rtl/`` tree e6ced392 ``make perf-rsa`` printed these figures.
+
+==================================================  ===========================  ==================
+Figure                                              Value                        Target
+==================================================  ===========================  ==================
+2,048-bit MODEXP alone, descriptor fetch to record  1,419,569 cycles             at most 1,450,000
+4,096-bit MODEXP alone, descriptor fetch to record  11,556,795 cycles            at most 11,800,000
+Lanes busy, eight 1,024-bit MODEXPs, two per lane   92.1% over 360,683 cycles    at least 85%
+Long product at 32 words                            512 steps in 519 cycles      none
+Serial tail at 32 words, to the result / next step  27 / 30 cycles               none
+Long product at 64 words                            2,048 steps in 2,063 cycles  none
+Serial tail at 64 words, to the result / next step  43 / 46 cycles               none
+==================================================  ===========================  ==================
+
+A lone product thus takes 549 cycles at 32 words and 2,109 at 64, as in
+``make test-mmul-long``, and a step enters the array in 0.987 and 0.993 of
+the cycles of its product. The gaps are one cycle in every fourth iteration,
+in which the context fetches the next row of B from the store. The 2,582
+products at 2,048 bits and the 5,478 at 4,096 take all but 2,111 and 3,785
+cycles of the job, so the loads, the doublings, the moves and the store cost
+less than 0.2%. Against the design's 512 + 25 and 2,048 + 41 cycles per
+product, the row fetches of B add 7 and 15 cycles and the serial tail 5. In
+part 2 a product takes 256 cycles from its first to its last step, because
+the two contexts of a lane share the array's turns, and 22 more until the
+context's next product starts, so each lane takes 256 steps in every 278
+cycles. With other runs beside them, part 1 took 1,927 s, part 0 253 s and
+part 2 77 s.
+
 ``make test-top-long`` runs the 256-bit runs that the test command leaves out,
 the random mix among them, and the curves wider than 256 bits.
 ``make test-top-long-f`` does the same on ``isk_top_f`` with the other keyed

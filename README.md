@@ -101,6 +101,7 @@ error path. Set `BUILD` to use another build folder.
 | `make mutants` | each row of `dv/mutants/mutants.tsv` on a copy of the tree, against the test that the row names | shares the pool with `make test` | yes |
 | `make test-top-long`, `make test-top-long-f` | the other 256-bit runs, the random mix and the curves wider than 256 bits, on each build | hours, the longest run about 85 minutes | no |
 | `make perf`, `make perf-widths` | cycles per verification and lane use, and lane use at every width | a whole-top compile and up to 15 minutes for `perf` | no |
+| `make perf-rsa` | MODEXP cycles alone at 2,048 and 4,096 bits, lane use with eight 1,024-bit MODEXPs in flight, and the long product's steps per cycle and serial tail, on build F | a build F compile and about 35 minutes, set by the 4,096-bit part | no |
 | `make ct`, `make ct-directed`, `make ct-report` | SIGN, ECDH and KEYGEN over 1,000 random keys per curve in shards, the directed sets of `dv/tests/cases/`, and the merge of the committed results | a few minutes per 256-bit shard of 10 keys | no |
 | `make coverage` | line, branch, cover-point and microcode-word coverage | about an hour | no |
 | `make formal-seq` | the sequencer's issue order and bounded grant by induction, with free job contexts | a few minutes; one cover task fails | no |
