@@ -192,7 +192,6 @@ package isk_tb_pkg;
   longint long_first_busy[int];
   longint long_last_at[int];
   longint long_last_busy[int];
-  longint long_bound_products[int];
 
   function automatic void clear_long_probe();
     long_products = 0;
@@ -209,7 +208,6 @@ package isk_tb_pkg;
     long_first_busy.delete();
     long_last_at.delete();
     long_last_busy.delete();
-    long_bound_products.delete();
   endfunction
 
   function automatic void fail(string msg);

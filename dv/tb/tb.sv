@@ -172,7 +172,6 @@ module tb;
           long_first_busy.delete(Context);
           long_last_at.delete(Context);
           long_last_busy.delete(Context);
-          long_bound_products.delete(Context);
         end
         if (op_pop && op != `ISK_UOP_LMUL) chained = 0;
 
@@ -206,7 +205,6 @@ module tb;
           writing = 1;
           long_last_at[Context] = cycles;
           long_last_busy[Context] = lane_busy_total;
-          long_bound_products[Context] = long_bound_products.exists(Context) ? long_bound_products[Context] + 1 : 1;
         end
         if (writing && row_write) begin
           long_to_write += cycles - last_at;
