@@ -237,3 +237,72 @@ the issue architecture and is listed in the same form.
        ``make pnr UNIT=isk_seq PNR_SEQ_SLOTS=4``, outside the test command
        (routed flat at four slots with positive slack; the 16-slot layout
        is a known issue in the README)
+
+MODEXP
+------
+
+The plan for modular exponentiation on the multiplier lanes was reviewed the
+same way before its design work. The rows below are its findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 24
+     - At 2,048 bits a squaring X0 = X1² issued right after X1 = X0² read
+       row 0 of X1 before the output stage had written it, and restarted
+       chunk 0 of T before the previous result had been read, so both
+       results were wrong.
+     - high
+     - A long context runs one product at a time. The next product enters
+       the array after the previous result is in the store, and the output
+       stage keeps the rows of m that its final subtraction needs. The
+       serial tail is part of the cycle budget.
+     - ``test-mmul-long`` phase "widths", which squares back to back at
+       every N from 1 to 64 and offers each product in the cycle the
+       previous one is accepted, and ``modexp_sizes`` (an exponent of ones
+       at every fourth word count) in ``test-top`` and ``test-top-f``
+   * - 25
+     - T's 64-bit shift makes each step's four-word window span two 256-bit
+       rows, so an accumulator of one-port rows gives at most half a step
+       per cycle and misses every MODEXP cycle target by about two times.
+     - high
+     - T is held in flops as four word-interleaved banks with one read and
+       one write per step, shared by a lane's two long contexts.
+     - ``make perf-rsa``, outside the test command, which prints the steps
+       per cycle of a lone 4,096-bit product
+   * - 26
+     - The lane took m′ from the context modulus table, which only
+       CTX_LOAD fills, so a MODEXP reduced with the m′ of the context its
+       ignored context field named.
+     - medium
+     - BIND has the precompute unit check m and compute m′, and the long
+       context keeps m′, N and the bit length of m.
+     - ``modexp_values`` in ``test-top`` and ``test-top-f`` (context
+       fields naming a VALID and an INVALID context)
+   * - 27
+     - Four rings of 4,096-bit MODEXPs filled all 16 job slots, twelve of
+       them waiting for a store region, and an elliptic-curve ring got no
+       slot for about 25 ms.
+     - medium
+     - Each ring has a long attribute, and the ring unit fetches from a
+       long ring only while the slots held by long rings are below the
+       long-slot limit (``LONG_LIMIT``, reset value 4).
+     - ``modexp_limit`` in ``test-top``, and ``modexp_long_rings`` in
+       ``make test-top-long``, outside the test command (sixteen 4,096-bit
+       MODEXPs on four long rings while batches of verifies keep
+       completing)
+   * - 28
+     - A 520-byte exponent with leading zeros passed the checks, and build
+       F ran its windows over 4,160 bits, reading a stale register above
+       the staged exponent.
+     - medium
+     - The DMA passes on the effective length min(L, 512) bytes, which
+       bounds the windows.
+     - ``modexp_ct`` in ``test-top-f``, whose 520-byte exponent takes the
+       cycles of the same exponent as 512 bytes
