@@ -837,8 +837,7 @@ package isk_tests_f_pkg;
         seq  = probe_done - probe_start;
         if (probe_start < 0 || probe_done < 0)
           fail($sformatf("ct job %0d: no start handshake or job-done report seen at the sequencer ports", j));
-        foreach (probe_trace[i])
-        for (int part = 0; part < 3; part++) hash = (hash ^ probe_trace[i][32*part+:32]) * 32'h01000193;
+        hash = trace_hash();
         span_of.push_back(span);
         hash_of.push_back(hash);
         if (j == 1) begin
@@ -913,6 +912,197 @@ package isk_tests_f_pkg;
         $display("ct %s %s: %0d public jobs ran between the keyed jobs, %0d after each", curve, op_name,
                  mix_total, mix);
       $display("ct %s %s: %0d cycles simulated", curve, op_name, env.cycle());
+    endtask
+
+    // Hash the traced micro-ops. With after set, take only those issued after that cycle, their cycles
+    // counted from it.
+    function int unsigned trace_hash(longint after = -1);
+      int unsigned hash = 0;
+      foreach (probe_trace[i]) begin
+        uop_trace_t entry = probe_trace[i];
+        longint at = probe_first + longint'(entry[95:64]);
+        if (after >= 0) begin
+          if (at <= after) continue;
+          entry[95:64] = 32'(at - after);
+        end
+        for (int part = 0; part < 3; part++) hash = (hash ^ entry[32*part+:32]) * 32'h01000193;
+      end
+      return hash;
+    endfunction
+
+    // Directed MODEXP exponent: length of m in bits, effective length of e in bytes, name and e in hex
+    typedef struct {
+      int bits;
+      int effective;
+      string name;
+      string exponent;
+    } ct_modexp_case_t;
+
+    function bit hex_byte(string value);
+      foreach (value[i])
+      if (!(value[i] inside {["0" : "9"], ["a" : "f"]})) return 0;
+      return value.len() == 2;
+    endfunction
+
+    // Expand runs of bytes "<count>x<byte>" joined by commas, the byte in hex or rr for random bytes
+    function string expand_runs(string pattern, output bit ok);
+      string hex = "";
+      string rest = pattern;
+      ok = 0;
+      while (rest.len() > 0) begin
+        int cut = 0;
+        int count;
+        string piece;
+        string value;
+        while (cut < rest.len() && rest[cut] != ",") cut++;
+        piece = rest.substr(0, cut - 1);
+        rest  = cut < rest.len() ? rest.substr(cut + 1, rest.len() - 1) : "";
+        if (piece.len() < 4 || piece[piece.len()-3] != "x") return "";
+        count = piece.substr(0, piece.len() - 4).atoi();
+        value = piece.substr(piece.len() - 2, piece.len() - 1);
+        if (count < 1 || $sformatf("%0dx%s", count, value) != piece || (value != "rr" && !hex_byte(value)))
+          return "";
+        for (int i = 0; i < count; i++) hex = {hex, value == "rr" ? $sformatf("%02x", $urandom_range(255)) : value};
+      end
+      ok = hex.len() > 0;
+      return hex;
+    endfunction
+
+    // Read the cases of one length of m; a line that is neither a comment nor a case fails, and so does a
+    // case whose exponent does not have the effective length that its line gives
+    task read_ct_modexp_cases(string path, int bits, ref ct_modexp_case_t cases[$]);
+      int fd = $fopen(path, "r");
+      string line;
+      int number = 0;
+      if (fd == 0) begin
+        fail($sformatf("ct modexp: cannot open case file %s", path));
+        return;
+      end
+      while ($fgets(line, fd) > 0) begin
+        ct_modexp_case_t c;
+        string pattern;
+        int length;
+        bit ok;
+        number++;
+        if (line.len() > 0 && line[line.len()-1] == "\n") line = line.substr(0, line.len() - 2);
+        if (line.len() == 0 || line[0] == "#") continue;
+        if ($sscanf(line, "%d %d %s %s", c.bits, c.effective, c.name, pattern) != 4) begin
+          fail($sformatf("ct modexp: %s line %0d not parsed: %s", path, number, line));
+          continue;
+        end
+        c.exponent = expand_runs(pattern, ok);
+        length = c.exponent.len() / 2;
+        if (!ok) fail($sformatf("ct modexp: %s line %0d: exponent %s not parsed", path, number, pattern));
+        else if (c.effective != (length < ModexpBytes ? length : ModexpBytes))
+          fail($sformatf("ct modexp: %s line %0d: %0d exponent bytes, effective %0d given", path, number, length,
+                         c.effective));
+        else if (c.bits == bits) cases.push_back(c);
+      end
+      $fclose(fd);
+    endtask
+
+    // MODEXP constant time: one job in flight, random m, b and e of CT_BITS bits, each job timed on the bus
+    // and at the sequencer and its issued micro-ops hashed. With +CT_CASES the jobs after the first take
+    // the exponents of that length from a case file, each with random m and b.
+    task test_ct_modexp();
+      int bits = 1024;
+      int count = 100;
+      string cases_path = "";
+      ct_modexp_case_t cases[$];
+      bit directed;
+      longint compute_ref[int];
+      int unsigned tail_ref[int];
+      longint e2e_ref[int];
+      longint seq_ref[int];
+      int unsigned hash_ref[int];
+      uop_trace_t trace_ref[int][$];
+      int differ = 0;
+      void'($value$plusargs("CT_BITS=%d", bits));
+      void'($value$plusargs("CT_N=%d", count));
+      directed = $value$plusargs("CT_CASES=%s", cases_path);
+      require_full();
+      if (!probe_built) fail("the simulator was built without ISK_CT_PROBE");
+      if (bits < 2 || bits > 8 * ModexpBytes) fail($sformatf("ct modexp: CT_BITS=%0d", bits));
+      if (directed) begin
+        read_ct_modexp_cases(cases_path, bits, cases);
+        $display("ct modexp %0d: directed set %s, %0d cases after one job with random data", bits, cases_path,
+                 cases.size());
+        if (count != cases.size() + 1)
+          fail($sformatf("ct modexp: CT_N=%0d for %0d directed cases and the first job", count, cases.size()));
+        if (cases.size() == 0) fail($sformatf("ct modexp: %s has no case at %0d bits", cases_path, bits));
+      end
+      env.hang_cycles = 40_000_000;
+
+      // Deterministic bus and register timing
+      env.slave.set_speed(100, 100, 0);
+      env.slave.in_order = 1;
+      env.axil.max_gap = 0;
+      env.keys.stall_percent = 0;
+      env.rng.stall_percent = 0;
+      env.rng.pause_percent = 0;
+      env.fixed_layout = 1;
+      env.setup_ring(0, 4, 0, 1, 1, 1, 1);
+      wait_walker("after reset");
+      $display("ct modexp %0d: %0d jobs, one in flight", bits, count);
+
+      for (int j = 0; j < count && (!directed || j <= cases.size()); j++) begin
+        isk_job job = env.make_modexp(bits, bits);
+        longint compute;
+        longint e2e;
+        longint seq;
+        int unsigned hash;
+        int unsigned tail;
+        int length;
+        int effective;
+        if (directed && j > 0) begin
+          $display("ct modexp %0d job %0d: directed case %s", bits, j, cases[j-1].name);
+          job.operand[2] = cases[j-1].exponent;
+        end
+        job.cross_page = 0;
+        length = job.operand[2].len() / 2;
+        effective = length < ModexpBytes ? length : ModexpBytes;
+        probe_trace.delete();
+        probe_first = -1;
+        probe_start = -1;
+        probe_done = -1;
+        run_timed(job, compute, e2e);
+        if (job.status != StOk) fail($sformatf("ct modexp %0d job %0d: status %0d", bits, j, job.status));
+        if (probe_start < 0 || probe_done < 0)
+          fail($sformatf("ct modexp job %0d: no start handshake or job-done report seen at the sequencer ports", j));
+        seq  = probe_done - probe_start;
+        hash = trace_hash();
+        tail = trace_hash(watch_read_last);
+        $display("ct modexp %0d job %0d: %0d cycles from fetch to record, %0d from the last operand beat to the result, %0d from start to done, hash %h, tail %h, exponent %0d bytes, %0d effective",
+                 bits, j, e2e, compute, seq, hash, tail, length, effective);
+
+        // Hold every job to the first of its effective exponent length, and of its exponent byte length.
+        // A longer exponent read moves the operand beats, so only the span and micro-ops after the last
+        // beat are held across byte lengths.
+        if (!compute_ref.exists(effective)) begin
+          compute_ref[effective] = compute;
+          tail_ref[effective] = tail;
+          $display("ct modexp %0d: reference for %0d effective exponent bytes is job %0d, %0d micro-ops", bits,
+                   effective, j, probe_trace.size());
+        end else if (compute != compute_ref[effective] || tail != tail_ref[effective]) begin
+          differ++;
+          fail($sformatf("ct modexp %0d job %0d: %0d cycles from the last operand beat (reference %0d), tail %h (reference %h)",
+                         bits, j, compute, compute_ref[effective], tail, tail_ref[effective]));
+        end
+        if (!e2e_ref.exists(length)) begin
+          e2e_ref[length] = e2e;
+          seq_ref[length] = seq;
+          hash_ref[length] = hash;
+          trace_ref[length] = probe_trace;
+        end else if (e2e != e2e_ref[length] || seq != seq_ref[length] || hash != hash_ref[length]) begin
+          differ++;
+          fail($sformatf("ct modexp %0d job %0d: %0d cycles from fetch to record (reference %0d), %0d start to done (reference %0d), hash %h (reference %h)",
+                         bits, j, e2e, e2e_ref[length], seq, seq_ref[length], hash, hash_ref[length]));
+          first_difference(trace_ref[length], probe_trace);
+        end
+        if (j % 10 == 9) $display("ct modexp %0d: %0d jobs done at cycle %0d", bits, j + 1, env.cycle());
+      end
+      $display("ct modexp %0d: %0d jobs, %0d differ", bits, count, differ);
+      $display("ct modexp %0d: %0d cycles simulated", bits, env.cycle());
     endtask
 
     // Load the public mix of ct: three other curves of up to 256 bits in contexts 1 to 3, a random curve over
@@ -1595,7 +1785,7 @@ package isk_tests_f_pkg;
         "keyed": return 400_000_000;
         "sign_redraw", "blind_even", "keyed_operands", "ecdh_even_order", "kill_entropy": return 20_000_000;
         "keyed_composite": return 40_000_000;
-        "ct": return 64'd1_000_000_000_000;
+        "ct", "ct_modexp": return 64'd1_000_000_000_000;
         default: return super.cycle_budget(name);
       endcase
     endfunction
@@ -1618,6 +1808,7 @@ package isk_tests_f_pkg;
         "kill_entropy": test_kill_entropy();
         "keyed_composite": test_keyed_composite();
         "ct": test_ct();
+        "ct_modexp": test_ct_modexp();
         default: super.run(name);
       endcase
     endtask

@@ -165,13 +165,25 @@ module tb;
   // Record every micro-op the sequencer issues, with its issue cycle, and the probed job's start and done
   localparam int AuxUnits = `ISK_AUX_UNITS;
   initial probe_built = 1;
+
+  // Record the first source of an LMUL that names a MODEXP table entry (v3 to v18) as TablePick. The index
+  // mode fills in the entry from the exponent's digit, and the lane reads every entry in the same cycles, so
+  // the entry number is data rather than timing.
+  localparam int TablePick = 'hFF;
+  wire long_table_pick = dut.u_core.u_seq.m_mul_op == `ISK_UOP_LMUL && dut.u_core.u_seq.m_mul_srca >= 3 &&
+      dut.u_core.u_seq.m_mul_srca <= 18;
   always @(posedge clk) begin
     if (dut.u_core.u_seq.s_start_valid && dut.u_core.u_seq.s_start_ready)
       probe_job(cycles, 1, int'(dut.u_core.u_seq.s_start_slot));
     if (dut.u_core.u_seq.m_job_done_valid) probe_job(cycles, 0, int'(dut.u_core.u_seq.m_job_done_slot));
-    if (dut.u_core.u_seq.m_mul_valid && dut.u_core.u_seq.m_mul_ready)
+    if (dut.u_core.u_seq.m_mul_valid && dut.u_core.u_seq.m_mul_ready && !dut.u_core.u_seq.m_mul_long)
       probe_issue(cycles, 0, 'h20, int'(dut.u_core.u_seq.m_mul_dst), int'(dut.u_core.u_seq.m_mul_srca),
                   int'(dut.u_core.u_seq.m_mul_srcb), int'(dut.u_core.u_seq.m_mul_msel));
+    if (dut.u_core.u_seq.m_mul_valid && dut.u_core.u_seq.m_mul_ready && dut.u_core.u_seq.m_mul_long)
+      probe_issue(cycles, 0, int'(dut.u_core.u_seq.m_mul_op), int'(dut.u_core.u_seq.m_mul_dst),
+                  long_table_pick ? TablePick : int'(dut.u_core.u_seq.m_mul_srca), int'(dut.u_core.u_seq.m_mul_srcb),
+                  int'({dut.u_core.u_seq.m_mul_lane, dut.u_core.u_seq.m_mul_lctx, dut.u_core.u_seq.m_mul_imm,
+                        dut.u_core.u_seq.m_mul_msel}));
     if (dut.u_core.u_seq.m_alu_valid && dut.u_core.u_seq.m_alu_ready)
       probe_issue(cycles, 1, int'(dut.u_core.u_seq.m_alu_op), int'(dut.u_core.u_seq.m_alu_dst),
                   int'(dut.u_core.u_seq.m_alu_srca), int'(dut.u_core.u_seq.m_alu_srcb),

@@ -91,10 +91,11 @@ top-tb-stub-f:
 		-e 's|^    // ring interrupts|    input wire [63:0] s_key_data,\n    input wire s_key_last,\n    input wire s_key_valid,\n    output wire s_key_ready,\n    input wire [63:0] s_rng_data,\n    input wire s_rng_valid,\n    output wire s_rng_ready,\n\n    // ring interrupts|' \
 		> $(TOP_BUILD)/stubf/isk_top_f.v
 	printf '%s\n' '  isk_stub_core u_core ();' endmodule 'module isk_stub_core;' '  isk_stub_seq u_seq ();' endmodule \
-		'module isk_stub_seq;' '  wire m_mul_valid, m_mul_ready, m_mul_msel, m_alu_valid, m_alu_ready;' \
+		'module isk_stub_seq;' '  wire m_mul_valid, m_mul_ready, m_mul_msel, m_mul_long, m_mul_lctx, m_alu_valid, m_alu_ready;' \
 		'  wire [4:0] m_mul_dst, m_mul_srca, m_mul_srcb, m_alu_dst, m_alu_srca, m_alu_srcb;' \
 		'  wire [4:0] m_aux_dst, m_aux_srca, m_aux_srcb, m_aux_valid, m_aux_ready;' \
-		'  wire [5:0] m_alu_op, m_aux_op;' '  wire [23:0] m_alu_imm, m_aux_imm;' \
+		'  wire [5:0] m_mul_op, m_alu_op, m_aux_op;' '  wire [7:0] m_mul_imm;' '  wire [1:0] m_mul_lane;' \
+		'  wire [23:0] m_alu_imm, m_aux_imm;' \
 		'  wire s_start_valid, s_start_ready, m_job_done_valid;' '  wire [3:0] s_start_slot, m_job_done_slot;' endmodule \
 		>> $(TOP_BUILD)/stubf/isk_top_f.v
 	grep -q s_rng_ready $(TOP_BUILD)/stubf/isk_top_f.v
@@ -458,3 +459,69 @@ ct-short:
 	@$(MAKE) --no-print-directory ct CT_CURVES=prime256v1 CT_N=5 CT_REDRAW=8 CT_SHARDS=1 CT_DIR=$(TOP_BUILD)/ct-short \
 		CT_RESULTS=$(TOP_BUILD)/ct-short/results CT_SIM=$(TOP_BUILD)/ctsim/Vtb CT_SEED=1 CT_MIX=0
 TESTS += ct-short
+
+# MODEXP constant time in build F: CT_RSA_KEYS random m, b and e per length of m in CT_RSA_BITS, shared among
+# CT_SHARDS simulations as in make ct, and a directed set per length from CT_RSA_CASES. Each run writes
+# CT_RSA_RESULTS/modexp.<bits>.<shard>.txt or modexp.<bits>.directed.txt.
+CT_RSA_BITS ?= 1024 2048
+CT_RSA_KEYS ?= 100
+CT_RSA_DIR ?= $(TOP_BUILD)/ct-rsa
+CT_RSA_RESULTS ?= dv/ct/results_rsa
+CT_RSA_CASES ?= $(CT_CASES)/ct_modexp.txt
+CT_RSA_SHARD_LIST = $(if $(filter 1,$(CT_DIRECTED)),directed,$(or $(CT_SHARD),directed $(shell seq 0 $$(( $(CT_SHARDS) - 1 )))))
+CT_RSA_RUNS = $(foreach bits,$(CT_RSA_BITS),$(addprefix modexp.$(bits).,$(CT_RSA_SHARD_LIST)))
+
+.PHONY: ct-rsa ct-rsa-directed ct-rsa-report
+
+# Run one random shard or directed set of a length of m and write its result file
+$(CT_RSA_DIR)/%.log: $(CT_SIM)
+	@run=$(notdir $(basename $@)); set -- $${run//./ }; bits=$$2; shard=$$3; begin=$$(date +%s); \
+	if [ $$shard = directed ]; then \
+		seed=$(CT_SEED); cases=$(CT_RSA_CASES); directed=--directed; \
+		test -f $$cases || { echo "FAIL ct-rsa $$bits directed: no case file $$cases"; echo FAIL > $(@:.log=.result); exit 0; }; \
+		jobs=$$(( $$(grep -c "^$$bits " $$cases) + 1 )); extra="+CT_CASES=$$cases"; \
+		header="make ct-rsa-directed CT_RSA_BITS=$$bits CT_SHARD=directed CT_SHARDS=1 CT_N=$$jobs"; \
+		echo "ct-rsa: $$bits bits, directed set $$cases, $$jobs jobs, seed $$seed"; \
+	else \
+		seed=$$(( $(CT_SEED) + shard )); directed=; extra=; \
+		jobs=$(or $(CT_N),$$(( ($(CT_RSA_KEYS) + $(CT_SHARDS) - 1) / $(CT_SHARDS) ))); \
+		header="make ct-rsa CT_RSA_BITS=$$bits CT_SHARD=$$shard CT_SHARDS=$(CT_SHARDS) CT_N=$$jobs"; \
+		echo "ct-rsa: $$bits bits, shard $$shard of $(CT_SHARDS), $$jobs jobs, seed $$seed"; \
+	fi; \
+	header="$$header CT_SEED=$(CT_SEED) CT_SIM=$(CT_SIM) on rtl $(CT_RTL)"; \
+	if timeout $(CT_TIMEOUT) /usr/bin/time -f 'ct cpu: %U s user, %S s system' $(CT_SIM) +TEST=ct_modexp \
+		+CT_BITS=$$bits +CT_N=$$jobs $$extra +HANG_CYCLES=40000000 $(TOP_RUN_FLAGS) > $@.tmp 2>&1 \
+		&& grep -q '^1 passed, 0 failed' $@.tmp \
+		&& ! grep -qE '^core check: [0-9]+ results compared, [1-9]' $@.tmp \
+		&& python3 dv/ct/ct_modexp_result.py --log $@.tmp --out $(CT_RSA_RESULTS)/$$run.txt --bits $$bits \
+			--seed $$seed --jobs $$jobs $$directed --header "$$header"; \
+	then result=PASS; else result=FAIL; rm -f $(CT_RSA_RESULTS)/$$run.txt; fi; \
+	mv $@.tmp $@; echo $$result > $(@:.log=.result); \
+	echo "$$result ct-rsa $$bits $$shard in $$(( $$(date +%s) - begin )) s"; \
+	grep -E '^ct modexp .*(reference|differ$$)' $@ | sed 's/^/  /'; \
+	awk '/^ct cpu: / {cpu = $$3 + $$6} / cycles simulated$$/ {cycles = $$(NF - 2)} \
+		END {if (cpu > 0 && cycles > 0) printf "  %d cycles in %.1f CPU s, %.0f cycles per CPU second\n", \
+		cycles, cpu, cycles / cpu}' $@; \
+	if [ $$result = FAIL ]; then grep -m 8 -E 'ERROR|difference|Assertion|hang|limit|^core check|^ct-modexp-result' $@; fi
+
+# Run the shards and directed sets of every length in CT_RSA_BITS, JOBS at a time, and check the results
+# unless CT_SHARD or CT_DIRECTED picked a part of them
+ct-rsa:
+	$(call require_list,$(CT_RSA_RUNS),CT_RSA_BITS)
+	$(if $(filter-out $(shell seq 0 $$(( $(CT_SHARDS) - 1 ))) directed,$(CT_RSA_SHARD_LIST)),$(error CT_SHARD is not below CT_SHARDS))
+	@mkdir -p $(CT_RSA_DIR) $(CT_RSA_RESULTS)
+	@rm -f $(addprefix $(CT_RSA_DIR)/,$(addsuffix .log,$(CT_RSA_RUNS)) $(addsuffix .result,$(CT_RSA_RUNS)))
+	@$(MAKE) --no-print-directory -k $(SUB_J) $(addprefix $(CT_RSA_DIR)/,$(addsuffix .log,$(CT_RSA_RUNS))); \
+	$(call top_tally,$(CT_RSA_DIR),$(CT_RSA_RUNS)); \
+	echo "ct-rsa: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+	$(if $(CT_SHARD)$(filter 1,$(CT_DIRECTED)),,@$(MAKE) --no-print-directory ct-rsa-report)
+
+# Run the directed set of every length in CT_RSA_BITS alone
+ct-rsa-directed:
+	@$(MAKE) --no-print-directory ct-rsa CT_DIRECTED=1
+
+# Merge the committed MODEXP results and check every length of CT_RSA_BITS
+ct-rsa-report:
+	@python3 dv/ct/ct_modexp_report.py --dir $(CT_RSA_RESULTS) --rtl $(CT_RTL) --keys $(CT_RSA_KEYS) \
+		--bits "$(CT_RSA_BITS)" --cases $(CT_RSA_CASES)
