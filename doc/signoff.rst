@@ -135,6 +135,96 @@ with four shards and a layout beside it, and a directed set of P-521 about
 37 to 50 minutes. The lean simulator runs about 1.45 times the cycles per second
 of the simulator with every checker.
 
+MODEXP
+~~~~~~
+
+``make ct-rsa`` checks build F's MODEXP rule on the same lean simulator. For
+each length of m in ``CT_RSA_BITS`` (1,024 and 2,048) it shares
+``CT_RSA_KEYS`` jobs (100) with random m, b and e among ``CT_SHARDS``
+simulations, as ``make ct`` does, and runs the directed set of that length
+from ``dv/tests/cases/ct_modexp.txt``. m is odd with its top bit set, b is
+below m, and e has m's length with its top bit set. ``CT_SHARD`` runs only
+the shards it lists and ``CT_DIRECTED=1`` only the directed sets, for
+example::
+
+    make ct-rsa CT_RSA_BITS=2048 CT_SHARDS=20 CT_SHARD="14 15"
+
+When it has run every shard and directed set, ``make ct-rsa`` ends with
+``make ct-rsa-report``. Each run writes
+``dv/ct/results_rsa/modexp.<bits>.<shard>.txt`` or
+``modexp.<bits>.directed.txt``. Its first line names the make command, the
+simulator and the tree hash of ``rtl/``, and each further line is one job:
+
+==========  ==============================================================
+Column      Meaning
+==========  ==============================================================
+bits        the length of m
+seed        the run's seed (``CT_SEED`` + shard, or ``CT_SEED`` for the
+            directed set)
+job         the job's index in the run
+cycles      cycles from the descriptor's fetch (its read address
+            handshake) to the completion record's write address handshake
+compute     cycles from the job's last read beat to the write address
+            handshake of its result
+seq         cycles from the start handshake to the job-done report at the
+            sequencer's ports
+hash        the hash of the job's micro-op record
+tail        the hash of the micro-ops issued after the last read beat,
+            with their cycles counted from that beat
+bytes       the byte length L of e
+effective   ``min(L, 512)``
+kind        random, or the name of the directed case
+==========  ==============================================================
+
+The jobs of one length of m and one effective length of e form a group,
+which must show one ``compute`` figure and one ``tail`` hash. Jobs of the
+group whose exponents also have the same byte length must show one
+``cycles``, one ``seq`` and one ``hash`` figure. The two rules differ only
+for the exponents above 512 bytes, because their extra read beats move the
+job's own transfers, which the interface allows. The cases of effective
+length 512 therefore form a group of their own at each length of m, with
+512-byte exponents beside the 520-byte and 600-byte ones.
+
+``make ct-rsa-report`` merges the committed files. It fails when a length
+of ``CT_RSA_BITS`` has no shard results or no directed set, on fewer random
+jobs than ``CT_RSA_KEYS``, a missing shard, shards of different
+``CT_SHARDS``, a shared seed, results from another ``rtl/`` than the current
+tree or from a modified one, a directed set whose cases are not those of
+the case file, a group with two figures, or a line it cannot parse.
+
+The results below ran on ``rtl/`` tree e6ced392 with ``CT_SHARDS=20``, so
+each shard holds five random jobs. At 1,024 bits all 100 random jobs and
+the directed set ran. At 2,048 bits the directed set and 20 of the 100
+random jobs ran (shards 0 to 3), so ``make ct-rsa-report`` fails on the
+missing shards 4 to 19. Within each group every job showed the same
+figures, and every result matched the reference model.
+
+=====  =======  ======  ========  =========  =========  =========  ========
+Bits   e bytes  Random  Directed  Cycles     Compute    Seq        Hash
+=====  =======  ======  ========  =========  =========  =========  ========
+1,024  128      100     6         362,073    361,844    362,059    3128af6c
+1,024  512      0       2         1,425,777  1,425,524  1,425,763  bc4ac405
+1,024  520      0       1         1,425,778  1,425,524  1,425,764  1d0a8e29
+1,024  600      0       1         1,425,783  1,425,524  1,425,769  c8ae7d4d
+2,048  256      20      6         1,419,569  1,419,308  1,419,555  53796bf3
+2,048  512      0       2         2,825,025  2,824,748  2,825,011  a9b1d923
+2,048  520      0       1         2,825,026  2,824,748  2,825,012  815e149f
+2,048  600      0       1         2,825,031  2,824,748  2,825,017  89734bbb
+=====  =======  ======  ========  =========  =========  =========  ========
+
+At 1,024 bits the jobs with a 128-byte exponent share the tail hash
+228696c6, and the jobs of effective length 512 share 8e1f5db3. At 2,048
+bits they share 1407c97d and 82f79bf5. A 520-byte exponent takes one cycle
+more from fetch to record than a 512-byte one and a 600-byte exponent six,
+and the extra cycles all fall before the last read beat. The random column
+counts the shards' jobs, and each directed set also runs one job with
+random data first.
+
+At about 9,500 cycles per CPU second a 1,024-bit job takes about 40 CPU
+seconds and a 2,048-bit job about 150, so the 100 random jobs take about 65
+CPU minutes at 1,024 bits and 4 CPU hours at 2,048 bits. The directed sets
+take about 15 and 40 CPU minutes.
+
 Coverage
 --------
 

@@ -1374,6 +1374,60 @@ Case                                          Operations    Data
                                                             cycles are kept apart.
 ============================================  ============  ========================================
 
+MODEXP
+^^^^^^
+
+``make ct-rsa`` runs the ``ct_modexp`` test on the same lean simulator. A
+run takes one length of m (``+CT_BITS``, from ``CT_RSA_BITS``) and
+``+CT_N`` jobs, each with a new odd m of that length whose top bit is set,
+a b below m and an e of m's length whose top bit is set, all from the
+reference model. Ring 0 is a long ring with an in-flight limit of one, and
+the bus, register driver and streams run as in ``make ct``. Every job runs
+through the task that ``modexp_ct`` uses to time a job on the bus, with the
+probe on. Every result is checked against the reference model, which takes
+build F's result from ``BN_mod_exp_mont_consttime``, and the leak monitor
+searches every write beat for each exponent.
+
+The probe records a long micro-op on the MUL port with its operation, lane,
+long context and immediate, so that the hash tells LMUL, LCOPY and the
+moves apart. The first source of an LMUL is recorded as 0xFF when it names
+a table entry (v3 to v18), because the index mode fills in the entry from
+the exponent's digit and the lane reads every entry in the same cycles.
+The microcode checks of ``make test-ucode`` keep the index mode in the
+traced word instead. Short products are recorded as before, so the
+elliptic-curve hashes do not change.
+
+Each job gives five figures. Jobs of one effective exponent length must
+agree on the cycles from the job's last read beat to its first result write
+and on the hash of the micro-ops issued after that beat, their cycles
+counted from it. Jobs whose exponents also have the same byte length must
+agree on the cycles from descriptor fetch to record write, the cycles from
+start to done and the hash of the whole record. The first job of each
+length is the reference. A job that differs fails the run, and one whose
+whole record differs also prints the first differing micro-op.
+
+With ``+CT_CASES`` the jobs after the first take the exponents of that
+length from ``dv/tests/cases/ct_modexp.txt``, each with a new m and b. A
+line gives the length of m, the effective length of e, the case name and e
+as runs of bytes, and the file's header says which group each case joins.
+The run fails on a line it cannot parse or on an exponent whose effective
+length differs from its line's. The cases are these:
+
+========================  ==================================================
+Case                      Exponent
+========================  ==================================================
+``all_zero``              every byte zero, m's length
+``all_one``               every byte 0xFF, m's length
+``top_bit``               only the top bit set, m's length
+``bottom_bit``            only bit 0 set, m's length
+``leading_zero_byte``     one zero byte, then random bytes, m's length
+``leading_zeros``         half the bytes zero, then random bytes
+``random_512``            512 random bytes
+``all_one_512``           512 bytes of 0xFF
+``zeros_8_above_512``     8 zero bytes above 512 random bytes (520 bytes)
+``zeros_88_above_512``    88 zero bytes above 512 random bytes (600 bytes)
+========================  ==================================================
+
 Simulator speed
 ^^^^^^^^^^^^^^^
 

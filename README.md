@@ -102,6 +102,7 @@ error path. Set `BUILD` to use another build folder.
 | `make test-top-long`, `make test-top-long-f` | the other 256-bit runs, the random mix and the curves wider than 256 bits, on each build | hours, the longest run about 85 minutes | no |
 | `make perf`, `make perf-widths` | cycles per verification and lane use, and lane use at every width | a whole-top compile and up to 15 minutes for `perf` | no |
 | `make ct`, `make ct-directed`, `make ct-report` | SIGN, ECDH and KEYGEN over 1,000 random keys per curve in shards, the directed sets of `dv/tests/cases/`, and the merge of the committed results | a few minutes per 256-bit shard of 10 keys | no |
+| `make ct-rsa`, `make ct-rsa-directed`, `make ct-rsa-report` | build F's MODEXP over 100 random m, b and e at 1,024 and at 2,048 bits in shards, the directed exponents of `dv/tests/cases/ct_modexp.txt`, and the merge of the committed results | about 40 CPU seconds per 1,024-bit job and 150 per 2,048-bit job, so 4 CPU hours for the 100 at 2,048 bits | no |
 | `make coverage` | line, branch, cover-point and microcode-word coverage | about an hour | no |
 | `make formal-seq` | the sequencer's issue order and bounded grant by induction, with free job contexts | a few minutes; one cover task fails | no |
 | `make syn-lane`, `make synth` | one multiplier lane, and each whole build, synthesized and timed on ASAP7 | 15 minutes, and about an hour | no |
@@ -109,8 +110,8 @@ error path. Set `BUILD` to use another build folder.
 | `make test-gate`, `make test-gate-top` | the gate-level reset test of each unit's netlist in Icarus, and one top-level run with a unit's netlist in place of its RTL; `PNR_SEQ_SLOTS=4` tests the sequencer's four-slot netlist and `PNR_LANE_REDUCED=1` the lane of the multiplier's layout | 10 to 20 minutes per unit | no |
 
 Each run-list target stops with an error when its list is empty.
-`doc/signoff.rst` describes the options of `make ct`, `make synth` and
-`make pnr`.
+`doc/signoff.rst` describes the options of `make ct`, `make ct-rsa`,
+`make synth` and `make pnr`.
 
 ## Measured results
 
