@@ -14,6 +14,8 @@ module isk_ram_sp #(
 
 `ifdef ISK_ASAP7_MACROS
 
+  localparam integer FLOP_MAX_BITS = 4096;
+
   // Select the platform macro
   generate
     if (DEPTH == 256 && WIDTH == 256) begin : g_256x256
@@ -129,6 +131,23 @@ module isk_ram_sp #(
           .wd_in  (wdata),
           .rd_out (rdata)
       );
+    end else if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
+      // Keep a small array without a macro in flops, as the behavioral model does
+      // verilog_lint: waive unpacked-dimensions-range-ordering
+      reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
+      reg [WIDTH-1:0] rdata_reg;
+
+      always @(posedge clk) begin
+        if (en) begin
+          if (we) begin
+            mem_reg[addr] <= wdata;
+          end else begin
+            rdata_reg <= mem_reg[addr];
+          end
+        end
+      end
+
+      assign rdata = rdata_reg;
     end else begin : g_no_macro
       // Stop elaboration: the platform has no macro of this size.
       isk_ram_sp_error_no_macro_for_this_size u_error ();
