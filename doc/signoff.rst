@@ -199,50 +199,88 @@ depth in
 of after the floorplan's timing repair. Each build is synthesized module by
 module, because Yosys's coarse passes take too long on a whole build
 flattened. The joined netlist has no placement, an ideal clock and no
-wire load, so these figures are no sign-off of timing. The lane takes about
-15 minutes and the rest of each build about 40.
+wire load, so these figures are no sign-off of timing.
+
+Synthesis defines ``ISK_ASAP7_MACROS``, and ``isk_ram_sp`` then places each
+array on the platform's one-port macros. Each 96-row half of a lane's
+long-operand store sits on two ``fakeram7_64x256`` macros, so the four lanes
+hold 16 of them. An array of at most 4,096 bits that no macro fits (the
+16 x 128-bit buffers of the long DMA engines, for example) is kept in flops,
+and a larger one stops elaboration. The long contexts' rows of m and the
+accumulator banks are flops by design. The other inferred arrays of over
+4,096 bits in flops are the microcode ROM, the modulus table, the ALU result
+queue and the lane's phase buffers, as ``syn/top_v/config.mk`` and
+``syn/lane/config.mk`` state.
 
 The sequencer registers its issue decision. Each issue port has an output
 register and a skid entry, and jobs are granted from the ports' registered
 room, so no unit's ready reaches a job scoreboard in the same cycle.
 
-The results on ``rtl/`` tree e3a6b531 are:
+The results on ``rtl/`` tree a446b66a are:
 
 =====  ===============  ===========  =====  =========  ==========  =======
 Build  Stage            Worst slack  TNS    Cells      Area (um2)  Flops
 =====  ===============  ===========  =====  =========  ==========  =======
-V      as synthesized   +519 ps      0 ps   1,974,063  301,592     249,944
-V      after floorplan  +519 ps      0 ps   1,983,545  302,007     249,944
-F      as synthesized   +549 ps      0 ps   2,036,391  313,920     257,095
-F      after floorplan  +549 ps      0 ps   2,044,596  314,278     257,095
+V      as synthesized   +316 ps      0 ps   2,904,746  444,588     364,981
+V      after floorplan  +316 ps      0 ps   2,915,151  445,044     364,981
+F      as synthesized   +318 ps      0 ps   2,981,447  457,648     372,135
+F      after floorplan  +318 ps      0 ps   2,990,375  458,039     372,135
 =====  ===============  ===========  =====  =========  ==========  =======
 
-By unit, as synthesized, a unit's slack is that of the paths ending in its
-registers and macros, and ``top`` holds the glue outside the units:
+Area includes the macros, and the flop count leaves them out. By unit, after
+the floorplan, a unit's slack is that of the paths ending in its registers
+and macros, and ``top`` holds the glue outside the units:
 
 =====================  ============  ============  ============  ============
 Unit                   V slack       F slack       F cells       F flops
 =====================  ============  ============  ============  ============
-``u_regs``             +1,252 ps     +1,188 ps     24,526        3,467
-``u_ring``             +626 ps       +620 ps       73,830        11,692
-``u_dma``              +807 ps       +870 ps       48,973        7,466
-``u_seq``              +519 ps       +549 ps       170,387       11,230
-``u_ctx``              +699 ps       +752 ps       224,884       25,308
-``u_pre``              +848 ps       +920 ps       18,266        2,175
-``u_scal``             +859 ps       +678 ps       99,322        9,990
-``u_mmul`` (4 lanes)   +689 ps       +722 ps       1,175,859     160,064
-``u_alu``              +684 ps       +739 ps       160,343       20,392
-``u_opm``              +880 ps       +941 ps       30,963        4,019
-``g_key.u_key``                      +701 ps       9,037         1,292
-``top``                +1,545 ps     +1,545 ps     1             0
+``u_regs``             +1,126 ps     +1,194 ps     24,461        3,479
+``u_ring``             +650 ps       +636 ps       75,277        11,740
+``u_dma``              +598 ps       +593 ps       108,785       18,397
+``u_seq``              +316 ps       +318 ps       179,766       12,257
+``u_ctx``              +712 ps       +704 ps       225,642       25,308
+``u_pre``              +798 ps       +824 ps       19,486        2,213
+``u_scal``             +843 ps       +599 ps       111,355       11,750
+``u_mmul`` (4 lanes)   +650 ps       +663 ps       2,038,440     261,288
+``u_alu``              +660 ps       +712 ps       164,601       20,392
+``u_opm``              +633 ps       +653 ps       33,527        4,019
+``g_key.u_key``                      +579 ps       9,035         1,292
+``top``                +1,293 ps     +1,293 ps     0             0
 =====================  ============  ============  ============  ============
 
-Both builds at both stages ran for about 106 minutes on a machine shared
-with a layout and long simulations.
+On the release tree e3a6b531, before long mode, the same target gave +519 ps
+(V) and +549 ps (F) with 1,974,063 and 2,036,391 cells as synthesized.
 
-``make syn-lane`` synthesizes and floorplans one lane alone. On ``rtl/``
-tree 5ef7db69 its worst path runs from ``s_uop_nw`` through the phase pick
-and the modulus cache hit.
+On a machine shared with long simulations the lane took 30 minutes to
+synthesize, the rest of build V 58 minutes and of build F 41. Joining,
+floorplanning and timing one build took 10 to 13 minutes more, and timing it
+again as synthesized about 6 minutes. The floorplans of the joined builds
+peaked at 13.5 GB (V) and 13.9 GB (F), just under the 14 GB
+(``SYNTH_MEMORY_KB``) that each flow run may take.
+
+``make syn-lane`` synthesizes and floorplans one lane alone and stops after
+the floorplan's timing repair. The lane with long mode is compared below
+with the release lane before it. Cells, area and flops are as synthesized,
+and the slack is after the floorplan:
+
+===================  ===========  ===========  ==========  ========  ===========
+Lane                 ``rtl/``     Cells        Area (um2)  Flops     Worst slack
+===================  ===========  ===========  ==========  ========  ===========
+Without long mode    e3a6b531     293,898      40,662      40,012    +502.8 ps
+With long mode       a446b66a     509,530      73,639      65,318    +566.9 ps
+Difference                        +215,632     +32,977     +25,306
+===================  ===========  ===========  ==========  ========  ===========
+
+The difference is long mode with its paths into the lane, and its area
+includes the four store macros (6,070 um2). The lane's total negative slack
+is 0 ps. Its worst path was not read out on a446b66a. On ``rtl/`` tree
+5ef7db69 it ran from ``s_uop_nw`` through the phase pick and the modulus
+cache hit.
+
+The lane netlist that both targets used was synthesized on ``rtl/`` tree
+e6ced392, before ``isk_ram_sp`` kept small arrays without a macro in flops.
+The lane has no such array, and its elaborated design on a446b66a differs
+from that one only in the source line numbers of ``isk_ram_sp``.
 
 Layout
 ------

@@ -19,11 +19,14 @@ SYNTH_MEMORY_KB ?= 14680064
 
 .PHONY: syn-lane synth
 
+# Stop after the floorplan's timing repair, whose metrics give the slack.
+# Placing the long-operand store macros takes longer than the whole floorplan
+# and changes no timed path.
 syn-lane:
 	@test -n "$(FLOW_HOME)" || { echo "syn-lane: FLOW_HOME is not set"; exit 1; }
 	@echo "synthesizing the multiplier lane"
 	$(MAKE) $(SYN_FLOW_ARGS) DESIGN_CONFIG=$(CURDIR)/syn/lane/config.mk WORK_HOME=$(SYN_LANE_WORK) \
-		synth floorplan
+		$(SYN_LANE_WORK)/results/asap7/isk_mmul_lane/base/2_1_floorplan.odb
 	@echo "worst setup slack at the slow corner after floorplan (ps):"
 	@metrics=$$(ls $(SYN_LANE_WORK)/logs/asap7/isk_mmul_lane/base/2_1_floorplan.json 2>/dev/null); \
 	slack=$$(sed -n 's/.*"floorplan__timing__setup__ws" *: *\([-0-9.eE+]*\).*/\1/p' $$metrics | head -1); \
