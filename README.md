@@ -12,9 +12,11 @@ The RTL is Verilog-2005, with a SystemVerilog testbench, bound checkers and
 an OpenSSL reference model.
 
 The `VERSION` register reports release 1.0. This revision adds RSA modular
-exponentiation (MODEXP) on top of it, whose closure figures (cycle targets,
-constant time, coverage, proofs, synthesis and layout) are not measured
-yet, so it is not a release.
+exponentiation (MODEXP) on top of it. MODEXP's cycle targets, its
+constant time at 1,024 bits, a long-mode proof, mutants on its lines and
+the synthesis of both builds are measured, but its coverage, the lane's
+layout with long mode and part of its constant-time and long runs are not,
+so it is not a release.
 
 ```
  s_axil --> isk_regs --> isk_ring --(slot, descriptor)--> isk_seq --+-- MUL --> isk_mmul (4 lanes, long stores)
@@ -95,7 +97,7 @@ error path. Set `BUILD` to use another build folder.
 | --- | --- | --- | --- |
 | `make lint` | Verilator -Wall and slang on each build | under a minute | yes |
 | `make elab` | Yosys elaboration of each build, failing on latches, combinational loops and undriven or multiply driven nets | under a minute | yes |
-| `make test` | every unit test, the per-change top-level runs of both builds up to 256 bits, and `ct-short` | about 10 minutes on 8 cores | yes |
+| `make test` | every unit test, the per-change top-level runs of both builds up to 256 bits and MODEXPs with full-length exponents up to 1,024 bits, and `ct-short` | about 30 minutes on 8 cores beside the other phases | yes |
 | `make formal` | `formal-arb`, `formal-issue`, `formal-ring`, `formal-mmul` and the equivalence proofs of surviving mutants | about 5 minutes | yes |
 | `make test-top-seeds SEEDS=...`, `make test-top-seeds-f SEEDS=...` | the random mix of build V, or the keyed random mix of build F, once on each seed given | about 2 to 4 minutes per seed | no |
 | `make mutants` | each row of `dv/mutants/mutants.tsv` on a copy of the tree, against the test that the row names | shares the pool with `make test` | yes |
@@ -106,7 +108,7 @@ error path. Set `BUILD` to use another build folder.
 | `make ct-rsa`, `make ct-rsa-directed`, `make ct-rsa-report` | build F's MODEXP over 100 random m, b and e at 1,024 and at 2,048 bits in shards, the directed exponents of `dv/tests/cases/ct_modexp.txt`, and the merge of the committed results | about 40 CPU seconds per 1,024-bit job and 150 per 2,048-bit job, so 4 CPU hours for the 100 at 2,048 bits | no |
 | `make coverage` | line, branch, cover-point and microcode-word coverage | about an hour | no |
 | `make formal-seq` | the sequencer's issue order and bounded grant by induction, with free job contexts | a few minutes; one cover task fails | no |
-| `make syn-lane`, `make synth` | one multiplier lane, and each whole build, synthesized and timed on ASAP7 | 15 minutes, and about an hour | no |
+| `make syn-lane`, `make synth` | one multiplier lane, and each whole build, synthesized and timed on ASAP7 | about 45 minutes, and about an hour per build | no |
 | `make pnr UNIT=<unit>`, `make pnr-report` | the layout of `isk_dma`, `isk_ring`, `isk_seq` or `isk_mmul`, and its report; `PNR_SEQ_SLOTS=4` lays the sequencer out flat at four job slots | 1 to 2.5 hours per unit | no |
 | `make test-gate`, `make test-gate-top` | the gate-level reset test of each unit's netlist in Icarus, and one top-level run with a unit's netlist in place of its RTL; `PNR_SEQ_SLOTS=4` tests the sequencer's four-slot netlist and `PNR_LANE_REDUCED=1` the lane of the multiplier's layout | 10 to 20 minutes per unit | no |
 
@@ -117,20 +119,23 @@ Each run-list target stops with an error when its list is empty.
 ## Measured results
 
 The targets are those of the specification. The last column is the `rtl/`
-tree hash that the figure ran on. This revision's tree is e6ced392
-(`git rev-parse HEAD:rtl`), release 1.0's is e3a6b531. The figures of
-`make perf` and `make perf-widths` ran on tree efb56921, which differs from
-e6ced392 only in `isk_dma.v`'s sharing of the register write port between
-its element and long load engines, a path that elliptic-curve traffic never
-takes, so they hold for this revision. The other figures on trees e3a6b531,
-5ef7db69, fc9ba55c and 9ffe350b belong to release 1.0 and were not measured
-again on the MODEXP RTL (see the known issues).
+tree hash that the figure ran on. This revision's tree is a446b66a
+(`git rev-parse HEAD:rtl`), release 1.0's is e3a6b531. Tree a446b66a differs
+from e6ced392 only in the ASAP7 branch of the RAM wrapper `isk_ram_sp.v`,
+which only synthesis compiles (`ISK_ASAP7_MACROS`), so the simulation
+figures on e6ced392 hold for this revision. The figures of
+`make perf-widths` ran on tree efb56921, which differs from e6ced392 only in
+`isk_dma.v`'s sharing of the register write port between its element and
+long load engines, a path that elliptic-curve traffic never takes, so they
+hold too. The other figures on trees e3a6b531, 5ef7db69, fc9ba55c and
+9ffe350b belong to release 1.0 and were not measured again on the MODEXP RTL
+(see the known issues).
 
 | Figure | Value | Target | Make target | `rtl/` tree |
 | --- | --- | --- | --- | --- |
-| secp256k1 verify, 64 queued on one ring, amortized | 9,050 cycles | at most 11,250 | `make perf` | efb56921 |
-| P-256 verify, 64 queued on one ring, amortized | 9,504 cycles | at most 11,250 | `make perf` | efb56921 |
-| Lanes busy, secp256k1 / P-256 | 75.2% / 76.9% | at least 65% | `make perf` | efb56921 |
+| secp256k1 verify, 64 queued on one ring, amortized | 9,050 cycles | at most 11,250 | `make perf` | e6ced392 |
+| P-256 verify, 64 queued on one ring, amortized | 9,504 cycles | at most 11,250 | `make perf` | e6ced392 |
+| Lanes busy, secp256k1 / P-256 | 75.2% / 76.9% | at least 65% | `make perf` | e6ced392 |
 | Lanes busy, 16 in flight, 192 bits (prime192v1) | 66.1% | at least 65% | `make perf-widths` | efb56921 |
 | Lanes busy, 224 bits (secp224r1) | 77.1% | at least 65% | `make perf-widths` | efb56921 |
 | Lanes busy, 256 bits (secp256k1) | 74.7% | at least 65% | `make perf-widths` | efb56921 |
@@ -138,24 +143,31 @@ again on the MODEXP RTL (see the known issues).
 | Lanes busy, 384 bits (secp384r1) | 87.9% | at least 65% | `make perf-widths` | efb56921 |
 | Lanes busy, 512 bits (brainpoolP512r1) | 90.7% | at least 65% | `make perf-widths` | efb56921 |
 | Lanes busy, 521 bits (secp521r1) | 91.2% | at least 65% | `make perf-widths` | efb56921 |
+| MODEXP alone, 2,048-bit m and e, build F, descriptor fetch to record | 1,419,569 cycles | at most 1,450,000 | `make perf-rsa` | e6ced392 |
+| MODEXP alone, 4,096-bit m and e, same | 11,556,795 cycles | at most 11,800,000 | `make perf-rsa` | e6ced392 |
+| Lanes busy, eight 1,024-bit MODEXPs with 1,024-bit e, two per lane | 92.1% | at least 85% | `make perf-rsa` | e6ced392 |
+| Lone long product at 64 / 32 words: steps per cycle, and serial tail to the result / to the next product | 0.993 (2,048 steps in 2,063 cycles), 43 / 46 cycles; 0.987 (512 in 519), 27 / 30 cycles | none | `make perf-rsa` | e6ced392 |
+| MODEXP constant time, build F, one job in flight, 1,024-bit m | 100 random m, b and e and 6 directed exponents: 362,073 cycles and micro-op hash 3128af6c for every one; exponents of 512, 520 and 600 bytes: equal compute cycles | 100 random, identical counts | `make ct-rsa`, `make ct-rsa-directed` | e6ced392 |
+| MODEXP constant time, same, 2,048-bit m | 20 of 100 random and 6 directed: 1,419,569 cycles and hash 53796bf3 for every one; exponents of 512, 520 and 600 bytes: equal compute cycles | 100 random, identical counts | `make ct-rsa`, `make ct-rsa-directed` | e6ced392 |
 | One lane fed continuously, 256 / 521 bits | 100.0% / 100.0% | none | `make test-mmul` | e3a6b531 |
-| SIGN / ECDH / KEYGEN on P-256, one job in flight | 226,650 / 227,636 / 202,310 cycles, identical over 4 / 5 / 4 jobs | identical counts | `make ct-short` | e3a6b531 |
+| SIGN / ECDH / KEYGEN on P-256, one job in flight | 226,650 / 227,636 / 202,310 cycles, identical over 4 / 5 / 4 jobs | identical counts | `make ct-short` | a446b66a |
 | SIGN, ECDH, KEYGEN: directed set and random keys per operation | every pair's directed set (19 to 24 cases); random keys per operation 300 (secp256k1, brainpoolP256r1, P-256 SIGN and ECDH), 400 (P-256 KEYGEN), 10 (P-384, brainpoolP384r1), none (P-521, brainpoolP512r1); identical cycles and micro-op hash within each pair | 1,000 keys per curve, identical counts | `make ct`, `make ct-directed` | e3a6b531 |
-| Test command on 8 cores | 1,170 s, every check passes | at most 30 minutes | `.ci/run` | e3a6b531 |
+| Test command on 8 cores | 2,802 s with two other simulations running beside it, every check passes | at most 30 minutes | `.ci/run` | a446b66a |
 | Long runs, build F | 72 of 72 runs pass | all pass | `make test-top-long-f` | e3a6b531 |
+| MODEXP long runs, both builds | `modexp_long_verify.1` (four 4,096-bit MODEXPs beside 141 and 145 batches of verifies) and full-length `modexp_sizes.1.1` (17 to 32 words) pass in both; in build F `modexp_sizes.1.1`, `.1.2`, `modexp_mix.1`, `modexp_limit.1`, `modexp_abort.1` and `modexp_reset.1` of the extra list pass; in build V `random.1`, `random.2` and `random.3`, whose mix draws MODEXP, pass | all pass | `make test-top-long`, `make test-top-long-f` | e6ced392 |
 | Long runs, build V, the 31 that `make test-top-long` adds | 31 of 31 runs pass | all pass | `make test-top-long` | e3a6b531 |
 | Random mix on fresh seeds, 20 per build | 40 of 40 pass (seeds 4001 to 4020 and 5001 to 5020) | all pass | `make test-top-seeds`, `make test-top-seeds-f` | e3a6b531 |
 | Keyed commands on a composite n | `keyed_composite.1` passes | passes | `make test-top-f` | e3a6b531 |
 | Line / branch coverage of `rtl/` | 99.7% / 99.1% | at least 90% | `make coverage` | e3a6b531 |
 | Cover points / reachable microcode words hit | 58 of 58 / 2,703 of 2,704 | all, or listed with a reason | `make coverage` | e3a6b531 |
-| Proofs | `formal-arb`, `formal-issue` (the issue port's bounded grant at 16 jobs, unbounded), `formal-ring`, `formal-mmul` and the mutant equivalence proofs pass | all pass | `make formal` | e3a6b531 |
+| Proofs | `formal-arb`, `formal-issue` (the issue port's bounded grant at 16 jobs, unbounded), `formal-ring`, `formal-mmul` with its long task, and the mutant equivalence proofs pass | all pass | `make formal` | a446b66a |
 | Long product proof, one LMUL at N = 9 and 8-bit words, and its Verilator run | `long` passes at depth 248 for one m and B and the 256 values of A's low word; `long_sim` passes 2,000 random LMULs; the other ten tasks pass on the same tree | all pass | `make formal-mmul` | e6ced392 |
-| Mutants | 82 rows: 67 killed, 13 proved equivalent, 2 waived | none survives, at most 2 waived | `make mutants` | e3a6b531 |
-| Mutants on the lines MODEXP added or changed, M89 to M98 | 10 rows: 10 killed | none survives, at most 2 waived | `make mutants` | e6ced392 |
-| Lane worst setup slack, slow corner, 450 MHz, after floorplan | +502.8 ps (293,898 cells, 40,662 um2) | 0 ps or more | `make syn-lane` | 5ef7db69 |
-| Build V worst setup slack, slow corner, 450 MHz, as synthesized / after floorplan | +519 ps / +519 ps, total negative slack 0 ps | 0 ps or more | `make synth` with `SYNTH_TIMING_STAGE=1_synth`, and `make synth` | e3a6b531 |
-| Build F worst setup slack, same | +549 ps / +549 ps, total negative slack 0 ps | 0 ps or more | `make synth` with `SYNTH_TIMING_STAGE=1_synth`, and `make synth` | e3a6b531 |
-| Build V / F size as synthesized | 1,974,063 / 2,036,391 cells | none | `make synth` | e3a6b531 |
+| Mutants | 92 rows, M89 to M98 on the lines MODEXP added or changed among them: 77 killed, 13 proved equivalent, 2 waived | none survives, at most 2 waived | `make mutants` | a446b66a |
+| Lane with long mode, worst setup slack, slow corner, 450 MHz, after floorplan | +566.9 ps (509,530 cells, 73,639 um2, four 64 x 256 macros) | 0 ps or more | `make syn-lane` | a446b66a |
+| Cells and area that long mode adds to a lane, as synthesized | 215,632 cells, 32,977 um2 (6,070 um2 of it macros), 25,306 flops | none | `make syn-lane` on trees e3a6b531 and a446b66a | a446b66a |
+| Build V worst setup slack, slow corner, 450 MHz, as synthesized / after floorplan | +316 ps / +316 ps, total negative slack 0 ps | 0 ps or more | `make synth` with `SYNTH_TIMING_STAGE=1_synth`, and `make synth` | a446b66a |
+| Build F worst setup slack, same | +318 ps / +318 ps, total negative slack 0 ps | 0 ps or more | `make synth` with `SYNTH_TIMING_STAGE=1_synth`, and `make synth` | a446b66a |
+| Build V / F size as synthesized | 2,904,746 / 2,981,447 cells, 444,588 / 457,648 um2 | none | `make synth` | a446b66a |
 | `isk_dma` routed whole, setup / hold slack at WC | +248.1 ps / +54.1 ps, no DRC violation | 0 ps or more, no violation | `make pnr` | e3a6b531 |
 | `isk_ring` routed at 4 rings of 8 slots, same | +655.4 ps / +66.5 ps, no DRC violation | 0 ps or more, no violation | `make pnr` | fc9ba55c |
 | `isk_mmul` routed as one 16-bit lane, same | +320.0 ps / +57.1 ps, no DRC violation | 0 ps or more, no violation | `make pnr` | e3a6b531 |
@@ -177,25 +189,30 @@ None of these is a wrong result or a hang. Each names its kind.
 
 | Issue | Kind | Figure or reason |
 | --- | --- | --- |
-| MODEXP's closure is not measured: its cycle targets (`make perf-rsa` does not exist yet), constant time over random m, b and e (`make ct-rsa`), coverage of the long-mode RTL and its cover points, synthesis with the long-operand stores mapped to macros, and the lane's layout with long mode. | unmeasured target | the top-level tests check values, statuses and build F's equal cycle counts for a 512-byte and a 520-byte exponent only |
-| The 4,096-bit MODEXP runs of `make test-top-long` and `make test-top-long-f` (`modexp_long_verify`, `modexp_long_rings` and full-length `modexp_sizes`) and the random mixes that draw MODEXP have not run to completion on this revision. | unmeasured check | each 4,096-bit MODEXP takes about 11.5 million cycles; `make test` runs full-length exponents up to 1,024 bits |
-| A long product takes 549 cycles at 32 words and 2,109 at 64 in a chain of squarings, 12 and 20 cycles more than the serial tail budgeted in the design. | performance limit | printed by `make test-mmul-long`; the RSA cycle targets are not measured yet |
+| MODEXP's coverage is not measured: `make coverage` has not run on the long-mode RTL, and the test plan's long-mode cover points are not written yet. The lane has no layout with long mode. | unmeasured target | `make coverage` last ran on release 1.0's tree |
+| Of the MODEXP long runs, `modexp_long_rings.1` (sixteen 4,096-bit MODEXPs on long rings) had not finished in either build when this revision was committed, full-length `modexp_sizes.1.2` (33 to 48 words) and `.1.3` (49 to 64 words) have not run to completion, and the elliptic-curve long runs were not run again on the MODEXP RTL. | unmeasured check | `modexp_long_rings` takes about 80 million cycles, about three hours at the simulator's speed; `.1.3` takes about five hours |
+| A long product takes 549 cycles at 32 words and 2,109 at 64 in a chain of squarings, 12 and 20 cycles more than the design's budget: the fetch of B's next row costs one step cycle in every fourth iteration, and the serial tail is 5 cycles over. | performance limit | the MODEXP cycle targets are still met (`make perf-rsa`) |
 | The long task of `make formal-mmul` proves one LMUL at N = 9 words and 8-bit words for one m, one B and the 256 values of A's low word, on long context 0 with fixed store values. Its Verilator run (`long_sim`) checks the same assertions on 2,000 random LMULs at N = 9. Other N, the whole-store binding, LMUL's `ONE` flag, a refused register read, a second long product or short products beside it, and LDBL, LRMOD, LCOPY, LCMP and LMVO are in neither, and LBIND and LMVI run only as the product's setup. LRMOD's seed of 2^(64 (N - 1)) and its 64 doublings are written for 64-bit words, so at the proof's 8-bit words it would not give R mod m. | limit of the method | with 12 free bits of A the task took 467 s, past its 420 s (`doc/test_plan.rst`) |
 | The long contexts keep the rows of m in flops (16 rows for long context 0, 4 for long context 1, per lane), and each half of a long store is mapped onto two 64-row macros. | area | about 5 kbit of flops per lane beyond the design's budget |
 | In build F the DMA's long-load staging RAMs keep the last long operand of a job, which can be e, until the next long load overwrites it. | secret residue | the RAMs are read only by the long load engine, and no register, result or bus reads them |
 | `isk_mmul_lane.v` (932 lines), `isk_dma.v` (780), `isk_scal.v` (791), `isk_dma_rd.v` (762), `isk_mmul_lctx.v` (716) and `isk_seq_job.v` (629) are past the guide of about 600 lines. | style | most of the added lines are port wiring of the new long-mode modules |
-| `make formal-seq`, `make test-gate` and `make test-gate-top` have not been updated for the long-mode ports of the sequencer, the ring and the multiplier, and were not run on this revision. | unmeasured check | they run outside the test command |
+| `make ct-rsa` has run 20 of the 100 random MODEXPs at 2,048 bits, so `make ct-rsa-report` fails. | unmeasured target | about 3.2 CPU hours more at about 9,500 cycles per CPU second |
+| The micro-op hash of `make ct-rsa` records an LMUL whose source is a table entry with a marker instead of the entry, because the entry comes from the secret exponent's digit. | verification gap | the cycle counts cover the timing; `make test-ucode` checks the table index against the microcode |
+| `make lint` and `make elab` never compile the RAM wrapper's ASAP7 branch (`ISK_ASAP7_MACROS`), which only synthesis and `make test-key-macros` use. | verification gap | `make synth` elaborates it for both builds |
+| The joined floorplans of `make synth` peak at 13.5 GB (V) and 13.9 GB (F), just under its 14 GB memory limit (`SYNTH_MEMORY_KB`). | tool limit | set `SYNTH_MEMORY_KB` higher on a larger machine |
+| `make formal-seq`, `make test-gate` and `make test-gate-top` have not been updated for the long-mode ports of the sequencer, the ring and the multiplier, and were not run on this revision. The lane's gate-level file list lacks the long-mode files and a model of the `fakeram7_64x256` macro. | unmeasured check | they run outside the test command |
 | `make pnr UNIT=isk_seq` at the full 16 slots has no routed result. The hardened job block routes and meets, but the top level's global routing fails on congestion, mostly on M6 and M7 above the blocks. The sequencer is routed flat at four slots (`PNR_SEQ_SLOTS=4`), which the specification allows past 40,000 cells. | missed target | best -58.0 ps setup at WC after the clock-tree stage at 16 slots; +417.5 ps routed at 4 slots (`doc/signoff.rst`) |
 | `make ct` on release 1.0's tree has run 300 of 1,000 random keys per operation on secp256k1 and brainpoolP256r1 and for P-256 SIGN and ECDH, 400 for P-256 KEYGEN, 10 on P-384 and brainpoolP384r1 and none on P-521 and brainpoolP512r1, so `make ct-report` fails. Every pair's directed set passes. | unmeasured target | about 20 core-hours more for 1,000 keys on each 256-bit curve, and about 140 for 1,000 on every curve, at 28,600 cycles per CPU second (`doc/signoff.rst`) |
 | The ring and the lane are routed only at reduced sizes. | limit of the method | the specification allows reduced sizes past 40,000 cells |
-| No whole build is placed, so the timing margin left for placement and wires is not measured. | unmeasured check | +519 ps (V) and +549 ps (F) with ideal clocks and no wires |
+| No whole build is placed, so the timing margin left for placement and wires is not measured. | unmeasured check | +316 ps (V) and +318 ps (F) with ideal clocks and no wires, on tree a446b66a |
 | `isk_seq` synthesized alone with every input at 60% of the period misses. | probe beyond the budget | -136.5 ps from `s_start_slot`; nothing fails at the 20% of `constraint.sdc` |
 | `make test-gate-top` has not run on the lane. | unmeasured check | its four lanes are about 1.2 million cells in the top level; `make test-gate` passes on the lane's netlists at both sizes |
 | `make formal-seq` fails its `cover_aux` task. With the proof's assumption that an AUX unit's ready falls only after it takes a micro-op, no AUX micro-op is ever held, so that cover point is unreachable. Its three proofs pass. It stays outside `make formal`. | unreachable cover | `make formal-issue` proves the bounded grant in `make formal` |
 | M57 and M86 survive and are waived. | waiver | at most two are allowed; reasons in `dv/mutants/waivers.txt` |
 | One reachable microcode word is fetched by no run: VERIFY's SIG_INVALID for an r from p - 2n to below p - n. | coverage exclusion | reasons in `dv/cov/rom_misses.txt` |
 | `make coverage` is not in the test command. | unmeasured in CI | its runs take about an hour |
-| The test command has not been timed on a 2-core machine, nor the memory of two whole-top compiles there. | unmeasured check | about 7,000 s of CPU, so a little over an hour on 2 cores; `TOP_SERIAL_BUILD=1` serializes the compiles |
+| The test command took 2,802 s on 8 cores with two other simulations beside it, over its 30-minute target. `test-top` took 1,616 s and `test-top-f` 1,263 s in the shared pool, after the MODEXP runs added about 3,000 CPU seconds to them. | missed target | 2,802 s against 1,800 s; moving MODEXP parts above 1,024 bits or the mutant copies' whole-top rows out of the pool would shorten it |
+| The test command has not been timed on a 2-core machine, nor the memory of two whole-top compiles there. | unmeasured check | about 9,000 s of CPU, so over an hour on 2 cores; `TOP_SERIAL_BUILD=1` serializes the compiles |
 | The random mix, `keyed.1.1`, `keyed.1.2` and the other extra runs are not in the test command, and each top-level run has a 2,400 s wall-clock limit. | test scheduling | they run in `make test-top-long`; a heavily loaded machine can exceed the limit |
 | SIGN on a context whose n is not prime gives no valid signature, because k is inverted by Fermat's little theorem. | limit of the specification | keyed commands are defined only on contexts whose n is prime; `doc/interface.rst` (Contexts whose n is not prime) gives what the engine returns on the others, and `keyed_composite.1` checks it |
 | On curves with p > 2n, SIGN reduces x mod n bit by bit, and `make ct` has not run on such a curve. | unmeasured check | its micro-op trace is identical across nonces in the instruction-level model |
