@@ -96,8 +96,9 @@ Offset    Name               Access  Description
 ========  =================  ======  ========================================
 0x000     ``ID``             RO      0x49534B50
 0x004     ``VERSION``        RO      bits 31:16: major release (1); bits
-                                     15:0: minor release (0); reads
-                                     0x00010000 in release 1.0
+                                     15:0: minor release (1); reads
+                                     0x00010001 in release 1.1 (0x00010000
+                                     in release 1.0)
 0x008     ``BUILD``          RO      bit 0: full build (1 in build F);
                                      bits 11:8: rings (8); bits 20:16: job
                                      slots (16); bits 28:24: contexts (16)

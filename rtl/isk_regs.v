@@ -153,7 +153,7 @@ module isk_regs #(
   localparam integer C_LIMIT = 12;
 
   localparam [DATA_W-1:0] ID_VALUE = 32'h4953_4B50;
-  localparam [DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
+  localparam [DATA_W-1:0] VERSION_VALUE = 32'h0001_0001;
   localparam [DATA_W-1:0] BUILD_VALUE = {
     3'd0, 5'd`ISK_CTXS, 3'd0, 5'd`ISK_SLOTS, 4'd0, 4'd`ISK_RINGS, 7'd0, FULL_BUILD != 0
   };

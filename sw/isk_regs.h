@@ -26,7 +26,7 @@
 #define ISK_KEY_STATUS 0x058u
 
 #define ISK_ID_VALUE 0x49534B50u
-#define ISK_VERSION_VALUE 0x00010000u
+#define ISK_VERSION_VALUE 0x00010001u
 
 /* VERSION fields */
 #define ISK_VERSION_MAJOR(v) (((v) >> 16) & 0xFFFFu)

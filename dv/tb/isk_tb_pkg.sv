@@ -36,7 +36,7 @@ package isk_tb_pkg;
   localparam bit [11:0] RingPending = 12'h34;
 
   localparam bit [31:0] IdValue = 32'h49534B50;
-  localparam bit [31:0] VersionValue = 32'h00010000;
+  localparam bit [31:0] VersionValue = 32'h00010001;
   localparam bit [31:0] BuildValue = 32'h10100800;
   localparam int Rings = 8;
   localparam int Contexts = 16;

@@ -432,7 +432,7 @@ module isk_regs_tb;
     int r;
     int offset;
     if (addr == 12'h000) return 32'h4953_4B50;
-    if (addr == 12'h004) return 32'h0001_0000;
+    if (addr == 12'h004) return 32'h0001_0001;
     if (addr == 12'h008) return full_build ? 32'h1010_0801 : 32'h1010_0800;
     if (addr == 12'h010) return ctx_state;
     if (addr == 12'h014) return {16'd0, ctx_busy};
