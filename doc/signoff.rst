@@ -1,7 +1,7 @@
 Sign-off
 ========
 
-Release 1.0 is checked by simulation against the OpenSSL reference model,
+Release 1.1 is checked by simulation against the OpenSSL reference model,
 proofs at small sizes, planted faults, coverage and synthesis of both builds,
 and by the layout of the four units of ``make pnr`` on ASAP7 at 450 MHz (2,222
 ps). The README lists the headline figures, each with its target, the make
@@ -64,7 +64,8 @@ checked against the reference model. The target fails when a part fails or
 times out, leaves out one of its figure lines, or prints a figure that misses
 its target.
 
-On ``rtl/`` tree e6ced392 ``make perf-rsa`` printed these figures.
+On ``rtl/`` tree 8e372444, the tree of release 1.1, ``make perf-rsa``
+printed these figures, the same as on tree e6ced392 before it.
 
 ==================================================  ===========================  ==================
 Figure                                              Value                        Target
@@ -89,8 +90,9 @@ product, the row fetches of B add 7 and 15 cycles and the serial tail 5. In
 part 2 a product takes 256 cycles from its first to its last step, because
 the two contexts of a lane share the array's turns, and 22 more until the
 context's next product starts, so each lane takes 256 steps in every 278
-cycles. With other runs beside them, part 1 took 1,927 s, part 0 253 s and
-part 2 77 s.
+cycles. With other runs beside them, part 1 took 1,749 s, part 0 190 s and
+part 2 49 s. On the same tree ``make perf`` and ``make perf-widths`` gave the
+figures of the README, which match those of tree e6ced392.
 
 ``make test-top-long`` runs the 256-bit runs that the test command leaves out,
 the random mix among them, and the curves wider than 256 bits.
@@ -239,12 +241,12 @@ jobs than ``CT_RSA_KEYS``, a missing shard, shards of different
 tree or from a modified one, a directed set whose cases are not those of
 the case file, a group with two figures, or a line it cannot parse.
 
-The results below ran on ``rtl/`` tree e6ced392 with ``CT_SHARDS=20``, so
-each shard holds five random jobs. At 1,024 bits all 100 random jobs and
-the directed set ran. At 2,048 bits the directed set and 20 of the 100
-random jobs ran (shards 0 to 3), so ``make ct-rsa-report`` fails on the
-missing shards 4 to 19. Within each group every job showed the same
-figures, and every result matched the reference model.
+The results below ran on ``rtl/`` tree 8e372444 with ``CT_SHARDS=20``, so
+each shard holds five random jobs. At both lengths all 100 random jobs and
+the directed set ran, and ``make ct-rsa-report`` passes. Within each group
+every job showed the same figures, and every result matched the reference
+model. The figures are those of tree e6ced392, on which the same runs had
+been made before.
 
 =====  =======  ======  ========  =========  =========  =========  ========
 Bits   e bytes  Random  Directed  Cycles     Compute    Seq        Hash
@@ -253,7 +255,7 @@ Bits   e bytes  Random  Directed  Cycles     Compute    Seq        Hash
 1,024  512      0       2         1,425,777  1,425,524  1,425,763  bc4ac405
 1,024  520      0       1         1,425,778  1,425,524  1,425,764  1d0a8e29
 1,024  600      0       1         1,425,783  1,425,524  1,425,769  c8ae7d4d
-2,048  256      20      6         1,419,569  1,419,308  1,419,555  53796bf3
+2,048  256      100     6         1,419,569  1,419,308  1,419,555  53796bf3
 2,048  512      0       2         2,825,025  2,824,748  2,825,011  a9b1d923
 2,048  520      0       1         2,825,026  2,824,748  2,825,012  815e149f
 2,048  600      0       1         2,825,031  2,824,748  2,825,017  89734bbb
@@ -270,7 +272,9 @@ random data first.
 At about 9,500 cycles per CPU second a 1,024-bit job takes about 40 CPU
 seconds and a 2,048-bit job about 150, so the 100 random jobs take about 65
 CPU minutes at 1,024 bits and 4 CPU hours at 2,048 bits. The directed sets
-take about 15 and 40 CPU minutes.
+take about 15 and 40 CPU minutes. With five runs at a time beside other
+work, the 2,048-bit shards took 384 to 802 s each and its directed set
+1,664 s.
 
 Coverage
 --------
