@@ -302,12 +302,13 @@ Test                     What it checks
                          fourth word count an exponent of all ones for back
                          to back squarings; the jobs go to two long rings
                          and a normal ring
-``modexp_values``        at 2 to 63, 64, 65, 127, 521, 1,024 and 1,025 bits:
-                         b = 0, 1 and m - 1; e = 0 as one byte and as several,
-                         an empty e, e = 1 and 2, e longer than m; m of all
-                         ones; leading zero bytes on each operand and on all
-                         three beyond 512 bytes; m even, 1, 0 and empty; b = m
-                         and b above m; an even m with b above m (MODULUS); a
+``modexp_values``        at 2 to 63, 64, 65, 127 and 521 bits (part 0), 1,024
+                         bits (part 1) and 1,025 bits (part 2): b = 0, 1 and
+                         m - 1; e = 0 as one byte and as several, an empty e,
+                         e = 1 and 2, e longer than m; m of all ones; leading
+                         zero bytes on each operand and on all three beyond
+                         512 bytes; m even, 1, 0 and empty; b = m and b
+                         above m; an even m with b above m (MODULUS); a
                          nonzero byte above 4,096 bits in each operand and in
                          e beside an even m (RANGE); ``ctx`` naming a VALID
                          and an INVALID context; every operand and the
@@ -328,16 +329,17 @@ Test                     What it checks
 ``modexp_reset``         a reset while 16 MODEXPs run and wait on a long and
                          a normal ring, the reset values (``LONG_LIMIT`` 4,
                          ``LONG_USED`` 0), then MODEXPs and verifies
-``modexp_mix``           three rounds of 10 MODEXPs on a long ring, 12
-                         verifies on a high ring, CTX_LOADs of the contexts
-                         that the MODEXPs name (each must end with OK), and
-                         raw commands mixed with small MODEXPs
-``modexp_limit``         ``LONG_LIMIT`` 1, 2, 3 and 4 with 30 MODEXPs of up
-                         to 512 bits on three long rings and 12 verifies on
-                         a normal ring; ``LONG_USED`` sampled every 50 to
-                         400 cycles must stay at or below the limit and
-                         reach it; then the limit lowered from 6 to 2, after
-                         which ``LONG_USED`` may not rise until it is below 2
+``modexp_mix``           three rounds, one per part, of 10 MODEXPs on a long
+                         ring, 12 verifies on a high ring, CTX_LOADs of the
+                         contexts that the MODEXPs name (each must end with
+                         OK), and raw commands mixed with small MODEXPs
+``modexp_limit``         ``LONG_LIMIT`` 1, 2, 3 and 4 (parts 0 to 3) with 30
+                         MODEXPs of up to 512 bits on three long rings and 12
+                         verifies on a normal ring; ``LONG_USED`` sampled
+                         every 50 to 400 cycles must stay at or below the
+                         limit and reach it; then (part 4) the limit lowered
+                         from 6 to 2, after which ``LONG_USED`` may not rise
+                         until it is below 2
 ``modexp_ct``            build F, one job in flight, in-order bus with no
                          stall: a 512-byte exponent, the same exponent as
                          520 bytes, other m, b and e of the same lengths, and
@@ -397,11 +399,17 @@ FINV, FEXP                 ``ring_order.1``, ``ctx_reload_traffic.1`` and
 PADD, PDBL, PCHECK, PMUL,  ``field_raw.1.0``; PADD, PDBL, PMUL and PMUL2 on a
 PMUL2                      curve of even order in ``pmul_even.1``
                            (``isk_top_f``)
-MODEXP                     ``modexp_sizes.1.0`` to ``modexp_sizes.1.3``,
-                           ``modexp_values.1``, ``modexp_bus_error.1`` on
-                           both builds; ``modexp_mix.1``, ``modexp_limit.1``,
-                           ``modexp_abort.1`` and ``modexp_reset.1`` on
-                           ``isk_top_v``; ``modexp_ct.1`` on ``isk_top_f``
+MODEXP                     ``modexp_sizes.1.0`` (1 to 16 words, full-length
+                           exponents), ``modexp_values.1.0`` to
+                           ``modexp_values.1.2`` and ``modexp_bus_error.1``
+                           on both builds; ``modexp_sizes.1.1`` to
+                           ``modexp_sizes.1.3`` (17 to 64 words, short
+                           exponents), ``modexp_mix.1.0`` to
+                           ``modexp_mix.1.2``, ``modexp_limit.1.0`` to
+                           ``modexp_limit.1.4``, ``modexp_abort.1`` and
+                           ``modexp_reset.1`` on ``isk_top_v``;
+                           ``modexp_ct.1`` on ``isk_top_f``. Build F runs
+                           17 to 64 words in ``test-top-long-f``
 SIGN, ECDH, KEYGEN         ``keyed.1.0`` (secp160r1), ``keyed_random.1``,
                            ``key_zeroize.1``, ``blind_even.1``,
                            ``key_errors.1``, ``rng_abort.1`` and ``ct-short``
@@ -413,8 +421,9 @@ OK                         every run
 SIG_INVALID                ``verify.1.0`` (r or s zero, r = n, s >= n,
                            flipped signature or digest, forged signatures)
 RANGE                      ``verify.1.0`` (Q out of range), ``field_raw.1.0``,
-                           ``errlog_kinds.1``, ``modexp_values.1`` (an
-                           operand byte above 4,096 bits, b not below m)
+                           ``errlog_kinds.1``, ``modexp_values.1.0`` to
+                           ``.1.2`` (an operand byte above 4,096 bits, b not
+                           below m)
 NOT_ON_CURVE               ``verify.1.0``, ``field_raw.1.0``
 NOT_SQUARE                 ``field_raw.1.0`` draws x at random for each of
                            its DECOMPRESS jobs on secp160r1 (p = 3 mod 4), so
@@ -444,11 +453,11 @@ ABORTED                    ``rng_abort.1``; ``abort.1`` (both builds),
                            ABORTED for each job the ring had accepted
 KEY_INVALID                ``key_errors.1`` (zero, n, wider than n, a P-521
                            key on P-256)
-SUBGROUP                   ``ecdh_even_order.1`` (peers of order 2, 4, 2n
+SUBGROUP                   ``ecdh_even_order.1.0`` (peers of order 2, 4, 2n
                            and 4n on a curve of even order)
-MODULUS                    ``modexp_values.1`` (m even, 1, 0 and empty),
-                           ``modexp_bus_error.1`` (with a failed record
-                           write)
+MODULUS                    ``modexp_values.1.0`` to ``.1.2`` (m even, 1, 0
+                           and empty), ``modexp_bus_error.1`` (with a failed
+                           record write)
 build V                    ``test-top``
 build F                    ``test-top-f``, ``ct-short``
 abort                      ``abort.1`` (both builds), ``abort_desc_read.1``,
@@ -468,12 +477,15 @@ bus errors                 ``bus_error.1`` (operand read, result write with
                            ``isk_top_v``; not in the per-change run of
                            ``isk_top_f``
 curves of even order       ``even_order_verify.1.2`` (VERIFY, KEY_CHECK,
-                           DECOMPRESS), ``ecdh_even_order.1`` and
+                           DECOMPRESS), ``ecdh_even_order.1.0`` to ``.1.2``
+                           and
                            ``pmul_even.1`` (``isk_top_f``)
 failure while a job waits  ``kill_entropy.1`` and ``rng_abort.1``
 for entropy                (``isk_top_f``)
-long rings and the         ``modexp_limit.1`` (limits 1 to 4 and a lowered
-long-slot limit            limit), ``modexp_values.1``, ``modexp_sizes``
+long rings and the         ``modexp_limit.1.0`` to ``.1.3`` (limits 1 to 4)
+long-slot limit            and ``modexp_limit.1.4`` (a lowered limit),
+                           ``modexp_values.1.0`` to ``.1.2``,
+                           ``modexp_sizes``
 random mix                 ``keyed_random.1`` (``isk_top_f``); the build V
                            random mix (``random.1`` to ``random.3``) is not in
                            the per-change run
@@ -1703,17 +1715,17 @@ the completion record of a MODEXP that carries it.
 Cover point                        Event                                         Run expected to hit it
 =================================  ============================================  ==========================
 ``cov_long_both_contexts``         both long contexts of one lane bound          ``modexp_sizes.1.0``
-``cov_long_wait_phase``            a long product waiting while phases 4 and 5   ``modexp_mix.1``
+``cov_long_wait_phase``            a long product waiting while phases 4 and 5   ``modexp_mix.1.0``
                                    of its lane take no new product
 ``cov_bind_wait``                  a BIND waiting for a free store region        ``modexp_abort.1``
-``cov_long_limit_reached``         ``LONG_USED`` equal to ``LONG_LIMIT`` with a  ``modexp_limit.1``
+``cov_long_limit_reached``         ``LONG_USED`` equal to ``LONG_LIMIT`` with a  ``modexp_limit.1.0``
                                    long ring holding a descriptor to fetch
-``cov_long_uop_<name>``            each long micro-op of the microarchitecture   ``modexp_values.1``
+``cov_long_uop_<name>``            each long micro-op of the microarchitecture   ``modexp_values.1.0``
                                    (BIND, the product, doubling, copy, compare,
                                    the moves and NEXTD in long mode)
-``cov_modexp_status_ok``           a MODEXP completing with OK                   ``modexp_values.1``
-``cov_modexp_status_range``        a MODEXP completing with RANGE                ``modexp_values.1``
-``cov_modexp_status_modulus``      a completion with MODULUS                     ``modexp_values.1``
+``cov_modexp_status_ok``           a MODEXP completing with OK                   ``modexp_values.1.0``
+``cov_modexp_status_range``        a MODEXP completing with RANGE                ``modexp_values.1.0``
+``cov_modexp_status_modulus``      a completion with MODULUS                     ``modexp_values.1.0``
 ``cov_modexp_status_bus_error``    a MODEXP completing with BUS_ERROR            ``modexp_bus_error.1``
 ``cov_modexp_status_aborted``      a MODEXP completing with ABORTED              ``modexp_abort.1``
 =================================  ============================================  ==========================

@@ -1482,13 +1482,7 @@ package isk_tests_f_pkg;
     // order n gives x(d Q), a peer of order 2, 4, 2n or 4n completes with SUBGROUP without a draw, and P-256
     // shows the same peers' outcomes on a curve of prime order
     task test_ecdh_even_order();
-      string orders[5] = '{"2", "4", "n", "2n", "4n"};
-      int slots[3] = '{9, 3, 2};
-      string slot_names[3] = '{"empty slot", "key n", "key n - 1"};
       int even_curve = isk_model_order_curve(0);
-      string peer;
-      string label;
-      isk_job job;
       require_full();
       if (even_curve < 0) begin
         fail("no curve of known even order over the prime of prime256v1");
@@ -1505,6 +1499,17 @@ package isk_tests_f_pkg;
       load_key(2, isk_model_gen_key(even_curve, KeyNMinus1));
       load_key(3, isk_model_gen_key(even_curve, KeyN));
 
+      // Part 0 takes the peers of every order, part 1 the slots and raw jobs, part 2 SIGN, KEYGEN and P-256
+      if (part < 0 || part == 0) ecdh_peer_orders(even_curve);
+      if (part < 0 || part == 1) ecdh_slots(even_curve);
+      if (part < 0 || part == 2) ecdh_sign_p256(even_curve);
+    endtask
+
+    task ecdh_peer_orders(int even_curve);
+      string orders[5] = '{"2", "4", "n", "2n", "4n"};
+      string peer;
+      string label;
+      isk_job job;
       $display("ECDH with peers of every order");
       for (int code = 0; code < 5; code++) begin
         if (!isk_model_gen_order(even_curve, OpEcdh, code, GenValid)) begin
@@ -1523,7 +1528,14 @@ package isk_tests_f_pkg;
           $display("  peer of order n: status %0d", job.status);
         end else run_without_draw(job, label);
       end
+    endtask
 
+    task ecdh_slots(int even_curve);
+      int slots[3] = '{9, 3, 2};
+      string slot_names[3] = '{"empty slot", "key n", "key n - 1"};
+      string peer;
+      string label;
+      isk_job job;
       $display("ECDH with a peer of order 2n and an empty slot, an invalid key and the key n - 1");
       void'(isk_model_gen_order(even_curve, OpEcdh, 3, GenValid));
       peer = isk_model_operand(0);
@@ -1545,7 +1557,9 @@ package isk_tests_f_pkg;
       job.operand[1] = isk_model_scalar_parity(even_curve, 1);
       run_single(0, job);
       $display("  k T with an odd k: status %0d", job.status);
+    endtask
 
+    task ecdh_sign_p256(int even_curve);
       $display("SIGN and KEYGEN on the curve of even order, then SIGN with the new key");
       run_single(0, keyed_job(even_curve, OpSign, 0, 0, GenValid, 32));
       run_single(0, keyed_job(even_curve, OpKeygen, 0, 5));

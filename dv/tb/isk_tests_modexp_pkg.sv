@@ -126,6 +126,9 @@ package isk_tests_modexp_pkg;
         int bits = sizes[s];
         int e_bits = bits > 256 ? 64 : bits;
         isk_job job;
+
+        // Part 0 takes the sizes up to 521 bits, part 1 1,024 bits and part 2 1,025 bits
+        if (part >= 0 && (s < 5 ? 0 : s - 4) != part) continue;
         $display("modexp values at %0d bits", bits);
         q.delete();
 
@@ -341,6 +344,7 @@ package isk_tests_modexp_pkg;
       env.load_curve(1, 0, secp256k1);
       env.load_curve(1, 1, p256);
       for (int round = 0; round < 3; round++) begin
+        if (part >= 0 && round != part) continue;
         $display("modexp mix round %0d", round);
         env.slave.set_speed($urandom_range(30, 100), $urandom_range(30, 100), $urandom_range(0, 40));
         foreach (queues[r]) queues[r].delete();
@@ -389,6 +393,7 @@ package isk_tests_modexp_pkg;
       foreach (limits[l]) begin
         isk_job queues[4][$];
         int limit = limits[l];
+        if (part >= 0 && l != part) continue;
         env.setup_ring(0, 16);
         for (int r = 1; r < 4; r++) env.setup_ring(r, 16, r == 3, 1, 16, 1, 1);
         env.axil.write(RegLongLimit, limit);
@@ -421,7 +426,7 @@ package isk_tests_modexp_pkg;
         if (long_limit_hits == 0) fail($sformatf("coverage: LONG_USED never reached LONG_LIMIT %0d", limit));
         foreach (queues[r]) report($sformatf("  ring %0d", r), queues[r]);
       end
-      lower_limit();
+      if (part < 0 || part == 4) lower_limit();
     endtask
 
     // Lower LONG_LIMIT below LONG_USED: no long fetch until enough of the long descriptors complete
