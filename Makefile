@@ -41,7 +41,7 @@ POOL_FILES_lint = $(call phase_logs,lint,$(addprefix lint-,$(BUILDS)))
 POOL_FILES_elab = $(call phase_logs,elab,$(addprefix elab-,$(BUILDS)))
 POOL_FILES_test = $(call phase_logs,test,$(TESTS))
 POOL_FILES_formal = $(call phase_logs,formal,$(FORMAL))
-POOL_FIRST := ct-short test-top-f test-top test-seq formal-mmul
+POOL_FIRST := ct-short test-top-f test-top test-seq test-mmul-long test-mmul seq-1 seq-2 formal-mmul
 
 # Named together, every phase reports even after an earlier one fails, and the command still fails
 ifeq ($(MAKELEVEL),0)

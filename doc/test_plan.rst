@@ -1023,10 +1023,16 @@ whole DMA test takes under 150,000 cycles, so a copy that hangs trips the
 testbench's watchdog at two million cycles instead of at 160 million, and the
 watchdog is still a kill.
 
-Each row is one job of the pool that the phases of the test command share.
-A row starts once the product has built the simulator that its catching test
-needs. Beside ``make test``, where the product's test compiles its own
-simulator, the row starts once that test has finished.
+Each row is one job of the pool that the phases of the test command share,
+except the sequencer rows. Every sequencer compile holds one of two locks,
+and a row started on its own would hold its pool slot idle while it waited
+for one, so the sequencer rows run one after another in two chains, each
+chain one job that starts with the product's first checks. Their first
+compiles wait on the locks behind the product's own sequencer compiles. A
+unit row starts once the product has built the simulator that its catching
+test needs. A top-level row starts with the other rows and, beside
+``make test``, waits in its job until the product's simulator exists or the
+product's top-level test has ended.
 The copy compiles through the product's compiler cache, so only the C++ files
 that the fault changes are compiled again. A top-level row builds the
 whole-engine simulator in its copy while it holds a lock, so that only one

@@ -144,6 +144,17 @@ lines = open(p).read().split("\n"); lines[n - 1] = t; open(p, "w").write("\n".jo
     # Build the simulator under a lock, since only one whole-top compile may run at a time
     local sim=sim
     [[ $test == build/top/runsf/* || $test == build/top/longf/* ]] && sim=simf
+
+    # Beside the product's top-level test, wait until its simulator is built or the test has ended, so that
+    # the copy finds the files its fault leaves unchanged in the compiler cache
+    if [[ -n ${MUTANT_WAIT_SIM:-} ]]; then
+      local waited=0
+      until [[ -e $MUTANT_WAIT_SIM ]] || grep -q '^exit ' "${MUTANT_WAIT_LOG:-/dev/null}" 2>/dev/null ||
+        ((waited >= 3600)); do
+        sleep 10
+        waited=$((waited + 10))
+      done
+    fi
     (
       flock 9
       timeout 1800 make -C "$dir" --no-print-directory BUILD=build POOL_PHASES= CCACHE_DIR="$build/ccache" SEQ_COMPILE_LOCK="$build/seq-compile.lock" \
