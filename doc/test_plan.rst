@@ -400,16 +400,17 @@ PADD, PDBL, PCHECK, PMUL,  ``field_raw.1.0``; PADD, PDBL, PMUL and PMUL2 on a
 PMUL2                      curve of even order in ``pmul_even.1``
                            (``isk_top_f``)
 MODEXP                     ``modexp_sizes.1.0`` (1 to 16 words, full-length
-                           exponents), ``modexp_values.1.0`` to
-                           ``modexp_values.1.2`` and ``modexp_bus_error.1``
+                           exponents), ``modexp_values.1.0``,
+                           ``modexp_values.1.1`` and ``modexp_bus_error.1``
                            on both builds; ``modexp_sizes.1.1`` to
                            ``modexp_sizes.1.3`` (17 to 64 words, short
-                           exponents), ``modexp_mix.1.0`` to
-                           ``modexp_mix.1.2``, ``modexp_limit.1.0`` to
-                           ``modexp_limit.1.4``, ``modexp_abort.1`` and
-                           ``modexp_reset.1`` on ``isk_top_v``;
-                           ``modexp_ct.1`` on ``isk_top_f``. Build F runs
-                           17 to 64 words in ``test-top-long-f``
+                           exponents), ``modexp_values.1.2`` (1,025 bits),
+                           ``modexp_mix.1.0`` to ``modexp_mix.1.2``,
+                           ``modexp_limit.1.0`` to ``modexp_limit.1.4``,
+                           ``modexp_abort.1`` and ``modexp_reset.1`` on
+                           ``isk_top_v``; ``modexp_ct.1`` on ``isk_top_f``.
+                           Build F runs its moduli above 1,024 bits in
+                           ``test-top-long-f``
 SIGN, ECDH, KEYGEN         ``keyed.1.0`` (secp160r1), ``keyed_random.1``,
                            ``key_zeroize.1``, ``blind_even.1``,
                            ``key_errors.1``, ``rng_abort.1`` and ``ct-short``

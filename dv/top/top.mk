@@ -240,15 +240,15 @@ perf-rsa: $(TOP_BUILD)/perff/Vtb
 
 # Build F runs. A keyed job takes hundreds of thousands of cycles, so the per-change run keeps the keyed
 # curve of secp160r1, the key errors, zeroize, even blinded scalars, an abort of entropy waits, the keyed
-# random mix, the MODEXP constant-time check, sizes up to 16 words, values and bus errors and a few build
-# V tests on isk_top_f. The rest of the 256-bit runs, the MODEXP sizes above 16 words, the other keyed
+# random mix, the MODEXP constant-time check, sizes and values up to 1,024 bits, bus errors and a few
+# build V tests on isk_top_f. The rest of the 256-bit runs, the MODEXPs above 1,024 bits, the other keyed
 # curves and every build V test run in test-top-long-f.
 TOP_F_RUNS ?= keyed.1.0 keyed_composite.1 blind_even.1 modexp_sizes.1.0 modexp_ct.1 kill_entropy.1 \
-	ecdh_even_order.1.0 ecdh_even_order.1.1 ecdh_even_order.1.2 modexp_values.1.1 modexp_values.1.2 \
-	modexp_values.1.0 pmul_even.1 keyed_random.1 key_zeroize.1 rng_abort.1 key_errors.1 modexp_bus_error.1
+	ecdh_even_order.1.0 ecdh_even_order.1.1 ecdh_even_order.1.2 modexp_values.1.1 modexp_values.1.0 \
+	pmul_even.1 keyed_random.1 key_zeroize.1 rng_abort.1 key_errors.1 modexp_bus_error.1
 TOP_F_V_RUNS ?= abort.1 verify.1.0 reg_reset.1 reg_access.1 reset_first_cycle.1
-TOP_F_EXTRA_RUNS ?= modexp_sizes.1.3 modexp_sizes.1.2 modexp_sizes.1.1 modexp_mix.1 modexp_limit.1 modexp_abort.1 \
-	modexp_reset.1 keyed.1.2 keyed.1.1 key_slots.1 key_reset.1 rng_pause.1 sign_redraw.1 keyed_operands.1 \
+TOP_F_EXTRA_RUNS ?= modexp_sizes.1.3 modexp_sizes.1.2 modexp_sizes.1.1 modexp_values.1.2 modexp_mix.1 modexp_limit.1 \
+	modexp_abort.1 modexp_reset.1 keyed.1.2 keyed.1.1 key_slots.1 key_reset.1 rng_pause.1 sign_redraw.1 keyed_operands.1 \
 	ring_order.1 bus_error.1 reset_traffic.1 field_raw.1.0
 TOP_F_LONG_RUNS ?= keyed.1.3 keyed.1.4 keyed.1.5 keyed.1.6 keyed.1.7 $(sort $(TOP_RUNS) $(TOP_EXTRA_RUNS) $(TOP_LONG_RUNS))
 
