@@ -41,7 +41,15 @@ POOL_FILES_lint = $(call phase_logs,lint,$(addprefix lint-,$(BUILDS)))
 POOL_FILES_elab = $(call phase_logs,elab,$(addprefix elab-,$(BUILDS)))
 POOL_FILES_test = $(call phase_logs,test,$(TESTS))
 POOL_FILES_formal = $(call phase_logs,formal,$(FORMAL))
-POOL_FIRST := ct-short test-top-f test-top test-seq test-mmul-long test-mmul seq-1 seq-2 formal-mmul
+POOL_FIRST := ct-short test-top-f test-top pool-builds seq-1 seq-2 eqy-mutants formal-mmul formal-issue
+
+# Simulators that unit checks take as prerequisites (POOL_BUILDS) are built beside make test's first checks,
+# at pool-builds in POOL_FIRST, and their checks (POOL_LATE) run after the other checks but before the
+# mutant rows. Note that make starts a check whose prerequisite is still being built only after it has
+# started every check that it can start at once, so such a check must not come before its simulator is
+# likely to be done.
+POOL_BUILDS :=
+POOL_LATE :=
 
 # Named together, every phase reports even after an earlier one fails, and the command still fails
 ifeq ($(MAKELEVEL),0)
@@ -102,8 +110,12 @@ formal: pool
 # being built only after it has started every check that it can start at once, so a long check compiles
 # its own simulator rather than waiting on one.
 pool_all = $(foreach phase,$(pool_phases),$(POOL_FILES_$(phase)))
-pool_first = $(foreach name,$(POOL_FIRST),$(filter %/$(name).log %/$(name).tsv,$(pool_all)))
-pool_order = $(pool_first) $(filter-out $(pool_first),$(pool_all))
+pool_builds = $(if $(filter test,$(pool_phases)),$(POOL_BUILDS))
+pool_first = $(foreach name,$(POOL_FIRST),$(if $(filter pool-builds,$(name)),$(pool_builds), \
+	$(filter %/$(name).log %/$(name).tsv,$(pool_all))))
+pool_late = $(foreach name,$(POOL_LATE),$(filter %/$(name).log,$(pool_all)))
+pool_order = $(pool_first) $(filter-out $(pool_first) $(pool_late) $(POOL_FILES_mutants),$(pool_all)) $(pool_late) \
+	$(filter-out $(pool_first),$(POOL_FILES_mutants))
 
 pool:
 	$(call require_list,$(pool_all),the check list of $(pool_phases))

@@ -24,9 +24,9 @@ mutant_seq_ids := $(foreach row,$(MUTANT_LIST),$(if $(filter test-seq%,$(call mu
 mutant_chain = $(foreach index,$(shell seq $(1) $(MUTANT_SEQ_CHAINS) $(words $(mutant_seq_ids))),$(word $(index),$(mutant_seq_ids)))
 MUTANT_CHAINS := $(if $(mutant_seq_ids),$(addprefix seq-,$(shell seq $(MUTANT_SEQ_CHAINS))))
 
-# Rows whose test builds the whole engine or the long-mode lane go ahead of the short unit rows
-mutant_long_ids := $(foreach row,$(MUTANT_LIST),$(if $(filter build/top/% test-mmul-long,$(call mutant_test,$(row))), \
-	$(call mutant_id,$(row))))
+# Rows whose test builds the whole engine or the multiplier go ahead of the short unit rows
+mutant_long_ids := $(foreach test,build/top/% test-mmul-long test-mmul,$(foreach row,$(MUTANT_LIST), \
+	$(if $(filter $(test),$(call mutant_test,$(row))),$(call mutant_id,$(row)))))
 mutant_rest_ids := $(filter-out $(mutant_seq_ids) $(mutant_long_ids),$(MUTANT_ROWS))
 POOL_FILES_mutants = $(MUTANT_CHAINS:%=$(BUILD)/mutants/chains/%.tsv) \
 	$(addprefix $(BUILD)/mutants/rows/,$(addsuffix .tsv,$(mutant_long_ids) $(mutant_rest_ids)))

@@ -63,6 +63,9 @@ $(MMUL_LONG): $(MMUL_LONG_SRC) $(REF_SRC) rtl/isk_defs.vh $(wildcard rtl/isk_mmu
 		-Mdir $(MMUL_BUILD)/long -o Vtb_isk_mmul_long $(REF_SRC) $(MMUL_LONG_SRC)
 
 $(BUILD)/logs/test/test-mmul-long.log: $(MMUL_LONG)
+# Simulators the pool builds first
+POOL_BUILDS += $(MMUL_LONG) $(MMUL_BUILD)/Vtb_isk_mmul $(MMUL_BUILD)/lane/Vtb_isk_mmul_lane
+POOL_LATE += test-mmul-long test-mmul test-mmul-gen
 
 # Every N from 1 to 64, squaring chains, two contexts per lane, products beside long work and resets
 test-mmul-long: $(MMUL_LONG)

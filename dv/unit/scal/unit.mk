@@ -27,6 +27,9 @@ $(SCAL_DIR)/v/tb_scal: $(SCAL_DEPS)
 		|| { tail -40 $(SCAL_DIR)/v.build.log; exit 1; }
 
 $(BUILD)/logs/test/test-scal.log: $(SCAL_DIR)/f/tb_scal $(SCAL_DIR)/v/tb_scal
+# Simulators the pool builds first
+POOL_BUILDS += $(SCAL_DIR)/f/tb_scal $(SCAL_DIR)/v/tb_scal
+POOL_LATE += test-scal
 
 # Run build F's unit first, then build V's, which must keep every V result and show no entropy path
 test-scal: $(SCAL_DIR)/f/tb_scal $(SCAL_DIR)/v/tb_scal

@@ -37,6 +37,10 @@ $(SEQ_BUILD)/obj_f/tb_isk_seq: $(SEQ_DEPS)
 		-o tb_isk_seq $(SEQ_TB)) > $(SEQ_BUILD)/obj_f.build.log 2>&1 || { tail -40 $(SEQ_BUILD)/obj_f.build.log; exit 1; }
 
 $(BUILD)/logs/test/test-seq.log: $(SEQ_BUILD)/obj/tb_isk_seq $(SEQ_BUILD)/obj_f/tb_isk_seq
+# Build the sequencers first among the pool's simulators, so that they take the compile locks ahead of the
+# mutant chains
+POOL_BUILDS := $(SEQ_BUILD)/obj/tb_isk_seq $(SEQ_BUILD)/obj_f/tb_isk_seq $(POOL_BUILDS)
+POOL_LATE += test-seq
 
 test-seq: $(SEQ_BUILD)/obj/tb_isk_seq $(SEQ_BUILD)/obj_f/tb_isk_seq
 	@echo "test-seq: build V sequencer"
