@@ -41,8 +41,9 @@ TOP_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$$seed +SEED=$$seed
 
 # Build simulator $@ from Verilator flags $(1) and sources $(2), logging to build.log beside it. With
 # TOP_SERIAL_BUILD=1 every whole-top compile takes one lock first, for a machine without the memory for
-# several at once. A compile takes about 4 GB and the test command starts three beside two sequencer
-# compiles, so the lock is taken by default below 20 GB of memory.
+# several at once, and only one sequencer compile runs at a time. A whole-top compile takes about 4 GB, a
+# sequencer compile can take more, and the test command starts three of the one beside two of the other,
+# so this is the default below 20 GB of memory.
 TOP_MEMORY_KB := $(shell awk '/^MemTotal:/ {print $$2}' /proc/meminfo 2> /dev/null)
 ifeq ($(origin TOP_SERIAL_BUILD),undefined)
 TOP_SERIAL_BUILD := $(if $(TOP_MEMORY_KB),$(shell test $(TOP_MEMORY_KB) -lt 20971520 && echo 1 || echo 0),1)

@@ -16,11 +16,13 @@ SEQ_VL_FLAGS := $(VL_SIM_FLAGS) -CFLAGS -O0 --unroll-count 4
 TESTS += test-seq
 
 # Compile the build V and build F sequencers as separate targets. Every sequencer compile of the tree and
-# of the mutant copies holds one of two lock files, so that at most two run at once. A waiting compile
-# tries both locks every few seconds, since blocking on one of them would leave the other idle.
+# of the mutant copies holds one of two lock files, so that at most two run at once, or only the first
+# with TOP_SERIAL_BUILD=1. A waiting compile tries the locks every few seconds, since blocking on one of
+# them would leave the other idle.
 SEQ_COMPILE_LOCK ?= $(abspath $(BUILD))/seq-compile.lock
+SEQ_COMPILE_SLOTS = $(if $(filter 1,$(TOP_SERIAL_BUILD)),0,0 1)
 seq_locked = ( while :; do \
-	for slot in 0 1; do flock -n -E 75 $(SEQ_COMPILE_LOCK).$$slot $(1); status=$$?; test $$status = 75 || exit $$status; done; \
+	for slot in $(SEQ_COMPILE_SLOTS); do flock -n -E 75 $(SEQ_COMPILE_LOCK).$$slot $(1); status=$$?; test $$status = 75 || exit $$status; done; \
 	sleep 3; done )
 SEQ_DEPS := $(SEQ_TB) $(wildcard dv/unit/seq/* rtl/*.v rtl/*.vh)
 

@@ -87,8 +87,8 @@ with its headers (Debian's libssl-dev), and the OpenROAD flow in
 share one pool of `nproc` jobs (set `JOBS` to change it), the longest checks
 start first, and each phase prints its own totals, so a failure in any
 phase fails the command. Every Verilator model is compiled through ccache in
-`build/ccache`. A whole-top compile takes about 4 GB, so on a machine with
-less than 20 GB of memory the whole-top compiles run one at a time
+`build/ccache`. On a machine with less than 20 GB of memory the whole-top
+compiles run one at a time, and so do the sequencer compiles
 (`TOP_SERIAL_BUILD=1`, the default there; set it to 0 or 1 to choose).
 `dv/known_failures.txt` lists any test that fails today without failing the
 run, and `doc/test_plan.rst` says which run covers each command, status and
