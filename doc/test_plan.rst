@@ -405,8 +405,8 @@ MODEXP                     ``modexp_sizes.1.0`` (1 to 16 words, full-length
                            on both builds; ``modexp_sizes.1.1`` to
                            ``modexp_sizes.1.3`` (17 to 64 words, short
                            exponents), ``modexp_values.1.2`` (1,025 bits),
-                           ``modexp_mix.1.0`` to ``modexp_mix.1.2``,
-                           ``modexp_limit.1.0`` to ``modexp_limit.1.4``,
+                           ``modexp_mix.1``, ``modexp_limit.1.0`` to
+                           ``modexp_limit.1.4``,
                            ``modexp_abort.1`` and ``modexp_reset.1`` on
                            ``isk_top_v``; ``modexp_ct.1`` on ``isk_top_f``.
                            Build F runs its moduli above 1,024 bits in
@@ -1722,7 +1722,7 @@ the completion record of a MODEXP that carries it.
 Cover point                        Event                                         Run expected to hit it
 =================================  ============================================  ==========================
 ``cov_long_both_contexts``         both long contexts of one lane bound          ``modexp_sizes.1.0``
-``cov_long_wait_phase``            a long product waiting while phases 4 and 5   ``modexp_mix.1.0``
+``cov_long_wait_phase``            a long product waiting while phases 4 and 5   ``modexp_mix.1``
                                    of its lane take no new product
 ``cov_bind_wait``                  a BIND waiting for a free store region        ``modexp_abort.1``
 ``cov_long_limit_reached``         ``LONG_USED`` equal to ``LONG_LIMIT`` with a  ``modexp_limit.1.0``
