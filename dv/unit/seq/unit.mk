@@ -16,9 +16,14 @@ SEQ_VL_FLAGS := $(VL_SIM_FLAGS) -CFLAGS -O0 --unroll-count 4
 TESTS += test-seq
 
 # Compile the build V and build F sequencers as separate targets. Every sequencer compile of the tree and
-# of the mutant copies holds one of two lock files, so that at most two run at once.
+# of the mutant copies holds one of two lock files, so that at most two run at once, or only the first
+# with TOP_SERIAL_BUILD=1. A waiting compile tries the locks every few seconds, since blocking on one of
+# them would leave the other idle.
 SEQ_COMPILE_LOCK ?= $(abspath $(BUILD))/seq-compile.lock
-seq_locked = flock -n -E 75 $(SEQ_COMPILE_LOCK).0 $(1) || { test $$? = 75 && flock $(SEQ_COMPILE_LOCK).1 $(1); }
+SEQ_COMPILE_SLOTS = $(if $(filter 1,$(TOP_SERIAL_BUILD)),0,0 1)
+seq_locked = ( while :; do \
+	for slot in $(SEQ_COMPILE_SLOTS); do flock -n -E 75 $(SEQ_COMPILE_LOCK).$$slot $(1); status=$$?; test $$status = 75 || exit $$status; done; \
+	sleep 3; done )
 SEQ_DEPS := $(SEQ_TB) $(wildcard dv/unit/seq/* rtl/*.v rtl/*.vh)
 
 $(SEQ_BUILD)/obj/tb_isk_seq: $(SEQ_DEPS)
@@ -34,6 +39,10 @@ $(SEQ_BUILD)/obj_f/tb_isk_seq: $(SEQ_DEPS)
 		-o tb_isk_seq $(SEQ_TB)) > $(SEQ_BUILD)/obj_f.build.log 2>&1 || { tail -40 $(SEQ_BUILD)/obj_f.build.log; exit 1; }
 
 $(BUILD)/logs/test/test-seq.log: $(SEQ_BUILD)/obj/tb_isk_seq $(SEQ_BUILD)/obj_f/tb_isk_seq
+# Build the sequencers first among the pool's simulators, so that they take the compile locks ahead of the
+# mutant chains
+POOL_BUILDS := $(SEQ_BUILD)/obj/tb_isk_seq $(SEQ_BUILD)/obj_f/tb_isk_seq $(POOL_BUILDS)
+POOL_LATE += test-seq
 
 test-seq: $(SEQ_BUILD)/obj/tb_isk_seq $(SEQ_BUILD)/obj_f/tb_isk_seq
 	@echo "test-seq: build V sequencer"

@@ -83,8 +83,9 @@ with its headers (Debian's libssl-dev), and the OpenROAD flow in
 share one pool of `nproc` jobs (set `JOBS` to change it), the longest checks
 start first, and each phase prints its own totals, so a failure in any
 phase fails the command. Every Verilator model is compiled through ccache in
-`build/ccache`. On a machine without the memory for several whole-top
-compiles at once, `TOP_SERIAL_BUILD=1` runs them one at a time.
+`build/ccache`. On a machine with less than 20 GB of memory the whole-top
+compiles run one at a time, and so do the sequencer compiles
+(`TOP_SERIAL_BUILD=1`, the default there; set it to 0 or 1 to choose).
 `dv/known_failures.txt` lists any test that fails today without failing the
 run, and `doc/test_plan.rst` says which run covers each command, status and
 error path. Set `BUILD` to use another build folder.
@@ -93,11 +94,11 @@ error path. Set `BUILD` to use another build folder.
 | --- | --- | --- | --- |
 | `make lint` | Verilator -Wall and slang on each build | under a minute | yes |
 | `make elab` | Yosys elaboration of each build, failing on latches, combinational loops and undriven or multiply driven nets | under a minute | yes |
-| `make test` | every unit test, the per-change top-level runs of both builds up to 256 bits and MODEXPs with full-length exponents up to 1,024 bits, and `ct-short` | about 30 minutes on 8 cores beside the other phases | yes |
+| `make test` | every unit test, the per-change top-level runs of both builds up to 256 bits, MODEXPs with full-length exponents up to 1,024 bits and, in build V, at every word count to 64 with short exponents and at 1,025 bits, and `ct-short` | about 30 minutes on 8 cores beside the other phases | yes |
 | `make formal` | `formal-arb`, `formal-issue`, `formal-ring`, `formal-mmul` and the equivalence proofs of surviving mutants | about 5 minutes | yes |
 | `make test-top-seeds SEEDS=...`, `make test-top-seeds-f SEEDS=...` | the random mix of build V, or the keyed random mix of build F, once on each seed given | about 2 to 4 minutes per seed | no |
 | `make mutants` | each row of `dv/mutants/mutants.tsv` on a copy of the tree, against the test that the row names | shares the pool with `make test` | yes |
-| `make test-top-long`, `make test-top-long-f` | the other 256-bit runs, the random mix and the curves wider than 256 bits, on each build | hours, the longest run about 85 minutes | no |
+| `make test-top-long`, `make test-top-long-f` | the other 256-bit runs, the random mix, the curves wider than 256 bits and the MODEXPs of 2,048 and 4,096 bits with full-length exponents on each build, and build F's MODEXPs above 1,024 bits (`modexp_sizes` from 17 to 64 words, `modexp_values` at 1,025 bits) | hours, the longest run about 85 minutes | no |
 | `make perf`, `make perf-widths` | cycles per verification and lane use, and lane use at every width | a whole-top compile and up to 15 minutes for `perf` | no |
 | `make perf-rsa` | MODEXP cycles alone at 2,048 and 4,096 bits, lane use with eight 1,024-bit MODEXPs in flight, and the long product's steps per cycle and serial tail, on build F | a build F compile and about 35 minutes, set by the 4,096-bit part | no |
 | `make ct`, `make ct-directed`, `make ct-report` | SIGN, ECDH and KEYGEN over 1,000 random keys per curve in shards, the directed sets of `dv/tests/cases/`, and the merge of the committed results | a few minutes per 256-bit shard of 10 keys | no |
@@ -208,8 +209,8 @@ None of these is a wrong result or a hang. Each names its kind.
 | M57 and M86 survive and are waived. | waiver | at most two are allowed; reasons in `dv/mutants/waivers.txt` |
 | One reachable microcode word is fetched by no run: VERIFY's SIG_INVALID for an r from p - 2n to below p - n. | coverage exclusion | reasons in `dv/cov/rom_misses.txt` |
 | `make coverage` is not in the test command. | unmeasured in CI | its runs take about an hour |
-| The test command took 2,802 s on 8 cores with two other simulations beside it, over its 30-minute target. `test-top` took 1,616 s and `test-top-f` 1,263 s in the shared pool, after the MODEXP runs added about 3,000 CPU seconds to them. | missed target | 2,802 s against 1,800 s; moving MODEXP parts above 1,024 bits or the mutant copies' whole-top rows out of the pool would shorten it |
-| The test command has not been timed on a 2-core machine, nor the memory of two whole-top compiles there. | unmeasured check | about 9,000 s of CPU, so over an hour on 2 cores; `TOP_SERIAL_BUILD=1` serializes the compiles |
+| The test command took 2,802 s on 8 cores with two other simulations beside it, over its 30-minute target, before its longest runs were split, its sequencer mutant rows chained and its unit simulators built first. It has not been timed since. | unmeasured target | that run's checks took about 14,600 CPU s, so 8 cores need about 1,500 s even with no slot idle |
+| The test command has not been timed on a 2-core machine. A sequencer compile of a mutant copy was sampled at up to 6.2 GB of resident memory, and a whole-top compile was not sampled. | unmeasured check | below 20 GB of memory `TOP_SERIAL_BUILD` defaults to 1, so one whole-top and one sequencer compile run at a time |
 | The random mix, `keyed.1.1`, `keyed.1.2` and the other extra runs are not in the test command, and each top-level run has a 2,400 s wall-clock limit. | test scheduling | they run in `make test-top-long`; a heavily loaded machine can exceed the limit |
 | SIGN on a context whose n is not prime gives no valid signature, because k is inverted by Fermat's little theorem. | limit of the specification | keyed commands are defined only on contexts whose n is prime; `doc/interface.rst` (Contexts whose n is not prime) gives what the engine returns on the others, and `keyed_composite.1` checks it |
 | On curves with p > 2n, SIGN reduces x mod n bit by bit, and `make ct` has not run on such a curve. | unmeasured check | its micro-op trace is identical across nonces in the instruction-level model |
