@@ -153,7 +153,7 @@ them on the new tree.
 | SIGN, ECDH, KEYGEN: directed set and random keys per operation | every pair's directed set (19 to 24 cases); random keys per operation 300 (secp256k1, brainpoolP256r1, P-256 SIGN and ECDH), 400 (P-256 KEYGEN), 10 (P-384, brainpoolP384r1), none (P-521, brainpoolP512r1); identical cycles and micro-op hash within each pair | 1,000 keys per curve, identical counts | `make ct`, `make ct-directed` | e3a6b531 |
 | Test command on 8 cores | 2,802 s with two other simulations running beside it, every check passes | at most 30 minutes | `.ci/run` | a446b66a |
 | Long runs, build F | 72 of 72 runs pass | all pass | `make test-top-long-f` | e3a6b531 |
-| MODEXP long runs, both builds | `modexp_long_rings.1` (sixteen 4,096-bit MODEXPs on four long rings, `LONG_USED` at most 4, 560 and 579 batches of 8 verifies completing beside them, the slowest in 135,956 cycles), `modexp_long_verify.1` (four 4,096-bit MODEXPs beside 141 and 145 batches of verifies) and full-length `modexp_sizes.1.1` (17 to 32 words) pass in both; in build F `modexp_sizes.1.1`, `.1.2`, `modexp_mix.1`, `modexp_limit.1`, `modexp_abort.1` and `modexp_reset.1` of the extra list pass; in build V `random.1`, `random.2` and `random.3`, whose mix draws MODEXP, pass | all pass | `make test-top-long`, `make test-top-long-f` | e6ced392 |
+| MODEXP long runs, both builds | `modexp_long_rings.1` (sixteen 4,096-bit MODEXPs on four long rings, `LONG_USED` at most 4, 560 and 579 batches of 8 verifies completing beside them, the slowest in 135,956 cycles), `modexp_long_verify.1` (four 4,096-bit MODEXPs beside 141 and 145 batches of verifies) and full-length `modexp_sizes.1.1` (17 to 32 words) and `modexp_sizes.1.2` (33 to 48 words) pass in both; in build F `modexp_sizes.1.1`, `.1.2`, `modexp_mix.1`, `modexp_limit.1`, `modexp_abort.1` and `modexp_reset.1` of the extra list pass; in build V `random.1`, `random.2` and `random.3`, whose mix draws MODEXP, pass | all pass | `make test-top-long`, `make test-top-long-f` | e6ced392 |
 | Long runs, build V, the 31 that `make test-top-long` adds | 31 of 31 runs pass | all pass | `make test-top-long` | e3a6b531 |
 | Random mix on fresh seeds, 20 per build | 40 of 40 pass (seeds 4001 to 4020 and 5001 to 5020) | all pass | `make test-top-seeds`, `make test-top-seeds-f` | e3a6b531 |
 | Keyed commands on a composite n | `keyed_composite.1` passes | passes | `make test-top-f` | e3a6b531 |
@@ -189,7 +189,7 @@ None of these is a wrong result or a hang. Each names its kind.
 | Issue | Kind | Figure or reason |
 | --- | --- | --- |
 | MODEXP's coverage is not measured: `make coverage` has not run on the long-mode RTL, and the test plan's long-mode cover points are not written yet. The lane has no layout with long mode. | unmeasured target | `make coverage` last ran on release 1.0's tree |
-| Of the MODEXP long runs, full-length `modexp_sizes.1.2` (33 to 48 words) and `.1.3` (49 to 64 words) have not run to completion, and the elliptic-curve long runs were not run again on the MODEXP RTL. | unmeasured check | `.1.3` takes about five hours at the simulator's speed |
+| Of the MODEXP long runs, full-length `modexp_sizes.1.3` (49 to 64 words) has not run to completion in either build, and the elliptic-curve long runs were not run again on the MODEXP RTL. | unmeasured check | `.1.3` takes about three CPU hours per build |
 | A long product takes 549 cycles at 32 words and 2,109 at 64 in a chain of squarings, 12 and 20 cycles more than the design's budget: the fetch of B's next row costs one step cycle in every fourth iteration, and the serial tail is 5 cycles over. | performance limit | the MODEXP cycle targets are still met (`make perf-rsa`) |
 | The long task of `make formal-mmul` proves one LMUL at N = 9 words and 8-bit words for one m, one B and the 256 values of A's low word, on long context 0 with fixed store values. Its Verilator run (`long_sim`) checks the same assertions on 2,000 random LMULs at N = 9. Other N, the whole-store binding, LMUL's `ONE` flag, a refused register read, a second long product or short products beside it, and LDBL, LRMOD, LCOPY, LCMP and LMVO are in neither, and LBIND and LMVI run only as the product's setup. LRMOD's seed of 2^(64 (N - 1)) and its 64 doublings are written for 64-bit words, so at the proof's 8-bit words it would not give R mod m. | limit of the method | with 12 free bits of A the task took 467 s, past its 420 s (`doc/test_plan.rst`) |
 | The long contexts keep the rows of m in flops (16 rows for long context 0, 4 for long context 1, per lane), and each half of a long store is mapped onto two 64-row macros. | area | about 5 kbit of flops per lane beyond the design's budget |
