@@ -487,7 +487,8 @@ Unit            Laid out as                                 Full size
                 cells as synthesized                        cells
 ``isk_mmul``    one ``isk_mmul_lane`` with ``WORD_W=16``,   four lanes of 64-bit words,
                 ``CHUNK_WORDS=1``, ``MAX_WORDS=4``, about   ``CHUNK_WORDS=4``, ``MAX_WORDS=9``,
-                30,400 cells                                about 294,000 cells each
+                30,400 cells, without long mode             about 511,000 cells each with
+                                                            long mode
 ``isk_seq``     flat with ``SLOTS=4``                       16 job slots, about 154,000 cells
                 (``PNR_SEQ_SLOTS=4``), about 63,800 cells   flat
                 as synthesized
@@ -500,6 +501,15 @@ four-word operands still synthesizes to about 137,000 cells, and one of
 32-bit words to about 51,000 at three words, so the reduced lane multiplies
 16 by 16 bits per step. ``make test-mmul`` also runs one lane at the
 reduced parameters that it reads from ``syn/pnr/config.mk``.
+
+The reduced lane has no long mode, because the lane holds long mode only
+with four-word chunks (``CHUNK_WORDS=4``). At 16-bit words a half of the
+long-operand store is then 96 rows of 64 bits, for which the RAM wrapper's
+ASAP7 branch has no macro, so synthesis stops at
+``isk_ram_sp_error_no_macro_for_this_size``. At 64-bit words each half maps
+onto two ``fakeram7_64x256`` macros, but that is the full lane. Long mode
+is therefore synthesized in the full lane only (``make syn-lane`` and
+``make pnr-synth UNIT=isk_mmul_lane``) and has no layout.
 
 The sequencer is laid out as its top level with the sixteen jobs placed as
 copies of one hardened ``isk_seq_job`` block (``PNR_BLOCKS_isk_seq``). A
@@ -660,6 +670,18 @@ reduced                                  known RTL output bits over 3,000 cycles
 
 The synthesized netlist of the reduced lane (30,669 cells) passes with the
 same counts.
+
+These lane results predate long mode. The lane's testbench now runs long
+jobs beside the products on a lane of four-word chunks, and its file list
+holds the long-mode files and a model of the ``fakeram7_64x256`` macro
+(``dv/gate/fakeram7_64x256.v``). On ``rtl/`` tree 8e372444, ``make pnr-synth
+UNIT=isk_mmul_lane`` wrote the full lane with long mode as 511,410 cells and
+four ``fakeram7_64x256`` macros. ``make test-gate-isk_mmul_lane`` has not
+run to the end on that tree. Its RTL simulation, started alone with the
+target's commands, reached cycle 2,651 of 4,000 before a 50-minute limit on
+a loaded machine, and the 52 long micro-ops done by then showed no
+difference from the testbench's model. The netlist has not been simulated,
+so the lane has no gate-level result with long mode.
 
 ``make test-gate-isk_seq`` drives 4,000 cycles of traffic that keeps every
 issue port taking micro-ops. On the flat netlist the ports took 2,038 MUL

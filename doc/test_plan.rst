@@ -634,23 +634,48 @@ AUX isk_key    0                0
 =============  ===============  ===================
 
 The lane's testbench (``dv/gate/tb_gate_isk_mmul_lane.sv``) runs 3,000
-cycles. Each of the 16 contexts holds two odd moduli of one to ``MAX_WORDS``
-words with their Montgomery constants, and a micro-op takes the word count
-of the modulus it names, so its word count never exceeds ``MAX_WORDS``.
-While the issue port is free the testbench offers a new micro-op in 60% of
-cycles, and in 2% during every fourth stretch of 512 cycles (cycles 1,536 to
-2,047), so that the lane empties. It stops issuing in time for every product to finish. The
-read, write and modulus ports are ready in 75% of cycles and answer with
-random data after their latencies, and with other random values in between.
-In about one cycle in 40 a context with no product in flight is reloaded
-with new moduli and a new generation. At the end the testbench prints the
+cycles, or 4,000 when the lane has long mode. Each of the 16 contexts holds
+two odd moduli of one to ``MAX_WORDS`` words with their Montgomery
+constants, and a micro-op takes the word count of the modulus it names, so
+its word count never exceeds ``MAX_WORDS``. While the issue port is free the
+testbench offers a new micro-op in 60% of cycles, and in 2% during every
+fourth stretch of 512 cycles (cycles 1,536 to 2,047), so that the lane
+empties. It stops issuing in time for every product to finish. The read,
+write and modulus ports are ready in 75% of cycles and answer with random
+data after their latencies, and with other random values in between. In
+about one cycle in 40 a context with no product in flight is reloaded with
+new moduli and a new generation. At the end the testbench prints the
 micro-ops taken at each word count and the read, write and fetch counts. It
 fails when fewer than 100 micro-ops are done, when a word count took none,
 or when a taken micro-op is not done.
 
+A lane of four-word chunks also runs long micro-ops between the products,
+which then use contexts and slots 0 to 13 only. Each long context runs two
+jobs in turn on slot 14 or 15: long context 0 at 8 and 5 words and long
+context 1 at 3 and 1 word, the first of each with the modulus's top bit set.
+A job binds the context, loads m, a and b (b with junk above its words and
+the range check), multiplies a by b, squares the product, multiplies b by
+one, copies the square, compares it with its copy and a with b, and moves
+three results out. A micro-op that reads or writes registers is offered only
+when its context has nothing in flight, and the next one waits for it, as
+the sequencer's scoreboard would have it. Long micro-ops are offered in half
+of the free cycles. The testbench answers reads of the long slots from its
+own register image and writes the moved-out rows into it.
+
+The expected values come from the testbench's own model, not from the RTL.
+It reduces a·b modulo m at full width and then halves the remainder modulo m
+once for every bit of R, so it shares no step with the lane's word-serial
+reduction. At each long done the testbench compares the flags with the
+model's, which are the carry of a range check and the equal and less-than
+flags of a compare, and after a move out it compares the rows written with
+the model's value. It fails on any difference and when a long micro-op is
+not done by the end of the run.
+
 With ``PNR_LANE_REDUCED=1`` the netlist, the RTL and the testbench are all
 built at the reduced sizes of the multiplier's layout, which the target
 reads from ``syn/pnr/config.mk``, so the micro-ops have one to four words.
+That lane has one-word chunks and so no long mode, and no long micro-op is
+offered.
 
 ``make test-gate-top`` runs one top-level test with the synthesized netlist of
 one unit in place of that unit's RTL, for ``isk_dma``, ``isk_ring`` and

@@ -8,8 +8,11 @@ GATE_RTL_isk_dma := rtl/isk_dma_rd.v rtl/isk_dma_wr.v rtl/isk_dma.v
 GATE_RTL_isk_ring := rtl/isk_ring.v
 GATE_RTL_isk_seq := rtl/isk_rr_arb.v rtl/isk_ucode_rom.v rtl/isk_ucode_entry.v rtl/isk_seq_window.v \
 	rtl/isk_seq_job.v rtl/isk_seq_popcount.v rtl/isk_seq_arb.v rtl/isk_seq_port.v rtl/isk_seq_issue.v rtl/isk_seq.v
-GATE_RTL_isk_mmul_lane := rtl/isk_mmul_tree.v rtl/isk_mmul_mi.v rtl/isk_mmul_array.v \
-	rtl/isk_mmul_out.v rtl/isk_mmul_lane.v
+GATE_RTL_isk_mmul_lane := rtl/isk_ram_sp.v rtl/isk_mmul_tree.v rtl/isk_mmul_mi.v rtl/isk_mmul_array.v \
+	rtl/isk_mmul_out.v rtl/isk_mmul_tacc.v rtl/isk_mmul_lrow.v rtl/isk_mmul_lctx.v rtl/isk_mmul_long.v \
+	rtl/isk_mmul_lane.v
+# Models of the platform macros that a unit's netlist holds
+GATE_MACROS_isk_mmul_lane := dv/gate/fakeram7_64x256.v
 # The sequencer's layout holds its jobs as hardened blocks, so its test takes the flat netlist.
 # PNR_SEQ_SLOTS tests the flat layout at that many job slots, with the RTL at the same count.
 ifeq ($(PNR_SEQ_SLOTS),)
@@ -85,7 +88,7 @@ test-gate-%: gate-netlist-%
 	@# The cell models' specify blocks draw warnings that do not affect a zero-delay run
 	$(IVERILOG) -g2012 -DISK_GATE_NETLIST $(GATE_DEFINES_$*) $(GATE_PARAMS_$*) -Irtl -Idv/gate \
 		-I$(GATE_BUILD)/$* -s tb_gate_$* -o $(GATE_BUILD)/$*/gate.vvp \
-		dv/gate/tb_gate_$*.sv $$(cat $(GATE_BUILD)/$*/netlist.txt) $(GATE_CELLS) > $(GATE_BUILD)/$*/compile.log 2>&1; status=$$?; \
+		dv/gate/tb_gate_$*.sv $$(cat $(GATE_BUILD)/$*/netlist.txt) $(GATE_MACROS_$*) $(GATE_CELLS) > $(GATE_BUILD)/$*/compile.log 2>&1; status=$$?; \
 		grep -v "timescale\|inherits\|ifnone" $(GATE_BUILD)/$*/compile.log; exit $$status
 	$(VVP) -n $(GATE_BUILD)/$*/gate.vvp +dump=$(GATE_BUILD)/$*/gate.txt | tee $(GATE_BUILD)/$*/gate.log
 	@grep -q "gate: PASS" $(GATE_BUILD)/$*/gate.log
