@@ -567,6 +567,16 @@ Nets are signal nets. Detailed routing took most of each run and all of its
 peak memory (53 minutes for the DMA and 32 for the ring with
 ``PNR_CORES=4``, and 29 for the lane with ``PNR_CORES=3``).
 
+The lane's RTL has changed since tree e3a6b531, because long mode added its
+hooks to the lane's issue, step and completion logic, so the lane's layout
+above does not hold for tree 8e372444. On that tree ``make pnr UNIT=isk_mmul
+PNR_CORES=2`` synthesized the reduced lane to 30,482 cells and reached
+global routing with +173.0 ps of setup slack at WC, no total negative slack
+and +22.3 ps of hold slack at BC, as the flow's global route report gives
+them with estimated parasitics. Detailed routing was then stopped by the
+kernel's out-of-memory killer at 7.2 GB resident, while the shared machine
+was out of memory, so the lane has no routed result on this tree.
+
 Sequencer
 ~~~~~~~~~
 
