@@ -13,6 +13,7 @@ module tb_gate_isk_ring;
   localparam integer IDX_W = `ISK_RING_IDX_W;
   localparam integer ADDR_W = `ISK_AXI_ADDR_W;
   localparam integer JOB_TIME = 6;
+  localparam integer LIMIT_W = `ISK_LONG_LIMIT_W;
 
   `include "isk_gate_tb.svh"
 
@@ -28,12 +29,15 @@ module tb_gate_isk_ring;
   reg  [          RINGS-1:0] ctl_enable_clr;
   reg  [          RINGS-1:0] ctl_abort;
   reg  [          RINGS-1:0] ctl_idx_clear;
+  reg  [          RINGS-1:0] ring_long;
+  reg  [        LIMIT_W-1:0] long_limit;
   wire [    RINGS*IDX_W-1:0] sts_fetch;
   wire [    RINGS*IDX_W-1:0] sts_comp;
   wire [        RINGS*2-1:0] sts_state;
   wire [        RINGS*5-1:0] sts_inflight;
   wire [          RINGS-1:0] evt_cpl;
   wire [          RINGS-1:0] evt_cpl_error;
+  wire [           SLOT_W:0] long_used;
   wire                       evt_err_valid;
   wire [     `ISK_ERR_W-1:0] evt_err_info;
   wire [         ADDR_W-1:0] evt_err_addr;
@@ -100,12 +104,15 @@ module tb_gate_isk_ring;
       .ctl_enable_clr   (ctl_enable_clr),
       .ctl_abort        (ctl_abort),
       .ctl_idx_clear    (ctl_idx_clear),
+      .ring_long        (ring_long),
+      .long_limit       (long_limit),
       .sts_fetch        (sts_fetch),
       .sts_comp         (sts_comp),
       .sts_state        (sts_state),
       .sts_inflight     (sts_inflight),
       .evt_cpl          (evt_cpl),
       .evt_cpl_error    (evt_cpl_error),
+      .long_used        (long_used),
       .evt_err_valid    (evt_err_valid),
       .evt_err_info     (evt_err_info),
       .evt_err_addr     (evt_err_addr),
@@ -179,6 +186,8 @@ module tb_gate_isk_ring;
   reg [ADDR_W-1:0] cpl_addr[0:SLOTS-1];
   integer cpl_head;
   integer cpl_tail;
+  integer long_peak;
+  integer long_full;
 
   // Give descriptor beat data from the fetch address
   function [`ISK_AXI_DATA_W-1:0] descriptor_beat;
@@ -197,13 +206,13 @@ module tb_gate_isk_ring;
   task dump_outputs;
     begin
       $fdisplay(dump_fd, {"%0d sts_fetch=%b sts_comp=%b sts_state=%b sts_inflight=%b evt_cpl=%b",
-                          " evt_cpl_error=%b evt_err_valid=%b evt_err_info=%b evt_err_addr=%b",
+                          " evt_cpl_error=%b long_used=%b evt_err_valid=%b evt_err_info=%b evt_err_addr=%b",
                           " m_fetch_valid=%b m_fetch_slot=%b m_fetch_addr=%b s_desc_rd_data=%b",
                           " m_start_valid=%b m_start_slot=%b m_start_ring=%b m_start_opcode=%b",
                           " m_start_ctx=%b m_start_key=%b m_start_flags=%b m_kill_valid=%b",
                           " m_kill_mask=%b m_cpl_valid=%b m_cpl_ring=%b m_cpl_addr=%b m_cpl_data=%b"
                 }, cycle, sts_fetch, sts_comp, sts_state, sts_inflight, evt_cpl, evt_cpl_error,
-                evt_err_valid, evt_err_info, evt_err_addr, m_fetch_valid, m_fetch_slot,
+                long_used, evt_err_valid, evt_err_info, evt_err_addr, m_fetch_valid, m_fetch_slot,
                 m_fetch_addr, s_desc_rd_data, m_start_valid, m_start_slot, m_start_ring,
                 m_start_opcode, m_start_ctx, m_start_key, m_start_flags, m_kill_valid, m_kill_mask,
                 m_cpl_valid, m_cpl_ring, m_cpl_addr, m_cpl_data);
@@ -224,10 +233,13 @@ module tb_gate_isk_ring;
       check_low("sts_comp", |sts_comp);
       check_low("sts_state", |sts_state);
       check_low("sts_inflight", |sts_inflight);
+      check_low("long_used", |long_used);
     end
   endtask
 
-  // Configure two rings and enable them
+  // Configure two rings and enable them. Ring 5 is long and starts at a limit of one long slot.
+  // Ring 0 turns long with slots still outstanding, its next descriptors follow under a limit of
+  // two, and the limit then drops below the count.
   task configure;
     begin
       if (cycle == RESET_CYCLES + 2) begin
@@ -240,12 +252,35 @@ module tb_gate_isk_ring;
         cfg_level[5] <= #DRIVE_LAG 1'b1;
         cfg_weight[5*4+:4] <= #DRIVE_LAG 4'd1;
         cfg_limit <= #DRIVE_LAG{RINGS{4'd3}};
+        ring_long[5] <= #DRIVE_LAG 1'b1;
+        long_limit <= #DRIVE_LAG 4'd1;
       end
       ctl_enable_set <= #DRIVE_LAG(cycle == RESET_CYCLES + 4) ? 8'b0010_0001 : 8'h00;
       if (cycle == RESET_CYCLES + 6) begin
         cfg_prod[0+:IDX_W] <= #DRIVE_LAG 13'd5;
         cfg_prod[5*IDX_W+:IDX_W] <= #DRIVE_LAG 13'd2;
       end
+      if (cycle == RESET_CYCLES + 150) begin
+        ring_long[0] <= #DRIVE_LAG 1'b1;
+        long_limit <= #DRIVE_LAG 4'd2;
+        cfg_prod[0+:IDX_W] <= #DRIVE_LAG 13'd7;
+        cfg_prod[5*IDX_W+:IDX_W] <= #DRIVE_LAG 13'd3;
+      end
+      if (cycle == RESET_CYCLES + 170) begin
+        long_limit <= #DRIVE_LAG 4'd1;
+      end
+      if (cycle == RESET_CYCLES + 300) begin
+        ring_long[0] <= #DRIVE_LAG 1'b0;
+        cfg_prod[0+:IDX_W] <= #DRIVE_LAG 13'h1001;
+      end
+    end
+  endtask
+
+  // Follow the long-slot count
+  task watch_long;
+    begin
+      if (long_used > long_peak) long_peak = long_used;
+      if (long_used >= long_limit && long_used != 0) long_full = long_full + 1;
     end
   endtask
 
@@ -332,6 +367,8 @@ module tb_gate_isk_ring;
     jobs_done = 0;
     cpl_head = 0;
     cpl_tail = 0;
+    long_peak = 0;
+    long_full = 0;
     rst_n = 1'b0;
     cfg_sq_base = 0;
     cfg_cq_base = 0;
@@ -344,6 +381,8 @@ module tb_gate_isk_ring;
     ctl_enable_clr = 0;
     ctl_abort = 0;
     ctl_idx_clear = 0;
+    ring_long = 0;
+    long_limit = `ISK_LONG_LIMIT_RESET;
     m_fetch_ready = 0;
     s_desc_wr_valid = 0;
     s_desc_wr_slot = 0;
@@ -386,12 +425,15 @@ module tb_gate_isk_ring;
       if (cycle >= RESET_CYCLES) begin
         configure;
         respond;
+        watch_long;
       end
       random_reg = random_next(random_reg);
       if (cycle % 100 == 0) begin
         $display("gate: cycle %0d", cycle);
       end
     end
+    $display("gate: %0d fetches, %0d completion records, long slots at most %0d, %0d cycles at the limit",
+             fetch_tail, cpl_tail, long_peak, long_full);
     finish_test;
   end
 

@@ -1,5 +1,6 @@
 // Sequencer issue proof harness
 `include "isk_defs.vh"
+`include "isk_seq_class.vh"
 
 // Free inputs are ports of this top module because read_slang keeps the
 // anyseq and anyconst attributes as plain wire attributes. The job contexts,
@@ -28,6 +29,7 @@ module isk_seq_formal #(
     input logic [      `ISK_CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_n,
     input logic [      `ISK_CTXS*`ISK_ACLASS_W-1:0] ctx_aclass,
     input logic                                     m_mul_ready,
+    input logic [        `ISK_LANES*`ISK_LCTXS-1:0] long_ready,
     input logic                                     m_alu_ready,
     input logic [               `ISK_AUX_UNITS-1:0] m_aux_ready,
     input logic [                   `ISK_BANKS-1:0] s_ev_valid,
@@ -51,6 +53,7 @@ module isk_seq_formal #(
 
   localparam int SLOTS = `ISK_SLOTS;
   localparam int UNITS = `ISK_AUX_UNITS;
+  localparam int MUL_UNITS = `ISK_SEQ_MUL_UNITS;
   localparam int WAIT_W = 8;
   // Longest run of cycles in which a waiting job cannot request: a full MUL or ALU skid
   // entry drains at most FAIR_STALL + 1 cycles after it filled, and an AUX unit is usable
@@ -86,6 +89,11 @@ module isk_seq_formal #(
   wire [`ISK_REG_IDX_W-1:0] m_mul_srca;
   wire [`ISK_REG_IDX_W-1:0] m_mul_srcb;
   wire m_mul_msel;
+  wire m_mul_long;
+  wire [`ISK_UOP_OP_W-1:0] m_mul_op;
+  wire [`ISK_LIMM_W-1:0] m_mul_imm;
+  wire [`ISK_LANE_W-1:0] m_mul_lane;
+  wire [`ISK_LCTX_W-1:0] m_mul_lctx;
   wire m_alu_valid;
   wire [`ISK_SLOT_W-1:0] m_alu_slot;
   wire [`ISK_CTX_W-1:0] m_alu_ctx;
@@ -150,6 +158,12 @@ module isk_seq_formal #(
       .m_mul_srca        (m_mul_srca),
       .m_mul_srcb        (m_mul_srcb),
       .m_mul_msel        (m_mul_msel),
+      .m_mul_long        (m_mul_long),
+      .m_mul_op          (m_mul_op),
+      .m_mul_imm         (m_mul_imm),
+      .m_mul_lane        (m_mul_lane),
+      .m_mul_lctx        (m_mul_lctx),
+      .long_ready        (long_ready),
       .m_alu_valid       (m_alu_valid),
       .m_alu_ready       (m_alu_ready),
       .m_alu_slot        (m_alu_slot),
@@ -194,21 +208,28 @@ module isk_seq_formal #(
   wire [SLOTS-1:0] alu_grant = dut.alu_arb_grant;
   wire [SLOTS-1:0] aux_grant = dut.aux_arb_grant;
   wire [SLOTS*UNITS-1:0] job_unit = dut.job_unit;
+  wire [SLOTS*MUL_UNITS-1:0] job_mul_unit = dut.job_mul_unit;
   wire [SLOTS*`ISK_REG_IDX_W-1:0] job_dst = dut.job_dst;
   wire [SLOTS*`ISK_UOP_OP_W-1:0] job_op = dut.job_op;
   wire mul_room = dut.mul_room;
   wire alu_room = dut.alu_room;
   wire aux_room = dut.aux_room;
   wire [UNITS-1:0] aux_unit_ok = dut.aux_unit_ok;
+  wire [MUL_UNITS-1:0] mul_unit_ok = dut.mul_unit_ok;
+  wire [MUL_UNITS-1:0] mul_valid = dut.mul_valid;
+  wire [MUL_UNITS-1:0] mul_ready = {long_ready, m_mul_ready};
+  wire mul_fire = |(mul_valid & mul_ready);
 
   // Assume what a job context guarantees on the checked port: a request only into the port
-  // with room, and for AUX only toward one unit that the sequencer marks usable
+  // with room, and for MUL and AUX only toward one target that the sequencer marks usable
   genvar j;
   generate
     for (j = 0; j < SLOTS; j = j + 1) begin : g_job_contract
       wire [UNITS-1:0] unit = job_unit[j*UNITS+:UNITS];
+      wire [MUL_UNITS-1:0] mul_unit = job_mul_unit[j*MUL_UNITS+:MUL_UNITS];
       always_comb begin
-        assume (!rst_n || PORT != 0 || !mul_request[j] || mul_room);
+        assume (!rst_n || PORT != 0 || !mul_request[j] || (mul_room && (mul_unit & mul_unit_ok) != '0));
+        assume (!rst_n || PORT != 0 || !mul_request[j] || (mul_unit & (mul_unit - 1'b1)) == '0);
         assume (!rst_n || PORT != 1 || !alu_request[j] || alu_room);
         assume (!rst_n || PORT != 2 || !aux_request[j] || (aux_room && (unit & aux_unit_ok) != '0));
         assume (!rst_n || PORT != 2 || !aux_request[j] || (unit & (unit - 1'b1)) == '0);
@@ -227,13 +248,13 @@ module isk_seq_formal #(
       alu_stall <= '0;
       aux_stall <= '0;
     end else begin
-      mul_stall <= (m_mul_valid && !m_mul_ready) ? mul_stall + 1'b1 : '0;
+      mul_stall <= (m_mul_valid && !mul_fire) ? mul_stall + 1'b1 : '0;
       alu_stall <= (m_alu_valid && !m_alu_ready) ? alu_stall + 1'b1 : '0;
       aux_stall <= ((|m_aux_valid) && !aux_fire) ? aux_stall + 1'b1 : '0;
     end
   end
   always_comb begin
-    assume (!rst_n || PORT != 0 || mul_stall < 4'(FAIR_STALL) || m_mul_ready);
+    assume (!rst_n || PORT != 0 || mul_stall < 4'(FAIR_STALL) || mul_fire);
     assume (!rst_n || PORT != 1 || alu_stall < 4'(FAIR_STALL) || m_alu_ready);
     assume (!rst_n || PORT != 2 || aux_stall < 4'(FAIR_STALL) || aux_fire);
   end
@@ -262,11 +283,35 @@ module isk_seq_formal #(
     end
   endgenerate
 
+  // Assume the same of each long context's ready, as isk_mmul promises
+  localparam int LONG_TARGETS = MUL_UNITS - 1;
+  logic [LONG_TARGETS-1:0][3:0] long_low;
+  logic [LONG_TARGETS-1:0] long_ready_before;
+  logic [LONG_TARGETS-1:0] long_taken_before;
+  always_ff @(posedge clk) begin
+    long_ready_before <= long_ready;
+    long_taken_before <= mul_valid[MUL_UNITS-1:1] & long_ready;
+  end
+  generate
+    for (u = 0; u < LONG_TARGETS; u = u + 1) begin : g_long_fair
+      always_ff @(posedge clk) begin
+        if (!rst_n || long_ready[u]) long_low[u] <= '0;
+        else long_low[u] <= long_low[u] + 1'b1;
+      end
+      always_comb begin
+        assume (!rst_n || PORT != 0 || long_low[u] < 4'(FAIR_STALL) || long_ready[u]);
+        assume (!rst_n || PORT != 0 || !started || !long_ready_before[u] || long_taken_before[u] ||
+                long_ready[u]);
+      end
+    end
+  endgenerate
+
   // Pick the watched jobs once
   logic [`ISK_SLOT_W-1:0] watch_mul;
   logic [`ISK_SLOT_W-1:0] watch_alu;
   logic [`ISK_SLOT_W-1:0] watch_aux;
   logic [UNITS-1:0] watch_unit;
+  logic [MUL_UNITS-1:0] watch_mul_unit;
   always_ff @(posedge clk) begin
     watch_mul <= started ? watch_mul : watch_pick_mul;
     watch_alu <= started ? watch_alu : watch_pick_alu;
@@ -288,7 +333,11 @@ module isk_seq_formal #(
   logic [WAIT_W-1:0] mul_gap;
   logic [WAIT_W-1:0] alu_gap;
   logic [WAIT_W-1:0] aux_gap;
-  wire mul_can = mul_room;
+  wire [MUL_UNITS-1:0] mul_unit_now =
+      mul_waiting ? watch_mul_unit : job_mul_unit[watch_mul*MUL_UNITS+:MUL_UNITS];
+  wire mul_can = mul_room && (mul_unit_now & mul_unit_ok) != '0;
+  // A short product waits only for room, so its wait is bounded in cycles as well
+  wire mul_short = mul_unit_now[0];
   wire alu_can = alu_room;
   wire [UNITS-1:0] aux_unit_now = aux_waiting ? watch_unit : job_unit[watch_aux*UNITS+:UNITS];
   wire aux_can = aux_room && (aux_unit_now & aux_unit_ok) != '0;
@@ -335,9 +384,14 @@ module isk_seq_formal #(
     if (!aux_waiting && aux_request[watch_aux]) begin
       watch_unit <= job_unit[watch_aux*UNITS+:UNITS];
     end
+    if (!mul_waiting && mul_request[watch_mul]) begin
+      watch_mul_unit <= job_mul_unit[watch_mul*MUL_UNITS+:MUL_UNITS];
+    end
   end
   always_comb begin
     assume (!rst_n || PORT != 0 || !mul_waiting || !mul_can || mul_request[watch_mul]);
+    assume (!rst_n || PORT != 0 || !mul_waiting || !mul_request[watch_mul] ||
+            job_mul_unit[watch_mul*MUL_UNITS+:MUL_UNITS] == watch_mul_unit);
     assume (!rst_n || PORT != 1 || !alu_waiting || !alu_can || alu_request[watch_alu]);
     assume (!rst_n || PORT != 2 || !aux_waiting || !aux_can || aux_request[watch_aux]);
     assume (!rst_n || PORT != 2 || !aux_waiting || !aux_request[watch_aux] ||
@@ -346,8 +400,8 @@ module isk_seq_formal #(
 
   // Check each port buffer against a two-entry queue of slots, registers and operations
   localparam int TAG_W = `ISK_SLOT_W + `ISK_REG_IDX_W + `ISK_UOP_OP_W;
-  logic [TAG_W-1:0] mul_head;
-  logic [TAG_W-1:0] mul_next;
+  logic [TAG_W+MUL_UNITS-1:0] mul_head;
+  logic [TAG_W+MUL_UNITS-1:0] mul_next;
   logic [TAG_W-1:0] alu_head;
   logic [TAG_W-1:0] alu_next;
   logic [TAG_W+UNITS-1:0] aux_head;
@@ -370,8 +424,11 @@ module isk_seq_formal #(
       if (aux_grant[s]) aux_winner = `ISK_SLOT_W'(s);
     end
   end
-  wire [TAG_W-1:0] mul_tag_in = {
-    mul_winner, job_dst[mul_winner*`ISK_REG_IDX_W+:`ISK_REG_IDX_W], `ISK_UOP_OP_W'(0)
+  wire [TAG_W+MUL_UNITS-1:0] mul_tag_in = {
+    mul_winner,
+    job_dst[mul_winner*`ISK_REG_IDX_W+:`ISK_REG_IDX_W],
+    job_op[mul_winner*`ISK_UOP_OP_W+:`ISK_UOP_OP_W],
+    job_mul_unit[mul_winner*MUL_UNITS+:MUL_UNITS]
   };
   wire [TAG_W-1:0] alu_tag_in = {
     alu_winner,
@@ -384,14 +441,14 @@ module isk_seq_formal #(
     job_op[aux_winner*`ISK_UOP_OP_W+:`ISK_UOP_OP_W],
     job_unit[aux_winner*UNITS+:UNITS]
   };
-  wire [TAG_W-1:0] mul_tag_out = {m_mul_slot, m_mul_dst, `ISK_UOP_OP_W'(0)};
+  wire [TAG_W+MUL_UNITS-1:0] mul_tag_out = {m_mul_slot, m_mul_dst, m_mul_op, mul_valid};
   wire [TAG_W-1:0] alu_tag_out = {m_alu_slot, m_alu_dst, m_alu_op};
   wire [TAG_W+UNITS-1:0] aux_tag_out = {m_aux_slot, m_aux_dst, m_aux_op, m_aux_valid};
 
   wire mul_push = |mul_grant;
   wire alu_push = |alu_grant;
   wire aux_push = |aux_grant;
-  wire mul_pop = m_mul_valid && m_mul_ready;
+  wire mul_pop = mul_fire;
   wire alu_pop = m_alu_valid && m_alu_ready;
   wire aux_pop = aux_fire;
 
@@ -463,8 +520,10 @@ module isk_seq_formal #(
   wire [SLOTS*SLOTS-1:0] aux_before = dut.u_aux_issue.u_arb.before_reg;
 
   // Name the buffer registers the queues are checked against
-  localparam int MUL_PAYLOAD_W = `ISK_SLOT_W + `ISK_CTX_W + `ISK_NW_W + 3 * `ISK_REG_IDX_W + 1;
-  localparam int ALU_PAYLOAD_W = MUL_PAYLOAD_W + `ISK_UOP_OP_W + `ISK_UOP_IMM_W;
+  localparam int COMMON_W = `ISK_SLOT_W + `ISK_CTX_W + `ISK_NW_W + 3 * `ISK_REG_IDX_W + 1;
+  localparam int MUL_OP_LO = `ISK_LIMM_W + `ISK_LANE_W + `ISK_LCTX_W;
+  localparam int MUL_PAYLOAD_W = COMMON_W + 1 + `ISK_UOP_OP_W + MUL_OP_LO;
+  localparam int ALU_PAYLOAD_W = COMMON_W + `ISK_UOP_OP_W + `ISK_UOP_IMM_W;
   localparam int DST_BELOW = `ISK_SLOT_W + `ISK_CTX_W + `ISK_NW_W + `ISK_REG_IDX_W;
   localparam int MUL_DST_LO = MUL_PAYLOAD_W - DST_BELOW;
   localparam int ALU_DST_LO = ALU_PAYLOAD_W - DST_BELOW;
@@ -472,8 +531,11 @@ module isk_seq_formal #(
   wire [MUL_PAYLOAD_W-1:0] mul_skid = dut.u_mul_issue.u_port.skid_payload_reg;
   wire [ALU_PAYLOAD_W-1:0] alu_skid = dut.u_alu_issue.u_port.skid_payload_reg;
   wire [ALU_PAYLOAD_W-1:0] aux_skid = dut.u_aux_issue.u_port.skid_payload_reg;
-  wire [TAG_W-1:0] mul_skid_tag = {
-    mul_skid[MUL_PAYLOAD_W-1-:`ISK_SLOT_W], mul_skid[MUL_DST_LO+:`ISK_REG_IDX_W], `ISK_UOP_OP_W'(0)
+  wire [TAG_W+MUL_UNITS-1:0] mul_skid_tag = {
+    mul_skid[MUL_PAYLOAD_W-1-:`ISK_SLOT_W],
+    mul_skid[MUL_DST_LO+:`ISK_REG_IDX_W],
+    mul_skid[MUL_OP_LO+:`ISK_UOP_OP_W],
+    dut.mul_skid_unit
   };
   wire [TAG_W-1:0] alu_skid_tag = {
     alu_skid[ALU_PAYLOAD_W-1-:`ISK_SLOT_W],
@@ -486,7 +548,7 @@ module isk_seq_formal #(
     aux_skid[ALU_OP_LO+:`ISK_UOP_OP_W],
     dut.aux_skid_unit
   };
-  wire mul_held = dut.mul_skid_valid;
+  wire mul_held = |dut.mul_skid_unit;
   wire alu_held = dut.alu_skid_valid;
   wire aux_held = |dut.aux_skid_unit;
 
@@ -507,20 +569,32 @@ module isk_seq_formal #(
         assert (!rst_n || !mul_held || (m_mul_valid));
         assert (!rst_n || mul_room == !mul_held);
 
-        // Issue a job within SLOTS cycles in which it requests, and within MUL_LIMIT cycles,
-        // through the bounded run of cycles in which it cannot request
+        // Present a long micro-op only to a ready long context, so that it never holds the port
+        assert (!rst_n || (mul_valid[MUL_UNITS-1:1] & ~long_ready) == '0);
+        assert (!rst_n || (dut.mul_skid_unit[MUL_UNITS-1:1] & ~long_ready) == '0);
+        assert (!rst_n || (mul_unit_ok[MUL_UNITS-1:1] & ~long_ready) == '0);
+        assert (!rst_n || mul_unit_ok[0]);
+        assert (!rst_n || !mul_waiting ||
+                (watch_mul_unit != '0 && (watch_mul_unit & (watch_mul_unit - 1'b1)) == '0));
+        assert (!rst_n || mul_waiting || (mul_losses == '0 && mul_cycles == '0 && mul_gap == '0));
+
+        // Issue a job within SLOTS cycles in which it requests, and a short product within
+        // MUL_LIMIT cycles, through the bounded run of cycles in which it cannot request
         assert (!rst_n || ordered(mul_before));
         assert (!rst_n || mul_losses + ahead(mul_before, watch_mul) <= WAIT_W'(SLOTS - 1));
         assert (!rst_n || mul_losses < WAIT_W'(SLOTS));
         assert (!rst_n || mul_stall <= 4'(FAIR_STALL));
-        assert (!rst_n || mul_room || !mul_waiting || 4'(mul_gap) < mul_stall);
-        assert (!rst_n || mul_gap <= WAIT_W'(MUL_GAP));
-        assert (!rst_n || 32'(mul_cycles) <= (MUL_GAP + 1) * 32'(mul_losses) + 32'(mul_gap));
-        assert (!rst_n || mul_cycles < WAIT_W'(MUL_LIMIT));
+        assert (!rst_n || !mul_short || mul_room || !mul_waiting || 4'(mul_gap) < mul_stall);
+        assert (!rst_n || !mul_short || mul_gap <= WAIT_W'(MUL_GAP));
+        assert (!rst_n || !mul_short ||
+                32'(mul_cycles) <= (MUL_GAP + 1) * 32'(mul_losses) + 32'(mul_gap));
+        assert (!rst_n || !mul_short || mul_cycles < WAIT_W'(MUL_LIMIT));
       end
       always_comb begin
         cover (rst_n && mul_count == 2'd2);
         cover (rst_n && mul_losses == WAIT_W'(SLOTS - 1) && mul_grant[watch_mul]);
+        cover (rst_n && m_mul_valid && !m_mul_long && !m_mul_ready &&
+               dut.mul_skid_unit[MUL_UNITS-1:1] != '0);
       end
     end else if (PORT == 1) begin : g_check_alu
       always_comb begin
