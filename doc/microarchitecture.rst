@@ -214,12 +214,18 @@ before its port issues 16 micro-ops of other jobs.
 ``make formal-seq`` checks the ports with the job offers replaced by free
 inputs. It states for each port that micro-ops are presented in grant order,
 that at most two are held and that every job is granted within 16 cycles in
-which its offer reaches the arbiter. For MUL and ALU it also states that a
-job is granted within 64 cycles of its first request, provided that the unit
-takes every presented micro-op within two cycles and that the job's offer
-reaches the arbiter in every cycle in which the port has room. The three
-proofs pass by k-induction at depth 2. The MUL cover task reaches both of its
-cover points, but the AUX cover task does not reach two held micro-ops within
+which its offer reaches the arbiter. For the ALU and for a short product on
+the MUL port it also states that a job is granted within 64 cycles of its
+first request, provided that the unit takes every presented micro-op within
+two cycles and that the job's offer reaches the arbiter in every cycle in
+which the port has room. On the MUL port it states that a long micro-op is
+presented, held in the skid entry or allowed only toward a long context whose
+``long_ready`` is set, assuming that ``long_ready`` falls only when its long
+context takes a micro-op and is never low for more than two cycles. The ALU
+and AUX proofs pass by k-induction at depth 2, and the MUL proof has not
+decided within its time limit on the MODEXP RTL (``doc/signoff.rst``). The MUL
+cover task reaches its three cover points, among them a long micro-op waiting
+in the skid entry behind a short product that the lanes do not take, but the AUX cover task does not reach two held micro-ops within
 its 40 steps. The proof assumes that an AUX unit's ready falls only after the
 unit takes a micro-op, and under that assumption no AUX micro-op is ever held.
 The sequencer with the one-cycle loop misses the same cover point. The target

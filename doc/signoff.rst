@@ -314,9 +314,15 @@ raised, however the requests come and go, at the full 16 jobs with one unit
 and with five. It runs in ``make formal``.
 
 ``make formal-seq`` proves the sequencer's issue order and bounded grant with
-free job contexts. Its three proofs pass by induction. Its ``cover_aux`` task
-fails, because it cannot reach two held AUX micro-ops under the proof's
-assumption on unit readiness, so ``make formal-seq`` is not part of
+free job contexts, with the long-mode ports connected and ``long_ready``
+constrained as ``isk_mmul`` promises. On ``rtl/`` tree 8e372444 its tasks ran
+one at a time on a shared machine. ``prove_alu`` passed in 567 s,
+``prove_aux`` in 349 s and ``cover_mul`` reached its three cover points in
+156 s. ``prove_mul`` did not decide within its 900 s limit, in two runs, so
+the MUL port's properties, among them the new ones on long targets, are
+unproven on this tree. ``cover_aux`` was not run. It cannot reach two held
+AUX micro-ops under the proof's assumption on unit readiness, and it stays a
+listed unreachable cover, so ``make formal-seq`` is not part of
 ``make formal``.
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
@@ -655,9 +661,13 @@ are built at the layout's sizes, which the target reads from
 The lane's testbench issues products of one to ``MAX_WORDS`` words on 16
 contexts for 3,000 cycles and fails when fewer than 100 complete.
 
-All results below ran on ``rtl/`` tree e3a6b531. A routed netlist is the
-final netlist of ``make pnr``, and a synthesized one that of
-``make pnr-synth``. The full-size lane took 15 minutes to synthesize.
+The rows of ``isk_ring`` and ``isk_seq`` ran on ``rtl/`` tree 8e372444, the
+MODEXP RTL, with the testbenches driving the long-mode ports. The rows of
+``isk_dma`` and the lane ran on ``rtl/`` tree e3a6b531 and have not run again
+on the MODEXP RTL. A routed netlist is the final netlist of ``make pnr``, and a
+synthesized one that of ``make pnr-synth``. On a shared machine the ring took
+3 minutes to synthesize, the four-slot sequencer 4 and the flat sequencer 63.
+The full-size lane took 15 minutes on tree e3a6b531.
 
 =================  ===========  =======  ========================================
 Unit               Netlist      Cells    Result
@@ -665,15 +675,17 @@ Unit               Netlist      Cells    Result
 ``isk_dma``        routed       49,340   passes: 1,351 reset bits known after
                                          reset, 375,156 known RTL output bits
                                          over 400 cycles match
-``isk_ring``       synthesized  74,752   passes: 1,417 reset bits known,
-                                         423,056 known RTL output bits over 500
-                                         cycles match
-``isk_seq`` flat   synthesized  154,258  passes: 3,765 reset bits known,
-                                         470,836 known RTL output bits over
-                                         4,000 cycles match
-``isk_seq``,       routed       60,212   passes: 875 reset bits known, 981,746
-four slots                               known RTL output bits over 16,000
-                                         cycles match
+``isk_ring``       synthesized  75,474   passes: 1,465 reset bits known,
+                                         407,124 known RTL output bits over 500
+                                         cycles match, long slots at most 2
+``isk_seq`` flat   synthesized  159,096  passes: 4,368 reset bits known,
+                                         515,956 known RTL output bits over
+                                         4,000 cycles match, 816 long
+                                         micro-ops
+``isk_seq``,       synthesized  66,212   passes: 1,040 reset bits known,
+four slots                               1,075,534 known RTL output bits over
+                                         16,000 cycles match, 1,650 long
+                                         micro-ops
 ``isk_mmul_lane``  synthesized  292,664  passes: 134 reset bits known, 873,266
                                          known RTL output bits over 3,000 cycles
                                          match, 105 micro-ops of 1 to 9 words
@@ -697,11 +709,23 @@ a loaded machine, and the 52 long micro-ops done by then showed no
 difference from the testbench's model. The netlist has not been simulated,
 so the lane has no gate-level result with long mode.
 
+The four-slot sequencer has not been routed on tree 8e372444, so its row is
+the synthesized netlist.
+
 ``make test-gate-isk_seq`` drives 4,000 cycles of traffic that keeps every
-issue port taking micro-ops. On the flat netlist the ports took 2,038 MUL
-and 1,912 ALU micro-ops, and 705, 552, 147 and 438 on the AUX units of
-the DMA, the context store, the precompute unit and the scalar unit. The key
-unit takes none, because the netlist is build V's.
+issue port taking micro-ops, with MODEXP jobs among the starts. On the flat
+netlist the ports took 2,574 MUL micro-ops (816 of them long, among them 27
+LBIND and 17 LMVO) and 1,863 ALU micro-ops, and 742, 470, 134 and 430 on the
+AUX units of the DMA, the context store, the precompute unit and the scalar
+unit. The key unit takes none, because the netlist is build V's. The long
+micro-ops went to both long contexts of lanes 0 to 2, and 31 of 34 MODEXPs
+were done, 17 with OK. The ring's testbench holds a long ring at
+``LONG_LIMIT`` 1 and 2 and lowers the limit below ``LONG_USED``.
+
+``make test-gate-top`` has not run on tree 8e372444. Its run for ``isk_ring``
+was stopped before the top-level build because the shared machine had no
+memory left for a whole-top compile, and the flat ``isk_seq`` and a MODEXP
+run were not started. The figures that follow are those of tree e3a6b531.
 
 ``make test-gate-top`` builds the build V top-level testbench with the
 synthesized netlist of ``isk_dma``, ``isk_ring`` or the flat ``isk_seq`` in

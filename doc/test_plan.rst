@@ -594,57 +594,93 @@ Gate-level tests
 Icarus with the ASAP7 cell models, started from X, and compares its outputs
 with the RTL's run of the same unit testbench.
 
+The ring's testbench (``dv/gate/tb_gate_isk_ring.sv``) runs 500 cycles on
+rings 0 and 5 and acts as the DMA and the sequencer. Ring 5 is long from the
+start with ``long_limit`` at 1. At cycle 158 ring 0 turns long with two more
+descriptors and the limit rises to 2, at cycle 178 the limit drops back to 1
+while two long slots are in use, and at cycle 308 ring 0 is short again and
+wraps past its last index. ``long_used`` is compared with the other outputs
+and must be zero after reset.
+
 The sequencer's testbench (``dv/gate/tb_gate_isk_seq.sv``) drives build V
 traffic for 4,000 cycles and uses only the ports of ``isk_seq``. At a reduced
 slot count (``PNR_SEQ_SLOTS``) it uses only those slots and runs 64,000
 cycles divided by the slot count (16,000 cycles at four slots), so that the
 least used units still take a few hundred micro-ops. In about half
 of the cycles in which a slot is free it starts a job there, with an opcode
-drawn from every build V command, CTX_LOAD, and the rejected SIGN and 0x7f.
-Contexts 0 to 7 hold curves of 160 and 256 bits over every a-class and are
+drawn from every build V command, CTX_LOAD, MODEXP (one start in eight), and
+the rejected SIGN and 0x7f. Contexts 0 to 7 hold curves of 160 and 256 bits over every a-class and are
 never reloaded, and CTX_LOAD and one job in eight use contexts 8 to 15. The
 testbench follows the context references and loads as ``isk_ctx`` does.
 
 Every micro-op that a port hands over joins the queue of its unit, which is
-the next of the four multiplier lanes in turn, the ALU or the addressed AUX
-unit. In each cycle a unit reports the source reads of its three oldest
-micro-ops, or the write of one whose reads are done, on the bank event ports,
-one event per bank. It completes its oldest micro-op once that has no access
-left. A unit stalls in 20% of cycles and is ready in 85% of cycles while its
+the next of the four multiplier lanes in turn for a short product, the bound
+lane for a long micro-op, the ALU or the addressed AUX unit. In each cycle a
+unit reports the source reads of its three oldest micro-ops, or the writes of
+one whose reads are done, on the bank event ports, one event per bank. It
+completes its oldest micro-op once that has no access left. A long operand
+counts as its eight registers, as the table of long operands in the
+microarchitecture gives them. SCAL LWIN reads two registers of its group and
+LMVO writes one to eight of its registers, drawn at random. Each long context
+holds up to two long micro-ops and keeps ``long_ready`` set while it holds
+fewer, so its ready falls only in a cycle in which it takes one. A long
+micro-op presented to a long context that is not ready fails the test. A lane
+keeps room in its queue for the long micro-ops of its two long contexts. A unit stalls in 20% of cycles and is ready in 85% of cycles while its
 queue has room. The completions carry random flags, except that a compare
 finds its operands in range and nonzero in most cases, so that most jobs get
 past their input checks. A NEXTD gives a random digit index. A LOAD fails with
-BUS_ERROR in 2% of cases. A MODCHK fails with CTX_PARAM in half of them, so
-that most context loads end early and more of them fit into the run. Every 200 cycles the jobs older than
+BUS_ERROR in 2% of cases, and a LOAD with ``LONG`` ends with RANGE in 2% of
+the others. A MODCHK fails with CTX_PARAM in half of them, so
+that most context loads end early and more of them fit into the run. PRE
+LCHK sets ZERO in 20% and CARRY in 10% of cases, so that most MODEXPs bind
+half a store and both halves of a lane get bound, and fails with MODULUS in
+3%. LMVI with ``CHECK`` sets CARRY in 3%, LCMP finds b below m in 95%, SCAL
+LWIN finds no piece left in 35%, and a NEXTD of a MODEXP ends its piece in
+20%, so that MODEXP jobs reach their LMVO within the run. Every 200 cycles the jobs older than
 1,000 cycles, and each other job with a chance of 5%, are aborted.
 
 At the end the testbench prints the micro-ops taken on each port and AUX
-unit. It fails when the MUL port, the ALU port or an AUX unit other than
-``isk_key`` took fewer than 100. Only build F's programs address ``isk_key``,
+unit, the long micro-ops by operation and by long context, and the MODEXP
+jobs started, done and done with OK. It fails when the MUL port, the ALU
+port, an AUX unit other than ``isk_key`` or the long contexts together took
+fewer than 100, or when no LBIND or no LMVO was taken. Only build F's programs address ``isk_key``,
 and the netlist is build V's, so its count is printed but not checked. The
 ALU port is often held off, because every register access in the testbench
 takes one of the four bank event ports for a cycle and the ALU's micro-ops
 need the most of them.
 
 The results below come from ``make test-gate-isk_seq`` on ``rtl/`` tree
-e3a6b531, on the flat netlist that ``make pnr-synth UNIT=isk_seq``
-synthesized (154,258 cells). The netlist left reset with all 3,765 bits of
-its reset registers known, and 470,836 known RTL output bits matched over
-4,000 cycles, with the issue payloads compared only while their valid is
-asserted. The run started 380 jobs, of which 364 were done and 40 ended
-ABORTED.
+8e372444, on the flat netlist that ``make pnr-synth UNIT=isk_seq``
+synthesized (159,096 cells, 63 minutes on a shared machine). The netlist left
+reset with all 4,368 bits of its reset registers known, and 515,956 known RTL
+output bits matched over 4,000 cycles, with the issue payloads compared only
+while their valid is asserted. The run started 333 jobs, of which 317 were
+done and 36 ended ABORTED. Of its 34 MODEXPs, 31 were done and 17 of them with
+OK.
 
 =============  ===============  ===================
 Port or unit   Micro-ops taken  Cycles with valid
 =============  ===============  ===================
-MUL            2,038            2,416
-ALU            1,912            3,798
-AUX isk_dma    705              819
-AUX isk_ctx    552              638
-AUX isk_pre    147              173
-AUX isk_scal   438              526
+MUL            2,574            2,843
+ALU            1,863            3,563
+AUX isk_dma    742              879
+AUX isk_ctx    470              552
+AUX isk_pre    134              151
+AUX isk_scal   430              508
 AUX isk_key    0                0
 =============  ===============  ===================
+
+Of the MUL micro-ops, 816 were long: 27 LBIND, 624 LMUL, 24 LRMOD, 24 LDBL,
+20 LCOPY, 26 LCMP, 54 LMVI and 17 LMVO. Long contexts 0 and 1 of lanes 0, 1
+and 2 took 229 and 104, 152 and 24, and 230 and 77 of them, and lane 3 took
+none, because the binding table packs halves into lanes that are already in
+use.
+
+At four slots (``PNR_SEQ_SLOTS=4``, the synthesized netlist of 66,212 cells,
+no routed one) the same target passed over 16,000 cycles: 1,040 reset bits
+known, 1,075,534 known RTL output bits matched, 5,777 MUL micro-ops of which
+1,650 long, 4,931 ALU micro-ops and 1,236, 833, 257 and 932 on the AUX units,
+and 57 MODEXPs started, of which 55 were done and 36 with OK.
 
 The lane's testbench (``dv/gate/tb_gate_isk_mmul_lane.sv``) runs 3,000
 cycles, or 4,000 when the lane has long mode. Each of the 16 contexts holds
@@ -733,8 +769,11 @@ is made first on the RTL simulator of ``test-top`` and then on the netlist
 build, both on seed 1. A unit passes when both runs pass and the netlist run
 checks the same number of jobs in the same number of cycles as the RTL run.
 
-The results below were measured with ``make test-gate-top-<unit>`` on a shared
-machine on ``rtl/`` tree e3a6b531, so the wall-clock times vary from run to
+``make test-gate-top`` has not run on ``rtl/`` tree 8e372444, the MODEXP
+RTL. Its run for ``isk_ring`` was stopped before the top-level build, because
+the shared machine had no memory left for a whole-top compile, and the flat
+``isk_seq`` was not started. The results below were measured with
+``make test-gate-top-<unit>`` on a shared machine on ``rtl/`` tree e3a6b531, so the wall-clock times vary from run to
 run. The RTL run of ``verify.1.0`` checked 35 jobs in 431,500 cycles.
 
 ================  =======  ======  ====================  ========  ==========================
