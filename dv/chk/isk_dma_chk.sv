@@ -324,6 +324,10 @@ module isk_dma_lrd_chk (
   assert property (m_done_valid |-> m_done_status == `ISK_ST_OK ||
       m_done_status == `ISK_ST_RANGE || m_done_status == `ISK_ST_BUS_ERROR);
 
+  // Cover a long LOAD run to its done
+  cov_long_uop_load :
+  cover property (m_done_valid && m_done_ready);
+
 endmodule
 
 bind isk_dma_lrd isk_dma_lrd_chk u_lrd_chk (.*);
@@ -398,6 +402,10 @@ module isk_dma_lwr_chk (
 
   a_done_hold :
   assert property (m_done_valid && !m_done_ready |=> m_done_valid);
+
+  // Cover a long STORE run to its done
+  cov_long_uop_store :
+  cover property (m_done_valid && m_done_ready);
 
 endmodule
 

@@ -229,7 +229,9 @@ module isk_mmul_lctx_chk (
     input logic m_rd_valid,
     input logic m_rd_ready,
     input logic m_wr_valid,
-    input logic m_wr_ready
+    input logic m_wr_ready,
+    input logic [`ISK_UOP_OP_W-1:0] cur_op_reg,
+    input logic cur_imm_reg
 );
 
   // Ready falls only in a cycle that takes a micro-op
@@ -270,6 +272,33 @@ module isk_mmul_lctx_chk (
   assert property (@(posedge clk) disable iff (!rst_n) product_busy |-> !(st_en && st_we))
   else $error("store written while a product steps");
 
+  // Cover each long micro-op run to its done, and each switch of one
+  cov_long_uop_lbind :
+  cover property (@(posedge clk) disable iff (!rst_n) done_valid && cur_op_reg == `ISK_UOP_LBIND);
+  cov_long_uop_lbind_whole :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      done_valid && cur_op_reg == `ISK_UOP_LBIND && cur_imm_reg);
+  cov_long_uop_lmul :
+  cover property (@(posedge clk) disable iff (!rst_n) done_valid && cur_op_reg == `ISK_UOP_LMUL);
+  cov_long_uop_lmul_one :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      done_valid && cur_op_reg == `ISK_UOP_LMUL && cur_imm_reg);
+  cov_long_uop_lrmod :
+  cover property (@(posedge clk) disable iff (!rst_n) done_valid && cur_op_reg == `ISK_UOP_LRMOD);
+  cov_long_uop_ldbl :
+  cover property (@(posedge clk) disable iff (!rst_n) done_valid && cur_op_reg == `ISK_UOP_LDBL);
+  cov_long_uop_lcopy :
+  cover property (@(posedge clk) disable iff (!rst_n) done_valid && cur_op_reg == `ISK_UOP_LCOPY);
+  cov_long_uop_lcmp :
+  cover property (@(posedge clk) disable iff (!rst_n) done_valid && cur_op_reg == `ISK_UOP_LCMP);
+  cov_long_uop_lmvi :
+  cover property (@(posedge clk) disable iff (!rst_n) done_valid && cur_op_reg == `ISK_UOP_LMVI);
+  cov_long_uop_lmvi_check :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      done_valid && cur_op_reg == `ISK_UOP_LMVI && cur_imm_reg);
+  cov_long_uop_lmvo :
+  cover property (@(posedge clk) disable iff (!rst_n) done_valid && cur_op_reg == `ISK_UOP_LMVO);
+
 endmodule
 
 bind isk_mmul_lctx isk_mmul_lctx_chk u_lctx_chk (.*);
@@ -290,7 +319,8 @@ module isk_mmul_long_chk (
     input logic m_wr_valid,
     input logic m_wr_ready,
     input logic [1:0] st_en,
-    input logic [1:0] ctx_whole
+    input logic [1:0] ctx_whole,
+    input logic [1:0] ctx_busy
 );
 
   // A context's done never lands on one still waiting for the port
@@ -314,6 +344,10 @@ module isk_mmul_long_chk (
   a_done_wait :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> ##[0:16] done_ready)
   else $error("long done starved at the done port");
+
+  // Cover both long contexts of the lane in a product at once
+  cov_long_both_contexts :
+  cover property (@(posedge clk) disable iff (!rst_n) &ctx_busy);
 
 endmodule
 
@@ -347,6 +381,11 @@ module isk_mmul_share_chk #(
   a_long_turn :
   assert property (@(posedge clk) disable iff (!rst_n) long_step_req |-> ##[0:4096] long_grant)
   else $error("long steps starved");
+
+  // Cover a long product that waits while the phases take the turns left to it
+  cov_long_wait_phase :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      long_hold && long_step_req && (issue_run || issue_start));
 
   // Done port: exactly one done per cycle, nothing lost in the merge
   a_done_merge :

@@ -77,6 +77,10 @@ module isk_pre_chk (
   assert property (m_done_valid && m_done_status == 5'd16 |-> long_reg &&
       $past(!m_wr_valid, 1) && $past(!m_wr_valid, 2));
 
+  // Cover a long check run to its done
+  cov_long_uop_lchk :
+  cover property (m_done_valid && long_reg);
+
 endmodule
 
 bind isk_pre isk_pre_chk u_pre_chk (.*);

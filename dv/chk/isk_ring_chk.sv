@@ -46,7 +46,10 @@ module isk_ring_chk #(
     input logic [SLOT_W:0] long_used,
     input logic fetch_grant,
     input logic [RING_W-1:0] fetch_ring,
-    input logic [SLOT_W-1:0] free_slot
+    input logic [SLOT_W-1:0] free_slot,
+    input logic [RINGS*`ISK_RING_IDX_W-1:0] cfg_prod,
+    input logic [`ISK_RING_IDX_W-1:0] issue_reg[RINGS],
+    input logic [1:0] state_reg[RINGS]
 );
 
   localparam int IDX_W = `ISK_RING_IDX_W;
@@ -221,6 +224,20 @@ module isk_ring_chk #(
   cover property (@(posedge clk) disable iff (!rst_n)
       fetch_grant && !ring_long[fetch_ring] && 32'(long_used) >= 32'(long_limit));
 
+  // Find long rings that hold a descriptor to fetch
+  localparam logic [1:0] RING_RUNNING = 2'd1;
+  logic [RINGS-1:0] long_pending;
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      long_pending[r] = ring_long[r] && state_reg[r] == RING_RUNNING &&
+          cfg_prod[r*IDX_W+:IDX_W] != issue_reg[r];
+    end
+  end
+
+  cov_long_limit_reached :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      32'(long_used) == 32'(long_limit) && |long_pending);
+
   // Cover slot, level, wrap and abort corners
   wire [IDX_W-1:0] cpl_expect = expect_index[m_cpl_ring];
   wire [IDX_W-1:0] cpl_size = cfg_size[m_cpl_ring*IDX_W+:IDX_W];
@@ -287,6 +304,20 @@ module isk_ring_chk #(
   cover property (@(posedge clk) disable iff (!rst_n)
       cpl_fire && cpl_status == `ISK_ST_MODULUS);
 
+  // Cover every status a MODEXP can end with
+  wire modexp_fire = cpl_fire && m_cpl_data[`ISK_CPL_OPCODE] == `ISK_OPC_MODEXP;
+
+  cov_modexp_status_ok :
+  cover property (@(posedge clk) disable iff (!rst_n) modexp_fire && cpl_status == `ISK_ST_OK);
+  cov_modexp_status_range :
+  cover property (@(posedge clk) disable iff (!rst_n) modexp_fire && cpl_status == `ISK_ST_RANGE);
+  cov_modexp_status_modulus :
+  cover property (@(posedge clk) disable iff (!rst_n) modexp_fire && cpl_status == `ISK_ST_MODULUS);
+  cov_modexp_status_bus_error :
+  cover property (@(posedge clk) disable iff (!rst_n) modexp_fire && cpl_status == `ISK_ST_BUS_ERROR);
+  cov_modexp_status_aborted :
+  cover property (@(posedge clk) disable iff (!rst_n) modexp_fire && cpl_status == `ISK_ST_ABORTED);
+
 endmodule
 
 bind isk_ring isk_ring_chk #(
@@ -334,5 +365,8 @@ bind isk_ring isk_ring_chk #(
     .long_used        (long_used),
     .fetch_grant      (fetch_grant),
     .fetch_ring       (fetch_ring),
-    .free_slot        (free_slot)
+    .free_slot        (free_slot),
+    .cfg_prod         (cfg_prod),
+    .issue_reg        (issue_reg),
+    .state_reg        (state_reg)
 );

@@ -385,6 +385,43 @@ module isk_scal_lwin_chk (
     assert property (isk_scal_lwin.len_reg[s] <= 10'd512);
   end
 
+  // Cover an LWIN that hands a piece to the recoder
+  cov_long_uop_lwin :
+  cover property (m_valid && m_ready);
+
 endmodule
 
 bind isk_scal_lwin isk_scal_lwin_chk u_scal_lwin_chk (.*);
+
+// NEXTD of a job whose digits an LWIN recoded
+module isk_scal_long_cov (
+    input logic clk,
+    input logic rst_n,
+    input logic op_pop,
+    input logic op_lwin,
+    input logic [3:0] op_slot,
+    input logic nextd_done,
+    input logic [3:0] nextd_slot
+);
+
+  // Note for each slot whether its last scalar operation was an LWIN
+  logic [15:0] lwin_slot;
+  always_ff @(posedge clk) begin
+    if (!rst_n) lwin_slot <= '0;
+    else if (op_pop) lwin_slot[op_slot] <= op_lwin;
+  end
+
+  cov_long_uop_nextd :
+  cover property (@(posedge clk) disable iff (!rst_n) nextd_done && lwin_slot[nextd_slot]);
+
+endmodule
+
+bind isk_scal isk_scal_long_cov u_scal_long_cov (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .op_pop    (opq_pop),
+    .op_lwin   (head_lwin),
+    .op_slot   (opq_slot_reg[opq_head_reg]),
+    .nextd_done(nextd_done_valid && nextd_done_ready),
+    .nextd_slot(nextd_done_slot)
+);

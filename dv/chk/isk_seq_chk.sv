@@ -484,7 +484,9 @@ module isk_seq_bind_chk #(
     input wire [SLOTS-1:0] oldest,
     input wire [`ISK_LANES*`ISK_LCTXS-1:0] bound_reg,
     input wire [`ISK_LANES*`ISK_LCTXS-1:0] grant_mask,
-    input wire [`ISK_LANES*`ISK_LCTXS-1:0] release_mask
+    input wire [`ISK_LANES*`ISK_LCTXS-1:0] release_mask,
+    input wire head_valid,
+    input wire found
 );
 
   // Count the cycles each job has waited
@@ -525,6 +527,10 @@ module isk_seq_bind_chk #(
   cov_full_table :
   cover property (@(posedge clk) disable iff (!rst_n) &bound_reg);
 
+  // Cover the oldest BIND waiting because no region of its size is free
+  cov_bind_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) head_valid && !found);
+
 endmodule
 
 bind isk_seq_bind isk_seq_bind_chk #(
@@ -538,5 +544,7 @@ bind isk_seq_bind isk_seq_bind_chk #(
     .oldest      (oldest),
     .bound_reg   (bound_reg),
     .grant_mask  (grant_mask),
-    .release_mask(release_mask)
+    .release_mask(release_mask),
+    .head_valid  (head_valid),
+    .found       (found)
 );

@@ -11,11 +11,11 @@ COV_TIMEOUT ?= 4800
 COV_JOBS ?= 2
 # Add to the per-change runs the 256-bit runs that reach cover points and microcode words they miss
 # (dv/cov/rom_misses.txt lists the words this list does not fetch)
-COV_TOP_V_RUNS ?= $(TOP_RUNS) verify.1.1 verify.1.2 field_raw.1.2 field_raw.1.3 even_order.1.0
-COV_TOP_F_RUNS ?= $(TOP_F_RUNS) $(TOP_F_V_RUNS) keyed_operands.1 key_slots.1 rng_pause.1
+COV_TOP_V_RUNS ?= $(TOP_RUNS) verify.1.1 verify.1.2 field_raw.1.2 field_raw.1.3 even_order.1.0 modexp_pieces.1
+COV_TOP_F_RUNS ?= $(TOP_F_RUNS) $(TOP_F_V_RUNS) keyed_operands.1 key_slots.1 rng_pause.1 modexp_pieces.1
 
 # Unit simulators: top module, sources and extra flags, as in each unit.mk
-COV_UNITS := alu ctx dma key mmul opm pre regs ring scal_f scal_v seq_v seq_f
+COV_UNITS := alu ctx dma key mmul mmul_long opm pre regs ring scal_f scal_v seq_v seq_f
 COV_TOP_alu := isk_alu_tb
 COV_SRC_alu := $(REF_SRC) $(ALU_SRC)
 COV_TOP_ctx := tb_ctx
@@ -26,6 +26,9 @@ COV_TOP_key := tb_key
 COV_SRC_key := $(KEY_SRC)
 COV_TOP_mmul := tb_isk_mmul
 COV_SRC_mmul := $(REF_SRC) $(MMUL_SRC)
+COV_TOP_mmul_long := tb_isk_mmul_long
+COV_SRC_mmul_long := $(REF_SRC) $(MMUL_LONG_SRC)
+COV_FLAGS_mmul_long := -y rtl
 COV_TOP_opm := isk_opm_tb
 COV_SRC_opm := $(OPM_SRC)
 COV_TOP_pre := tb_pre
@@ -47,11 +50,12 @@ COV_SRC_seq_f := $(SEQ_TB)
 COV_FLAGS_seq_f := +define+SEQ_FULL
 
 # Unit runs are unit.run, with the seeds of each unit.mk
-COV_UNIT_RUNS ?= alu.1 ctx.1 dma.1 key.1 mmul.1 opm.1 pre.1 regs.1 regs.2 ring.1 ring.2 scal_f.1 scal_v.1 \
+COV_UNIT_RUNS ?= alu.1 ctx.1 dma.1 key.1 mmul.1 mmul_long.1 opm.1 pre.1 regs.1 regs.2 ring.1 ring.2 scal_f.1 scal_v.1 \
 	seq_v.1 seq_f.1
 COV_ARGS_dma.1 := +seed=$(DMA_SEED)
 COV_ARGS_key.1 := +verilator+seed+11
 COV_ARGS_mmul.1 := +verilator+seed+1
+COV_ARGS_mmul_long.1 := +verilator+seed+1 +seed=1
 COV_ARGS_regs.1 := +seed=1
 COV_ARGS_regs.2 := +seed=2
 COV_ARGS_ring.1 := +seed=1
@@ -82,7 +86,7 @@ $(COV_BUILD)/runs/unit/$(1).log: $(COV_BUILD)/sim/$(basename $(1))/Vsim
 	@echo "coverage: running unit $(1)"
 	@mkdir -p $$(@D); rm -f $$(@:.log=.dat)
 	@if $$< $(COV_ARGS_$(1)) +verilator+coverage+file+$$(@:.log=.dat) > $$@.tmp 2>&1 && \
-		grep -E '^([a-z]+: )?[0-9]+ passed, [0-9]+ failed$$$$' $$@.tmp | tail -1 | grep -q ', 0 failed$$$$'; \
+		grep -E '^([a-z-]+: )?[0-9]+ passed, [0-9]+ failed$$$$' $$@.tmp | tail -1 | grep -q ', 0 failed$$$$'; \
 	then result=PASS; else result=FAIL; fi; \
 	mv $$@.tmp $$@; echo $$$$result > $$(@:.log=.result); \
 	echo "coverage: $$$$result unit $(1)"; if [ $$$$result = FAIL ]; then tail -5 $$@; fi

@@ -204,6 +204,24 @@ package isk_tests_modexp_pkg;
                           32'h000C_00C0);
     endtask
 
+    // A 3-bit window exponent of two LWIN pieces whose top piece is all zero
+    task test_modexp_pieces();
+      isk_job q[$];
+      isk_job job;
+      env.hang_cycles = 4_000_000;
+      env.setup_ring(0, 64, 0, 1, 16, 1, 1);
+
+      // Pad a 384-bit exponent to 49 bytes, so that its 131 digits span two pieces and the top three are zero
+      job = modexp(2112, 384);
+      job.operand[2] = {zeros(49 - job.operand[2].len() / 2), job.operand[2]};
+      q.push_back(job);
+      $display("modexp pieces: a 2,112-bit modulus and a 49-byte exponent with a zero top byte");
+      env.submit(0, q);
+      env.drain();
+      report("modexp pieces", q);
+      foreach (q[i]) if (q[i].status != StOk) fail($sformatf("%s: status %0d", q[i].describe(), q[i].status));
+    endtask
+
     // SLVERR and DECERR on each operand read and on the result write, and a failed record write of MODULUS
     task test_modexp_bus_error();
       bit [1:0] resps[2] = '{RespSlverr, RespDecerr};
@@ -754,7 +772,7 @@ package isk_tests_modexp_pkg;
     function longint cycle_budget(string name);
       case (name)
         "modexp_sizes", "modexp_values", "modexp_mix", "modexp_limit": return 40_000_000;
-        "modexp_bus_error", "modexp_abort", "modexp_reset", "modexp_ct": return 20_000_000;
+        "modexp_bus_error", "modexp_abort", "modexp_reset", "modexp_ct", "modexp_pieces": return 20_000_000;
         "modexp_long_verify": return 100_000_000;
         "modexp_long_rings": return 400_000_000;
         "perf_rsa": return 40_000_000;
@@ -766,6 +784,7 @@ package isk_tests_modexp_pkg;
       case (name)
         "modexp_sizes": test_modexp_sizes();
         "modexp_values": test_modexp_values();
+        "modexp_pieces": test_modexp_pieces();
         "modexp_bus_error": test_modexp_bus_error();
         "modexp_abort": test_modexp_abort();
         "modexp_reset": test_modexp_reset();
