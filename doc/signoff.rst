@@ -291,6 +291,15 @@ instead. The test plan gives the run lists, their run time and the listed
 word. A listed word that a run fetches also fails the report, so the list
 cannot go stale.
 
+Release 1.0's tree e3a6b531 passed ``make coverage`` with 99.7% of lines,
+99.1% of branches, all 58 cover points and 2,703 of 2,704 reachable words.
+The MODEXP tree 8e374442 adds 31 long-mode cover points, the lane's long
+mode unit run and ``modexp_pieces.1`` to the lists. Its ``make coverage``
+has not completed, because the build F runs and the sequencer unit runs
+had not finished. Over the 24 runs that had passed, lines were at 99.1%
+and branches at 98.4%, and every long-mode cover point was hit. The test
+plan lists those runs and figures, which are not a result of the target.
+
 Proofs and mutants
 ------------------
 

@@ -346,6 +346,9 @@ Test                     What it checks
                          to the first result write must be equal, and the
                          cycles from descriptor fetch to record write must
                          be equal for equal operand lengths
+``modexp_pieces``        a 2,112-bit m, so 3-bit windows, with a 49-byte
+                         exponent whose 131 digits span two LWIN pieces and
+                         whose top piece is zero (``make coverage`` only)
 ``modexp_long_verify``   four MODEXPs of 4,096 bits with full exponents on a
                          long ring beside batches of 8 verifies that run
                          until the MODEXPs are done (long run)
@@ -1692,31 +1695,64 @@ Cover point                    Status
 ``cov_status_bus_error``       BUS_ERROR
 ``cov_status_aborted``         ABORTED
 ``cov_status_key_invalid``     KEY_INVALID (build F)
+``cov_status_modulus``         MODULUS
 =============================  ======================================================
 
-MODEXP adds the cover points below. They are plan entries: the checkers that
-hold them are written with the long-mode units, and ``make coverage`` counts
-a point only once its checker has it. Each MODEXP status is also covered by
-the completion record of a MODEXP that carries it.
+``cov_status_modulus`` (MODULUS) is the one status that only MODEXP gives.
 
-=================================  ============================================  ==========================
-Cover point                        Event                                         Run expected to hit it
-=================================  ============================================  ==========================
-``cov_long_both_contexts``         both long contexts of one lane bound          ``modexp_sizes.1.0``
-``cov_long_wait_phase``            a long product waiting while phases 4 and 5   ``modexp_mix.1``
-                                   of its lane take no new product
-``cov_bind_wait``                  a BIND waiting for a free store region        ``modexp_abort.1``
-``cov_long_limit_reached``         ``LONG_USED`` equal to ``LONG_LIMIT`` with a  ``modexp_limit.1``
-                                   long ring holding a descriptor to fetch
-``cov_long_uop_<name>``            each long micro-op of the microarchitecture   ``modexp_values.1``
-                                   (BIND, the product, doubling, copy, compare,
-                                   the moves and NEXTD in long mode)
-``cov_modexp_status_ok``           a MODEXP completing with OK                   ``modexp_values.1``
-``cov_modexp_status_range``        a MODEXP completing with RANGE                ``modexp_values.1``
-``cov_modexp_status_modulus``      a completion with MODULUS                     ``modexp_values.1``
-``cov_modexp_status_bus_error``    a MODEXP completing with BUS_ERROR            ``modexp_bus_error.1``
-``cov_modexp_status_aborted``      a MODEXP completing with ABORTED              ``modexp_abort.1``
-=================================  ============================================  ==========================
+Long mode has the cover points below. The first six and the last five show
+the sharing of lanes, regions and job slots. The ``cov_long_uop_`` points
+count each long micro-op of ``doc/microarchitecture.rst`` when its unit
+reports it done, and a switch (``whole``, ``one``, ``check``) where the
+micro-op has one. ``cov_long_uop_nextd`` counts a NEXTD answered for a job
+whose last scalar operation was an LWIN. The last column names a run of
+``make coverage`` that hits the point:
+
+=================================  ============================================  ==========================  ========================
+Cover point                        Event                                         Checker                     Hit by
+=================================  ============================================  ==========================  ========================
+``cov_long_both_contexts``         both long contexts of one lane in a long      ``isk_mmul_long_chk``       ``modexp_sizes.1.0``
+                                   product at once
+``cov_long_wait_phase``            a long product waiting for a step while       ``isk_mmul_share_chk``      ``modexp_mix.1``
+                                   phases 4 and 5 are held and an
+                                   elliptic-curve product takes the turn
+``cov_bind_wait``                  the oldest waiting BIND finding no free       ``isk_seq_bind_chk``        ``modexp_abort.1``
+                                   region of its size
+``cov_long_limit_reached``         ``LONG_USED`` equal to ``LONG_LIMIT`` while   ``isk_ring_chk``            ``modexp_sizes.1.0``
+                                   a running long ring holds a descriptor to
+                                   fetch
+``cov_long_at_limit``              ``LONG_USED`` equal to ``LONG_LIMIT``         ``isk_ring_chk``            ``modexp_sizes.1.0``
+``cov_long_over_limit``            ``LONG_USED`` above a lowered ``LONG_LIMIT``  ``isk_ring_chk``            ``ring.1`` (unit)
+``cov_short_fetch_at_limit``       a fetch of a ring without ``LONG`` while the  ``isk_ring_chk``            ``modexp_sizes.1.0``
+                                   limit is reached
+``cov_two_waiters``                two jobs or more waiting to bind              ``isk_seq_bind_chk``        ``modexp_sizes.1.0``
+``cov_full_table``                 all eight long contexts bound                 ``isk_seq_bind_chk``        ``modexp_sizes.1.0``
+``cov_long_uop_lbind``             LBIND                                         ``isk_mmul_lctx_chk``       ``modexp_values.1``
+``cov_long_uop_lbind_whole``       LBIND with ``whole``                          ``isk_mmul_lctx_chk``       ``modexp_sizes.1.1``
+``cov_long_uop_lmul``              LMUL                                          ``isk_mmul_lctx_chk``       ``modexp_values.1``
+``cov_long_uop_lmul_one``          LMUL with ``one``                             ``isk_mmul_lctx_chk``       ``modexp_values.1``
+``cov_long_uop_lrmod``             LRMOD                                         ``isk_mmul_lctx_chk``       ``modexp_values.1``
+``cov_long_uop_ldbl``              LDBL                                          ``isk_mmul_lctx_chk``       ``modexp_values.1``
+``cov_long_uop_lcopy``             LCOPY                                         ``isk_mmul_lctx_chk``       ``modexp_values.1``
+``cov_long_uop_lcmp``              LCMP                                          ``isk_mmul_lctx_chk``       ``modexp_values.1``
+``cov_long_uop_lmvi``              LMVI                                          ``isk_mmul_lctx_chk``       ``modexp_values.1``
+``cov_long_uop_lmvi_check``        LMVI with ``check``                           ``isk_mmul_lctx_chk``       ``modexp_values.1``
+``cov_long_uop_lmvo``              LMVO                                          ``isk_mmul_lctx_chk``       ``modexp_values.1``
+``cov_long_uop_lchk``              PRE LCHK                                      ``isk_pre_chk``             ``modexp_values.1``
+``cov_long_uop_lwin``              SCAL LWIN handing a piece to the recoder      ``isk_scal_lwin_chk``       ``modexp_values.1``
+``cov_long_uop_nextd``             NEXTD of a job recoded by LWIN                ``isk_scal_long_cov``       ``modexp_values.1``
+``cov_long_uop_load``              LOAD with ``long``                            ``isk_dma_lrd_chk``         ``modexp_values.1``
+``cov_long_uop_store``             STORE with ``long``                           ``isk_dma_lwr_chk``         ``modexp_values.1``
+``cov_modexp_status_ok``           a MODEXP record with OK                       ``isk_ring_chk``            ``modexp_values.1``
+``cov_modexp_status_range``        a MODEXP record with RANGE                    ``isk_ring_chk``            ``modexp_values.1``
+``cov_modexp_status_modulus``      a MODEXP record with MODULUS                  ``isk_ring_chk``            ``modexp_values.1``
+``cov_modexp_status_bus_error``    a MODEXP record with BUS_ERROR                ``isk_ring_chk``            ``modexp_bus_error.1``
+``cov_modexp_status_aborted``      a MODEXP record with ABORTED                  ``isk_ring_chk``            ``modexp_abort.1``
+=================================  ============================================  ==========================  ========================
+
+These are the statuses that the interface gives for MODEXP. A descriptor
+whose read fails ends with DESC_ERROR in a record whose opcode is zero, so
+no MODEXP record carries DESC_ERROR.
 
 The corner cases of the requirements have their own cover points in
 ``dv/chk/isk_cover_chk.sv``, a checker bound in the top-level testbench
@@ -1787,12 +1823,12 @@ top-level runs into ``build/cov/rom_words.txt``. A fetched word counts as
 executed. The only fetched words that do not run are the ones in the window
 of a job that is killed, which then still count.
 
-The script also follows every edge of the assembled program from the 18
+The script also follows every edge of the assembled program from the 19
 entries of the entry table (both arms of each branch, and the word after
 each CALL) and reports the words that no entry reaches. It fails when a run
 fetches such a word or an address beyond the program.
 
-Every one of the 2,704 words is reached from an entry. The table builds that
+Every one of the 2,823 words is reached from an entry. The table builds that
 no program called (``qtab_body`` for each a-class and ``qtab_any``) were
 removed from the microcode.
 
@@ -1807,18 +1843,57 @@ Results
 -------
 
 The default lists of ``make coverage`` are every unit run of
-``COV_UNIT_RUNS`` (15), ``TOP_RUNS`` with ``verify.1.1``, ``verify.1.2``,
-``field_raw.1.2``, ``field_raw.1.3`` and ``even_order.1.0`` on
-``isk_top_v`` (36 runs), and ``TOP_F_RUNS`` and ``TOP_F_V_RUNS`` with
-``keyed_operands.1``, ``key_slots.1`` and ``rng_pause.1`` on ``isk_top_f``
-(17 runs). ``verify.1.2`` and ``keyed_operands.1`` are runs that the
+``COV_UNIT_RUNS`` (16, with the lane's long mode test ``mmul_long.1``),
+``TOP_RUNS`` with ``verify.1.1``, ``verify.1.2``, ``field_raw.1.2``,
+``field_raw.1.3``, ``even_order.1.0`` and ``modexp_pieces.1`` on
+``isk_top_v`` (47 runs), and ``TOP_F_RUNS`` and ``TOP_F_V_RUNS`` with
+``keyed_operands.1``, ``key_slots.1``, ``rng_pause.1`` and
+``modexp_pieces.1`` on ``isk_top_f`` (24 runs). The MODEXP runs of
+``TOP_RUNS`` and ``TOP_F_RUNS`` are the short-exponent runs of
+``make test``, so moduli above 1,024 bits get exponents of 17 to 40 bits.
+``modexp_pieces.1`` adds the words that 3-bit windows take for a second
+LWIN piece: the skip of a zero top piece in build V and the next piece in
+build F. ``verify.1.2`` and ``keyed_operands.1`` are runs that the
 cover-point table names, ``key_slots.1`` is the only top-level run that
 fills the key store, and ``rng_pause.1`` pauses the entropy input.
 ``field_raw.1.2`` fetches the CTX_PARAM of DECOMPRESS on a prime that is
 1 mod 4, and ``field_raw.1.3`` and ``verify.1.1`` the P = ±Q words of the
 mixed addition for a = 0 and of the Jacobian addition for a = -3, which no
 per-change run reaches. ``even_order.1.0`` was added for the same Jacobian
-words and does not reach them. Every run passed, and the report gave:
+words and does not reach them.
+
+On ``rtl/`` tree 8e374442, which has MODEXP, ``make coverage COV_JOBS=4``
+has not completed. The machine was shared with other long simulations,
+syntheses and a layout, and it ran out of memory once, which killed the
+build of the ``seq_f`` unit simulator. By the time of writing these runs
+had passed: the 14 unit runs other than ``seq_v.1`` and ``seq_f.1``, and
+10 runs on ``isk_top_v`` (``modexp_sizes.1.0`` to ``modexp_sizes.1.3``,
+``modexp_values.1``, ``modexp_mix.1``, ``modexp_abort.1``,
+``modexp_reset.1``, ``modexp_bus_error.1`` and ``modexp_pieces.1``). No run
+of ``isk_top_f`` had finished. ``dv/cov/cov_report.py`` and
+``dv/cov/isk_rom_words.py`` over those runs alone gave the figures below.
+They are not the figures of the target, and the cover points and words of
+the other runs are not counted in them:
+
+==========================  ============================================
+Measure                     Partial result on 8e374442
+==========================  ============================================
+Lines of ``rtl/``           99.1% (4,987 of 5,032)
+Branches of ``rtl/``        98.4% (2,516 of 2,557)
+Cover points                70 of 89 hit, every long-mode point among
+                            them
+ROM words                   1,150 of 2,823 reachable words fetched
+==========================  ============================================
+
+Every MODEXP word that build V runs was fetched. The MODEXP words still
+unfetched (2769 to 2779 and 2808 to 2817) are the build F loops, which
+only the ``isk_top_f`` runs take. The 19 cover points not yet hit are
+earlier points that the elliptic-curve runs of the lists hit on release
+1.0's tree.
+
+On release 1.0's tree e3a6b531 the lists had 15 unit runs, 36 runs on
+``isk_top_v`` and 17 on ``isk_top_f``. Every run passed, and the report
+gave:
 
 ==========================  ============================================
 Measure                     Result
