@@ -295,8 +295,9 @@ Release 1.0's tree e3a6b531 passed ``make coverage`` with 99.7% of lines,
 99.1% of branches, all 58 cover points and 2,703 of 2,704 reachable words.
 The MODEXP tree 8e374442 adds 31 long-mode cover points, the lane's long
 mode unit run and ``modexp_pieces.1`` to the lists. Its ``make coverage``
-has not completed, because the build F runs and the sequencer unit runs
-had not finished. Over the 24 runs that had passed, lines were at 99.1%
+has not completed. The build F runs had not finished, and the builds of
+the sequencer unit simulators were killed when the shared machine ran out
+of memory. Over the 31 runs that had passed, lines were at 99.1%
 and branches at 98.4%, and every long-mode cover point was hit. The test
 plan lists those runs and figures, which are not a result of the target.
 

@@ -1864,13 +1864,16 @@ words and does not reach them.
 
 On ``rtl/`` tree 8e374442, which has MODEXP, ``make coverage COV_JOBS=4``
 has not completed. The machine was shared with other long simulations,
-syntheses and a layout, and it ran out of memory once, which killed the
-build of the ``seq_f`` unit simulator. By the time of writing these runs
+syntheses and a layout, and it ran out of memory, which killed the builds
+of both sequencer unit simulators (``seq_v`` and ``seq_f``), so a later
+``make coverage`` must build them again. By the time of writing these runs
 had passed: the 14 unit runs other than ``seq_v.1`` and ``seq_f.1``, and
-10 runs on ``isk_top_v`` (``modexp_sizes.1.0`` to ``modexp_sizes.1.3``,
-``modexp_values.1``, ``modexp_mix.1``, ``modexp_abort.1``,
-``modexp_reset.1``, ``modexp_bus_error.1`` and ``modexp_pieces.1``). No run
-of ``isk_top_f`` had finished. ``dv/cov/cov_report.py`` and
+17 runs on ``isk_top_v`` (``modexp_sizes.1.0`` to ``modexp_sizes.1.3``,
+``modexp_values.1``, ``modexp_mix.1``, ``modexp_limit.1``,
+``modexp_abort.1``, ``modexp_reset.1``, ``modexp_bus_error.1``,
+``modexp_pieces.1``, ``ctx_load.1.0``, ``ctx_reload_traffic.1``,
+``bus_error.1``, ``abort.1``, ``field_raw.1.0`` and ``desc_error.1``). No
+run of ``isk_top_f`` had finished. ``dv/cov/cov_report.py`` and
 ``dv/cov/isk_rom_words.py`` over those runs alone gave the figures below.
 They are not the figures of the target, and the cover points and words of
 the other runs are not counted in them:
@@ -1879,17 +1882,18 @@ the other runs are not counted in them:
 Measure                     Partial result on 8e374442
 ==========================  ============================================
 Lines of ``rtl/``           99.1% (4,987 of 5,032)
-Branches of ``rtl/``        98.4% (2,516 of 2,557)
-Cover points                70 of 89 hit, every long-mode point among
+Branches of ``rtl/``        98.4% (2,517 of 2,557)
+Cover points                79 of 89 hit, every long-mode point among
                             them
-ROM words                   1,150 of 2,823 reachable words fetched
+ROM words                   1,416 of 2,823 reachable words fetched
 ==========================  ============================================
 
 Every MODEXP word that build V runs was fetched. The MODEXP words still
 unfetched (2769 to 2779 and 2808 to 2817) are the build F loops, which
-only the ``isk_top_f`` runs take. The 19 cover points not yet hit are
-earlier points that the elliptic-curve runs of the lists hit on release
-1.0's tree.
+only the ``isk_top_f`` runs take. The 10 cover points not yet hit are
+earlier points that the later runs of the lists (``verify.1.2``,
+``keyed_operands.1``, ``ring_wrap.1``, ``coal_count.1`` and
+``coal_timeout.1``) hit on release 1.0's tree.
 
 On release 1.0's tree e3a6b531 the lists had 15 unit runs, 36 runs on
 ``isk_top_v`` and 17 on ``isk_top_f``. Every run passed, and the report
