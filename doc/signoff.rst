@@ -297,7 +297,7 @@ cannot go stale.
 
 Release 1.0's tree e3a6b531 passed ``make coverage`` with 99.7% of lines,
 99.1% of branches, all 58 cover points and 2,703 of 2,704 reachable words.
-The MODEXP tree 8e374442 adds 31 long-mode cover points, the lane's long
+The MODEXP tree 8e372444 adds 31 long-mode cover points, the lane's long
 mode unit run and ``modexp_pieces.1`` to the lists. Its ``make coverage``
 has not completed. The build F runs had not finished, and the builds of
 the sequencer unit simulators were killed when the shared machine ran out

@@ -1945,7 +1945,7 @@ mixed addition for a = 0 and of the Jacobian addition for a = -3, which no
 per-change run reaches. ``even_order.1.0`` was added for the same Jacobian
 words and does not reach them.
 
-On ``rtl/`` tree 8e374442, which has MODEXP, ``make coverage COV_JOBS=4``
+On ``rtl/`` tree 8e372444, which has MODEXP, ``make coverage COV_JOBS=4``
 has not completed. The machine was shared with other long simulations,
 syntheses and a layout, and it ran out of memory, which killed the builds
 of both sequencer unit simulators (``seq_v`` and ``seq_f``), so a later
@@ -1962,7 +1962,7 @@ They are not the figures of the target, and the cover points and words of
 the other runs are not counted in them:
 
 ==========================  ============================================
-Measure                     Partial result on 8e374442
+Measure                     Partial result on 8e372444
 ==========================  ============================================
 Lines of ``rtl/``           99.1% (4,987 of 5,032)
 Branches of ``rtl/``        98.4% (2,517 of 2,557)

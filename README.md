@@ -176,6 +176,7 @@ them on the new tree.
 | `verify.1.0` with a unit's netlist in the top level | `isk_dma`, `isk_ring` and the flat `isk_seq` pass | all pass | `make test-gate-top` | e3a6b531 |
 | Flat sequencer netlist against its RTL, 4,000 cycles of traffic | 470,836 known output bits match; 2,038 MUL, 1,912 ALU and 1,842 AUX micro-ops taken | all match | `make test-gate-isk_seq` | e3a6b531 |
 | Routed four-slot sequencer against its RTL, 16,000 cycles of traffic | 981,746 known output bits match, 875 reset bits known; 4,136 MUL, 5,462 ALU and 3,625 AUX micro-ops taken | all match | `make test-gate-isk_seq PNR_SEQ_SLOTS=4` | e3a6b531 |
+| Ring and sequencer netlists against their RTL with long-mode traffic | `isk_ring` 407,124 known output bits over 500 cycles with two long rings and the long-slot limit reached; flat `isk_seq` 515,956 bits over 4,000 cycles with 816 long micro-ops and 31 MODEXPs done; four-slot `isk_seq` as synthesized 1,075,534 bits over 16,000 cycles with 1,650 long micro-ops; all match, every reset bit known | all match | `make test-gate-isk_ring`, `make test-gate-isk_seq`, `make test-gate-isk_seq PNR_SEQ_SLOTS=4` | 8e372444 |
 | Reduced multiplier lane (16-bit words, four-word operands) against its model | 14,004 checks pass | all pass | `make test-mmul` | e3a6b531 |
 
 `doc/signoff.rst` gives the fast corner, power, area, run times and memory of
@@ -188,7 +189,9 @@ None of these is a wrong result or a hang. Each names its kind.
 
 | Issue | Kind | Figure or reason |
 | --- | --- | --- |
-| MODEXP's coverage is not measured: `make coverage` has not run on the long-mode RTL, and the test plan's long-mode cover points are not written yet. The lane has no layout with long mode. | unmeasured target | `make coverage` last ran on release 1.0's tree |
+| The lane has no layout with long mode. The reduced lane of `make pnr UNIT=isk_mmul` has one-word chunks, which build no long mode, and with four-word chunks at its 16-bit words a store half of 96 x 64 bits has no ASAP7 macro in the RAM wrapper. With a 128 x 64 macro for it the reduced lane synthesizes to about 91,000 cells and two macros, which by the earlier runs' scaling needs about 27 GB for routing. One attempt was made. | missed target | `make syn-lane` gives the full lane with long mode +566.9 ps after floorplan |
+| The routed figures of the reduced lane without long mode belong to tree e3a6b531. On tree 8e372444 its layout reached global routing at +173.0 ps setup (WC) and +22.3 ps hold (BC) with estimated parasitics, and detailed routing ran out of memory at 7.2 GB beside other jobs. | unmeasured check | `make pnr UNIT=isk_mmul` |
+| `make coverage` has not completed on tree 8e372444, which adds 31 long-mode cover points, the lane's long-mode unit run and `modexp_pieces.1` to its lists. Its build F runs did not run, and the sequencer unit simulators' builds were killed when the shared machine ran out of memory. Over the 31 runs that passed (14 unit runs and 17 on `isk_top_v`), lines were at 99.1% and branches at 98.4%, 79 of 89 cover points were hit with every long-mode point among them, and every microcode word of build V's MODEXP program was fetched. | unmeasured target | the coverage rows of the results table belong to release 1.0's tree; `make coverage` needs about an hour on an idle 8-core machine |
 | Of the MODEXP long runs, full-length `modexp_sizes.1.3` (49 to 64 words) has not run to completion in either build, and the elliptic-curve long runs were not run again on the MODEXP RTL. | unmeasured check | `.1.3` takes about three CPU hours per build |
 | A long product takes 549 cycles at 32 words and 2,109 at 64 in a chain of squarings, 12 and 20 cycles more than the design's budget: the fetch of B's next row costs one step cycle in every fourth iteration, and the serial tail is 5 cycles over. | performance limit | the MODEXP cycle targets are still met (`make perf-rsa`) |
 | The long task of `make formal-mmul` proves one LMUL at N = 9 words and 8-bit words for one m, one B and the 256 values of A's low word, on long context 0 with fixed store values. Its Verilator run (`long_sim`) checks the same assertions on 2,000 random LMULs at N = 9. Other N, the whole-store binding, LMUL's `ONE` flag, a refused register read, a second long product or short products beside it, and LDBL, LRMOD, LCOPY, LCMP and LMVO are in neither, and LBIND and LMVI run only as the product's setup. LRMOD's seed of 2^(64 (N - 1)) and its 64 doublings are written for 64-bit words, so at the proof's 8-bit words it would not give R mod m. | limit of the method | with 12 free bits of A the task took 467 s, past its 420 s (`doc/test_plan.rst`) |
@@ -198,7 +201,7 @@ None of these is a wrong result or a hang. Each names its kind.
 | The micro-op hash of `make ct-rsa` records an LMUL whose source is a table entry with a marker instead of the entry, because the entry comes from the secret exponent's digit. | verification gap | the cycle counts cover the timing; `make test-ucode` checks the table index against the microcode |
 | `make lint` and `make elab` never compile the RAM wrapper's ASAP7 branch (`ISK_ASAP7_MACROS`), which only synthesis and `make test-key-macros` use. | verification gap | `make synth` elaborates it for both builds |
 | The joined floorplans of `make synth` peak at 13.5 GB (V) and 13.9 GB (F), just under its 14 GB memory limit (`SYNTH_MEMORY_KB`). | tool limit | set `SYNTH_MEMORY_KB` higher on a larger machine |
-| `make formal-seq`, `make test-gate` and `make test-gate-top` have not been updated for the long-mode ports of the sequencer, the ring and the multiplier, and were not run on this revision. The lane's gate-level file list lacks the long-mode files and a model of the `fakeram7_64x256` macro. | unmeasured check | they run outside the test command |
+| `make formal-seq`'s `prove_mul` timed out twice at 900 s on tree 8e372444 (its base case passes), so the MUL port's properties, the new long-target ones among them, are unproven there; `prove_alu`, `prove_aux` and `cover_mul` pass. `make test-gate-top` has not run on tree 8e372444. The long-mode run of `make test-gate-isk_mmul_lane` on the full lane did not finish (its RTL half reached cycle 2,651 of 4,000 with its 52 long micro-ops matching the testbench's model), and `GATE_RTL_isk_dma` lacks the DMA's long load and store files. | unmeasured check | each outside the test command; the ring and sequencer gate runs pass with long-mode traffic |
 | `make pnr UNIT=isk_seq` at the full 16 slots has no routed result. The hardened job block routes and meets, but the top level's global routing fails on congestion, mostly on M6 and M7 above the blocks. The sequencer is routed flat at four slots (`PNR_SEQ_SLOTS=4`), which the specification allows past 40,000 cells. | missed target | best -58.0 ps setup at WC after the clock-tree stage at 16 slots; +417.5 ps routed at 4 slots (`doc/signoff.rst`) |
 | `make ct` on release 1.0's tree has run 300 of 1,000 random keys per operation on secp256k1 and brainpoolP256r1 and for P-256 SIGN and ECDH, 400 for P-256 KEYGEN, 10 on P-384 and brainpoolP384r1 and none on P-521 and brainpoolP512r1, so `make ct-report` fails. Every pair's directed set passes. | unmeasured target | about 20 core-hours more for 1,000 keys on each 256-bit curve, and about 140 for 1,000 on every curve, at 28,600 cycles per CPU second (`doc/signoff.rst`) |
 | The ring and the lane are routed only at reduced sizes. | limit of the method | the specification allows reduced sizes past 40,000 cells |
