@@ -151,7 +151,7 @@ them on the new tree.
 | One lane fed continuously, 256 / 521 bits | 100.0% / 100.0% | none | `make test-mmul` | e3a6b531 |
 | SIGN / ECDH / KEYGEN on P-256, one job in flight | 226,650 / 227,636 / 202,310 cycles, identical over 4 / 5 / 4 jobs | identical counts | `make ct-short` | a446b66a |
 | SIGN, ECDH, KEYGEN: directed set and random keys per operation | every pair's directed set (19 to 24 cases); random keys per operation 300 (secp256k1, brainpoolP256r1, P-256 SIGN and ECDH), 400 (P-256 KEYGEN), 10 (P-384, brainpoolP384r1), none (P-521, brainpoolP512r1); identical cycles and micro-op hash within each pair | 1,000 keys per curve, identical counts | `make ct`, `make ct-directed` | e3a6b531 |
-| Test command on 8 cores | 2,802 s with two other simulations running beside it, every check passes | at most 30 minutes | `.ci/run` | a446b66a |
+| Test command on 8 cores | 2,127 s with nothing beside it on a clean clone, every check passes (mutants 77 killed, 13 proved equivalent, 2 waived of 92) | at most 30 minutes | `.ci/run` | 8e372444 |
 | Long runs, build F | 72 of 72 runs pass | all pass | `make test-top-long-f` | e3a6b531 |
 | MODEXP long runs, both builds | `modexp_long_rings.1` (sixteen 4,096-bit MODEXPs on four long rings, `LONG_USED` at most 4, 560 and 579 batches of 8 verifies completing beside them, the slowest in 135,956 cycles), `modexp_long_verify.1` (four 4,096-bit MODEXPs beside 141 and 145 batches of verifies) and full-length `modexp_sizes.1.1` (17 to 32 words) and `modexp_sizes.1.2` (33 to 48 words) pass in both; in build F `modexp_sizes.1.1`, `.1.2`, `modexp_mix.1`, `modexp_limit.1`, `modexp_abort.1` and `modexp_reset.1` of the extra list pass; in build V `random.1`, `random.2` and `random.3`, whose mix draws MODEXP, pass | all pass | `make test-top-long`, `make test-top-long-f` | e6ced392 |
 | Long runs, build V, the 31 that `make test-top-long` adds | 31 of 31 runs pass | all pass | `make test-top-long` | e3a6b531 |
@@ -212,7 +212,7 @@ None of these is a wrong result or a hang. Each names its kind.
 | M57 and M86 survive and are waived. | waiver | at most two are allowed; reasons in `dv/mutants/waivers.txt` |
 | One reachable microcode word is fetched by no run: VERIFY's SIG_INVALID for an r from p - 2n to below p - n. | coverage exclusion | reasons in `dv/cov/rom_misses.txt` |
 | `make coverage` is not in the test command. | unmeasured in CI | its runs take about an hour |
-| The test command took 2,802 s on 8 cores with two other simulations beside it, over its 30-minute target, before its longest runs were split, its sequencer mutant rows chained and its unit simulators built first. It has not been timed since. | unmeasured target | that run's checks took about 14,600 CPU s, so 8 cores need about 1,500 s even with no slot idle |
+| The test command took 2,127 s on 8 cores with nothing beside it, over its 30-minute target. `test-top` took 1,817 s and `test-top-f` 1,660 s in the shared pool, with 3,744 and 3,123 CPU s; splitting the longest runs into parts added CPU time, and the pool holds about 15,000 CPU s of checks. | missed target | moving build V's MODEXP parts above 1,024 bits (`modexp_sizes.1.2`, `.1.3`) or the whole-top mutant rows out of the pool would shorten it |
 | The test command has not been timed on a 2-core machine. A sequencer compile of a mutant copy was sampled at up to 6.2 GB of resident memory, and a whole-top compile was not sampled. | unmeasured check | below 20 GB of memory `TOP_SERIAL_BUILD` defaults to 1, so one whole-top and one sequencer compile run at a time |
 | The random mix, `keyed.1.1`, `keyed.1.2` and the other extra runs are not in the test command, and each top-level run has a 2,400 s wall-clock limit. | test scheduling | they run in `make test-top-long`; a heavily loaded machine can exceed the limit |
 | SIGN on a context whose n is not prime gives no valid signature, because k is inverted by Fermat's little theorem. | limit of the specification | keyed commands are defined only on contexts whose n is prime; `doc/interface.rst` (Contexts whose n is not prime) gives what the engine returns on the others, and `keyed_composite.1` checks it |
