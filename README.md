@@ -11,8 +11,11 @@ constant time, with a key store fed by a root of trust and an entropy input.
 The RTL is Verilog-2005, with a SystemVerilog testbench, bound checkers and
 an OpenSSL reference model.
 
-This is release 1.1, and the `VERSION` register reads 0x00010001. It adds
-RSA modular exponentiation (MODEXP) to release 1.0.
+The `VERSION` register reads 0x00010001 (release 1.1), which adds RSA
+modular exponentiation (MODEXP) to release 1.0. Three of release 1.1's
+sign-off items are still open and listed in the known issues: its coverage
+run, the multiplier lane's layout with long mode and the test command's
+30-minute target.
 
 ```
  s_axil --> isk_regs --> isk_ring --(slot, descriptor)--> isk_seq --+-- MUL --> isk_mmul (4 lanes, long stores)
@@ -212,7 +215,7 @@ None of these is a wrong result or a hang. Each names its kind.
 | M57 and M86 survive and are waived. | waiver | at most two are allowed; reasons in `dv/mutants/waivers.txt` |
 | One reachable microcode word is fetched by no run: VERIFY's SIG_INVALID for an r from p - 2n to below p - n. | coverage exclusion | reasons in `dv/cov/rom_misses.txt` |
 | `make coverage` is not in the test command. | unmeasured in CI | its runs take about an hour |
-| The test command took 2,127 s on 8 cores with nothing beside it, over its 30-minute target. `test-top` took 1,817 s and `test-top-f` 1,660 s in the shared pool, with 3,744 and 3,123 CPU s; splitting the longest runs into parts added CPU time, and the pool holds about 15,000 CPU s of checks. | missed target | moving build V's MODEXP parts above 1,024 bits (`modexp_sizes.1.2`, `.1.3`) or the whole-top mutant rows out of the pool would shorten it |
+| The test command took 2,127 s on 8 cores with nothing beside it, over its 30-minute target. `test-top` took 1,817 s and `test-top-f` 1,660 s in the shared pool, with 3,744 and 3,123 CPU s; splitting the longest runs into parts added CPU time, and the run before the split held about 14,600 CPU s of checks, as estimated from its logs. | missed target | moving build V's MODEXP parts above 1,024 bits (`modexp_sizes.1.2`, `.1.3`) or the whole-top mutant rows out of the pool would shorten it |
 | The test command has not been timed on a 2-core machine. A sequencer compile of a mutant copy was sampled at up to 6.2 GB of resident memory, and a whole-top compile was not sampled. | unmeasured check | below 20 GB of memory `TOP_SERIAL_BUILD` defaults to 1, so one whole-top and one sequencer compile run at a time |
 | The random mix, `keyed.1.1`, `keyed.1.2` and the other extra runs are not in the test command, and each top-level run has a 2,400 s wall-clock limit. | test scheduling | they run in `make test-top-long`; a heavily loaded machine can exceed the limit |
 | SIGN on a context whose n is not prime gives no valid signature, because k is inverted by Fermat's little theorem. | limit of the specification | keyed commands are defined only on contexts whose n is prime; `doc/interface.rst` (Contexts whose n is not prime) gives what the engine returns on the others, and `keyed_composite.1` checks it |
