@@ -130,8 +130,12 @@ Each shard writes ``dv/ct/results/<curve>.<operation>.<shard>.txt`` under a
 header that names its make command and the tree hash of ``rtl/``, and
 ``make ct-report`` merges the committed files. It fails on fewer keys than
 ``CT_KEYS`` for any curve and operation, a missing shard, a
-differing cycle count or micro-op hash, results from another ``rtl/``, or a
-line it cannot parse. The test plan describes the probe, the public jobs run
+differing cycle count or micro-op hash, results from another ``rtl/`` tree
+than ``CT_REPORT_RTL``, or a line it cannot parse. ``CT_REPORT_RTL`` defaults
+to release 1.0's tree (e3a6b531), on which the committed results ran, so
+that they stay checkable while ``rtl/`` changes; give
+``CT_REPORT_RTL=$(git rev-parse HEAD:rtl)`` to check results of the current
+tree. The test plan describes the probe, the public jobs run
 before every keyed job and the redraws.
 
 All results below ran on ``rtl/`` tree e3a6b531. Every curve and operation

@@ -1438,8 +1438,8 @@ the directed cases, both cycle figures, the redraws kept apart and the RTL.
 It fails when any curve and operation of ``CT_CURVES`` x ``CT_OPS`` has no
 shard results or no directed set, on fewer random keys than ``CT_KEYS``, a
 missing shard, shards of different ``CT_SHARDS``, shards and directed set on
-different RTL, a result from another tree than the current ``rtl/`` or from
-a modified or unknown one, a shared seed, a job (random or directed)
+different RTL, a result from another tree than ``CT_REPORT_RTL`` (release 1.0's
+tree unless given) or from a modified or unknown one, a shared seed, a job (random or directed)
 whose cycles, start-to-done cycles or hash differ from the others of its
 curve and operation, or a line it cannot parse.
 

@@ -43,7 +43,7 @@ def read_file(path, name, curve, op, shard, errors):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--dir", required=True)
-    parser.add_argument("--rtl", required=True, help="tree hash of the current rtl/")
+    parser.add_argument("--rtl", required=True, help="tree hash of rtl/ that every result must have run on")
     parser.add_argument("--keys", type=int, required=True, help="keys each curve and operation needs")
     parser.add_argument("--curves", required=True, help="curves that need results")
     parser.add_argument("--ops", required=True, help="operations that need results")
@@ -100,7 +100,7 @@ def main():
         if len(rtls) != 1:
             errors.append(f"{label}: shards and directed set ran on {len(rtls)} different RTL trees")
         elif rtls != {args.rtl}:
-            errors.append(f"{label}: results ran on rtl {rtls.pop()}, not on the current tree {args.rtl}")
+            errors.append(f"{label}: results ran on rtl {rtls.pop()}, not on the tree checked, {args.rtl}")
         for rtl in rtls:
             if not re.fullmatch(r"[0-9a-f]{40}", rtl):
                 errors.append(f"{label}: results ran on rtl {rtl}, not a committed tree")
@@ -133,7 +133,7 @@ def main():
             for kind in unlike:
                 errors.append(f"{label}: directed case {kind} differs from the other jobs")
         rtl = " ".join(sorted(rtls))
-        state = "the current RTL" if rtls == {args.rtl} else "other RTL than the current tree"
+        state = "the tree checked" if rtls == {args.rtl} else "another tree than the one checked"
         figure = ", ".join(f"{cycles} cycles and {seq} from start to done, hash {digest}"
                            for cycles, seq, digest in figures)
         redrawn = ", ".join(f"{count} redraws at {cycles} cycles and {seq} from start to done"

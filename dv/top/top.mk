@@ -502,8 +502,11 @@ ct-speed:
 	done
 
 # Merge the shard results and directed sets, and check every curve and operation of CT_CURVES x CT_OPS
+# against the rtl/ tree CT_REPORT_RTL. It defaults to release 1.0's tree, on which the committed results
+# ran; give CT_REPORT_RTL=$(CT_RTL) to check results of the current tree.
+CT_REPORT_RTL ?= e3a6b531b41464df97b18cb91c8b3d9e59d015bc
 ct-report:
-	@python3 dv/ct/ct_report.py --dir $(CT_RESULTS) --rtl $(CT_RTL) --keys $(CT_KEYS) --curves "$(CT_CURVES)" \
+	@python3 dv/ct/ct_report.py --dir $(CT_RESULTS) --rtl $(CT_REPORT_RTL) --keys $(CT_KEYS) --curves "$(CT_CURVES)" \
 		--ops "$(CT_OPS)"
 
 # The CI share of make ct: P-256, five jobs per operation on the simulator with every checker, the fourth
