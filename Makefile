@@ -21,6 +21,8 @@ SLANG ?= slang
 VL_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/model \
 	-CFLAGS -O1 -LDFLAGS -lcrypto --x-assign unique --x-initial unique
 REF_SRC := dv/model/isk_ref_pkg.sv dv/model/isk_ref.c
+# Models of the platform's RAM macros, for the simulations that run the RAM wrapper's ASAP7 branch or a netlist
+FAKERAM_MODELS := dv/macros/isk_fakeram.sv dv/macros/fakeram7_64x256.sv
 BUILDS := v f
 TOP_v := isk_top_v
 TOP_f := isk_top_f

@@ -377,8 +377,8 @@ module tb_key;
   // Read a key RAM row from the wrapper's model or from the macro models
   function automatic logic [255:0] ram_row(int row);
 `ifdef ISK_ASAP7_MACROS
-    if (row < 64) return dut.u_ram.g_128x256.u_macro_lo.mem[row];
-    return dut.u_ram.g_128x256.u_macro_hi.mem[row-64];
+    if (row < 64) return dut.u_ram.g_128x256.u_macro_lo.u_ram.mem_reg[row];
+    return dut.u_ram.g_128x256.u_macro_hi.u_ram.mem_reg[row-64];
 `else
     return dut.u_ram.mem_reg[row];
 `endif

@@ -24,7 +24,7 @@ test-key-macros:
 	@mkdir -p $(KEY_MACRO_DIR)
 	@echo "test-key-macros: building with the macro models"
 	$(VERILATOR) $(VL_SIM_FLAGS) -j 2 +define+ISK_ASAP7_MACROS --top-module tb_key -Mdir $(KEY_MACRO_DIR) -o tb_key \
-		dv/unit/key/isk_fakeram_models.sv $(KEY_SRC) > $(KEY_MACRO_DIR).build.log 2>&1 \
+		$(FAKERAM_MODELS) $(KEY_SRC) > $(KEY_MACRO_DIR).build.log 2>&1 \
 		|| (tail -40 $(KEY_MACRO_DIR).build.log; false)
 	@echo "test-key-macros: running"
 	$(KEY_MACRO_DIR)/tb_key +verilator+seed+11

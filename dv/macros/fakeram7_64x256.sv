@@ -1,0 +1,27 @@
+// ASAP7 fakeram7_64x256 model
+// The module keeps the macro's name and pins, because the netlist and the RAM wrapper instantiate the
+// macro by name.
+
+module fakeram7_64x256 (
+    input  wire         clk,
+    input  wire         ce_in,
+    input  wire         we_in,
+    input  wire [  5:0] addr_in,
+    input  wire [255:0] wd_in,
+    output wire [255:0] rd_out
+);
+
+  isk_fakeram #(
+      .DEPTH (64),
+      .WIDTH (256),
+      .ADDR_W(6)
+  ) u_ram (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule
