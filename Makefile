@@ -30,16 +30,17 @@ TOP_f := isk_top_f
 # Stop on an empty run list. A nested make given no target would build its default goal instead.
 require_list = $(if $(strip $(1)),,$(error $(2) is empty, so $@ has nothing to run))
 
-# unit and top-level test targets add themselves to TESTS, proofs to FORMAL
+# unit and top-level test targets add themselves to TESTS, proofs to FORMAL, checks of file lists to LINT
 TESTS :=
 FORMAL :=
+LINT := $(addprefix lint-,$(BUILDS))
 
 # The phases of the test command. The checks of every phase named on the command line share one pool of
 # JOBS jobs, started longest first, and each phase then prints its totals in the order named.
 PHASES := lint elab test formal mutants
 pool_phases := $(or $(POOL_PHASES),$(filter $(PHASES),$(patsubst all,lint test elab,$(or $(MAKECMDGOALS),all))))
 phase_logs = $(addprefix $(BUILD)/logs/$(1)/,$(addsuffix .log,$(2)))
-POOL_FILES_lint = $(call phase_logs,lint,$(addprefix lint-,$(BUILDS)))
+POOL_FILES_lint = $(call phase_logs,lint,$(LINT))
 POOL_FILES_elab = $(call phase_logs,elab,$(addprefix elab-,$(BUILDS)))
 POOL_FILES_test = $(call phase_logs,test,$(TESTS))
 POOL_FILES_formal = $(call phase_logs,formal,$(FORMAL))
@@ -76,7 +77,7 @@ include $(wildcard dv/gate/gate.mk)
 
 # Lint every shipped build with Verilator -Wall and slang
 lint: pool
-	@dv/test_summary.sh $(BUILD)/logs/lint $(addprefix lint-,$(BUILDS))
+	@dv/test_summary.sh $(BUILD)/logs/lint $(LINT)
 
 lint-%:
 	@echo "lint: build $* with verilator -Wall"

@@ -25,10 +25,10 @@ test-gate-top:
 	echo "test-gate-top: $$passed passed, $$failed failed$${failures:+ (failed:$$failures)}"; \
 	test $$failed -eq 0
 
-# Run one unit
-test-gate-top-%:
+# Run one unit, synthesizing its netlist first if it has none
+test-gate-top-%: gate-rtl-list-%
 	@test -n "$(FLOW_HOME)" || { echo "test-gate-top: FLOW_HOME is not set"; exit 1; }
-	@test -n "$(GATE_RTL_$*)" || { echo "test-gate-top: FAIL: no RTL list for $*"; exit 1; }
+	@$(MAKE) --no-print-directory gate-netlist-$*
 	@$(MAKE) --no-print-directory gate-top-run GATE_TOP_UNIT=$*
 
 # Rules of the unit that test-gate-top-<unit> names
@@ -36,8 +36,9 @@ GATE_TOP_UNIT ?=
 ifneq ($(GATE_TOP_UNIT),)
 GATE_TOP_DIR := $(GATE_TOP_BUILD)/$(GATE_TOP_UNIT)
 GATE_TOP_NETLIST := $(abspath $(BUILD))/$(or $(GATE_WORK_$(GATE_TOP_UNIT)),pnr_$(GATE_TOP_UNIT))/results/asap7/$(GATE_TOP_UNIT)/base/1_2_yosys.v
-GATE_TOP_MODULES := $(basename $(notdir $(GATE_RTL_$(GATE_TOP_UNIT))))
-GATE_TOP_RTL := $(filter-out $(GATE_RTL_$(GATE_TOP_UNIT)),$(RTL_V))
+GATE_TOP_OWN_RTL := $(filter-out $(GATE_SHARED_RTL),$(GATE_RTL_$(GATE_TOP_UNIT)))
+GATE_TOP_MODULES := $(basename $(notdir $(GATE_TOP_OWN_RTL)))
+GATE_TOP_RTL := $(filter-out $(GATE_TOP_OWN_RTL),$(RTL_V))
 GATE_TOP_INSTANCE := isk_top_v.u_core.u_$(patsubst isk_%,%,$(GATE_TOP_UNIT))
 GATE_TOP_CHECKERS := $(sort $(wildcard dv/chk/isk_*_chk.sv))
 GATE_TOP_TB_SRC := $(foreach file,$(TOP_TB_SRC),$(if $(filter dv/chk/%,$(file)),$(GATE_TOP_DIR)/chk/$(notdir $(file)),$(file)))
