@@ -4,7 +4,8 @@ SBY ?= sby
 FORMAL_SEQ_BUILD := $(BUILD)/formal_seq
 FORMAL_SEQ_TASKS := prove_mul prove_alu prove_aux cover_mul cover_aux
 
-# The induction does not decide within the task's time limit, so this target stays out of make formal
+# cover_aux cannot reach its cover point under the proof's assumption on unit readiness, so this target
+# stays out of make formal
 .PHONY: formal-seq
 formal-seq:
 	@mkdir -p $(FORMAL_SEQ_BUILD)

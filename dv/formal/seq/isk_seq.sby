@@ -13,7 +13,9 @@ cover: depth 40
 timeout 900
 
 [engines]
-prove: smtbmc yices
+# Bitwuzla decides the MUL port's induction step in about a minute, where Yices and Boolector ran
+# past 1,800 s
+prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
