@@ -293,7 +293,7 @@ module tb_gate_isk_dma;
 
       if (!s_uop_valid || s_uop_ready) begin
         s_uop_valid <= #DRIVE_LAG 1'b0;
-        if (uop_index < 4 && cycle >= RESET_CYCLES + 30 + 10 * uop_index) begin
+        if (uop_index < 5 && cycle >= RESET_CYCLES + 30 + 10 * uop_index) begin
           s_uop_valid <= #DRIVE_LAG 1'b1;
           s_uop_slot  <= #DRIVE_LAG uop_index + 1;
           s_uop_ctx   <= #DRIVE_LAG uop_index + 1;
@@ -302,7 +302,8 @@ module tb_gate_isk_dma;
           s_uop_dst   <= #DRIVE_LAG 5'd5 + uop_index;
           s_uop_srca  <= #DRIVE_LAG 5'd7 + uop_index;
           s_uop_msel  <= #DRIVE_LAG 1'b1;
-          s_uop_imm   <= #DRIVE_LAG(uop_index == 2) ? 24'd1 : 24'd0;
+          s_uop_imm   <= #DRIVE_LAG(uop_index == 4) ? 24'd1 << `ISK_LD_LONG :
+              (uop_index == 2) ? 24'd1 : 24'd0;
           uop_index = uop_index + 1;
         end
       end
