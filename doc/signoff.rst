@@ -325,15 +325,23 @@ and with five. It runs in ``make formal``.
 
 ``make formal-seq`` proves the sequencer's issue order and bounded grant with
 free job contexts, with the long-mode ports connected and ``long_ready``
-constrained as ``isk_mmul`` promises. On ``rtl/`` tree 8e372444 its tasks ran
-one at a time on a shared machine. ``prove_alu`` passed in 567 s,
-``prove_aux`` in 349 s and ``cover_mul`` reached its three cover points in
-156 s. ``prove_mul`` did not decide within its 900 s limit, in two runs, so
-the MUL port's properties, among them the new ones on long targets, are
-unproven on this tree. ``cover_aux`` was not run. It cannot reach two held
-AUX micro-ops under the proof's assumption on unit readiness, and it stays a
-listed unreachable cover, so ``make formal-seq`` is not part of
-``make formal``.
+constrained as ``isk_mmul`` promises. Its proof tasks are k-induction at
+depth 2 with bitwuzla. On ``rtl/`` tree 8e372444 ``make formal-seq`` ran its
+tasks one at a time on a shared machine, and ``prove_mul`` passed in 62 s,
+``prove_alu`` in 55 s and ``prove_aux`` in 74 s, so the MUL port's
+properties, the ones on long targets among them, are proven on this tree.
+Earlier runs with yices took 567 s for ``prove_alu`` and 349 s for
+``prove_aux``, and left ``prove_mul`` undecided at 900 s twice. With every
+assertion kept, ``prove_mul`` was also tried with boolector and with abc pdr,
+and neither decided it within 1,800 s. Abc pdr proved 21 of its 24
+assertions and left open the grant whenever a job requests, the order's
+lack of cycles and the bound on lost cycles plus jobs ahead.
+In the same run ``cover_mul`` reached its three cover points in 219 s, and
+``cover_aux`` reached a grant after 15 lost cycles in 307 s but not its
+cover of two held AUX micro-ops, which the proof's assumption on unit
+readiness makes unreachable. The target took 720 s and ended with 4 passed
+and 1 failed. ``cover_aux`` stays a listed unreachable cover, so
+``make formal-seq`` is not part of ``make formal``.
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
 the tree and runs the one test that the row names. The table holds 92 rows,
@@ -672,12 +680,19 @@ The lane's testbench issues products of one to ``MAX_WORDS`` words on 16
 contexts for 3,000 cycles and fails when fewer than 100 complete.
 
 The rows of ``isk_ring`` and ``isk_seq`` ran on ``rtl/`` tree 8e372444, the
-MODEXP RTL, with the testbenches driving the long-mode ports. The rows of
-``isk_dma`` and the lane ran on ``rtl/`` tree e3a6b531 and have not run again
-on the MODEXP RTL. A routed netlist is the final netlist of ``make pnr``, and a
-synthesized one that of ``make pnr-synth``. On a shared machine the ring took
-3 minutes to synthesize, the four-slot sequencer 4 and the flat sequencer 63.
-The full-size lane took 15 minutes on tree e3a6b531.
+MODEXP RTL, with the testbenches driving the long-mode ports. The routed
+``isk_dma`` row and the lane's rows ran on ``rtl/`` tree e3a6b531. The
+synthesized ``isk_dma`` row ran on tree 8e372444, on a netlist that holds the
+long load and store engines and their staging RAMs, which the RAM wrapper
+keeps in flops at 16 rows. Besides its short loads and stores the DMA's
+testbench issues one long load of 32 bytes and no long store, so the long
+store engine is checked through reset and while idle. A routed
+netlist is the final netlist of ``make pnr``, and a synthesized one that of
+``make pnr-synth``. On a shared machine the ring took 3 minutes to synthesize,
+the four-slot sequencer 4 and the flat sequencer 63. On tree 8e372444
+``make test-gate-isk_dma`` took 165 s with its synthesis, which took 139 s at
+a peak of 446 MB. The full-size lane took 15 minutes to synthesize on tree
+e3a6b531.
 
 =================  ===========  =======  ========================================
 Unit               Netlist      Cells    Result
@@ -685,6 +700,9 @@ Unit               Netlist      Cells    Result
 ``isk_dma``        routed       49,340   passes: 1,351 reset bits known after
                                          reset, 375,156 known RTL output bits
                                          over 400 cycles match
+``isk_dma``        synthesized  106,866  passes: 1,631 reset bits known,
+                                         374,352 known RTL output bits over 400
+                                         cycles match, one long load
 ``isk_ring``       synthesized  75,474   passes: 1,465 reset bits known,
                                          407,124 known RTL output bits over 500
                                          cycles match, long slots at most 2
@@ -710,14 +728,17 @@ same counts.
 These lane results predate long mode. The lane's testbench now runs long
 jobs beside the products on a lane of four-word chunks, and its file list
 holds the long-mode files and a model of the ``fakeram7_64x256`` macro
-(``dv/gate/fakeram7_64x256.v``). On ``rtl/`` tree 8e372444, ``make pnr-synth
-UNIT=isk_mmul_lane`` wrote the full lane with long mode as 511,410 cells and
-four ``fakeram7_64x256`` macros. ``make test-gate-isk_mmul_lane`` has not
-run to the end on that tree. Its RTL simulation, started alone with the
-target's commands, reached cycle 2,651 of 4,000 before a 50-minute limit on
-a loaded machine, and the 52 long micro-ops done by then showed no
-difference from the testbench's model. The netlist has not been simulated,
-so the lane has no gate-level result with long mode.
+(``dv/macros/``), the same model that ``make test-key-macros`` compiles.
+That model gives the row's old value on a write cycle, as the platform's
+models do, where the lane's earlier model held its output, and the lane's
+gate-level test has not run with it. On ``rtl/`` tree 8e372444,
+``make pnr-synth UNIT=isk_mmul_lane`` wrote the full lane with long mode as
+511,410 cells and four ``fakeram7_64x256`` macros.
+``make test-gate-isk_mmul_lane`` has not run to the end on that tree. Its RTL
+simulation, started alone with the target's commands, reached cycle 2,651 of
+4,000 before a 50-minute limit on a loaded machine, and the 52 long micro-ops
+done by then showed no difference from the testbench's model. The netlist has
+not been simulated, so the lane has no gate-level result with long mode.
 
 The four-slot sequencer has not been routed on tree 8e372444, so its row is
 the synthesized netlist.

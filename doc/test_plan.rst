@@ -597,6 +597,29 @@ Gate-level tests
 Icarus with the ASAP7 cell models, started from X, and compares its outputs
 with the RTL's run of the same unit testbench.
 
+Each unit's RTL list is ``GATE_RTL_<unit>`` in ``dv/gate/gate.mk``. The RTL
+run compiles only that list, and the reset check looks for the reset
+registers of those modules in the netlist, so a list that misses a file
+would leave part of the unit unchecked. ``make lint`` therefore runs
+``lint-gate-lists``, which elaborates each unit in slang from its list
+alone, once as the RTL run compiles it and once with the defines of
+``syn/pnr/config.mk`` and the macro models of ``dv/macros``, as synthesis
+sees it. It takes about a second, and every ``make test-gate-<unit>`` runs
+the same check first.
+
+The DMA's testbench (``dv/gate/tb_gate_isk_dma.sv``) runs 400 cycles. It
+fetches three descriptors, one of them from an address that answers with
+SLVERR, writes two completion records, one to such an address, and issues
+two short loads, two short stores and one long load of 32 bytes. The bus
+and operand memory ports are ready at random, and each bus read returns data
+derived from its address. It issues no long store.
+
+The macro models read the addressed row in every enabled cycle, a write
+cycle included, and hold their output while disabled. The platform's own
+models drive an unknown output while disabled instead, and
+``make test-key-macros`` also passes with a copy of the model that does so,
+where Verilator gives the unknown bits random values.
+
 The ring's testbench (``dv/gate/tb_gate_isk_ring.sv``) runs 500 cycles on
 rings 0 and 5 and acts as the DMA and the sequencer. Ring 5 is long from the
 start with ``long_limit`` at 1. At cycle 158 ring 0 turns long with two more
@@ -1026,6 +1049,17 @@ sim               140
 The sim task spends about 90 s of its time compiling the simulator. In a
 second run, with the compiler cache warm, it took 88 s and the proof tasks
 took the same times within 1 s.
+
+``make formal-seq`` takes the whole sequencer with every job context cut
+into free inputs, and proves for one port per task (``PORT`` 0 to 2 for
+MUL, ALU and AUX) the grant, buffer-order and bounded-wait assertions of
+``dv/formal/seq/isk_seq_formal.sv``. The MUL task also checks that a long
+micro-op is presented only to a ready long context. The proof tasks are
+k-induction at depth 2 with bitwuzla and a 900 s limit, and
+``doc/signoff.rst`` gives their times and the engines that did not decide.
+On ``rtl/`` tree 8e372444 a copy of the harness whose bound on the watched
+MUL job's lost cycles was two below the true one failed its induction step
+with bitwuzla, so the engine does not pass that task vacuously.
 
 Mutants
 ~~~~~~~

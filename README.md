@@ -95,7 +95,7 @@ error path. Set `BUILD` to use another build folder.
 
 | Target | What it does | Typical time | In CI |
 | --- | --- | --- | --- |
-| `make lint` | Verilator -Wall and slang on each build | under a minute | yes |
+| `make lint` | Verilator -Wall and slang on each build, and slang on each gate-level unit's file list alone (`lint-gate-lists`) | under a minute | yes |
 | `make elab` | Yosys elaboration of each build, failing on latches, combinational loops and undriven or multiply driven nets | under a minute | yes |
 | `make test` | every unit test, the per-change top-level runs of both builds up to 256 bits, MODEXPs with full-length exponents up to 1,024 bits and, in build V, at every word count to 64 with short exponents and at 1,025 bits, and `ct-short` | about 30 minutes on 8 cores beside the other phases | yes |
 | `make formal` | `formal-arb`, `formal-issue`, `formal-ring`, `formal-mmul` and the equivalence proofs of surviving mutants | about 5 minutes | yes |
@@ -107,7 +107,7 @@ error path. Set `BUILD` to use another build folder.
 | `make ct`, `make ct-directed`, `make ct-report` | SIGN, ECDH and KEYGEN over 1,000 random keys per curve in shards, the directed sets of `dv/tests/cases/`, and the merge of the committed results | a few minutes per 256-bit shard of 10 keys | no |
 | `make ct-rsa`, `make ct-rsa-directed`, `make ct-rsa-report` | build F's MODEXP over 100 random m, b and e at 1,024 and at 2,048 bits in shards, the directed exponents of `dv/tests/cases/ct_modexp.txt`, and the merge of the committed results | about 40 CPU seconds per 1,024-bit job and 150 per 2,048-bit job, so 4 CPU hours for the 100 at 2,048 bits | no |
 | `make coverage` | line, branch, cover-point and microcode-word coverage | about an hour | no |
-| `make formal-seq` | the sequencer's issue order and bounded grant by induction, with free job contexts | a few minutes; one cover task fails | no |
+| `make formal-seq` | the sequencer's issue order and bounded grant by induction, with free job contexts | about 12 minutes, a minute or so per proof task; one cover task fails | no |
 | `make syn-lane`, `make synth` | one multiplier lane, and each whole build, synthesized and timed on ASAP7 | about 45 minutes, and about an hour per build | no |
 | `make pnr UNIT=<unit>`, `make pnr-report` | the layout of `isk_dma`, `isk_ring`, `isk_seq` or `isk_mmul`, and its report; `PNR_SEQ_SLOTS=4` lays the sequencer out flat at four job slots | 1 to 2.5 hours per unit | no |
 | `make test-gate`, `make test-gate-top` | the gate-level reset test of each unit's netlist in Icarus, and one top-level run with a unit's netlist in place of its RTL; `PNR_SEQ_SLOTS=4` tests the sequencer's four-slot netlist and `PNR_LANE_REDUCED=1` the lane of the multiplier's layout | 10 to 20 minutes per unit | no |
@@ -163,6 +163,7 @@ them on the new tree.
 | Line / branch coverage of `rtl/` | 99.7% / 99.1% | at least 90% | `make coverage` | e3a6b531 |
 | Cover points / reachable microcode words hit | 58 of 58 / 2,703 of 2,704 | all, or listed with a reason | `make coverage` | e3a6b531 |
 | Proofs | `formal-arb`, `formal-issue` (the issue port's bounded grant at 16 jobs, unbounded), `formal-ring`, `formal-mmul` with its long task, and the mutant equivalence proofs pass | all pass | `make formal` | a446b66a |
+| Sequencer issue order and bounded grant with free job contexts, long targets included | `prove_mul`, `prove_alu` and `prove_aux` pass by k-induction at depth 2 in 62, 55 and 74 s | all pass | `make formal-seq` | 8e372444 |
 | Long product proof, one LMUL at N = 9 and 8-bit words, and its Verilator run | `long` passes at depth 248 for one m and B and the 256 values of A's low word; `long_sim` passes 2,000 random LMULs; the other ten tasks pass on the same tree | all pass | `make formal-mmul` | e6ced392 |
 | Mutants | 92 rows, M89 to M98 on the lines MODEXP added or changed among them: 77 killed, 13 proved equivalent, 2 waived | none survives, at most 2 waived | `make mutants` | a446b66a |
 | Lane with long mode, worst setup slack, slow corner, 450 MHz, after floorplan | +566.9 ps (509,530 cells, 73,639 um2, four 64 x 256 macros) | 0 ps or more | `make syn-lane` | a446b66a |
@@ -180,6 +181,7 @@ them on the new tree.
 | Flat sequencer netlist against its RTL, 4,000 cycles of traffic | 470,836 known output bits match; 2,038 MUL, 1,912 ALU and 1,842 AUX micro-ops taken | all match | `make test-gate-isk_seq` | e3a6b531 |
 | Routed four-slot sequencer against its RTL, 16,000 cycles of traffic | 981,746 known output bits match, 875 reset bits known; 4,136 MUL, 5,462 ALU and 3,625 AUX micro-ops taken | all match | `make test-gate-isk_seq PNR_SEQ_SLOTS=4` | e3a6b531 |
 | Ring and sequencer netlists against their RTL with long-mode traffic | `isk_ring` 407,124 known output bits over 500 cycles with two long rings and the long-slot limit reached; flat `isk_seq` 515,956 bits over 4,000 cycles with 816 long micro-ops and 31 MODEXPs done; four-slot `isk_seq` as synthesized 1,075,534 bits over 16,000 cycles with 1,650 long micro-ops; all match, every reset bit known | all match | `make test-gate-isk_ring`, `make test-gate-isk_seq`, `make test-gate-isk_seq PNR_SEQ_SLOTS=4` | 8e372444 |
+| DMA netlist with the long load and store engines against its RTL, 400 cycles of descriptor fetches, completions, short loads and stores and one long load | synthesized, 106,866 cells: 1,631 reset register bits known after reset, 374,352 known output bits match | all match | `make test-gate-isk_dma` | 8e372444 |
 | Reduced multiplier lane (16-bit words, four-word operands) against its model | 14,004 checks pass | all pass | `make test-mmul` | e3a6b531 |
 
 `doc/signoff.rst` gives the fast corner, power, area, run times and memory of
@@ -202,9 +204,9 @@ None of these is a wrong result or a hang. Each names its kind.
 | In build F the DMA's long-load staging RAMs keep the last long operand of a job, which can be e, until the next long load overwrites it. | secret residue | the RAMs are read only by the long load engine, and no register, result or bus reads them |
 | `isk_mmul_lane.v` (932 lines), `isk_dma.v` (780), `isk_scal.v` (791), `isk_dma_rd.v` (762), `isk_mmul_lctx.v` (716) and `isk_seq_job.v` (629) are past the guide of about 600 lines. | style | most of the added lines are port wiring of the new long-mode modules |
 | The micro-op hash of `make ct-rsa` records an LMUL whose source is a table entry with a marker instead of the entry, because the entry comes from the secret exponent's digit. | verification gap | the cycle counts cover the timing; `make test-ucode` checks the table index against the microcode |
-| `make lint` and `make elab` never compile the RAM wrapper's ASAP7 branch (`ISK_ASAP7_MACROS`), which only synthesis and `make test-key-macros` use. | verification gap | `make synth` elaborates it for both builds |
+| `make elab` never compiles the RAM wrapper's ASAP7 branch (`ISK_ASAP7_MACROS`), and `make lint` elaborates it only in the units of the gate-level lists (`lint-gate-lists`), so the RAM shapes of `isk_opm`, `isk_ctx_store`, `isk_key` and `isk_scal_store` are compiled only by synthesis and, for the key RAM, `make test-key-macros`. | verification gap | `make synth` elaborates it for both builds |
 | The joined floorplans of `make synth` peak at 13.5 GB (V) and 13.9 GB (F), just under its 14 GB memory limit (`SYNTH_MEMORY_KB`). | tool limit | set `SYNTH_MEMORY_KB` higher on a larger machine |
-| `make formal-seq`'s `prove_mul` timed out twice at 900 s on tree 8e372444 (its base case passes), so the MUL port's properties, the new long-target ones among them, are unproven there; `prove_alu`, `prove_aux` and `cover_mul` pass. `make test-gate-top` has not run on tree 8e372444. The long-mode run of `make test-gate-isk_mmul_lane` on the full lane did not finish (its RTL half reached cycle 2,651 of 4,000 with its 52 long micro-ops matching the testbench's model), and `GATE_RTL_isk_dma` lacks the DMA's long load and store files. | unmeasured check | each outside the test command; the ring and sequencer gate runs pass with long-mode traffic |
+| `make test-gate-top` has not run on tree 8e372444. The long-mode run of `make test-gate-isk_mmul_lane` on the full lane did not finish (its RTL half reached cycle 2,651 of 4,000 with its 52 long micro-ops matching the testbench's model). Its macro model in `dv/macros` now gives a row's old value on a write cycle, as the platform's models do, and the lane's gate-level test has not run with it. The DMA's gate-level testbench issues one long load of 32 bytes and no long store, so the long store engine of the `isk_dma` netlist is checked only through reset and while idle. | unmeasured check | each outside the test command; the ring and sequencer gate runs pass with long-mode traffic |
 | `make pnr UNIT=isk_seq` at the full 16 slots has no routed result. The hardened job block routes and meets, but the top level's global routing fails on congestion, mostly on M6 and M7 above the blocks. The sequencer is routed flat at four slots (`PNR_SEQ_SLOTS=4`), which the specification allows past 40,000 cells. | missed target | best -58.0 ps setup at WC after the clock-tree stage at 16 slots; +417.5 ps routed at 4 slots (`doc/signoff.rst`) |
 | `make ct` on release 1.0's tree has run 300 of 1,000 random keys per operation on secp256k1 and brainpoolP256r1 and for P-256 SIGN and ECDH, 400 for P-256 KEYGEN, 10 on P-384 and brainpoolP384r1 and none on P-521 and brainpoolP512r1, so `make ct-report` fails. Every pair's directed set passes. | unmeasured target | about 20 core-hours more for 1,000 keys on each 256-bit curve, and about 140 for 1,000 on every curve, at 28,600 cycles per CPU second (`doc/signoff.rst`) |
 | The ring and the lane are routed only at reduced sizes. | limit of the method | the specification allows reduced sizes past 40,000 cells |
