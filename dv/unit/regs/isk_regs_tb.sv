@@ -471,6 +471,12 @@ module isk_regs_tb;
 
   // Write through the model
   task automatic model_write(int r, int offset, logic [31:0] data, logic [3:0] strb);
+    model_update(r, offset, data, strb);
+    axil_write(ring_reg(r, offset), data, strb);
+  endtask
+
+  // Apply a ring register write to the model
+  function automatic void model_update(int r, int offset, logic [31:0] data, logic [3:0] strb);
     bit idle = sts_state[r*2+:2] == 2'd0 && sts_inflight[r*5+:5] == 0;
     logic [31:0] value;
     case (offset)
@@ -494,8 +500,7 @@ module isk_regs_tb;
       'h30: m_coal[r] = merge(m_coal[r], data, strb) & 32'hFFFF_1FFF;
       default: ;
     endcase
-    axil_write(ring_reg(r, offset), data, strb);
-  endtask
+  endfunction
 
   // Write LONG_LIMIT through the model: a stored 0 becomes 1
   task automatic limit_write(logic [31:0] data, logic [3:0] strb = 4'hF, int order = -1);
@@ -1109,6 +1114,193 @@ module isk_regs_tb;
     for (int r = 0; r < RINGS; r++) axil_write(ring_reg(r, 'h28), 32'h4);
   endtask
 
+  // Offer a write with its address and data together, and a read that s_axil takes edge_after
+  // edges after the edge that takes the write (0: the same edge)
+  task automatic write_read_at(logic [11:0] waddr, logic [31:0] data, logic [3:0] strb,
+                               logic [11:0] raddr, int edge_after, output logic [31:0] value,
+                               output bit on_time);
+    bit aw_done = 0;
+    bit w_done = 0;
+    bit ar_done = 0;
+    int t = 0;
+    int taken = -1;
+    int accepted = -1;
+    awaddr  <= waddr;
+    wdata   <= data;
+    wstrb   <= strb;
+    awvalid <= 1'b1;
+    wvalid  <= 1'b1;
+    araddr  <= raddr;
+    if (edge_after == 0) arvalid <= 1'b1;
+    while (!(aw_done && w_done && ar_done)) begin
+      @(posedge clk);
+      t++;
+      if (awvalid && awready) begin
+        aw_done = 1;
+        awvalid <= 1'b0;
+      end
+      if (wvalid && wready) begin
+        w_done = 1;
+        wvalid <= 1'b0;
+      end
+      if (arvalid && arready) begin
+        ar_done  = 1;
+        accepted = t;
+        arvalid <= 1'b0;
+      end
+      if (aw_done && w_done && taken < 0) taken = t;
+      if (taken >= 0 && !ar_done && t == taken + edge_after - 1) arvalid <= 1'b1;
+    end
+    rready <= 1'b1;
+    do @(posedge clk); while (!rvalid);
+    value = rdata;
+    rready <= 1'b0;
+    bready <= 1'b1;
+    do @(posedge clk); while (!bvalid);
+    bready <= 1'b0;
+    @(posedge clk);
+    on_time = taken >= 0 && accepted == taken + edge_after;
+  endtask
+
+  // Check a read placed against a write, which returns the value before the write at edges 0 and 1
+  // and the value after it from edge 2
+  function automatic bit edge_ok(string what, int edge_after, logic [31:0] value, bit on_time,
+                                 logic [31:0] old_value, logic [31:0] new_value);
+    logic [31:0] want = edge_after <= 1 ? old_value : new_value;
+    string late = "";
+    if (on_time && value == want) return 1;
+    if (!on_time) late = " (read not taken at that edge)";
+    $display("  %s, read at edge %0d: %h, expected %h%s", what, edge_after, value, want, late);
+    return 0;
+  endfunction
+
+  // Read registers at the edge of a write and at the two edges after it
+  task automatic phase_read_edges();
+    logic [31:0] value;
+    logic [31:0] old_value;
+    logic [31:0] new_value;
+    bit on_time;
+    bit ok;
+    int reads;
+    int offsets[6] = '{'h00, 'h0C, 'h14, 'h18, 'h2C, 'h30};
+    logic [31:0] info = 32'h00B0_0000;
+    $display("reads at the edges around a register write");
+
+    // Read back ring registers, COAL_TICK and LONG_LIMIT at each edge
+    ok = 1;
+    reads = 0;
+    for (int n = 0; n < 24; n++) begin
+      int r = $urandom % RINGS;
+      int offset = offsets[n%6];
+      int edge_after = (n / 6) % 3;
+      logic [31:0] data = $urandom & 32'hFFFF_FFF0;
+      logic [11:0] addr = ring_reg(r, offset);
+      old_value = expect_value(addr);
+      model_update(r, offset, data, 4'hF);
+      new_value = expect_value(addr);
+      write_read_at(addr, data, 4'hF, addr, edge_after, value, on_time);
+      ok &= edge_ok($sformatf("ring %0d offset %h", r, offset), edge_after, value, on_time, old_value,
+                    new_value);
+      reads++;
+    end
+    for (int edge_after = 0; edge_after < 3; edge_after++) begin
+      logic [31:0] data = 32'(100 + 17 * edge_after);
+      old_value = expect_value(12'h044);
+      m_tick = 16'(data);
+      write_read_at(12'h044, data, 4'hF, 12'h044, edge_after, value, on_time);
+      ok &= edge_ok("COAL_TICK", edge_after, value, on_time, old_value, {16'd0, m_tick});
+      data = 32'(5 + 3 * edge_after);
+      old_value = expect_value(12'h048);
+      m_long_limit = 4'(data);
+      write_read_at(12'h048, data, 4'hF, 12'h048, edge_after, value, on_time);
+      ok &= edge_ok("LONG_LIMIT", edge_after, value, on_time, old_value, {28'd0, m_long_limit});
+      reads += 2;
+    end
+    axil_write(12'h044, 32'd449);
+    m_tick = 16'd449;
+    limit_write(32'h4);
+    for (int r = 0; r < RINGS; r++) begin
+      model_write(r, 'h14, 32'h0, 4'hF);
+      model_write(r, 'h2C, 32'h0, 4'hF);
+      model_write(r, 'h30, 32'h0000_0001, 4'hF);
+    end
+    check($sformatf("%0d register reads at the write's edge and the two after it", reads), ok);
+
+    // Acknowledge, reading IRQ, PENDING and IRQ_STATUS at each edge
+    ok = 1;
+    model_write(3, 'h30, 32'h0000_0001, 4'hF);
+    model_write(3, 'h2C, 32'h1, 4'hF);
+    for (int n = 0; n < 9; n++) begin
+      int edge_after = n % 3;
+      logic [11:0] targets[3] = '{ring_reg(3, 'h28), ring_reg(3, 'h34), 12'h020};
+      logic [11:0] addr = targets[n/3];
+      int pending = 1 + n % 2;
+      completions(3, pending);
+      repeat (4) @(posedge clk);
+      old_value = addr == 12'h020 ? {24'd0, irq} : addr == ring_reg(3, 'h28) ? 32'h1 : 32'(pending);
+      new_value = addr == 12'h020 ? old_value & ~32'h08 : 0;
+      ok &= irq[3];
+      write_read_at(ring_reg(3, 'h28), 32'h1, 4'hF, addr, edge_after, value, on_time);
+      ok &= edge_ok($sformatf("acknowledgement, offset %h", addr), edge_after, value, on_time,
+                    old_value, new_value);
+    end
+    check("IRQ, PENDING and IRQ_STATUS at the edges of an acknowledgement", ok);
+    model_write(3, 'h2C, 32'h0, 4'hF);
+
+    // Pop a full log with records lost, reading each ERR register at each edge
+    ok = 1;
+    reads = 0;
+    for (int r = 0; r < RINGS; r++) axil_write(ring_reg(r, 'h28), 32'h4);
+    fill_log();
+    lose(4, 2, info);
+    for (int n = 0; n < 12; n++) begin
+      logic [11:0] addr = 12'(32'h30 + 4 * (n % 4));
+      int edge_after = n / 4;
+      old_value = expect_err(int'(addr));
+      void'(m_log.pop_front());
+      new_value = expect_err(int'(addr));
+      write_read_at(12'h040, 32'h1, 4'hF, addr, edge_after, value, on_time);
+      ok &= edge_ok($sformatf("POP, offset %h", addr), edge_after, value, on_time, old_value, new_value);
+      reads++;
+    end
+
+    // Pop the last record, which leaves ERR_INFO zero from the second edge
+    while (m_log.size() > 1) pop();
+    for (int edge_after = 1; edge_after < 3; edge_after++) begin
+      push_record(2, random_info(), {$urandom, $urandom});
+      push_idle();
+      while (m_log.size() > 1) pop();
+      old_value = expect_err('h34);
+      void'(m_log.pop_front());
+      write_read_at(12'h040, 32'h1, 4'hF, 12'h034, edge_after, value, on_time);
+      ok &= edge_ok("POP of the last record, ERR_INFO", edge_after, value, on_time, old_value, 0);
+      reads++;
+    end
+    check($sformatf("%0d ERR reads at the edges of a POP", reads), ok);
+
+    // Clear, and pop with a clear, a log with records lost
+    ok = 1;
+    for (int n = 0; n < 6; n++) begin
+      int edge_after = n % 3;
+      logic [31:0] ctrl = n < 3 ? 32'h2 : 32'h3;
+      fill_log();
+      lose(4, 1 + n, info);
+      old_value = expect_err('h30);
+      m_overflow = 0;
+      m_lost = 0;
+      if (ctrl[0]) void'(m_log.pop_front());
+      new_value = expect_err('h30);
+      write_read_at(12'h040, ctrl, 4'hF, 12'h030, edge_after, value, on_time);
+      ok &= edge_ok($sformatf("ERR_CTRL %0h, ERR_STATUS", ctrl), edge_after, value, on_time, old_value,
+                    new_value);
+    end
+    check("ERR_STATUS at the edges of a CLEAR and of a POP with CLEAR", ok);
+    while (m_log.size() > 0) pop();
+    clear_lost();
+    check_log("the log is empty after the edge reads");
+    for (int r = 0; r < RINGS; r++) axil_write(ring_reg(r, 'h28), 32'h4);
+  endtask
+
   // Key registers in build F and their absence in build V
   task automatic phase_key();
     logic [31:0] value;
@@ -1389,6 +1581,7 @@ module isk_regs_tb;
     phase_errlog();
     phase_push_pop();
     phase_lost_saturation();
+    phase_read_edges();
     phase_key();
     phase_long();
     check_all("registers after the coalescing, error log, key and long-slot phases");
