@@ -226,6 +226,30 @@ package isk_regs_model_pkg;
     bit [11:0] last_write_addr;
     longint last_write_cycle = -10;
 
+    // A read taken at the edge after a write sees the registers before the write, with the
+    // completions of the write's cycle. A held write leaves that read unchecked instead.
+    ring_state_t view[Rings];
+    bit view_unsure[Rings];
+    bit view_acked[Rings];
+    bit view_done[Rings];
+    bit [12:0] view_count[Rings];
+    bit [15:0] view_timeout[Rings];
+    bit [15:0] view_tick;
+    bit [3:0] view_long_limit;
+    longint view_cycle = -10;
+    longint held_cycle = -10;
+    bit [11:0] held_addr;
+
+    // The state at the start of the current edge, before its writes act
+    ring_state_t snap_state[Rings];
+    bit snap_unsure[Rings];
+    bit [12:0] snap_count[Rings];
+    bit [15:0] snap_timeout[Rings];
+    bit [15:0] snap_tick;
+    bit [3:0] snap_long_limit;
+    bit direct_write;
+    bit held_write;
+
     // Cycles from a record's write response on m_axi to its COMP advance, 1 in every regular run
     int comp_latency = 1;
 
@@ -241,6 +265,9 @@ package isk_regs_model_pkg;
     int held_writes = 0;
     int window_reads = 0;
     int reads_after_write = 0;
+    int reads_before_write = 0;
+    int acks_read_after = 0;
+    int races_read_after = 0;
     int report_limit = 20;
     bit trace = 0;
     int reported = 0;
@@ -291,6 +318,8 @@ package isk_regs_model_pkg;
         pending_unsure[r] = 0;
       end
       window_tick = 0;
+      view_cycle = -10;
+      held_cycle = -10;
       writes_taken = 0;
       responses_taken = 0;
       held.delete();
@@ -447,19 +476,21 @@ package isk_regs_model_pkg;
     // Value an s_axil read accepted now may return, and the bits that are certain
     function read_check_t expect_read(bit [11:0] addr);
       read_check_t check = '{addr, 32'd0, 32'd0};
+      bit before_write = now == view_cycle + 1;
+      ring_state_t newest[Rings] = before_write ? view : history[0];
       if (addr == RegCoalTick) begin
-        check.value = {16'd0, coal_tick};
+        check.value = {16'd0, before_write ? view_tick : coal_tick};
         check.mask  = window_tick > 0 ? 32'h0 : 32'hFFFF_FFFF;
         if (window_tick > 0) window_reads++;
       end else if (addr == RegLongLimit) begin
-        check.value = 32'(long_limit);
+        check.value = 32'(before_write ? view_long_limit : long_limit);
         check.mask  = window_long > 0 ? 32'h0 : 32'hFFFF_FFFF;
         if (window_long > 0) window_reads++;
       end else if (addr == RegLongUsed) begin
         check.mask = 32'hFFFF_FFE0;
       end else if (addr == RegIrqStatus) begin
         for (int r = 0; r < Rings; r++) begin
-          level_t l = irq_level(history[0][r]);
+          level_t l = irq_level(newest[r]);
           for (int c = 1; c <= Lag; c++) l = level_merge(l, irq_level(history[c][r]));
           if (l != Either) begin
             check.value[r] = l == High;
@@ -471,26 +502,30 @@ package isk_regs_model_pkg;
         bit [11:0] offset = addr & 12'h3F;
         case (offset)
           RingPending: begin
-            check.value = 32'(state[r].pending);
+            check.value = 32'(before_write ? view[r].pending : state[r].pending);
+            if (before_write && view_acked[r]) acks_read_after++;
+            if (before_write && view_acked[r] && view_done[r]) races_read_after++;
             check.mask  = 32'hFFFF_FFFF;
             if (window_ack[r] > 0) window_reads++;
-            if (window_ack[r] > 0 || pending_unsure[r]) check.mask = 32'h0;
+            if (window_ack[r] > 0 || (before_write ? view_unsure[r] : pending_unsure[r]))
+              check.mask = 32'h0;
           end
           RingCoal: begin
-            check.value = {timeout[r], 3'd0, count[r]};
+            check.value = before_write ? {view_timeout[r], 3'd0, view_count[r]} :
+                {timeout[r], 3'd0, count[r]};
             check.mask  = window_coal[r] > 0 ? 32'h0 : 32'hFFFF_FFFF;
             if (window_coal[r] > 0) window_reads++;
           end
           RingIrqEn: begin
-            check.value = 32'(state[r].enable);
+            check.value = 32'(before_write ? view[r].enable : state[r].enable);
             check.mask  = window_enable[r] > 0 ? 32'h0 : 32'h7;
             if (window_enable[r] > 0) window_reads++;
           end
           RingIrq: begin
             level_t bits[3];
-            bits[0] = history[0][r].cpl;
-            bits[1] = history[0][r].cpl_err;
-            bits[2] = history[0][r].err;
+            bits[0] = newest[r].cpl;
+            bits[1] = newest[r].cpl_err;
+            bits[2] = newest[r].err;
             for (int c = 1; c <= Lag; c++) begin
               bits[0] = level_merge(bits[0], history[c][r].cpl);
               bits[1] = level_merge(bits[1], history[c][r].cpl_err);
@@ -507,11 +542,15 @@ package isk_regs_model_pkg;
         endcase
       end
 
-      // Leave unchecked a read taken at the edge after a write, which returns the value before
-      // the write; the model holds only the value after it
-      if (now == last_write_cycle + 1 && ((addr & 12'hFC0) == (last_write_addr & 12'hFC0) ||
-                                          addr == RegIrqStatus || addr == RegCoalTick)) begin
+      // Leave unchecked a read taken at the edge after a held write acted, since that write may
+      // have acted in any cycle of its window
+      if (now == held_cycle + 1 && ((addr & 12'hFC0) == (held_addr & 12'hFC0) ||
+                                    addr == RegIrqStatus || addr == RegCoalTick)) begin
         check.mask = 32'h0;
+      end
+      if (before_write && check.mask != 0 && ((addr & 12'hFC0) == (last_write_addr & 12'hFC0) ||
+                                              addr == RegIrqStatus)) begin
+        reads_before_write++;
       end
       return check;
     endfunction
@@ -645,6 +684,16 @@ package isk_regs_model_pkg;
         read_checks.push_back(expect_read(addr));
       end
 
+      // Keep the state before this edge's writes act, for the reads at the next edge
+      snap_state = state;
+      snap_unsure = pending_unsure;
+      snap_count = count;
+      snap_timeout = timeout;
+      snap_tick = coal_tick;
+      snap_long_limit = long_limit;
+      direct_write = 0;
+      held_write = 0;
+
       // Clear the effects of the last cycle
       tick_written = 0;
       foreach (clear_bits[r]) begin
@@ -684,6 +733,7 @@ package isk_regs_model_pkg;
           window(w, 1);
         end else begin
           apply_write(w.addr, w.data, w.strb);
+          direct_write = 1;
         end
       end
 
@@ -693,6 +743,9 @@ package isk_regs_model_pkg;
         held_write_t w = held.pop_front();
         window(w, -1);
         apply_write(w.addr, w.data, w.strb);
+        held_write = 1;
+        held_cycle = now;
+        held_addr  = w.addr;
       end
 
       // Track read bursts and record their failed beats
@@ -842,6 +895,32 @@ package isk_regs_model_pkg;
         coal_tick = tick_value;
       end
 
+      // A write that acted in this cycle shows from the second edge on, and a completion that
+      // counted in it from the next edge, also when an acknowledgement meets it
+      if (direct_write && !held_write) begin
+        view_cycle = now;
+        view_tick = snap_tick;
+        view_long_limit = snap_long_limit;
+        foreach (view[r]) begin
+          view[r] = state[r];
+          view[r].cpl = level_or(snap_state[r].cpl, state[r].cpl);
+          view[r].cpl_err = level_or(snap_state[r].cpl_err, state[r].cpl_err);
+          view[r].err = level_or(snap_state[r].err, state[r].err);
+          view[r].enable = snap_state[r].enable;
+          view_count[r] = snap_count[r];
+          view_timeout[r] = snap_timeout[r];
+          view_acked[r] = clear_bits[r][0];
+          view_done[r] = done[r] > 0;
+          view_unsure[r] = clear_bits[r][0] ? snap_unsure[r] : pending_unsure[r];
+          if (clear_bits[r][0]) begin
+            view[r].pending = snap_state[r].pending + done[r];
+            if (view[r].pending > PendingMax) view[r].pending = PendingMax;
+          end
+        end
+      end else begin
+        view_cycle = -10;
+      end
+
       for (int c = Lag; c > 0; c--) history[c] = history[c-1];
       foreach (state[r]) begin
         history[0][r] = state[r];
@@ -884,6 +963,9 @@ package isk_regs_model_pkg;
       $display(
           "%s: %0d s_axil writes held behind a response, %0d reads inside a held write's window, %0d reads of a ring's registers at the edge after a write to the ring acted",
           what, held_writes, window_reads, reads_after_write);
+      $display(
+          "%s: %0d reads at the edge after a write checked against the value before it, %0d of PENDING after an acknowledgement, %0d of them with a completion in the acknowledgement's cycle",
+          what, reads_before_write, acks_read_after, races_read_after);
     endfunction
   endclass
 endpackage

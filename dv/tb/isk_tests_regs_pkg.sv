@@ -561,6 +561,144 @@ package isk_tests_regs_pkg;
               "PENDING not read at both the first and the second edge after a record's response");
     endtask
 
+    // Offer a write with its address and data together and a read that s_axil takes edge_after edges
+    // after the edge that takes the write (0: the same edge), and leave the read data to the model
+    task write_read_edge(bit [11:0] waddr, bit [31:0] data, bit [3:0] strb, bit [11:0] raddr,
+                         int edge_after, output bit on_time);
+      bit aw_done = 0;
+      bit w_done = 0;
+      bit ar_done = 0;
+      longint taken = -1;
+      longint accepted = -1;
+      env.axil.lock.get();
+      axil_vif.awaddr  <= waddr;
+      axil_vif.awvalid <= 1;
+      axil_vif.wdata   <= data;
+      axil_vif.wstrb   <= strb;
+      axil_vif.wvalid  <= 1;
+      axil_vif.araddr  <= raddr;
+      if (edge_after == 0) axil_vif.arvalid <= 1;
+      while (!(aw_done && w_done && ar_done)) begin
+        @(posedge axi_vif.clk);
+        if (axil_vif.awvalid && axil_vif.awready) begin
+          aw_done = 1;
+          axil_vif.awvalid <= 0;
+        end
+        if (axil_vif.wvalid && axil_vif.wready) begin
+          w_done = 1;
+          axil_vif.wvalid <= 0;
+        end
+        if (axil_vif.arvalid && axil_vif.arready) begin
+          ar_done  = 1;
+          accepted = env.cycle();
+          axil_vif.arvalid <= 0;
+        end
+        if (aw_done && w_done && taken < 0) taken = env.cycle();
+        if (taken >= 0 && !ar_done && env.cycle() == taken + edge_after - 1) axil_vif.arvalid <= 1;
+      end
+      axil_vif.rready <= 1;
+      do @(posedge axi_vif.clk); while (!axil_vif.rvalid);
+      axil_vif.rready <= 0;
+      take_response();
+      env.axil.lock.put();
+      on_time = taken >= 0 && accepted == taken + edge_after;
+    endtask
+
+    // Write settings and read them back at the write's edge and the two after it while traffic runs
+    task edge_reads(bit [Rings-1:0] mask, output int pairs, output int late);
+      bit [11:0] global_regs[3] = '{RegCoalTick, RegLongLimit, RegIrqStatus};
+      pairs = 0;
+      late  = 0;
+      while (traffic_on) begin
+        int r = $urandom_range(Rings - 1);
+        isk_ring ring = env.rings[r];
+        bit [11:0] waddr;
+        bit [11:0] raddr;
+        bit [31:0] data;
+        bit [3:0] strb = 4'hF;
+        bit on_time;
+        int edge_after;
+        if (!mask[r]) continue;
+        case ($urandom_range(6))
+          0, 1: begin
+            waddr = ring.reg_addr(RingIrq);
+            data  = $urandom_range(1) ? IrqCpl : 32'($urandom_range(7));
+          end
+          2: begin
+            waddr = ring.reg_addr(RingCoal);
+            data  = {16'($urandom_range(3)), 3'd0, 13'($urandom_range(1, 6))};
+            if ($urandom_range(3) == 0) strb = $urandom_range(1) ? 4'b0011 : 4'b1100;
+          end
+          3: begin
+            waddr = ring.reg_addr(RingIrqEn);
+            data  = 32'($urandom_range(7));
+          end
+          4: begin
+            waddr = RegCoalTick;
+            data  = 32'($urandom_range(10, 40));
+          end
+          default: begin
+            waddr = RegLongLimit;
+            data  = 32'($urandom_range(1, 15));
+          end
+        endcase
+        case ($urandom_range(5))
+          0: raddr = ring.reg_addr(RingPending);
+          1: raddr = ring.reg_addr(RingIrq);
+          2: raddr = ring.reg_addr(RingCoal);
+          3: raddr = ring.reg_addr(RingIrqEn);
+          default: raddr = waddr == RegCoalTick || waddr == RegLongLimit ? waddr :
+              global_regs[$urandom_range(2)];
+        endcase
+
+        // Read PENDING behind half the acknowledgements, and aim half the reads at the next edge
+        if (waddr == ring.reg_addr(RingIrq) && data[0] && $urandom_range(1))
+          raddr = ring.reg_addr(RingPending);
+        edge_after = $urandom_range(3);
+        if (edge_after == 3) edge_after = 1;
+        write_read_edge(waddr, data, strb, raddr, edge_after, on_time);
+        pairs++;
+        if (!on_time) late++;
+        repeat ($urandom_range(40)) @(posedge axi_vif.clk);
+      end
+    endtask
+
+    // Read at the edge of a write and the two after it, and let the model check each read against the
+    // value before the write or after it
+    task test_coal_read_edges();
+      bit [Rings-1:0] mask = pick_rings(3);
+      int pairs;
+      int late;
+      setup_rings(mask);
+      env.axil.write(RegCoalTick, 20);
+      for (int i = 0; i < Rings; i++)
+        if (mask[i]) begin
+          set_coal(i, $urandom_range(1, 4), $urandom_range(3));
+          set_irq_enable(i, 3'b001);
+        end
+      $display("rings %b: writes with a read at their edge, at the next edge or at the one after", mask);
+      traffic_on = 1;
+      fork
+        traffic(mask, 30, 12, 600);
+        edge_reads(mask, pairs, late);
+      join
+      $display("%0d writes with a read beside them, %0d reads not taken at the edge aimed at", pairs, late);
+      for (int i = 0; i < Rings; i++)
+        if (mask[i]) begin
+          set_coal(i, 1, 0);
+          set_irq_enable(i, 3'b001);
+        end
+      env.axil.write(RegCoalTick, CoalTickReset);
+      env.axil.write(RegLongLimit, LongLimitReset);
+      settle(mask);
+      model.summary("coal_read_edges");
+      require(late == 0, $sformatf("%0d reads not taken at the edge aimed at", late));
+      require(model.reads_before_write >= 100,
+              "fewer than 100 reads checked at the edge after a write against the value before it");
+      require(model.acks_read_after >= 10,
+              "fewer than 10 reads of PENDING at the edge after an acknowledgement");
+    endtask
+
     // Pop every record and check it against the model's queues in per-ring order
     task check_log(int expect_lost = 0, bit expect_overflow = 0);
       bit [31:0] status;
@@ -978,7 +1116,7 @@ package isk_tests_regs_pkg;
     function longint cycle_budget(string name);
       case (name)
         "coal_count", "coal_timeout", "coal_both", "coal_change", "coal_ack_race": return 3_000_000;
-        "coal_write_timing": return 3_000_000;
+        "coal_write_timing", "coal_read_edges": return 3_000_000;
         "errlog_kinds", "errlog_overflow", "reset_busy": return 3_000_000;
         default: return super.cycle_budget(name);
       endcase
@@ -998,6 +1136,7 @@ package isk_tests_regs_pkg;
         "coal_change": test_coal_change();
         "coal_ack_race": test_coal_ack_race();
         "coal_write_timing": test_coal_write_timing();
+        "coal_read_edges": test_coal_read_edges();
         "errlog_kinds": test_errlog_kinds();
         "errlog_overflow": test_errlog_overflow();
         "reset_busy": test_reset_busy();

@@ -16,7 +16,7 @@ TOP_RUNS ?= ctx_load.1.0 modexp_mix.1 ring_order.1 ctx_fence.1 ctx_reload_traffi
 	abort_desc_read.1 ctx_load_killed.1 modexp_sizes.1.2 ctx_inval.1 verify.1.0 field_raw.1.0 \
 	even_order_verify.1.2 desc_error.1 modexp_reset.1 modexp_sizes.1.1 modexp_bus_error.1 coal_both.1 ring_wrap.1 \
 	errlog_kinds.1 modexp_abort.1 errlog_overflow.1 coal_count.1 coal_timeout.1 coal_change.1 coal_ack_race.1 \
-	coal_write_timing.1 coal_count.2 coal_timeout.2 coal_change.2 reset_busy.1 reg_reset.1 reg_access.1 \
+	coal_write_timing.1 coal_read_edges.1 coal_count.2 coal_timeout.2 coal_change.2 reset_busy.1 reg_reset.1 reg_access.1 \
 	reset_first_cycle.1
 TOP_EXTRA_RUNS ?= random.1 random.2 random.3 ctx_load.1.1 ctx_load.1.2 ctx_load.1.3 field_raw.1.3 field_raw.1.2 \
 	field_raw.1.1 verify.1.1 verify.1.2 verify.2.0 even_order.1.0 even_order.1.1 even_order.1.2 even_order.1.3 \
