@@ -886,6 +886,8 @@ package isk_tb_pkg;
     int pause_min = 5000;
     int pause_max = 20000;
     bit paused = 0;
+    int grant = 0;
+    bit offered = 0;
     longint forced[longint];
     longint pauses = 0;
 
@@ -906,7 +908,9 @@ package isk_tb_pkg;
         longint word;
         longint offset;
         vif.valid <= 0;
-        if (paused || !vif.rst_n) begin
+
+        // While paused, offer only the words granted
+        if ((paused && grant == 0) || !vif.rst_n) begin
           @(posedge vif.clk);
           continue;
         end
@@ -915,7 +919,9 @@ package isk_tb_pkg;
           pauses++;
           repeat ($urandom_range(pause_min, pause_max)) @(posedge vif.clk);
         end
-        if (paused) continue;
+        if (paused && grant == 0) continue;
+        if (paused) grant--;
+        offered = 1;
         word   = isk_model_rng_draw();
         offset = isk_model_rng_count();
         if (forced.exists(offset)) word = forced[offset];
@@ -923,6 +929,7 @@ package isk_tb_pkg;
         vif.valid <= 1;
         do @(posedge vif.clk); while (!(vif.ready && vif.rst_n));
         isk_model_rng_arrive(word);
+        offered = 0;
       end
     endtask
   endclass

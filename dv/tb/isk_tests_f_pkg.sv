@@ -48,6 +48,10 @@ package isk_tests_f_pkg;
     input string digest
   );
 
+  // Entropy words that s_rng can hand a job with its own port stopped: the four-word queue and the
+  // word offered beside it
+  localparam int EntropyHeld = 5;
+
   class isk_tests_f extends isk_tests_modexp;
     // Curves of the keyed tests; PART picks one, and the per-change run keeps those up to 256 bits
     string keyed_curves[$] = '{
@@ -1570,12 +1574,49 @@ package isk_tests_f_pkg;
       run_single(0, keyed_job(p256, OpEcdh, 1, 1, GenOffCurve));
     endtask
 
-    // A keyed job that waits for entropy with s_rng stopped and fails on its operand read completes with
-    // BUS_ERROR, takes no entropy word and writes no result; the keyed jobs after it run once s_rng resumes
-    task kill_while_waiting(isk_job job, bit [1:0] resp, bit hold, string what);
+    // Offer s_rng words one at a time while it is paused, until one stays unaccepted for 200 cycles,
+    // and return how many s_rng took. The entropy queue is then full and that word stays offered.
+    task fill_entropy(output int taken);
+      longint start = isk_model_rng_count();
+      int idle = 0;
+      while (idle < 200) begin
+        longint count = isk_model_rng_count();
+        if (!env.rng.offered && env.rng.grant == 0) env.rng.grant = 1;
+        @(posedge axi_vif.clk);
+        if (isk_model_rng_count() != count) idle = 0;
+        else idle++;
+      end
+      taken = int'(isk_model_rng_count() - start);
+      if (!env.rng.offered || env.rng.grant != 0) fail("s_rng word not left offered after filling the queue");
+    endtask
+
+    // Words a job took from a full queue with one word offered, counted from the words s_rng took
+    // during the job and the words that fill the queue again after it
+    task entropy_taken(longint arrived_before, string what, output int taken);
+      int refill;
+      longint during = isk_model_rng_count() - arrived_before;
+      fill_entropy(refill);
+      taken = int'(during) + refill;
+      $display("  %s: took %0d entropy words of the %0d that s_rng held for it", what, taken, EntropyHeld);
+    endtask
+
+    // A job that took every word held for it needs more, because SIGN and ECDH on P-256 draw more
+    // than the queue and the offered word hold
+    function void expect_waiting(int taken, string what);
+      if (taken != EntropyHeld)
+        fail($sformatf("%s: took %0d entropy words, so it was not waiting for entropy when it failed",
+                       what, taken));
+    endfunction
+
+    // A keyed job that fails on its operand read with s_rng stopped completes with BUS_ERROR and writes
+    // no result, and the words it took before the failure are counted; the keyed jobs after it run once
+    // s_rng resumes
+    task kill_by_read_error(isk_job job, bit [1:0] resp, bit hold, string what);
       isk_job q[$];
       bytes_t result;
+      int taken;
       longint arrived_before = isk_model_rng_count();
+      longint arrived_held;
       longint start = env.cycle();
       q.push_back(job);
       env.submit(0, q, 0);
@@ -1584,9 +1625,10 @@ package isk_tests_f_pkg;
       job.allowed = 32'(1) << StBusError;
       env.axil.write(env.rings[0].reg_addr(RingProd), 32'(env.rings[0].prod));
 
-      // Hold the read long enough for the job to reach its first draw, then answer it with the error
+      // Hold the read for 5,000 cycles, then answer it with the error
       if (hold) begin
         repeat (5000) @(posedge axi_vif.clk);
+        arrived_held = isk_model_rng_count();
         env.mem.release_holds();
       end
       env.drain(1, 400000);
@@ -1597,52 +1639,63 @@ package isk_tests_f_pkg;
         fail($sformatf("%s: result bytes written by a job that failed before its result", what));
         break;
       end
-      if (isk_model_rng_count() != arrived_before)
-        fail($sformatf("%s: %0d entropy words taken with s_rng stopped", what,
-                       isk_model_rng_count() - arrived_before));
       $display("  %s: status %0d after %0d cycles with s_rng stopped", what, job.status, env.cycle() - start);
+      if (hold && arrived_held == arrived_before)
+        $display("  %s: no entropy word taken while the read was held", what);
+      entropy_taken(arrived_before, what, taken);
+      if (taken == EntropyHeld) $display("  %s: was waiting for entropy when it failed", what);
     endtask
 
     // Run a keyed job with its predicted failing status while s_rng stays stopped
     task fail_without_entropy(isk_job job, string what);
       isk_job q[$];
+      int taken;
       longint arrived_before = isk_model_rng_count();
       longint start = env.cycle();
       q.push_back(job);
       env.submit(0, q);
       env.drain(1, 400000);
-      if (isk_model_rng_count() != arrived_before)
-        fail($sformatf("%s: %0d entropy words taken with s_rng stopped", what,
-                       isk_model_rng_count() - arrived_before));
       $display("  %s: status %0d after %0d cycles with s_rng stopped", what, job.status, env.cycle() - start);
+      entropy_taken(arrived_before, what, taken);
     endtask
 
+    // Before every keyed job the queue is full and one more s_rng word is offered, so s_rng takes a
+    // word only when a job draws, and the words that refill the queue after the job count the rest
     task test_kill_entropy();
       isk_job q[$];
       isk_job held[$];
+      int filled;
+      int taken;
+      longint arrived_before;
       require_full();
       env.setup_ring(0, 16, 0, 1, 16);
       env.load_curve(0, 0, p256);
       wait_walker("after reset");
       load_key(0, isk_model_gen_key(p256, KeyRandom));
 
-      // Empty the entropy queue: with s_rng stopped a SIGN takes the queued words and waits, and is aborted
-      $display("s_rng stopped: a SIGN empties the entropy queue and is aborted");
+      // Fill the queue with s_rng stopped, then abort a SIGN that has taken every word held for it
+      $display("s_rng stopped: a SIGN takes the words held for it, waits and is aborted");
       env.rng.paused = 1;
+      fill_entropy(filled);
+      $display("  %0d words filled the queue, one more is offered", filled);
+      arrived_before = isk_model_rng_count();
       q.push_back(keyed_job(p256, OpSign, 0, 0));
       q[0].allowed = 32'(1) << StAborted;
       env.submit(0, q);
       repeat (20000) @(posedge axi_vif.clk);
       abort_ring(0, held);
       env.drain(1);
+      if (q[0].status != StAborted) fail($sformatf("waiting SIGN: status %0d, expected ABORTED", q[0].status));
+      entropy_taken(arrived_before, "aborted SIGN", taken);
+      expect_waiting(taken, "aborted SIGN");
       restore(0, held);
       env.set_ctrl(0, 1, 0, 1, 16);
 
-      $display("keyed jobs waiting for entropy, killed by an error on their operand read");
-      kill_while_waiting(keyed_job(p256, OpSign, 0, 0), RespSlverr, 1, "SIGN, SLVERR on the digest read");
-      kill_while_waiting(keyed_job(p256, OpEcdh, 0, 0), RespDecerr, 1, "ECDH, DECERR on the peer read");
-      kill_while_waiting(keyed_job(p256, OpSign, 0, 0), RespDecerr, 0, "SIGN, DECERR on the digest read at once");
-      kill_while_waiting(keyed_job(p256, OpEcdh, 0, 0), RespSlverr, 0, "ECDH, SLVERR on the peer read at once");
+      $display("keyed jobs killed by an error on their operand read");
+      kill_by_read_error(keyed_job(p256, OpSign, 0, 0), RespSlverr, 1, "SIGN, SLVERR on the digest read");
+      kill_by_read_error(keyed_job(p256, OpEcdh, 0, 0), RespDecerr, 1, "ECDH, DECERR on the peer read");
+      kill_by_read_error(keyed_job(p256, OpSign, 0, 0), RespDecerr, 0, "SIGN, DECERR on the digest read at once");
+      kill_by_read_error(keyed_job(p256, OpEcdh, 0, 0), RespSlverr, 0, "ECDH, SLVERR on the peer read at once");
 
       $display("keyed jobs with another failing status: empty slot, key n, peer off the curve");
       load_key(3, isk_model_gen_key(p256, KeyN));
