@@ -56,7 +56,7 @@ package isk_seq_tb_pkg;
     return (2 << 9) | (flag << 12);
   endfunction
 
-  // Resolve a SEL condition source into imm[8] as the sequencer does in build F
+  // Resolve a SEL condition source into imm[8] as the sequencer does before issue
   function automatic int sel_resolve(int imm, bit [3:0] idx0, bit [3:0] idx1, bit [7:0] flags);
     int src;
     bit pick;
@@ -73,6 +73,7 @@ package isk_seq_tb_pkg;
   localparam int P_SECRET = 288, P_SELECT = 320, P_BLIND = 352, P_SECRET_FAULT = 384;
   localparam int P_DUAL = 416, P_AUX_MIX = 448, P_MUL_RUN = 1024, P_ALU_RUN = 1536;
   localparam int P_LONG = 480;
+  localparam int P_PLAIN_SELECT = 576;
   localparam int RUN_LENGTH = 256;
 
   // One micro-op of a long run of independent MMUL or ALU micro-ops
@@ -378,6 +379,25 @@ package isk_seq_tb_pkg;
       559: return uop(LMVO, 8, 6);
       560: return uop(STORE, 0, 8, 24, 0, 0, ST_LONG | 0);
       561: return uop(END);
+
+      // Selects on an immediate pick, each reading a result still in flight
+      576: return uop(LOAD, 1, 0, 0, 0, 0, 0);
+      577: return uop(LOAD, 2, 0, 0, 0, 0, 1);
+      578: return uop(SEL, 3, 1, 2);
+      579: return uop(MMUL, 4, 1, 3);
+      580: return uop(SEL, 5, 1, 4);
+      581: return uop(MADD, 6, 5, 2);
+      582: return uop(SEL, 7, 6, 5, 0, 0, 1 << 8);
+      583: return uop(SEL, 8, 2, 7);
+      584: return uop(MMUL, 9, 8, 8);
+      585: return uop(MMUL, 10, 9, 4);
+      586: return uop(SEL, 11, 9, 10, 0, 0, 1 << 8);
+      587: return uop(SEL, 4, 3, 11);
+      588: return uop(STORE, 0, 4, 0, 0, 0, 0);
+      589: return uop(STORE, 0, 7, 0, 0, 0, 1);
+      590: return uop(STORE, 0, 8, 0, 0, 0, 2);
+      591: return uop(STORE, 0, 11, 0, 0, 0, 3);
+      592: return uop(END);
       default: return uop(END);
     endcase
   endfunction
@@ -402,6 +422,7 @@ package isk_seq_tb_pkg;
       8'h20: entry = P_HAZARD;
       8'h23: entry = P_STREAM;
       8'h24: entry = P_INDEX;
+      8'h25: entry = P_PLAIN_SELECT;
       8'h40: entry = P_LONG;
       8'h30: begin
         entry = P_SECRET;
@@ -662,7 +683,7 @@ package isk_seq_tb_pkg;
         else a = (a + idx[xm-1]) & 31;
       end
       if (full && (op == KLD || op == KST)) imm = (imm & ~31) | (key & 31);
-      if (full && op == SEL) imm = sel_resolve(imm, idx[0], idx[1], flags);
+      if (op == SEL) imm = sel_resolve(imm, idx[0], idx[1], flags);
       uses(op, imm, wr, rda, rdb);
       if (op >= MADD) res.uops++;
       va = rda ? regs[a] : 0;

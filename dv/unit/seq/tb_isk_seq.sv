@@ -627,7 +627,7 @@ module tb_isk_seq;
       key_imm_checked++;
     end
     if (op == SEL) begin
-      check(!FULL || imm[10:9] == 0, "SEL condition resolved before issue");
+      check(imm[10:9] == 0, "SEL condition resolved before issue");
       sel_checked++;
     end
     if (op == KLD || op == KST || op == RND || (op == SCAL && (imm & 15) == 5) ||
@@ -1276,7 +1276,7 @@ module tb_isk_seq;
     same_alone = same_cycle_pairs;
     $display("  alone: %0d issues on two ports in consecutive cycles, %0d in one cycle",
              pairs_alone, same_alone);
-    mix = '{8'h14, 8'h14, 8'h14, 8'h15, 8'h10, 8'h12, 8'h23, 8'h04, 8'h13, 8'h02};
+    mix = '{8'h14, 8'h14, 8'h14, 8'h15, 8'h10, 8'h12, 8'h23, 8'h04, 8'h13, 8'h02, 8'h25};
     if (FULL) mix = {mix, 8'h30, 8'h31};
     for (int c = 0; c < 4000; c++) begin
       if (c % 1000 == 0)
@@ -1303,7 +1303,7 @@ module tb_isk_seq;
     string names[7] = '{"DMA", "CTX", "PRE", "SCAL", "KEY", "MUL", "ALU"};
     bit [7:0] mix[$];
     $display("tb_isk_seq: unit busy when its micro-op is presented");
-    mix = '{8'h14, 8'h15, 8'h15, 8'h23, 8'h10, 8'h12, 8'h04, 8'h13, 8'h02};
+    mix = '{8'h14, 8'h15, 8'h15, 8'h23, 8'h10, 8'h12, 8'h04, 8'h13, 8'h02, 8'h25};
     if (FULL) mix = {mix, 8'h30, 8'h30, 8'h32, 8'h31};
     for (int u = 0; u < UNITS + 2; u++) begin
       if (u == `ISK_AUX_KEY && !FULL) begin
@@ -1700,6 +1700,7 @@ module tb_isk_seq;
       single("control, Y_ODD", 8'h02, 5, 8'h02);
       single("unit fault", 8'h11, 6, 8'h00);
       single("context load", 8'h01, 7, 8'h00);
+      single("selects on in-flight results", 8'h25, 1 + rep % 3, 8'h00);
     end
 
     if (FULL) begin
@@ -1731,8 +1732,8 @@ module tb_isk_seq;
       check(scrubs_after_end > 0, "SCRUB after an ended job");
       check(scrubs_after_kill > 0, "SCRUB after a killed job");
       check(key_imm_checked > 0, "key slot immediates checked");
-      check(sel_checked > 0, "selects checked");
     end
+    check(sel_checked > 0, "selects checked");
 
     $display("tb_isk_seq: start rejects");
     single("bad opcode", 8'h77, 1, 0);
@@ -1811,7 +1812,7 @@ module tb_isk_seq;
         int s;
         s = free_slot();
         if (s >= 0) begin
-          bit [7:0] opcs[15] = '{
+          bit [7:0] opcs[16] = '{
               8'h10,
               8'h12,
               8'h23,
@@ -1826,10 +1827,11 @@ module tb_isk_seq;
               8'h30,
               8'h31,
               8'h32,
-              8'h33
+              8'h33,
+              8'h25
           };
           started = s;
-          start_job(s, opcs[$urandom%15],
+          start_job(s, opcs[$urandom%16],
                     ($urandom % 4 == 0) ? int'($urandom % 16) : int'($urandom % 3),
                     8'($urandom % 4));
         end
@@ -1858,10 +1860,10 @@ module tb_isk_seq;
     $display("tb_isk_seq: %0d jobs started, %0d done, %0d checked against the interpreter", starts,
              dones, done_checked);
     check(starts == dones, "every start reported done");
+    $display("tb_isk_seq: %0d selects issued with their condition resolved", sel_checked);
     if (FULL) begin
-      $display(
-          "tb_isk_seq: %0d SCRUBs after an end, %0d after a kill, %0d key immediates, %0d selects",
-          scrubs_after_end, scrubs_after_kill, key_imm_checked, sel_checked);
+      $display("tb_isk_seq: %0d SCRUBs after an end, %0d after a kill, %0d key immediates",
+               scrubs_after_end, scrubs_after_kill, key_imm_checked);
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_isk_seq failed");
