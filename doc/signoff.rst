@@ -357,7 +357,7 @@ M90  ``isk_dma_lrd.v``     ``test-dma``        ``a_wr_all``
 M91  ``isk_mmul_lctx.v``   ``test-mmul-long``  the LCMP flags
 M92  ``isk_dma_lwr.v``     ``test-dma``        the long store read order
 M93  ``isk_dma_lwr.v``     ``test-dma``        the long store read order
-M94  ``isk_seq_decode.v``  ``test-seq``        ``read_event_pending``, build F
+M94  ``isk_seq_decode.v``  ``test-seq-v``      ``read_event_pending``, build V
 M95  ``isk_dma_lwr.v``     ``test-dma``        the cycle watchdog
 M96  ``isk_dma_lrd.v``     ``test-dma``        the long load values
 M97  ``isk_dma_lwr.v``     ``test-dma``        ``a_writes``
@@ -367,6 +367,12 @@ M98  ``isk_seq_window.v``  ``test-seq``        ``write_event_pending``, build V
 M98 lets an LMVO issue while a short product of its job is on the lanes. It
 survived ``test-seq`` until the long products program of the sequencer test
 put an MMUL on the lanes just before its LMVO.
+
+M94 takes the B operand of a SEL out of the scoreboard. Its catching test is
+now the build V half of the sequencer test, which runs SELs on results still
+in flight, and it is killed there on ``rtl/`` tree 8e372444
+(``dv/mutants/run.sh --row``), where the ALU reads a register before its
+writer has written it.
 
 Synthesis of the whole builds
 -----------------------------

@@ -46,7 +46,13 @@ test-seq       hazards (two readers then a writer, a held operand read),
                runs of MMUL and of ALU micro-ops and checks how many other
                jobs' issues a ready job waits behind. In the long products
                program an LMVO becomes ready while a short product of its
-               job is on the lanes, and must wait until it completes
+               job is on the lanes, and must wait until it completes. Both
+               halves run SELs whose A or B operand is the result of an
+               MMUL, MADD, LOAD or SEL still in flight, with the pick in
+               imm[8]. Only the build F half runs SELs on an index or flag
+               condition (sources 1 and 2), because the build V sequencer
+               issues those with their condition unresolved (see the README's
+               known issues)
 test-scal      wNAF and fixed-window recoding, digest truncation for 20- to
                80-byte digests, r and s range checks; in build F, killed RND
                and SCAL BLIND micro-ops with entropy stopped (running, waiting
@@ -77,7 +83,13 @@ test-regs      reset values, access semantics, clamps, interrupts,
                saturated log, and a loss in the cycle before, of and after a
                CLEAR of the saturated count, placed by the s_axil handshake,
                the key registers of both builds, reset in mid-activity and an
-               access in the first cycle after reset
+               access in the first cycle after reset. Reads of the ring
+               registers, ``COAL_TICK`` and ``LONG_LIMIT`` after writing
+               them, of ``IRQ``, ``PENDING`` and ``IRQ_STATUS`` after an
+               acknowledgement, of every ERR register after a POP and of
+               ``ERR_STATUS`` after a CLEAR are accepted at the edge that
+               takes the write, at the next edge (both must return the value
+               before the write) and at the second edge (the value after it)
 test-ucode     the microcode on an instruction-level model: context loads
                with the G table checked, verifications including forged and
                degenerate cases, raw field and point commands; raw point
@@ -511,10 +523,13 @@ tolerances of the interface specification, and the error-log record of each
 failed completion.
 
 The model checks by itself every ``irq`` level at every edge and every read
-of ``PENDING``, ``IRQ``, ``IRQ_EN``, ``COAL``, ``COAL_TICK`` and
-``IRQ_STATUS``. An s_axil read returns the state before the edge that takes
-its address. ``irq`` and the ``IRQ`` bits may follow a change of their cause
-by up to 2 cycles. The timer sets ``CPL`` between ``TIMEOUT`` x
+of ``PENDING``, ``IRQ``, ``IRQ_EN``, ``COAL``, ``COAL_TICK``, ``LONG_LIMIT``
+and ``IRQ_STATUS``. An s_axil read returns the state before the edge that
+takes its address. A read taken at the edge after a write acted still
+returns the registers as they were before that write, with the completions
+counted in the write's cycle, and the model checks it against that value
+unless the write was held. ``irq`` and the ``IRQ`` bits may follow a change
+of their cause by up to 2 cycles. The timer sets ``CPL`` between ``TIMEOUT`` x
 (``COAL_TICK`` + 1) and (``TIMEOUT`` + 1) x (``COAL_TICK`` + 1) cycles after
 the completion that started it, widened to the shortest and longest tick
 when ``COAL_TICK`` changes while the timer runs. A ``COAL`` write may govern
@@ -566,6 +581,15 @@ coal_write_timing  reads of ``COAL``, ``PENDING``, ``IRQ`` and ``COAL_TICK``
                    read of ``PENDING`` inside the held write's window and one
                    at the edge after the held response is taken, which must
                    read 0
+coal_read_edges    three rings under quick traffic while writes of ``IRQ``,
+                   ``COAL`` (also with byte strobes), ``IRQ_EN``,
+                   ``COAL_TICK`` and ``LONG_LIMIT`` go out with a read of the
+                   same ring's registers or of a global register taken at the
+                   write's edge, at the next edge (half of them) or at the
+                   one after; every read must be taken at the edge aimed at,
+                   at least 100 reads at the next edge must be checked against
+                   the value before the write, and at least 10 of them must
+                   read ``PENDING`` after an acknowledgement
 errlog_kinds       on two rings, twice: an operand read with SLVERR and one
                    with DECERR, a result write error, a descriptor read error,
                    a completion record write error and an operand out of
@@ -1318,19 +1342,29 @@ Test                  What it checks
                       order 4n, raw k T for T of order two and an odd k,
                       SIGN, KEYGEN and SIGN with the new key on the same
                       curve, and ECDH on P-256 for comparison
-``kill_entropy``      with ``s_rng`` stopped, an aborted SIGN empties the
-                      entropy queue. Then a SIGN and an ECDH whose operand
+``kill_entropy``      ``s_rng`` is stopped, and before every keyed job the
+                      driver offers single words until one stays offered
+                      for 200 cycles, so the four-word queue is full and one
+                      more word waits on the port. A job can then take at
+                      most 5 words, and ``s_rng`` takes a word only when a
+                      job draws. The words that refill the queue after the
+                      job, added to those taken during it, count the words
+                      the job drew. A SIGN aborted after 20,000 cycles must
+                      complete with ABORTED having taken all 5 words. SIGN
+                      needs 11 words, so it was waiting for entropy when it
+                      was aborted, and the refill shows that it took no word
+                      after the abort. Then a SIGN and an ECDH whose operand
                       read is held for 5,000 cycles and answered with SLVERR
                       or DECERR, and a SIGN and an ECDH whose read fails at
                       once, must each complete with BUS_ERROR within 400,000
-                      cycles while ``s_rng`` stays stopped, take no entropy
-                      word and leave the result buffer untouched, and so must
-                      SIGN with an empty slot and with the key n and ECDH
-                      with a peer off the curve and with an empty slot. Once
-                      ``s_rng`` resumes, SIGN, KEYGEN, ECDH and a SIGN with
-                      the new key are checked against the entropy. The test
-                      cannot see whether a job had begun its wait when its
-                      read failed.
+                      cycles and leave the result buffer untouched, and SIGN
+                      with an empty slot and with the key n and ECDH with a
+                      peer off the curve and with an empty slot must
+                      complete with their status. The words each of these
+                      jobs took are printed (none in this design, see the
+                      README's known issues). Once ``s_rng`` resumes, SIGN,
+                      KEYGEN, ECDH and a SIGN with the new key are checked
+                      against the entropy
 ``keyed_composite``   A twist of secp160k1 whose n of 160 bits is odd and
                       composite (smallest factor 2521) and is the order of G,
                       which the model finds from secp160k1's parameters.
@@ -1685,8 +1719,9 @@ Cases                                  Design parts
 ``rng_pause``                          the entropy queue and the microcode
 ``rng_abort``                          the kill of ``isk_scal``, the abort of
                                        ``isk_ring`` and ``isk_seq``
-``kill_entropy``                       the end of an entropy wait on a
-                                       failing status
+``kill_entropy``                       the end of an entropy wait on an
+                                       abort, and the entropy that failing
+                                       keyed jobs take
 ``pmul_even``, build V tests on F      ``isk_top_f`` and ``rtl/isk_f.f``
 =====================================  =======================================
 

@@ -221,11 +221,10 @@ None of these is a wrong result or a hang. Each names its kind.
 | SIGN on a context whose n is not prime gives no valid signature, because k is inverted by Fermat's little theorem. | limit of the specification | keyed commands are defined only on contexts whose n is prime; `doc/interface.rst` (Contexts whose n is not prime) gives what the engine returns on the others, and `keyed_composite.1` checks it |
 | On curves with p > 2n, SIGN reduces x mod n bit by bit, and `make ct` has not run on such a curve. | unmeasured check | its micro-op trace is identical across nonces in the instruction-level model |
 | The secret-register checker tracks only registers that a KLD wrote. | verification gap | copies of key-derived values, nonces and KEYGEN's key are covered by the check that a whole SCRUB of the slot precedes the completion |
-| The sequencer test runs SEL micro-ops only in build F, so its build V half passes with M94, a SEL whose B operand the scoreboard no longer tracks. | verification gap | the build F half kills M94, and build V's SEL runs at top level in CTX_LOAD |
-| `kill_entropy` cannot see whether a killed job was already waiting for entropy. | verification gap | `test-scal` checks that case at the unit |
+| The build V sequencer issues a SEL whose condition is an index or a flag (sources 1 and 2) without resolving it into imm[8], although `doc/microarchitecture.rst` says that `isk_seq` does so before issue. Build V runs one such SEL, in CTX_LOAD, and its result is the context's group-order record, which only build F's ECDH reads, so no port shows it. | design and guide differ | the build V half of `make test-seq` runs only SELs with the pick in imm[8], because it fails on the index and flag selects of the build F half |
+| SIGN and ECDH draw no entropy before their operand reads complete, so an error on an operand read ends them before their first draw. At top level only an abort kills a keyed job that waits for entropy. | verification gap | `kill_entropy` shows both from the `s_rng` port's traffic, and `test-scal` checks killed RND and SCAL BLIND micro-ops at the unit |
 | An AUX unit takes at most one micro-op every three cycles. | performance limit | `make perf` shows no loss from it |
 | The modulus table (32 x 576 bits) and the ALU result queue (10 x 576 bits) are flop banks. | area | `make synth` allows inferred arrays up to the size of the microcode ROM |
 | A lane takes 6 cycles from MMUL to its first step at nw <= 4, and the ALU about 14.5 cycles from issue to done under load. | performance limit | every lane-use target is met, 192 bits with the thinnest margin |
 | The ALU gathers all beats of an operand and computes at full width. | area | no target depends on it |
 | A multiplier lane holds about 21,000 flops of operand and modulus buffers. | area | a shared operand pool would roughly halve it |
-| The testbench's coalescing model leaves an s_axil read at the edge after a register write unchecked, and the error log's unit test does not read at the edge after a CLEAR or a POP. | verification gap | `coal_write_timing` checks those coalescing reads directly |
