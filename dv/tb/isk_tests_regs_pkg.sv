@@ -679,7 +679,7 @@ package isk_tests_regs_pkg;
       $display("rings %b: writes with a read at their edge, at the next edge or at the one after", mask);
       traffic_on = 1;
       fork
-        traffic(mask, 30, 12, 600);
+        traffic(mask, 40, 12, 600);
         edge_reads(mask, pairs, late);
       join
       $display("%0d writes with a read beside them, %0d reads not taken at the edge aimed at", pairs, late);
