@@ -704,7 +704,10 @@ Selects
 
 SEL takes its condition from imm[10:9]. ``isk_seq`` resolves it into imm[8]
 before issue, so the ALU sees a plain SEL and spends the same cycles on
-either value.
+either value. Only build F resolves sources 1 and 2. Build V issues such a
+SEL with imm[8] as the microcode wrote it, because its one conditional
+select, in CTX_LOAD, forms the group-order record (field ``ORDER``), which
+only build F's programs read.
 
 ======  =======================================================================
 Source  Condition (true picks srca)

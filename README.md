@@ -223,7 +223,7 @@ None of these is a wrong result or a hang. Each names its kind.
 | SIGN on a context whose n is not prime gives no valid signature, because k is inverted by Fermat's little theorem. | limit of the specification | keyed commands are defined only on contexts whose n is prime; `doc/interface.rst` (Contexts whose n is not prime) gives what the engine returns on the others, and `keyed_composite.1` checks it |
 | On curves with p > 2n, SIGN reduces x mod n bit by bit, and `make ct` has not run on such a curve. | unmeasured check | its micro-op trace is identical across nonces in the instruction-level model |
 | The secret-register checker tracks only registers that a KLD wrote. | verification gap | copies of key-derived values, nonces and KEYGEN's key are covered by the check that a whole SCRUB of the slot precedes the completion |
-| The build V sequencer issues a SEL whose condition is an index or a flag (sources 1 and 2) without resolving it into imm[8], although `doc/microarchitecture.rst` says that `isk_seq` does so before issue. Build V runs one such SEL, in CTX_LOAD, and its result is the context's group-order record, which only build F's ECDH reads, so no port shows it. | design and guide differ | the build V half of `make test-seq` runs only SELs with the pick in imm[8], because it fails on the index and flag selects of the build F half |
+| Build V's sequencer issues a SEL whose condition is an index or a flag (sources 1 and 2) with imm[8] as written, so CTX_LOAD's group-order record is not formed in build V. Only build F's programs read that record, and `doc/microarchitecture.rst` (Selects) states the rule. | limit of build V | the build V half of `make test-seq` runs only SELs with the pick in imm[8] |
 | SIGN and ECDH draw no entropy before their operand reads complete, so an error on an operand read ends them before their first draw. At top level only an abort kills a keyed job that waits for entropy. | verification gap | `kill_entropy` shows both from the `s_rng` port's traffic, and `test-scal` checks killed RND and SCAL BLIND micro-ops at the unit |
 | An AUX unit takes at most one micro-op every three cycles. | performance limit | `make perf` shows no loss from it |
 | The modulus table (32 x 576 bits) and the ALU result queue (10 x 576 bits) are flop banks. | area | `make synth` allows inferred arrays up to the size of the microcode ROM |
