@@ -2014,38 +2014,31 @@ mixed addition for a = 0 and of the Jacobian addition for a = -3, which no
 per-change run reaches. ``even_order.1.0`` was added for the same Jacobian
 words and does not reach them.
 
-On ``rtl/`` tree 8e372444, which has MODEXP, ``make coverage COV_JOBS=4``
-has not completed. The machine was shared with other long simulations,
-syntheses and a layout, and it ran out of memory, which killed the builds
-of both sequencer unit simulators (``seq_v`` and ``seq_f``), so a later
-``make coverage`` must build them again. By the time of writing these runs
-had passed: the 14 unit runs other than ``seq_v.1`` and ``seq_f.1``, and
-17 runs on ``isk_top_v`` (``modexp_sizes.1.0`` to ``modexp_sizes.1.3``,
-``modexp_values.1``, ``modexp_mix.1``, ``modexp_limit.1``,
-``modexp_abort.1``, ``modexp_reset.1``, ``modexp_bus_error.1``,
-``modexp_pieces.1``, ``ctx_load.1.0``, ``ctx_reload_traffic.1``,
-``bus_error.1``, ``abort.1``, ``field_raw.1.0`` and ``desc_error.1``). No
-run of ``isk_top_f`` had finished. ``dv/cov/cov_report.py`` and
-``dv/cov/isk_rom_words.py`` over those runs alone gave the figures below.
-They are not the figures of the target, and the cover points and words of
-the other runs are not counted in them:
+On ``rtl/`` tree 8e372444, which has MODEXP, the lists had 16 unit runs,
+53 runs on ``isk_top_v`` and 26 on ``isk_top_f``. ``make coverage
+COV_JOBS=4`` passed every run, and the report gave:
 
 ==========================  ============================================
-Measure                     Partial result on 8e372444
+Measure                     Result on 8e372444
 ==========================  ============================================
-Lines of ``rtl/``           99.1% (4,987 of 5,032)
-Branches of ``rtl/``        98.4% (2,517 of 2,557)
-Cover points                79 of 89 hit, every long-mode point among
-                            them
-ROM words                   1,416 of 2,823 reachable words fetched
+Lines of ``rtl/``           99.6% (5,022 of 5,041)
+Branches of ``rtl/``        99.0% (2,535 of 2,561)
+Cover points                89 of 89 hit, every long-mode point among
+                            them, no listed misses
+ROM words                   2,822 of 2,823 reachable words fetched
+                            (100.0%)
+ROM branch words            154 of 190 reachable ones taken both ways
 ==========================  ============================================
 
-Every MODEXP word that build V runs was fetched. The MODEXP words still
-unfetched (2769 to 2779 and 2808 to 2817) are the build F loops, which
-only the ``isk_top_f`` runs take. The 10 cover points not yet hit are
-earlier points that the later runs of the lists (``verify.1.2``,
-``keyed_operands.1``, ``ring_wrap.1``, ``coal_count.1`` and
-``coal_timeout.1``) hit on release 1.0's tree.
+The runs took 7,090 s four at a time, on a machine shared with a layout and
+constant-time shards. Each of the two sequencer unit simulators took about
+95 minutes to compile with coverage, which sets most of that time. The
+lists were those of ``rtl/`` tree 8e372444 as released, so
+``coal_read_edges.1``, which ``TOP_RUNS`` gained later, is not among them.
+The module with the lowest branch figure is ``isk_seq_decode`` (26 of 29).
+Its misses and those of the DMA's long load and store engines
+(``isk_dma_lrd`` 91 of 97, ``isk_dma_lwr`` 121 of 125) are arms that the
+lists do not reach, and every module is above 89%.
 
 On release 1.0's tree e3a6b531 the lists had 15 unit runs, 36 runs on
 ``isk_top_v`` and 17 on ``isk_top_f``. Every run passed, and the report

@@ -106,7 +106,7 @@ error path. Set `BUILD` to use another build folder.
 | `make perf-rsa` | MODEXP cycles alone at 2,048 and 4,096 bits, lane use with eight 1,024-bit MODEXPs in flight, and the long product's steps per cycle and serial tail, on build F | a build F compile and about 35 minutes, set by the 4,096-bit part | no |
 | `make ct`, `make ct-directed`, `make ct-report` | SIGN, ECDH and KEYGEN over 1,000 random keys per curve in shards, the directed sets of `dv/tests/cases/`, and the merge of the committed results | a few minutes per 256-bit shard of 10 keys | no |
 | `make ct-rsa`, `make ct-rsa-directed`, `make ct-rsa-report` | build F's MODEXP over 100 random m, b and e at 1,024 and at 2,048 bits in shards, the directed exponents of `dv/tests/cases/ct_modexp.txt`, and the merge of the committed results | about 40 CPU seconds per 1,024-bit job and 150 per 2,048-bit job, so 4 CPU hours for the 100 at 2,048 bits | no |
-| `make coverage` | line, branch, cover-point and microcode-word coverage | about an hour | no |
+| `make coverage` | line, branch, cover-point and microcode-word coverage | about two hours, most of it the two sequencer unit compiles | no |
 | `make formal-seq` | the sequencer's issue order and bounded grant by induction, with free job contexts | about 12 minutes, a minute or so per proof task; one cover task fails | no |
 | `make syn-lane`, `make synth` | one multiplier lane, and each whole build, synthesized and timed on ASAP7 | about 45 minutes, and about an hour per build | no |
 | `make pnr UNIT=<unit>`, `make pnr-report` | the layout of `isk_dma`, `isk_ring`, `isk_seq` or `isk_mmul`, and its report; `PNR_SEQ_SLOTS=4` lays the sequencer out flat at four job slots | 1 to 2.5 hours per unit | no |
@@ -160,8 +160,8 @@ them on the new tree.
 | Long runs, build V, the 31 that `make test-top-long` adds | 31 of 31 runs pass | all pass | `make test-top-long` | e3a6b531 |
 | Random mix on fresh seeds, 20 per build | 40 of 40 pass (seeds 4001 to 4020 and 5001 to 5020) | all pass | `make test-top-seeds`, `make test-top-seeds-f` | e3a6b531 |
 | Keyed commands on a composite n | `keyed_composite.1` passes | passes | `make test-top-f` | e3a6b531 |
-| Line / branch coverage of `rtl/` | 99.7% / 99.1% | at least 90% | `make coverage` | e3a6b531 |
-| Cover points / reachable microcode words hit | 58 of 58 / 2,703 of 2,704 | all, or listed with a reason | `make coverage` | e3a6b531 |
+| Line / branch coverage of `rtl/` | 99.6% / 99.0% (5,022 of 5,041 / 2,535 of 2,561) | at least 90% | `make coverage` | 8e372444 |
+| Cover points / reachable microcode words hit | 89 of 89, the 31 long-mode points among them / 2,822 of 2,823 | all, or listed with a reason | `make coverage` | 8e372444 |
 | Proofs | `formal-arb`, `formal-issue` (the issue port's bounded grant at 16 jobs, unbounded), `formal-ring`, `formal-mmul` with its long task, and the mutant equivalence proofs pass | all pass | `make formal` | a446b66a |
 | Sequencer issue order and bounded grant with free job contexts, long targets included | `prove_mul`, `prove_alu` and `prove_aux` pass by k-induction at depth 2 in 62, 55 and 74 s | all pass | `make formal-seq` | 8e372444 |
 | Long product proof, one LMUL at N = 9 and 8-bit words, and its Verilator run | `long` passes at depth 248 for one m and B and the 256 values of A's low word; `long_sim` passes 2,000 random LMULs; the other ten tasks pass on the same tree | all pass | `make formal-mmul` | e6ced392 |
@@ -196,7 +196,6 @@ None of these is a wrong result or a hang. Each names its kind.
 | --- | --- | --- |
 | The lane has no layout with long mode. The reduced lane of `make pnr UNIT=isk_mmul` has one-word chunks, which build no long mode, and with four-word chunks at its 16-bit words a store half of 96 x 64 bits has no ASAP7 macro in the RAM wrapper. With a 128 x 64 macro for it the reduced lane synthesizes to about 91,000 cells and two macros, which by the earlier runs' scaling needs about 27 GB for routing. One attempt was made. | missed target | `make syn-lane` gives the full lane with long mode +566.9 ps after floorplan |
 | The routed figures of the reduced lane without long mode belong to tree e3a6b531. On tree 8e372444 its layout reached global routing at +173.0 ps setup (WC) and +22.3 ps hold (BC) with estimated parasitics, and detailed routing ran out of memory at 7.2 GB beside other jobs. | unmeasured check | `make pnr UNIT=isk_mmul` |
-| `make coverage` has not completed on tree 8e372444, which adds 31 long-mode cover points, the lane's long-mode unit run and `modexp_pieces.1` to its lists. Its build F runs did not run, and the sequencer unit simulators' builds were killed when the shared machine ran out of memory. Over the 31 runs that passed (14 unit runs and 17 on `isk_top_v`), lines were at 99.1% and branches at 98.4%, 79 of 89 cover points were hit with every long-mode point among them, and every microcode word of build V's MODEXP program was fetched. | unmeasured target | the coverage rows of the results table belong to release 1.0's tree; `make coverage` needs about an hour on an idle 8-core machine |
 | Of the MODEXP long runs, full-length `modexp_sizes.1.3` (49 to 64 words) has not run to completion in either build, and the elliptic-curve long runs were not run again on the MODEXP RTL. | unmeasured check | `.1.3` takes about three CPU hours per build |
 | A long product takes 549 cycles at 32 words and 2,109 at 64 in a chain of squarings, 12 and 20 cycles more than the design's budget: the fetch of B's next row costs one step cycle in every fourth iteration, and the serial tail is 5 cycles over. | performance limit | the MODEXP cycle targets are still met (`make perf-rsa`) |
 | The long task of `make formal-mmul` proves one LMUL at N = 9 words and 8-bit words for one m, one B and the 256 values of A's low word, on long context 0 with fixed store values. Its Verilator run (`long_sim`) checks the same assertions on 2,000 random LMULs at N = 9. Other N, the whole-store binding, LMUL's `ONE` flag, a refused register read, a second long product or short products beside it, and LDBL, LRMOD, LCOPY, LCMP and LMVO are in neither, and LBIND and LMVI run only as the product's setup. LRMOD's seed of 2^(64 (N - 1)) and its 64 doublings are written for 64-bit words, so at the proof's 8-bit words it would not give R mod m. | limit of the method | with 12 free bits of A the task took 467 s, past its 420 s (`doc/test_plan.rst`) |
@@ -216,7 +215,7 @@ None of these is a wrong result or a hang. Each names its kind.
 | `make formal-seq` fails its `cover_aux` task. With the proof's assumption that an AUX unit's ready falls only after it takes a micro-op, no AUX micro-op is ever held, so that cover point is unreachable. Its three proofs pass. It stays outside `make formal`. | unreachable cover | `make formal-issue` proves the bounded grant in `make formal` |
 | M57 and M86 survive and are waived. | waiver | at most two are allowed; reasons in `dv/mutants/waivers.txt` |
 | One reachable microcode word is fetched by no run: VERIFY's SIG_INVALID for an r from p - 2n to below p - n. | coverage exclusion | reasons in `dv/cov/rom_misses.txt` |
-| `make coverage` is not in the test command. | unmeasured in CI | its runs take about an hour |
+| `make coverage` is not in the test command. | unmeasured in CI | its builds and runs take about two hours |
 | The test command took 2,127 s on 8 cores with nothing beside it, over its 30-minute target. `test-top` took 1,817 s and `test-top-f` 1,660 s in the shared pool, with 3,744 and 3,123 CPU s; splitting the longest runs into parts added CPU time, and the run before the split held about 14,600 CPU s of checks, as estimated from its logs. | missed target | moving build V's MODEXP parts above 1,024 bits (`modexp_sizes.1.2`, `.1.3`) or the whole-top mutant rows out of the pool would shorten it |
 | The test command has not been timed on a 2-core machine. A sequencer compile of a mutant copy was sampled at up to 6.2 GB of resident memory, and a whole-top compile was not sampled. | unmeasured check | below 20 GB of memory `TOP_SERIAL_BUILD` defaults to 1, so one whole-top and one sequencer compile run at a time |
 | The random mix, `keyed.1.1`, `keyed.1.2` and the other extra runs are not in the test command, and each top-level run has a 2,400 s wall-clock limit. | test scheduling | they run in `make test-top-long`; a heavily loaded machine can exceed the limit |
