@@ -77,6 +77,19 @@ module isk_ram_sp #(
       end
 
       assign rdata = high_reg ? rdata_hi : rdata_lo;
+    end else if (DEPTH == 96 && WIDTH == 32) begin : g_96x32
+      // Place a 96-row half of an 8-bit lane's long store at the bottom of a 256-row macro.
+      // Its top 160 rows stay unused.
+      localparam integer MACRO_ADDR_W = 8;
+
+      fakeram7_256x32 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in({{(MACRO_ADDR_W - ADDR_W) {1'b0}}, addr}),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
     end else if (DEPTH == 2048 && WIDTH == 39) begin : g_2048x39
       fakeram7_2048x39 u_macro (
           .clk    (clk),

@@ -13,7 +13,7 @@ GATE_RTL_isk_mmul_lane := rtl/isk_ram_sp.v rtl/isk_mmul_tree.v rtl/isk_mmul_mi.v
 	rtl/isk_mmul_out.v rtl/isk_mmul_tacc.v rtl/isk_mmul_lrow.v rtl/isk_mmul_lctx.v rtl/isk_mmul_long.v \
 	rtl/isk_mmul_lane.v
 # Models of the platform macros that a unit's netlist holds
-GATE_MACROS_isk_mmul_lane := dv/gate/fakeram7_64x256.v
+GATE_MACROS_isk_mmul_lane := dv/gate/fakeram7_64x256.v dv/gate/fakeram7_256x32.v
 # The sequencer's layout holds its jobs as hardened blocks, so its test takes the flat netlist.
 # PNR_SEQ_SLOTS tests the flat layout at that many job slots, with the RTL at the same count.
 ifeq ($(PNR_SEQ_SLOTS),)

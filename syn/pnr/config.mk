@@ -103,12 +103,11 @@ ifeq ($(ISK_UNIT)$(ISK_LAYOUT),isk_ring1)
 export VERILOG_TOP_PARAMS = RINGS 4 RING_W 2 SLOTS 8 SLOT_W 3
 endif
 
-# Multiplier layout: one lane of 16-bit words in 16-bit chunks with four-word
-# operands, so that the array multiplies 16 by 16 bits per step. At 64-bit
-# words a full lane synthesizes to about 294,000 cells, one of 64-bit chunks
-# and four-word operands to about 137,000, and one of 32-bit words to about
-# 51,000 at three words and 61,000 at four.
+# Multiplier layout: one lane of 8-bit words in four-word chunks with four-word
+# operands, so that long mode is built and each half of its store sits on a
+# fakeram7_256x32 macro. At 64-bit words a full lane synthesizes to about
+# 511,000 cells, and one of 16-bit words in four-word chunks to about 91,000.
 ifeq ($(ISK_UNIT)$(ISK_LAYOUT),isk_mmul1)
 export DESIGN_NAME = isk_mmul_lane
-export VERILOG_TOP_PARAMS = WORD_W 16 CHUNK_WORDS 1 MAX_WORDS 4
+export VERILOG_TOP_PARAMS = WORD_W 8 CHUNK_WORDS 4 MAX_WORDS 4
 endif
