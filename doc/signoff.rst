@@ -509,10 +509,10 @@ Unit            Laid out as                                 Full size
 ==============  ==========================================  ======================================
 ``isk_ring``    ``RINGS=4``, ``SLOTS=8``, about 35,500      8 rings of 16 slots, about 74,600
                 cells as synthesized                        cells
-``isk_mmul``    one ``isk_mmul_lane`` with ``WORD_W=16``,   four lanes of 64-bit words,
-                ``CHUNK_WORDS=1``, ``MAX_WORDS=4``, about   ``CHUNK_WORDS=4``, ``MAX_WORDS=9``,
-                30,400 cells, without long mode             about 511,000 cells each with
-                                                            long mode
+``isk_mmul``    one ``isk_mmul_lane`` with ``WORD_W=8``,    four lanes of 64-bit words,
+                ``CHUNK_WORDS=4``, ``MAX_WORDS=4``, about   ``CHUNK_WORDS=4``, ``MAX_WORDS=9``,
+                48,700 cells and two macros as              about 511,000 cells each with
+                synthesized, with long mode                 long mode
 ``isk_seq``     flat with ``SLOTS=4``                       16 job slots, about 154,000 cells
                 (``PNR_SEQ_SLOTS=4``), about 63,800 cells   flat
                 as synthesized
@@ -520,20 +520,17 @@ Unit            Laid out as                                 Full size
 
 The ring's descriptor buffer and per-slot state outweigh its rings, and two
 rings of 16 slots still synthesize to about 64,200 cells, so its slots are
-halved and then its rings. A lane of 64-bit words in 64-bit chunks with
-four-word operands still synthesizes to about 137,000 cells, and one of
-32-bit words to about 51,000 at three words, so the reduced lane multiplies
-16 by 16 bits per step. ``make test-mmul`` also runs one lane at the
-reduced parameters that it reads from ``syn/pnr/config.mk``.
+halved and then its rings. The lane builds long mode only with four-word
+chunks (``CHUNK_WORDS=4``), and at 16-bit words such a lane still
+synthesizes to about 91,000 cells, so the reduced lane has 8-bit words and
+multiplies 32 by 8 bits per step. Each half of its long-operand store is
+then 96 rows of 32 bits, which the RAM wrapper's ASAP7 branch places in the
+bottom rows of a ``fakeram7_256x32`` macro, leaving 160 rows unused.
+``make test-mmul`` also runs one lane at the reduced parameters that it
+reads from ``syn/pnr/config.mk``.
 
-The reduced lane has no long mode, because the lane holds long mode only
-with four-word chunks (``CHUNK_WORDS=4``). At 16-bit words a half of the
-long-operand store is then 96 rows of 64 bits, for which the RAM wrapper's
-ASAP7 branch has no macro, so synthesis stops at
-``isk_ram_sp_error_no_macro_for_this_size``. At 64-bit words each half maps
-onto two ``fakeram7_64x256`` macros, but that is the full lane. Long mode
-is therefore synthesized in the full lane only (``make syn-lane`` and
-``make pnr-synth UNIT=isk_mmul_lane``) and has no layout.
+Up to ``rtl/`` tree 8e372444 the reduced lane had 16-bit words in one-word
+chunks and so no long mode. The routed lane below is that one.
 
 The sequencer is laid out as its top level with the sixteen jobs placed as
 copies of one hardened ``isk_seq_job`` block (``PNR_BLOCKS_isk_seq``). A
@@ -600,6 +597,33 @@ and +22.3 ps of hold slack at BC, as the flow's global route report gives
 them with estimated parasitics. Detailed routing was then stopped by the
 kernel's out-of-memory killer at 7.2 GB resident, while the shared machine
 was out of memory, so the lane has no routed result on this tree.
+
+The lane with long mode (8-bit words in four-word chunks) has no routed
+result either. On ``rtl/`` tree c3f46f03, which differs from 8e372444 only
+in the RAM wrapper's ASAP7 branch, ``make pnr UNIT=isk_mmul PNR_CORES=3``
+reached detailed routing. The figures it reached are these:
+
+=================================  ==========================================
+Figure                             Value
+=================================  ==========================================
+Cells as synthesized               48,680, two of them ``fakeram7_256x32``
+Cells placed                       46,474 and 2 macros, besides 1,700 tap and
+                                   end cells
+Cell area                          7,379 um2, of it 702 um2 macros
+Core area, utilization             14,475 um2, 51.0%
+Global routing overflow            none
+Setup slack at WC, TNS             +236.2 ps, 0 ps
+Hold slack                         +22.4 ps, the worst of both corners
+DRC violations, unrouted nets      not measured
+=================================  ==========================================
+
+The slacks are those of the flow's global route report, with parasitics
+estimated from the global route. Detailed routing was stopped twice by the
+kernel's out-of-memory killer while the shared machine was out of memory,
+first at 8.7 GB resident and then at 13.4 GB, when its first pass had
+reached 80% of the design with 9,982 violations still open. The detailed
+router of this layout thus needs more than 13.4 GB, against 9.0 GiB for the
+lane without long mode.
 
 Sequencer
 ~~~~~~~~~
@@ -673,7 +697,10 @@ are built at the layout's sizes, which the target reads from
 ``syn/pnr/config.mk``. A missing netlist is first synthesized by
 ``make pnr-synth UNIT=isk_mmul``, which writes the lane as its layout does.
 The lane's testbench issues products of one to ``MAX_WORDS`` words on 16
-contexts for 3,000 cycles and fails when fewer than 100 complete.
+contexts and fails when fewer than 100 complete. A lane of four-word chunks,
+the reduced one among them, also runs two long jobs on each long context
+over 4,000 cycles, and the testbench checks their products, moved-out
+values and flags against its own Montgomery model (``doc/test_plan.rst``).
 
 The rows of ``isk_ring`` and ``isk_seq`` ran on ``rtl/`` tree 8e372444, the
 MODEXP RTL, with the testbenches driving the long-mode ports. The rows of
@@ -706,22 +733,42 @@ four slots                               1,075,534 known RTL output bits over
 ``isk_mmul_lane``  routed       29,411   passes: 134 reset bits known, 166,391
 reduced                                  known RTL output bits over 3,000 cycles
                                          match, 152 micro-ops of 1 to 4 words
+``isk_mmul_lane``  synthesized  48,680   passes: 367 reset bits known, 357,507
+reduced, long                            known RTL output bits over 4,000 cycles
+mode                                     match, 521 micro-ops of 1 to 4 words,
+                                         52 long micro-ops
 =================  ===========  =======  ========================================
 
 The synthesized netlist of the reduced lane (30,669 cells) passes with the
 same counts.
 
-These lane results predate long mode. The lane's testbench now runs long
-jobs beside the products on a lane of four-word chunks, and its file list
-holds the long-mode files and a model of the ``fakeram7_64x256`` macro
-(``dv/gate/fakeram7_64x256.v``). On ``rtl/`` tree 8e372444, ``make pnr-synth
+The first two lane rows predate long mode. The lane's file list now holds
+the long-mode files and models of the ``fakeram7_64x256`` and
+``fakeram7_256x32`` macros (``dv/gate/``).
+
+The last row ran on ``rtl/`` tree c3f46f03 with ``make
+test-gate-isk_mmul_lane PNR_LANE_REDUCED=1``, on the synthesized netlist of
+the long-mode layout run above, because that run has no routed netlist. The
+lane had 8-bit words in four-word chunks. Its 52 long micro-ops held 12 long
+products, and the 12 values moved out (72 words) and the 16 flag results
+matched the testbench's model. Six reset registers of the RTL have no flop
+of their own name in this netlist (``a2_long_reg``, ``a3_long_reg``,
+``a4_long_reg``, ``s1_long_reg``, ``s2_long_reg`` and ``rd_owner_reg``).
+Synthesis merged four of them with registers of the same logic, whose flops
+are checked: ``a2_long_reg``, ``s2_long_reg`` and ``s1_long_reg`` with
+``info_valid_reg[1]`` to ``[3]`` of the long unit and ``rd_owner_reg`` with
+its ``rsp_ctx_reg[0]``. The netlist keeps no wire named ``a3_long_reg`` or
+``a4_long_reg``, so those two are not checked after reset. The whole target
+took under two minutes.
+
+On ``rtl/`` tree 8e372444, ``make pnr-synth
 UNIT=isk_mmul_lane`` wrote the full lane with long mode as 511,410 cells and
 four ``fakeram7_64x256`` macros. ``make test-gate-isk_mmul_lane`` has not
 run to the end on that tree. Its RTL simulation, started alone with the
 target's commands, reached cycle 2,651 of 4,000 before a 50-minute limit on
 a loaded machine, and the 52 long micro-ops done by then showed no
-difference from the testbench's model. The netlist has not been simulated,
-so the lane has no gate-level result with long mode.
+difference from the testbench's model. The full lane's netlist has not been
+simulated, so the full lane has no gate-level result with long mode.
 
 The four-slot sequencer has not been routed on tree 8e372444, so its row is
 the synthesized netlist.

@@ -90,14 +90,17 @@ test-ucode     the microcode on an instruction-level model: context loads
 Reduced multiplier lane
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr`` lays out ``isk_mmul_lane`` with 16-bit words, one word per chunk
-and moduli of up to four words, so R is 2^(16 nw). ``make test-mmul`` builds
-the lane alone with the parameters it reads from ``syn/pnr/config.mk``, and the
-build fails when that file gives none. The testbench answers a modulus fetch
+``make pnr`` lays out ``isk_mmul_lane`` with 8-bit words, four words per
+chunk and moduli of up to four words, so R is 2^(8 nw) and the lane builds
+long mode. ``make test-mmul`` builds the lane alone with the parameters it
+reads from ``syn/pnr/config.mk``, and the build fails when that file gives
+none. The testbench answers a modulus fetch
 two cycles after its grant and an operand read ``ISK_OPM_RD_LAT`` cycles after
 its grant, and it drives random values on both data buses in every other
 cycle. It computes each expected product without the design, as a b mod m
-halved modulo m 16 nw times, and derives m' by Newton steps.
+halved modulo m 8 nw times, and derives m' by Newton steps. It drives no long
+micro-op. Long micro-ops run on this lane in ``make test-gate-isk_mmul_lane
+PNR_LANE_REDUCED=1`` (below).
 
 The test runs these phases in order:
 
@@ -112,7 +115,7 @@ The test runs these phases in order:
 
 Products are spread over 16 slots, each bound to a random context and modulus
 select, so products of different jobs and word counts interleave. Moduli are
-odd and include 2^(16 nw) - 1, 2^(16 (nw - 1)) + 1 and moduli with the top bit
+odd and include 2^(8 nw) - 1, 2^(8 (nw - 1)) + 1 and moduli with the top bit
 set. Operands include 0, 1 and m - 1, and every source register holds random
 words above nw. A product passes when each beat of its destination is written
 exactly once, its value equals the model's and is below m, and its slot
@@ -120,16 +123,16 @@ completes once after the final write. Each phase ends when every product has
 completed, and the lane must have stepped exactly 2 nw ceil(nw / CHUNK_WORDS)
 times per product.
 
-The lane run of ``make test-mmul`` on seed 1 checked the following. It
-simulated 216,066 cycles in about 0.3 s.
+The lane run of ``make test-mmul`` on seed 1 checked the following on
+``rtl/`` tree c3f46f03. It simulated 83,329 cycles in about 0.3 s.
 
 ==========  ========  ========================================================
 nw          Products  Steps in cycles while fed back to back
 ==========  ========  ========================================================
-1           3,143     50.0%
-2           3,794     99.8%
-3           3,922     99.9%
-4           3,145     99.9%
+1           2,712     50.0%
+2           3,506     99.6%
+3           3,903     99.8%
+4           3,883     99.8%
 ==========  ========  ========================================================
 
 At one word a product has two operand beats and two steps. The lane loads an
@@ -725,9 +728,17 @@ not done by the end of the run.
 
 With ``PNR_LANE_REDUCED=1`` the netlist, the RTL and the testbench are all
 built at the reduced sizes of the multiplier's layout, which the target
-reads from ``syn/pnr/config.mk``, so the micro-ops have one to four words.
-That lane has one-word chunks and so no long mode, and no long micro-op is
-offered.
+reads from ``syn/pnr/config.mk``, so the products have one to four words.
+That lane has 8-bit words in four-word chunks and so long mode, and its long
+jobs have the same word counts as above, which at 8-bit words gives moduli
+of 64 bits, 33 to 39 bits, 24 bits and 2 to 7 bits.
+
+On ``rtl/`` tree c3f46f03 that run passed on the synthesized netlist of the
+reduced lane (48,680 cells). All 367 bits of its checked reset registers
+were known after reset, and 357,507 known RTL output bits matched over 4,000
+cycles. The lane took 521 products (107, 161, 104 and 149 at one to four
+words) and all 52 long micro-ops. Their 12 LMULs, 12 moved-out values of 72
+words in all and 16 flag results matched the model.
 
 ``make test-gate-top`` runs one top-level test with the synthesized netlist of
 one unit in place of that unit's RTL, for ``isk_dma``, ``isk_ring`` and

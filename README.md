@@ -120,10 +120,11 @@ Each run-list target stops with an error when its list is empty.
 
 The targets are those of the specification. The last column is the `rtl/`
 tree hash that the figure ran on. Release 1.1's tree is 8e372444
-(`git rev-parse HEAD:rtl`), release 1.0's is e3a6b531. Tree 8e372444
-differs from a446b66a only in the value of the `VERSION` register, and
-a446b66a from e6ced392 only in the ASAP7 branch of the RAM wrapper
-`isk_ram_sp.v`, which only synthesis compiles (`ISK_ASAP7_MACROS`). No
+(`git rev-parse HEAD:rtl`), release 1.0's is e3a6b531. Tree c3f46f03
+differs from 8e372444 and a446b66a from e6ced392 only in the ASAP7 branch of
+the RAM wrapper `isk_ram_sp.v`, which only synthesis compiles
+(`ISK_ASAP7_MACROS`), and 8e372444 from a446b66a only in the value of the
+`VERSION` register. No
 other register, result or cycle depends on either, so the figures on
 e6ced392 and a446b66a hold for this release. The figures on trees e3a6b531,
 5ef7db69, fc9ba55c and 9ffe350b belong to release 1.0 and were not measured
@@ -173,6 +174,7 @@ them on the new tree.
 | `isk_dma` routed whole, setup / hold slack at WC | +248.1 ps / +54.1 ps, no DRC violation | 0 ps or more, no violation | `make pnr` | e3a6b531 |
 | `isk_ring` routed at 4 rings of 8 slots, same | +655.4 ps / +66.5 ps, no DRC violation | 0 ps or more, no violation | `make pnr` | fc9ba55c |
 | `isk_mmul` routed as one 16-bit lane, same | +320.0 ps / +57.1 ps, no DRC violation | 0 ps or more, no violation | `make pnr` | e3a6b531 |
+| `isk_mmul` as one 8-bit lane with long mode (48,680 cells, two 256 x 32 macros), setup slack at WC / hold slack after global routing | +236.2 ps / +22.4 ps with estimated parasitics, no overflow; detailed routing killed twice by the out-of-memory killer, so no DRC count and no routed result | 0 ps or more, routed with no violation | `make pnr UNIT=isk_mmul PNR_CORES=3` | c3f46f03 |
 | `isk_seq` routed flat at 4 job slots, setup / hold slack at WC | +417.5 ps / +71.6 ps, no DRC violation | 0 ps or more, no violation | `make pnr UNIT=isk_seq PNR_SEQ_SLOTS=4` | e3a6b531 |
 | `isk_seq` at 16 slots, hardened job blocks: block routed / top level after the clock-tree stage, setup slack at WC | +30.9 ps / -58.0 ps, no hold violation; the top level's global routing fails on congestion | 0 ps or more, routed | `make pnr UNIT=isk_seq` | 9ffe350b |
 | Netlists from X through reset | `isk_dma` routed, `isk_ring`, the flat `isk_seq` and the lane at full size synthesized, the reduced lane and `isk_seq` at four slots routed: all pass | all pass | `make test-gate` | e3a6b531 |
@@ -180,7 +182,8 @@ them on the new tree.
 | Flat sequencer netlist against its RTL, 4,000 cycles of traffic | 470,836 known output bits match; 2,038 MUL, 1,912 ALU and 1,842 AUX micro-ops taken | all match | `make test-gate-isk_seq` | e3a6b531 |
 | Routed four-slot sequencer against its RTL, 16,000 cycles of traffic | 981,746 known output bits match, 875 reset bits known; 4,136 MUL, 5,462 ALU and 3,625 AUX micro-ops taken | all match | `make test-gate-isk_seq PNR_SEQ_SLOTS=4` | e3a6b531 |
 | Ring and sequencer netlists against their RTL with long-mode traffic | `isk_ring` 407,124 known output bits over 500 cycles with two long rings and the long-slot limit reached; flat `isk_seq` 515,956 bits over 4,000 cycles with 816 long micro-ops and 31 MODEXPs done; four-slot `isk_seq` as synthesized 1,075,534 bits over 16,000 cycles with 1,650 long micro-ops; all match, every reset bit known | all match | `make test-gate-isk_ring`, `make test-gate-isk_seq`, `make test-gate-isk_seq PNR_SEQ_SLOTS=4` | 8e372444 |
-| Reduced multiplier lane (16-bit words, four-word operands) against its model | 14,004 checks pass | all pass | `make test-mmul` | e3a6b531 |
+| Reduced multiplier lane (8-bit words in four-word chunks, four-word operands) against its model | 14,004 checks pass | all pass | `make test-mmul` | c3f46f03 |
+| Reduced lane's synthesized netlist with long mode against its RTL, 4,000 cycles | 357,507 known output bits match, 367 reset bits known; 521 products and 52 long micro-ops, whose 12 LMULs, 12 moved-out values and 16 flag results match the testbench's model | all match | `make test-gate-isk_mmul_lane PNR_LANE_REDUCED=1` | c3f46f03 |
 
 `doc/signoff.rst` gives the fast corner, power, area, run times and memory of
 each layout, the per-unit timing of the whole builds, the constant-time
@@ -192,8 +195,8 @@ None of these is a wrong result or a hang. Each names its kind.
 
 | Issue | Kind | Figure or reason |
 | --- | --- | --- |
-| The lane has no layout with long mode. The reduced lane of `make pnr UNIT=isk_mmul` has one-word chunks, which build no long mode, and with four-word chunks at its 16-bit words a store half of 96 x 64 bits has no ASAP7 macro in the RAM wrapper. With a 128 x 64 macro for it the reduced lane synthesizes to about 91,000 cells and two macros, which by the earlier runs' scaling needs about 27 GB for routing. One attempt was made. | missed target | `make syn-lane` gives the full lane with long mode +566.9 ps after floorplan |
-| The routed figures of the reduced lane without long mode belong to tree e3a6b531. On tree 8e372444 its layout reached global routing at +173.0 ps setup (WC) and +22.3 ps hold (BC) with estimated parasitics, and detailed routing ran out of memory at 7.2 GB beside other jobs. | unmeasured check | `make pnr UNIT=isk_mmul` |
+| The lane has no routed layout with long mode. The reduced lane of `make pnr UNIT=isk_mmul` now has 8-bit words in four-word chunks, which build long mode with each store half on a `fakeram7_256x32` macro. On tree c3f46f03 it reached global routing with no overflow, and detailed routing was killed by the out-of-memory killer at 8.7 GB and again at 13.4 GB beside other jobs, so its DRC count, unrouted nets and extracted timing are unmeasured. This was the second attempt at this target. | missed target | best +236.2 ps setup (WC) and +22.4 ps hold after global routing with estimated parasitics; `make syn-lane` gives the full lane +566.9 ps after floorplan |
+| The routed figures of the reduced lane without long mode (16-bit words in one-word chunks) belong to tree e3a6b531, and `syn/pnr/config.mk` now lays out the lane with long mode instead. On tree 8e372444 the lane without long mode reached global routing at +173.0 ps setup (WC) and +22.3 ps hold (BC) with estimated parasitics, and detailed routing ran out of memory at 7.2 GB beside other jobs. | unmeasured check | `make pnr UNIT=isk_mmul` |
 | `make coverage` has not completed on tree 8e372444, which adds 31 long-mode cover points, the lane's long-mode unit run and `modexp_pieces.1` to its lists. Its build F runs did not run, and the sequencer unit simulators' builds were killed when the shared machine ran out of memory. Over the 31 runs that passed (14 unit runs and 17 on `isk_top_v`), lines were at 99.1% and branches at 98.4%, 79 of 89 cover points were hit with every long-mode point among them, and every microcode word of build V's MODEXP program was fetched. | unmeasured target | the coverage rows of the results table belong to release 1.0's tree; `make coverage` needs about an hour on an idle 8-core machine |
 | Of the MODEXP long runs, full-length `modexp_sizes.1.3` (49 to 64 words) has not run to completion in either build, and the elliptic-curve long runs were not run again on the MODEXP RTL. | unmeasured check | `.1.3` takes about three CPU hours per build |
 | A long product takes 549 cycles at 32 words and 2,109 at 64 in a chain of squarings, 12 and 20 cycles more than the design's budget: the fetch of B's next row costs one step cycle in every fourth iteration, and the serial tail is 5 cycles over. | performance limit | the MODEXP cycle targets are still met (`make perf-rsa`) |
