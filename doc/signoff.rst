@@ -621,9 +621,11 @@ The slacks are those of the flow's global route report, with parasitics
 estimated from the global route. Detailed routing was stopped twice by the
 kernel's out-of-memory killer while the shared machine was out of memory,
 first at 8.7 GB resident and then at 13.4 GB, when its first pass had
-reached 80% of the design with 9,982 violations still open. The detailed
-router of this layout thus needs more than 13.4 GB, against 9.0 GiB for the
-lane without long mode.
+reached 80% of the design with 9,982 violations still open. A third run
+from global routing finished the router's first pass after 24 minutes with
+16,487 violations open, and its second pass had reached 40% with 12,848
+violations and 14.0 GB resident when these figures were taken. The whole
+layout of the lane without long mode peaked at 9.0 GiB.
 
 Sequencer
 ~~~~~~~~~

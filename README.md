@@ -195,7 +195,7 @@ None of these is a wrong result or a hang. Each names its kind.
 
 | Issue | Kind | Figure or reason |
 | --- | --- | --- |
-| The lane has no routed layout with long mode. The reduced lane of `make pnr UNIT=isk_mmul` now has 8-bit words in four-word chunks, which build long mode with each store half on a `fakeram7_256x32` macro. On tree c3f46f03 it reached global routing with no overflow, and detailed routing was killed by the out-of-memory killer at 8.7 GB and again at 13.4 GB beside other jobs, so its DRC count, unrouted nets and extracted timing are unmeasured. This was the second attempt at this target. | missed target | best +236.2 ps setup (WC) and +22.4 ps hold after global routing with estimated parasitics; `make syn-lane` gives the full lane +566.9 ps after floorplan |
+| The lane has no routed layout with long mode. The reduced lane of `make pnr UNIT=isk_mmul` now has 8-bit words in four-word chunks, which build long mode with each store half on a `fakeram7_256x32` macro. On tree c3f46f03 it reached global routing with no overflow, and detailed routing was killed by the out-of-memory killer at 8.7 GB and again at 13.4 GB beside other jobs. A third run finished the router's first pass with 16,487 violations open and was in its second pass at 14.0 GB when these figures were taken, so the DRC count, unrouted nets and extracted timing are unmeasured. This was the second attempt at this target. | missed target | best +236.2 ps setup (WC) and +22.4 ps hold after global routing with estimated parasitics; `make syn-lane` gives the full lane +566.9 ps after floorplan |
 | The routed figures of the reduced lane without long mode (16-bit words in one-word chunks) belong to tree e3a6b531, and `syn/pnr/config.mk` now lays out the lane with long mode instead. On tree 8e372444 the lane without long mode reached global routing at +173.0 ps setup (WC) and +22.3 ps hold (BC) with estimated parasitics, and detailed routing ran out of memory at 7.2 GB beside other jobs. | unmeasured check | `make pnr UNIT=isk_mmul` |
 | `make coverage` has not completed on tree 8e372444, which adds 31 long-mode cover points, the lane's long-mode unit run and `modexp_pieces.1` to its lists. Its build F runs did not run, and the sequencer unit simulators' builds were killed when the shared machine ran out of memory. Over the 31 runs that passed (14 unit runs and 17 on `isk_top_v`), lines were at 99.1% and branches at 98.4%, 79 of 89 cover points were hit with every long-mode point among them, and every microcode word of build V's MODEXP program was fetched. | unmeasured target | the coverage rows of the results table belong to release 1.0's tree; `make coverage` needs about an hour on an idle 8-core machine |
 | Of the MODEXP long runs, full-length `modexp_sizes.1.3` (49 to 64 words) has not run to completion in either build, and the elliptic-curve long runs were not run again on the MODEXP RTL. | unmeasured check | `.1.3` takes about three CPU hours per build |
