@@ -10,7 +10,9 @@ from isk_gate_unbind import statement_end
 INSTANCE = re.compile(r"^\s*(DFF\w+)\s+(\\\S+|\w+)\s*\(")
 NETLIST_MODULE = re.compile(r"^\s*module\s+(\\\S+|\w+)", re.MULTILINE)
 MODULE = re.compile(r"\bmodule\s+(\w+)(.*?)\bendmodule\b", re.DOTALL)
-CHILD = re.compile(r"^\s*(\w+)\s*(?:#\s*\((?:[^()]|\([^()]*\))*\)\s*)?(\w+)\s*(?:\[[^\]]*\]\s*)?\(", re.MULTILINE)
+# Parameter values may nest parentheses two deep, as in .ROWS((c == 0) ? 16 : 4)
+PARAMS = r"#\s*\((?:[^()]|\((?:[^()]|\([^()]*\))*\))*\)\s*"
+CHILD = re.compile(r"^\s*(\w+)\s*(?:" + PARAMS + r")?(\w+)\s*(?:\[[^\]]*\]\s*)?\(", re.MULTILINE)
 CONNECTION = re.compile(r"\.(\w+)\s*\(\s*(\w+)\s*\)")
 LABEL = re.compile(r"\bbegin\s*:\s*(\w+)")
 RESET_IF = re.compile(r"\bif\s*\(\s*!\s*rst_n\s*\)\s*begin\b")

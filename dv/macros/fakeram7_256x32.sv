@@ -1,0 +1,27 @@
+// ASAP7 fakeram7_256x32 model
+// The module keeps the macro's name and pins, because the netlist and the RAM wrapper instantiate the
+// macro by name.
+
+module fakeram7_256x32 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 7:0] addr_in,
+    input  wire [31:0] wd_in,
+    output wire [31:0] rd_out
+);
+
+  isk_fakeram #(
+      .DEPTH (256),
+      .WIDTH (32),
+      .ADDR_W(8)
+  ) u_ram (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule
