@@ -636,9 +636,11 @@ kernel's out-of-memory killer while the shared machine was out of memory,
 first at 8.7 GB resident and then at 13.4 GB, when its first pass had
 reached 80% of the design with 9,982 violations still open. A third run
 from global routing finished the router's first pass after 24 minutes with
-16,487 violations open, and its second pass had reached 40% with 12,848
-violations and 14.0 GB resident when these figures were taken. The whole
-layout of the lane without long mode peaked at 9.0 GiB.
+16,487 violations open. Its second pass had reached 80% of the design with
+6,021 violations open and 14.4 GB resident when it was stopped, because the
+machine, shared with the test command, had run out of memory. The whole
+layout of the lane without long mode peaked at 9.0 GiB, so this layout needs
+a machine with about 16 GB free for the router alone.
 
 Sequencer
 ~~~~~~~~~

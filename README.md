@@ -12,10 +12,10 @@ The RTL is Verilog-2005, with a SystemVerilog testbench, bound checkers and
 an OpenSSL reference model.
 
 The `VERSION` register reads 0x00010001 (release 1.1), which adds RSA
-modular exponentiation (MODEXP) to release 1.0. Three of release 1.1's
-sign-off items are still open and listed in the known issues: its coverage
-run, the multiplier lane's layout with long mode and the test command's
-30-minute target.
+modular exponentiation (MODEXP) to release 1.0. Two of release 1.1's
+sign-off targets were missed after two attempts each and are listed in the
+known issues: the multiplier lane's routed layout with long mode and the
+test command's 30-minute target.
 
 ```
  s_axil --> isk_regs --> isk_ring --(slot, descriptor)--> isk_seq --+-- MUL --> isk_mmul (4 lanes, long stores)
@@ -199,7 +199,7 @@ None of these is a wrong result or a hang. Each names its kind.
 
 | Issue | Kind | Figure or reason |
 | --- | --- | --- |
-| The lane has no routed layout with long mode. The reduced lane of `make pnr UNIT=isk_mmul` now has 8-bit words in four-word chunks, which build long mode with each store half on a `fakeram7_256x32` macro. On tree c3f46f03 it reached global routing with no overflow, and detailed routing was killed by the out-of-memory killer at 8.7 GB and again at 13.4 GB beside other jobs. A third run finished the router's first pass with 16,487 violations open and was in its second pass at 14.0 GB when these figures were taken, so the DRC count, unrouted nets and extracted timing are unmeasured. This was the second attempt at this target. | missed target | best +236.2 ps setup (WC) and +22.4 ps hold after global routing with estimated parasitics; `make syn-lane` gives the full lane +566.9 ps after floorplan |
+| The lane has no routed layout with long mode. The reduced lane of `make pnr UNIT=isk_mmul` now has 8-bit words in four-word chunks, which build long mode with each store half on a `fakeram7_256x32` macro. On tree c3f46f03 it reached global routing with no overflow. Detailed routing was killed by the out-of-memory killer at 8.7 GB and again at 13.4 GB beside other jobs, and a third run was stopped at 14.4 GB in the router's second pass (80% of the design, 6,021 violations open) when the shared machine ran out of memory. The DRC count, unrouted nets and extracted timing are unmeasured. This was the second attempt at this target. | missed target | best +236.2 ps setup (WC) and +22.4 ps hold after global routing with estimated parasitics; the router needs about 16 GB free; `make syn-lane` gives the full lane +566.9 ps after floorplan |
 | The routed figures of the reduced lane without long mode (16-bit words in one-word chunks) belong to tree e3a6b531, and `syn/pnr/config.mk` now lays out the lane with long mode instead. On tree 8e372444 the lane without long mode reached global routing at +173.0 ps setup (WC) and +22.3 ps hold (BC) with estimated parasitics, and detailed routing ran out of memory at 7.2 GB beside other jobs. | unmeasured check | `make pnr UNIT=isk_mmul` |
 | Of the MODEXP long runs, full-length `modexp_sizes.1.3` (49 to 64 words) has not run to completion in either build, and the elliptic-curve long runs were not run again on the MODEXP RTL. | unmeasured check | `.1.3` takes about three CPU hours per build |
 | A long product takes 549 cycles at 32 words and 2,109 at 64 in a chain of squarings, 12 and 20 cycles more than the design's budget: the fetch of B's next row costs one step cycle in every fourth iteration, and the serial tail is 5 cycles over. | performance limit | the MODEXP cycle targets are still met (`make perf-rsa`) |
@@ -210,7 +210,7 @@ None of these is a wrong result or a hang. Each names its kind.
 | The micro-op hash of `make ct-rsa` records an LMUL whose source is a table entry with a marker instead of the entry, because the entry comes from the secret exponent's digit. | verification gap | the cycle counts cover the timing; `make test-ucode` checks the table index against the microcode |
 | `make elab` never compiles the RAM wrapper's ASAP7 branch (`ISK_ASAP7_MACROS`), and `make lint` elaborates it only in the units of the gate-level lists (`lint-gate-lists`), so the RAM shapes of `isk_opm`, `isk_ctx_store`, `isk_key` and `isk_scal_store` are compiled only by synthesis and, for the key RAM, `make test-key-macros`. | verification gap | `make synth` elaborates it for both builds |
 | The joined floorplans of `make synth` peak at 13.5 GB (V) and 13.9 GB (F), just under its 14 GB memory limit (`SYNTH_MEMORY_KB`). | tool limit | set `SYNTH_MEMORY_KB` higher on a larger machine |
-| `make test-gate-top` has not run on tree 8e372444. The long-mode run of `make test-gate-isk_mmul_lane` on the full lane did not finish (its RTL half reached cycle 2,651 of 4,000 with its 52 long micro-ops matching the testbench's model). Its macro model in `dv/macros` now gives a row's old value on a write cycle, as the platform's models do, and the lane's gate-level test has not run with it. The DMA's gate-level testbench issues one long load of 32 bytes and no long store, so the long store engine of the `isk_dma` netlist is checked only through reset and while idle. | unmeasured check | each outside the test command; the ring and sequencer gate runs pass with long-mode traffic |
+| `make test-gate-top` has not run on tree 8e372444. The long-mode run of `make test-gate-isk_mmul_lane` on the full lane did not finish (its RTL half reached cycle 2,651 of 4,000 with its 52 long micro-ops matching the testbench's model), so only the reduced lane's netlist has a gate-level result with long mode. In that netlist `a3_long_reg` and `a4_long_reg` of `isk_mmul_array` leave no flop or wire of their name, so the reset check does not cover them. The reset check now places each flop in its RTL module, and it has run on the DMA, ring and reduced lane netlists, not yet on the sequencer's. The DMA's gate-level testbench issues one long load of 32 bytes and no long store, so the long store engine of the `isk_dma` netlist is checked only through reset and while idle. | unmeasured check | each outside the test command; the ring and sequencer gate runs pass with long-mode traffic |
 | `make pnr UNIT=isk_seq` at the full 16 slots has no routed result. The hardened job block routes and meets, but the top level's global routing fails on congestion, mostly on M6 and M7 above the blocks. The sequencer is routed flat at four slots (`PNR_SEQ_SLOTS=4`), which the specification allows past 40,000 cells. | missed target | best -58.0 ps setup at WC after the clock-tree stage at 16 slots; +417.5 ps routed at 4 slots (`doc/signoff.rst`) |
 | `make ct` on release 1.0's tree has run 300 of 1,000 random keys per operation on secp256k1 and brainpoolP256r1 and for P-256 SIGN and ECDH, 400 for P-256 KEYGEN, 10 on P-384 and brainpoolP384r1 and none on P-521 and brainpoolP512r1, so `make ct-report` fails. Every pair's directed set passes. | unmeasured target | about 20 core-hours more for 1,000 keys on each 256-bit curve, and about 140 for 1,000 on every curve, at 28,600 cycles per CPU second (`doc/signoff.rst`) |
 | The ring and the lane are routed only at reduced sizes. | limit of the method | the specification allows reduced sizes past 40,000 cells |
