@@ -139,12 +139,13 @@ tree. The test plan describes the probe, the public jobs run
 before every keyed job and the redraws.
 
 All results below ran on ``rtl/`` tree e3a6b531. Every curve and operation
-ran its directed set. The 256-bit curves ran shard 0 of ``CT_SHARDS=10``
-(100 keys each) and P-384 and brainpoolP384r1 shard 0 of ``CT_SHARDS=100``
-(10 keys each). P-521 and brainpoolP512r1 ran their directed sets only.
-Shard 0 and every directed set run two public jobs before each keyed job
-(``CT_MIX=2``). Later shards are meant to run with ``CT_MIX=0``, so that the
-mix stays on a share of the keys at a lower cost. Within each curve and
+ran its directed set. The 256-bit curves ran shards of ``CT_SHARDS=10``
+(100 keys each), P-384 and brainpoolP384r1 shard 0 of ``CT_SHARDS=100``
+(10 keys each), and P-521 and brainpoolP512r1 their directed sets only.
+Shards 0, 1, 2 and 9 and every directed set ran two public jobs before each
+keyed job (``CT_MIX=2``). Shard 3 of secp256k1 and brainpoolP256r1 and
+shards 6 to 8 of P-256 KEYGEN ran with ``CT_MIX=0``, so that the mix stays
+on a share of the keys at a lower cost. Within each curve and
 operation every job, random and directed, took the same cycles from first
 to last issue and from start to done (103 cycles more for SIGN and KEYGEN
 and 106 for ECDH) and issued the same micro-ops at the same cycles, and
@@ -155,15 +156,15 @@ each took 331 to 661 cycles more than the other jobs.
 ==================  =========  ========  ===========  ==========  ========
 Curve               Operation  Directed  Random keys  Cycles      Hash
 ==================  =========  ========  ===========  ==========  ========
-P-256               SIGN       24        100          226,650     555991fe
-P-256               ECDH       21        100          227,636     618eecfc
-P-256               KEYGEN     19        100          202,310     b597c630
-secp256k1           SIGN       24        100          175,203     81add1bc
-secp256k1           ECDH       21        100          170,137     5a41cbb5
-secp256k1           KEYGEN     19        100          149,351     274d2521
-brainpoolP256r1     SIGN       24        100          229,406     c1d1ad30
-brainpoolP256r1     ECDH       21        100          227,640     cba36960
-brainpoolP256r1     KEYGEN     19        100          207,250     6d9f3cda
+P-256               SIGN       24        300          226,650     555991fe
+P-256               ECDH       21        300          227,636     618eecfc
+P-256               KEYGEN     19        700          202,310     b597c630
+secp256k1           SIGN       24        500          175,203     81add1bc
+secp256k1           ECDH       21        500          170,137     5a41cbb5
+secp256k1           KEYGEN     19        500          149,351     274d2521
+brainpoolP256r1     SIGN       24        500          229,406     c1d1ad30
+brainpoolP256r1     ECDH       21        500          227,640     cba36960
+brainpoolP256r1     KEYGEN     19        500          207,250     6d9f3cda
 P-384               SIGN       24        10           760,800     6417c8eb
 P-384               ECDH       21        10           755,112     ae09ff90
 P-384               KEYGEN     19        10           655,753     5e5e1ab5
@@ -178,13 +179,16 @@ brainpoolP512r1     ECDH       21        0            1,297,384   dd6ac461
 brainpoolP512r1     KEYGEN     19        0            1,165,534   1f15b300
 ==================  =========  ========  ===========  ==========  ========
 
-``make ct-report`` therefore fails. 900 keys per operation are missing on
-each 256-bit curve, 990 on P-384 and brainpoolP384r1 and 1,000 on P-521 and
-brainpoolP512r1. At the lean simulator's 28,600 cycles per CPU second with
-``CT_MIX=0``, 1,000 keys on each 256-bit curve and 100 on each wider one
-take about 29 more core-hours, and 1,000 on every curve about 150. A
-100-key shard of a 256-bit curve with ``CT_MIX=2`` took 16 to 25 minutes
-with four shards and a layout beside it, and a directed set of P-521 about
+``make ct-report`` therefore fails. On the 256-bit curves 4,700 keys are
+missing in all, 500 per operation on secp256k1 and brainpoolP256r1 and 700,
+700 and 300 for SIGN, ECDH and KEYGEN on P-256. 990 keys per operation are
+missing on P-384 and brainpoolP384r1 and 1,000 on P-521 and
+brainpoolP512r1. At the lean simulator's 28,600 cycles per CPU second the
+missing 256-bit keys take about 10 core-hours of simulated cycles, and the
+wider curves about 136 more. A 100-key shard of a 256-bit curve with
+``CT_MIX=0`` took 55 to 80 minutes at nice 19 beside a coverage run, a
+layout and the test command, and with ``CT_MIX=2`` 16 to 25 minutes with
+four shards and a layout beside it. A directed set of P-521 took about
 37 to 50 minutes. The lean simulator runs about 1.45 times the cycles per second
 of the simulator with every checker.
 

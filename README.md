@@ -156,7 +156,7 @@ them on the new tree.
 | MODEXP constant time, same, 2,048-bit m | 100 random m, b and e and 6 directed exponents: 1,419,569 cycles and hash 53796bf3 for every one; exponents of 512, 520 and 600 bytes: equal compute cycles | 100 random, identical counts | `make ct-rsa`, `make ct-rsa-directed` | 8e372444 |
 | One lane fed continuously, 256 / 521 bits | 100.0% / 100.0% | none | `make test-mmul` | e3a6b531 |
 | SIGN / ECDH / KEYGEN on P-256, one job in flight | 226,650 / 227,636 / 202,310 cycles, identical over 4 / 5 / 4 jobs | identical counts | `make ct-short` | a446b66a |
-| SIGN, ECDH, KEYGEN: directed set and random keys per operation | every pair's directed set (19 to 24 cases); random keys per operation 300 (secp256k1, brainpoolP256r1, P-256 SIGN and ECDH), 400 (P-256 KEYGEN), 10 (P-384, brainpoolP384r1), none (P-521, brainpoolP512r1); identical cycles and micro-op hash within each pair | 1,000 keys per curve, identical counts | `make ct`, `make ct-directed` | e3a6b531 |
+| SIGN, ECDH, KEYGEN: directed set and random keys per operation | every pair's directed set (19 to 24 cases); random keys per operation 500 on secp256k1, 500 on brainpoolP256r1 and on P-256 300 for SIGN, 300 for ECDH and 700 for KEYGEN, 10 on P-384 and brainpoolP384r1, none on P-521 and brainpoolP512r1; identical cycles and micro-op hash within each pair | 1,000 keys per curve, identical counts | `make ct`, `make ct-directed` | e3a6b531 |
 | Test command on 8 cores | 2,127 s with nothing beside it on a clean clone, every check passes (mutants 77 killed, 13 proved equivalent, 2 waived of 92) | at most 30 minutes | `.ci/run` | 8e372444 |
 | Long runs, build F | 72 of 72 runs pass | all pass | `make test-top-long-f` | e3a6b531 |
 | MODEXP long runs, both builds | `modexp_long_rings.1` (sixteen 4,096-bit MODEXPs on four long rings, `LONG_USED` at most 4, 560 and 579 batches of 8 verifies completing beside them, the slowest in 135,956 cycles), `modexp_long_verify.1` (four 4,096-bit MODEXPs beside 141 and 145 batches of verifies) and full-length `modexp_sizes.1.1` (17 to 32 words) and `modexp_sizes.1.2` (33 to 48 words) pass in both; in build F `modexp_sizes.1.1`, `.1.2`, `modexp_mix.1`, `modexp_limit.1`, `modexp_abort.1` and `modexp_reset.1` of the extra list pass; in build V `random.1`, `random.2` and `random.3`, whose mix draws MODEXP, pass | all pass | `make test-top-long`, `make test-top-long-f` | e6ced392 |
@@ -168,7 +168,7 @@ them on the new tree.
 | Proofs | `formal-arb`, `formal-issue` (the issue port's bounded grant at 16 jobs, unbounded), `formal-ring`, `formal-mmul` with its long task, and the mutant equivalence proofs pass | all pass | `make formal` | a446b66a |
 | Sequencer issue order and bounded grant with free job contexts, long targets included | `prove_mul`, `prove_alu` and `prove_aux` pass by k-induction at depth 2 in 62, 55 and 74 s | all pass | `make formal-seq` | 8e372444 |
 | Long product proof, one LMUL at N = 9 and 8-bit words, and its Verilator run | `long` passes at depth 248 for one m and B and the 256 values of A's low word; `long_sim` passes 2,000 random LMULs; the other ten tasks pass on the same tree | all pass | `make formal-mmul` | e6ced392 |
-| Mutants | 92 rows, M89 to M98 on the lines MODEXP added or changed among them: 77 killed, 13 proved equivalent, 2 waived | none survives, at most 2 waived | `make mutants` | a446b66a |
+| Mutants | 92 rows, M89 to M98 on the lines MODEXP added or changed among them: 77 killed, 13 proved equivalent, 2 waived | none survives, at most 2 waived | `make mutants` | c3f46f03 |
 | Lane with long mode, worst setup slack, slow corner, 450 MHz, after floorplan | +566.9 ps (509,530 cells, 73,639 um2, four 64 x 256 macros) | 0 ps or more | `make syn-lane` | a446b66a |
 | Cells and area that long mode adds to a lane, as synthesized | 215,632 cells, 32,977 um2 (6,070 um2 of it macros), 25,306 flops | none | `make syn-lane` on trees e3a6b531 and a446b66a | a446b66a |
 | Build V worst setup slack, slow corner, 450 MHz, as synthesized / after floorplan | +316 ps / +316 ps, total negative slack 0 ps | 0 ps or more | `make synth` with `SYNTH_TIMING_STAGE=1_synth`, and `make synth` | a446b66a |
@@ -212,7 +212,7 @@ None of these is a wrong result or a hang. Each names its kind.
 | The joined floorplans of `make synth` peak at 13.5 GB (V) and 13.9 GB (F), just under its 14 GB memory limit (`SYNTH_MEMORY_KB`). | tool limit | set `SYNTH_MEMORY_KB` higher on a larger machine |
 | `make test-gate-top` has not run on tree 8e372444. The long-mode run of `make test-gate-isk_mmul_lane` on the full lane did not finish (its RTL half reached cycle 2,651 of 4,000 with its 52 long micro-ops matching the testbench's model), so only the reduced lane's netlist has a gate-level result with long mode. In that netlist `a3_long_reg` and `a4_long_reg` of `isk_mmul_array` leave no flop or wire of their name, so the reset check does not cover them. The reset check now places each flop in its RTL module, and it has run on the DMA, ring and reduced lane netlists, not yet on the sequencer's. The DMA's gate-level testbench issues one long load of 32 bytes and no long store, so the long store engine of the `isk_dma` netlist is checked only through reset and while idle. | unmeasured check | each outside the test command; the ring and sequencer gate runs pass with long-mode traffic |
 | `make pnr UNIT=isk_seq` at the full 16 slots has no routed result. The hardened job block routes and meets, but the top level's global routing fails on congestion, mostly on M6 and M7 above the blocks. The sequencer is routed flat at four slots (`PNR_SEQ_SLOTS=4`), which the specification allows past 40,000 cells. | missed target | best -58.0 ps setup at WC after the clock-tree stage at 16 slots; +417.5 ps routed at 4 slots (`doc/signoff.rst`) |
-| `make ct` on release 1.0's tree has run 300 of 1,000 random keys per operation on secp256k1 and brainpoolP256r1 and for P-256 SIGN and ECDH, 400 for P-256 KEYGEN, 10 on P-384 and brainpoolP384r1 and none on P-521 and brainpoolP512r1, so `make ct-report` fails. Every pair's directed set passes. | unmeasured target | about 20 core-hours more for 1,000 keys on each 256-bit curve, and about 140 for 1,000 on every curve, at 28,600 cycles per CPU second (`doc/signoff.rst`) |
+| `make ct` on release 1.0's tree has run these numbers of the 1,000 random keys per operation: 500 on secp256k1, 500 on brainpoolP256r1 and on P-256 300 for SIGN, 300 for ECDH and 700 for KEYGEN, 10 on P-384 and brainpoolP384r1 and none on P-521 and brainpoolP512r1, so `make ct-report` fails. Every pair's directed set passes, and within each pair every job took the same cycles and micro-op hash. The shards ran at nice 19 on the cores that other work left idle. | missed target | 4,700 keys are missing on the 256-bit curves, about 9 core-hours at 28,600 cycles per CPU second, and about 136 core-hours more for 1,000 keys on the wider curves (`doc/signoff.rst`) |
 | The ring and the lane are routed only at reduced sizes. | limit of the method | the specification allows reduced sizes past 40,000 cells |
 | No whole build is placed, so the timing margin left for placement and wires is not measured. | unmeasured check | +316 ps (V) and +318 ps (F) with ideal clocks and no wires, on tree a446b66a |
 | `isk_seq` synthesized alone with every input at 60% of the period misses. | probe beyond the budget | -136.5 ps from `s_start_slot`; nothing fails at the 20% of `constraint.sdc` |
@@ -221,7 +221,7 @@ None of these is a wrong result or a hang. Each names its kind.
 | M57 and M86 survive and are waived. | waiver | at most two are allowed; reasons in `dv/mutants/waivers.txt` |
 | One reachable microcode word is fetched by no run: VERIFY's SIG_INVALID for an r from p - 2n to below p - n. | coverage exclusion | reasons in `dv/cov/rom_misses.txt` |
 | `make coverage` is not in the test command. | unmeasured in CI | its builds and runs take about two hours |
-| The test command took 2,127 s on 8 cores with nothing beside it, over its 30-minute target. `test-top` took 1,817 s and `test-top-f` 1,660 s in the shared pool, with 3,744 and 3,123 CPU s; splitting the longest runs into parts added CPU time, and the run before the split held about 14,600 CPU s of checks, as estimated from its logs. | missed target | moving build V's MODEXP parts above 1,024 bits (`modexp_sizes.1.2`, `.1.3`) or the whole-top mutant rows out of the pool would shorten it |
+| The test command took 2,127 s on 8 cores with nothing beside it on tree 8e372444, over its 30-minute target, after two attempts to shorten it (a lighter sequencer compile, then split and rescheduled top-level runs). `test-top` took 1,817 s and `test-top-f` 1,660 s in the shared pool, with 3,744 and 3,123 CPU s. On tree c3f46f03 it passed every check in 4,054 s, which is not a figure of the target: a layout beside it ran the machine out of memory for its first 25 minutes, and its whole-top compile took 2,415 s. | missed target | best 2,127 s (`.ci/run`); moving build V's MODEXP parts above 1,024 bits (`modexp_sizes.1.2`, `.1.3`) or the whole-top mutant rows out of the pool would shorten it |
 | The test command has not been timed on a 2-core machine. A sequencer compile of a mutant copy was sampled at up to 6.2 GB of resident memory, and a whole-top compile was not sampled. | unmeasured check | below 20 GB of memory `TOP_SERIAL_BUILD` defaults to 1, so one whole-top and one sequencer compile run at a time |
 | The random mix, `keyed.1.1`, `keyed.1.2` and the other extra runs are not in the test command, and each top-level run has a 2,400 s wall-clock limit. | test scheduling | they run in `make test-top-long`; a heavily loaded machine can exceed the limit |
 | SIGN on a context whose n is not prime gives no valid signature, because k is inverted by Fermat's little theorem. | limit of the specification | keyed commands are defined only on contexts whose n is prime; `doc/interface.rst` (Contexts whose n is not prime) gives what the engine returns on the others, and `keyed_composite.1` checks it |
