@@ -229,6 +229,9 @@ None of these is a wrong result or a hang. Each names its kind.
 | The secret-register checker tracks only registers that a KLD wrote. | verification gap | copies of key-derived values, nonces and KEYGEN's key are covered by the check that a whole SCRUB of the slot precedes the completion |
 | Build V's sequencer issues a SEL whose condition is an index or a flag (sources 1 and 2) with imm[8] as written, so CTX_LOAD's group-order record is not formed in build V. Only build F's programs read that record, and `doc/microarchitecture.rst` (Selects) states the rule. | limit of build V | the build V half of `make test-seq` runs only SELs with the pick in imm[8] |
 | SIGN and ECDH draw no entropy before their operand reads complete, so an error on an operand read ends them before their first draw. At top level only an abort kills a keyed job that waits for entropy. | verification gap | `kill_entropy` shows both from the `s_rng` port's traffic, and `test-scal` checks killed RND and SCAL BLIND micro-ops at the unit |
+| At the reduced lane's 8-bit words, long mode runs only in the gate-level test's four long jobs (12 long products), because the lane test of `make test-mmul` drives no long micro-op, and that testbench writes a long job's bit length into a field that an 8-bit word cannot hold, which the lane does not read. | verification gap | `make test-mmul-long` runs long mode at the lane's full size |
+| The models of the RAM macros in `dv/macros` hold their output while the macro is disabled, where the platform gives no behaviour. Only the key store was run with a model that drives unknowns while disabled (`make test-key-macros` passes with it). | verification gap | the RTL's own RAM model also holds its output |
+| The coalescing model leaves unchecked an s_axil read at the edge after a write that was held behind a write response. | verification gap | reads at the edge after every other write are checked against the value before it (`coal_read_edges`) |
 | An AUX unit takes at most one micro-op every three cycles. | performance limit | `make perf` shows no loss from it |
 | The modulus table (32 x 576 bits) and the ALU result queue (10 x 576 bits) are flop banks. | area | `make synth` allows inferred arrays up to the size of the microcode ROM |
 | A lane takes 6 cycles from MMUL to its first step at nw <= 4, and the ALU about 14.5 cycles from issue to done under load. | performance limit | every lane-use target is met, 192 bits with the thinnest margin |
