@@ -13,8 +13,10 @@ the raw field and point commands and RSA modular exponentiation. Build F
 agreement, key generation, a key store loaded from a root of trust and an
 entropy input, and runs every operation that touches a private key in
 constant time. Everything below applies to both builds unless it is marked
-build F. All multi-byte register fields are little-endian; operands and
-results in host memory are big-endian byte strings.
+build F. All multi-byte register fields are little-endian. Operands and
+results in host memory are big-endian byte strings, except those of the
+EdDSA and XDH operations, which use the little-endian encodings of RFC 8032
+and RFC 7748.
 
 Ports
 -----
@@ -343,9 +345,12 @@ Bytes      Field   Description
 1          ctx     context number in bits 3:0
 2          key     key slot in bits 4:0 (build F; ignored in build V)
 3          flags   bit 0 ``MOD_N``: raw field command works mod n; bit 1
-                   ``Y_ODD``: decompression returns the odd root
+                   ``Y_ODD``: decompression returns the odd root; bits 3:2
+                   ``FORM``: curve form of a CTX_LOAD (0 W, 1 E, 2 M); bit 4
+                   ``DERIVE``: ED_KEYGEN derives from the seed in the slot
 4..11      len     byte lengths of operands 0 to 3, 16 bits each
-12..15     --      reserved, ignored
+12         h       cofactor of a CTX_LOAD of form E or M, 1 to 255
+13..15     --      reserved, ignored
 16..23     tag     user tag, copied to the completion record
 24..55     addr    byte addresses of operands 0 to 3, 64 bits each
 56..63     result  byte address of the result
@@ -385,6 +390,10 @@ bytes per element at the result address, element k at offset k times that
 length, with byte strobes, so it may start at any byte. m is p for field
 elements and coordinates, and n for scalars. Every result write has its
 response before the job's completion record is written.
+
+The EdDSA and XDH operations read and write little-endian strings instead,
+of the lengths that `ED_VERIFY`_ and `EdDSA and XDH`_ give. The raw
+commands keep big-endian strings on every form.
 
 Operations
 ----------
@@ -433,8 +442,27 @@ Code   Name         Operands                             Result
 0x40   MODEXP       0: m; 1: b; 2: e                     b^e mod m
 =====  ===========  ===================================  ======================
 
-Every other opcode completes with BAD_OPCODE, and so do SIGN, ECDH and KEYGEN
-in build V.
+Both builds run ED_VERIFY, and build F adds four operations on the
+Edwards and Montgomery forms. They are described in `Curve forms`_.
+
+=====  ===========  ===================================  ======================
+Code   Name         Operands                             Result
+=====  ===========  ===================================  ======================
+0x05   ED_VERIFY    0: A (32 bytes); 1: R then S (64     status OK or
+                    bytes); 2: digest SHA-512(R, A, M)   SIG_INVALID
+                    (64 bytes)
+0x33   ED_SIGN      0: message M (0 to 65,535 bytes);    R then S (64 bytes)
+                    key slot: seed and A
+0x34   ED_KEYGEN    none; key slot: written with a new   A (32 bytes)
+                    seed and A, or with ``DERIVE`` A
+                    added to the seed in the slot
+0x35   XDH          0: peer u; key slot: scalar          shared u
+0x36   XDH_KEYGEN   none; key slot: written with a new   public u
+                    scalar
+=====  ===========  ===================================  ======================
+
+Every other opcode completes with BAD_OPCODE, and so do SIGN, ECDH, KEYGEN,
+ED_SIGN, ED_KEYGEN, XDH and XDH_KEYGEN in build V.
 
 CTX_LOAD checks that p and n are odd, that p has 160 to 521 bits and n at
 least 160 bits and at most one bit more than p, that a, b, Gx and Gy are below
@@ -494,11 +522,16 @@ Code   Name              Meaning
 12     BUS_ERROR         an operand read or result write failed
 13     ABORTED           the ring was aborted
 14     KEY_INVALID       the key in the slot is zero, not below n of the
-                         job's context, or wider than n (build F)
+                         job's context or wider than n, or its type or curve
+                         tag is not the job's (build F)
 15     SUBGROUP          ECDH peer point whose order does not divide n, on a
                          context whose group order is not certainly n (build
                          F)
 16     MODULUS           MODEXP modulus m even or below 3
+17     FORM              the operation is not defined on the form of the
+                         job's context
+18     MSG_CHANGED       the message of an ED_SIGN differed between its two
+                         reads (build F)
 =====  ================  =====================================================
 
 Modular exponentiation
@@ -537,6 +570,114 @@ of the job's own transfers changes it otherwise. No bit of e reaches
 ``m_axi_wdata`` or a register that ``s_axil`` can read, and the registers of
 the job's slot are overwritten with zeros before the slot is reused, as for
 the jobs of `Secret data`_. Build V runs MODEXP on a variable-time path.
+
+Curve forms
+-----------
+
+Every context has the form given by the ``FORM`` flags of its CTX_LOAD:
+
+- W, short Weierstrass y^2 = x^3 + a x + b, as described above;
+- E, twisted Edwards -x^2 + y^2 = 1 + d x^2 y^2 (a = -1), with neutral
+  element (0, 1);
+- M, Montgomery v^2 = u^3 + A u^2 + u.
+
+Every form takes any prime p of 160 to 521 bits. The group that G generates
+has order n, and for E and M the curve has h n points, h being the cofactor
+in byte 12 of the descriptor. A ``FORM`` value of 3 gives CTX_PARAM.
+
+CTX_LOAD of E and M
+~~~~~~~~~~~~~~~~~~~
+
+=====  ==========================================  ===========================
+Form   Operands                                    Cofactor
+=====  ==========================================  ===========================
+W      0: p; 1: a then b; 2: Gx then Gy; 3: n      ignored
+E      0: p; 1: d; 2: Gx then Gy; 3: n             h, 1 to 255
+M      0: p; 1: A; 2: Gu then Gv; 3: n             h, 1 to 255
+=====  ==========================================  ===========================
+
+The checks on p and n are those of every form: both odd, p of 160 to 521
+bits, n of at least 160 bits and at most one bit more than p. Every value
+must be below p, and h must not be zero. E also needs:
+
+- p = 1 mod 4, so that a = -1 is a square;
+- d not 0, not -1 and not a square mod p, so that the addition formula is
+  complete;
+- G on the curve, and n G equal to the neutral element (0, 1).
+
+M also needs:
+
+- A^2 not equal to 4 mod p;
+- G on the curve, and n G equal to the point at infinity;
+- (p + 1 - h n)^2 at most 4 p and n^2 above 16 p, so that h n is
+  certainly the number of points of the curve and 2 p + 2 - h n that of its
+  quadratic twist.
+
+Any failed check ends the load with CTX_PARAM and leaves the context
+INVALID. An E context keeps a table of odd multiples of G as a W context
+does. An E context whose p has 255 bits and p = 5 mod 8 is an EdDSA
+context, on which the EdDSA operations run.
+
+Operations by form
+~~~~~~~~~~~~~~~~~~
+
+A job whose operation is not defined on the form of its context completes
+with FORM and writes no result. A job on a context that is not VALID
+completes with CTX_INVALID instead.
+
+======================================  ======================================
+Operations                              Forms
+======================================  ======================================
+CTX_LOAD, FADD to FEXP                  W, E, M
+VERIFY, KEY_CHECK, DECOMPRESS, SIGN,    W
+ECDH, KEYGEN
+PADD, PDBL, PCHECK, PMUL2               W, E
+PMUL                                    W, E, M
+ED_VERIFY, ED_SIGN, ED_KEYGEN           EdDSA contexts (E)
+XDH, XDH_KEYGEN                         M
+MODEXP                                  any, the context is not used
+======================================  ======================================
+
+Raw commands on E and M
+~~~~~~~~~~~~~~~~~~~~~~~
+
+On an E context PADD, PDBL, PCHECK, PMUL and PMUL2 take and return affine
+points as big-endian x then y, with the same range checks as on W and the
+Edwards curve equation in place of the Weierstrass one. The neutral element
+(0, 1) is an ordinary point, so these commands never complete with
+INFINITY.
+
+On an M context PMUL takes one big-endian field element u as operand 0,
+below p (otherwise RANGE), and a scalar k of at most bitlen(p) bits as
+operand 1 (otherwise RANGE). It returns the u-coordinate of k (u, v) as one
+field element, computed by the x-only Montgomery ladder, so u need not lie
+on the curve. A result at the point at infinity is returned as u = 0 with
+OK, as RFC 7748 does. Raw commands on E and M are public and run on the
+variable-time path in both builds.
+
+ED_VERIFY
+~~~~~~~~~
+
+ED_VERIFY checks an Ed25519 signature (RFC 8032 section 5.1.7) with the
+host's digest, and returns the verdict of OpenSSL's Ed25519 verification for
+every input. L is n of the context and B is G.
+
+1. Operands of other lengths than 32, 64 and 64 bytes give RANGE.
+2. S, the last 32 bytes of operand 1 read as a little-endian integer, not
+   below L gives SIG_INVALID.
+3. A is decoded as RFC 8032 section 5.1.3 says, with the square root
+   x = (u / v)^((p + 3) / 8) and the stored sqrt(-1). An A whose x does not
+   exist gives NOT_ON_CURVE.
+4. k is the 64-byte digest read as a little-endian integer of 512 bits,
+   reduced mod L.
+5. The signature is valid when the encoding of [S]B - [k]A equals the first
+   32 bytes of operand 1. R is not decoded.
+
+OpenSSL departs from the text of RFC 8032 in the decoding of A, and
+ED_VERIFY follows OpenSSL. A y not below p is reduced mod p rather than
+rejected, and x = 0 with the sign bit set decodes as x = 0 rather than
+failing. The check has no cofactor, so small-order components of A and R
+count as they do in OpenSSL.
 
 Contexts
 --------
@@ -656,6 +797,69 @@ The raw k P and s P + t Q commands take their scalars from the descriptor,
 which software can read anyway, so they run on the same variable-time path as
 in build V.
 
+EdDSA and XDH
+~~~~~~~~~~~~~
+
+These operations use RFC 8032's and RFC 7748's little-endian byte strings
+for every operand and result, and their key slots hold keys of their own
+types (see `Key store`_).
+
+ED_SIGN signs M with Ed25519 (RFC 8032 section 5.1.6) on an EdDSA context,
+with the seed and the public key A of its key slot. The engine computes h =
+SHA-512(seed), a = h[0:32] with its low 3 bits and bit 255 cleared and bit
+254 set, r = SHA-512(h[32:64], M) mod L, R = [r]B, k = SHA-512(R, A, M) mod L
+and S = (r + k a) mod L, and writes R then S. It reads M twice, once for r
+and once for k. When M differs between the two reads, the job completes with
+MSG_CHANGED and writes nothing. The engine compares the two reads by a
+polynomial hash over GF(2^128) under a key that it draws from the entropy
+input and never writes out.
+
+ED_KEYGEN draws a new 32-byte seed, or with ``DERIVE`` takes the seed
+already in the slot, computes A = [a]B as ED_SIGN does, stores the seed and
+A in the slot and writes A. The slot is written before A, so an ED_KEYGEN
+that completes with OK has its key stored. A seed loaded through ``s_key``
+has no A, and ED_SIGN on it completes with KEY_INVALID until an ED_KEYGEN
+with ``DERIVE`` has run on it.
+
+XDH computes RFC 7748's function X on the M context. The peer u must be
+exactly ``ceil(bitlen(p)/8)`` bytes long (otherwise RANGE). Its bits at and
+above bitlen(p) are cleared, and a u not below p is reduced mod p. The
+scalar of the slot is clamped: its low c bits are cleared, where 2^c is the
+largest power of two that divides h, its bits at and above bitlen(p) are
+cleared, and bit bitlen(p) - 1 is set. The shared u is written as
+``ceil(bitlen(p)/8)`` bytes. A shared u of zero completes with INFINITY and
+writes nothing. On curve25519 (h = 8) this is X25519 and on curve448 (h =
+4) X448.
+
+XDH_KEYGEN draws ``ceil(bitlen(p)/64)`` words as the new scalar, clears its
+bits at and above bitlen(p), stores it in the slot and writes X(scalar, Gu),
+the public u. It stores the slot before it writes u.
+
+These four operations run in constant time as SIGN does. With one job in
+flight, the cycle count depends only on the context, the length of M and,
+for XDH, whether u lies on the curve or on its twist, besides the waits for
+entropy and the bus timing. The engine blinds the Edwards scalars r and a by
+a random multiple of n, and the clamped XDH scalar by a random multiple of h
+n when u^3 + A u^2 + u is a square or zero and of 2 p + 2 - h n otherwise.
+Every scalar multiplication starts from a random projective Z.
+
+Curve tags
+~~~~~~~~~~
+
+A key is bound to its curve. In build F, CTX_LOAD computes a 128-bit curve
+tag for the context as the first 16 bytes of SHA-512 over seven 72-byte
+little-endian integers: F, p, c1, c2, Gx, Gy and n. F is the form code plus
+256 h (h is 0 for W). For W, c1 and c2 are a and b. For E, c1 is d and for
+M it is A, and c2 is 0. For M, Gx and Gy are Gu and Gv. Tag bit 8 j + i is
+bit i of digest byte j.
+
+Every key slot holds a type and a curve tag beside its key. A job whose
+slot holds another type than the operation needs, or whose tag differs
+from that of the job's context, completes with KEY_INVALID and writes no
+result. SIGN, ECDH and KEYGEN need type EC, ED_SIGN and ED_KEYGEN with
+``DERIVE`` need type EdDSA, and XDH needs type XDH. KEYGEN, ED_KEYGEN and
+XDH_KEYGEN write their own type and the tag of their context.
+
 Contexts whose n is not prime
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -689,19 +893,26 @@ Key store
 ~~~~~~~~~
 
 The key store holds 32 private keys of up to 576 bits, each with a valid
-bit. A key is written only by a message on ``s_key`` or by KEYGEN, and it is
+bit, a type (0 EC scalar, 1 EdDSA seed, 2 XDH scalar) and a curve tag. An
+EdDSA slot holds the 32-byte seed and, after an ED_KEYGEN, its public key
+A. A key is written only by a message on ``s_key`` or by KEYGEN, and it is
 read only by the jobs that name its slot. No register, result or completion
 record shows a key bit. ``KEY_VALID`` shows the valid bits.
 
-A message on ``s_key`` is a header word followed by the key words, least
-significant word first, with ``s_key_last`` set on the last key word only.
+A message on ``s_key`` is a header word, the two words of the key's curve
+tag (bits 63:0 first), and the key words, least significant word first,
+with ``s_key_last`` set on the last key word only. The words of an EdDSA
+seed hold its bytes in order, byte 0 in bits 7:0 of the first word. An
+EdDSA seed is loaded without A.
 
 =======  =========  ==========================================================
 Bits     Field      Meaning
 =======  =========  ==========================================================
 7:0      SLOT       key slot, 0 to 31
-11:8     WORDS      key words that follow, 1 to 9
-63:12    --         must be zero
+11:8     WORDS      key words that follow the tag, 1 to 9, and 4 for an
+                    EdDSA seed
+13:12    TYPE       key type, 0 to 2
+63:14    --         must be zero
 =======  =========  ==========================================================
 
 The engine buffers the message and writes the slot and sets its valid bit
@@ -717,8 +928,8 @@ whole: its buffered words are cleared, the words up to the next
 Code   Reason
 =====  ======================================================================
 1      SLOT above 31
-2      WORDS 0 or above 9
-3      a reserved header bit set
+2      WORDS 0 or above 9, or not 4 for an EdDSA seed
+3      a reserved header bit set, or TYPE 3
 4      ``s_key_last`` before the last key word
 5      ``s_key_last`` missing on the last key word
 =====  ======================================================================
@@ -754,8 +965,10 @@ the first word least significant, keeps their low bitlen(m) + 64 bits and
 reduces them mod m. A zero result draws again with new words. A blinding
 factor lambda is one word. SIGN draws k mod n, lambda and Z mod p, in that
 order and again for every redraw. ECDH draws lambda and Z. KEYGEN draws d mod
-n, lambda and Z. Only
-that job waits, and other jobs go on. A slow or paused ``s_rng`` only delays
+n, lambda and Z. ED_SIGN draws the two words of its message hash key, then
+lambda and Z. ED_KEYGEN draws the four seed words (without ``DERIVE``), then
+lambda and Z. XDH draws lambda and Z, and XDH_KEYGEN its scalar words, then
+lambda and Z. Only that job waits, and other jobs go on. A slow or paused ``s_rng`` only delays
 the jobs that draw from it. ``s_rng_ready`` is low while ``rst_n`` is low.
 A job that fails while it waits for entropy ends without taking another
 entropy word and completes with its status. It fails by an abort of its ring
@@ -768,5 +981,8 @@ Secret data
 Every job that reads a key slot or draws entropy has the registers of its
 job slot overwritten with zeros before the slot is reused, also when the job
 is killed by an abort or a bus error. SIGN, ECDH and KEYGEN write only their
-results (r and s, the shared x, Q), so no private key bit reaches
-``m_axi_wdata`` or a register that ``s_axil`` can read.
+results (r and s, the shared x, Q), and ED_SIGN, ED_KEYGEN, XDH and
+XDH_KEYGEN only theirs (R and S, A, the shared u, the public u), so no bit
+of a private key, seed, expanded key a, prefix, nonce r or XDH scalar
+reaches ``m_axi_wdata`` or a register that ``s_axil`` can read. The SHA-512
+unit clears its state after every hash, and none of it can be read.

@@ -80,10 +80,33 @@
 `define ISK_DESC_ADDR3 447:384
 `define ISK_DESC_RESULT 511:448
 `define ISK_DESC_LEN_W 16
+`define ISK_DESC_COFACTOR 103:96
 
 // Descriptor flag bits
 `define ISK_DFLAG_MOD_N 0
 `define ISK_DFLAG_Y_ODD 1
+`define ISK_DFLAG_FORM 3:2
+`define ISK_DFLAG_DERIVE 4
+
+// Curve forms of a context, chosen by the FORM flags of its CTX_LOAD
+`define ISK_FORM_W 2
+`define ISK_FORM_WEIER 2'd0
+`define ISK_FORM_EDWARDS 2'd1
+`define ISK_FORM_MONT 2'd2
+
+// Operation form masks: one bit per form, plus EdDSA contexts (E, 255-bit p = 5 mod 8)
+`define ISK_FMASK_W 4
+`define ISK_FMASK_WEIER 0
+`define ISK_FMASK_EDWARDS 1
+`define ISK_FMASK_MONT 2
+`define ISK_FMASK_EDDSA 3
+
+// Key slot types (build F)
+`define ISK_KTYPE_W 2
+`define ISK_KTYPE_EC 2'd0
+`define ISK_KTYPE_EDDSA 2'd1
+`define ISK_KTYPE_XDH 2'd2
+`define ISK_CURVE_TAG_W 128
 
 // Completion record fields (bit positions in the 128-bit record)
 `define ISK_CPL_TAG 63:0
@@ -109,6 +132,7 @@
 `define ISK_OPC_VERIFY 8'h02
 `define ISK_OPC_KEY_CHECK 8'h03
 `define ISK_OPC_DECOMPRESS 8'h04
+`define ISK_OPC_ED_VERIFY 8'h05
 `define ISK_OPC_FADD 8'h10
 `define ISK_OPC_FSUB 8'h11
 `define ISK_OPC_FMUL 8'h12
@@ -123,6 +147,10 @@
 `define ISK_OPC_SIGN 8'h30
 `define ISK_OPC_ECDH 8'h31
 `define ISK_OPC_KEYGEN 8'h32
+`define ISK_OPC_ED_SIGN 8'h33
+`define ISK_OPC_ED_KEYGEN 8'h34
+`define ISK_OPC_XDH 8'h35
+`define ISK_OPC_XDH_KEYGEN 8'h36
 `define ISK_OPC_MODEXP 8'h40
 
 // Completion status codes
@@ -144,6 +172,8 @@
 `define ISK_ST_KEY_INVALID 5'd14
 `define ISK_ST_SUBGROUP 5'd15
 `define ISK_ST_MODULUS 5'd16
+`define ISK_ST_FORM 5'd17
+`define ISK_ST_MSG_CHANGED 5'd18
 
 // Context states
 `define ISK_CTX_ST_W 2
@@ -223,6 +253,7 @@
 `define ISK_UOP_RND 6'h2F
 `define ISK_UOP_KST 6'h30
 `define ISK_UOP_SCRUB 6'h31
+`define ISK_UOP_HASH 6'h32
 
 // Long micro-ops, to the bound lane through the MUL port
 `define ISK_UOP_LBIND 6'h38
@@ -294,6 +325,9 @@
 `define ISK_XCOND_FULL_BUILD 4'd3
 `define ISK_XCOND_MOD_N 4'd4
 `define ISK_XCOND_Y_ODD 4'd5
+`define ISK_XCOND_FORM_E 4'd6
+`define ISK_XCOND_FORM_M 4'd7
+`define ISK_XCOND_DERIVE 4'd8
 
 // LOAD immediate fields
 `define ISK_LD_OPND 1:0
@@ -308,10 +342,12 @@
 `define ISK_LD_KIND_SIG 2'd3
 `define ISK_LD_LONG 6
 `define ISK_LD_ELEN 7
+`define ISK_LD_LE 8
 
 // STORE immediate fields
 `define ISK_ST_ELEM 3:0
 `define ISK_ST_LONG 6
+`define ISK_ST_LE 8
 
 // SCAL sub-operations: imm[3:0], stream imm[4], window imm[7:5]
 `define ISK_SC_SUB 3:0
@@ -332,7 +368,10 @@
 // s_key message header word
 `define ISK_KH_SLOT 7:0
 `define ISK_KH_WORDS 11:8
-`define ISK_KH_RSVD 63:12
+`define ISK_KH_TYPE 13:12
+`define ISK_KH_RSVD 63:14
+`define ISK_KEY_TAG_WORDS 2
+`define ISK_KEY_SEED_WORDS 4
 `define ISK_KEY_WORDS_MAX 9
 
 // PRE sub-operations: imm[3:0]
@@ -358,6 +397,14 @@
 `define ISK_CF_GY_M 6'd12
 `define ISK_CF_P_MINUS_N 6'd13
 `define ISK_CF_ORDER 6'd14
+`define ISK_CF_D_M 6'd15
+`define ISK_CF_D2_M 6'd16
+`define ISK_CF_SQRTM1_M 6'd17
+`define ISK_CF_A24_M 6'd18
+`define ISK_CF_HN 6'd19
+`define ISK_CF_TWIST 6'd20
+`define ISK_CF_COFACTOR 6'd21
+`define ISK_CF_CURVE_TAG 6'd22
 `define ISK_CF_TAB 6'd32
 `define ISK_CF_FIELDS 64
 

@@ -100,6 +100,15 @@
 #define ISK_KEY_ERR_LAST_EARLY 4u
 #define ISK_KEY_ERR_LAST_MISSING 5u
 
+/* s_key message header word (build F), followed by two curve tag words and the key words */
+#define ISK_KEY_HDR(slot, words, type) \
+  ((uint64_t)((slot) & 0xFFu) | ((uint64_t)((words) & 0xFu) << 8) | ((uint64_t)((type) & 0x3u) << 12))
+#define ISK_KEY_TYPE_EC 0u
+#define ISK_KEY_TYPE_EDDSA 1u
+#define ISK_KEY_TYPE_XDH 2u
+#define ISK_KEY_TAG_WORDS 2u
+#define ISK_KEY_SEED_WORDS 4u
+
 /* Ring registers */
 #define ISK_RINGS 8u
 #define ISK_RING_BASE(r) (0x100u + 0x40u * (r))
@@ -160,6 +169,7 @@
 #define ISK_OP_VERIFY 0x02u
 #define ISK_OP_KEY_CHECK 0x03u
 #define ISK_OP_DECOMPRESS 0x04u
+#define ISK_OP_ED_VERIFY 0x05u
 #define ISK_OP_FADD 0x10u
 #define ISK_OP_FSUB 0x11u
 #define ISK_OP_FMUL 0x12u
@@ -174,11 +184,22 @@
 #define ISK_OP_SIGN 0x30u
 #define ISK_OP_ECDH 0x31u
 #define ISK_OP_KEYGEN 0x32u
+#define ISK_OP_ED_SIGN 0x33u
+#define ISK_OP_ED_KEYGEN 0x34u
+#define ISK_OP_XDH 0x35u
+#define ISK_OP_XDH_KEYGEN 0x36u
 #define ISK_OP_MODEXP 0x40u
 
 /* Descriptor flags */
 #define ISK_DFLAG_MOD_N (1u << 0)
 #define ISK_DFLAG_Y_ODD (1u << 1)
+#define ISK_DFLAG_FORM(f) (((f) & 0x3u) << 2)
+#define ISK_DFLAG_DERIVE (1u << 4)
+
+/* Curve forms (CTX_LOAD flags bits 3:2) */
+#define ISK_FORM_WEIERSTRASS 0u
+#define ISK_FORM_EDWARDS 1u
+#define ISK_FORM_MONTGOMERY 2u
 
 /* Status codes */
 #define ISK_ST_OK 0u
@@ -198,6 +219,8 @@
 #define ISK_ST_KEY_INVALID 14u
 #define ISK_ST_SUBGROUP 15u
 #define ISK_ST_MODULUS 16u
+#define ISK_ST_FORM 17u
+#define ISK_ST_MSG_CHANGED 18u
 
 /* Descriptor, 64 bytes, little-endian fields */
 struct isk_desc {
@@ -206,7 +229,8 @@ struct isk_desc {
   uint8_t key;
   uint8_t flags;
   uint16_t len[4];
-  uint32_t reserved;
+  uint8_t cofactor; /* CTX_LOAD of an E or M context */
+  uint8_t reserved[3];
   uint64_t tag;
   uint64_t addr[4];
   uint64_t result;
