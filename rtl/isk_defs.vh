@@ -379,6 +379,13 @@
 `define ISK_PR_MODCHK 4'd0
 `define ISK_PR_ACLASS 4'd1
 `define ISK_PR_LCHK 4'd2
+`define ISK_PR_FORMCHK 4'd3
+`define ISK_PR_HN 4'd4
+`define ISK_PR_HASSE 4'd5
+
+// PRE immediate fields placed by isk_seq from the descriptor
+`define ISK_PR_FORM 5:4
+`define ISK_PR_COFACTOR 15:8
 
 // Context constant store fields (CLD and CST imm[5:0])
 `define ISK_CF_W 6
