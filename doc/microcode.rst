@@ -63,7 +63,12 @@ parameters from ``openssl ecparam`` at run time and compare every result with
 plain Python arithmetic and a Python ECDSA signer and verifier.
 
 The simulator runs the build-F opcodes only when it is built with
-``full=True``, as the sequencer of build F does. The checker hands each job a
+``full=True``, as the sequencer of build F does. ``Machine.run`` takes the
+descriptor's flags byte and its cofactor byte (``cofactor=``). It completes a
+job with FORM when its entry's form set excludes the context's form, after
+BAD_OPCODE, and with CTX_INVALID on a context whose last CTX_LOAD failed. A
+CTX_LOAD that ends with OK gives its context the job's form and the EdDSA
+mark. The checker hands each job a
 key store (a dictionary of slot to key, which KST changes) and a list of
 64-bit entropy words. The simulator takes the words in order. RND takes
 ``ceil((bitlen(m) + 64) / 64)`` words, least significant first, keeps the low
@@ -87,9 +92,11 @@ Form                                  Meaning
 ``.reg t0 = r6``                      alias of a register or a store value
                                       (``.reg table = v3``), valid from this
                                       line on
-``.entry SIGN, sign [, full]``        entry point of an opcode; ``full``
-                                      marks an opcode that only build F
-                                      accepts
+``.entry SIGN, sign, full, forms=W``  entry point of an opcode; the
+                                      options are optional, ``full`` marks
+                                      an opcode that only build F accepts
+                                      and ``forms`` lists the curve forms it
+                                      runs on (default all)
 ``.macro name a, b`` ... ``.endm``    macro; ``{a}`` is replaced by the
                                       argument and ``{@}`` by a number unique
                                       to each expansion
@@ -123,11 +130,15 @@ SEL                                    ``sel.p t0, t1, t2, pick=a``,
 SETI                                   ``seti.n r7, value=2``
 LOAD                                   ``load.p qx, opnd=0, part=hi,
                                        kind=elem`` (part whole, hi, lo; kind
-                                       elem, digest, raw, sig)
-STORE                                  ``store.p ax, elem=1``
+                                       elem, digest, raw, sig),
+                                       ``load.n s, opnd=1, part=lo, kind=sig,
+                                       le=1, exact=1``
+STORE                                  ``store.p ax, elem=1``,
+                                       ``store.p ax, elem=0, le=1``
 CLD, CST                               ``cld.p bx, field=TAB_X+idx0``,
                                        ``cst.n r29, field=R2_N``
-PRE                                    ``modchk.p r22, r20``, ``aclass r24``
+PRE                                    ``modchk.p r22, r20``, ``aclass r24``,
+                                       ``formchk``, ``hn r5``, ``hasse r5``
 SCAL                                   ``digest.n e, r8``, ``range.n r11``,
                                        ``wnaf.n e, stream=0, win=6``,
                                        ``fixed.n r5, stream=0, win=4``,
@@ -168,7 +179,8 @@ LOAD, STORE of a long operand              ``load r16, opnd=2, long=1,
 
 Only the first source of a long micro-op takes an index mode, and only when
 it is a store value, so ``v3+idx0`` is entry d of a table that starts at v3.
-FAIL takes any status of ``ISK_ST_``, MODULUS (16) included.
+FAIL takes any status of ``ISK_ST_``, MODULUS (16), FORM (17) and
+MSG_CHANGED (18) included.
 
 A SEL takes exactly one condition: ``pick=a`` or ``pick=b`` (source 0),
 ``idx0=J`` or ``idx1=J`` for the index of stream 0 or 1 equal to J (source 1),
@@ -176,11 +188,59 @@ or ``flag=NAME`` for a set flag (source 2). The condition true picks the first
 source. KLD and KST leave the key slot zero, because the sequencer fills it
 in.
 
-Field names are the ``ISK_CF_`` names, plus ``TAB_X`` (32) and ``TAB_Y``
-(33). A field may add a number (``TAB_X+6`` is the x of 7G) or be a plain
+Field names are the ``ISK_CF_`` names (``D_M``, ``SQRTM1_M``, ``HN``,
+``CURVE_TAG`` and so on), plus ``TAB_X`` (32) and ``TAB_Y`` (33). A field may add a number (``TAB_X+6`` is the x of 7G) or be a plain
 number. Field ``ORDER`` (14) holds the group-order record. Flag names for
 BR and SETF are the ``ISK_FLAG_`` names in lower case, and BRX conditions are
 the ``ISK_XCOND_`` names in lower case. A ``!`` before a condition inverts it.
+
+An ``.entry`` with ``forms=`` takes the form names ``W``, ``E``, ``M`` and
+``EDDSA`` joined by ``|``, for example ``forms=W|E``. ``EDDSA`` admits an E
+context whose p has 255 bits and p = 5 mod 8, so ``forms=EDDSA`` admits only
+those and ``forms=E`` every E context. The assembler writes the set as the
+``forms`` output of the entry table, bit ``ISK_FMASK_*`` per name, and the
+sequencer completes a job on any other form with FORM. CTX_LOAD and MODEXP run
+on every form and refuse a ``forms=`` option.
+
+Curve forms
+-----------
+
+A job has a form: for CTX_LOAD the ``FORM`` flags of its descriptor (3
+included), for MODEXP W, and for every other job the form of its context when
+it starts. ``brx form_e`` and ``brx form_m`` branch on it, and ``brx derive``
+on the descriptor's ``DERIVE`` flag. The sequencer also writes the
+descriptor's ``FORM`` flags into imm[5:4] and its cofactor byte h into
+imm[15:8] of every PRE micro-op, so the assembler leaves those bits zero.
+
+=======  ======================================================================
+PRE      Effect
+=======  ======================================================================
+FORMCHK  CTX_PARAM unless ``FORM`` is 0, 1 or 2, unless p = 1 mod 4 when it is
+         1 (E), and unless h is nonzero when it is 1 or 2. It reads p's
+         modulus table entry, so it follows the MODCHK of p.
+HN       dst = h n as a plain integer of up to 529 bits over all nine words,
+         with n from the modulus table
+HASSE    srca holds h n; CTX_PARAM unless (p + 1 - h n)^2 <= 4 p and
+         n^2 > 16 p, as plain integers
+=======  ======================================================================
+
+A LOAD or STORE with ``le=1`` reads or writes a little-endian string, byte 0
+least significant. The element, raw and signature kinds keep the big-endian
+range rules with the excess bytes at the end of the string, so an element of
+33 bytes whose last byte is zero loads like the 32 bytes before it. With
+``part=hi`` the first half of the string is the value, with ``part=lo`` the
+second half, each a little-endian integer on its own. A little-endian digest
+loads whole into one register of nine words, without a range check and
+without the digest length that SCAL DIGEST needs; bytes past the first 72 are
+dropped.
+
+``exact=1`` makes any length but one RANGE, checked before every other rule
+of the load. With L = ceil(bitlen(m) / 8) for the micro-op's modulus, the
+length must be L for a whole element, raw or signature operand, and 2 L for a
+half part or a digest. ED_VERIFY thus loads A, R and S and the digest with
+``.p`` as 32, 64, 64 and 64 bytes, and XDH loads u as exactly
+ceil(bitlen(p) / 8) bytes. ``le`` and ``exact`` do not combine with
+``long=1``.
 
 Programs
 --------

@@ -35,13 +35,16 @@ module isk_seq_start #(
   // Look up the entry point
   wire entry_valid;
   wire entry_full_only;
+  wire [`ISK_FMASK_W-1:0] entry_forms;
 
   isk_ucode_entry u_entry (
       .opcode   (s_start_opcode),
       .entry    (entry_addr),
       .valid    (entry_valid),
-      .full_only(entry_full_only)
+      .full_only(entry_full_only),
+      .forms    (entry_forms)
   );
+  wire unused_forms = &{1'b0, entry_forms};
 
   // Check the start against the build and the context. MODEXP uses no context.
   reg ref_inc_valid_reg;

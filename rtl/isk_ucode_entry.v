@@ -7,112 +7,134 @@ module isk_ucode_entry (
     input wire [`ISK_OPC_W-1:0] opcode,
     output wire [`ISK_UADDR_W-1:0] entry,
     output wire valid,
-    output wire full_only
+    output wire full_only,
+    output wire [`ISK_FMASK_W-1:0] forms
 );
 
   reg [`ISK_UADDR_W-1:0] entry_value;
   reg valid_value;
   reg full_only_value;
+  reg [`ISK_FMASK_W-1:0] forms_value;
 
   always @(*) begin
     entry_value = {`ISK_UADDR_W{1'b0}};
     valid_value = 1'b0;
     full_only_value = 1'b0;
+    forms_value = {`ISK_FMASK_W{1'b0}};
     case (opcode)
       `ISK_OPC_CTX_LOAD: begin
         entry_value = 12'd478;
         valid_value = 1'b1;
         full_only_value = 1'b0;
+        forms_value = 4'b1111;
       end
       `ISK_OPC_VERIFY: begin
         entry_value = 12'd682;
         valid_value = 1'b1;
         full_only_value = 1'b0;
+        forms_value = 4'b0001;
       end
       `ISK_OPC_KEY_CHECK: begin
         entry_value = 12'd1466;
         valid_value = 1'b1;
         full_only_value = 1'b0;
+        forms_value = 4'b0001;
       end
       `ISK_OPC_DECOMPRESS: begin
         entry_value = 12'd1607;
         valid_value = 1'b1;
         full_only_value = 1'b0;
+        forms_value = 4'b0001;
       end
       `ISK_OPC_FADD: begin
         entry_value = 12'd1341;
         valid_value = 1'b1;
         full_only_value = 1'b0;
+        forms_value = 4'b1111;
       end
       `ISK_OPC_FSUB: begin
         entry_value = 12'd1343;
         valid_value = 1'b1;
         full_only_value = 1'b0;
+        forms_value = 4'b1111;
       end
       `ISK_OPC_FMUL: begin
         entry_value = 12'd1345;
         valid_value = 1'b1;
         full_only_value = 1'b0;
+        forms_value = 4'b1111;
       end
       `ISK_OPC_FSQR: begin
         entry_value = 12'd1347;
         valid_value = 1'b1;
         full_only_value = 1'b0;
+        forms_value = 4'b1111;
       end
       `ISK_OPC_FINV: begin
         entry_value = 12'd1349;
         valid_value = 1'b1;
         full_only_value = 1'b0;
+        forms_value = 4'b1111;
       end
       `ISK_OPC_FEXP: begin
         entry_value = 12'd1351;
         valid_value = 1'b1;
         full_only_value = 1'b0;
+        forms_value = 4'b1111;
       end
       `ISK_OPC_PADD: begin
         entry_value = 12'd1493;
         valid_value = 1'b1;
         full_only_value = 1'b0;
+        forms_value = 4'b0011;
       end
       `ISK_OPC_PDBL: begin
         entry_value = 12'd1477;
         valid_value = 1'b1;
         full_only_value = 1'b0;
+        forms_value = 4'b0011;
       end
       `ISK_OPC_PCHECK: begin
         entry_value = 12'd1466;
         valid_value = 1'b1;
         full_only_value = 1'b0;
+        forms_value = 4'b0011;
       end
       `ISK_OPC_PMUL: begin
         entry_value = 12'd1523;
         valid_value = 1'b1;
         full_only_value = 1'b0;
+        forms_value = 4'b0111;
       end
       `ISK_OPC_PMUL2: begin
         entry_value = 12'd1542;
         valid_value = 1'b1;
         full_only_value = 1'b0;
+        forms_value = 4'b0011;
       end
       `ISK_OPC_SIGN: begin
         entry_value = 12'd2622;
         valid_value = 1'b1;
         full_only_value = 1'b1;
+        forms_value = 4'b0001;
       end
       `ISK_OPC_ECDH: begin
         entry_value = 12'd2654;
         valid_value = 1'b1;
         full_only_value = 1'b1;
+        forms_value = 4'b0001;
       end
       `ISK_OPC_KEYGEN: begin
         entry_value = 12'd2684;
         valid_value = 1'b1;
         full_only_value = 1'b1;
+        forms_value = 4'b0001;
       end
       `ISK_OPC_MODEXP: begin
         entry_value = 12'd2704;
         valid_value = 1'b1;
         full_only_value = 1'b0;
+        forms_value = 4'b1111;
       end
       default: ;
     endcase
@@ -121,5 +143,6 @@ module isk_ucode_entry (
   assign entry = entry_value;
   assign valid = valid_value;
   assign full_only = full_only_value;
+  assign forms = forms_value;
 
 endmodule

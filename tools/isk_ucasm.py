@@ -47,7 +47,7 @@ def prefixed(defs, prefix):
 
 
 # The STORE immediate fields share the ISK_ST_ prefix with the status codes
-STORE_FIELDS = ("ELEM", "LONG")
+STORE_FIELDS = ("ELEM", "LONG", "LE")
 
 
 def status_codes(defs):
@@ -70,6 +70,9 @@ class Isa:
         self.fields["TAB_Y"] = defs["ISK_CF_TAB"] + 1
         self.opcodes = {k.upper(): v for k, v in prefixed(defs, "ISK_OPC_").items()
                         if k != "w"}
+        self.forms = {"W": defs["ISK_FMASK_WEIER"], "E": defs["ISK_FMASK_EDWARDS"],
+                      "M": defs["ISK_FMASK_MONT"], "EDDSA": defs["ISK_FMASK_EDDSA"]}
+        self.all_forms = (1 << defs["ISK_FMASK_W"]) - 1
 
     def field(self, name):
         return self.defs[name]
@@ -280,12 +283,7 @@ class Assembler:
                 pending.append(("reg", match.group(1), match.group(2), line))
                 continue
             if words[0] == ".entry":
-                args = split_operands(words[1] if len(words) > 1 else "")
-                if len(args) not in (2, 3) or (len(args) == 3 and args[2] != "full"):
-                    raise AsmError("%s: bad .entry" % line.where)
-                if args[0] not in self.isa.opcodes:
-                    raise AsmError("%s: unknown opcode %s" % (line.where, args[0]))
-                self.entries.append((args[0], args[1], len(args) == 3, line.where))
+                self.entries.append(self.entry(words[1] if len(words) > 1 else "", line.where))
                 continue
             if words[0].startswith("."):
                 raise AsmError("%s: unknown directive %s" % (line.where, words[0]))
@@ -302,6 +300,34 @@ class Assembler:
                 address += 1
         return pending
 
+    def entry(self, text, where):
+        """.entry NAME, label [, full] [, forms=W|E|M|EDDSA]"""
+        args = split_operands(text)
+        if len(args) < 2:
+            raise AsmError("%s: bad .entry" % where)
+        name, label = args[:2]
+        if name not in self.isa.opcodes:
+            raise AsmError("%s: unknown opcode %s" % (where, name))
+        full = False
+        forms = None
+        for option in args[2:]:
+            if option == "full" and not full:
+                full = True
+            elif option.startswith("forms=") and forms is None:
+                forms = 0
+                for form in option[len("forms="):].split("|"):
+                    form = form.strip().upper()
+                    if form not in self.isa.forms:
+                        raise AsmError("%s: unknown form '%s'" % (where, form))
+                    forms |= 1 << self.isa.forms[form]
+            else:
+                raise AsmError("%s: bad .entry option '%s'" % (where, option))
+        if forms is None:
+            forms = self.isa.all_forms
+        elif name in ("CTX_LOAD", "MODEXP"):
+            raise AsmError("%s: %s runs on every form" % (where, name))
+        return (name, label, full, forms, where)
+
     def assemble(self, lines):
         pending = self.first_pass(lines)
         for item in pending:
@@ -317,7 +343,7 @@ class Assembler:
         if len(self.words) > self.isa.field("ISK_UROM_DEPTH"):
             raise AsmError("program of %d words exceeds the ROM" % len(self.words))
         seen = set()
-        for name, label, full, where in self.entries:
+        for name, label, full, _, where in self.entries:
             if name in seen:
                 raise AsmError("%s: second entry for %s" % (where, name))
             if label not in self.labels:
@@ -547,8 +573,9 @@ class Assembler:
             if opnd > 3:
                 raise AsmError("operand out of range")
             if switch("long"):
-                if "part" in keys or "kind" in keys or suffixed:
-                    raise AsmError("a long load takes no part, kind or modulus suffix")
+                if "part" in keys or "kind" in keys or "le" in keys or "exact" in keys or \
+                        suffixed:
+                    raise AsmError("a long load takes no part, kind, le, exact or modulus suffix")
                 long_operands([("dst", "long")])
                 imm = put(opnd, (isa.field("ISK_LD_LONG"),) * 2, 1, "long")
                 fields["imm"] = put(imm, (isa.field("ISK_LD_ELEN"),) * 2, switch("elen"), "elen")
@@ -560,18 +587,22 @@ class Assembler:
                 kind = {"elem": 0, "digest": 1, "raw": 2, "sig": 3}.get(key("kind", "elem"))
                 if part is None or kind is None:
                     raise AsmError("bad part or kind")
-                fields["imm"] = opnd | (part << 2) | (kind << 4)
+                imm = opnd | (part << 2) | (kind << 4)
+                imm = put(imm, (isa.field("ISK_LD_LE"),) * 2, switch("le"), "le")
+                fields["imm"] = put(imm, (isa.field("ISK_LD_EXACT"),) * 2, switch("exact"),
+                                    "exact")
         elif mnemonic == "store":
             op = isa.ops["store"]
             element = self.number(key("elem", "0"))
             imm = put(0, isa.field("ISK_ST_ELEM"), element, "element")
             if switch("long"):
-                if suffixed:
-                    raise AsmError("a long store takes no modulus suffix")
+                if suffixed or "le" in keys:
+                    raise AsmError("a long store takes no le or modulus suffix")
                 long_operands([("srca", "long"), ("srcb", "register")])
                 imm = put(imm, (isa.field("ISK_ST_LONG"),) * 2, 1, "long")
             else:
                 regs(["srca"])
+                imm = put(imm, (isa.field("ISK_ST_LE"),) * 2, switch("le"), "le")
             fields["imm"] = imm
         elif mnemonic in ("cld", "cst"):
             op = isa.ops[mnemonic]
@@ -587,9 +618,10 @@ class Assembler:
             if total >= isa.field("ISK_CF_FIELDS"):
                 raise AsmError("field out of range")
             fields["imm"] = total
-        elif mnemonic in ("modchk", "aclass"):
+        elif mnemonic in ("modchk", "aclass", "formchk", "hn", "hasse"):
             op = isa.ops["pre"]
-            regs(["dst", "srca"] if mnemonic == "modchk" else ["srca"])
+            regs({"modchk": ["dst", "srca"], "aclass": ["srca"], "formchk": [], "hn": ["dst"],
+                  "hasse": ["srca"]}[mnemonic])
             fields["imm"] = isa.field("ISK_PR_" + mnemonic.upper())
         elif mnemonic in ("kld", "kst", "rnd"):
             op = isa.ops[mnemonic]
@@ -653,22 +685,28 @@ def rom_text(isa, asm):
 
 def entry_text(isa, asm):
     addr_w = isa.field("ISK_UADDR_W")
+    fmask_w = isa.field("ISK_FMASK_W")
     out = ["// %s" % TITLE_ENTRY, "// %s" % GENERATED, "", "`include \"isk_defs.vh\"", "",
            "module isk_ucode_entry (", "    input wire [`ISK_OPC_W-1:0] opcode,",
            "    output wire [`ISK_UADDR_W-1:0] entry,", "    output wire valid,",
-           "    output wire full_only", ");", "",
+           "    output wire full_only,", "    output wire [`ISK_FMASK_W-1:0] forms", ");", "",
            "  reg [`ISK_UADDR_W-1:0] entry_value;", "  reg valid_value;",
-           "  reg full_only_value;", "", "  always @(*) begin",
+           "  reg full_only_value;", "  reg [`ISK_FMASK_W-1:0] forms_value;", "",
+           "  always @(*) begin",
            "    entry_value = {`ISK_UADDR_W{1'b0}};", "    valid_value = 1'b0;",
-           "    full_only_value = 1'b0;", "    case (opcode)"]
-    for name, label, full, _ in sorted(asm.entries, key=lambda e: isa.opcodes[e[0]]):
+           "    full_only_value = 1'b0;", "    forms_value = {`ISK_FMASK_W{1'b0}};",
+           "    case (opcode)"]
+    for name, label, full, forms, _ in sorted(asm.entries, key=lambda e: isa.opcodes[e[0]]):
         out += ["      `ISK_OPC_%s: begin" % name,
                 "        entry_value = %d'd%d;" % (addr_w, asm.labels[label]),
                 "        valid_value = 1'b1;",
-                "        full_only_value = 1'b%d;" % int(full), "      end"]
+                "        full_only_value = 1'b%d;" % int(full),
+                "        forms_value = %d'b%s;" % (fmask_w, format(forms, "0%db" % fmask_w)),
+                "      end"]
     out += ["      default: ;", "    endcase", "  end", "",
             "  assign entry = entry_value;", "  assign valid = valid_value;",
-            "  assign full_only = full_only_value;", "", "endmodule", ""]
+            "  assign full_only = full_only_value;", "  assign forms = forms_value;", "",
+            "endmodule", ""]
     return "\n".join(out)
 
 

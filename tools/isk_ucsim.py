@@ -51,8 +51,12 @@ def load_entries(path, defs):
         address = re.search(r"entry_value\s*=\s*\d+'d(\d+)", match.group(2))
         valid = re.search(r"valid_value\s*=\s*1'b1", match.group(2))
         full = re.search(r"full_only_value\s*=\s*1'b1", match.group(2))
+        forms = re.search(r"forms_value\s*=\s*\d+'b([01]+)", match.group(2))
         if address and valid:
-            entries[defs["ISK_OPC_" + match.group(1)]] = (int(address.group(1)), bool(full))
+            if not forms:
+                raise MicrocodeError("entry of %s without a form mask" % match.group(1))
+            entries[defs["ISK_OPC_" + match.group(1)]] = (int(address.group(1)), bool(full),
+                                                          int(forms.group(1), 2))
     return entries
 
 
@@ -110,10 +114,14 @@ class Binding:
 
 
 class Context:
-    def __init__(self):
+    """A context as the jobs see it; form and eddsa change when a CTX_LOAD ends."""
+
+    def __init__(self, form=0):
         self.fields = {}
         self.moduli = {}
         self.aclass = None
+        self.form = form
+        self.eddsa = False
 
 
 class Machine:
@@ -132,18 +140,45 @@ class Machine:
         self.status_names = {v: k for k, v in status_codes(d).items()}
 
     def run(self, opcode, context, operands, flags=0, keys=None, key_slot=0, entropy=None,
-            trace=False):
-        """Run one job; keys is the key store (slot to value), changed by KST."""
+            trace=False, cofactor=0):
+        """Run one job; keys is the key store (slot to value), changed by KST.
+
+        flags and cofactor are the descriptor's flags byte and byte 12.
+        """
+        d = self.defs
+        load = opcode == d["ISK_OPC_CTX_LOAD"]
         job = Job(self, context, operands, flags)
+        job.cofactor = cofactor
+        if load:
+            job.form = bits(flags, d["ISK_DFLAG_FORM"])
+        elif opcode != d["ISK_OPC_MODEXP"]:
+            job.form = context.form
         job.keys = keys if keys is not None else {}
         job.key_slot = key_slot
         job.entropy = entropy if entropy is not None else Entropy([])
         job.trace = [] if trace else None
         entry = self.entries.get(opcode)
         if entry is None or (entry[1] and not self.full):
-            return self.defs["ISK_ST_BAD_OPCODE"], job
+            return d["ISK_ST_BAD_OPCODE"], job
+        if not load and opcode != d["ISK_OPC_MODEXP"]:
+            if context.form is None:
+                return d["ISK_ST_CTX_INVALID"], job
+            if not self.form_allowed(entry[2], context):
+                return d["ISK_ST_FORM"], job
         job.execute(entry[0])
+        if load:
+            fine = job.status == d["ISK_ST_OK"]
+            p = context.moduli.get(0)
+            context.form = job.form if fine else None
+            context.eddsa = fine and job.form == d["ISK_FORM_EDWARDS"] and p is not None and \
+                p.bitlen == 255 and p.m % 8 == 5
         return job.status, job
+
+    def form_allowed(self, forms, context):
+        """An operation runs on the forms of its mask, EDDSA meaning an EdDSA context."""
+        d = self.defs
+        return bool(forms >> context.form & 1) or \
+            (context.eddsa and bool(forms >> d["ISK_FMASK_EDDSA"] & 1))
 
 
 class Job:
@@ -153,6 +188,8 @@ class Job:
         self.ctx = context
         self.operands = list(operands) + [b""] * (4 - len(operands))
         self.desc_flags = flags
+        self.form = 0
+        self.cofactor = 0
         self.regs = [None] * self.d["ISK_NREGS"]
         self.flags = 0
         self.counters = [0, 0]
@@ -331,6 +368,9 @@ class Job:
                 d["ISK_XCOND_FULL_BUILD"]: self.machine.full,
                 d["ISK_XCOND_MOD_N"]: bool(self.desc_flags >> d["ISK_DFLAG_MOD_N"] & 1),
                 d["ISK_XCOND_Y_ODD"]: bool(self.desc_flags >> d["ISK_DFLAG_Y_ODD"] & 1),
+                d["ISK_XCOND_FORM_E"]: self.form == d["ISK_FORM_EDWARDS"],
+                d["ISK_XCOND_FORM_M"]: self.form == d["ISK_FORM_MONT"],
+                d["ISK_XCOND_DERIVE"]: bool(self.desc_flags >> d["ISK_DFLAG_DERIVE"] & 1),
             }.get(cond)
             if value is None:
                 raise MicrocodeError("unknown BRX condition")
@@ -435,8 +475,9 @@ class Job:
             value = self.read(srca, mod.nw)
             if value >= 1 << (8 * length):
                 raise MicrocodeError("STORE value wider than the modulus")
-            offset = (imm & 0xF) * length
-            for position, byte in enumerate(value.to_bytes(length, "big")):
+            offset = bits(imm, d["ISK_ST_ELEM"]) * length
+            order = "little" if imm >> d["ISK_ST_LE"] & 1 else "big"
+            for position, byte in enumerate(value.to_bytes(length, order)):
                 self.result[offset + position] = byte
         elif name == "CLD":
             field = (imm & 0x3F) + 2 * index
@@ -492,24 +533,34 @@ class Job:
             return
         part = bits(imm, d["ISK_LD_PART"])
         kind = bits(imm, d["ISK_LD_KIND"])
+        order = "little" if imm >> d["ISK_LD_LE"] & 1 else "big"
+        if imm >> d["ISK_LD_EXACT"] & 1:
+            length = (self.modulus(msel).bitlen + 7) // 8
+            double = part != d["ISK_LD_PART_WHOLE"] or kind == d["ISK_LD_KIND_DIGEST"]
+            if len(data) != length * (2 if double else 1):
+                self.kill("RANGE")
         if part != d["ISK_LD_PART_WHOLE"]:
             if len(data) % 2:
                 self.kill("RANGE")
             half = len(data) // 2
             data = data[:half] if part == d["ISK_LD_PART_HI"] else data[half:]
         if kind == d["ISK_LD_KIND_RAW"]:
-            value = int.from_bytes(data, "big")
+            value = int.from_bytes(data, order)
             if value >= 1 << (64 * d["ISK_WORDS"]):
                 self.kill("RANGE")
             self.write(dst, value, d["ISK_WORDS"])
             return
         mod = self.modulus(msel)
+        if kind == d["ISK_LD_KIND_DIGEST"] and order == "little":
+            keep = 8 * d["ISK_WORDS"]
+            self.write(dst, int.from_bytes(data[:keep], "little"), d["ISK_WORDS"])
+            return
         if kind == d["ISK_LD_KIND_DIGEST"]:
             keep = min(len(data), (self.modulus(1).bitlen + 7) // 8)
             self.digest_len = len(data)
             self.write(dst, int.from_bytes(data[:keep], "big"), mod.nw)
             return
-        value = int.from_bytes(data, "big")
+        value = int.from_bytes(data, order)
         if value >= 1 << (64 * mod.nw):
             self.kill("SIG_INVALID" if kind == d["ISK_LD_KIND_SIG"] else "RANGE")
         self.write(dst, value, mod.nw)
@@ -536,6 +587,21 @@ class Job:
             a = self.read(srca, p.nw)
             self.ctx.aclass = (d["ISK_ACLASS_ZERO"] if a == 0 else
                                d["ISK_ACLASS_M3"] if a == p.m - 3 else d["ISK_ACLASS_GEN"])
+        elif sub == d["ISK_PR_FORMCHK"]:
+            p = self.modulus(0).m
+            form = bits(self.desc_flags, d["ISK_DFLAG_FORM"])
+            curve = form in (d["ISK_FORM_EDWARDS"], d["ISK_FORM_MONT"])
+            if form not in (d["ISK_FORM_WEIER"], d["ISK_FORM_EDWARDS"], d["ISK_FORM_MONT"]) or \
+                    (form == d["ISK_FORM_EDWARDS"] and p % 4 != 1) or \
+                    (curve and self.cofactor == 0):
+                self.kill("CTX_PARAM")
+        elif sub == d["ISK_PR_HN"]:
+            self.write(dst, self.cofactor * self.modulus(1).m, d["ISK_WORDS"])
+        elif sub == d["ISK_PR_HASSE"]:
+            p, n = self.modulus(0).m, self.modulus(1).m
+            hn = self.read(srca, d["ISK_WORDS"])
+            if (p + 1 - hn) ** 2 > 4 * p or n * n <= 16 * p:
+                self.kill("CTX_PARAM")
         else:
             raise MicrocodeError("bad PRE sub-operation")
 

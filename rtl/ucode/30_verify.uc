@@ -1,6 +1,6 @@
 # ECDSA verification
 
-.entry VERIFY, verify
+.entry VERIFY, verify, forms=W
 
 .reg digest = r8
 .reg e = r10

@@ -1,12 +1,12 @@
 # Point commands
 
-.entry KEY_CHECK, point_check
-.entry PCHECK, point_check
-.entry DECOMPRESS, decompress
-.entry PADD, point_add
-.entry PDBL, point_double
-.entry PMUL, point_multiply
-.entry PMUL2, point_multiply2
+.entry KEY_CHECK, point_check, forms=W
+.entry PCHECK, point_check, forms=W|E
+.entry DECOMPRESS, decompress, forms=W
+.entry PADD, point_add, forms=W|E
+.entry PDBL, point_double, forms=W|E
+.entry PMUL, point_multiply, forms=W|E|M
+.entry PMUL2, point_multiply2, forms=W|E
 
 # Load operand k as an affine point into Montgomery (bx, by)
 .macro point_load k

@@ -1,8 +1,8 @@
 # Signing, key agreement and key generation
 
-.entry SIGN, sign, full
-.entry ECDH, ecdh, full
-.entry KEYGEN, keygen, full
+.entry SIGN, sign, full, forms=W
+.entry ECDH, ecdh, full, forms=W
+.entry KEYGEN, keygen, full, forms=W
 
 .reg digest = r24
 .reg e = r25

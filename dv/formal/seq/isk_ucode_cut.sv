@@ -19,12 +19,14 @@ module isk_ucode_entry (
     input  wire [  `ISK_OPC_W-1:0] opcode,
     output wire [`ISK_UADDR_W-1:0] entry,
     output wire                    valid,
-    output wire                    full_only
+    output wire                    full_only,
+    output wire [`ISK_FMASK_W-1:0] forms
 );
 
   // Accept every opcode
   assign entry = {`ISK_UADDR_W{1'b0}} & {`ISK_UADDR_W{^opcode}};
   assign valid = 1'b1;
   assign full_only = 1'b0;
+  assign forms = {`ISK_FMASK_W{1'b1}};
 
 endmodule

@@ -4,7 +4,8 @@ module isk_ucode_entry (
     input  wire [             7:0] opcode,
     output reg  [`ISK_UADDR_W-1:0] entry,
     output reg                     valid,
-    output reg                     full_only
+    output reg                     full_only,
+    output reg  [`ISK_FMASK_W-1:0] forms
 );
 
   // Look up the test opcode
@@ -16,6 +17,7 @@ module isk_ucode_entry (
     entry = e[`ISK_UADDR_W-1:0];
     valid = v;
     full_only = f;
+    forms = {`ISK_FMASK_W{1'b1}};
   end
 
 endmodule

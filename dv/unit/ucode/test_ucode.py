@@ -1299,6 +1299,355 @@ def long_syntax_checks():
     return results
 
 
+# Curve forms: syntax, the entry table's form masks and the simulator's form machinery
+P25519 = (1 << 255) - 19
+N25519 = (1 << 252) + 27742317777372353535851937790883648493
+P448 = (1 << 448) - (1 << 224) - 1
+N448 = (1 << 446) - 13818066809895115352007386748515426880336692474882178609894547503885
+P256 = (1 << 256) - (1 << 224) + (1 << 192) + (1 << 96) - 1
+FORMS_BY_OPCODE = {
+    "CTX_LOAD": "W|E|M|EDDSA", "VERIFY": "W", "KEY_CHECK": "W", "DECOMPRESS": "W",
+    "FADD": "W|E|M|EDDSA", "FSUB": "W|E|M|EDDSA", "FMUL": "W|E|M|EDDSA", "FSQR": "W|E|M|EDDSA",
+    "FINV": "W|E|M|EDDSA", "FEXP": "W|E|M|EDDSA", "PADD": "W|E", "PDBL": "W|E", "PCHECK": "W|E",
+    "PMUL": "W|E|M", "PMUL2": "W|E", "SIGN": "W", "ECDH": "W", "KEYGEN": "W",
+    "ED_VERIFY": "EDDSA", "MODEXP": "W|E|M|EDDSA",
+}
+FORM_PROGRAM_HEAD = """
+start:
+    load r0, opnd=3, kind=raw
+    modchk.p r1, r0
+    load r2, opnd=2, kind=raw
+    modchk.n r3, r2
+"""
+
+
+def form_syntax_checks(isa):
+    d = isa.defs
+    le_load, exact, le_store = 1 << d["ISK_LD_LE"], 1 << d["ISK_LD_EXACT"], 1 << d["ISK_ST_LE"]
+    forms = [
+        ("load.p r4, opnd=0, le=1", "LOAD", {"DST": 4, "IMM": le_load}),
+        ("load.n r4, opnd=1, part=lo, kind=sig, le=1, exact=1", "LOAD",
+         {"DST": 4, "MSEL": 1, "IMM": 1 | 2 << 2 | 3 << 4 | le_load | exact}),
+        ("load.p r4, opnd=2, kind=digest, le=1, exact=1", "LOAD",
+         {"DST": 4, "IMM": 2 | 1 << 4 | le_load | exact}),
+        ("store.p r4, elem=1, le=1", "STORE", {"SRCA": 4, "IMM": 1 | le_store}),
+        ("formchk", "PRE", {"IMM": d["ISK_PR_FORMCHK"]}),
+        ("hn r5", "PRE", {"DST": 5, "IMM": d["ISK_PR_HN"]}),
+        ("hasse r5", "PRE", {"SRCA": 5, "IMM": d["ISK_PR_HASSE"]}),
+        ("cld.p r6, field=SQRTM1_M", "CLD", {"DST": 6, "IMM": d["ISK_CF_SQRTM1_M"]}),
+        ("cst.p r6, field=CURVE_TAG", "CST", {"SRCA": 6, "IMM": d["ISK_CF_CURVE_TAG"]}),
+        ("fail FORM", "FAIL", {"IMM": d["ISK_ST_FORM"]}),
+        ("fail MSG_CHANGED", "FAIL", {"IMM": d["ISK_ST_MSG_CHANGED"]}),
+    ]
+    for name in ("form_e", "form_m", "derive"):
+        forms.append(("brx !%s, here" % name, "BRX", {
+            "IMM": d["ISK_XCOND_" + name.upper()] << 16 | 1 << d["ISK_CI_NEG"]}))
+    refused = ["load r16, opnd=2, long=1, le=1", "load r16, opnd=2, long=1, exact=1",
+               "store r0, r24, long=1, le=1", "formchk r3", "hn", "hasse r5, r6",
+               "fail LE"]
+    results = []
+
+    def assemble(text):
+        asm = isk_ucasm.Assembler(isa)
+        asm.assemble([isk_ucasm.Line("here: " + text, "check")])
+        return asm.words[0]
+
+    for text, op, fields in forms:
+        try:
+            word = assemble(text)
+        except isk_ucasm.AsmError as error:
+            results.append((False, "syntax %s" % text, str(error)))
+            continue
+        got = {name: isk_ucsim.bits(word, d["ISK_UOP_" + name]) if name != "MSEL" else
+               word >> d["ISK_UOP_MSEL"] & 1 for name in fields}
+        got_op = isk_ucsim.bits(word, d["ISK_UOP_OP"])
+        results.append((got == fields and got_op == d["ISK_UOP_" + op], "syntax %s" % text,
+                        "op %#x, fields %s" % (got_op, got)))
+    for text in refused:
+        try:
+            assemble(text)
+            results.append((False, "syntax refuses %s" % text, "assembled"))
+        except isk_ucasm.AsmError:
+            results.append((True, "syntax refuses %s" % text, ""))
+    entries = [(".entry PADD, here, forms=W|e", 1 << d["ISK_FMASK_WEIER"] |
+                1 << d["ISK_FMASK_EDWARDS"]),
+               (".entry ED_VERIFY, here, forms=EDDSA", 1 << d["ISK_FMASK_EDDSA"]),
+               (".entry SIGN, here, full, forms=W", 1 << d["ISK_FMASK_WEIER"]),
+               (".entry FADD, here", (1 << d["ISK_FMASK_W"]) - 1)]
+    for text, mask in entries:
+        asm = isk_ucasm.Assembler(isa)
+        try:
+            asm.assemble([isk_ucasm.Line(text, "check"), isk_ucasm.Line("here: end", "check")])
+            got = asm.entries[0][3]
+        except isk_ucasm.AsmError as error:
+            got = str(error)
+        results.append((got == mask, "syntax %s" % text, "mask %s, expected %s" % (got, mask)))
+    for text in (".entry PADD, here, forms=X", ".entry CTX_LOAD, here, forms=W",
+                 ".entry MODEXP, here, forms=W|E|M", ".entry PADD, here, forms=W, forms=E",
+                 ".entry PADD, here, full, full"):
+        asm = isk_ucasm.Assembler(isa)
+        try:
+            asm.assemble([isk_ucasm.Line(text, "check"), isk_ucasm.Line("here: end", "check")])
+            results.append((False, "syntax refuses %s" % text, "assembled"))
+        except isk_ucasm.AsmError:
+            results.append((True, "syntax refuses %s" % text, ""))
+    return results
+
+
+def entry_mask_checks(machine):
+    d = machine.defs
+    names = {"W": "ISK_FMASK_WEIER", "E": "ISK_FMASK_EDWARDS", "M": "ISK_FMASK_MONT",
+             "EDDSA": "ISK_FMASK_EDDSA"}
+    results = []
+    for opcode, forms in sorted(FORMS_BY_OPCODE.items()):
+        entry = machine.entries.get(d["ISK_OPC_" + opcode])
+        if entry is None:
+            if opcode != "ED_VERIFY":
+                results.append((False, "entry form mask %s" % opcode, "no entry"))
+            continue
+        mask = sum(1 << d[names[form]] for form in forms.split("|"))
+        results.append((entry[2] == mask, "entry form mask %s" % opcode,
+                        "mask %s, expected %s" % (bin(entry[2]), bin(mask))))
+    return results
+
+
+class ScratchMachine(isk_ucsim.Machine):
+    """A machine whose ROM holds one test program, entered by every opcode given."""
+
+    def __init__(self, isa, text):
+        isk_ucsim.Machine.__init__(self)
+        asm = isk_ucasm.Assembler(isa)
+        lines = [isk_ucasm.Line(line, "scratch") for line in text.split("\n") if line.strip()]
+        asm.assemble(isk_ucasm.Preprocessor().run(lines))
+        self.rom = dict(enumerate(asm.words))
+        self.entries = {isa.opcodes[name]: (asm.labels[label], full, forms)
+                        for name, label, full, forms, _ in asm.entries}
+
+
+def le(value, length):
+    return value.to_bytes(length, "little")
+
+
+def form_program_checks(isa):
+    d = isa.defs
+    results = []
+    status_names = {v: k for k, v in isk_ucasm.status_codes(d).items()}
+
+    def check(name, good, detail=""):
+        results.append((bool(good), name, detail))
+
+    def run(machine, opcode, context, operands, name, flags=0, cofactor=0):
+        try:
+            status, job = machine.run(d["ISK_OPC_" + opcode], context, operands, flags=flags,
+                                      cofactor=cofactor)
+        except isk_ucsim.MicrocodeError as error:
+            check(name, False, "microcode error: %s" % error)
+            return None, None
+        return status_names.get(status, str(status)), job
+
+    def expect(machine, opcode, context, operands, name, want, result=None, length=None,
+               flags=0, cofactor=0, count=1):
+        got, job = run(machine, opcode, context, operands, name, flags, cofactor)
+        if got is None:
+            return None
+        if got != want:
+            check(name, False, "status %s, expected %s" % (got, want))
+            return job
+        if result is not None:
+            data = isk_ucsim.result_bytes(job, count, length)
+            check(name, data == result, "result %s, expected %s" % (data.hex(), result.hex()))
+        else:
+            check(name, True)
+        return job
+
+    def moduli(p, n):
+        return [b"", b"", n.to_bytes(80, "big"), p.to_bytes(80, "big")]
+
+    # Little-endian loads and stores
+    loads = ScratchMachine(isa, """
+.entry FADD, le_elem
+.entry FSUB, le_halves
+.entry FMUL, le_digest
+.entry FSQR, be_halves
+""" + FORM_PROGRAM_HEAD.replace("start:", "le_elem:") + """
+    load.p r4, opnd=0, le=1
+    store.p r4, elem=0, le=1
+    store.p r4, elem=1
+    end
+le_halves:
+    load r0, opnd=3, kind=raw
+    modchk.p r1, r0
+    load r2, opnd=2, kind=raw
+    modchk.n r3, r2
+    load.p r4, opnd=1, part=hi, le=1, exact=1
+    load.n r5, opnd=1, part=lo, kind=sig, le=1, exact=1
+    store.p r4, elem=0
+    store.p r5, elem=1
+    end
+le_digest:
+    load r0, opnd=3, kind=raw
+    modchk.p r1, r0
+    load r2, opnd=2, kind=raw
+    modchk.n r3, r2
+    load.p r4, opnd=1, kind=digest, le=1, exact=1
+    end
+be_halves:
+    load r0, opnd=3, kind=raw
+    modchk.p r1, r0
+    load r2, opnd=2, kind=raw
+    modchk.n r3, r2
+    load.p r4, opnd=1, part=hi, exact=1
+    store.p r4, elem=0
+    end
+""")
+    rng = random.Random("forms")
+    context = isk_ucsim.Context()
+    base = moduli(P25519, N25519)
+    x = rng.randrange(P25519)
+    expect(loads, "FADD", context, [le(x, 32)] + base[1:], "LE element load and store", "OK",
+           le(x, 32) + x.to_bytes(32, "big"), 32, count=2)
+    expect(loads, "FADD", context, [le(x, 32) + b"\0" * 9] + base[1:],
+           "LE element with zero bytes at the end", "OK", le(x, 32) + x.to_bytes(32, "big"), 32,
+           count=2)
+    expect(loads, "FADD", context, [le(x, 32) + b"\0\1"] + base[1:],
+           "LE element with a nonzero byte beyond the word count", "RANGE")
+    big = (1 << 256) - 1
+    job = expect(loads, "FADD", context, [le(big, 32)] + base[1:],
+                 "LE element load keeps a value not below p", "OK")
+    hi, lo = rng.randrange(P25519), rng.randrange(N25519)
+    expect(loads, "FSUB", context, [b"", le(hi, 32) + le(lo, 32)] + base[2:],
+           "LE halves: hi is the first half, lo the second", "OK",
+           hi.to_bytes(32, "big") + lo.to_bytes(32, "big"), 32, count=2)
+    for size in (62, 63, 65, 66):
+        expect(loads, "FSUB", context, [b"", bytes(size)] + base[2:],
+               "LE halves of %d bytes under exact" % size, "RANGE")
+    expect(loads, "FSQR", context, [b"", hi.to_bytes(32, "big") + lo.to_bytes(32, "big")] +
+           base[2:], "BE halves under exact", "OK", hi.to_bytes(32, "big"), 32)
+    expect(loads, "FSQR", context, [b"", bytes(66)] + base[2:], "BE halves of 66 bytes under exact",
+           "RANGE")
+    digest = bytes(rng.randrange(256) for _ in range(64))
+    job = expect(loads, "FMUL", context, [b"", digest] + base[2:], "LE digest of 64 bytes", "OK")
+    if job is not None:
+        value = job.regs[4][0] if job.regs[4] else None
+        check("LE digest loads whole into one register", value == int.from_bytes(digest, "little"),
+              "got %s" % value)
+    for size in (32, 63, 65):
+        expect(loads, "FMUL", context, [b"", bytes(size)] + base[2:],
+               "LE digest of %d bytes under exact" % size, "RANGE")
+
+    # Form check, h n and the Hasse check
+    checks = ScratchMachine(isa, """
+.entry CTX_LOAD, start
+.entry FADD, product
+""" + FORM_PROGRAM_HEAD + """
+    formchk
+    brx !form_m, done
+    hn r4
+    hasse r4
+done:
+    end
+product:
+    load r0, opnd=3, kind=raw
+    modchk.p r1, r0
+    load r2, opnd=2, kind=raw
+    modchk.n r3, r2
+    hn r4
+    end
+""")
+    n256 = 0xffffffff00000000ffffffffffffffffbce6faada7179e84f3b9cac2fc632551
+    form_shift = d["ISK_DFLAG_FORM"][1]
+    cases = [
+        ("W ignores h", P256, n256, 0, 0, "OK"),
+        ("W with h", P256, n256, 0, 9, "OK"),
+        ("E curve25519 h 8", P25519, N25519, 1, 8, "OK"),
+        ("E h 0", P25519, N25519, 1, 0, "CTX_PARAM"),
+        ("E p = 3 mod 4", P256, n256, 1, 1, "CTX_PARAM"),
+        ("M curve25519 h 8", P25519, N25519, 2, 8, "OK"),
+        ("M curve448 h 4", P448, N448, 2, 4, "OK"),
+        ("M h 0", P25519, N25519, 2, 0, "CTX_PARAM"),
+        ("M curve25519 h 4", P25519, N25519, 2, 4, "CTX_PARAM"),
+        ("M curve25519 h 9", P25519, N25519, 2, 9, "CTX_PARAM"),
+        ("M curve448 h 2", P448, N448, 2, 2, "CTX_PARAM"),
+        ("M n of 200 bits", P256, (1 << 199) + 1, 2, 255, "CTX_PARAM"),
+        ("FORM 3", P256, n256, 3, 1, "CTX_PARAM"),
+    ]
+    for name, p, n, form, h, want in cases:
+        expect(checks, "CTX_LOAD", isk_ucsim.Context(), moduli(p, n),
+               "formchk, hn, hasse: %s" % name, want, flags=form << form_shift, cofactor=h)
+    rng = random.Random("hasse")
+    for count in range(20):
+        # Draw h n within a few sqrt(p) of p + 1, so that both sides of the bound occur
+        p = P25519 if count % 2 else P448
+        h = (8, 4)[count % 2 == 0]
+        root = 1 << (p.bit_length() // 2)
+        n = (p + 1 + rng.randrange(-3 * root, 3 * root)) // h | 1
+        fine = (p + 1 - h * n) ** 2 <= 4 * p and n * n > 16 * p
+        expect(checks, "CTX_LOAD", isk_ucsim.Context(), moduli(p, n),
+               "hasse near the bound %d" % count, "OK" if fine else "CTX_PARAM",
+               flags=2 << form_shift, cofactor=h)
+    for h in (1, 8, 255):
+        for p, n in ((P25519, N25519), (P448, N448), (P256, n256)):
+            job = expect(checks, "FADD", isk_ucsim.Context(), moduli(p, n),
+                         "hn h %d n of %d bits" % (h, n.bit_length()), "OK", cofactor=h)
+            if job is not None:
+                got = job.regs[4][0]
+                check("hn value h %d n of %d bits" % (h, n.bit_length()), got == h * n,
+                      "got %s" % got)
+
+    # Branches on form and DERIVE, FORM at job start and the EdDSA context
+    branches = ScratchMachine(isa, """
+.entry CTX_LOAD, start
+.entry FADD, branch
+.entry PADD, branch, forms=W|E
+.entry PMUL, branch, forms=W|E|M
+.entry VERIFY, branch, forms=W
+.entry ED_VERIFY, branch, forms=EDDSA
+.entry MODEXP, branch
+""" + FORM_PROGRAM_HEAD + """
+    end
+branch:
+    brx form_e, edwards
+    brx form_m, montgomery
+    brx derive, derive
+    end
+edwards:
+    fail NOT_SQUARE
+montgomery:
+    fail INFINITY
+derive:
+    fail KEY_EMPTY
+""")
+    derive = 1 << d["ISK_DFLAG_DERIVE"]
+    contexts = {}
+    for label, p, n, form, h in (("W", P256, n256, 0, 0), ("E EdDSA", P25519, N25519, 1, 8),
+                                 ("E", P448, N448, 1, 4), ("M", P25519, N25519, 2, 8)):
+        context = isk_ucsim.Context()
+        got, job = run(branches, "CTX_LOAD", context, moduli(p, n), "CTX_LOAD %s" % label,
+                       form << form_shift, h)
+        check("CTX_LOAD %s" % label, got == "OK", "status %s" % got)
+        check("CTX_LOAD %s sets the form" % label, context.form == form, str(context.form))
+        check("CTX_LOAD %s EdDSA bit" % label, context.eddsa == (label == "E EdDSA"),
+              str(context.eddsa))
+        contexts[label] = context
+    branch_status = {"W": "OK", "E EdDSA": "NOT_SQUARE", "E": "NOT_SQUARE", "M": "INFINITY"}
+    allowed = {"FADD": ("W", "E EdDSA", "E", "M"), "PADD": ("W", "E EdDSA", "E"),
+               "PMUL": ("W", "E EdDSA", "E", "M"), "VERIFY": ("W",), "ED_VERIFY": ("E EdDSA",),
+               "MODEXP": ("W", "E EdDSA", "E", "M")}
+    for opcode, labels in sorted(allowed.items()):
+        for label, context in sorted(contexts.items()):
+            want = branch_status[label] if label in labels else "FORM"
+            if opcode == "MODEXP":
+                # MODEXP uses no context, so its job has form W
+                want = "OK"
+            expect(branches, opcode, context, [], "%s on a %s context" % (opcode, label), want)
+    expect(branches, "FADD", contexts["W"], [], "DERIVE branch", "KEY_EMPTY", flags=derive)
+    expect(branches, "CTX_LOAD", isk_ucsim.Context(), moduli(P25519, N25519),
+           "CTX_LOAD takes its form from the descriptor", "OK", flags=2 << form_shift, cofactor=8)
+    failed = isk_ucsim.Context(form=None)
+    expect(branches, "FADD", failed, [], "job on a context whose load failed", "CTX_INVALID")
+    return results
+
+
 def run_modexp(rom, entry, quick, seed, full):
     build = "F" if full else "V"
     machine = isk_ucsim.Machine(rom, entry, full=full)
@@ -1502,7 +1851,10 @@ def main():
         else:
             failed += 1
             print("FAIL %s is not BAD_OPCODE in build V (%s)" % (opcode, status))
-    for good, name, detail in long_syntax_checks():
+    isa = isk_ucasm.Isa(isk_ucasm.read_defs(os.path.join(ROOT, "rtl", "isk_defs.vh")))
+    checks = long_syntax_checks() + form_syntax_checks(isa) + entry_mask_checks(machine)
+    checks += form_program_checks(isa)
+    for good, name, detail in checks:
         passed += int(good)
         failed += int(not good)
         print("PASS %s" % name if good else "FAIL %s %s" % (name, detail))
