@@ -22,11 +22,13 @@
 .endm
 
 point_check:
+  brx form_e, ed_point_check
   point_load 0
   call on_curve
   end
 
 point_double:
+  brx form_e, ed_point_double
   point_load 0
   call on_curve
   copy.p ax, bx
@@ -37,6 +39,7 @@ point_double:
   jmp point_store
 
 point_add:
+  brx form_e, ed_point_add
   point_load 1
   call on_curve
   copy.p r28, bx
@@ -54,6 +57,7 @@ point_add:
 
   # Run s P as 0 G + s P, so the stream-0 digits are all zero
 point_multiply:
+  brx form_e, ed_point_multiply
   load.n r10, opnd=1
   cmpm.n r10
   br !lt, point_range
@@ -68,6 +72,7 @@ point_multiply:
 
   # Keep s P as affine Montgomery (eacc, ebase) and its infinity in r31 while t Q runs
 point_multiply2:
+  brx form_e, ed_point_multiply2
   load.n r10, opnd=1
   load.n r9, opnd=3
   cmpm.n r10

@@ -1,0 +1,591 @@
+#!/usr/bin/env python3
+# Edwards-form microcode checks
+
+import hashlib
+import os
+import random
+import subprocess
+import sys
+import tempfile
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+sys.path.insert(0, os.path.join(ROOT, "tools"))
+import isk_ucsim  # noqa: E402
+
+VECTORS = os.path.join(ROOT, "dv", "tests", "cases", "rfc8032_ed25519.txt")
+SPKI_PREFIX = bytes.fromhex("302a300506032b6570032100")
+
+
+def sqrt_mod(value, p):
+    """A square root mod a prime p = 1 mod 4 by Tonelli and Shanks, or None."""
+    value %= p
+    if value == 0:
+        return 0
+    if pow(value, (p - 1) // 2, p) != 1:
+        return None
+    q, s = p - 1, 0
+    while q % 2 == 0:
+        q, s = q // 2, s + 1
+    z = 2
+    while pow(z, (p - 1) // 2, p) != p - 1:
+        z += 1
+    m, c, t, r = s, pow(z, q, p), pow(value, q, p), pow(value, (q + 1) // 2, p)
+    while t != 1:
+        i, t2 = 0, t
+        while t2 != 1:
+            t2, i = t2 * t2 % p, i + 1
+        b = pow(c, 1 << (m - i - 1), p)
+        m, c, t, r = i, b * b % p, t * b * b % p, r * b % p
+    return r
+
+
+# Affine reference of -x^2 + y^2 = 1 + d x^2 y^2
+class Edwards:
+    def __init__(self, name, p, d, g, n, h):
+        self.name, self.p, self.d, self.g, self.n, self.h = name, p, d % p, g, n, h
+        self.size = (p.bit_length() + 7) // 8
+        self.nsize = (n.bit_length() + 7) // 8
+
+    def on_curve(self, point):
+        x, y = point
+        p = self.p
+        return (-x * x + y * y - 1 - self.d * x * x * y * y) % p == 0
+
+    def add(self, one, two):
+        p = self.p
+        (x1, y1), (x2, y2) = one, two
+        t = self.d * x1 * x2 * y1 * y2 % p
+        x = (x1 * y2 + y1 * x2) * pow(1 + t, -1, p) % p
+        y = (y1 * y2 + x1 * x2) * pow(1 - t, -1, p) % p
+        return (x, y)
+
+    def neg(self, point):
+        return ((-point[0]) % self.p, point[1])
+
+    def mul(self, k, point):
+        result = (0, 1)
+        while k:
+            if k & 1:
+                result = self.add(result, point)
+            point = self.add(point, point)
+            k >>= 1
+        return result
+
+    def x_for(self, y):
+        p = self.p
+        return sqrt_mod((y * y - 1) * pow(self.d * y * y + 1, -1, p), p)
+
+    def random_point(self, rng):
+        while True:
+            y = rng.randrange(self.p)
+            x = self.x_for(y)
+            if x is not None:
+                return ((x if rng.randrange(2) else -x) % self.p, y)
+
+    def elem(self, value, size=None):
+        return value.to_bytes(size or self.size, "big")
+
+    def point_bytes(self, point):
+        return self.elem(point[0]) + self.elem(point[1])
+
+    def encode(self, point):
+        return (point[1] | (point[0] & 1) << 255).to_bytes(32, "little")
+
+    def decode(self, data):
+        """RFC 8032 section 5.1.3 with OpenSSL's departures, or None."""
+        value = int.from_bytes(data, "little")
+        y, sign = (value & ((1 << 255) - 1)) % self.p, value >> 255
+        x = self.x_for(y)
+        if x is None:
+            return None
+        if x & 1 != sign:
+            x = (-x) % self.p
+        return (x, y)
+
+
+def edwards25519():
+    p = (1 << 255) - 19
+    d = -121665 * pow(121666, -1, p) % p
+    n = (1 << 252) + 27742317777372353535851937790883648493
+    curve = Edwards("edwards25519", p, d, None, n, 8)
+    y = 4 * pow(5, -1, p) % p
+    x = curve.x_for(y)
+    curve.g = (x if x % 2 == 0 else p - x, y)
+    return curve
+
+
+# Ed25519 signing and OpenSSL's verdict
+def clamp_scalar(secret):
+    digest = hashlib.sha512(secret).digest()
+    a = int.from_bytes(digest[:32], "little")
+    a &= (1 << 254) - 8
+    a |= 1 << 254
+    return a, digest[32:]
+
+
+def public_key(curve, secret):
+    return curve.encode(curve.mul(clamp_scalar(secret)[0], curve.g))
+
+
+def openssl_verify(public, message, signature, folder):
+    """OpenSSL's Ed25519 verdict for any 32-byte A and 64-byte signature."""
+    key = os.path.join(folder, "pub.der")
+    data = os.path.join(folder, "msg.bin")
+    sig = os.path.join(folder, "sig.bin")
+    with open(key, "wb") as handle:
+        handle.write(SPKI_PREFIX + public)
+    with open(data, "wb") as handle:
+        handle.write(message)
+    with open(sig, "wb") as handle:
+        handle.write(signature)
+    result = subprocess.run(["openssl", "dgst", "-verify", key, "-keyform", "DER", "-signature",
+                             sig, data], capture_output=True, text=True)
+    if result.returncode == 0 and "Verified OK" in result.stdout:
+        return True
+    if result.returncode == 1 and "Verification failure" in result.stdout + result.stderr:
+        return False
+    raise RuntimeError("openssl dgst: %s" % (result.stdout + result.stderr))
+
+
+def openssl_signature(folder, message):
+    """A fresh OpenSSL key, its public key and its signature of message."""
+    key = os.path.join(folder, "key.pem")
+    data = os.path.join(folder, "msg.bin")
+    sig = os.path.join(folder, "sig.bin")
+    subprocess.run(["openssl", "genpkey", "-algorithm", "ed25519", "-out", key], check=True,
+                   capture_output=True)
+    with open(data, "wb") as handle:
+        handle.write(message)
+    subprocess.run(["openssl", "dgst", "-sign", key, "-out", sig, data], check=True,
+                   capture_output=True)
+    der = subprocess.run(["openssl", "pkey", "-in", key, "-pubout", "-outform", "DER"],
+                         check=True, capture_output=True).stdout
+    return der[-32:], open(sig, "rb").read()
+
+
+class EdwardsRunner:
+    def __init__(self, machine, quick):
+        self.machine = machine
+        self.quick = quick
+        self.d = machine.defs
+        self.passed = 0
+        self.failed = 0
+        self.log = []
+        self.counts = {}
+
+    def check(self, name, good, detail=""):
+        if good:
+            self.passed += 1
+            self.log.append("PASS %s" % name)
+        else:
+            self.failed += 1
+            self.log.append("FAIL %s %s" % (name, detail))
+
+    def run(self, name, opcode, context, operands, flags=0, cofactor=0):
+        try:
+            status, job = self.machine.run(self.d["ISK_OPC_" + opcode], context, operands,
+                                           flags, cofactor=cofactor)
+        except isk_ucsim.MicrocodeError as error:
+            self.check(name, False, "microcode error: %s" % error)
+            return None, None
+        return self.machine.status_names.get(status, str(status)), job
+
+    def expect(self, name, opcode, context, operands, status, result=None, length=32):
+        got, job = self.run(name, opcode, context, operands)
+        if got is None:
+            return None
+        if got != status:
+            self.check(name, False, "status %s, expected %s" % (got, status))
+            return job
+        if result is not None:
+            try:
+                data = isk_ucsim.result_bytes(job, len(result) // length, length)
+            except isk_ucsim.MicrocodeError as error:
+                self.check(name, False, str(error))
+                return job
+            self.check(name, data == result, "result %s, expected %s" % (data.hex(), result.hex()))
+        else:
+            self.check(name, True)
+        return job
+
+    # Context load
+    def load_operands(self, curve, d=None, g=None, n=None, p=None):
+        p = curve.p if p is None else p
+        g = curve.g if g is None else g
+        return [p.to_bytes(curve.size, "big"), curve.elem(curve.d if d is None else d),
+                curve.elem(g[0]) + curve.elem(g[1]),
+                (curve.n if n is None else n).to_bytes(curve.nsize, "big")]
+
+    def context_load(self, curve):
+        context = isk_ucsim.Context()
+        flags = self.d["ISK_FORM_EDWARDS"] << 2
+        got, job = self.run("CTX_LOAD %s" % curve.name, "CTX_LOAD", context,
+                            self.load_operands(curve), flags, curve.h)
+        if got != "OK":
+            self.check("CTX_LOAD %s" % curve.name, False, "status %s" % got)
+            return None
+        p = curve.p
+        rp = 1 << (64 * ((p.bit_length() + 63) // 64))
+        expected = {"D_M": curve.d * rp % p, "D2_M": 2 * curve.d * rp % p,
+                    "GX_M": curve.g[0] * rp % p, "GY_M": curve.g[1] * rp % p}
+        if p % 8 == 5:
+            expected["SQRTM1_M"] = pow(2, (p - 1) // 4, p) * rp % p
+        for field, value in expected.items():
+            got_value = context.fields.get(self.d["ISK_CF_" + field])
+            self.check("CTX_LOAD %s %s" % (curve.name, field), got_value == value,
+                       "got %s" % got_value)
+        self.check("CTX_LOAD %s EdDSA context" % curve.name,
+                   context.eddsa == (p.bit_length() == 255 and p % 8 == 5))
+        point, twice, good = curve.g, curve.add(curve.g, curve.g), True
+        for k in range(16):
+            base = self.d["ISK_CF_TAB"] + 2 * k
+            if context.fields.get(base) != point[0] * rp % p or \
+                    context.fields.get(base + 1) != point[1] * rp % p:
+                good = False
+            point = curve.add(point, twice)
+        self.check("CTX_LOAD %s table" % curve.name, good)
+        self.counts["CTX_LOAD %s" % curve.name] = job.counts
+        return context
+
+    def context_rejects(self, curve, rng):
+        p = curve.p
+        flags = self.d["ISK_FORM_EDWARDS"] << 2
+
+        # A point on the curve with d = 4, a square
+        square = Edwards("square d", p, 4, None, curve.n, curve.h)
+        square_g = square.random_point(rng)
+        cases = [
+            ("p = 3 mod 4", self.load_operands(curve, p=p - 2), curve.h, flags),
+            ("h = 0", self.load_operands(curve), 0, flags),
+            ("FORM = 3", self.load_operands(curve), curve.h, 3 << 2),
+            ("d = p", self.load_operands(curve, d=p), curve.h, flags),
+            ("d = 0", self.load_operands(curve, d=0), curve.h, flags),
+            ("d = -1", self.load_operands(curve, d=p - 1), curve.h, flags),
+            ("d a square", self.load_operands(curve, d=4, g=square_g), curve.h, flags),
+            ("Gx = p", self.load_operands(curve, g=(p, curve.g[1])), curve.h, flags),
+            ("Gy = p", self.load_operands(curve, g=(curve.g[0], p)), curve.h, flags),
+            ("G off the curve", self.load_operands(curve, g=(curve.g[0], curve.g[1] ^ 1)),
+             curve.h, flags),
+            ("n G not neutral", self.load_operands(curve, n=curve.n + 2), curve.h, flags),
+        ]
+        for name, operands, cofactor, form_flags in cases:
+            context = isk_ucsim.Context()
+            label = "CTX_LOAD %s rejects %s" % (curve.name, name)
+            got, _ = self.run(label, "CTX_LOAD", context, operands, form_flags, cofactor)
+            if got is not None:
+                self.check(label, got == "CTX_PARAM" and context.form is None,
+                           "status %s" % got)
+
+    # Raw commands
+    def small_order_points(self, curve, rng):
+        """Points of order 1, 2, 4 and 8."""
+        points = {1: (0, 1), 2: (0, curve.p - 1)}
+        while 8 not in points:
+            torsion = curve.mul(curve.n, curve.random_point(rng))
+            order = 1
+            probe = torsion
+            while probe != (0, 1):
+                probe, order = curve.add(probe, torsion), order + 1
+            points.setdefault(order, torsion)
+        return points
+
+    def point_suite(self, curve, context, rng):
+        name = curve.name
+        small = self.small_order_points(curve, rng)
+        neutral = (0, 1)
+        points = [curve.random_point(rng) for _ in range(2 if self.quick else 5)]
+        points.append(curve.mul(rng.randrange(1, curve.n), curve.g))
+        bad = (points[0][0], (points[0][1] + 1) % curve.p)
+        pb = curve.point_bytes
+
+        for k, point in enumerate(points):
+            self.expect("PCHECK %s point %d" % (name, k), "PCHECK", context, [pb(point)], "OK")
+        for order, point in sorted(small.items()):
+            self.expect("PCHECK %s order %d" % (name, order), "PCHECK", context, [pb(point)], "OK")
+        self.expect("PCHECK %s off the curve" % name, "PCHECK", context, [pb(bad)],
+                    "NOT_ON_CURVE")
+        self.expect("PCHECK %s x = p" % name, "PCHECK", context,
+                    [curve.elem(curve.p) + curve.elem(points[0][1])], "RANGE")
+        self.expect("PCHECK %s odd length" % name, "PCHECK", context, [pb(points[0]) + b"\0"],
+                    "RANGE")
+
+        for k, point in enumerate(points):
+            self.expect("PDBL %s point %d" % (name, k), "PDBL", context, [pb(point)], "OK",
+                        pb(curve.add(point, point)))
+        for order, point in sorted(small.items()):
+            self.expect("PDBL %s order %d" % (name, order), "PDBL", context, [pb(point)], "OK",
+                        pb(curve.add(point, point)))
+        self.expect("PDBL %s off the curve" % name, "PDBL", context, [pb(bad)], "NOT_ON_CURVE")
+
+        pairs = [(points[0], points[1]), (points[0], points[0]), (points[0], curve.neg(points[0])),
+                 (neutral, points[1]), (points[1], neutral), (neutral, neutral),
+                 (small[8], small[4]), (small[2], points[0])]
+        for k, (one, two) in enumerate(pairs):
+            self.expect("PADD %s pair %d" % (name, k), "PADD", context, [pb(one), pb(two)], "OK",
+                        pb(curve.add(one, two)))
+        self.expect("PADD %s Q off the curve" % name, "PADD", context, [pb(points[0]), pb(bad)],
+                    "NOT_ON_CURVE")
+        self.expect("PADD %s Py = p" % name, "PADD", context,
+                    [curve.elem(points[0][0]) + curve.elem(curve.p), pb(points[1])], "RANGE")
+
+        n = curve.n
+        scalars = [rng.randrange(n) for _ in range(1 if self.quick else 3)] + [0, 1, 2, n - 1]
+        for k, scalar in enumerate(scalars):
+            point = points[k % len(points)]
+            job = self.expect("PMUL %s k %d" % (name, k), "PMUL", context,
+                              [pb(point), scalar.to_bytes(curve.nsize, "big")], "OK",
+                              pb(curve.mul(scalar, point)))
+            if job is not None and k == 0:
+                self.counts["PMUL %s" % name] = job.counts
+        for order, point in sorted(small.items()):
+            scalar = rng.randrange(n)
+            self.expect("PMUL %s order %d" % (name, order), "PMUL", context,
+                        [pb(point), scalar.to_bytes(curve.nsize, "big")], "OK",
+                        pb(curve.mul(scalar, point)))
+        self.expect("PMUL %s k = n" % name, "PMUL", context,
+                    [pb(points[0]), n.to_bytes(curve.nsize, "big")], "RANGE")
+        self.expect("PMUL %s off the curve" % name, "PMUL", context,
+                    [pb(bad), (5).to_bytes(curve.nsize, "big")], "NOT_ON_CURVE")
+
+        cases = [(points[0], rng.randrange(n), points[1], rng.randrange(n)),
+                 (points[0], 0, points[1], 0), (points[0], 3, curve.neg(points[0]), 3),
+                 (small[8], rng.randrange(n), curve.g, rng.randrange(n))]
+        for k, (one, s, two, t) in enumerate(cases):
+            expected = curve.add(curve.mul(s, one), curve.mul(t, two))
+            self.expect("PMUL2 %s case %d" % (name, k), "PMUL2", context,
+                        [pb(one), s.to_bytes(curve.nsize, "big"), pb(two),
+                         t.to_bytes(curve.nsize, "big")], "OK", pb(expected))
+        self.expect("PMUL2 %s t = n" % name, "PMUL2", context,
+                    [pb(points[0]), (1).to_bytes(curve.nsize, "big"), pb(points[1]),
+                     n.to_bytes(curve.nsize, "big")], "RANGE")
+        self.expect("PMUL2 %s Q off the curve" % name, "PMUL2", context,
+                    [pb(points[0]), (1).to_bytes(curve.nsize, "big"), pb(bad),
+                     (1).to_bytes(curve.nsize, "big")], "NOT_ON_CURVE")
+
+    # ED_VERIFY
+    def ed_verify(self, name, context, public, signature, message, expected, digest=None):
+        if digest is None:
+            digest = hashlib.sha512(signature[:32] + public + message).digest()
+        return self.expect("ED_VERIFY %s" % name, "ED_VERIFY", context,
+                           [public, signature, digest], expected)
+
+    def verdict(self, curve, public, signature, message, folder):
+        """NOT_ON_CURVE when A does not decode, otherwise OpenSSL's verdict."""
+        if curve.decode(public) is None:
+            return "NOT_ON_CURVE"
+        return "OK" if openssl_verify(public, message, signature, folder) else "SIG_INVALID"
+
+    def forged(self, curve, rng, a, torsion, message, j=0):
+        """A signature that meets [S]B - [k]A = R for A = [a]B + T and R = [r]B - [j]T.
+
+        The loop draws r until k = j modulo the order of T, so R carries the
+        small-order component -[j]T.
+        """
+        n = curve.n
+        order = 1
+        probe = torsion
+        while probe != (0, 1):
+            probe, order = curve.add(probe, torsion), order + 1
+        public = curve.encode(curve.add(curve.mul(a, curve.g), torsion))
+        shift = curve.neg(curve.mul(j, torsion))
+        while True:
+            r = rng.randrange(n)
+            encoded = curve.encode(curve.add(curve.mul(r, curve.g), shift))
+            k = int.from_bytes(hashlib.sha512(encoded + public + message).digest(), "little") % n
+            if (k - j) % order == 0:
+                return public, encoded + ((r + k * a) % n).to_bytes(32, "little")
+
+    def ed_verify_suite(self, curve, context, rng, folder):
+        n = curve.n
+        for line in open(VECTORS):
+            if line.startswith("#") or not line.strip():
+                continue
+            label, secret, public, message, signature = line.split()
+            secret, public = bytes.fromhex(secret), bytes.fromhex(public)
+            message = b"" if message == "-" else bytes.fromhex(message)
+            signature = bytes.fromhex(signature)
+            self.check("RFC 8032 %s public key" % label, public_key(curve, secret) == public)
+            self.check("RFC 8032 %s accepted by OpenSSL" % label,
+                       openssl_verify(public, message, signature, folder))
+            job = self.ed_verify("RFC 8032 %s" % label, context, public, signature, message, "OK")
+            if job is not None:
+                self.counts["ED_VERIFY"] = job.counts
+            bad = bytearray(signature)
+            bad[5] ^= 0x10
+            self.ed_verify("RFC 8032 %s R changed" % label, context, public, bytes(bad), message,
+                           self.verdict(curve, public, bytes(bad), message, folder))
+
+        # Random OpenSSL signatures, valid and changed
+        for k in range(3 if self.quick else 12):
+            message = rng.randbytes(rng.randrange(0, 200) if k else 0)
+            public, signature = openssl_signature(folder, message)
+            self.ed_verify("OpenSSL signature %d" % k, context, public, signature, message,
+                           self.verdict(curve, public, signature, message, folder))
+            changes = [("R", rng.randrange(32)), ("S", 32 + rng.randrange(31)),
+                       ("message", None)]
+            for part, position in changes:
+                bad, text = bytearray(signature), message
+                if position is None:
+                    text = message + b"x"
+                else:
+                    bad[position] ^= 1 << rng.randrange(8)
+                self.ed_verify("OpenSSL signature %d %s changed" % (k, part), context, public,
+                               bytes(bad), text,
+                               self.verdict(curve, public, bytes(bad), text, folder))
+
+        # S at and above L
+        message = b"scalar range"
+        public, signature = openssl_signature(folder, message)
+        s = int.from_bytes(signature[32:], "little")
+        for label, value in [("S = L", n), ("S = S + L", s + n), ("S = 2^256 - 1", (1 << 256) - 1)]:
+            bad = signature[:32] + value.to_bytes(32, "little")
+            self.ed_verify(label, context, public, bad, message,
+                           self.verdict(curve, public, bad, message, folder))
+            self.check("%s gives SIG_INVALID in OpenSSL" % label,
+                       not openssl_verify(public, message, bad, folder))
+
+        # Lengths
+        digest = hashlib.sha512(signature[:32] + public + message).digest()
+        for label, operands in [("A of 31 bytes", [public[:31], signature, digest]),
+                                ("A of 33 bytes", [public + b"\0", signature, digest]),
+                                ("signature of 63 bytes", [public, signature[:63], digest]),
+                                ("signature of 66 bytes", [public, signature + b"\0\0", digest]),
+                                ("digest of 63 bytes", [public, signature, digest[:63]]),
+                                ("digest of 32 bytes", [public, signature, digest[:32]])]:
+            self.expect("ED_VERIFY %s" % label, "ED_VERIFY", context, operands, "RANGE")
+
+        # Small-order components in A and R
+        small = self.small_order_points(curve, rng)
+        a = clamp_scalar(rng.randbytes(32))[0] % n
+        for order, torsion in sorted(small.items()):
+            for j in sorted({0, 1, order // 2, order - 1}):
+                if self.quick and j not in (0, 1):
+                    continue
+                message = b"order %d shift %d" % (order, j)
+                public, signature = self.forged(curve, rng, a, torsion, message, j)
+                self.ed_verify("A + order %d, R - %d times it" % (order, j), context, public,
+                               signature, message,
+                               self.verdict(curve, public, signature, message, folder))
+            message = b"small A %d" % order
+            public, signature = self.forged(curve, rng, 0, torsion, message, 1 % order)
+            self.ed_verify("A of order %d" % order, context, public, signature, message,
+                           self.verdict(curve, public, signature, message, folder))
+
+        # Encodings of small-order A with y + p or with the sign bit on x = 0
+        neutral = curve.encode((0, 1))
+        public, signature = self.forged(curve, rng, 0, (0, 1), b"neutral A")
+        variants = [("A = (0, 1) with y + p", 1 + curve.p),
+                    ("A = (0, 1) with the sign bit", 1 | 1 << 255),
+                    ("A = (0, 1) with y + p and the sign bit", 1 + curve.p | 1 << 255),
+                    ("A = (0, -1) with the sign bit", curve.p - 1 | 1 << 255),
+                    ("A of order 4 with y + p", curve.p),
+                    ("A of order 4 with y + p and the sign bit", curve.p | 1 << 255)]
+        for label, value in variants:
+            encoded = value.to_bytes(32, "little")
+            message = label.encode()
+            self.check("%s decodes" % label, curve.decode(encoded) is not None)
+            point = curve.decode(encoded)
+            _, signature = self.forged(curve, rng, 0, point, message, 0)
+            self.ed_verify(label, context, encoded, signature, message,
+                           self.verdict(curve, encoded, signature, message, folder))
+            _, signature = self.forged(curve, rng, 0, point, message, 1)
+            self.ed_verify(label + ", R shifted", context, encoded, signature, message,
+                           self.verdict(curve, encoded, signature, message, folder))
+
+        # R with y + p: the neutral R of an [S]B - [k]A at (0, 1) never matches
+        message = b"R with y + p"
+        public, signature = self.forged(curve, rng, 0, (0, 1), message)
+        s = int.from_bytes(signature[32:], "little")
+        for label, r_value in [("R = (0, 1) with y + p", 1 + curve.p),
+                               ("R = (0, 1)", 1)]:
+            bad = r_value.to_bytes(32, "little") + signature[32:]
+            self.ed_verify(label, context, public, bad, message,
+                           self.verdict(curve, public, bad, message, folder))
+        self.check("neutral A and R = [S]B", s >= 0 and public == neutral)
+
+        # A that does not decode
+        while True:
+            y = rng.randrange(curve.p)
+            if curve.x_for(y) is None:
+                break
+        public = y.to_bytes(32, "little")
+        message = b"no point"
+        bad = openssl_signature(folder, message)[1]
+        self.ed_verify("A does not decode", context, public, bad, message, "NOT_ON_CURVE")
+        self.check("A that does not decode fails in OpenSSL",
+                   not openssl_verify(public, message, bad, folder))
+
+    def wrong_form(self, curve, context):
+        self.expect("VERIFY on %s is FORM" % curve.name, "VERIFY", context,
+                    [b"\0" * 64, b"\1" * 64, b"\1" * 32], "FORM")
+        self.expect("KEY_CHECK on %s is FORM" % curve.name, "KEY_CHECK", context,
+                    [curve.point_bytes(curve.g)], "FORM")
+
+
+def verify_counts(rom, entry, runner):
+    """VERIFY on P-256 for the comparison of counts."""
+    import test_ucode
+    curve = test_ucode.openssl_curve("prime256v1")
+    machine = isk_ucsim.Machine(rom, entry)
+    base = test_ucode.Runner(machine, True)
+    context = base.context_load(curve)
+    if context is None:
+        runner.check("CTX_LOAD prime256v1 for the comparison", False)
+        return None
+    rng = random.Random("P-256 comparison")
+    d = rng.randrange(1, curve.n)
+    digest = hashlib.sha256(b"comparison").digest()
+    r, s = test_ucode.sign(curve, d, digest, rng.randrange(1, curve.n))
+    q = curve.mul(d, curve.g)
+    operands = [curve.elem(q[0]) + curve.elem(q[1]),
+                r.to_bytes(curve.nsize, "big") + s.to_bytes(curve.nsize, "big"), digest]
+    status, job = machine.run(machine.defs["ISK_OPC_VERIFY"], context, operands)
+    runner.check("VERIFY prime256v1 for the comparison", status == machine.defs["ISK_ST_OK"])
+    return job.counts
+
+
+def run(rom, entry, quick, seed):
+    machine = isk_ucsim.Machine(rom, entry)
+    runner = EdwardsRunner(machine, quick)
+    rng = random.Random("%d EDWARDS" % seed)
+    name = "EDWARDS"
+    curve = edwards25519()
+    print("curve %s: started" % name)
+    sys.stdout.flush()
+    context = runner.context_load(curve)
+    if context is not None:
+        runner.context_rejects(curve, rng)
+        print("curve %s: context load done, %d passed, %d failed so far" % (
+            name, runner.passed, runner.failed))
+        sys.stdout.flush()
+        runner.wrong_form(curve, context)
+        runner.point_suite(curve, context, rng)
+        print("curve %s: point commands done, %d passed, %d failed so far" % (
+            name, runner.passed, runner.failed))
+        sys.stdout.flush()
+        with tempfile.TemporaryDirectory() as folder:
+            runner.ed_verify_suite(curve, context, rng, folder)
+        print("curve %s: ED_VERIFY done, %d passed, %d failed so far" % (
+            name, runner.passed, runner.failed))
+        sys.stdout.flush()
+    verify = verify_counts(rom, entry, runner)
+    for label, count in sorted(runner.counts.items()) + [("VERIFY prime256v1", verify)]:
+        if count:
+            runner.log.append("  %s: MMUL %d, ALU %d, AUX %d, control %d" % (
+                label, count["MMUL"], count["ALU"], count["AUX"], count["CONTROL"]))
+    return name, runner.passed, runner.failed, runner.log, None
+
+
+if __name__ == "__main__":
+    import argparse
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--rom", default=os.path.join(ROOT, "rtl", "isk_ucode_rom.v"))
+    parser.add_argument("--entry", default=os.path.join(ROOT, "rtl", "isk_ucode_entry.v"))
+    parser.add_argument("--quick", action="store_true")
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    result = run(args.rom, args.entry, args.quick, args.seed)
+    for line in result[3]:
+        print(line)
+    print("%d passed, %d failed" % (result[1], result[2]))
+    sys.exit(1 if result[2] else 0)
