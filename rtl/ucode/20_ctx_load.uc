@@ -22,28 +22,13 @@ ctx_load:
   modchk.p one_p, p_raw
   sync
 
-  # Check n and load the curve
+  # Check n and store both moduli
   modchk.n one_n, n_raw
-  load.p a, opnd=1, part=hi
-  load.p b, opnd=1, part=lo
-  load.p gx, opnd=2, part=hi
-  load.p gy, opnd=2, part=lo
   cst p_raw, field=P
   cst one_p, field=ONE_P
   sync
   cst.n n_raw, field=N
   cst.n one_n, field=ONE_N
-  cmpm.p a
-  br !lt, ctx_load_param
-  cmpm.p b
-  br !lt, ctx_load_param
-  cmpm.p gx
-  br !lt, ctx_load_param
-  cmpm.p gy
-  br !lt, ctx_load_param
-  aclass a
-  cst a, field=A
-  cst b, field=B
 
   # Double R mod m nw times, then square six times
   copy.p r2p, one_p
@@ -70,6 +55,28 @@ ctx_load_double_n:
   mmul.n r2n, r2n, r2n
   cst r2p, field=R2_P
   cst.n r2n, field=R2_N
+
+  # Branch by form
+  formchk
+  brx form_e, ctx_load_e
+  brx form_m, ctx_load_m
+
+  # Load and check the curve
+  load.p a, opnd=1, part=hi
+  load.p b, opnd=1, part=lo
+  load.p gx, opnd=2, part=hi
+  load.p gy, opnd=2, part=lo
+  cmpm.p a
+  br !lt, ctx_load_param
+  cmpm.p b
+  br !lt, ctx_load_param
+  cmpm.p gx
+  br !lt, ctx_load_param
+  cmpm.p gy
+  br !lt, ctx_load_param
+  aclass a
+  cst a, field=A
+  cst b, field=B
 
   # Convert the curve constants
   mmul.p a, a, r2p
@@ -209,6 +216,7 @@ ctx_load_order_store:
   cst r22, field=TAB_Y+28
   cst r19, field=TAB_X+30
   cst r23, field=TAB_Y+30
+ctx_load_commit:
   end
 
 ctx_load_param:
