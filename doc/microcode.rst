@@ -26,9 +26,10 @@ Command                    Effect
 ``UCODE_BUILD`` moves the build folder, and ``UCODE_FLAGS`` passes options to
 ``dv/unit/ucode/test_ucode.py``: ``--quick``, ``--curves secp256k1,secp160r1``
 to check some curves only with the build-V programs, ``--curves-f`` to do the
-same for SIGN, ECDH and KEYGEN, ``--no-modexp`` to leave out MODEXP, ``--jobs
+same for SIGN, ECDH and KEYGEN, ``--curves-m curve25519`` for the M-form
+checks, ``--no-modexp`` to leave out MODEXP, ``--jobs
 N`` for the number of worker processes and ``--seed N``. ``--curves=
---curves-f=`` runs the MODEXP checks alone, which takes a few seconds. The checker prints a line per curve as each group
+--curves-f= --curves-m=`` runs the MODEXP checks alone, which takes a few seconds. The checker prints a line per curve as each group
 of checks (context load, verification, field commands, point commands, and
 for build F each program and the constant-time check) ends. When a curve's
 checks are done it prints their totals and then one line per check,
@@ -248,7 +249,9 @@ Programs
 ==========  ================  ==================================================
 Opcode      Entry             Program
 ==========  ================  ==================================================
-CTX_LOAD    ctx_load          checks, R^2 for both moduli, constants, table
+CTX_LOAD    ctx_load          checks, R^2 for both moduli, then by form W
+                              constants and table, or ``ctx_load_e`` (E) or
+                              ``ctx_load_m`` (M)
 VERIFY      verify            ECDSA verification
 KEY_CHECK   point_check       range and curve check of a public key
 DECOMPRESS  decompress        square root by exponent (p + 1) / 4
@@ -256,7 +259,8 @@ FADD..FEXP  fadd..fexp        raw field commands, mod n when MOD_N is set
 PADD        point_add         affine sum, INFINITY when the sum is at infinity
 PDBL        point_double      affine double, INFINITY when y = 0
 PCHECK      point_check       same program as KEY_CHECK
-PMUL        point_multiply    k P by width-4 wNAF
+PMUL        point_multiply    k P by width-4 wNAF, on M ``mont_pmul``, u of
+                              k (u, v) by the x-only ladder
 PMUL2       point_multiply2   s P + t Q, as two ladders and one addition
 SIGN        sign              ECDSA signature with the slot's key (build F)
 ECDH        ecdh              x of d Q with the slot's key, after a check of
@@ -489,7 +493,9 @@ The program loads p and n raw and runs MODCHK on p, then a SYNC, because the
 MODCHK of n and every micro-op with msel p need p's modulus table entry. A
 second SYNC follows the MODCHK of n. a, b and G must be below p (CTX_PARAM).
 R^2 is R mod m doubled ``nw`` times and then squared six times in Montgomery
-form. P_MINUS_N is p - n only when p > n. The program compares the word counts
+form. The program stores p, n, R mod p, R mod n and both R^2 before it reads
+operand 1, and then branches by form as described in `Montgomery form`_.
+P_MINUS_N is p - n only when p > n. The program compares the word counts
 of p and n with the two loop counters before it subtracts, because a plain
 subtraction over p's words would truncate an n that has one word more.
 
@@ -511,6 +517,122 @@ product of the four Z by one Fermat inversion, and leaves the affine points in
 r16..r23 for eight CSTs. A SYNC separates the CSTs of the constants from the
 CLDs that read them back, because the scoreboard does not track the context
 store.
+
+Montgomery form
+~~~~~~~~~~~~~~~
+
+On an M context CTX_LOAD and PMUL run the x-only Montgomery ladder of RFC
+7748 section 5 on v^2 = u^3 + A u^2 + u. The programs live in
+``25_ctx_load_form.uc`` (the M branch of CTX_LOAD) and ``86_montgomery.uc``
+(the ladder and PMUL).
+
+CTX_LOAD stores p, n and their constants first. FORMCHK then checks the form
+and the cofactor, and ``brx form_e`` and ``brx form_m`` leave for
+``ctx_load_e`` and ``ctx_load_m``. These registers are live at the branch.
+A branch that has stored its constants jumps to ``ctx_load_commit``, which
+needs no register, and a failed check jumps to ``ctx_load_param``.
+
+========  ===================================
+Register  Value at the form branch
+========  ===================================
+r20       p, raw
+r21       n, raw
+r22       R mod p
+r23       R mod n
+r28       R^2 mod p
+r29       R^2 mod n
+========  ===================================
+
+``mont_ladder`` starts from (1 : 0) and (u : 1) and runs one step per digit of
+stream 0, most significant first. SCAL FIXED with w = 1 gives bitlen(m)
+digits, so PMUL takes bitlen(p) steps and the check of n G bitlen(n) steps. A
+step is the macro ``mont_step_ops``, one differential addition and one
+doubling with a24 = (A - 2) / 4. It takes 10 products (four squarings, five
+products and the product by a24), 8 modular additions and subtractions, and
+one NEXTD and three control micro-ops. A one bit runs the macro with the
+registers of the two points exchanged, in place of RFC 7748's conditional
+swap. The macro writes only its four point registers and t0 to t5, so a
+constant-time program can swap the points by SELs at fixed registers and run
+it once per bit.
+
+==========  =========  ===============================================
+Register    Name       Use
+==========  =========  ===============================================
+r16         ladder_u   u of the difference, Montgomery form
+r17         a24        (A - 2) / 4, Montgomery form
+r18, r19    ladder_x2  X and Z of the result
+            ladder_z2
+r20, r21    ladder_x3  X and Z of the result plus (u : 1)
+            ladder_z3
+r6..r11     t0..t5     scratch
+==========  =========  ===============================================
+
+For u not zero and A^2 != 4 no step meets (0 : 0), whether u belongs to the
+curve or to its quadratic twist, so Z is zero exactly when the multiple is the
+point at infinity. Leading zero bits keep (1 : 0) and (u : 1) up to a factor.
+For u = 0 every sum is (0 : 0), the ladder ends with Z = 0 and the result is
+zero, which is the u of (0, 0) and the u that PMUL returns for the point at
+infinity alike.
+
+PMUL loads u and k as elements of p. A u not below p is RANGE. A k below p
+goes on at once, and a larger one is shifted right bitlen(p) times and must
+then be zero (RANGE otherwise), so only a k at or above p pays the 2
+bitlen(p) micro-ops of the test. The ladder starts from u R. A zero Z stores
+u = 0. Otherwise ``inv_p`` inverts Z and two products give the plain X / Z.
+
+The M branch of CTX_LOAD checks A, Gu and Gv against p, rejects A = 2 and
+A = -2 by a compare and an MADD, runs HN and HASSE, stores the constants,
+checks G on the curve and runs the ladder over n from Gu, which must end with
+Z = 0. Every failure is CTX_PARAM. M contexts have no table, no group-order
+record and no a-class, and A_M, B_M and B3_M stay unwritten.
+
+==========  =============================================================
+Field       Value
+==========  =============================================================
+A24_M       (A - 2) / 4, Montgomery form
+GX_M, GY_M  Gu and Gv, Montgomery form
+HN          h n
+TWIST       2 p + 2 - h n, the order of the quadratic twist
+COFACTOR    h
+==========  =============================================================
+
+h reaches the program only through HN, so the program counts the
+subtractions of n that take h n to zero, at most 255 of them. HN and TWIST
+are written over p's words, and TWIST is formed by ADD and SUB over them. When
+bitlen(p) is a multiple of 64 the twist order can need one bit more. The
+field then holds the order less 2^(64 nw), a value below 2 sqrt(p) + 1, where
+a true order is at least p + 1 - 2 sqrt(p), so the reader can tell the two
+apart. curve448 is such a curve. Its twist order has 449 bits, and its field
+holds the order less 2^448. h n is stored the same way, which no curve in the
+checks needs.
+
+``make test-ucode`` prints the counts of CTX_LOAD and of one PMUL with a
+scalar of bitlen(p) bits. These came from curve25519 and curve448.
+
+=====================  =====  =====  ===  =======
+Program, curve         MMUL   ALU    AUX  Control
+=====================  =====  =====  ===  =======
+CTX_LOAD curve25519    2,549  2,073  279  793
+PMUL curve25519        3,061  2,049  523  1,540
+CTX_LOAD curve448      4,479  3,615  472  1,374
+PMUL curve448          5,377  3,593  909  2,698
+=====================  =====  =====  ===  =======
+
+Of PMUL's products on curve25519, 2,550 are the ladder's 255 steps and about
+500 the Fermat inversion in 1-bit windows.
+
+``dv/unit/ucode/test_montgomery.py`` runs the M checks under ``make
+test-ucode``, on curve25519 and curve448 (curve25519 alone with ``--quick``).
+It takes the expected u from a double-and-add over the affine group law of
+B v^2 = u^3 + A u^2 + u, with B = 1 for points of the curve and the least
+nonsquare B for points of the twist, never from the ladder. It also checks the
+vectors of RFC 7748 section 5.2 in ``dv/tests/cases/rfc7748_x.txt`` as PMUL
+with the clamped scalar (the 1,000 iterations only without ``--quick``), and
+compares random X25519 and X448 derivations with ``openssl pkeyutl
+-derive``. The cases include u = 0, u = 1, u = p - 1, the points of order 8 on
+curve25519, twist points, k of 0, 1, n, h n and 2^bitlen(p) - 1, the RANGE
+cases, every field of CTX_LOAD, a failure of each CTX_LOAD check, and FORM for
+the point commands that M does not define.
 
 VERIFY
 ~~~~~~
@@ -721,3 +843,9 @@ On a curve with p <= 2n, SIGN reduces x mod n in p's words and then reads r
 over n's words. This
 needs n to take no more 256-bit beats than p, which fails only when p has
 exactly 256 or 512 bits and n one bit more. No named curve is such a curve.
+
+On M, the check n^2 > 16 p never fails alone. An h n in the Hasse interval
+with h at most 255 and p of at least 160 bits gives an n far above 4 sqrt(p),
+so a load that fails this check also fails the interval, and the checks can
+only show that such a load is rejected. An operand of M's CTX_LOAD with a
+nonzero byte above p's words is RANGE, from the LOAD, as on W.

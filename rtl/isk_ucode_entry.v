@@ -29,109 +29,109 @@ module isk_ucode_entry (
         forms_value = 4'b1111;
       end
       `ISK_OPC_VERIFY: begin
-        entry_value = 12'd682;
+        entry_value = 12'd737;
         valid_value = 1'b1;
         full_only_value = 1'b0;
         forms_value = 4'b0001;
       end
       `ISK_OPC_KEY_CHECK: begin
-        entry_value = 12'd1466;
+        entry_value = 12'd1521;
         valid_value = 1'b1;
         full_only_value = 1'b0;
         forms_value = 4'b0001;
       end
       `ISK_OPC_DECOMPRESS: begin
-        entry_value = 12'd1607;
+        entry_value = 12'd1663;
         valid_value = 1'b1;
         full_only_value = 1'b0;
         forms_value = 4'b0001;
       end
       `ISK_OPC_FADD: begin
-        entry_value = 12'd1341;
+        entry_value = 12'd1396;
         valid_value = 1'b1;
         full_only_value = 1'b0;
         forms_value = 4'b1111;
       end
       `ISK_OPC_FSUB: begin
-        entry_value = 12'd1343;
+        entry_value = 12'd1398;
         valid_value = 1'b1;
         full_only_value = 1'b0;
         forms_value = 4'b1111;
       end
       `ISK_OPC_FMUL: begin
-        entry_value = 12'd1345;
+        entry_value = 12'd1400;
         valid_value = 1'b1;
         full_only_value = 1'b0;
         forms_value = 4'b1111;
       end
       `ISK_OPC_FSQR: begin
-        entry_value = 12'd1347;
+        entry_value = 12'd1402;
         valid_value = 1'b1;
         full_only_value = 1'b0;
         forms_value = 4'b1111;
       end
       `ISK_OPC_FINV: begin
-        entry_value = 12'd1349;
+        entry_value = 12'd1404;
         valid_value = 1'b1;
         full_only_value = 1'b0;
         forms_value = 4'b1111;
       end
       `ISK_OPC_FEXP: begin
-        entry_value = 12'd1351;
+        entry_value = 12'd1406;
         valid_value = 1'b1;
         full_only_value = 1'b0;
         forms_value = 4'b1111;
       end
       `ISK_OPC_PADD: begin
-        entry_value = 12'd1493;
+        entry_value = 12'd1548;
         valid_value = 1'b1;
         full_only_value = 1'b0;
         forms_value = 4'b0011;
       end
       `ISK_OPC_PDBL: begin
-        entry_value = 12'd1477;
+        entry_value = 12'd1532;
         valid_value = 1'b1;
         full_only_value = 1'b0;
         forms_value = 4'b0011;
       end
       `ISK_OPC_PCHECK: begin
-        entry_value = 12'd1466;
+        entry_value = 12'd1521;
         valid_value = 1'b1;
         full_only_value = 1'b0;
         forms_value = 4'b0011;
       end
       `ISK_OPC_PMUL: begin
-        entry_value = 12'd1523;
+        entry_value = 12'd1578;
         valid_value = 1'b1;
         full_only_value = 1'b0;
         forms_value = 4'b0111;
       end
       `ISK_OPC_PMUL2: begin
-        entry_value = 12'd1542;
+        entry_value = 12'd1598;
         valid_value = 1'b1;
         full_only_value = 1'b0;
         forms_value = 4'b0011;
       end
       `ISK_OPC_SIGN: begin
-        entry_value = 12'd2622;
+        entry_value = 12'd2678;
         valid_value = 1'b1;
         full_only_value = 1'b1;
         forms_value = 4'b0001;
       end
       `ISK_OPC_ECDH: begin
-        entry_value = 12'd2654;
+        entry_value = 12'd2710;
         valid_value = 1'b1;
         full_only_value = 1'b1;
         forms_value = 4'b0001;
       end
       `ISK_OPC_KEYGEN: begin
-        entry_value = 12'd2684;
+        entry_value = 12'd2740;
         valid_value = 1'b1;
         full_only_value = 1'b1;
         forms_value = 4'b0001;
       end
       `ISK_OPC_MODEXP: begin
-        entry_value = 12'd2704;
+        entry_value = 12'd2760;
         valid_value = 1'b1;
         full_only_value = 1'b0;
         forms_value = 4'b1111;

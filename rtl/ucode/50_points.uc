@@ -54,6 +54,7 @@ point_add:
 
   # Run s P as 0 G + s P, so the stream-0 digits are all zero
 point_multiply:
+  brx form_m, mont_pmul
   load.n r10, opnd=1
   cmpm.n r10
   br !lt, point_range

@@ -15,6 +15,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.a
 sys.path.insert(0, os.path.join(ROOT, "tools"))
 import isk_ucasm  # noqa: E402
 import isk_ucsim  # noqa: E402
+import test_montgomery  # noqa: E402
 
 CURVES = ["secp256k1", "prime256v1", "secp160r1", "secp384r1", "secp521r1", "brainpoolP256r1",
           "secp224r1"]
@@ -1758,6 +1759,8 @@ def progress(name, runner, what):
 
 def run_curve(job):
     name, rom, entry, quick, seed, full = job
+    if test_montgomery.owns(name):
+        return test_montgomery.run(job)
     if name == "MODEXP":
         return run_modexp(rom, entry, quick, seed, full)
     if full:
@@ -1805,6 +1808,8 @@ def main():
                         help="comma-separated OpenSSL curve names for the build-V programs")
     parser.add_argument("--curves-f", default=None,
                         help="comma-separated OpenSSL curve names for SIGN, ECDH and KEYGEN")
+    parser.add_argument("--curves-m", default=None,
+                        help="comma-separated M curves, curve25519, curve448 or random")
     parser.add_argument("--no-modexp", dest="modexp", action="store_false",
                         help="leave out the MODEXP checks")
     parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1))
@@ -1819,6 +1824,7 @@ def main():
             for full in (True, False) if args.modexp]
     jobs += [(name, args.rom, args.entry, args.quick, args.seed, True)
              for name in args.curves_f.split(",") if name]
+    jobs += test_montgomery.jobs(args.rom, args.entry, args.quick, args.seed, args.curves_m)
     jobs += [(name, args.rom, args.entry, args.quick, args.seed, False)
              for name in args.curves.split(",") if name]
     with multiprocessing.Pool(args.jobs) as pool:
