@@ -632,7 +632,12 @@ compares random X25519 and X448 derivations with ``openssl pkeyutl
 -derive``. The cases include u = 0, u = 1, u = p - 1, the points of order 8 on
 curve25519, twist points, k of 0, 1, n, h n and 2^bitlen(p) - 1, the RANGE
 cases, every field of CTX_LOAD, a failure of each CTX_LOAD check, and FORM for
-the point commands that M does not define.
+the point commands that M does not define. Neither named curve has a point of
+order 2 besides (0, 0), so the checks also run PMUL on a copy of the loaded
+context whose A24_M belongs to a random A with A^2 - 4 a square, which PMUL
+accepts because it reads no other constant of A. ``--curves-m random`` runs
+the same checks on the M curves of ``dv/tests/cases/curves_em.txt``, whose
+orders come from PARI/GP.
 
 VERIFY
 ~~~~~~

@@ -318,6 +318,29 @@ class MontRunner:
                   u_bytes=bytes(9) + curve.elem(curve.g[0]), k_bytes=bytes(9) + b"\x07")
         return job
 
+    def full_torsion_suite(self, curve, context, rng):
+        """PMUL under an A whose A^2 - 4 is a square, set into a copy of the loaded context.
+
+        The ladder reads only A24_M besides p, so this reaches the points of order 2 with
+        u not zero, which no curve of the checks has.
+        """
+        p = curve.p
+        while True:
+            A = rng.randrange(3, p - 2)
+            if square_root(A * A - 4, p) not in (None, 0):
+                break
+        other = MontCurve("%s with A = %#x" % (curve.name, A), p, A, None, None, 0, 0)
+        edited = isk_ucsim.Context(context.form)
+        edited.fields = dict(context.fields)
+        edited.moduli = context.moduli
+        r = 1 << (64 * ((p.bit_length() + 63) // 64))
+        edited.fields[self.d["ISK_CF_A24_M"]] = (A - 2) * pow(4, -1, p) * r % p
+        points = self.two_torsion(other) + [0, 1, p - 1, self.curve_u(other, rng),
+                                            self.twist_u(other, rng)]
+        for u in points:
+            for k in (1, 2, 3, 4, rng.randrange(1 << p.bit_length())):
+                self.pmul(other, edited, "PMUL M %s, u = %#x, k = %#x" % (other.name, u, k), u, k)
+
     def two_torsion(self, curve):
         root = square_root(curve.A * curve.A - 4, curve.p)
         if root is None:
@@ -434,6 +457,7 @@ def curve_checks(runner, curve, rng):
         runner.log.append("  PMUL M %s: MMUL %d, ALU %d, AUX %d, control %d" % (
             curve.name, job.counts["MMUL"], job.counts["ALU"], job.counts["AUX"],
             job.counts["CONTROL"]))
+    runner.full_torsion_suite(curve, context, rng)
     progress(curve.name, runner, "M point multiplication done")
     if curve.function:
         runner.vectors(curve, context)
