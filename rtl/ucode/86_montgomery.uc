@@ -48,7 +48,7 @@ mont_pmul:
   load.p ladder_u, opnd=0
   load.p scalar, opnd=1
   cmpm.p ladder_u
-  br !lt, mont_range
+  br !lt, point_range
   cmpm.p scalar
   br lt, mont_pmul_ladder
   copy.p t0, scalar
@@ -57,7 +57,7 @@ mont_pmul_shift:
   shr.p t0, t0
   loop c0, mont_pmul_shift
   cmp.p t0, t0
-  br !zero, mont_range
+  br !zero, point_range
 
   # Run the ladder from Montgomery u
 mont_pmul_ladder:
@@ -81,6 +81,3 @@ mont_pmul_infinity:
   seti.p t0, value=0
   store.p t0, elem=0
   end
-
-mont_range:
-  fail RANGE
