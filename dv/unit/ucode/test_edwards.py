@@ -14,6 +14,7 @@ import isk_ucsim  # noqa: E402
 
 VECTORS = os.path.join(ROOT, "dv", "tests", "cases", "rfc8032_ed25519.txt")
 SPKI_PREFIX = bytes.fromhex("302a300506032b6570032100")
+JOB = "EDWARDS"
 
 
 def sqrt_mod(value, p):
@@ -547,8 +548,8 @@ def verify_counts(rom, entry, runner):
 def run(rom, entry, quick, seed):
     machine = isk_ucsim.Machine(rom, entry)
     runner = EdwardsRunner(machine, quick)
-    rng = random.Random("%d EDWARDS" % seed)
-    name = "EDWARDS"
+    rng = random.Random("%d %s" % (seed, JOB))
+    name = JOB
     curve = edwards25519()
     print("curve %s: started" % name)
     sys.stdout.flush()
