@@ -256,12 +256,18 @@ VERIFY      verify            ECDSA verification
 KEY_CHECK   point_check       range and curve check of a public key
 DECOMPRESS  decompress        square root by exponent (p + 1) / 4
 FADD..FEXP  fadd..fexp        raw field commands, mod n when MOD_N is set
-PADD        point_add         affine sum, INFINITY when the sum is at infinity
-PDBL        point_double      affine double, INFINITY when y = 0
-PCHECK      point_check       same program as KEY_CHECK
-PMUL        point_multiply    k P by width-4 wNAF, on M ``mont_pmul``, u of
+PADD        point_add         affine sum, INFINITY when the sum is at infinity,
+                              on E ``ed_point_add``
+PDBL        point_double      affine double, INFINITY when y = 0, on E
+                              ``ed_point_double``
+PCHECK      point_check       same program as KEY_CHECK, on E
+                              ``ed_point_check``
+PMUL        point_multiply    k P by width-4 wNAF, on E
+                              ``ed_point_multiply``, on M ``mont_pmul``, u of
                               k (u, v) by the x-only ladder
-PMUL2       point_multiply2   s P + t Q, as two ladders and one addition
+PMUL2       point_multiply2   s P + t Q, as two ladders and one addition, on
+                              E ``ed_point_multiply2``
+ED_VERIFY   ed_verify         Ed25519 verification on an EdDSA context
 SIGN        sign              ECDSA signature with the slot's key (build F)
 ECDH        ecdh              x of d Q with the slot's key, after a check of
                               n Q on a context without the group-order record
@@ -639,6 +645,152 @@ accepts because it reads no other constant of A. ``--curves-m random`` runs
 the same checks on the M curves of ``dv/tests/cases/curves_em.txt``, whose
 orders come from PARI/GP.
 
+Edwards form
+~~~~~~~~~~~~
+
+On an E context the point commands, the E branch of CTX_LOAD and ED_VERIFY
+work on -x^2 + y^2 = 1 + d x^2 y^2 in the extended coordinates of Hisil,
+Wong, Carter and Dawson (x = X / Z, y = Y / Z, T = X Y / Z). The routines
+live in ``80_edwards.uc``, the point commands in ``82_ed_points.uc``,
+ED_VERIFY in ``84_ed_verify.uc`` and the E branch of CTX_LOAD in
+``88_ed_ctx_load.uc``. CTX_LOAD rejects a d that is a square, so the unified
+formulas hold for every pair of points, the neutral element (0, 1), equal and
+opposite points and points of small order included. No routine tests for a
+special case, and no E program completes with INFINITY.
+
+The accumulator keeps T as the two factors E and H of the last doubling or
+addition, and the next addition forms T = E H as its first product. A doubling
+thus takes 7 products and never forms T, which a chain of doublings does not
+need.
+
+==========  =========  ==================================================
+Register    Name       Use
+==========  =========  ==================================================
+r0..r2      ex..ez     X, Y, Z of the accumulator, Montgomery form
+r3, r4      ee, eh     E and H, with T = E H
+r5..r8      cm..cz     cached operand (Y - X, Y + X, 2d T, 2 Z)
+r5, r6      ox, oy     affine operand x and y, Montgomery form
+r9..r13     u0..u4     scratch
+r14, r15    pacc       power and base of ``ed_pow``, otherwise free to
+            pbase      the programs
+r16..r31               table of P, 3P, 5P, 7P, entry k in r16 + k,
+                       r20 + k, r24 + k and r28 + k as cached points, or
+                       the powers of ``ed_pow``
+==========  =========  ==================================================
+
+==============  ========  ====================================================
+Routine         Products  Effect
+==============  ========  ====================================================
+ed_dbl          7         doubles the accumulator
+ed_madd         9         adds the affine (ox, oy), forming 2d x y
+ed_add          8         adds the cached operand
+ed_negate       0         negates the accumulator
+ed_on_curve     4         checks the affine (ox, oy), or fails NOT_ON_CURVE
+ed_qtab         41        builds the cached table of the affine (ox, oy)
+ed_ladder                 runs stream 0 against the G table and stream 1
+                          against the cached table, from the neutral element
+ed_pow          14 + 5 w  pbase^e for the 4-bit digits of stream 0 (w
+                          windows), the powers pbase^0..15 in r16..r31
+ed_to_affine    4 + pow   plain affine (ox, oy) of the accumulator by Z^(p - 2)
+ed_decode       11 + pow  RFC 8032 decoding of the encoding in u0 into
+                          Montgomery (ox, oy), or NOT_ON_CURVE
+==============  ========  ====================================================
+
+The bodies are also macros (``ed_dbl_ops``, ``ed_madd_ops``, ``ed_add_ops``,
+``ed_cache_ops``, ``ed_curve_ops``), and none of them branches or picks a
+register by data, so a constant-time program can run them over regular
+digits and pick table entries by selects. The G table holds affine points, so
+``ed_madd`` spends two products on 2d x y that a stored third coordinate
+would save. The constant store has no room for 16 more fields.
+
+``ed_ladder`` skips the doublings while INF marks the accumulator as still
+neutral, and the first addition adds to (0 : 1 : 1) with E = 0 and H = 1. A
+negative G digit negates x, and a negative table digit swaps Y - X and Y + X
+and negates 2d T.
+
+``ed_decode`` splits the encoding at bit 255, forming 2^255 as the all-ones
+value of p's four words shifted right and plus one, and reduces a y not below
+p by one subtraction. It computes x = u v^3 (u v^7)^((p - 5) / 8) with
+u = y^2 - 1 and v = d y^2 + 1, accepts v x^2 = u, multiplies x by SQRTM1_M when
+v x^2 = -u, and fails NOT_ON_CURVE otherwise. x then takes the parity of the
+sign bit by an MNEG, which leaves x = 0 at zero whatever the sign bit says.
+
+Raw commands on E
+~~~~~~~~~~~~~~~~~
+
+PCHECK, PDBL, PADD, PMUL and PMUL2 branch by ``brx form_e`` at their first
+micro-op. Each point operand is loaded and checked as on W (RANGE, then
+NOT_ON_CURVE by ``ed_on_curve``). PMUL runs k P as 0 G + k P through
+``ed_qtab`` and ``ed_ladder``, and PMUL2 runs s P that way, converts it to
+affine, keeps it in r14 and r15 and adds it to t Q by ``ed_madd``. Every
+result goes through ``ed_to_affine`` and is stored as big-endian x and y.
+
+CTX_LOAD of form E
+~~~~~~~~~~~~~~~~~~
+
+``ctx_load_e`` starts at the form branch of CTX_LOAD, where FORMCHK has
+already checked p = 1 mod 4 and h. It loads d, Gx and Gy and fails CTX_PARAM
+for any of them not below p, for d = 0 and for d = p - 1. It stores D_M, D2_M,
+GX_M and GY_M, checks G on the curve, and checks d^((p - 1) / 2) = -1 by
+``ed_pow``. When p = 5 mod 8 a second ``ed_pow`` stores SQRTM1_M =
+2^((p - 1) / 4). The table is built as on W, four points at a time from
+2G as a cached operand, with one Fermat inversion by ``inv_p`` per batch.
+After a SYNC, ``ed_ladder`` computes (n - 1) G over the new table, and the
+load commits only when it equals -G, which is n G = (0, 1) with a scalar
+that the wNAF recoder accepts.
+
+ED_VERIFY
+~~~~~~~~~
+
+ED_VERIFY loads every operand with ``exact=1`` and ``.p``, so operands of
+other lengths than 32, 64 and 64 bytes give RANGE. S not below n gives
+SIG_INVALID. The two 256-bit halves of the digest are loaded as
+little-endian elements and each is reduced below n by subtracting n 2^j
+where it fits, from the largest j for which n 2^j fits the words of n down
+to j = 0. A Montgomery product of the high half by R2_N gives it times
+R = 2^256 mod n, and an MADD adds the low half, so k takes one product and a
+few dozen ALU micro-ops, and no product sees an operand above n.
+
+The program decodes A, negates its x, recodes S into stream 0 with w = 6 and
+k into stream 1 with w = 4, builds the table of -A and runs ``ed_ladder``
+once. The result goes through ``ed_to_affine``, and R is split like A. The
+job ends with OK when the y of R, compared as an integer, equals the affine y
+and the sign bit of R equals the parity of x, and with SIG_INVALID otherwise.
+An R whose y is not below p therefore never matches.
+
+``make test-ucode`` prints the counts of CTX_LOAD, one PMUL and the last RFC
+8032 vector on edwards25519, and of one VERIFY on P-256 for comparison. These
+came from the run on the committed ROM.
+
+=========================  =====  =====  =====  =======
+Program, curve             MMUL   ALU    AUX    Control
+=========================  =====  =====  =====  =======
+CTX_LOAD edwards25519      4,843  2,161  1,809  5,119
+PMUL edwards25519          2,547  2,442  599    1,988
+ED_VERIFY edwards25519     3,216  2,838  780    2,349
+VERIFY P-256               3,713  4,061  700    2,282
+=========================  =====  =====  =====  =======
+
+Of ED_VERIFY's products, about 330 go to each of the two powers (the square
+root of A and the inversion of Z), 41 to the table of -A and about 2,500 to
+the ladder. The two powers are single chains of dependent products, which
+VERIFY avoids for its inversion by weaving. The simulator does not model
+issue timing, so the cycles per verification are not measured here.
+
+``dv/unit/ucode/test_edwards.py`` runs the E checks under ``make test-ucode``
+on edwards25519. It takes expected points from an affine double-and-add over
+the Edwards addition law, expected signature verdicts from ``openssl dgst
+-verify`` and expected decodings from a Python decoder written from RFC 8032
+with OpenSSL's departures. The cases are the RFC 8032 section 7.1 vectors in
+``dv/tests/cases/rfc8032_ed25519.txt`` (checked against OpenSSL and against a
+public key derived from each secret key), random OpenSSL signatures with R,
+S or the message changed, S = L, S + L and 2^256 - 1, wrong operand
+lengths, A and R with components of order 1, 2, 4 and 8, encodings of A with
+y + p or with the sign bit on x = 0, R with y + p, an A that does not decode,
+every check of the E branch of CTX_LOAD failing alone, FORM for VERIFY and
+KEY_CHECK, and the raw commands on random points, on the points of order 1 to
+8, on P + (-P), on the neutral element and with k of 0, 1, 2 and n - 1.
+
 VERIFY
 ~~~~~~
 
@@ -854,3 +1006,9 @@ with h at most 255 and p of at least 160 bits gives an n far above 4 sqrt(p),
 so a load that fails this check also fails the interval, and the checks can
 only show that such a load is rejected. An operand of M's CTX_LOAD with a
 nonzero byte above p's words is RANGE, from the LOAD, as on W.
+
+ED_VERIFY reduces the digest halves in the words of n, which hold 256 bits
+only when n has more than 192 bits. An EdDSA context whose curve has h n
+points has such an n, because h is at most 255, but CTX_LOAD of form E does
+not check the number of points. On a context with a shorter n ED_VERIFY
+reads the digest and S over n's three words and gives no meaningful verdict.
