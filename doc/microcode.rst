@@ -692,6 +692,8 @@ ed_ladder                 runs stream 0 against the G table and stream 1
 ed_pow          14 + 5 w  pbase^e for the 4-bit digits of stream 0 (w
                           windows), the powers pbase^0..15 in r16..r31
 ed_to_affine    4 + pow   plain affine (ox, oy) of the accumulator by Z^(p - 2)
+ed_encode       4 + pow   the 256-bit encoding of the accumulator into u0,
+                          plain y plus 2^255 when x is odd
 ed_decode       11 + pow  RFC 8032 decoding of the encoding in u0 into
                           Montgomery (ox, oy), or NOT_ON_CURVE
 ==============  ========  ====================================================
@@ -753,10 +755,10 @@ few dozen ALU micro-ops, and no product sees an operand above n.
 
 The program decodes A, negates its x, recodes S into stream 0 with w = 6 and
 k into stream 1 with w = 4, builds the table of -A and runs ``ed_ladder``
-once. The result goes through ``ed_to_affine``, and R is split like A. The
-job ends with OK when the y of R, compared as an integer, equals the affine y
-and the sign bit of R equals the parity of x, and with SIG_INVALID otherwise.
-An R whose y is not below p therefore never matches.
+once. ``ed_encode`` then encodes the result, and the job ends with OK when
+the encoding equals the first 32 bytes of operand 1 read as a little-endian
+integer, and with SIG_INVALID otherwise. An R whose y is not below p
+therefore never matches.
 
 ``make test-ucode`` prints the counts of CTX_LOAD, one PMUL and the last RFC
 8032 vector on edwards25519, and of one VERIFY on P-256 for comparison. These

@@ -47,7 +47,7 @@ module isk_ucode_entry (
         forms_value = 4'b0001;
       end
       `ISK_OPC_ED_VERIFY: begin
-        entry_value = 12'd3320;
+        entry_value = 12'd3333;
         valid_value = 1'b1;
         full_only_value = 1'b0;
         forms_value = 4'b1000;

@@ -279,6 +279,23 @@ ed_to_affine:
   mmul.p oy, oy, u1
   ret
 
+# Encoding of the accumulator into u0: plain y, plus 2^255 when x is odd
+ed_encode:
+  call ed_to_affine
+  seti.p u1, value=0
+  seti.p u2, value=1
+  sub.p u3, u1, u2
+  shr.p u3, u3
+  add.p u3, u3, u2
+  shr.p u4, ox
+  add.p u4, u4, u4
+  sub.p u4, ox, u4
+  copy.p u0, oy
+  br zero, ed_encode_done
+  add.p u0, oy, u3
+ed_encode_done:
+  ret
+
 # Split a 256-bit encoding: y = value mod 2^255 and sign = bit 255
 #
 # 2^255 is formed from the all-ones value over the four words of a 255-bit p.

@@ -56,22 +56,11 @@ ed_verify_combine:
   call ed_qtab
   call ed_ladder
 
-  # Compare the encoding of [S]B - [k]A with R
-  call ed_to_affine
-  load.p u0, opnd=1, part=hi, kind=raw, le=1, exact=1
-  ed_split u0, r7, r8
-  cmp.p r7, oy
+  # Compare the encoding of [S]B - [k]A with R as integers
+  call ed_encode
+  load.p r7, opnd=1, part=hi, kind=raw, le=1, exact=1
+  cmp.p u0, r7
   br !eq, ed_verify_invalid
-  shr.p u4, ox
-  add.p u4, u4, u4
-  sub.p u4, ox, u4
-  br zero, ed_verify_even
-  cmp.p r8, r8
-  br zero, ed_verify_invalid
-  end
-ed_verify_even:
-  cmp.p r8, r8
-  br !zero, ed_verify_invalid
   end
 
 ed_verify_invalid:
