@@ -694,7 +694,7 @@ ed_pow          14 + 5 w  pbase^e for the 4-bit digits of stream 0 (w
 ed_to_affine    4 + pow   plain affine (ox, oy) of the accumulator by Z^(p - 2)
 ed_encode       4 + pow   the 256-bit encoding of the accumulator into u0,
                           plain y plus 2^255 when x is odd
-ed_decode       11 + pow  RFC 8032 decoding of the encoding in u0 into
+ed_decode       15 + pow  RFC 8032 decoding of the encoding in u0 into
                           Montgomery (ox, oy), or NOT_ON_CURVE
 ==============  ========  ====================================================
 
@@ -761,15 +761,15 @@ integer, and with SIG_INVALID otherwise. An R whose y is not below p
 therefore never matches.
 
 ``make test-ucode`` prints the counts of CTX_LOAD, one PMUL and the last RFC
-8032 vector on edwards25519, and of one VERIFY on P-256 for comparison. These
-came from the run on the committed ROM.
+8032 vector on edwards25519, and of one VERIFY on P-256 with a 32-byte digest
+for comparison. It gave these counts.
 
 =========================  =====  =====  =====  =======
 Program, curve             MMUL   ALU    AUX    Control
 =========================  =====  =====  =====  =======
 CTX_LOAD edwards25519      4,843  2,161  1,809  5,119
-PMUL edwards25519          2,547  2,442  599    1,988
-ED_VERIFY edwards25519     3,216  2,838  780    2,349
+PMUL edwards25519          2,522  2,405  599    1,970
+ED_VERIFY edwards25519     3,216  2,837  780    2,349
 VERIFY P-256               3,713  4,061  700    2,282
 =========================  =====  =====  =====  =======
 
