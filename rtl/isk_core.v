@@ -121,6 +121,8 @@ module isk_core #(
   wire [`ISK_CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_p;
   wire [`ISK_CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_n;
   wire [`ISK_CTXS*`ISK_ACLASS_W-1:0] ctx_aclass;
+  wire [`ISK_CTXS*`ISK_FORM_W-1:0] ctx_form;
+  wire [`ISK_CTXS-1:0] ctx_eddsa;
   wire inval_valid;
   wire [`ISK_CTXS-1:0] inval_mask;
   wire [`ISK_CTXS-1:0] inval_refused;
@@ -130,6 +132,7 @@ module isk_core #(
   wire [`ISK_CTX_W-1:0] ref_dec_ctx;
   wire load_begin_valid;
   wire [`ISK_CTX_W-1:0] load_begin_ctx;
+  wire [`ISK_FORM_W-1:0] load_begin_form;
   wire load_end_valid;
   wire [`ISK_CTX_W-1:0] load_end_ctx;
   wire load_end_ok;
@@ -686,12 +689,15 @@ module isk_core #(
       .ctx_bitlen_p      (ctx_bitlen_p),
       .ctx_bitlen_n      (ctx_bitlen_n),
       .ctx_aclass        (ctx_aclass),
+      .ctx_form          (ctx_form),
+      .ctx_eddsa         (ctx_eddsa),
       .m_ref_inc_valid   (ref_inc_valid),
       .m_ref_inc_ctx     (ref_inc_ctx),
       .m_ref_dec_valid   (ref_dec_valid),
       .m_ref_dec_ctx     (ref_dec_ctx),
       .m_load_begin_valid(load_begin_valid),
       .m_load_begin_ctx  (load_begin_ctx),
+      .m_load_begin_form (load_begin_form),
       .m_load_end_valid  (load_end_valid),
       .m_load_end_ctx    (load_end_ctx),
       .m_load_end_ok     (load_end_ok),
@@ -757,12 +763,15 @@ module isk_core #(
       .ctx_bitlen_p      (ctx_bitlen_p),
       .ctx_bitlen_n      (ctx_bitlen_n),
       .ctx_aclass        (ctx_aclass),
+      .ctx_form          (ctx_form),
+      .ctx_eddsa         (ctx_eddsa),
       .s_ref_inc_valid   (ref_inc_valid),
       .s_ref_inc_ctx     (ref_inc_ctx),
       .s_ref_dec_valid   (ref_dec_valid),
       .s_ref_dec_ctx     (ref_dec_ctx),
       .s_load_begin_valid(load_begin_valid),
       .s_load_begin_ctx  (load_begin_ctx),
+      .s_load_begin_form (load_begin_form),
       .s_load_end_valid  (load_end_valid),
       .s_load_end_ctx    (load_end_ctx),
       .s_load_end_ok     (load_end_ok),

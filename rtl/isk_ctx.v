@@ -14,17 +14,20 @@ module isk_ctx (
     output wire [`ISK_CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_p,
     output wire [`ISK_CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_n,
     output wire [`ISK_CTXS*`ISK_ACLASS_W-1:0] ctx_aclass,
+    output wire [  `ISK_CTXS*`ISK_FORM_W-1:0] ctx_form,
+    output wire [              `ISK_CTXS-1:0] ctx_eddsa,
 
     // reference counting and load bracketing from isk_seq
-    input wire                  s_ref_inc_valid,
-    input wire [`ISK_CTX_W-1:0] s_ref_inc_ctx,
-    input wire                  s_ref_dec_valid,
-    input wire [`ISK_CTX_W-1:0] s_ref_dec_ctx,
-    input wire                  s_load_begin_valid,
-    input wire [`ISK_CTX_W-1:0] s_load_begin_ctx,
-    input wire                  s_load_end_valid,
-    input wire [`ISK_CTX_W-1:0] s_load_end_ctx,
-    input wire                  s_load_end_ok,
+    input wire                   s_ref_inc_valid,
+    input wire [ `ISK_CTX_W-1:0] s_ref_inc_ctx,
+    input wire                   s_ref_dec_valid,
+    input wire [ `ISK_CTX_W-1:0] s_ref_dec_ctx,
+    input wire                   s_load_begin_valid,
+    input wire [ `ISK_CTX_W-1:0] s_load_begin_ctx,
+    input wire [`ISK_FORM_W-1:0] s_load_begin_form,
+    input wire                   s_load_end_valid,
+    input wire [ `ISK_CTX_W-1:0] s_load_end_ctx,
+    input wire                   s_load_end_ok,
 
     // software invalidate from isk_regs
     input  wire                 s_inval_valid,
@@ -89,6 +92,8 @@ module isk_ctx (
   localparam integer COUNT_W = 5;
   localparam integer PORTS = `ISK_MOD_PORTS;
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
+  localparam [`ISK_BITLEN_W-1:0] EDDSA_BITS = 10'd255;
+  localparam [2:0] EDDSA_P_MOD8 = 3'd5;
 
   // Per-context state
   reg  [`ISK_CTXS-1:0] refused_reg;
@@ -104,12 +109,17 @@ module isk_ctx (
       reg busy_reg;
       reg [`ISK_GEN_W-1:0] gen_reg;
       reg [`ISK_ACLASS_W-1:0] aclass_reg;
+      reg [`ISK_FORM_W-1:0] load_form_reg;
+      reg [`ISK_FORM_W-1:0] form_reg;
+      reg eddsa_prime_reg;
+      reg eddsa_reg;
 
       wire inc_hit = s_ref_inc_valid && (s_ref_inc_ctx == k);
       wire dec_hit = s_ref_dec_valid && (s_ref_dec_ctx == k);
       wire begin_hit = s_load_begin_valid && (s_load_begin_ctx == k);
       wire end_hit = s_load_end_valid && (s_load_end_ctx == k);
       wire inval_hit = s_inval_valid && s_inval_mask[k];
+      wire p_wr_hit = s_mod_wr_valid && (s_mod_wr_ctx == k) && (s_mod_wr_msel == `ISK_MSEL_P);
 
       // Refuse an invalidate of a context in use or about to be
       wire inval_ok = inval_hit && (state_reg != `ISK_CTX_LOADING) && (count_reg == 0) &&
@@ -139,14 +149,35 @@ module isk_ctx (
           busy_reg   <= 1'b0;
           gen_reg    <= {`ISK_GEN_W{1'b0}};
           aclass_reg <= `ISK_ACLASS_GEN;
+          load_form_reg <= `ISK_FORM_WEIER;
+          form_reg <= `ISK_FORM_WEIER;
+          eddsa_prime_reg <= 1'b0;
+          eddsa_reg <= 1'b0;
         end else begin
           state_reg <= state_next;
           count_reg <= count_next;
           busy_reg  <= (count_next != 0);
           if (begin_hit) gen_reg <= gen_reg + 1'b1;
           if (s_aclass_wr_valid && (s_aclass_wr_ctx == k)) aclass_reg <= s_aclass_wr_class;
+
+          // Take the form of a load that ends OK
+          if (begin_hit) begin
+            load_form_reg <= s_load_begin_form;
+            form_reg <= `ISK_FORM_WEIER;
+            eddsa_reg <= 1'b0;
+          end else if (end_hit && s_load_end_ok) begin
+            form_reg  <= load_form_reg;
+            eddsa_reg <= (load_form_reg == `ISK_FORM_EDWARDS) && eddsa_prime_reg;
+          end
+          if (p_wr_hit)
+            eddsa_prime_reg <= (s_mod_wr_bitlen == EDDSA_BITS) && (s_mod_wr_m[2:0] == EDDSA_P_MOD8);
         end
       end
+
+      // Show the form only while the context is VALID
+      wire valid = (state_reg == `ISK_CTX_VALID);
+      assign ctx_form[k*`ISK_FORM_W+:`ISK_FORM_W] = valid ? form_reg : `ISK_FORM_WEIER;
+      assign ctx_eddsa[k] = valid && eddsa_reg;
 
       assign ctx_state[k*`ISK_CTX_ST_W+:`ISK_CTX_ST_W] = state_reg;
       assign ctx_busy[k] = busy_reg;

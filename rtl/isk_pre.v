@@ -72,6 +72,7 @@ module isk_pre (
   localparam [`ISK_BITLEN_W-1:0] P_MAX = 10'd521;
   localparam [`ISK_BITLEN_W-1:0] N_MIN = 10'd160;
 
+  localparam integer SUB_W = 4;
   localparam integer STATE_W = 5;
   localparam [STATE_W-1:0] ST_IDLE = 5'd0;
   localparam [STATE_W-1:0] ST_READ = 5'd1;
@@ -91,6 +92,11 @@ module isk_pre (
   localparam [STATE_W-1:0] ST_LBIT = 5'd15;
   localparam [STATE_W-1:0] ST_LCHECK = 5'd16;
   localparam [STATE_W-1:0] ST_LWRITE = 5'd17;
+  localparam [STATE_W-1:0] ST_FWAIT = 5'd18;
+  localparam [STATE_W-1:0] ST_FCHECK = 5'd19;
+  localparam [STATE_W-1:0] ST_FSTART = 5'd20;
+  localparam [STATE_W-1:0] ST_FRUN = 5'd21;
+  localparam [STATE_W-1:0] ST_HWRITE = 5'd22;
 
   // Long moduli: 8 registers of 2 beats, word counts above 16 and 32
   localparam integer LBEAT_W = 4;
@@ -123,6 +129,9 @@ module isk_pre (
   reg  [               1:0] rd_beat_reg;
   reg  [               1:0] rsp_beat_reg;
   reg  [ `ISK_STATUS_W-1:0] status_reg;
+  reg  [         SUB_W-1:0] sub_reg;
+  reg  [               1:0] form_reg;
+  reg  [               7:0] cofactor_reg;
 
   // Datapath
   reg  [         REG_W-1:0] value_reg;
@@ -145,6 +154,13 @@ module isk_pre (
   // Bit length of p per context for the n check
   reg  [ `ISK_BITLEN_W-1:0] pbits_reg                           [0:`ISK_CTXS-1];
 
+  // Cofactor product and Hasse check results
+  wire                      form_done;
+  wire                      form_pass;
+  wire                      form_msel;
+  wire [         REG_W-1:0] form_product;
+
+  wire [         SUB_W-1:0] sub = s_uop_imm[`ISK_PR_SUB];
   wire                      accept = s_uop_valid && s_uop_ready;
   wire                      rd_grant = m_rd_valid && m_rd_ready;
   wire                      wr_grant = m_wr_valid && m_wr_ready;
@@ -223,14 +239,23 @@ module isk_pre (
     end else begin
       case (state_reg)
         ST_IDLE: begin
-          if (accept) state_reg <= (s_uop_imm[3:0] == `ISK_PR_LCHK) ? ST_LREAD : ST_READ;
+          if (accept) begin
+            case (sub)
+              `ISK_PR_LCHK: state_reg <= ST_LREAD;
+              `ISK_PR_FORMCHK: state_reg <= ST_FWAIT;
+              `ISK_PR_HN: state_reg <= ST_FSTART;
+              default: state_reg <= ST_READ;
+            endcase
+          end
         end
         ST_READ: begin
           if (rd_grant && m_rd_final) state_reg <= ST_WAIT;
         end
         ST_WAIT: begin
           if (m_rd_rsp_valid && (rsp_beat_reg == last_reg)) begin
-            state_reg <= aclass_reg ? ST_CLASS : ST_FIND_WORD;
+            if (aclass_reg) state_reg <= ST_CLASS;
+            else if (sub_reg == `ISK_PR_HASSE) state_reg <= ST_FSTART;
+            else state_reg <= ST_FIND_WORD;
           end
         end
         ST_FIND_WORD: state_reg <= ST_FIND_BIT;
@@ -265,6 +290,15 @@ module isk_pre (
         ST_LWRITE: begin
           if (wr_grant && m_wr_final) state_reg <= ST_DONE;
         end
+        ST_FWAIT: state_reg <= ST_FCHECK;
+        ST_FCHECK: state_reg <= ST_DONE;
+        ST_FSTART: state_reg <= ST_FRUN;
+        ST_FRUN: begin
+          if (form_done) state_reg <= (sub_reg == `ISK_PR_HN) ? ST_HWRITE : ST_DONE;
+        end
+        ST_HWRITE: begin
+          if (wr_grant && m_wr_final) state_reg <= ST_DONE;
+        end
         default: state_reg <= ST_IDLE;
       endcase
     end
@@ -273,15 +307,18 @@ module isk_pre (
   // Latch the request
   always @(posedge clk) begin
     if (accept) begin
-      slot_reg   <= s_uop_slot;
-      ctx_reg    <= s_uop_ctx;
-      msel_reg   <= s_uop_msel;
-      dst_reg    <= s_uop_dst;
-      srca_reg   <= s_uop_srca;
-      nw_reg     <= s_uop_nw;
-      aclass_reg <= (s_uop_imm[3:0] == `ISK_PR_ACLASS);
-      long_reg   <= (s_uop_imm[3:0] == `ISK_PR_LCHK);
-      last_reg   <= (s_uop_imm[3:0] == `ISK_PR_ACLASS) ? last_beat(s_uop_nw) : 2'd2;
+      slot_reg     <= s_uop_slot;
+      ctx_reg      <= s_uop_ctx;
+      msel_reg     <= s_uop_msel;
+      dst_reg      <= s_uop_dst;
+      srca_reg     <= s_uop_srca;
+      nw_reg       <= s_uop_nw;
+      aclass_reg   <= (sub == `ISK_PR_ACLASS);
+      long_reg     <= (sub == `ISK_PR_LCHK);
+      last_reg     <= (sub == `ISK_PR_ACLASS) ? last_beat(s_uop_nw) : 2'd2;
+      sub_reg      <= sub;
+      form_reg     <= s_uop_imm[`ISK_PR_FORM];
+      cofactor_reg <= s_uop_imm[`ISK_PR_COFACTOR];
     end else if (state_reg == ST_CHECK) begin
       nw_reg <= bitlen_nw;
     end
@@ -399,17 +436,44 @@ module isk_pre (
     end
   end
 
+  // Check the form, and for E and M the cofactor, against p
+  wire form_curve = (form_reg == `ISK_FORM_EDWARDS) || (form_reg == `ISK_FORM_MONT);
+  wire form_ok = (form_reg == `ISK_FORM_WEIER) || (form_curve && (cofactor_reg != 8'd0) &&
+      ((form_reg != `ISK_FORM_EDWARDS) || (m_mod_m[1:0] == 2'b01)));
+
   // Status
+  wire sub_known = (sub == `ISK_PR_MODCHK) || (sub == `ISK_PR_ACLASS) || (sub == `ISK_PR_LCHK) ||
+      (sub == `ISK_PR_FORMCHK) || (sub == `ISK_PR_HN) || (sub == `ISK_PR_HASSE);
+
   always @(posedge clk) begin
     if (accept) begin
-      status_reg <= ((s_uop_imm[3:0] == `ISK_PR_MODCHK) || (s_uop_imm[3:0] == `ISK_PR_ACLASS) ||
-          (s_uop_imm[3:0] == `ISK_PR_LCHK)) ? `ISK_ST_OK : `ISK_ST_BAD_OPCODE;
+      status_reg <= sub_known ? `ISK_ST_OK : `ISK_ST_BAD_OPCODE;
     end else if ((state_reg == ST_CHECK) && !(odd_ok && range_ok)) begin
       status_reg <= `ISK_ST_CTX_PARAM;
     end else if ((state_reg == ST_LCHECK) && !lok_reg) begin
       status_reg <= `ISK_ST_MODULUS;
+    end else if ((state_reg == ST_FCHECK) && !form_ok) begin
+      status_reg <= `ISK_ST_CTX_PARAM;
+    end else if ((state_reg == ST_FRUN) && form_done && (sub_reg == `ISK_PR_HASSE) && !form_pass) begin
+      status_reg <= `ISK_ST_CTX_PARAM;
     end
   end
+
+  // h n and the Hasse check
+
+  isk_pre_form u_form (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (state_reg == ST_FSTART),
+      .hasse   (sub_reg == `ISK_PR_HASSE),
+      .cofactor(cofactor_reg),
+      .hn      (value_reg),
+      .mod_msel(form_msel),
+      .mod_m   (m_mod_m),
+      .done    (form_done),
+      .pass    (form_pass),
+      .product (form_product)
+  );
 
   // Word count and m'
   always @(posedge clk) begin
@@ -476,7 +540,7 @@ module isk_pre (
 
   // Write R mod m and the table entry
   always @(posedge clk) begin
-    if (state_reg == ST_SELECT) wr_beat_reg <= 2'd0;
+    if ((state_reg == ST_SELECT) || (state_reg == ST_FSTART)) wr_beat_reg <= 2'd0;
     else if (wr_grant) wr_beat_reg <= wr_beat_reg + 2'd1;
   end
 
@@ -503,7 +567,7 @@ module isk_pre (
   end
 
   assign m_mod_ctx = ctx_reg;
-  assign m_mod_msel = `ISK_MSEL_P;
+  assign m_mod_msel = form_msel;
 
   assign m_mod_wr_valid = table_wr_reg;
   assign m_mod_wr_ctx = ctx_reg;
@@ -536,16 +600,22 @@ module isk_pre (
   wire [BEAT_W-1:0] lwr_data = (lwr_beat_reg == 2'd0) ?
       {{(BEAT_W - 2 * WORD_W) {1'b0}}, linfo, mprime_reg} : {BEAT_W{1'b0}};
 
-  assign m_wr_valid = (state_reg == ST_WRITE) || lwrite;
+  // HN writes its product over all three beats
+  wire hwrite = (state_reg == ST_HWRITE);
+  wire [REG_W-1:0] wr_value = hwrite ? form_product : x_reg;
+
+  assign m_wr_valid = (state_reg == ST_WRITE) || lwrite || hwrite;
   assign m_wr_slot = slot_reg;
   assign m_wr_reg = dst_reg;
   assign m_wr_beat = lwrite ? lwr_beat_reg : wr_beat_reg;
-  assign m_wr_final = lwrite ? (lwr_beat_reg == 2'd2) : (wr_beat_reg == wr_last);
+  assign m_wr_final = lwrite ? (lwr_beat_reg == 2'd2) : hwrite ? (wr_beat_reg == 2'd2) :
+      (wr_beat_reg == wr_last);
   assign m_wr_data = lwrite ? lwr_data : (wr_beat_reg == 2'd2) ?
-      {{(BEAT_W - WORD_W) {1'b0}}, x_reg[2*BEAT_W+:WORD_W]} :
-      x_reg[wr_beat_reg[0]*BEAT_W+:BEAT_W];
+      {{(BEAT_W - WORD_W) {1'b0}}, wr_value[2*BEAT_W+:WORD_W]} :
+      wr_value[wr_beat_reg[0]*BEAT_W+:BEAT_W];
 
-  wire unused_pre = ^{s_uop_op, s_uop_imm[`ISK_UOP_IMM_W-1:4], bitlen_round[`ISK_BITLEN_W],
+  wire unused_pre = ^{s_uop_op, s_uop_imm[`ISK_UOP_IMM_W-1:16], s_uop_imm[7:6],
+      bitlen_round[`ISK_BITLEN_W],
       bitlen_round[5:0], hensel_sum[0]};
 
   // Completion

@@ -37,12 +37,15 @@ module isk_seq #(
     input  wire [`ISK_CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_p,
     input  wire [`ISK_CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_n,
     input  wire [`ISK_CTXS*`ISK_ACLASS_W-1:0] ctx_aclass,
+    input  wire [  `ISK_CTXS*`ISK_FORM_W-1:0] ctx_form,
+    input  wire [              `ISK_CTXS-1:0] ctx_eddsa,
     output wire                               m_ref_inc_valid,
     output wire [             `ISK_CTX_W-1:0] m_ref_inc_ctx,
     output wire                               m_ref_dec_valid,
     output wire [             `ISK_CTX_W-1:0] m_ref_dec_ctx,
     output wire                               m_load_begin_valid,
     output wire [             `ISK_CTX_W-1:0] m_load_begin_ctx,
+    output wire [            `ISK_FORM_W-1:0] m_load_begin_form,
     output wire                               m_load_end_valid,
     output wire [             `ISK_CTX_W-1:0] m_load_end_ctx,
     output wire                               m_load_end_ok,
@@ -137,8 +140,11 @@ module isk_seq #(
       .s_start_ready     (s_start_ready),
       .s_start_opcode    (s_start_opcode),
       .s_start_ctx       (s_start_ctx),
+      .s_start_flags     (s_start_flags),
       .ctx_state         (ctx_state),
       .ctx_busy          (ctx_busy),
+      .ctx_form          (ctx_form),
+      .ctx_eddsa         (ctx_eddsa),
       .start_fire        (start_fire),
       .start_status      (start_status),
       .start_accept      (start_accept),
@@ -148,7 +154,8 @@ module isk_seq #(
       .m_ref_inc_valid   (m_ref_inc_valid),
       .m_ref_inc_ctx     (m_ref_inc_ctx),
       .m_load_begin_valid(m_load_begin_valid),
-      .m_load_begin_ctx  (m_load_begin_ctx)
+      .m_load_begin_ctx  (m_load_begin_ctx),
+      .m_load_begin_form (m_load_begin_form)
   );
 
   // Offers of the jobs, and the grant and port state registers returned to each job

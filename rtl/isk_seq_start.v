@@ -12,10 +12,13 @@ module isk_seq_start #(
     output wire                  s_start_ready,
     input  wire [`ISK_OPC_W-1:0] s_start_opcode,
     input  wire [`ISK_CTX_W-1:0] s_start_ctx,
+    input  wire [           7:0] s_start_flags,
 
     // context state
     input wire [`ISK_CTXS*`ISK_CTX_ST_W-1:0] ctx_state,
     input wire [              `ISK_CTXS-1:0] ctx_busy,
+    input wire [  `ISK_CTXS*`ISK_FORM_W-1:0] ctx_form,
+    input wire [              `ISK_CTXS-1:0] ctx_eddsa,
 
     // checked start
     output wire                     start_fire,
@@ -26,10 +29,11 @@ module isk_seq_start #(
     output wire [ `ISK_UADDR_W-1:0] entry_addr,
 
     // reference counting
-    output wire                  m_ref_inc_valid,
-    output wire [`ISK_CTX_W-1:0] m_ref_inc_ctx,
-    output wire                  m_load_begin_valid,
-    output wire [`ISK_CTX_W-1:0] m_load_begin_ctx
+    output wire                   m_ref_inc_valid,
+    output wire [ `ISK_CTX_W-1:0] m_ref_inc_ctx,
+    output wire                   m_load_begin_valid,
+    output wire [ `ISK_CTX_W-1:0] m_load_begin_ctx,
+    output wire [`ISK_FORM_W-1:0] m_load_begin_form
 );
 
   // Look up the entry point
@@ -44,12 +48,12 @@ module isk_seq_start #(
       .full_only(entry_full_only),
       .forms    (entry_forms)
   );
-  wire unused_forms = &{1'b0, entry_forms};
 
   // Check the start against the build and the context. MODEXP uses no context.
   reg ref_inc_valid_reg;
   reg [`ISK_CTX_W-1:0] ref_inc_ctx_reg;
   reg load_begin_valid_reg;
+  reg [`ISK_FORM_W-1:0] load_begin_form_reg;
 
   assign start_fire = s_start_valid && s_start_ready;
   assign start_is_load = (s_start_opcode == `ISK_OPC_CTX_LOAD);
@@ -63,6 +67,13 @@ module isk_seq_start #(
   wire ctx_busy_now = ctx_busy[s_start_ctx] || recent_ref;
   wire bad_opcode = !entry_valid || (entry_full_only && FULL_BUILD == 0);
 
+  // Match the entry's forms against the context, EDDSA standing for an EdDSA context
+  wire [`ISK_FORM_W-1:0] form_now = ctx_form[s_start_ctx*`ISK_FORM_W+:`ISK_FORM_W];
+  wire eddsa_now = ctx_eddsa[s_start_ctx];
+  wire form_known = (form_now != `ISK_FORM_W'd3);
+  wire form_ok = (form_known && entry_forms[form_now]) ||
+      (eddsa_now && entry_forms[`ISK_FMASK_EDDSA]);
+
   reg [`ISK_STATUS_W-1:0] status;
   always @* begin
     if (bad_opcode) begin
@@ -72,7 +83,9 @@ module isk_seq_start #(
     end else if (start_is_load) begin
       status = (ctx_state_now == `ISK_CTX_LOADING || ctx_busy_now) ? `ISK_ST_CTX_BUSY : `ISK_ST_OK;
     end else begin
-      status = (ctx_state_now == `ISK_CTX_VALID) ? `ISK_ST_OK : `ISK_ST_CTX_INVALID;
+      if (ctx_state_now != `ISK_CTX_VALID) status = `ISK_ST_CTX_INVALID;
+      else if (!form_ok) status = `ISK_ST_FORM;
+      else status = `ISK_ST_OK;
     end
   end
   assign start_status = status;
@@ -91,6 +104,7 @@ module isk_seq_start #(
       ref_inc_ctx_reg <= s_start_ctx;
       load_begin_valid_reg <= start_fire && start_accept && start_is_load;
     end
+    load_begin_form_reg <= s_start_flags[`ISK_DFLAG_FORM];
   end
 
   assign s_start_ready = start_ready_reg;
@@ -98,5 +112,8 @@ module isk_seq_start #(
   assign m_ref_inc_ctx = ref_inc_ctx_reg;
   assign m_load_begin_valid = load_begin_valid_reg;
   assign m_load_begin_ctx = ref_inc_ctx_reg;
+  assign m_load_begin_form = load_begin_form_reg;
+
+  wire unused_flags = ^{s_start_flags[7:4], s_start_flags[1:0]};
 
 endmodule

@@ -18,6 +18,7 @@ rtl/isk_mmul.v
 rtl/isk_ctx_store.v
 rtl/isk_ctx_move.v
 rtl/isk_ctx.v
+rtl/isk_pre_form.v
 rtl/isk_pre.v
 rtl/isk_scal_store.v
 rtl/isk_scal_recode.v

@@ -16,12 +16,15 @@ module tb_ctx;
   wire [159:0] ctx_bitlen_p;
   wire [159:0] ctx_bitlen_n;
   wire [31:0] ctx_aclass;
+  wire [31:0] ctx_form;
+  wire [15:0] ctx_eddsa;
   logic s_ref_inc_valid = 0;
   logic [3:0] s_ref_inc_ctx = 0;
   logic s_ref_dec_valid = 0;
   logic [3:0] s_ref_dec_ctx = 0;
   logic s_load_begin_valid = 0;
   logic [3:0] s_load_begin_ctx = 0;
+  logic [1:0] s_load_begin_form = 0;
   logic s_load_end_valid = 0;
   logic [3:0] s_load_end_ctx = 0;
   logic s_load_end_ok = 0;
@@ -76,6 +79,11 @@ module tb_ctx;
   int model_count[16];
   int model_gen[16];
   bit [15:0] model_refused;
+  int eddsa_cycles = 0;
+  int model_load_form[16];
+  int model_form[16];
+  bit model_eddsa_prime[16];
+  bit model_eddsa[16];
 
   task automatic step_model();
     bit [15:0] refused = 0;
@@ -89,9 +97,20 @@ module tb_ctx;
       if (inv && !ok) refused[k] = 1;
       if (beg) begin
         model_state[k] = 1;
-        model_gen[k]   = (model_gen[k] + 1) % 16;
-      end else if (fin) model_state[k] = s_load_end_ok ? 2 : 0;
-      else if (ok) model_state[k] = 0;
+        model_gen[k] = (model_gen[k] + 1) % 16;
+        model_load_form[k] = s_load_begin_form;
+        model_form[k] = 0;
+        model_eddsa[k] = 0;
+      end else if (fin) begin
+        model_state[k] = s_load_end_ok ? 2 : 0;
+        if (s_load_end_ok) begin
+          model_form[k]  = model_load_form[k];
+          model_eddsa[k] = model_load_form[k] == 1 && model_eddsa_prime[k];
+        end
+      end else if (ok) model_state[k] = 0;
+      if (s_mod_wr_valid && s_mod_wr_ctx == k && s_mod_wr_msel == 0) begin
+        model_eddsa_prime[k] = s_mod_wr_bitlen == 255 && s_mod_wr_m[2:0] == 3'd5;
+      end
       model_count[k] += int'(inc) - int'(dec);
     end
     if (s_inval_valid) model_refused = refused;
@@ -103,9 +122,12 @@ module tb_ctx;
       if (ctx_state[2*k+:2] != model_state[k]) ok = 0;
       if (ctx_busy[k] != (model_count[k] != 0)) ok = 0;
       if (ctx_gen[4*k+:4] != model_gen[k]) ok = 0;
+      if (ctx_form[2*k+:2] != (model_state[k] == 2 ? model_form[k] : 0)) ok = 0;
+      if (ctx_eddsa[k] != (model_state[k] == 2 && model_eddsa[k])) ok = 0;
     end
     if (inval_refused != model_refused) ok = 0;
     check(ok, $sformatf("context state after %s", when));
+    if (ctx_eddsa != 0) eddsa_cycles++;
   endtask
 
   // Drive one cycle of control inputs and check the registered result
@@ -119,6 +141,7 @@ module tb_ctx;
     s_load_begin_valid = 0;
     s_load_end_valid = 0;
     s_inval_valid = 0;
+    s_mod_wr_valid = 0;
   endtask
 
   task automatic test_directed();
@@ -210,6 +233,16 @@ module tb_ctx;
       if ($urandom_range(99) < 10 && model_state[k] != 1) begin
         s_load_begin_valid = 1;
         s_load_begin_ctx   = k;
+        s_load_begin_form  = 2'($urandom);
+      end
+      if ($urandom_range(99) < 20) begin
+        // Moduli of 255 bits with p = 5 mod 8 and others
+        s_mod_wr_valid = 1;
+        s_mod_wr_ctx = 4'($urandom);
+        s_mod_wr_msel = $urandom_range(3) == 0;
+        s_mod_wr_bitlen = 10'(253 + $urandom_range(3));
+        s_mod_wr_m = {$urandom, $urandom} | 576'd1;
+        if ($urandom_range(1)) s_mod_wr_m[2:0] = 3'd5;
       end
       k = $urandom_range(15);
       if ($urandom_range(
@@ -427,8 +460,9 @@ module tb_ctx;
           "modulus lengths zero after reset");
     $display("ctx: directed state sequence");
     test_directed();
-    $display("ctx: random state sequence");
+    $display("ctx: random state sequence with forms and EdDSA moduli");
     test_random_control(4000);
+    check(eddsa_cycles > 0, $sformatf("an EdDSA context VALID in %0d cycles", eddsa_cycles));
     $display("ctx: modulus table");
     test_table();
     $display("ctx: CLD and CST round trips");

@@ -57,6 +57,69 @@ int isk_pre_ref_long(const svBitVecVal *m, svBitVecVal *mprime) {
   return bits;
 }
 
+// h n as a plain integer
+void isk_pre_ref_hn(int h, const svBitVecVal *n, svBitVecVal *hn) {
+  BIGNUM *bn = isk_bn_from_sv(n);
+  BN_mul_word(bn, (BN_ULONG)h);
+  isk_bn_to_sv(bn, hn);
+  BN_free(bn);
+}
+
+// 1 when (p + 1 - hn)^2 <= 4 p and n^2 > 16 p
+int isk_pre_ref_hasse(const svBitVecVal *p, const svBitVecVal *n, const svBitVecVal *hn) {
+  BN_CTX *c = BN_CTX_new();
+  BIGNUM *bp = isk_bn_from_sv(p), *bn = isk_bn_from_sv(n), *bhn = isk_bn_from_sv(hn);
+  BIGNUM *d = BN_new(), *sq = BN_new(), *bound = BN_new();
+  int pass;
+  BN_copy(d, bp);
+  BN_add_word(d, 1);
+  BN_sub(d, d, bhn);
+  BN_sqr(sq, d, c);
+  BN_lshift(bound, bp, 2);
+  pass = BN_cmp(sq, bound) <= 0;
+  BN_sqr(sq, bn, c);
+  BN_lshift(bound, bp, 4);
+  pass = pass && BN_cmp(sq, bound) > 0;
+  BN_free(bp);
+  BN_free(bn);
+  BN_free(bhn);
+  BN_free(d);
+  BN_free(sq);
+  BN_free(bound);
+  BN_CTX_free(c);
+  return pass;
+}
+
+// hn = p + 1 + sign (floor(2 sqrt(p)) + delta), by Newton's integer square root of 4 p
+void isk_pre_ref_hasse_edge(const svBitVecVal *p, int sign, int delta, svBitVecVal *hn) {
+  BN_CTX *c = BN_CTX_new();
+  BIGNUM *bp = isk_bn_from_sv(p), *four = BN_new(), *x = BN_new(), *y = BN_new();
+  BIGNUM *q = BN_new(), *out = BN_new();
+  BN_lshift(four, bp, 2);
+  BN_set_bit(x, (BN_num_bits(four) + 1) / 2 + 1);
+  for (;;) {
+    BN_div(q, NULL, four, x, c);
+    BN_add(y, x, q);
+    BN_rshift1(y, y);
+    if (BN_cmp(y, x) >= 0) break;
+    BN_copy(x, y);
+  }
+  if (delta >= 0) BN_add_word(x, (BN_ULONG)delta);
+  else BN_sub_word(x, (BN_ULONG)-delta);
+  BN_copy(out, bp);
+  BN_add_word(out, 1);
+  if (sign < 0) BN_sub(out, out, x);
+  else BN_add(out, out, x);
+  isk_bn_to_sv(out, hn);
+  BN_free(bp);
+  BN_free(four);
+  BN_free(x);
+  BN_free(y);
+  BN_free(q);
+  BN_free(out);
+  BN_CTX_free(c);
+}
+
 #ifdef __cplusplus
 }
 #endif

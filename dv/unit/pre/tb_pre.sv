@@ -15,6 +15,22 @@ module tb_pre;
     input bit [4095:0] m,
     output bit [63:0] mprime
   );
+  import "DPI-C" function void isk_pre_ref_hn(
+    input int h,
+    input isk_val_t n,
+    output isk_val_t hn
+  );
+  import "DPI-C" function int isk_pre_ref_hasse(
+    input isk_val_t p,
+    input isk_val_t n,
+    input isk_val_t hn
+  );
+  import "DPI-C" function void isk_pre_ref_hasse_edge(
+    input isk_val_t p,
+    input int sign,
+    input int delta,
+    output isk_val_t hn
+  );
 
   bit clk = 0;
   bit rst_n = 0;
@@ -210,6 +226,58 @@ module tb_pre;
     @(posedge clk);
   endtask
 
+  // Immediate of a PRE with the descriptor's form and cofactor placed
+  function automatic int form_imm(bit [3:0] sub, int form, int h);
+    return int'(sub) | (form << 4) | (h << 8);
+  endfunction
+
+  // FORMCHK against the rule on form, p mod 4 and h
+  task automatic formchk_check(int ctx, bit [575:0] p, int form, int h, string name);
+    int status, tables, writes;
+    bit fine;
+    mods[ctx][0] = p;
+    fine = (form == 0) || (form == 2 && h != 0) || (form == 1 && h != 0 && p[1:0] == 2'b01);
+    tables = table_writes;
+    writes = opm.final_writes;
+    run(ctx, $urandom_range(0, 1), $urandom_range(1, 9), form_imm(`ISK_PR_FORMCHK, form, h),
+        status);
+    check(status == (fine ? `ISK_ST_OK : `ISK_ST_CTX_PARAM), $sformatf(
+          "%s FORMCHK form %0d h %0d p mod 4 = %0d: status %0d", name, form, h, p[1:0], status));
+    check(tables == table_writes && writes == opm.final_writes, $sformatf("%s no writes", name));
+  endtask
+
+  // HN of the table's n into register 3
+  task automatic hn_check(int ctx, bit [575:0] n, int h, string name);
+    bit [575:0] expect_hn;
+    int status;
+    mods[ctx][1] = n;
+    isk_pre_ref_hn(h, n, expect_hn);
+    opm.preload(ctx, 3, '1);
+    run(ctx, 1, $urandom_range(1, 9), form_imm(`ISK_PR_HN, 2, h), status);
+    check(status == `ISK_ST_OK, $sformatf("%s HN status %0d", name, status));
+    check(opm.read_back(ctx, 3) == expect_hn, $sformatf("%s HN h %0d", name, h));
+  endtask
+
+  // HASSE of hn in register 2 against the table's p and n
+  int hasse_cycles_max = 0;
+  task automatic hasse_check(int ctx, bit [575:0] p, bit [575:0] n, bit [575:0] hn, string name);
+    int status, expect_pass, writes, started;
+    mods[ctx][0] = p;
+    mods[ctx][1] = n;
+    expect_pass = isk_pre_ref_hasse(p, n, hn);
+    opm.preload(ctx, 2, hn);
+    writes  = opm.final_writes;
+    started = cycle;
+    run(ctx, 0, $urandom_range(1, 9), form_imm(`ISK_PR_HASSE, 2, $urandom_range(1, 255)), status);
+    if (cycle - started > hasse_cycles_max) hasse_cycles_max = cycle - started;
+    check(status == (expect_pass ? `ISK_ST_OK : `ISK_ST_CTX_PARAM), $sformatf(
+          "%s HASSE status %0d, expected pass %0d", name, status, expect_pass));
+    check(writes == opm.final_writes, $sformatf("%s HASSE writes nothing", name));
+  endtask
+
+  int cycle = 0;
+  always @(posedge clk) cycle++;
+
   // Draw an odd long modulus of exactly bits bits
   function automatic bit [4095:0] long_modulus(int bits);
     bit [4095:0] m;
@@ -293,6 +361,88 @@ module tb_pre;
     modchk_ok(3, 0, m, "p521");
     isk_ref_rand_modulus(522, m);
     modchk_ok(3, 1, m, "n of 522 bits");
+
+    $display("pre: form checks");
+    begin
+      bit [575:0] p25519, n25519, p448, n448, hn, n_edge, n_rand;
+      bit [575:0] edge_ps[2];
+      int pass_count, h, bits;
+      int check_hs[4] = '{0, 1, 8, 255};
+      int hn_hs[8] = '{0, 1, 2, 4, 8, 127, 128, 255};
+      p25519 = (576'd1 << 255) - 19;
+      n25519 = (576'd1 << 252) + 576'h14def9dea2f79cd65812631a5cf5d3ed;
+      p448 = (576'd1 << 448) - (576'd1 << 224) - 1;
+      n448 = (576'd1 << 446) - 576'h8335dc163bb124b65129c96fde933d8d723a70aadc873d6d54a7bb0d;
+      for (int form = 0; form < 4; form++) begin
+        foreach (check_hs[i]) begin
+          h = check_hs[i];
+          formchk_check(form + 4 * i, p25519, form, h, "p25519");
+          formchk_check(form + 4 * i, p448, form, h, "p448");
+          isk_ref_rand_modulus($urandom_range(160, 521), m);
+          formchk_check(form + 4 * i, m, form, h, "random p");
+        end
+      end
+
+      foreach (hn_hs[i]) begin
+        h = hn_hs[i];
+        hn_check(i, n25519, h, "n25519");
+        hn_check(i, n448, h, "n448");
+        hn_check(i, '1 >> 54, h, "n of 522 ones");
+      end
+      for (int i = 0; i < 40; i++) begin
+        isk_ref_rand_modulus($urandom_range(160, 522), m);
+        hn_check(i % 16, m, $urandom_range(0, 255), "random n");
+      end
+
+      isk_pre_ref_hn(8, n25519, hn);
+      hasse_check(1, p25519, n25519, hn, "curve25519 h 8");
+      isk_pre_ref_hn(4, n25519, hn);
+      hasse_check(1, p25519, n25519, hn, "curve25519 h 4");
+      isk_pre_ref_hn(4, n448, hn);
+      hasse_check(2, p448, n448, hn, "curve448 h 4");
+      isk_pre_ref_hn(2, n448, hn);
+      hasse_check(2, p448, n448, hn, "curve448 h 2");
+      hasse_check(3, p25519, n25519, 0, "hn 0");
+      hasse_check(3, p25519, n25519, '1 >> 47, "hn of 529 ones");
+
+      // Both sides of the trace bound, with hn below and above p + 1
+      edge_ps[0] = p25519;
+      edge_ps[1] = p448;
+      foreach (edge_ps[i]) begin
+        for (int sign = -1; sign <= 1; sign += 2) begin
+          for (int delta = -2; delta <= 2; delta++) begin
+            isk_pre_ref_hasse_edge(edge_ps[i], sign, delta, hn);
+            hasse_check(4, edge_ps[i], i ? n448 : n25519, hn, $sformatf(
+                        "trace bound p%0d sign %0d delta %0d", i ? 448 : 255, sign, delta));
+          end
+        end
+      end
+
+      // Both sides of the order bound n^2 > 16 p, with hn = p + 1
+      for (bits = 160; bits <= 521; bits += 19) begin
+        isk_ref_rand_modulus(bits, m);
+        n_edge = 576'd1 << ((bits + 4) / 2);
+        for (int delta = -3; delta <= 3; delta++) begin
+          hasse_check(5, m, n_edge + 576'(delta), m + 1, $sformatf(
+                      "order bound p%0d n = 2^%0d plus %0d", bits, (bits + 4) / 2, delta));
+        end
+        hasse_check(5, m, (576'd1 << 320) + 1, m + 1, $sformatf("n of six words p%0d", bits));
+      end
+
+      pass_count = 0;
+      for (int i = 0; i < 40; i++) begin
+        h = $urandom_range(1, 8);
+        bits = $urandom_range(160, 521);
+        isk_ref_rand_modulus(bits, m);
+        isk_ref_rand_modulus(bits - $clog2(h + 1) + 1, n_rand);
+        isk_pre_ref_hasse_edge(m, $urandom_range(0, 1) ? 1 : -1, -int'($urandom_range(0, 4)), hn);
+        if (i % 2) isk_pre_ref_hn(h, n_rand, hn);
+        pass_count += isk_pre_ref_hasse(m, n_rand, hn);
+        hasse_check(i % 16, m, n_rand, hn, $sformatf("random p%0d", bits));
+      end
+      $display("pre: HASSE at most %0d cycles, %0d of 40 random cases pass", hasse_cycles_max,
+               pass_count);
+    end
 
     $display("pre: long moduli");
     lchk(1, 0, "m = 0");

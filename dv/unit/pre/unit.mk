@@ -1,6 +1,6 @@
 # Context preparation test
 PRE_DIR := $(BUILD)/pre
-PRE_SRC := rtl/isk_pre.v dv/chk/isk_pre_chk.sv dv/unit/pre/isk_pre_ref.c dv/unit/common/isk_unit_pkg.sv \
+PRE_SRC := rtl/isk_pre_form.v rtl/isk_pre.v dv/chk/isk_pre_chk.sv dv/unit/pre/isk_pre_ref.c dv/unit/common/isk_unit_pkg.sv \
 	dv/unit/common/isk_opm_model.sv dv/unit/pre/tb_pre.sv
 
 .PHONY: test-pre
