@@ -31,11 +31,14 @@ back every younger job of the ring until the CTX_LOAD has completed.
 ``isk_seq`` decodes the opcode and checks it against the build (BAD_OPCODE),
 then checks the context: a CTX_LOAD needs the context neither LOADING nor
 referenced by any job (otherwise CTX_BUSY); every other opcode needs the
-context VALID (otherwise CTX_INVALID). A rejected job takes no reference and
+context VALID (otherwise CTX_INVALID). Last, a job other than CTX_LOAD and
+MODEXP needs its context's form in the ``forms`` mask of its entry, or the
+EdDSA bit of the mask and an EdDSA context (otherwise FORM). A rejected job takes no reference and
 changes no context state; it is reported done at once with its status. An
 accepted job increments the context's reference count (``ref_inc``); an
 accepted CTX_LOAD also sends ``load_begin``, which sets the context LOADING and
-increments its load generation. When the job is done ``isk_seq`` sends
+increments its load generation, and carries the ``FORM`` flags of the
+descriptor. When the job is done ``isk_seq`` sends
 ``ref_dec`` for a job that took a reference, and for a CTX_LOAD also
 ``load_end`` with ``ok`` set when the status is OK. ``load_end`` sets the
 context VALID when ``ok`` is set and INVALID otherwise.
@@ -437,8 +440,13 @@ LOAD    dma     dst = descriptor operand imm[1:0], part imm[3:2] (0 whole,
                 signature component (as 0, but a nonzero byte above nw words
                 is SIG_INVALID). An odd
                 length with a half part is RANGE. A bus error is BUS_ERROR.
+                imm[8] ``LE`` reads a little-endian string, and imm[9]
+                ``EXACT`` makes every length but ceil(bitlen(m)/8), or
+                twice that for a half part or a digest, RANGE (see the
+                microcode guide)
 STORE   dma     writes srca as a big-endian string of ceil(bitlen(m)/8) bytes
-                at the result address plus imm[3:0] times that length
+                at the result address plus imm[3:0] times that length,
+                little-endian with imm[8] ``LE``
 CLD     ctx     dst = context field imm[5:0] of the job's context
 CST     ctx     context field imm[5:0] of the job's context = srca
 PRE     pre     imm[3:0] = 0 MODCHK: srca holds a modulus for msel; checks it
@@ -446,7 +454,11 @@ PRE     pre     imm[3:0] = 0 MODCHK: srca holds a modulus for msel; checks it
                 writes the modulus table entry (m, m', nw, bit length) and
                 dst = R mod m; failure is CTX_PARAM. 1 ACLASS: srca holds a;
                 classifies it against p (0, p - 3, other) and writes the
-                context's a-class
+                context's a-class. 3 FORMCHK: CTX_PARAM unless imm[5:4] (the
+                descriptor's ``FORM``) is 0, 1 or 2, p = 1 mod 4 when it is 1,
+                and imm[15:8] (h) is nonzero when it is 1 or 2. 4 HN: dst = h n
+                over nine words. 5 HASSE: srca holds h n; CTX_PARAM unless
+                (p + 1 - h n)^2 <= 4 p and n^2 > 16 p
 SCAL    scal    imm[3:0] = 0 DIGEST: dst = (srca >> shift) reduced once mod n.
                 1 RANGE: srca must be 1..n-1, else SIG_INVALID. 2 WNAF: recode
                 srca into stream imm[4] with width imm[7:5]. 3 FIXED: recode
@@ -469,13 +481,20 @@ Context store
 ``isk_ctx`` keeps, per context, the state (INVALID, LOADING, VALID), a
 reference count, a load generation, the a-class, the modulus table entries
 for p and n (m, m', nw, bit length) in flops with four registered read ports,
-and the constant store. The constant store has 64 fields of 576 bits per
+the form, an EdDSA mark, and the constant store. The constant store has 64 fields of 576 bits per
 context: the named fields of ``ISK_CF_*`` and, from field 32, the G table as
 (x, y) pairs, x of entry k at 32 + 2k and y at 33 + 2k. Field 14 holds the
 group-order record. CTX_LOAD's microcode computes it with ALU micro-ops and
 writes it by CST, zero when the group order is certainly n and all ones over
 p's words otherwise, so the unit stores it like any other constant and needs
 no logic of its own for it.
+
+``load_begin`` records the ``FORM`` flags of the load, and a ``load_end``
+with ``ok`` makes them the context's form. A MODCHK write of p records
+whether p has 255 bits and p = 5 mod 8, and the EdDSA mark is that record
+of a load of form E that ends OK. ``ctx_form`` and ``ctx_eddsa`` read W and
+zero while the context is not VALID, so a job never sees the form of a load
+in progress or of a failed one.
 
 The multiplier lanes keep the modulus per phase under a tag of context,
 modulus select and load generation, so a reloaded context is never served
@@ -1189,6 +1208,17 @@ flag mask ZERO | CARRY with ZERO = (N > 16) and CARRY = (N > 32). An even m
 or an m below 3 completes with MODULUS, writes nothing and sets no flag.
 An LCHK takes about 16 read beats, 3 cycles, 64 Hensel steps and 3 write
 beats.
+
+``isk_pre`` runs HN and HASSE in ``isk_pre_form``, which shares one 64-bit
+adder between three word-serial steps. It forms hn - p - 1 over nine words
+and negates it when it is negative, squares |p + 1 - hn| and, when it is
+needed, n by most-significant-bit-first shift and add into a ten-word
+accumulator (ten cycles a bit over 320 bits), and compares the square with
+4 p or 16 p formed by wiring. An |p + 1 - hn| or an n of more than five words
+decides the check at once, since then the square exceeds 4 p or 16 p for
+every p of up to 521 bits. HN takes 80 cycles and HASSE at most about 6,500.
+The modulus table port switches between p and n, with one wait cycle after
+each switch.
 
 ``isk_pre`` reports its flags on ``m_done_fmask`` and ``m_done_fval``, which
 are zero for MODCHK and ACLASS.

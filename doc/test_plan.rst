@@ -30,7 +30,9 @@ test-opm       20 random requesters: nothing lost, duplicated or reordered,
 test-seq       hazards (two readers then a writer, a held operand read),
                flag and digit-stream waits, index modes including a digit
                read behind an older index user, kill and drain, start
-               rejects and context races, issue rate, bounded grants, and
+               rejects and context races, FORM at start for a W-only and an
+               EdDSA-only opcode on contexts of each form, the FORM flags
+               on ``load_begin``, issue rate, bounded grants, and
                four named cases. "One job on two ports" checks program
                order and exactly-once issue of a job's independent MUL, ALU
                and AUX micro-ops, alone and among other jobs, and counts
@@ -61,8 +63,17 @@ test-scal      wNAF and fixed-window recoding, digest truncation for 20- to
                reset at ten points of a BLIND's multiplier feed, each followed
                at once by a BLIND whose digit stream is checked against the
                reference model
-test-pre       m', R mod m, bit length and rejections for every width
-test-ctx       context states, reference counts, invalidation, CLD and CST
+test-pre       m', R mod m, bit length and rejections for every width;
+               FORMCHK for forms 0 to 3, h of 0, 1, 8 and 255 and p = 1 and
+               3 mod 4; HN for h of 0 to 255 and n of 160 to 522 bits; HASSE
+               on curve25519 and curve448 with their own and wrong cofactors,
+               on hn at floor(2 sqrt(p)) - 2 to + 2 from p + 1 on both sides,
+               on n at 2^((bitlen(p) + 4) / 2) - 3 to + 3 and above five
+               words, and on random p, n and hn, against OpenSSL BIGNUM
+test-ctx       context states, reference counts, invalidation, CLD and CST;
+               the form and EdDSA mark of random loads with random FORM
+               flags and p writes (255 bits or not, p = 5 mod 8 or not),
+               zero while the context is not VALID
 test-dma       loads and stores of every length and alignment, digests,
                descriptor fetch, completion writes, SLVERR and DECERR, the
                burst and response of every failing transfer, and loads and
@@ -90,7 +101,13 @@ test-regs      reset values, access semantics, clamps, interrupts,
                ``ERR_STATUS`` after a CLEAR are accepted at the edge that
                takes the write, at the next edge (both must return the value
                before the write) and at the second edge (the value after it)
-test-ucode     the microcode on an instruction-level model: context loads
+test-ucode     the microcode on an instruction-level model: the assembler's
+               syntax for forms, LE and EXACT loads and stores, FORMCHK, HN,
+               HASSE and the form branches, the entry table's form masks
+               against the operations-by-form table, and scratch programs
+               for LE and EXACT loads, the PRE checks on curve25519,
+               curve448 and P-256 values, FORM at job start and the EdDSA
+               context; context loads
                with the G table checked, verifications including forged and
                degenerate cases, raw field and point commands; raw point
                commands on curves of even order over each named prime (a = 0,
