@@ -12,8 +12,8 @@ module tb_pre;
   );
   import "DPI-C" function int isk_pre_ref_bits(input isk_val_t m);
   import "DPI-C" function int isk_pre_ref_long(
-    input bit [4095:0] m,
-    output bit [63:0] mprime
+    input  bit [4095:0] m,
+    output bit [  63:0] mprime
   );
   import "DPI-C" function void isk_pre_ref_hn(
     input int h,
@@ -171,13 +171,13 @@ module tb_pre;
 
   // LCHK of a long modulus in registers 8 to 15 into register 24
   task automatic lchk(int slot, bit [4095:0] m, string name);
-    bit [63:0] mp;
+    bit [ 63:0] mp;
     bit [575:0] got;
     bit [575:0] expect_info;
     int bits, nw, status, waited, writes;
     bit [7:0] fmask, fval;
     bits = isk_pre_ref_long(m, mp);
-    nw = (bits + 63) / 64;
+    nw   = (bits + 63) / 64;
     for (int r = 0; r < 8; r++) begin
       bit [575:0] word8;
       word8 = {$urandom, $urandom};
@@ -203,8 +203,8 @@ module tb_pre;
       waited++;
     end
     status = m_done_status;
-    fmask = m_done_fmask;
-    fval = m_done_fval;
+    fmask  = m_done_fmask;
+    fval   = m_done_fval;
     check(m_done_valid && m_done_slot == slot, {name, " done"});
     if (m[0] == 1'b1 && bits >= 2) begin
       check(status == `ISK_ST_OK, $sformatf("%s LCHK status %0d", name, status));
@@ -213,11 +213,11 @@ module tb_pre;
       expect_info[64+:7] = 7'(nw);
       expect_info[80+:13] = 13'(bits);
       got = opm.read_back(slot, 24);
-      check(got == expect_info, $sformatf("%s register %h expected %h", name, got[127:0],
-                                          expect_info[127:0]));
+      check(got == expect_info, $sformatf(
+            "%s register %h expected %h", name, got[127:0], expect_info[127:0]));
       check(fmask == 8'h84, $sformatf("%s flag mask %h", name, fmask));
-      check(fval[2] == (nw > 16) && fval[7] == (nw > 32) && (fval & 8'h7b) == 0,
-            $sformatf("%s flags %h for N %0d", name, fval, nw));
+      check(fval[2] == (nw > 16) && fval[7] == (nw > 32) && (fval & 8'h7b) == 0, $sformatf(
+            "%s flags %h for N %0d", name, fval, nw));
     end else begin
       check(status == `ISK_ST_MODULUS, $sformatf("%s rejected, status %0d", name, status));
       check(fmask == 0, $sformatf("%s no flags", name));
@@ -264,7 +264,7 @@ module tb_pre;
     int status, expect_pass, writes, started;
     mods[ctx][0] = p;
     mods[ctx][1] = n;
-    expect_pass = isk_pre_ref_hasse(p, n, hn);
+    expect_pass  = isk_pre_ref_hasse(p, n, hn);
     opm.preload(ctx, 2, hn);
     writes  = opm.final_writes;
     started = cycle;
@@ -294,8 +294,26 @@ module tb_pre;
     if (rst_n && dut.state_reg == dut.ST_DOUBLE && dut.index_reg >= dut.nw_reg) wild_steps++;
   end
 
-  int long_bits[] = '{2, 63, 127, 128, 129, 512, 1023, 1024, 1025, 1088, 2047, 2048, 2049, 2112, 3071,
-                       4032, 4033, 4095};
+  int long_bits[] = '{
+      2,
+      63,
+      127,
+      128,
+      129,
+      512,
+      1023,
+      1024,
+      1025,
+      1088,
+      2047,
+      2048,
+      2049,
+      2112,
+      3071,
+      4032,
+      4033,
+      4095
+  };
 
   initial begin
     bit [575:0] p, a, b, n, gx, gy, m;
@@ -371,8 +389,8 @@ module tb_pre;
       int hn_hs[8] = '{0, 1, 2, 4, 8, 127, 128, 255};
       p25519 = (576'd1 << 255) - 19;
       n25519 = (576'd1 << 252) + 576'h14def9dea2f79cd65812631a5cf5d3ed;
-      p448 = (576'd1 << 448) - (576'd1 << 224) - 1;
-      n448 = (576'd1 << 446) - 576'h8335dc163bb124b65129c96fde933d8d723a70aadc873d6d54a7bb0d;
+      p448   = (576'd1 << 448) - (576'd1 << 224) - 1;
+      n448   = (576'd1 << 446) - 576'h8335dc163bb124b65129c96fde933d8d723a70aadc873d6d54a7bb0d;
       for (int form = 0; form < 4; form++) begin
         foreach (check_hs[i]) begin
           h = check_hs[i];

@@ -403,6 +403,15 @@ package isk_seq_tb_pkg;
   endfunction
 
   // Opcode table of the test build
+  // Form masks of the test opcodes: 0x26 runs on W only and 0x27 on EdDSA contexts only
+  function automatic bit [3:0] forms_of(input bit [7:0] opcode);
+    case (opcode)
+      8'h26:   return 4'b0001;
+      8'h27:   return 4'b1000;
+      default: return 4'b1111;
+    endcase
+  endfunction
+
   function automatic void entry_of(input bit [7:0] opcode, output int entry, output bit valid,
                                    output bit full_only);
     valid = 1;
@@ -423,6 +432,8 @@ package isk_seq_tb_pkg;
       8'h23: entry = P_STREAM;
       8'h24: entry = P_INDEX;
       8'h25: entry = P_PLAIN_SELECT;
+      8'h26: entry = P_RATE;
+      8'h27: entry = P_RATE;
       8'h40: entry = P_LONG;
       8'h30: begin
         entry = P_SECRET;
@@ -783,7 +794,7 @@ package isk_seq_tb_pkg;
           flags = (flags & ~fm) | (fv & fm);
           if (wr && long_dest(op, imm)) begin
             for (int i = 0; i < 8; i++)
-              regs[(dst&24)+i] = long_word(op_value(op, slot, ctx, va, vb, imm), i);
+            regs[(dst&24)+i] = long_word(op_value(op, slot, ctx, va, vb, imm), i);
           end else if (wr) begin
             regs[dst] = op_value(op, slot, ctx, va, vb, imm);
           end

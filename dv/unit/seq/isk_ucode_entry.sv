@@ -17,7 +17,7 @@ module isk_ucode_entry (
     entry = e[`ISK_UADDR_W-1:0];
     valid = v;
     full_only = f;
-    forms = {`ISK_FMASK_W{1'b1}};
+    forms = isk_seq_tb_pkg::forms_of(opcode);
   end
 
 endmodule

@@ -40,12 +40,15 @@ module tb_isk_seq;
   logic [CTXS*10-1:0] ctx_bitlen_p;
   logic [CTXS*10-1:0] ctx_bitlen_n;
   logic [CTXS*2-1:0] ctx_aclass;
+  logic [CTXS*2-1:0] ctx_form;
+  logic [CTXS-1:0] ctx_eddsa;
   wire m_ref_inc_valid;
   wire [3:0] m_ref_inc_ctx;
   wire m_ref_dec_valid;
   wire [3:0] m_ref_dec_ctx;
   wire m_load_begin_valid;
   wire [3:0] m_load_begin_ctx;
+  wire [1:0] m_load_begin_form;
   wire m_load_end_valid;
   wire [3:0] m_load_end_ctx;
   wire m_load_end_ok;
@@ -138,12 +141,15 @@ module tb_isk_seq;
       .ctx_bitlen_p      (ctx_bitlen_p),
       .ctx_bitlen_n      (ctx_bitlen_n),
       .ctx_aclass        (ctx_aclass),
+      .ctx_form          (ctx_form),
+      .ctx_eddsa         (ctx_eddsa),
       .m_ref_inc_valid   (m_ref_inc_valid),
       .m_ref_inc_ctx     (m_ref_inc_ctx),
       .m_ref_dec_valid   (m_ref_dec_valid),
       .m_ref_dec_ctx     (m_ref_dec_ctx),
       .m_load_begin_valid(m_load_begin_valid),
       .m_load_begin_ctx  (m_load_begin_ctx),
+      .m_load_begin_form (m_load_begin_form),
       .m_load_end_valid  (m_load_end_valid),
       .m_load_end_ctx    (m_load_end_ctx),
       .m_load_end_ok     (m_load_end_ok),
@@ -223,6 +229,9 @@ module tb_isk_seq;
   int true_st[CTXS];
   int true_ref[CTXS];
   bit pend_inc_v, pend_dec_v, pend_begin_v, pend_end_v, pend_end_ok;
+  int load_form_exp = 0;
+  int load_begins = 0;
+  int last_slot = 0;
   int pend_inc_c, pend_dec_c, pend_begin_c, pend_end_c;
 
   function automatic int nw_p_of(int c);
@@ -241,8 +250,18 @@ module tb_isk_seq;
       ctx_bitlen_p[c*10+:10] = 10'(nw_p_of(c) * 64 - 3);
       ctx_bitlen_n[c*10+:10] = 10'(nw_n_of(c) * 64 - 5);
       ctx_aclass[c*2+:2] = 2'(c % 3);
+      ctx_form[c*2+:2] = (ctx_st[c] == `ISK_CTX_VALID) ? 2'(form_of(c)) : 2'd0;
+      ctx_eddsa[c] = (ctx_st[c] == `ISK_CTX_VALID) && eddsa_of(c);
     end
   end
+
+  // Context c has form c mod 3, and context 4 is an EdDSA context
+  function automatic int form_of(int c);
+    return c % 3;
+  endfunction
+  function automatic bit eddsa_of(int c);
+    return c == 4;
+  endfunction
 
   // Job bookkeeping
   bit active[SLOTS];
@@ -379,7 +398,7 @@ module tb_isk_seq;
       // Writes first
       if (ops[i].wr && !ops[i].wrote && ops[i].read_a && ops[i].read_b && cyc >= ops[i].t_w &&
           !(ops[i].op == LOAD && ops[i].imm == LOAD_FAULT)) begin
-        r = lowest(ops[i].left_w);
+        r  = lowest(ops[i].left_w);
         bk = (r + ops[i].slot) % 4;
         if (!bank_used[bk]) begin
           bit [31:0] value;
@@ -389,7 +408,8 @@ module tb_isk_seq;
           s_ev_slot[bk*4+:4] = 4'(ops[i].slot);
           s_ev_reg[bk*5+:5] = 5'(r);
           if (ops[i].op == LMVO) value = lvals[ops[i].slot][ops[i].a];
-          else value = op_value(ops[i].op, ops[i].slot, ops[i].ctx, ops[i].va, ops[i].vb, ops[i].imm);
+          else
+            value = op_value(ops[i].op, ops[i].slot, ops[i].ctx, ops[i].va, ops[i].vb, ops[i].imm);
           regs[ops[i].slot][r] = ops[i].long_w ? long_word(value, r & 7) : value;
           tb_event(ops[i].slot, r, 1);
           ops[i].left_w[r] = 0;
@@ -404,7 +424,7 @@ module tb_isk_seq;
       int bk;
       int r;
       if (!ops[i].read_a && cyc >= ops[i].t_a) begin
-        r = lowest(ops[i].left_a);
+        r  = lowest(ops[i].left_a);
         bk = (r + ops[i].slot) % 4;
         if (!bank_used[bk]) begin
           bank_used[bk] = 1;
@@ -493,8 +513,8 @@ module tb_isk_seq;
           // Clear the registers an LMVO left unwritten, as the sequencer does at its done
           if (ops[i].op == LMVO) begin
             for (int r = ops[i].dst & 24; r < (ops[i].dst & 24) + 8; r++)
-              if (r - (ops[i].dst & 24) >= mvo_regs(lvals[ops[i].slot][ops[i].a]))
-                tb_event(ops[i].slot, r, 1);
+            if (r - (ops[i].dst & 24) >= mvo_regs(lvals[ops[i].slot][ops[i].a]))
+              tb_event(ops[i].slot, r, 1);
           end
         end
         s_done_fmask[p*8+:8] = fm;
@@ -535,10 +555,10 @@ module tb_isk_seq;
     r.imm = imm;
     r.ctx = ctx;
     uses(op, imm, r.wr, r.rda, r.rdb);
-    r.long_a = long_source(op, imm);
-    r.long_w = long_dest(op, imm);
-    r.left_a = r.rda ? (r.long_a ? (32'hff << (a & 24)) : (32'd1 << a)) : 0;
-    r.left_w = r.wr ? (r.long_w ? (32'hff << (dst & 24)) : (32'd1 << dst)) : 0;
+    r.long_a  = long_source(op, imm);
+    r.long_w  = long_dest(op, imm);
+    r.left_a  = r.rda ? (r.long_a ? (32'hff << (a & 24)) : (32'd1 << a)) : 0;
+    r.left_w  = r.wr ? (r.long_w ? (32'hff << (dst & 24)) : (32'd1 << dst)) : 0;
     // Read two registers of the exponent for SCAL LWIN, and write ceil(N/8) registers for LMVO
     r.partial = op == SCAL && r.sub == SC_LWIN;
     if (r.partial) r.left_a = 32'd3 << ((a & 24) + int'(rnd() % 7));
@@ -546,7 +566,7 @@ module tb_isk_seq;
     r.target = -1;
     if (port < -1) begin
       r.target = -2 - port;
-      r.port = r.target / 2;
+      r.port   = r.target / 2;
     end else if (port < 0) begin
       r.port = lane_next;
       lane_next = (lane_next + 1) % 4;
@@ -574,15 +594,17 @@ module tb_isk_seq;
   // Check a long micro-op against the job's program order and its binding
   function automatic void check_long(int slot, int op, int dst, int a, int b, int imm);
     uop_t w;
-    int t;
+    int   t;
     t = 2 * m_mul_lane + m_mul_lctx;
-    check(expect_res[slot].longs.size() > 0, $sformatf("slot %0d long micro-op beyond its program",
-                                                         slot));
+    check(expect_res[slot].longs.size() > 0, $sformatf(
+          "slot %0d long micro-op beyond its program", slot));
     if (expect_res[slot].longs.size() == 0) return;
     w = expect_res[slot].longs.pop_front();
-    check(w[47:42] == 6'(op) && w[41:37] == 5'(dst) && w[36:32] == 5'(a) && w[31:27] == 5'(b) &&
-          w[7:0] == 8'(imm), $sformatf(
-          "slot %0d long micro-op %0h %0d %0d %0d out of program order", slot, op, dst, a, b));
+    check(
+        w[47:42] == 6'(op) && w[41:37] == 5'(dst) && w[36:32] == 5'(a) && w[31:27] == 5'(b) &&
+          w[7:0] == 8'(imm),
+        $sformatf("slot %0d long micro-op %0h %0d %0d %0d out of program order", slot, op, dst, a, b
+        ));
     if (op == LBIND) begin
       bit whole;
       whole = (imm & LI_WHOLE) != 0;
@@ -597,8 +619,8 @@ module tb_isk_seq;
       job_target[slot] = t;
       job_binds[slot]++;
     end
-    check(job_target[slot] == t, $sformatf("slot %0d long micro-op to long context %0d, bound %0d",
-                                           slot, t, job_target[slot]));
+    check(job_target[slot] == t, $sformatf(
+          "slot %0d long micro-op to long context %0d, bound %0d", slot, t, job_target[slot]));
     long_checked++;
   endfunction
 
@@ -646,8 +668,8 @@ module tb_isk_seq;
               tb_rc[slot][r]
               ));
       if (rm[r])
-        check(tb_pw[slot][r] == 0, $sformatf("%s slot %0d reads r%0d before its write", port, slot, r
-              ));
+        check(tb_pw[slot][r] == 0, $sformatf(
+              "%s slot %0d reads r%0d before its write", port, slot, r));
     end
     for (int r = 0; r < 32; r++) begin
       if (wm[r]) tb_pw[slot][r]++;
@@ -876,14 +898,14 @@ module tb_isk_seq;
 
     if (mul_new) begin
       int op, imm;
-      op  = m_mul_long ? int'(m_mul_op) : MMUL;
+      op = m_mul_long ? int'(m_mul_op) : MMUL;
       imm = m_mul_long ? int'(m_mul_imm) : 0;
       queued_since = (mul_prev_valid && cyc - mul_present >= 2) ? mul_present : cyc;
       check_issue("MUL", m_mul_slot, op, m_mul_dst, m_mul_srca, m_mul_srcb, imm, queued_since,
                   m_mul_nw);
       if (!is_long_job[m_mul_slot])
-        check(m_mul_nw == 4'(m_mul_msel ? nw_n_of(job_ctx[m_mul_slot]) :
-                             nw_p_of(job_ctx[m_mul_slot])), "MUL nw of the job's context");
+        check(m_mul_nw == 4'(m_mul_msel ? nw_n_of(job_ctx[m_mul_slot]) : nw_p_of(job_ctx[m_mul_slot]
+              )), "MUL nw of the job's context");
       if (!m_mul_long) begin
         for (int t = 0; t < TARGETS; t++) if (lbusy[t]) short_while_long++;
       end
@@ -1025,9 +1047,14 @@ module tb_isk_seq;
     pend_dec_c   = m_ref_dec_ctx;
     pend_begin_v = m_load_begin_valid;
     pend_begin_c = m_load_begin_ctx;
-    pend_end_v   = m_load_end_valid;
-    pend_end_c   = m_load_end_ctx;
-    pend_end_ok  = m_load_end_ok;
+    if (m_load_begin_valid) begin
+      check(m_load_begin_form == load_form_exp, $sformatf(
+            "load_begin form %0d expected %0d", m_load_begin_form, load_form_exp));
+      load_begins++;
+    end
+    pend_end_v  = m_load_end_valid;
+    pend_end_c  = m_load_end_ctx;
+    pend_end_ok = m_load_end_ok;
   endtask
 
   // Check a finished job
@@ -1127,12 +1154,16 @@ module tb_isk_seq;
     else if (is_long_job[slot]) st = 0;
     else if (load)
       st = (true_st[ctx] == `ISK_CTX_LOADING || true_ref[ctx] != 0) ? `ISK_ST_CTX_BUSY : 0;
-    else st = (true_st[ctx] == `ISK_CTX_VALID) ? 0 : `ISK_ST_CTX_INVALID;
+    else if (true_st[ctx] != `ISK_CTX_VALID) st = `ISK_ST_CTX_INVALID;
+    else if (!forms_of(opcode) [form_of(ctx)] && !(eddsa_of(ctx) && forms_of(opcode) [3]))
+      st = `ISK_ST_FORM;
+    else st = 0;
     s_start_valid = 1;
     s_start_slot = 4'(slot);
     s_start_opcode = opcode;
     s_start_ctx = 4'(ctx);
     s_start_flags = flags;
+    if (load) load_form_exp = flags[3:2];
     s_start_ring = 3'(rnd() % 8);
     s_start_key = 5'(rnd());
     job_key[slot] = s_start_key;
@@ -1235,6 +1266,7 @@ module tb_isk_seq;
     s = free_slot();
     tick();
     start_job(s, opcode, ctx, flags);
+    last_slot = s;
     finish_cycle_checks();
     drain(3000);
     $display("  %-28s status %0d", name, exp_status[s]);
@@ -1252,6 +1284,27 @@ module tb_isk_seq;
     s = free_slot();
     if (s < 0) return;
     start_job(s, opcs[$urandom%opcs.size()], int'($urandom % 3), 8'($urandom % 4));
+  endtask
+
+  // FORM at job start, by the entry's form mask and the context's form
+  task automatic case_forms();
+    int s;
+    $display("case forms");
+    for (int c = 0; c < 6; c++) begin
+      single($sformatf("W-only job on context %0d", c), 8'h26, c, 8'h00);
+      s = last_slot;
+      check(exp_status[s] == ((ctx_st[c] != `ISK_CTX_VALID) ? `ISK_ST_CTX_INVALID : (form_of(c
+            ) == 0) ? 0 : `ISK_ST_FORM), $sformatf(
+            "W-only job on context %0d status %0d", c, exp_status[s]));
+      single($sformatf("EdDSA-only job on context %0d", c), 8'h27, c, 8'h00);
+      s = last_slot;
+      check(exp_status[s] == ((ctx_st[c] != `ISK_CTX_VALID) ? `ISK_ST_CTX_INVALID : eddsa_of(c
+            ) ? 0 : `ISK_ST_FORM), $sformatf(
+            "EdDSA-only job on context %0d status %0d", c, exp_status[s]));
+    end
+    single("CTX_LOAD of form M", 8'h01, 5, 8'h08);
+    single("W-only job after the load", 8'h26, 5, 8'h00);
+    check(load_begins > 0, $sformatf("%0d load_begin forms checked", load_begins));
   endtask
 
   // One job on two ports
@@ -1558,7 +1611,7 @@ module tb_isk_seq;
   task automatic kill_slot(int s);
     tick();
     kill_valid = 1;
-    kill_mask = 16'(1 << s);
+    kill_mask  = 16'(1 << s);
     if (active[s]) begin
       aborted[s]   = 1;
       kill_seen[s] = cyc;
@@ -1856,6 +1909,7 @@ module tb_isk_seq;
     case_busy_unit();
     case_kill_at_grant();
     case_long_runs();
+    case_forms();
 
     $display("tb_isk_seq: %0d jobs started, %0d done, %0d checked against the interpreter", starts,
              dones, done_checked);
