@@ -3,6 +3,7 @@
 #include <openssl/ec.h>
 #include <openssl/ecdsa.h>
 #include <openssl/err.h>
+#include <openssl/evp.h>
 #include <openssl/obj_mac.h>
 #include <openssl/objects.h>
 #include <stdint.h>
@@ -20,6 +21,7 @@ enum {
   OPC_VERIFY = 0x02,
   OPC_KEY_CHECK = 0x03,
   OPC_DECOMPRESS = 0x04,
+  OPC_ED_VERIFY = 0x05,
   OPC_FADD = 0x10,
   OPC_FSUB = 0x11,
   OPC_FMUL = 0x12,
@@ -34,6 +36,10 @@ enum {
   OPC_SIGN = 0x30,
   OPC_ECDH = 0x31,
   OPC_KEYGEN = 0x32,
+  OPC_ED_SIGN = 0x33,
+  OPC_ED_KEYGEN = 0x34,
+  OPC_XDH = 0x35,
+  OPC_XDH_KEYGEN = 0x36,
   OPC_MODEXP = 0x40
 };
 
@@ -50,10 +56,15 @@ enum {
   ST_BAD_OPCODE = 10,
   ST_KEY_INVALID = 14,
   ST_SUBGROUP = 15,
-  ST_MODULUS = 16
+  ST_MODULUS = 16,
+  ST_FORM = 17,
+  ST_NOT_MODELED = 31
 };
 
 enum { FLAG_MOD_N = 1, FLAG_Y_ODD = 2 };
+
+// Curve forms of the FORM flags
+enum { FORM_W = 0, FORM_E = 1, FORM_M = 2 };
 
 // Generator variants, shared with the testbench package
 enum {
@@ -111,6 +122,13 @@ typedef struct {
   // CTX_LOAD's record that the group order is certainly n, and the number of points where it is known
   int order_certain;
   BIGNUM *order;
+
+  // Forms E and M: d or A, the Montgomery A and B of the curve, and for M the twist's factor and model
+  int form;
+  int cofactor;
+  BIGNUM *coef, *mont_a, *mont_b, *twist_g;
+  EC_GROUP *twist;
+  char label[32];
 } curve_t;
 
 static curve_t curves[MAX_CURVES];
@@ -131,6 +149,9 @@ static int predicted_key = -1;
 static int predict_keyed(const curve_t *c, int opcode, const char *h0);
 static int predict_modexp(const char *hm, const char *hb, const char *he);
 static void gen_keyed(const curve_t *c, int opcode, int kind, int digest_len);
+static int predict_em(int handle, int opcode, int flags, const char *h0, const char *h1, const char *h2,
+                      const char *h3, int *st);
+static void gen_em(const curve_t *c, int opcode, int kind);
 
 static BN_CTX *ctx(void) {
   if (!bn_ctx) bn_ctx = BN_CTX_new();
@@ -896,6 +917,8 @@ int isk_model_predict(int handle, int opcode, int flags, const char *h0, const c
   load_handle = -1;
   fault_mask = 0;
   predicted_key = -1;
+  int em_st;
+  if (predict_em(handle, opcode, flags, h0, h1, h2, h3, &em_st)) return em_st;
   switch (opcode) {
     case OPC_CTX_LOAD: return predict_load(h0, h1, h2, h3);
     case OPC_MODEXP: return predict_modexp(h0, h1, h2);
@@ -1321,6 +1344,11 @@ static void gen_point_operands(const curve_t *c, int opcode, int kind) {
 void isk_model_gen(int handle, int opcode, int flags, int kind, int digest_len) {
   const curve_t *c = &curves[handle];
   const BIGNUM *m = (flags & FLAG_MOD_N) ? c->n : c->p;
+  if (c->form != FORM_W && opcode != OPC_FADD && opcode != OPC_FSUB && opcode != OPC_FMUL && opcode != OPC_FSQR &&
+      opcode != OPC_FINV && opcode != OPC_FEXP) {
+    gen_em(c, opcode, kind);
+    return;
+  }
   gen_hit = 1;
   for (int i = 0; i < MAX_OPERANDS; i++) set_operand(i, strdup(""));
   switch (opcode) {
@@ -2357,6 +2385,1231 @@ int isk_model_ecdsa_verify(int handle, const char *key, const char *sig, const c
   return openssl_verify_on(&curves[handle], key, sig, digest);
 }
 
+// Edwards and Montgomery forms
+//
+// The model computes every E and M result on an isomorphic short Weierstrass curve with EC_POINT, so that it
+// shares no formula with the engine. E maps to M by u = (1 + y) / (1 - y), v = u / x, and M (B v^2 = u^3 +
+// A u^2 + u) maps to W by X = u / B + A / (3 B), Y = v / B. The neutral element (0, 1) of E is the point at
+// infinity and (0, -1) is M's point (0, 0); no other point is exceptional while d is not a square.
+static BIGNUM *bn_word(unsigned long w) {
+  BIGNUM *r = BN_new();
+  BN_set_word(r, w);
+  return r;
+}
+
+static BIGNUM *mod_inv(const BIGNUM *a, const BIGNUM *p) {
+  BIGNUM *r = BN_mod_inverse(NULL, a, p, ctx());
+  if (!r) {
+    fprintf(stderr, "isk_model: no inverse in the form mapping\n");
+    abort();
+  }
+  return r;
+}
+
+static int is_square(const BIGNUM *a, const BIGNUM *p) {
+  BIGNUM *e = BN_dup(p), *r = BN_new();
+  BN_sub_word(e, 1);
+  BN_rshift1(e, e);
+  BN_mod_exp(r, a, e, p, ctx());
+  int sq = BN_is_zero(r) || BN_is_one(r);
+  BN_free(e);
+  BN_free(r);
+  return sq;
+}
+
+// Montgomery constants A and B of a form E or M curve
+static void mont_of(int form, const BIGNUM *p, const BIGNUM *coef, BIGNUM *ma, BIGNUM *mb) {
+  if (form == FORM_M) {
+    BN_copy(ma, coef);
+    BN_one(mb);
+    return;
+  }
+  BIGNUM *one = bn_word(1), *t = BN_new(), *s = BN_new(), *inv;
+  BN_mod_add(t, one, coef, p, ctx());
+  inv = mod_inv(t, p);
+  BN_mod_sub(s, one, coef, p, ctx());
+  BN_mod_lshift1(s, s, p, ctx());
+  BN_mod_mul(ma, s, inv, p, ctx());
+  BN_set_word(s, 4);
+  BN_mod_mul(mb, s, inv, p, ctx());
+  BN_mod_sub(mb, p, mb, p, ctx());
+  BN_free(one);
+  BN_free(t);
+  BN_free(s);
+  BN_free(inv);
+}
+
+// Weierstrass a and b of B v^2 = u^3 + A u^2 + u: (3 - A^2) / (3 B^2) and (2 A^3 - 9 A) / (27 B^3)
+static void weier_of(const BIGNUM *p, const BIGNUM *ma, const BIGNUM *mb, BIGNUM *a, BIGNUM *b) {
+  BIGNUM *t = BN_new(), *u = BN_new(), *k = BN_new(), *inv;
+  BN_mod_sqr(t, ma, p, ctx());
+  BN_set_word(k, 3);
+  BN_mod_sub(t, k, t, p, ctx());
+  BN_mod_sqr(u, mb, p, ctx());
+  BN_mod_mul(u, u, k, p, ctx());
+  inv = mod_inv(u, p);
+  BN_mod_mul(a, t, inv, p, ctx());
+  BN_free(inv);
+  BN_mod_sqr(t, ma, p, ctx());
+  BN_mod_mul(t, t, ma, p, ctx());
+  BN_mod_lshift1(t, t, p, ctx());
+  BN_set_word(k, 9);
+  BN_mod_mul(u, k, ma, p, ctx());
+  BN_mod_sub(t, t, u, p, ctx());
+  BN_mod_sqr(u, mb, p, ctx());
+  BN_mod_mul(u, u, mb, p, ctx());
+  BN_set_word(k, 27);
+  BN_mod_mul(u, u, k, p, ctx());
+  inv = mod_inv(u, p);
+  BN_mod_mul(b, t, inv, p, ctx());
+  BN_free(inv);
+  BN_free(t);
+  BN_free(u);
+  BN_free(k);
+}
+
+// Curve equation of form E (-x^2 + y^2 = 1 + d x^2 y^2) or M (v^2 = u^3 + A u^2 + u)
+static int em_on_curve(int form, const BIGNUM *p, const BIGNUM *coef, const BIGNUM *x, const BIGNUM *y) {
+  BIGNUM *l = BN_new(), *r = BN_new(), *xx = BN_new(), *yy = BN_new();
+  BN_mod_sqr(xx, x, p, ctx());
+  BN_mod_sqr(yy, y, p, ctx());
+  if (form == FORM_E) {
+    BN_mod_sub(l, yy, xx, p, ctx());
+    BN_mod_mul(r, xx, yy, p, ctx());
+    BN_mod_mul(r, r, coef, p, ctx());
+    BN_add_word(r, 1);
+    BN_nnmod(r, r, p, ctx());
+  } else {
+    BN_copy(l, yy);
+    BN_mod_add(r, x, coef, p, ctx());
+    BN_mod_mul(r, r, xx, p, ctx());
+    BN_mod_add(r, r, x, p, ctx());
+  }
+  int ok = !BN_cmp(l, r);
+  BN_free(l);
+  BN_free(r);
+  BN_free(xx);
+  BN_free(yy);
+  return ok;
+}
+
+// The smallest non-square mod p, the twist factor of M curves
+static BIGNUM *non_square(const BIGNUM *p) {
+  BIGNUM *g = bn_word(2);
+  while (is_square(g, p)) BN_add_word(g, 1);
+  return g;
+}
+
+// Add an E or M curve to the table; its group is the Weierstrass model
+static int em_add(int form, const BIGNUM *p, const BIGNUM *coef, const BIGNUM *gx, const BIGNUM *gy, const BIGNUM *n,
+                  int h, const char *label) {
+  BIGNUM *ma = BN_new(), *mb = BN_new(), *a = BN_new(), *b = BN_new();
+  mont_of(form, p, coef, ma, mb);
+  weier_of(p, ma, mb, a, b);
+  int handle = curve_add(BN_dup(p), a, b, BN_dup(gx), BN_dup(gy), BN_dup(n), 0);
+  curve_t *c = &curves[handle];
+  c->form = form;
+  c->cofactor = h;
+  c->coef = BN_dup(coef);
+  c->mont_a = ma;
+  c->mont_b = mb;
+  snprintf(c->label, sizeof c->label, "%s", label ? label : "");
+  if (form == FORM_M) {
+    // Twist g v^2 = u^3 + A u^2 + u, g not a square
+    BIGNUM *ta = BN_new(), *tb = BN_new();
+    c->twist_g = non_square(p);
+    weier_of(p, ma, c->twist_g, ta, tb);
+    c->twist = EC_GROUP_new_curve_GFp(p, ta, tb, ctx());
+    BN_free(ta);
+    BN_free(tb);
+  }
+  return handle;
+}
+
+// Montgomery point (u, v) on the curve of B (group) to the Weierstrass model
+static EC_POINT *mont_to_w(const curve_t *c, const EC_GROUP *group, const BIGNUM *mb, const BIGNUM *u,
+                           const BIGNUM *v) {
+  BIGNUM *inv = mod_inv(mb, c->p), *three = bn_word(3), *t = BN_new(), *x = BN_new(), *y = BN_new();
+  BN_mod_mul(t, three, mb, c->p, ctx());
+  BIGNUM *inv3 = mod_inv(t, c->p);
+  BN_mod_mul(x, u, inv, c->p, ctx());
+  BN_mod_mul(t, c->mont_a, inv3, c->p, ctx());
+  BN_mod_add(x, x, t, c->p, ctx());
+  BN_mod_mul(y, v, inv, c->p, ctx());
+  EC_POINT *pt = EC_POINT_new(group);
+  if (!EC_POINT_set_affine_coordinates(group, pt, x, y, ctx())) {
+    fprintf(stderr, "isk_model: a mapped point is off the Weierstrass model of %s\n", c->label);
+    abort();
+  }
+  BN_free(inv);
+  BN_free(inv3);
+  BN_free(three);
+  BN_free(t);
+  BN_free(x);
+  BN_free(y);
+  return pt;
+}
+
+// Weierstrass point back to Montgomery (u, v); returns 0 at infinity
+static int w_to_mont(const curve_t *c, const EC_GROUP *group, const BIGNUM *mb, const EC_POINT *pt, BIGNUM *u,
+                     BIGNUM *v) {
+  if (EC_POINT_is_at_infinity(group, pt)) return 0;
+  BIGNUM *x = BN_new(), *y = BN_new(), *t = BN_new(), *three = bn_word(3);
+  EC_POINT_get_affine_coordinates(group, pt, x, y, ctx());
+  BIGNUM *inv3 = mod_inv(three, c->p);
+  BN_mod_mul(u, mb, x, c->p, ctx());
+  BN_mod_mul(t, c->mont_a, inv3, c->p, ctx());
+  BN_mod_sub(u, u, t, c->p, ctx());
+  BN_mod_mul(v, mb, y, c->p, ctx());
+  BN_free(x);
+  BN_free(y);
+  BN_free(t);
+  BN_free(three);
+  BN_free(inv3);
+  return 1;
+}
+
+// Point of an E curve (or M curve) to its Weierstrass model
+static EC_POINT *em_to_w(const curve_t *c, const BIGNUM *x, const BIGNUM *y) {
+  if (c->form == FORM_M) return mont_to_w(c, c->group, c->mont_b, x, y);
+  EC_POINT *pt;
+  if (BN_is_zero(x)) {
+    BIGNUM *zero = BN_new();
+    BN_zero(zero);
+    if (BN_is_one(y)) {
+      pt = EC_POINT_new(c->group);
+      EC_POINT_set_to_infinity(c->group, pt);
+    } else {
+      pt = mont_to_w(c, c->group, c->mont_b, zero, zero);
+    }
+    BN_free(zero);
+    return pt;
+  }
+  BIGNUM *one = bn_word(1), *num = BN_new(), *den = BN_new(), *u = BN_new(), *v = BN_new(), *inv;
+  BN_mod_add(num, one, y, c->p, ctx());
+  BN_mod_sub(den, one, y, c->p, ctx());
+  inv = mod_inv(den, c->p);
+  BN_mod_mul(u, num, inv, c->p, ctx());
+  BN_free(inv);
+  inv = mod_inv(x, c->p);
+  BN_mod_mul(v, u, inv, c->p, ctx());
+  BN_free(inv);
+  pt = mont_to_w(c, c->group, c->mont_b, u, v);
+  BN_free(one);
+  BN_free(num);
+  BN_free(den);
+  BN_free(u);
+  BN_free(v);
+  return pt;
+}
+
+// Weierstrass point back to the E curve's (x, y)
+static void w_to_em(const curve_t *c, const EC_POINT *pt, BIGNUM *x, BIGNUM *y) {
+  BIGNUM *u = BN_new(), *v = BN_new();
+  if (!w_to_mont(c, c->group, c->mont_b, pt, u, v)) {
+    BN_zero(x);
+    BN_one(y);
+  } else if (BN_is_zero(u)) {
+    BN_zero(x);
+    BN_sub(y, c->p, BN_value_one());
+  } else {
+    BIGNUM *one = bn_word(1), *t = BN_new(), *inv = mod_inv(v, c->p);
+    BN_mod_mul(x, u, inv, c->p, ctx());
+    BN_free(inv);
+    BN_mod_add(t, u, one, c->p, ctx());
+    inv = mod_inv(t, c->p);
+    BN_mod_sub(t, u, one, c->p, ctx());
+    BN_mod_mul(y, t, inv, c->p, ctx());
+    BN_free(inv);
+    BN_free(one);
+    BN_free(t);
+  }
+  BN_free(u);
+  BN_free(v);
+}
+
+static char *em_point_hex(const curve_t *c, const EC_POINT *pt) {
+  BIGNUM *x = BN_new(), *y = BN_new();
+  w_to_em(c, pt, x, y);
+  char *h = pair_hex(x, y, bytes_of(c->p));
+  BN_free(x);
+  BN_free(y);
+  return h;
+}
+
+// u-coordinate of k (u, v) for u on an M curve or its twist, 0 at infinity
+static BIGNUM *mont_ladder_u(const curve_t *c, const BIGNUM *u, const BIGNUM *k) {
+  BIGNUM *rhs = BN_new(), *v = BN_new(), *r = BN_new(), *s = BN_new();
+  BN_mod_add(rhs, u, c->mont_a, c->p, ctx());
+  BN_mod_mul(rhs, rhs, u, c->p, ctx());
+  BN_add_word(rhs, 1);
+  BN_mod_mul(rhs, rhs, u, c->p, ctx());
+  int twist = !is_square(rhs, c->p);
+  const EC_GROUP *group = twist ? c->twist : c->group;
+  const BIGNUM *mb = twist ? c->twist_g : c->mont_b;
+  if (twist) {
+    BIGNUM *inv = mod_inv(c->twist_g, c->p);
+    BN_mod_mul(rhs, rhs, inv, c->p, ctx());
+    BN_free(inv);
+  }
+  if (!BN_mod_sqrt(v, rhs, c->p, ctx())) {
+    fprintf(stderr, "isk_model: no square root for u on %s\n", c->label);
+    abort();
+  }
+  EC_POINT *pt = mont_to_w(c, group, mb, u, v), *acc = EC_POINT_new(group);
+  EC_POINT_set_to_infinity(group, acc);
+  for (int i = BN_num_bits(k) - 1; i >= 0; i--) {
+    EC_POINT_dbl(group, acc, acc, ctx());
+    if (BN_is_bit_set(k, i)) EC_POINT_add(group, acc, acc, pt, ctx());
+  }
+  if (!w_to_mont(c, group, mb, acc, r, s)) BN_zero(r);
+  EC_POINT_free(pt);
+  EC_POINT_free(acc);
+  BN_free(rhs);
+  BN_free(v);
+  BN_free(s);
+  return r;
+}
+
+// Parameter checks of a CTX_LOAD of form E or M; the cofactor comes from isk_model_set_cofactor
+static int load_cofactor = 0;
+
+void isk_model_set_cofactor(int h) { load_cofactor = h; }
+
+static int predict_load_em(int form, const char *hp, const char *hc, const char *hg, const char *hn) {
+  operand_t p = parse_operand(hp, 1), cf = parse_operand(hc, 1), g = parse_operand(hg, 2), n = parse_operand(hn, 1);
+  BIGNUM *P = p.value[0], *N = n.value[0], *C = cf.value[0], *gx = g.value[0], *gy = g.value[1];
+  int pbits = BN_num_bits(P), nbits = BN_num_bits(N), h = load_cofactor & 255;
+  int st = g.ok ? ST_OK : ST_RANGE;
+  if (st == ST_OK && (!BN_is_odd(P) || !BN_is_odd(N) || pbits < 160 || pbits > 521 || nbits < 160 ||
+                      nbits > pbits + 1))
+    st = ST_CTX_PARAM;
+  if (st == ST_OK && (BN_cmp(C, P) >= 0 || BN_cmp(gx, P) >= 0 || BN_cmp(gy, P) >= 0 || h == 0)) st = ST_CTX_PARAM;
+  BIGNUM *t = BN_new(), *u = BN_new();
+  if (st == ST_OK && form == FORM_E) {
+    BN_sub(t, P, BN_value_one());
+    if (BN_mod_word(P, 4) != 1 || BN_is_zero(C) || !BN_cmp(C, t) || is_square(C, P)) st = ST_CTX_PARAM;
+  }
+  if (st == ST_OK && form == FORM_M) {
+    BN_mod_sqr(t, C, P, ctx());
+    if (BN_is_word(t, 4)) st = ST_CTX_PARAM;
+
+    // (p + 1 - h n)^2 <= 4 p and n^2 > 16 p
+    BN_copy(t, N);
+    BN_mul_word(t, h);
+    BN_sub(t, P, t);
+    BN_add_word(t, 1);
+    BN_sqr(t, t, ctx());
+    BN_lshift(u, P, 2);
+    if (BN_cmp(t, u) > 0) st = ST_CTX_PARAM;
+    BN_sqr(t, N, ctx());
+    BN_lshift(u, P, 4);
+    if (BN_cmp(t, u) <= 0) st = ST_CTX_PARAM;
+  }
+  if (st == ST_OK && !em_on_curve(form, P, C, gx, gy)) st = ST_CTX_PARAM;
+  load_handle = -1;
+  if (st == ST_OK) {
+    int handle = em_add(form, P, C, gx, gy, N, h, "loaded");
+    curve_t *c = &curves[handle];
+    EC_POINT *pg = em_to_w(c, gx, gy), *r = point_mul(c, pg, N);
+    if (!EC_POINT_is_at_infinity(c->group, r))
+      st = ST_CTX_PARAM;
+    else
+      load_handle = handle;
+    EC_POINT_free(pg);
+    EC_POINT_free(r);
+  }
+  BN_free(t);
+  BN_free(u);
+  free_operand(&p);
+  free_operand(&cf);
+  free_operand(&g);
+  free_operand(&n);
+  return st;
+}
+
+// Point operand of an E curve: length, range, curve equation on the reduced coordinates
+static int em_check_point(const curve_t *c, operand_t *o) {
+  if (!o->ok) return fault(ST_OK, ST_RANGE);
+  int st = ST_OK;
+  if (BN_cmp(o->value[0], c->p) >= 0 || BN_cmp(o->value[1], c->p) >= 0) st = fault(st, ST_RANGE);
+  BIGNUM *x = BN_new(), *y = BN_new();
+  BN_nnmod(x, o->value[0], c->p, ctx());
+  BN_nnmod(y, o->value[1], c->p, ctx());
+  if (!em_on_curve(FORM_E, c->p, c->coef, x, y)) st = fault(st, ST_NOT_ON_CURVE);
+  BN_free(x);
+  BN_free(y);
+  return st;
+}
+
+static int predict_e_point(const curve_t *c, int opcode, const char *h0, const char *h1, const char *h2,
+                           const char *h3) {
+  operand_t p = parse_operand(h0, 2), k = parse_operand(h1, opcode == OPC_PADD ? 2 : 1);
+  operand_t q = parse_operand(h2, 2), t = parse_operand(h3, 1);
+  int st = em_check_point(c, &p);
+  int second_st = opcode == OPC_PADD ? em_check_point(c, &k) : opcode == OPC_PMUL2 ? em_check_point(c, &q) : ST_OK;
+  if (st == ST_OK) st = second_st;
+  if ((opcode == OPC_PMUL || opcode == OPC_PMUL2) && BN_cmp(k.value[0], c->n) >= 0) st = fault(st, ST_RANGE);
+  if (opcode == OPC_PMUL2 && BN_cmp(t.value[0], c->n) >= 0) st = fault(st, ST_RANGE);
+  if (st == ST_OK && opcode != OPC_PCHECK) {
+    EC_POINT *pp = em_to_w(c, p.value[0], p.value[1]), *r = EC_POINT_new(c->group);
+    if (opcode == OPC_PADD) {
+      EC_POINT *pk = em_to_w(c, k.value[0], k.value[1]);
+      EC_POINT_add(c->group, r, pp, pk, ctx());
+      EC_POINT_free(pk);
+    } else if (opcode == OPC_PDBL) {
+      EC_POINT_dbl(c->group, r, pp, ctx());
+    } else if (opcode == OPC_PMUL) {
+      EC_POINT_free(r);
+      r = point_mul(c, pp, k.value[0]);
+    } else {
+      EC_POINT *pq = em_to_w(c, q.value[0], q.value[1]);
+      EC_POINT_free(r);
+      r = point_mul2(c, pp, k.value[0], pq, t.value[0]);
+      EC_POINT_free(pq);
+    }
+    set_string(&result_hex, em_point_hex(c, r));
+    EC_POINT_free(pp);
+    EC_POINT_free(r);
+  }
+  free_operand(&p);
+  free_operand(&k);
+  free_operand(&q);
+  free_operand(&t);
+  return st;
+}
+
+static int predict_m_pmul(const curve_t *c, const char *h0, const char *h1) {
+  operand_t u = parse_operand(h0, 1), k = parse_operand(h1, 1);
+  int st = ST_OK;
+  if (BN_cmp(u.value[0], c->p) >= 0) st = fault(st, ST_RANGE);
+  if (BN_num_bits(k.value[0]) > BN_num_bits(c->p)) st = fault(st, ST_RANGE);
+  if (st == ST_OK) {
+    BIGNUM *r = mont_ladder_u(c, u.value[0], k.value[0]);
+    set_string(&result_hex, bn_to_hex(r, bytes_of(c->p)));
+    BN_free(r);
+  }
+  free_operand(&u);
+  free_operand(&k);
+  return st;
+}
+
+// EdDSA on E contexts whose p has 255 bits and p = 5 mod 8; points encode as 32 little-endian bytes of y with
+// the parity of x in bit 255
+static int eddsa_context(const curve_t *c) {
+  return c->form == FORM_E && BN_num_bits(c->p) == 255 && BN_mod_word(c->p, 8) == 5;
+}
+
+static BIGNUM *le_value(const unsigned char *b, int len) { return BN_lebin2bn(b, len, NULL); }
+
+static void encode_point(const curve_t *c, const EC_POINT *pt, unsigned char out[32]) {
+  BIGNUM *x = BN_new(), *y = BN_new();
+  w_to_em(c, pt, x, y);
+  BN_bn2lebinpad(y, out, 32);
+  if (BN_is_odd(x)) out[31] |= 0x80;
+  BN_free(x);
+  BN_free(y);
+}
+
+// Decode A as OpenSSL does: y not below p is reduced, and x = 0 with the sign bit set stays 0. Returns NULL
+// when x does not exist.
+static EC_POINT *decode_point(const curve_t *c, const unsigned char in[32]) {
+  unsigned char b[32];
+  memcpy(b, in, 32);
+  int sign = b[31] >> 7;
+  b[31] &= 0x7f;
+  BIGNUM *y = le_value(b, 32), *u = BN_new(), *v = BN_new(), *w = BN_new(), *x = BN_new(), *e = BN_new();
+  BIGNUM *chk = BN_new(), *inv;
+  EC_POINT *pt = NULL;
+  BN_nnmod(y, y, c->p, ctx());
+  BN_mod_sqr(u, y, c->p, ctx());
+  BN_mod_mul(v, u, c->coef, c->p, ctx());
+  BN_sub_word(u, 1);
+  BN_nnmod(u, u, c->p, ctx());
+  BN_add_word(v, 1);
+  BN_nnmod(v, v, c->p, ctx());
+  inv = mod_inv(v, c->p);
+  BN_mod_mul(w, u, inv, c->p, ctx());
+  BN_free(inv);
+
+  // Take x = w^((p + 3) / 8), times sqrt(-1) = 2^((p - 1) / 4) when x^2 = -w
+  BN_copy(e, c->p);
+  BN_add_word(e, 3);
+  BN_rshift(e, e, 3);
+  BN_mod_exp(x, w, e, c->p, ctx());
+  BN_mod_sqr(chk, x, c->p, ctx());
+  int ok = !BN_cmp(chk, w);
+  if (!ok) {
+    BN_mod_sub(chk, c->p, chk, c->p, ctx());
+    if (!BN_cmp(chk, w)) {
+      BIGNUM *two = bn_word(2), *root = BN_new();
+      BN_copy(e, c->p);
+      BN_sub_word(e, 1);
+      BN_rshift(e, e, 2);
+      BN_mod_exp(root, two, e, c->p, ctx());
+      BN_mod_mul(x, x, root, c->p, ctx());
+      BN_free(two);
+      BN_free(root);
+      ok = 1;
+    }
+  }
+  if (ok) {
+    if (!BN_is_zero(x) && BN_is_odd(x) != sign) BN_sub(x, c->p, x);
+    if (!em_on_curve(FORM_E, c->p, c->coef, x, y)) {
+      fprintf(stderr, "isk_model: a decoded point is off %s\n", c->label);
+      abort();
+    }
+    pt = em_to_w(c, x, y);
+  }
+  BN_free(y);
+  BN_free(u);
+  BN_free(v);
+  BN_free(w);
+  BN_free(x);
+  BN_free(e);
+  BN_free(chk);
+  return pt;
+}
+
+// Messages of generated ED_VERIFYs by digest, so that edwards25519 verdicts can come from EVP
+#define ED_MESSAGES 1024
+static char *ed_digest[ED_MESSAGES];
+static unsigned char *ed_message[ED_MESSAGES];
+static int ed_message_len[ED_MESSAGES];
+static int ed_message_next;
+static char *ed_message_hex;
+static long long ed_evp_verdicts;
+
+static void ed_remember(const char *digest_hex, const unsigned char *m, int len) {
+  int i = ed_message_next++ % ED_MESSAGES;
+  free(ed_digest[i]);
+  free(ed_message[i]);
+  ed_digest[i] = strdup(digest_hex);
+  ed_message[i] = (unsigned char *)malloc(len + 1);
+  memcpy(ed_message[i], m, len);
+  ed_message_len[i] = len;
+}
+
+static int ed_lookup(const char *digest_hex) {
+  for (int i = 0; i < ED_MESSAGES; i++)
+    if (ed_digest[i] && !strcmp(ed_digest[i], digest_hex)) return i;
+  return -1;
+}
+
+static void sha512_of(const unsigned char *a, int alen, const unsigned char *b, int blen, const unsigned char *m,
+                      int mlen, unsigned char out[64]) {
+  EVP_MD_CTX *md = EVP_MD_CTX_new();
+  unsigned int len = 64;
+  EVP_DigestInit_ex(md, EVP_sha512(), NULL);
+  EVP_DigestUpdate(md, a, alen);
+  EVP_DigestUpdate(md, b, blen);
+  EVP_DigestUpdate(md, m, mlen);
+  EVP_DigestFinal_ex(md, out, &len);
+  EVP_MD_CTX_free(md);
+}
+
+static int is_edwards25519(const curve_t *c) {
+  static const char *p_hex = "7fffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffed";
+  static const char *d_hex = "52036cee2b6ffe738cc740797779e89800700a4d4141d8ab75eb4dca135978a3";
+  static const char *gy_hex = "6666666666666666666666666666666666666666666666666666666666666658";
+  static const char *n_hex = "1000000000000000000000000000000014def9dea2f79cd65812631a5cf5d3ed";
+  if (c->form != FORM_E) return 0;
+  char *p = bn_to_hex(c->p, 32), *d = bn_to_hex(c->coef, 32), *gy = bn_to_hex(c->gy, 32), *n = bn_to_hex(c->n, 32);
+  int same = !strcmp(p, p_hex) && !strcmp(d, d_hex) && !strcmp(gy, gy_hex) && !strcmp(n, n_hex) && !BN_is_odd(c->gx);
+  free(p);
+  free(d);
+  free(gy);
+  free(n);
+  return same;
+}
+
+// OpenSSL's Ed25519 verdict through EVP: 1 valid, 0 invalid
+static int evp_ed25519_verify(const unsigned char a[32], const unsigned char sig[64], const unsigned char *m,
+                              int mlen) {
+  EVP_PKEY *key = EVP_PKEY_new_raw_public_key(EVP_PKEY_ED25519, NULL, a, 32);
+  if (!key) return 0;
+  EVP_MD_CTX *md = EVP_MD_CTX_new();
+  int ok = EVP_DigestVerifyInit(md, NULL, NULL, NULL, key) == 1 && EVP_DigestVerify(md, sig, 64, m, mlen) == 1;
+  ERR_clear_error();
+  EVP_MD_CTX_free(md);
+  EVP_PKEY_free(key);
+  return ok;
+}
+
+// ED_VERIFY by the mapping: status OK, SIG_INVALID or NOT_ON_CURVE
+static int ed_verify_mapped(const curve_t *c, const unsigned char a[32], const unsigned char sig[64],
+                            const unsigned char digest[64]) {
+  int st = ST_OK;
+  BIGNUM *s = le_value(sig + 32, 32);
+  if (BN_cmp(s, c->n) >= 0) st = fault(st, ST_SIG_INVALID);
+  EC_POINT *pa = decode_point(c, a);
+  if (!pa) st = fault(st, ST_NOT_ON_CURVE);
+  if (st == ST_OK) {
+    BIGNUM *k = le_value(digest, 64);
+    BN_nnmod(k, k, c->n, ctx());
+    EC_POINT *g = em_to_w(c, c->gx, c->gy), *sum;
+    EC_POINT_invert(c->group, pa, ctx());
+    sum = point_mul2(c, g, s, pa, k);
+    unsigned char check[32];
+    encode_point(c, sum, check);
+    st = memcmp(check, sig, 32) ? ST_SIG_INVALID : ST_OK;
+    EC_POINT_free(g);
+    EC_POINT_free(sum);
+    BN_free(k);
+  }
+  EC_POINT_free(pa);
+  BN_free(s);
+  return st;
+}
+
+static int predict_ed_verify(const curve_t *c, const char *h0, const char *h1, const char *h2) {
+  int alen, slen, dlen;
+  unsigned char *a = hex_to_bytes(h0, &alen), *sig = hex_to_bytes(h1, &slen), *digest = hex_to_bytes(h2, &dlen);
+  int st;
+  if (alen != 32 || slen != 64 || dlen != 64) {
+    st = ST_RANGE;
+  } else {
+    st = ed_verify_mapped(c, a, sig, digest);
+
+    // Take edwards25519's verdict from EVP when the digest is SHA-512(R, A, M) of a known M
+    int i = is_edwards25519(c) ? ed_lookup(h2) : -1;
+    if (i >= 0) {
+      unsigned char check[64];
+      sha512_of(sig, 32, a, 32, ed_message[i], ed_message_len[i], check);
+      if (!memcmp(check, digest, 64)) {
+        int valid = evp_ed25519_verify(a, sig, ed_message[i], ed_message_len[i]);
+        if (valid != (st == ST_OK)) {
+          fprintf(stderr, "isk_model: EVP gives %s and the mapping status %d for A %s signature %s\n",
+                  valid ? "valid" : "invalid", st, h0, h1);
+          abort();
+        }
+        ed_evp_verdicts++;
+      }
+    }
+  }
+  free(a);
+  free(sig);
+  free(digest);
+  return st;
+}
+
+// Dispatch a job on an E or M context, an EdDSA or XDH opcode, or a CTX_LOAD of form E or M. Returns 0 when the
+// job is a W job for the code above.
+static int predict_em(int handle, int opcode, int flags, const char *h0, const char *h1, const char *h2,
+                      const char *h3, int *st) {
+  int form = (flags >> 2) & 3;
+  int edx = opcode == OPC_ED_VERIFY || opcode == OPC_ED_SIGN || opcode == OPC_ED_KEYGEN || opcode == OPC_XDH ||
+            opcode == OPC_XDH_KEYGEN;
+  if (opcode == OPC_CTX_LOAD) {
+    if (form == FORM_W) return 0;
+    *st = form == 3 ? ST_CTX_PARAM : predict_load_em(form, h0, h1, h2, h3);
+    return 1;
+  }
+  if (edx && opcode != OPC_ED_VERIFY && !full_build) {
+    *st = ST_BAD_OPCODE;
+    return 1;
+  }
+  if (!edx && (opcode == OPC_MODEXP || handle < 0 || handle >= curve_total || curves[handle].form == FORM_W))
+    return 0;
+  if (handle < 0 || handle >= curve_total) {
+    *st = ST_CTX_INVALID;
+    return 1;
+  }
+  const curve_t *c = &curves[handle];
+  switch (opcode) {
+    case OPC_ED_VERIFY: *st = eddsa_context(c) ? predict_ed_verify(c, h0, h1, h2) : ST_FORM; break;
+    case OPC_ED_SIGN:
+    case OPC_ED_KEYGEN: *st = eddsa_context(c) ? ST_NOT_MODELED : ST_FORM; break;
+    case OPC_XDH:
+    case OPC_XDH_KEYGEN: *st = c->form == FORM_M ? ST_NOT_MODELED : ST_FORM; break;
+    case OPC_FADD:
+    case OPC_FSUB:
+    case OPC_FMUL:
+    case OPC_FSQR:
+    case OPC_FINV:
+    case OPC_FEXP: return 0;
+    case OPC_SIGN:
+    case OPC_ECDH:
+    case OPC_KEYGEN: *st = full_build ? ST_FORM : ST_BAD_OPCODE; break;
+    case OPC_VERIFY:
+    case OPC_KEY_CHECK:
+    case OPC_DECOMPRESS: *st = ST_FORM; break;
+    case OPC_PMUL:
+      *st = c->form == FORM_M ? predict_m_pmul(c, h0, h1) : predict_e_point(c, opcode, h0, h1, h2, h3);
+      break;
+    case OPC_PADD:
+    case OPC_PDBL:
+    case OPC_PCHECK:
+    case OPC_PMUL2: *st = c->form == FORM_M ? ST_FORM : predict_e_point(c, opcode, h0, h1, h2, h3); break;
+    default: *st = ST_BAD_OPCODE; break;
+  }
+  return 1;
+}
+
+int isk_model_curve_form(int handle) { return handle >= 0 && handle < curve_total ? curves[handle].form : -1; }
+
+int isk_model_curve_cofactor(int handle) { return handle >= 0 && handle < curve_total ? curves[handle].cofactor : 0; }
+
+int isk_model_eddsa_context(int handle) {
+  return handle >= 0 && handle < curve_total && eddsa_context(&curves[handle]);
+}
+
+long long isk_model_ed_evp_verdicts(void) { return ed_evp_verdicts; }
+
+// Curves of the E and M case file, loaded once
+#define EM_FILE_CURVES 64
+static int em_file_total = -1;
+static char em_file_name[EM_FILE_CURVES][32];
+static char em_file_line[EM_FILE_CURVES][1024];
+static int em_file_handle[EM_FILE_CURVES];
+
+int isk_model_em_load(const char *path) {
+  if (em_file_total >= 0) return em_file_total;
+  FILE *f = fopen(path, "r");
+  if (!f) {
+    fprintf(stderr, "isk_model: cannot open %s\n", path);
+    return -1;
+  }
+  char line[1024];
+  em_file_total = 0;
+  while (fgets(line, sizeof line, f) && em_file_total < EM_FILE_CURVES) {
+    if (line[0] == '#' || line[0] == '\n') continue;
+    char name[32], form[4];
+    if (sscanf(line, "%31s %3s", name, form) != 2 || (strcmp(form, "E") && strcmp(form, "M"))) {
+      fprintf(stderr, "isk_model: unparsed line in %s: %s", path, line);
+      fclose(f);
+      em_file_total = -1;
+      return -1;
+    }
+    strcpy(em_file_name[em_file_total], name);
+    snprintf(em_file_line[em_file_total], sizeof em_file_line[0], "%s", line);
+    em_file_handle[em_file_total] = -1;
+    em_file_total++;
+  }
+  fclose(f);
+  return em_file_total;
+}
+
+const char *isk_model_em_name(int idx) { return idx >= 0 && idx < em_file_total ? em_file_name[idx] : ""; }
+
+int isk_model_em_index(const char *name) {
+  for (int i = 0; i < em_file_total; i++)
+    if (!strcmp(em_file_name[i], name)) return i;
+  return -1;
+}
+
+// Handle of curve idx of the case file
+int isk_model_em_curve(int idx) {
+  if (idx < 0 || idx >= em_file_total) return -1;
+  if (em_file_handle[idx] >= 0) return em_file_handle[idx];
+  char name[32], form[4], hp[160], hc[160], hx[160], hy[160], hn[160], twist[160];
+  int h;
+  if (sscanf(em_file_line[idx], "%31s %3s %159s %159s %159s %159s %159s %d %159s", name, form, hp, hc, hx, hy, hn,
+             &h, twist) != 9) {
+    fprintf(stderr, "isk_model: unparsed curve %s\n", em_file_name[idx]);
+    return -1;
+  }
+  BIGNUM *p = NULL, *c = NULL, *x = NULL, *y = NULL, *n = NULL;
+  BN_hex2bn(&p, hp);
+  BN_hex2bn(&c, hc);
+  BN_hex2bn(&x, hx);
+  BN_hex2bn(&y, hy);
+  BN_hex2bn(&n, hn);
+  em_file_handle[idx] = em_add(form[0] == 'E' ? FORM_E : FORM_M, p, c, x, y, n, h, name);
+  BN_free(p);
+  BN_free(c);
+  BN_free(x);
+  BN_free(y);
+  BN_free(n);
+  return em_file_handle[idx];
+}
+
+// Curve tag: the first 16 bytes of SHA-512 over F, p, c1, c2, Gx, Gy and n as 72-byte little-endian integers,
+// as hex in digest byte order
+static char *tag_hex;
+
+const char *isk_model_curve_tag(int handle) {
+  const curve_t *c = &curves[handle];
+  BIGNUM *f = bn_word(c->form == FORM_W ? 0 : (unsigned long)(c->form + 256 * c->cofactor)), *zero = bn_word(0);
+  const BIGNUM *fields[7] = {f, c->p, c->form == FORM_W ? c->a : c->coef, c->form == FORM_W ? c->b : zero,
+                             c->gx, c->gy, c->n};
+  unsigned char block[7 * 72], digest[64];
+  for (int i = 0; i < 7; i++) BN_bn2lebinpad(fields[i], block + 72 * i, 72);
+  sha512_of(block, sizeof block, NULL, 0, NULL, 0, digest);
+  set_string(&tag_hex, bytes_to_hex(digest, 16));
+  BN_free(f);
+  BN_free(zero);
+  return tag_hex;
+}
+
+// XDH on an M context: RFC 7748's function X with the engine's clamping, through EVP on curve25519 and curve448.
+// Strings are little-endian; the result is "" for a shared u of zero.
+static char *xdh_hex;
+
+static int evp_xdh(int nid, const unsigned char *k, const unsigned char *u, int len, unsigned char *out) {
+  EVP_PKEY *own = EVP_PKEY_new_raw_private_key(nid, NULL, k, len), *peer = EVP_PKEY_new_raw_public_key(nid, NULL, u, len);
+  EVP_PKEY_CTX *dc = EVP_PKEY_CTX_new(own, NULL);
+  size_t out_len = len;
+  int ok = dc && EVP_PKEY_derive_init(dc) == 1 && EVP_PKEY_derive_set_peer(dc, peer) == 1 &&
+           EVP_PKEY_derive(dc, out, &out_len) == 1;
+  ERR_clear_error();
+  EVP_PKEY_CTX_free(dc);
+  EVP_PKEY_free(own);
+  EVP_PKEY_free(peer);
+  return ok;
+}
+
+static int xdh_nid(const curve_t *c) {
+  if (c->form != FORM_M) return 0;
+  if (BN_num_bits(c->p) == 255 && BN_is_word(c->coef, 486662) && BN_mod_word(c->p, 1u << 20) == (1u << 20) - 19)
+    return EVP_PKEY_X25519;
+  if (BN_num_bits(c->p) == 448 && BN_is_word(c->coef, 156326)) return EVP_PKEY_X448;
+  return 0;
+}
+
+static char *xdh_mapped(const curve_t *c, const char *scalar_hex, const char *u_hex) {
+  int klen, ulen, bits = BN_num_bits(c->p), width = bytes_of(c->p);
+  unsigned char *kb = hex_to_bytes(scalar_hex, &klen), *ub = hex_to_bytes(u_hex, &ulen);
+  BIGNUM *k = le_value(kb, klen), *u = le_value(ub, ulen);
+  for (int i = bits; i < 8 * klen; i++) BN_clear_bit(k, i);
+  for (int i = 0; !((c->cofactor >> i) & 1) && i < 8; i++) BN_clear_bit(k, i);
+  BN_set_bit(k, bits - 1);
+  for (int i = bits; i < 8 * ulen; i++) BN_clear_bit(u, i);
+  BN_nnmod(u, u, c->p, ctx());
+  BIGNUM *r = mont_ladder_u(c, u, k);
+  char *out = strdup("");
+  if (!BN_is_zero(r)) {
+    unsigned char *b = (unsigned char *)malloc(width);
+    BN_bn2lebinpad(r, b, width);
+    free(out);
+    out = bytes_to_hex(b, width);
+    free(b);
+  }
+  BN_free(k);
+  BN_free(u);
+  BN_free(r);
+  free(kb);
+  free(ub);
+  return out;
+}
+
+static char *xdh_evp(const curve_t *c, const char *scalar_hex, const char *u_hex) {
+  int klen, ulen, nid = xdh_nid(c);
+  unsigned char *kb = hex_to_bytes(scalar_hex, &klen), *ub = hex_to_bytes(u_hex, &ulen), out[64];
+  char *r = evp_xdh(nid, kb, ub, klen, out) ? bytes_to_hex(out, klen) : strdup("");
+  free(kb);
+  free(ub);
+  return r;
+}
+
+const char *isk_model_xdh(int handle, const char *scalar_hex, const char *u_hex) {
+  const curve_t *c = &curves[handle];
+  set_string(&xdh_hex, xdh_nid(c) ? xdh_evp(c, scalar_hex, u_hex) : xdh_mapped(c, scalar_hex, u_hex));
+  return xdh_hex;
+}
+
+// Generator of E and M operands and of ED_VERIFY cases
+enum {
+  EM_VALID = 0,
+  EM_NEUTRAL = 1,
+  EM_NEGATE = 2,
+  EM_ORDER2 = 3,
+  EM_ORDER4 = 4,
+  EM_OFF_CURVE = 5,
+  EM_RANGE = 6,
+  EM_SCALAR_RANGE = 7,
+  EM_TWIST = 8,
+  EM_TORSION = 9,
+  EM_ODD_LENGTH = 10,
+  EM_ZERO_SCALAR = 11,
+  EM_SAME = 12,
+  EM_KINDS = 13
+};
+enum {
+  ED_VALID = 32,
+  ED_BAD_MESSAGE = 33,
+  ED_BAD_R = 34,
+  ED_BAD_S = 35,
+  ED_S_EQ_L = 36,
+  ED_S_ABOVE_L = 37,
+  ED_A_HIGH = 38,
+  ED_R_HIGH = 39,
+  ED_A_X0_SIGN = 40,
+  ED_A_BAD = 41,
+  ED_A_SMALL = 42,
+  ED_R_SMALL = 43,
+  ED_A_MIXED = 44,
+  ED_LEN_A = 45,
+  ED_LEN_SIG = 46,
+  ED_LEN_DIGEST = 47,
+  ED_R_IDENTITY = 48,
+  ED_KINDS_END = 49
+};
+
+// Random point of the whole group: [r] G, plus a random point of small order with torsion
+static EC_POINT *em_random_point(const curve_t *c, int torsion) {
+  BIGNUM *r = rand_nonzero_below(c->n);
+  EC_POINT *g = em_to_w(c, c->gx, c->gy), *pt = point_mul(c, g, r);
+  if (torsion) {
+    EC_POINT *q = random_point(c), *t = point_mul(c, q, c->n);
+    EC_POINT_add(c->group, pt, pt, t, ctx());
+    EC_POINT_free(q);
+    EC_POINT_free(t);
+  }
+  EC_POINT_free(g);
+  BN_free(r);
+  return pt;
+}
+
+// Point of small order, never the neutral element when nonzero is set
+static EC_POINT *em_small_point(const curve_t *c, int nonzero) {
+  EC_POINT *t = EC_POINT_new(c->group);
+  for (int tries = 0; tries < 64; tries++) {
+    EC_POINT *q = random_point(c);
+    EC_POINT_free(t);
+    t = point_mul(c, q, c->n);
+    EC_POINT_free(q);
+    if (!nonzero || !EC_POINT_is_at_infinity(c->group, t)) break;
+  }
+  return t;
+}
+
+static BIGNUM *sqrt_minus_one(const BIGNUM *p) {
+  BIGNUM *m = BN_dup(p), *r = BN_new();
+  BN_sub_word(m, 1);
+  BN_mod_sqrt(r, m, p, ctx());
+  BN_free(m);
+  return r;
+}
+
+// Hex of an E point given by its coordinates, a coordinate moved up by p or set to p for EM_RANGE
+static char *e_pair(const curve_t *c, const BIGNUM *x, const BIGNUM *y, int kind) {
+  BIGNUM *mx = BN_dup(x), *my = BN_dup(y);
+  int width = bytes_of(c->p);
+  if (kind == EM_RANGE) {
+    BIGNUM *target = isk_model_urandom(2) ? mx : my;
+    BN_add(target, target, c->p);
+    if (BN_num_bits(target) > 8 * width) BN_copy(target, c->p);
+  }
+  if (kind == EM_OFF_CURVE) {
+    BN_add_word(my, 1);
+    BN_nnmod(my, my, c->p, ctx());
+  }
+  char *h = pair_hex(mx, my, width);
+  if (kind == EM_ODD_LENGTH) h = concat_hex(strdup("00"), h);
+  BN_free(mx);
+  BN_free(my);
+  return h;
+}
+
+static char *e_point_operand(const curve_t *c, const EC_POINT *pt, int kind) {
+  BIGNUM *x = BN_new(), *y = BN_new();
+  w_to_em(c, pt, x, y);
+  char *h = e_pair(c, x, y, kind);
+  BN_free(x);
+  BN_free(y);
+  return h;
+}
+
+// The E point a kind asks for as operand P
+static EC_POINT *e_kind_point(const curve_t *c, int kind) {
+  BIGNUM *x = BN_new(), *y = BN_new();
+  EC_POINT *pt;
+  if (kind == EM_NEUTRAL) {
+    BN_zero(x);
+    BN_one(y);
+    pt = em_to_w(c, x, y);
+  } else if (kind == EM_ORDER2) {
+    BN_zero(x);
+    BN_sub(y, c->p, BN_value_one());
+    pt = em_to_w(c, x, y);
+  } else if (kind == EM_ORDER4) {
+    BIGNUM *root = sqrt_minus_one(c->p);
+    if (isk_model_urandom(2)) BN_sub(root, c->p, root);
+    BN_zero(y);
+    pt = em_to_w(c, root, y);
+    BN_free(root);
+  } else {
+    pt = em_random_point(c, kind == EM_TORSION || isk_model_urandom(4) == 0);
+  }
+  BN_free(x);
+  BN_free(y);
+  return pt;
+}
+
+static char *scalar_below_n(const curve_t *c, int kind) {
+  BIGNUM *k = kind == EM_ZERO_SCALAR ? bn_word(0) : rand_below(c->n);
+  if (kind == EM_SCALAR_RANGE) BN_add(k, k, c->n);
+  if (BN_num_bits(k) > 8 * bytes_of(c->n)) BN_copy(k, c->n);
+  char *h = bn_to_hex(k, bytes_of(c->n));
+  BN_free(k);
+  return h;
+}
+
+static void gen_e(const curve_t *c, int opcode, int kind) {
+  EC_POINT *p = e_kind_point(c, kind);
+  int operand_kind = kind == EM_RANGE || kind == EM_OFF_CURVE || kind == EM_ODD_LENGTH ? kind : EM_VALID;
+  set_operand(0, e_point_operand(c, p, operand_kind));
+  if (opcode == OPC_PADD) {
+    EC_POINT *q;
+    if (kind == EM_NEGATE) {
+      q = EC_POINT_dup(p, c->group);
+      EC_POINT_invert(c->group, q, ctx());
+    } else if (kind == EM_SAME || kind == EM_ORDER2 || kind == EM_ORDER4) {
+      q = EC_POINT_dup(p, c->group);
+    } else {
+      q = em_random_point(c, kind == EM_TORSION);
+    }
+    set_operand(1, e_point_operand(c, q, EM_VALID));
+    EC_POINT_free(q);
+  } else if (opcode == OPC_PMUL) {
+    set_operand(1, scalar_below_n(c, kind));
+  } else if (opcode == OPC_PMUL2) {
+    // s P + t Q with Q = P and t = n - s gives the neutral element for EM_NEGATE
+    BIGNUM *s = rand_below(c->n), *t = rand_below(c->n);
+    EC_POINT *q = kind == EM_NEGATE ? EC_POINT_dup(p, c->group) : em_random_point(c, kind == EM_TORSION);
+    if (kind == EM_NEGATE) BN_mod_sub(t, c->n, s, c->n, ctx());
+    set_operand(1, kind == EM_SCALAR_RANGE || kind == EM_ZERO_SCALAR ? scalar_below_n(c, kind)
+                                                                       : bn_to_hex(s, bytes_of(c->n)));
+    set_operand(2, e_point_operand(c, q, EM_VALID));
+    set_operand(3, kind == EM_ZERO_SCALAR ? scalar_below_n(c, kind) : bn_to_hex(t, bytes_of(c->n)));
+    EC_POINT_free(q);
+    BN_free(s);
+    BN_free(t);
+  }
+  EC_POINT_free(p);
+}
+
+// u of M PMUL by kind: a point of the curve, of its twist, 0, or +-1 (order 4 on the curve or the twist)
+static void gen_m(const curve_t *c, int kind) {
+  BIGNUM *u = BN_new(), *k = BN_new(), *v = BN_new();
+  int bits = BN_num_bits(c->p);
+  if (kind == EM_ORDER2 || kind == EM_NEUTRAL) {
+    BN_zero(u);
+  } else if (kind == EM_ORDER4) {
+    BN_one(u);
+    if (isk_model_urandom(2)) BN_sub(u, c->p, u);
+  } else if (kind == EM_TWIST) {
+    BIGNUM *rhs = BN_new();
+    do {
+      BN_free(u);
+      u = rand_below(c->p);
+      BN_mod_add(rhs, u, c->mont_a, c->p, ctx());
+      BN_mod_mul(rhs, rhs, u, c->p, ctx());
+      BN_add_word(rhs, 1);
+      BN_mod_mul(rhs, rhs, u, c->p, ctx());
+    } while (is_square(rhs, c->p));
+    BN_free(rhs);
+  } else {
+    EC_POINT *pt = em_random_point(c, kind == EM_TORSION || isk_model_urandom(4) == 0);
+    if (!w_to_mont(c, c->group, c->mont_b, pt, u, v)) BN_zero(u);
+    EC_POINT_free(pt);
+  }
+  if (kind == EM_RANGE) {
+    BN_add(u, u, c->p);
+    if (BN_num_bits(u) > 8 * bytes_of(c->p)) BN_copy(u, c->p);
+  }
+
+  // k of up to bitlen(p) bits, n for EM_NEGATE (u of [n] G is infinity), bitlen(p) + 1 bits out of range
+  BN_zero(k);
+  for (int i = 0; i < bits; i++)
+    if (isk_model_urandom(2)) BN_set_bit(k, i);
+  if (kind == EM_NEGATE) {
+    BN_copy(k, c->n);
+    BN_mul_word(k, 1 + isk_model_urandom(3));
+    BN_copy(u, c->gx);
+  }
+  if (kind == EM_ZERO_SCALAR) BN_zero(k);
+  if (kind == EM_SAME) BN_one(k);
+  if (kind == EM_SCALAR_RANGE) BN_set_bit(k, bits);
+  set_operand(0, bn_to_hex(u, bytes_of(c->p)));
+  set_operand(1, bn_to_hex(k, (BN_num_bits(k) + 7) / 8 > bytes_of(c->p) ? bytes_of(c->p) + 1 : bytes_of(c->p)));
+  BN_free(u);
+  BN_free(k);
+  BN_free(v);
+}
+
+// Encode an E point given on the Weierstrass model with y moved up by p, when it fits in 255 bits
+static int encode_high(const curve_t *c, const EC_POINT *pt, unsigned char out[32]) {
+  BIGNUM *x = BN_new(), *y = BN_new();
+  w_to_em(c, pt, x, y);
+  BN_add(y, y, c->p);
+  int fits = BN_num_bits(y) <= 255;
+  if (fits) {
+    BN_bn2lebinpad(y, out, 32);
+    if (BN_is_odd(x)) out[31] |= 0x80;
+  }
+  BN_free(x);
+  BN_free(y);
+  return fits;
+}
+
+// S = r + k a mod n with k = SHA-512(R, A, M) mod n
+static BIGNUM *ed_response(const curve_t *c, const unsigned char r_enc[32], const unsigned char a_enc[32],
+                           const unsigned char *m, int mlen, const BIGNUM *r, const BIGNUM *a) {
+  unsigned char h[64];
+  sha512_of(r_enc, 32, a_enc, 32, m, mlen, h);
+  BIGNUM *k = le_value(h, 64), *s = BN_new();
+  BN_nnmod(k, k, c->n, ctx());
+  BN_mod_mul(s, k, a, c->n, ctx());
+  BN_mod_add(s, s, r, c->n, ctx());
+  BN_free(k);
+  return s;
+}
+
+static void gen_ed_verify(const curve_t *c, int kind) {
+  int mlen = isk_model_urandom(4) ? isk_model_urandom(80) : isk_model_urandom(300);
+  unsigned char *m = (unsigned char *)malloc(mlen + 1), a_enc[32], r_enc[32], sig[65], digest[65];
+  rng_bytes(m, mlen);
+  BIGNUM *a = rand_nonzero_below(c->n), *r = rand_nonzero_below(c->n), *s;
+  EC_POINT *g = em_to_w(c, c->gx, c->gy), *pa = point_mul(c, g, a), *pr = point_mul(c, g, r);
+
+  // Public key A
+  if (kind == ED_A_SMALL || kind == ED_A_HIGH || kind == ED_A_X0_SIGN) {
+    BN_zero(a);
+    EC_POINT_free(pa);
+    pa = kind == ED_A_SMALL ? em_small_point(c, 0) : EC_POINT_new(c->group);
+    if (kind != ED_A_SMALL) EC_POINT_set_to_infinity(c->group, pa);
+  }
+  if (kind == ED_A_MIXED) {
+    EC_POINT *t = em_small_point(c, 1);
+    EC_POINT_add(c->group, pa, pa, t, ctx());
+    EC_POINT_free(t);
+  }
+  encode_point(c, pa, a_enc);
+  if (kind == ED_A_HIGH) {
+    // The neutral element as y = p + 1, or the point (sqrt(-1), 0) of order 4 as y = p
+    if (isk_model_urandom(2)) {
+      BIGNUM *root = sqrt_minus_one(c->p), *zero = bn_word(0);
+      EC_POINT_free(pa);
+      pa = em_to_w(c, root, zero);
+      BN_free(root);
+      BN_free(zero);
+    }
+    if (!encode_high(c, pa, a_enc)) encode_point(c, pa, a_enc);
+  }
+  if (kind == ED_A_X0_SIGN) a_enc[31] |= 0x80;
+  if (kind == ED_A_BAD) {
+    // Draw y until (y^2 - 1) / (d y^2 + 1) is not a square
+    do {
+      rng_bytes(a_enc, 32);
+      a_enc[31] &= 0x7f;
+      EC_POINT *probe = decode_point(c, a_enc);
+      if (!probe) break;
+      EC_POINT_free(probe);
+    } while (1);
+    if (isk_model_urandom(2)) a_enc[31] |= 0x80;
+  }
+
+  // Nonce point R
+  if (kind == ED_R_SMALL) {
+    EC_POINT *t = em_small_point(c, 1);
+    EC_POINT_add(c->group, pr, pr, t, ctx());
+    EC_POINT_free(t);
+  }
+  encode_point(c, pr, r_enc);
+  if (kind == ED_R_IDENTITY || kind == ED_R_HIGH) {
+    EC_POINT_set_to_infinity(c->group, pr);
+    BN_zero(r);
+    encode_point(c, pr, r_enc);
+    if (kind == ED_R_HIGH) encode_high(c, pr, r_enc);
+  }
+  if (kind == ED_BAD_R) r_enc[isk_model_urandom(31)] ^= (unsigned char)(1 << isk_model_urandom(8));
+
+  // S; a key of unknown logarithm signs with R = [S] B and S random
+  if (kind == ED_A_SMALL || kind == ED_A_HIGH || kind == ED_A_X0_SIGN || kind == ED_A_BAD) {
+    s = rand_below(c->n);
+    EC_POINT_free(pr);
+    pr = point_mul(c, g, s);
+    encode_point(c, pr, r_enc);
+  } else {
+    s = ed_response(c, r_enc, a_enc, m, mlen, r, a);
+  }
+  if (kind == ED_BAD_S) BN_mod_add(s, s, BN_value_one(), c->n, ctx());
+  if (kind == ED_S_EQ_L) BN_copy(s, c->n);
+  if (kind == ED_S_ABOVE_L) {
+    BN_add(s, s, c->n);
+    if (BN_num_bits(s) > 256 || isk_model_urandom(4) == 0) {
+      BN_zero(s);
+      BN_set_bit(s, 256);
+      BN_sub_word(s, 1 + isk_model_urandom(1000));
+    }
+  }
+  memcpy(sig, r_enc, 32);
+  BN_bn2lebinpad(s, sig + 32, 32);
+
+  // Digest over the operands as sent; the message changes after signing for ED_BAD_MESSAGE
+  if (kind == ED_BAD_MESSAGE) {
+    if (mlen == 0) {
+      free(m);
+      m = (unsigned char *)malloc(2);
+      mlen = 1;
+      m[0] = 0;
+    }
+    m[isk_model_urandom(mlen)] ^= (unsigned char)(1 << isk_model_urandom(8));
+  }
+  sha512_of(sig, 32, a_enc, 32, m, mlen, digest);
+  char *digest_hex = bytes_to_hex(digest, 64);
+  ed_remember(digest_hex, m, mlen);
+  int alen = 32, slen = 64, dlen = 64;
+  if (kind == ED_LEN_A) alen = isk_model_urandom(2) ? 31 : 33;
+  if (kind == ED_LEN_SIG) slen = isk_model_urandom(2) ? 63 : 65;
+  if (kind == ED_LEN_DIGEST) dlen = isk_model_urandom(2) ? 32 : 65;
+  unsigned char wide_a[33], wide_sig[65], wide_digest[65];
+  memcpy(wide_a, a_enc, 32);
+  wide_a[32] = 0;
+  memcpy(wide_sig, sig, 64);
+  wide_sig[64] = 0;
+  memcpy(wide_digest, digest, 64);
+  wide_digest[64] = 0;
+  set_operand(0, bytes_to_hex(wide_a, alen));
+  set_operand(1, bytes_to_hex(wide_sig, slen));
+  set_operand(2, dlen == 64 ? digest_hex : bytes_to_hex(wide_digest, dlen));
+  if (dlen != 64) free(digest_hex);
+  set_string(&ed_message_hex, bytes_to_hex(m, mlen));
+  EC_POINT_free(g);
+  EC_POINT_free(pa);
+  EC_POINT_free(pr);
+  BN_free(a);
+  BN_free(r);
+  BN_free(s);
+  free(m);
+}
+
+// Message of the last generated ED_VERIFY, for the log
+const char *isk_model_ed_message(void) { return ed_message_hex ? ed_message_hex : ""; }
+
+static void gen_em(const curve_t *c, int opcode, int kind) {
+  gen_hit = 1;
+  for (int i = 0; i < MAX_OPERANDS; i++) set_operand(i, strdup(""));
+  switch (opcode) {
+    case OPC_CTX_LOAD:
+      set_operand(0, bn_to_hex(c->p, bytes_of(c->p)));
+      set_operand(1, bn_to_hex(c->coef, bytes_of(c->p)));
+      set_operand(2, pair_hex(c->gx, c->gy, bytes_of(c->p)));
+      set_operand(3, bn_to_hex(c->n, bytes_of(c->n)));
+      break;
+    case OPC_ED_VERIFY: gen_ed_verify(c, kind); break;
+    case OPC_PMUL:
+      if (c->form == FORM_M) {
+        gen_m(c, kind);
+        break;
+      }
+      gen_e(c, opcode, kind);
+      break;
+    case OPC_PADD:
+    case OPC_PDBL:
+    case OPC_PCHECK:
+    case OPC_PMUL2: gen_e(c, opcode, kind); break;
+    default: {
+      const BIGNUM *m = c->p;
+      set_operand(0, field_value(m, GEN_VALID));
+      set_operand(1, field_value(m, GEN_VALID));
+      break;
+    }
+  }
+}
+
 // Self-check against OpenSSL's own ECDSA and point functions
 #ifdef ISK_MODEL_SELFTEST
 static int failures, checks;
@@ -3051,6 +4304,464 @@ static void check_modexp(void) {
   printf("model self-check modexp\n");
 }
 
+// Edwards addition in affine coordinates, complete while d is not a square
+static void edwards_add(const curve_t *c, const BIGNUM *x1, const BIGNUM *y1, const BIGNUM *x2, const BIGNUM *y2,
+                        BIGNUM *x3, BIGNUM *y3) {
+  BIGNUM *t = BN_new(), *num = BN_new(), *u = BN_new(), *den = BN_new(), *one = bn_word(1), *inv, *rx = BN_new();
+  BN_mod_mul(t, x1, x2, c->p, ctx());
+  BN_mod_mul(t, t, y1, c->p, ctx());
+  BN_mod_mul(t, t, y2, c->p, ctx());
+  BN_mod_mul(t, t, c->coef, c->p, ctx());
+  BN_mod_mul(num, x1, y2, c->p, ctx());
+  BN_mod_mul(u, y1, x2, c->p, ctx());
+  BN_mod_add(num, num, u, c->p, ctx());
+  BN_mod_add(den, one, t, c->p, ctx());
+  inv = mod_inv(den, c->p);
+  BN_mod_mul(rx, num, inv, c->p, ctx());
+  BN_free(inv);
+  BN_mod_mul(num, y1, y2, c->p, ctx());
+  BN_mod_mul(u, x1, x2, c->p, ctx());
+  BN_mod_add(num, num, u, c->p, ctx());
+  BN_mod_sub(den, one, t, c->p, ctx());
+  inv = mod_inv(den, c->p);
+  BN_mod_mul(y3, num, inv, c->p, ctx());
+  BN_copy(x3, rx);
+  BN_free(inv);
+  BN_free(t);
+  BN_free(num);
+  BN_free(u);
+  BN_free(den);
+  BN_free(one);
+  BN_free(rx);
+}
+
+static char *edwards_mul_hex(const curve_t *c, const BIGNUM *x, const BIGNUM *y, const BIGNUM *k) {
+  BIGNUM *rx = bn_word(0), *ry = bn_word(1);
+  for (int i = BN_num_bits(k) - 1; i >= 0; i--) {
+    edwards_add(c, rx, ry, rx, ry, rx, ry);
+    if (BN_is_bit_set(k, i)) edwards_add(c, rx, ry, x, y, rx, ry);
+  }
+  char *h = pair_hex(rx, ry, bytes_of(c->p));
+  BN_free(rx);
+  BN_free(ry);
+  return h;
+}
+
+// RFC 7748's x-only ladder, written apart from the mapping
+static BIGNUM *ladder_u(const curve_t *c, const BIGNUM *u, const BIGNUM *k) {
+  const BIGNUM *p = c->p;
+  BIGNUM *x2 = bn_word(1), *z2 = bn_word(0), *x3 = BN_dup(u), *z3 = bn_word(1), *a24 = BN_new(), *four = bn_word(4);
+  BIGNUM *a = BN_new(), *aa = BN_new(), *b = BN_new(), *bb = BN_new(), *e = BN_new(), *cc = BN_new(), *d = BN_new();
+  BIGNUM *da = BN_new(), *cb = BN_new(), *t = BN_new(), *inv = mod_inv(four, p);
+  BN_mod_sub(a24, c->mont_a, BN_value_one(), p, ctx());
+  BN_mod_sub(a24, a24, BN_value_one(), p, ctx());
+  BN_mod_mul(a24, a24, inv, p, ctx());
+  for (int i = BN_num_bits(k) - 1; i >= 0; i--) {
+    if (BN_is_bit_set(k, i)) {
+      BN_swap(x2, x3);
+      BN_swap(z2, z3);
+    }
+    BN_mod_add(a, x2, z2, p, ctx());
+    BN_mod_sqr(aa, a, p, ctx());
+    BN_mod_sub(b, x2, z2, p, ctx());
+    BN_mod_sqr(bb, b, p, ctx());
+    BN_mod_sub(e, aa, bb, p, ctx());
+    BN_mod_add(cc, x3, z3, p, ctx());
+    BN_mod_sub(d, x3, z3, p, ctx());
+    BN_mod_mul(da, d, a, p, ctx());
+    BN_mod_mul(cb, cc, b, p, ctx());
+    BN_mod_add(t, da, cb, p, ctx());
+    BN_mod_sqr(x3, t, p, ctx());
+    BN_mod_sub(t, da, cb, p, ctx());
+    BN_mod_sqr(t, t, p, ctx());
+    BN_mod_mul(z3, u, t, p, ctx());
+    BN_mod_mul(x2, aa, bb, p, ctx());
+    BN_mod_mul(t, a24, e, p, ctx());
+    BN_mod_add(t, t, aa, p, ctx());
+    BN_mod_mul(z2, e, t, p, ctx());
+    if (BN_is_bit_set(k, i)) {
+      BN_swap(x2, x3);
+      BN_swap(z2, z3);
+    }
+  }
+  BIGNUM *r = BN_new();
+  if (BN_is_zero(z2)) {
+    BN_zero(r);
+  } else {
+    BIGNUM *zi = mod_inv(z2, p);
+    BN_mod_mul(r, x2, zi, p, ctx());
+    BN_free(zi);
+  }
+  BIGNUM *all[] = {x2, z2, x3, z3, a24, four, a, aa, b, bb, e, cc, d, da, cb, t, inv};
+  for (unsigned i = 0; i < sizeof all / sizeof all[0]; i++) BN_free(all[i]);
+  return r;
+}
+
+static int em_predict(int handle, int opcode, int flags) {
+  return isk_model_predict(handle, opcode, flags, gen_operand[0], gen_operand[1], gen_operand[2], gen_operand[3]);
+}
+
+// CTX_LOAD of an E or M curve with operand k replaced, the form given and cofactor h
+static int em_load_with(int handle, int form, int h, int k, const BIGNUM *value) {
+  const curve_t *c = &curves[handle];
+  gen_em(c, OPC_CTX_LOAD, 0);
+  if (k >= 0) set_operand(k, bn_to_hex(value, k == 3 ? bytes_of(value) : bytes_of(c->p)));
+  isk_model_set_cofactor(h);
+  return isk_model_predict(-1, OPC_CTX_LOAD, form << 2, gen_operand[0], gen_operand[1], gen_operand[2],
+                           gen_operand[3]);
+}
+
+static void check_em_load(int handle) {
+  const curve_t *c = &curves[handle];
+  const char *name = c->label;
+  BIGNUM *v = BN_new();
+  expect(em_load_with(handle, c->form, c->cofactor, -1, NULL) == ST_OK && load_handle >= 0, "CTX_LOAD", name, 0);
+  expect(isk_model_curve_same(load_handle, handle), "loaded curve", name, 0);
+  expect(em_load_with(handle, c->form, 0, -1, NULL) == ST_CTX_PARAM, "h = 0", name, 0);
+  expect(em_load_with(handle, 3, c->cofactor, -1, NULL) == ST_CTX_PARAM, "FORM 3", name, 0);
+  expect(em_load_with(handle, c->form == FORM_E ? FORM_M : FORM_E, c->cofactor, -1, NULL) == ST_CTX_PARAM,
+         "other form", name, 0);
+  BN_add_word(BN_copy(v, c->n), 2);
+  expect(em_load_with(handle, c->form, c->cofactor, 3, v) == ST_CTX_PARAM, "n G not neutral", name, 0);
+  BN_copy(v, c->p);
+  expect(em_load_with(handle, c->form, c->cofactor, 1, v) == ST_CTX_PARAM, "coefficient = p", name, 0);
+  if (c->form == FORM_E) {
+    BN_zero(v);
+    expect(em_load_with(handle, FORM_E, c->cofactor, 1, v) == ST_CTX_PARAM, "d = 0", name, 0);
+    BN_sub(v, c->p, BN_value_one());
+    expect(em_load_with(handle, FORM_E, c->cofactor, 1, v) == ST_CTX_PARAM, "d = -1", name, 0);
+    BN_set_word(v, 4);
+    expect(em_load_with(handle, FORM_E, c->cofactor, 1, v) == ST_CTX_PARAM, "d square", name, 0);
+    expect(em_load_with(handle, FORM_E, 255 - c->cofactor, -1, NULL) == ST_OK, "E cofactor unchecked", name, 0);
+  } else {
+    BN_set_word(v, 2);
+    expect(em_load_with(handle, FORM_M, c->cofactor, 1, v) == ST_CTX_PARAM, "A = 2", name, 0);
+    BN_sub(v, c->p, v);
+    expect(em_load_with(handle, FORM_M, c->cofactor, 1, v) == ST_CTX_PARAM, "A = -2", name, 0);
+    expect(em_load_with(handle, FORM_M, c->cofactor == 4 ? 8 : 4, -1, NULL) == ST_CTX_PARAM, "M cofactor", name, 0);
+  }
+  BN_free(v);
+}
+
+// Every operation's FORM, CTX_INVALID and BAD_OPCODE outcome on handle
+static void check_em_forms(int handle) {
+  const curve_t *c = &curves[handle];
+  static const int ops[] = {OPC_VERIFY, OPC_KEY_CHECK, OPC_DECOMPRESS, OPC_PADD, OPC_PDBL, OPC_PCHECK, OPC_PMUL2,
+                            OPC_SIGN, OPC_ECDH, OPC_KEYGEN, OPC_ED_VERIFY, OPC_ED_SIGN, OPC_ED_KEYGEN, OPC_XDH,
+                            OPC_XDH_KEYGEN};
+  for (int full = 0; full < 2; full++) {
+    isk_model_set_full(full);
+    for (unsigned i = 0; i < sizeof ops / sizeof ops[0]; i++) {
+      int op = ops[i], st = isk_model_predict(handle, op, 0, "", "", "", ""), want;
+      int ed = op == OPC_ED_VERIFY || op == OPC_ED_SIGN || op == OPC_ED_KEYGEN;
+      int keyed_w = op == OPC_SIGN || op == OPC_ECDH || op == OPC_KEYGEN;
+      if (!full && (keyed_w || op == OPC_ED_SIGN || op == OPC_ED_KEYGEN || op == OPC_XDH || op == OPC_XDH_KEYGEN))
+        want = ST_BAD_OPCODE;
+      else if (c->form == FORM_W)
+        want = ed || op == OPC_XDH || op == OPC_XDH_KEYGEN ? ST_FORM : -1;
+      else if (ed)
+        want = eddsa_context(c) ? (op == OPC_ED_VERIFY ? ST_RANGE : ST_NOT_MODELED) : ST_FORM;
+      else if (op == OPC_XDH || op == OPC_XDH_KEYGEN)
+        want = c->form == FORM_M ? ST_NOT_MODELED : ST_FORM;
+      else if (op == OPC_PADD || op == OPC_PDBL || op == OPC_PCHECK || op == OPC_PMUL2)
+        want = c->form == FORM_M ? ST_FORM : -1;
+      else
+        want = ST_FORM;
+      if (want >= 0) expect(st == want, "form outcome", c->label[0] ? c->label : "W", op * 10 + full);
+      if (ed || op == OPC_XDH || op == OPC_XDH_KEYGEN || op == OPC_ED_VERIFY)
+        expect(isk_model_predict(-1, op, 0, "", "", "", "") ==
+                   (!full && op != OPC_ED_VERIFY ? ST_BAD_OPCODE : ST_CTX_INVALID),
+               "no context", c->label[0] ? c->label : "W", op * 10 + full);
+    }
+  }
+  isk_model_set_full(0);
+}
+
+// Random raw commands against the Edwards formulas and the x-only ladder
+static void check_em_raw(int handle, int rounds) {
+  const curve_t *c = &curves[handle];
+  const char *name = c->label;
+  for (int i = 0; i < rounds; i++) {
+    int kind = i % EM_KINDS;
+    if (c->form == FORM_E) {
+      static const int ops[] = {OPC_PADD, OPC_PDBL, OPC_PCHECK, OPC_PMUL, OPC_PMUL2};
+      int op = ops[i % 5];
+      gen_em(c, op, kind);
+      int st = em_predict(handle, op, 0);
+      if (kind == EM_OFF_CURVE) {
+        expect(st == ST_NOT_ON_CURVE, "off curve", name, op);
+        continue;
+      }
+      if (kind == EM_RANGE || kind == EM_ODD_LENGTH) {
+        expect(st == ST_RANGE, "range", name, op);
+        continue;
+      }
+      if (kind == EM_SCALAR_RANGE && (op == OPC_PMUL || op == OPC_PMUL2)) {
+        expect(st == ST_RANGE, "scalar range", name, op);
+        continue;
+      }
+      expect(st == ST_OK, "E command", name, op * 100 + kind);
+      if (st != ST_OK || op == OPC_PCHECK) continue;
+      operand_t p = parse_operand(gen_operand[0], 2), q = parse_operand(gen_operand[op == OPC_PMUL2 ? 2 : 1], 2);
+      operand_t k = parse_operand(gen_operand[1], 1), t = parse_operand(gen_operand[3], 1);
+      BIGNUM *x = BN_new(), *y = BN_new();
+      char *want;
+      if (op == OPC_PADD) {
+        edwards_add(c, p.value[0], p.value[1], q.value[0], q.value[1], x, y);
+        want = pair_hex(x, y, bytes_of(c->p));
+      } else if (op == OPC_PDBL) {
+        edwards_add(c, p.value[0], p.value[1], p.value[0], p.value[1], x, y);
+        want = pair_hex(x, y, bytes_of(c->p));
+      } else if (op == OPC_PMUL) {
+        want = edwards_mul_hex(c, p.value[0], p.value[1], k.value[0]);
+      } else {
+        char *sp = edwards_mul_hex(c, p.value[0], p.value[1], k.value[0]);
+        char *tq = edwards_mul_hex(c, q.value[0], q.value[1], t.value[0]);
+        operand_t a = parse_operand(sp, 2), b = parse_operand(tq, 2);
+        edwards_add(c, a.value[0], a.value[1], b.value[0], b.value[1], x, y);
+        want = pair_hex(x, y, bytes_of(c->p));
+        free(sp);
+        free(tq);
+        free_operand(&a);
+        free_operand(&b);
+      }
+      expect(!strcmp(want, result_hex), "E result", name, op * 100 + kind);
+      if ((kind == EM_NEGATE && op != OPC_PMUL) || kind == EM_ZERO_SCALAR ||
+          (kind == EM_NEUTRAL && op == OPC_PDBL)) {
+        BIGNUM *one = bn_word(1), *zero = bn_word(0);
+        char *neutral = pair_hex(zero, one, bytes_of(c->p));
+        expect(!strcmp(neutral, result_hex) || op == OPC_PDBL || op == OPC_PADD, "neutral result", name, op);
+        free(neutral);
+        BN_free(one);
+        BN_free(zero);
+      }
+      free(want);
+      BN_free(x);
+      BN_free(y);
+      free_operand(&p);
+      free_operand(&q);
+      free_operand(&k);
+      free_operand(&t);
+    } else {
+      gen_em(c, OPC_PMUL, kind);
+      int st = em_predict(handle, OPC_PMUL, 0);
+      if (kind == EM_RANGE || kind == EM_SCALAR_RANGE) {
+        expect(st == ST_RANGE, "M range", name, kind);
+        continue;
+      }
+      expect(st == ST_OK, "M PMUL", name, kind);
+      operand_t u = parse_operand(gen_operand[0], 1), k = parse_operand(gen_operand[1], 1);
+      BIGNUM *r = ladder_u(c, u.value[0], k.value[0]);
+      char *want = bn_to_hex(r, bytes_of(c->p));
+      expect(st == ST_OK && !strcmp(want, result_hex), "M ladder", name, kind);
+      if (kind == EM_NEGATE || kind == EM_ZERO_SCALAR || kind == EM_ORDER2)
+        expect(BN_is_zero(r), "M infinity as u = 0", name, kind);
+      free(want);
+      BN_free(r);
+      free_operand(&u);
+      free_operand(&k);
+    }
+  }
+}
+
+// ED_VERIFY kinds on an EdDSA context; on edwards25519 every verdict also comes from EVP
+static void check_ed_kinds(int handle, int rounds) {
+  const curve_t *c = &curves[handle];
+  for (int i = 0; i < rounds; i++) {
+    int kind = ED_VALID + i % (ED_KINDS_END - ED_VALID);
+    gen_em(c, OPC_ED_VERIFY, kind);
+    int st = em_predict(handle, OPC_ED_VERIFY, 0), ok;
+    switch (kind) {
+      case ED_VALID:
+      case ED_A_X0_SIGN:
+      case ED_R_IDENTITY: ok = st == ST_OK; break;
+      case ED_A_BAD: ok = st == ST_NOT_ON_CURVE; break;
+      case ED_LEN_A:
+      case ED_LEN_SIG:
+      case ED_LEN_DIGEST: ok = st == ST_RANGE; break;
+      case ED_A_HIGH:
+      case ED_A_SMALL:
+      case ED_A_MIXED: ok = st == ST_OK || st == ST_SIG_INVALID; break;
+      default: ok = st == ST_SIG_INVALID; break;
+    }
+    expect(ok, "ED_VERIFY kind", c->label, kind * 100 + st);
+  }
+}
+
+// RFC 8032 section 7.1 through EVP and through the mapping
+static void check_rfc8032(int handle) {
+  FILE *f = fopen("dv/tests/cases/ed25519_rfc8032.txt", "r");
+  expect(f != NULL, "RFC 8032 vector file", "edwards25519", 0);
+  if (!f) return;
+  char line[4096], name[64], secret[80], pub[80], msg[2048], sig[160];
+  int count = 0;
+  while (fgets(line, sizeof line, f)) {
+    if (line[0] == '#' || line[0] == '\n') continue;
+    int fields = sscanf(line, "%63s %79s %79s %2047s %159s", name, secret, pub, msg, sig);
+    expect(fields == 5, "RFC 8032 line", name, count);
+    if (fields != 5) continue;
+    int len, plen, mlen = 0, slen;
+    unsigned char *sk = hex_to_bytes(secret, &len), *pk = hex_to_bytes(pub, &plen), *s = hex_to_bytes(sig, &slen);
+    unsigned char *m = strcmp(msg, "-") ? hex_to_bytes(msg, &mlen) : (unsigned char *)calloc(1, 1);
+    unsigned char derived[32], signed_sig[64], digest[64];
+    size_t dlen = 32, siglen = 64;
+    EVP_PKEY *key = EVP_PKEY_new_raw_private_key(EVP_PKEY_ED25519, NULL, sk, 32);
+    EVP_PKEY_get_raw_public_key(key, derived, &dlen);
+    expect(!memcmp(derived, pk, 32), "RFC 8032 public key", name, 0);
+    EVP_MD_CTX *md = EVP_MD_CTX_new();
+    EVP_DigestSignInit(md, NULL, NULL, NULL, key);
+    EVP_DigestSign(md, signed_sig, &siglen, m, mlen);
+    expect(!memcmp(signed_sig, s, 64), "RFC 8032 signature", name, 0);
+    EVP_MD_CTX_free(md);
+    EVP_PKEY_free(key);
+    sha512_of(s, 32, pk, 32, m, mlen, digest);
+    char *dh = bytes_to_hex(digest, 64);
+    ed_remember(dh, m, mlen);
+    long before = ed_evp_verdicts;
+    expect(isk_model_predict(handle, OPC_ED_VERIFY, 0, pub, sig, dh, "") == ST_OK, "RFC 8032 ED_VERIFY", name, 0);
+    expect(ed_evp_verdicts == before + 1, "RFC 8032 verdict through EVP", name, 0);
+    free(dh);
+    s[40] ^= 1;
+    char *bad = bytes_to_hex(s, 64);
+    sha512_of(s, 32, pk, 32, m, mlen, digest);
+    dh = bytes_to_hex(digest, 64);
+    ed_remember(dh, m, mlen);
+    expect(isk_model_predict(handle, OPC_ED_VERIFY, 0, pub, bad, dh, "") == ST_SIG_INVALID, "RFC 8032 flipped S",
+           name, 0);
+    free(dh);
+    free(bad);
+    free(sk);
+    free(pk);
+    free(s);
+    free(m);
+    count++;
+  }
+  fclose(f);
+  expect(count == 4, "RFC 8032 vectors read", "edwards25519", count);
+}
+
+// RFC 7748 section 5.2 through EVP and through the mapping
+static void check_rfc7748(int h25519, int h448) {
+  FILE *f = fopen("dv/tests/cases/xdh_rfc7748.txt", "r");
+  expect(f != NULL, "RFC 7748 vector file", "curve25519", 0);
+  if (!f) return;
+  char line[1024], fn[16], k[240], u[240], out[240];
+  int count = 0;
+  while (fgets(line, sizeof line, f)) {
+    if (line[0] == '#' || line[0] == '\n') continue;
+    if (sscanf(line, "%15s %239s %239s %239s", fn, k, u, out) != 4) {
+      expect(0, "RFC 7748 line", line, count);
+      continue;
+    }
+    int handle = !strcmp(fn, "x448") ? h448 : h25519;
+    const curve_t *c = &curves[handle];
+    if (!strcmp(k, "iterate")) {
+      int width = bytes_of(c->p), rounds = atoi(u);
+      unsigned char base[56] = {0};
+      base[0] = c->cofactor == 8 ? 9 : 5;
+      char *kk = bytes_to_hex(base, width), *uu = bytes_to_hex(base, width);
+      for (int i = 0; i < rounds; i++) {
+        char *next = xdh_evp(c, kk, uu);
+        free(uu);
+        uu = kk;
+        kk = next;
+      }
+      expect(!strcmp(kk, out), "RFC 7748 iteration", fn, rounds);
+      free(kk);
+      free(uu);
+    } else {
+      char *viaevp = xdh_evp(c, k, u), *mapped = xdh_mapped(c, k, u);
+      expect(!strcmp(viaevp, out), "RFC 7748 through EVP", fn, count);
+      expect(!strcmp(mapped, out), "RFC 7748 through the mapping", fn, count);
+      free(viaevp);
+      free(mapped);
+    }
+    count++;
+  }
+  fclose(f);
+  expect(count == 8, "RFC 7748 vectors read", "xdh", count);
+
+  // Random scalars and peers, the twist's among them, through both
+  for (int i = 0; i < 40; i++) {
+    const curve_t *c = &curves[i & 1 ? h448 : h25519];
+    int width = bytes_of(c->p);
+    unsigned char kb[56], ub[56];
+    rng_bytes(kb, width);
+    rng_bytes(ub, width);
+    char *kh = bytes_to_hex(kb, width), *uh = bytes_to_hex(ub, width);
+    char *viaevp = xdh_evp(c, kh, uh), *mapped = xdh_mapped(c, kh, uh);
+    expect(!strcmp(viaevp, mapped), "random XDH", c->label, i);
+    free(kh);
+    free(uh);
+    free(viaevp);
+    free(mapped);
+  }
+}
+
+// Print what OpenSSL's Ed25519 verification does with the inputs that RFC 8032 leaves to the verifier; the
+// mapping agrees or the model stops
+static void probe_openssl(int handle) {
+  static const struct {
+    int kind;
+    const char *what;
+  } probes[] = {{ED_A_HIGH, "A with y not below p"},
+                {ED_A_X0_SIGN, "A with x = 0 and the sign bit set"},
+                {ED_S_EQ_L, "S = L"},
+                {ED_S_ABOVE_L, "S above L"},
+                {ED_A_SMALL, "A of small order"},
+                {ED_A_MIXED, "A with a small-order component"},
+                {ED_R_SMALL, "R with a small-order component"},
+                {ED_R_IDENTITY, "R the neutral element, S = k a"},
+                {ED_R_HIGH, "R the neutral element as y = p + 1"},
+                {ED_A_BAD, "A that does not decode"}};
+  const curve_t *c = &curves[handle];
+  for (unsigned i = 0; i < sizeof probes / sizeof probes[0]; i++) {
+    int valid = 0, total = 24;
+    for (int j = 0; j < total; j++) {
+      gen_em(c, OPC_ED_VERIFY, probes[i].kind);
+      int len, slen, mlen;
+      unsigned char *a = hex_to_bytes(gen_operand[0], &len), *s = hex_to_bytes(gen_operand[1], &slen);
+      unsigned char *m = hex_to_bytes(ed_message_hex, &mlen);
+      valid += evp_ed25519_verify(a, s, m, mlen);
+      em_predict(handle, OPC_ED_VERIFY, 0);
+      free(a);
+      free(s);
+      free(m);
+    }
+    printf("probe OpenSSL Ed25519, %s: %d of %d valid\n", probes[i].what, valid, total);
+  }
+}
+
+static void check_em(void) {
+  int total = isk_model_em_load("dv/tests/cases/curves_em.txt");
+  expect(total >= 3, "curve file", "curves_em.txt", total);
+  if (total < 3) return;
+  int ed = isk_model_em_curve(isk_model_em_index("edwards25519"));
+  int x25519 = isk_model_em_curve(isk_model_em_index("curve25519"));
+  int x448 = isk_model_em_curve(isk_model_em_index("curve448"));
+  expect(ed >= 0 && x25519 >= 0 && x448 >= 0, "named curves in the file", "curves_em.txt", 0);
+  if (ed < 0 || x25519 < 0 || x448 < 0) return;
+  expect(is_edwards25519(&curves[ed]) && eddsa_context(&curves[ed]), "edwards25519 recognized", "edwards25519", 0);
+  check_rfc8032(ed);
+  check_rfc7748(x25519, x448);
+  probe_openssl(ed);
+  for (int i = 0; i < total; i++) {
+    int handle = isk_model_em_curve(i);
+    const curve_t *c = &curves[handle];
+    int rounds = BN_num_bits(c->p) > 400 ? 26 : 65;
+    check_em_load(handle);
+    check_em_forms(handle);
+    check_em_raw(handle, rounds);
+    if (eddsa_context(c)) check_ed_kinds(handle, 4 * (ED_KINDS_END - ED_VALID));
+    printf("model self-check %s\n", c->label);
+  }
+  check_em_forms(isk_model_curve_named(isk_model_curve_index("prime256v1")));
+  printf("model self-check forms: %lld ED_VERIFY verdicts also from EVP\n", ed_evp_verdicts);
+
+  // Curve tag of edwards25519 over its own encoding
+  expect(strlen(isk_model_curve_tag(ed)) == 32, "curve tag length", "edwards25519", 0);
+}
+
 int main(void) {
   isk_model_seed(1);
   int count = isk_model_curve_count();
@@ -3096,6 +4807,7 @@ int main(void) {
   check_order_curves();
   check_composite();
   check_modexp();
+  check_em();
   printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;
 }
