@@ -387,6 +387,99 @@ than a 512-byte one. ``modexp_ct`` therefore compares the compute time
 between the operand reads and the result write for those two, and the whole
 job only where the operand lengths match.
 
+Edwards and Montgomery forms
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reference model computes every E and M result on an isomorphic short
+Weierstrass curve with OpenSSL's ``EC_POINT`` functions and explicit curve
+parameters, so it shares no formula with the engine. A point (x, y) of E
+goes to the Montgomery curve B v^2 = u^3 + A u^2 + u by u = (1 + y) / (1 -
+y) and v = u / x, with A = 2 (1 - d) / (1 + d) and B = -4 / (1 + d), and a
+Montgomery point goes to the Weierstrass curve by X = u / B + A / (3 B) and
+Y = v / B. The neutral element (0, 1) is the point at infinity and (0, -1)
+is the Montgomery point (0, 0). The points of order 4, (±sqrt(-1), 0), take
+the general formula. No other point is exceptional while d is not a square.
+M PMUL finds v for u on the curve, or on the quadratic twist g v^2 = u^3 +
+A u^2 + u with g the smallest non-square, and multiplies on the Weierstrass
+model of whichever holds the point. The point at infinity comes back as
+u = 0.
+
+ED_VERIFY on edwards25519 takes its verdict from ``EVP_DigestVerify`` with
+``EVP_PKEY_ED25519``, over the message that the testbench keeps beside the
+digest SHA-512(R, A, M) that it hands the engine. The model computes the
+same verdict by the mapping and by RFC 8032's encoding, and stops the run
+when the two differ. On the random EdDSA contexts only the mapping runs.
+X25519 and X448 go through ``EVP_PKEY_derive`` and the curve tag through
+SHA-512, for the build F operations.
+
+``make top-model`` checks the model against the typed-in RFC 8032 section
+7.1 vectors (``dv/tests/cases/ed25519_rfc8032.txt``, all but TEST 1024) and
+RFC 7748 section 5.2 vectors with the 1 and 1,000 iterations
+(``dv/tests/cases/xdh_rfc7748.txt``). It compares random raw E commands
+with affine Edwards addition and random M PMULs with RFC 7748's x-only
+ladder, both written apart from the mapping, and random X25519 and X448
+through EVP with the mapping. It loads every curve of the case file with
+each CTX_LOAD fault alone and checks the status of every operation on every
+form. It also prints what the installed OpenSSL does with the inputs that
+RFC 8032 leaves to the verifier.
+
+The curves come from ``dv/tests/cases/curves_em.txt``, which
+``dv/tests/gen_curves.sh`` writes with PARI/GP (``apt-get install
+pari-gp``). The generator counts points with SEA on the Weierstrass model,
+checks p and n with ``isprime``, checks n G in Edwards coordinates and, for
+M, the twist order on random twist points. Only the generator needs PARI/GP.
+
+=================  ============================================================
+Test               What it checks
+=================  ============================================================
+em_ctx_load        CTX_LOAD of the case file's curves (PART 0 edwards25519,
+                   curve25519, e192, m192; PART 1 the 224 to 256-bit curves;
+                   PART 2 curve448 and the 384-bit curves; PART 3 the 521-bit
+                   curves), each used after its load, then 18 loads with one
+                   fault each (FORM 3, the other form, p even, p + 2, d or A of
+                   0, -1, 4, not below p or ±2, Gx not below p, G off the
+                   curve, n + 2, n of 159 bits, n two bits wider than p, h of
+                   0, another h, G of odd length)
+em_form            every operation on a W, an E whose p = 1 mod 8, an EdDSA
+                   and an M context, and on a context that is not VALID
+                   (FORM, BAD_OPCODE in build V, CTX_INVALID)
+ed_verify          RFC 8032 vectors as directed ED_VERIFYs, each also with a
+                   byte appended to M, then every ED_VERIFY kind on
+                   edwards25519 (PART 0) and on e255 and e255b (PART 1)
+em_raw             PADD, PDBL, PCHECK, PMUL and PMUL2 on E and PMUL on M for
+                   every kind below, with FMUL and FINV mod n, parts as in
+                   ``em_ctx_load``
+ed_verify_mix      ED_VERIFY beside VERIFY and MODEXP on two rings, with
+                   reloads of the contexts in use in ring order
+ed_bus_error       SLVERR and DECERR on each ED_VERIFY operand, and a failed
+                   record write
+ed_abort           an abort with ED_VERIFYs in flight, then a reset with
+                   ED_VERIFYs in flight and fresh loads after it
+=================  ============================================================
+
+The ED_VERIFY kinds are a valid signature, M changed after signing, a bit of
+R flipped, S + 1, S = L, S above L (S + L, or near 2^256), A with y not below
+p (the neutral element as y = p + 1 or a point of order 4 as y = p), R as
+the neutral element with S = k a in canonical and in y = p + 1 encoding, A
+with x = 0 and the sign bit set, an A that does not decode, A of small order,
+A and R with a small-order component, and operand lengths of 31 or 33, 63 or
+65 and 32 or 65 bytes. The raw kinds are random points with and without a
+small-order component, the neutral element, P + (-P), s P + (n - s) P, the
+points of order 2 and 4 doubled, P off the curve, a coordinate not below p,
+a point operand of odd length, scalars of zero, one and n, and for M PMUL
+u = 0, u = ±1, u on the twist and k of bitlen(p) + 1 bits.
+
+With OpenSSL 3.5 the self-check finds what the ED_VERIFY section of the
+interface specification says: a y not below p in A is reduced, x = 0 with
+the sign bit set decodes as x = 0, S not below L fails, R is compared as
+bytes, so a non-canonical R fails, and small-order components of A and R
+count without a cofactor.
+
+Not covered yet: ED_SIGN, ED_KEYGEN, XDH and XDH_KEYGEN on the engine, the
+curve tags in ``s_key`` messages and the key store's types (the testbench's
+key driver sends no tag words yet), MSG_CHANGED, TEST 1024 of RFC 8032, and
+a 521-bit E or M curve where the case file has none.
+
 Per-change coverage
 ~~~~~~~~~~~~~~~~~~~
 

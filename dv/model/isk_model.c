@@ -3330,7 +3330,8 @@ static EC_POINT *e_kind_point(const curve_t *c, int kind) {
     pt = em_to_w(c, root, y);
     BN_free(root);
   } else {
-    pt = em_random_point(c, kind == EM_TORSION || isk_model_urandom(4) == 0);
+    // Keep P in the group of G for EM_NEGATE, so that s P + (n - s) P is the neutral element
+    pt = em_random_point(c, kind == EM_TORSION || (kind != EM_NEGATE && isk_model_urandom(4) == 0));
   }
   BN_free(x);
   BN_free(y);
@@ -3608,6 +3609,115 @@ static void gen_em(const curve_t *c, int opcode, int kind) {
       break;
     }
   }
+}
+
+// CTX_LOAD operands of an E or M curve with one fault; returns the cofactor to send, and
+// isk_model_em_load_form the FORM value
+enum {
+  LOAD_GOOD = 0,
+  LOAD_FORM3 = 1,
+  LOAD_P_EVEN = 2,
+  LOAD_P_3MOD4 = 3,
+  LOAD_COEF_ZERO = 4,
+  LOAD_D_MINUS1 = 5,
+  LOAD_D_SQUARE = 6,
+  LOAD_COEF_HIGH = 7,
+  LOAD_GX_HIGH = 8,
+  LOAD_OFF_CURVE = 9,
+  LOAD_N_PLUS2 = 10,
+  LOAD_H_ZERO = 11,
+  LOAD_H_OTHER = 12,
+  LOAD_A_TWO = 13,
+  LOAD_N_SHORT = 14,
+  LOAD_N_WIDE = 15,
+  LOAD_G_ODD = 16,
+  LOAD_OTHER_FORM = 17,
+  LOAD_FAULTS = 18
+};
+static int fault_form;
+
+int isk_model_em_load_form(void) { return fault_form; }
+
+int isk_model_em_load_fault(int handle, int which) {
+  const curve_t *c = &curves[handle];
+  int h = c->cofactor, width = bytes_of(c->p);
+  BIGNUM *v = BN_new();
+  gen_em(c, OPC_CTX_LOAD, 0);
+  fault_form = which == LOAD_FORM3 ? 3 : which == LOAD_OTHER_FORM ? (c->form == FORM_E ? FORM_M : FORM_E) : c->form;
+  switch (which) {
+    case LOAD_P_EVEN:
+      BN_copy(v, c->p);
+      BN_add_word(v, 1);
+      set_operand(0, bn_to_hex(v, width));
+      break;
+    case LOAD_P_3MOD4:
+      BN_copy(v, c->p);
+      BN_add_word(v, 2);
+      set_operand(0, bn_to_hex(v, width));
+      break;
+    case LOAD_COEF_ZERO: BN_zero(v); set_operand(1, bn_to_hex(v, width)); break;
+    case LOAD_D_MINUS1:
+      BN_sub(v, c->p, BN_value_one());
+      set_operand(1, bn_to_hex(v, width));
+      break;
+    case LOAD_D_SQUARE: BN_set_word(v, 4); set_operand(1, bn_to_hex(v, width)); break;
+    case LOAD_A_TWO:
+      BN_set_word(v, 2);
+      if (isk_model_urandom(2)) BN_sub(v, c->p, v);
+      set_operand(1, bn_to_hex(v, width));
+      break;
+    case LOAD_COEF_HIGH:
+    case LOAD_GX_HIGH:
+      BN_add(v, which == LOAD_COEF_HIGH ? c->coef : c->gx, c->p);
+      if (BN_num_bits(v) > 8 * width) BN_copy(v, c->p);
+      if (which == LOAD_COEF_HIGH)
+        set_operand(1, bn_to_hex(v, width));
+      else
+        set_operand(2, concat_hex(bn_to_hex(v, width), bn_to_hex(c->gy, width)));
+      break;
+    case LOAD_OFF_CURVE:
+      BN_copy(v, c->gy);
+      BN_add_word(v, 1);
+      BN_nnmod(v, v, c->p, ctx());
+      set_operand(2, concat_hex(bn_to_hex(c->gx, width), bn_to_hex(v, width)));
+      break;
+    case LOAD_N_PLUS2:
+      BN_copy(v, c->n);
+      BN_add_word(v, 2);
+      set_operand(3, bn_to_hex(v, bytes_of(v)));
+      break;
+    case LOAD_N_SHORT:
+      BN_rshift(v, c->n, BN_num_bits(c->n) - 159);
+      BN_set_bit(v, 0);
+      set_operand(3, bn_to_hex(v, bytes_of(v)));
+      break;
+    case LOAD_N_WIDE:
+      BN_zero(v);
+      BN_set_bit(v, BN_num_bits(c->p) + 1);
+      BN_add_word(v, 1);
+      set_operand(3, bn_to_hex(v, bytes_of(v)));
+      break;
+    case LOAD_G_ODD: set_operand(2, concat_hex(strdup("00"), strdup(gen_operand[2]))); break;
+    case LOAD_H_ZERO: h = 0; break;
+    case LOAD_H_OTHER: h = c->form == FORM_M ? (h == 4 ? 8 : 4) : 7; break;
+    default: break;
+  }
+  BN_free(v);
+  return h;
+}
+
+// SHA-512(R, A, M) of an ED_VERIFY, remembering M for EVP; strings are hex, R the first 32 bytes of sig_hex
+const char *isk_model_ed_digest(const char *sig_hex, const char *a_hex, const char *m_hex) {
+  int slen, alen, mlen;
+  unsigned char *s = hex_to_bytes(sig_hex, &slen), *a = hex_to_bytes(a_hex, &alen), *m = hex_to_bytes(m_hex, &mlen);
+  unsigned char digest[64];
+  sha512_of(s, slen < 32 ? slen : 32, a, alen, m, mlen, digest);
+  set_string(&ed_message_hex, bytes_to_hex(digest, 64));
+  ed_remember(ed_message_hex, m, mlen);
+  free(s);
+  free(a);
+  free(m);
+  return ed_message_hex;
 }
 
 // Self-check against OpenSSL's own ECDSA and point functions
@@ -4415,6 +4525,13 @@ static void check_em_load(int handle) {
   const curve_t *c = &curves[handle];
   const char *name = c->label;
   BIGNUM *v = BN_new();
+  for (int which = 0; which < LOAD_FAULTS; which++) {
+    int h = isk_model_em_load_fault(handle, which), want = ST_CTX_PARAM;
+    if (which == LOAD_GOOD || (which == LOAD_H_OTHER && c->form == FORM_E)) want = ST_OK;
+    if (which == LOAD_G_ODD) want = ST_RANGE;
+    isk_model_set_cofactor(h);
+    expect(em_predict(-1, OPC_CTX_LOAD, fault_form << 2) == want, "load fault", name, which);
+  }
   expect(em_load_with(handle, c->form, c->cofactor, -1, NULL) == ST_OK && load_handle >= 0, "CTX_LOAD", name, 0);
   expect(isk_model_curve_same(load_handle, handle), "loaded curve", name, 0);
   expect(em_load_with(handle, c->form, 0, -1, NULL) == ST_CTX_PARAM, "h = 0", name, 0);
@@ -4526,11 +4643,12 @@ static void check_em_raw(int handle, int rounds) {
         free_operand(&b);
       }
       expect(!strcmp(want, result_hex), "E result", name, op * 100 + kind);
-      if ((kind == EM_NEGATE && op != OPC_PMUL) || kind == EM_ZERO_SCALAR ||
-          (kind == EM_NEUTRAL && op == OPC_PDBL)) {
+      int two = op == OPC_PADD || op == OPC_PMUL2, scaled = op == OPC_PMUL || op == OPC_PMUL2;
+      if ((kind == EM_NEGATE && two) || (kind == EM_ZERO_SCALAR && scaled) || (kind == EM_NEUTRAL && op == OPC_PDBL) ||
+          (kind == EM_ORDER2 && (op == OPC_PDBL || op == OPC_PADD))) {
         BIGNUM *one = bn_word(1), *zero = bn_word(0);
         char *neutral = pair_hex(zero, one, bytes_of(c->p));
-        expect(!strcmp(neutral, result_hex) || op == OPC_PDBL || op == OPC_PADD, "neutral result", name, op);
+        expect(!strcmp(neutral, result_hex), "neutral result", name, op * 100 + kind);
         free(neutral);
         BN_free(one);
         BN_free(zero);

@@ -181,4 +181,93 @@ package isk_model_pkg;
   localparam int ExpOne = 3;
   localparam int ExpTwo = 4;
   localparam int ExpOnes = 5;
+
+  // Edwards and Montgomery forms: the case file's curves, CTX_LOAD faults, ED_VERIFY digests, XDH and tags
+  import "DPI-C" function int isk_model_em_load(input string path);
+  import "DPI-C" function string isk_model_em_name(input int idx);
+  import "DPI-C" function int isk_model_em_index(input string name);
+  import "DPI-C" function int isk_model_em_curve(input int idx);
+  import "DPI-C" function int isk_model_curve_form(input int handle);
+  import "DPI-C" function int isk_model_curve_cofactor(input int handle);
+  import "DPI-C" function int isk_model_eddsa_context(input int handle);
+  import "DPI-C" function void isk_model_set_cofactor(input int h);
+  import "DPI-C" function int isk_model_em_load_fault(
+    input int handle,
+    input int which
+  );
+  import "DPI-C" function int isk_model_em_load_form();
+  import "DPI-C" function string isk_model_ed_digest(
+    input string signature,
+    input string key,
+    input string message
+  );
+  import "DPI-C" function string isk_model_ed_message();
+  import "DPI-C" function longint isk_model_ed_evp_verdicts();
+  import "DPI-C" function string isk_model_curve_tag(input int handle);
+  import "DPI-C" function string isk_model_xdh(
+    input int handle,
+    input string scalar,
+    input string u
+  );
+
+  // Operand kinds of E and M raw commands
+  localparam int EmValid = 0;
+  localparam int EmNeutral = 1;
+  localparam int EmNegate = 2;
+  localparam int EmOrder2 = 3;
+  localparam int EmOrder4 = 4;
+  localparam int EmOffCurve = 5;
+  localparam int EmRange = 6;
+  localparam int EmScalarRange = 7;
+  localparam int EmTwist = 8;
+  localparam int EmTorsion = 9;
+  localparam int EmOddLength = 10;
+  localparam int EmZeroScalar = 11;
+  localparam int EmSame = 12;
+  localparam int EmKinds = 13;
+
+  // ED_VERIFY kinds
+  localparam int EdValid = 32;
+  localparam int EdBadMessage = 33;
+  localparam int EdBadR = 34;
+  localparam int EdBadS = 35;
+  localparam int EdSEqL = 36;
+  localparam int EdSAboveL = 37;
+  localparam int EdAHigh = 38;
+  localparam int EdRHigh = 39;
+  localparam int EdAX0Sign = 40;
+  localparam int EdABad = 41;
+  localparam int EdASmall = 42;
+  localparam int EdRSmall = 43;
+  localparam int EdAMixed = 44;
+  localparam int EdLenA = 45;
+  localparam int EdLenSig = 46;
+  localparam int EdLenDigest = 47;
+  localparam int EdRIdentity = 48;
+  localparam int EdKindsEnd = 49;
+
+  // CTX_LOAD faults of isk_model_em_load_fault
+  localparam int LoadGood = 0;
+  localparam int LoadHOther = 12;
+  localparam int LoadFaults = 18;
+  localparam string LoadFaultNames[LoadFaults] = '{
+      "none",
+      "FORM 3",
+      "p even",
+      "p + 2",
+      "coefficient 0",
+      "coefficient -1",
+      "coefficient 4",
+      "coefficient not below p",
+      "Gx not below p",
+      "G off the curve",
+      "n + 2",
+      "h 0",
+      "other h",
+      "coefficient +-2",
+      "n of 159 bits",
+      "n two bits above p",
+      "G of odd length",
+      "the other form"
+  };
 endpackage

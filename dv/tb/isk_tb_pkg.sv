@@ -46,6 +46,7 @@ package isk_tb_pkg;
   localparam int OpVerify = 8'h02;
   localparam int OpKeyCheck = 8'h03;
   localparam int OpDecompress = 8'h04;
+  localparam int OpEdVerify = 8'h05;
   localparam int OpFadd = 8'h10;
   localparam int OpFsub = 8'h11;
   localparam int OpFmul = 8'h12;
@@ -60,6 +61,10 @@ package isk_tb_pkg;
   localparam int OpSign = 8'h30;
   localparam int OpEcdh = 8'h31;
   localparam int OpKeygen = 8'h32;
+  localparam int OpEdSign = 8'h33;
+  localparam int OpEdKeygen = 8'h34;
+  localparam int OpXdh = 8'h35;
+  localparam int OpXdhKeygen = 8'h36;
   localparam int OpModexp = 8'h40;
 
   // Status codes
@@ -80,6 +85,8 @@ package isk_tb_pkg;
   localparam int StKeyInvalid = 14;
   localparam int StSubgroup = 15;
   localparam int StModulus = 16;
+  localparam int StForm = 17;
+  localparam int StMsgChanged = 18;
 
   // MODEXP operand bytes the engine keeps, and the long-slot limit after reset
   localparam int ModexpBytes = 512;
@@ -90,6 +97,7 @@ package isk_tb_pkg;
 
   localparam int FlagModN = 1;
   localparam int FlagYOdd = 2;
+  localparam int FlagFormShift = 2;
 
   localparam bit [1:0] RespOkay = 2'b00;
   localparam bit [1:0] RespSlverr = 2'b10;
@@ -687,6 +695,9 @@ package isk_tb_pkg;
     // Operands and result placed across a 4 KB page boundary, operand k in bit k and the result in bit 4
     bit [4:0] cross_page = 0;
 
+    // Cofactor byte of a CTX_LOAD of form E or M; a negative value leaves byte 12 random
+    int cofactor = -1;
+
     // Build F: key slot, the model's key record and the entropy offsets the job may draw from
     int key_slot = 0;
     int key_id = -1;
@@ -727,6 +738,7 @@ package isk_tb_pkg;
       d[23:16] = 8'($urandom);
       if (keyed(opcode)) d[20:16] = 5'(key_slot);
       d[127:96] = $urandom;
+      if (cofactor >= 0) d[103:96] = 8'(cofactor);
       for (int k = 0; k < 4; k++) begin
         d[32+16*k+:16]  = 16'(operand[k].len() / 2);
         d[192+64*k+:64] = operand_addr[k];
@@ -1138,6 +1150,12 @@ package isk_tb_pkg;
       if (handle >= 0) begin
         isk_model_gen(handle, opcode, flags, kind, digest_len);
         for (int k = 0; k < 4; k++) job.operand[k] = isk_model_operand(k);
+
+        // Load an E or M curve with its form and cofactor
+        if (opcode == OpCtxLoad && isk_model_curve_form(handle) > 0) begin
+          job.flags = 8'(isk_model_curve_form(handle) << FlagFormShift);
+          job.cofactor = isk_model_curve_cofactor(handle);
+        end
       end else begin
         for (int k = 0; k < 4; k++) job.operand[k] = "";
       end
@@ -1199,6 +1217,7 @@ package isk_tb_pkg;
     function void predict(isk_job job);
       int st;
       isk_model_set_slot(job.key_slot);
+      isk_model_set_cofactor(job.cofactor);
       job.handle = ctx_handle[job.ctx];
       st = isk_model_predict(
           ctx_handle[job.ctx],
@@ -1228,6 +1247,7 @@ package isk_tb_pkg;
     function void predict_also(isk_job job, int handle);
       int st;
       isk_model_set_slot(job.key_slot);
+      isk_model_set_cofactor(job.cofactor);
       st = isk_model_predict(
           handle,
           job.opcode,

@@ -5,6 +5,7 @@ package isk_tests_f_pkg;
   import isk_tests_pkg::*;
   import isk_tests_regs_pkg::*;
   import isk_tests_modexp_pkg::*;
+  import isk_tests_ed_pkg::*;
 
   // Directed cases: curves with a chosen generator, chosen draws and digests that make s zero
   import "DPI-C" function int isk_model_curve_moved(
@@ -52,7 +53,7 @@ package isk_tests_f_pkg;
   // word offered beside it
   localparam int EntropyHeld = 5;
 
-  class isk_tests_f extends isk_tests_modexp;
+  class isk_tests_f extends isk_tests_ed;
     // Curves of the keyed tests; PART picks one, and the per-change run keeps those up to 256 bits
     string keyed_curves[$] = '{
         "secp160r1",

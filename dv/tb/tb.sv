@@ -6,6 +6,7 @@ module tb;
   import isk_model_pkg::*;
   import isk_tests_regs_pkg::*;
   import isk_tests_modexp_pkg::*;
+  import isk_tests_ed_pkg::*;
 
   logic clk = 0;
   longint unsigned cycles = 0;

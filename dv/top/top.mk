@@ -2,7 +2,7 @@
 
 TOP_BUILD := $(BUILD)/top
 TOP_TB_SRC := dv/tb/isk_model_pkg.sv dv/tb/isk_tb_pkg.sv dv/tb/isk_tests_pkg.sv dv/tb/isk_regs_model_pkg.sv \
-	dv/tb/isk_tests_regs_pkg.sv dv/tb/isk_tests_modexp_pkg.sv dv/tb/isk_tests_f_pkg.sv dv/tb/isk_axil_if.sv dv/tb/isk_axi_if.sv dv/tb/isk_stream_if.sv \
+	dv/tb/isk_tests_regs_pkg.sv dv/tb/isk_tests_modexp_pkg.sv dv/tb/isk_tests_ed_pkg.sv dv/tb/isk_tests_f_pkg.sv dv/tb/isk_axil_if.sv dv/tb/isk_axi_if.sv dv/tb/isk_stream_if.sv \
 	$(sort $(wildcard dv/chk/isk_*_chk.sv)) dv/tb/tb.sv
 TOP_C_SRC := dv/model/isk_model.c
 RTL_V := $(filter %.v,$(shell cat rtl/isk_v.f))
@@ -17,7 +17,8 @@ TOP_RUNS ?= ctx_load.1.0 modexp_mix.1 ring_order.1 ctx_fence.1 ctx_reload_traffi
 	even_order_verify.1.2 desc_error.1 modexp_reset.1 modexp_sizes.1.1 modexp_bus_error.1 coal_both.1 ring_wrap.1 \
 	errlog_kinds.1 modexp_abort.1 errlog_overflow.1 coal_count.1 coal_timeout.1 coal_change.1 coal_ack_race.1 \
 	coal_write_timing.1 coal_read_edges.1 coal_count.2 coal_timeout.2 coal_change.2 reset_busy.1 reg_reset.1 reg_access.1 \
-	reset_first_cycle.1
+	reset_first_cycle.1 em_ctx_load.1.0 em_ctx_load.1.1 em_form.1 ed_verify.1.0 ed_verify.1.1 em_raw.1.0 em_raw.1.1 \
+	ed_verify_mix.1 ed_bus_error.1 ed_abort.1
 TOP_EXTRA_RUNS ?= random.1 random.2 random.3 ctx_load.1.1 ctx_load.1.2 ctx_load.1.3 field_raw.1.3 field_raw.1.2 \
 	field_raw.1.1 verify.1.1 verify.1.2 verify.2.0 even_order.1.0 even_order.1.1 even_order.1.2 even_order.1.3 \
 	even_order_verify.1.0 even_order_verify.1.1
@@ -27,7 +28,7 @@ TOP_CI_BITS ?= 256
 TOP_LONG_FULL_BITS ?= 4096
 TOP_LONG_RUNS ?= modexp_long_rings.1 modexp_long_verify.1 modexp_sizes.1.3 modexp_sizes.1.2 modexp_sizes.1.1 \
 	random.1 verify.1.3 verify.1.4 verify.1.5 field_raw.1.4 field_raw.1.5 field_raw.1.6 field_raw.1.7 abort.1 \
-	ctx_load.1.0 ctx_load.1.1 ctx_load.1.2 ctx_load.1.3
+	ctx_load.1.0 ctx_load.1.1 ctx_load.1.2 ctx_load.1.3 em_ctx_load.1.2 em_raw.1.2
 TOP_TIMEOUT ?= 2400
 TOP_PERF_TIMEOUT ?= 900
 TOP_LONG_TIMEOUT ?= 7200
@@ -247,7 +248,7 @@ perf-rsa: $(TOP_BUILD)/perff/Vtb
 TOP_F_RUNS ?= keyed.1.0 keyed_composite.1 blind_even.1 modexp_sizes.1.0 modexp_ct.1 kill_entropy.1 \
 	ecdh_even_order.1.0 ecdh_even_order.1.1 ecdh_even_order.1.2 modexp_values.1.1 modexp_values.1.0 \
 	pmul_even.1 keyed_random.1 key_zeroize.1 rng_abort.1 key_errors.1 modexp_bus_error.1
-TOP_F_V_RUNS ?= abort.1 verify.1.0 reg_reset.1 reg_access.1 reset_first_cycle.1
+TOP_F_V_RUNS ?= abort.1 verify.1.0 reg_reset.1 reg_access.1 reset_first_cycle.1 em_form.1 ed_verify.1.0
 TOP_F_EXTRA_RUNS ?= modexp_sizes.1.3 modexp_sizes.1.2 modexp_sizes.1.1 modexp_values.1.2 modexp_mix.1 modexp_limit.1 \
 	modexp_abort.1 modexp_reset.1 keyed.1.2 keyed.1.1 key_slots.1 key_reset.1 rng_pause.1 sign_redraw.1 keyed_operands.1 \
 	ring_order.1 bus_error.1 reset_traffic.1 field_raw.1.0
