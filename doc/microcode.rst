@@ -632,7 +632,7 @@ test-ucode``, on curve25519 and curve448 (curve25519 alone with ``--quick``).
 It takes the expected u from a double-and-add over the affine group law of
 B v^2 = u^3 + A u^2 + u, with B = 1 for points of the curve and the least
 nonsquare B for points of the twist, never from the ladder. It also checks the
-vectors of RFC 7748 section 5.2 in ``dv/tests/cases/rfc7748_x.txt`` as PMUL
+vectors of RFC 7748 section 5.2 in ``dv/tests/cases/xdh_rfc7748.txt`` as PMUL
 with the clamped scalar (the 1,000 iterations only without ``--quick``), and
 compares random X25519 and X448 derivations with ``openssl pkeyutl
 -derive``. The cases include u = 0, u = 1, u = p - 1, the points of order 8 on
@@ -784,7 +784,7 @@ on edwards25519. It takes expected points from an affine double-and-add over
 the Edwards addition law, expected signature verdicts from ``openssl dgst
 -verify`` and expected decodings from a Python decoder written from RFC 8032
 with OpenSSL's departures. The cases are the RFC 8032 section 7.1 vectors in
-``dv/tests/cases/rfc8032_ed25519.txt`` (checked against OpenSSL and against a
+``dv/tests/cases/ed25519_rfc8032.txt`` (checked against OpenSSL and against a
 public key derived from each secret key), random OpenSSL signatures with R,
 S or the message changed, S = L, S + L and 2^256 - 1, wrong operand
 lengths, A and R with components of order 1, 2, 4 and 8, encodings of A with

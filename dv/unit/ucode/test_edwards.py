@@ -12,9 +12,12 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.a
 sys.path.insert(0, os.path.join(ROOT, "tools"))
 import isk_ucsim  # noqa: E402
 
-VECTORS = os.path.join(ROOT, "dv", "tests", "cases", "rfc8032_ed25519.txt")
+VECTORS = os.path.join(ROOT, "dv", "tests", "cases", "ed25519_rfc8032.txt")
+CURVE_FILE = os.path.join(ROOT, "dv", "tests", "cases", "curves_em.txt")
 SPKI_PREFIX = bytes.fromhex("302a300506032b6570032100")
 JOB = "EDWARDS"
+CURVES = ["edwards25519", "e256", "e255", "e255b", "e255q", "e224", "e192"]
+CURVES_QUICK = ["edwards25519", "e255", "e255q", "e192"]
 
 
 def sqrt_mod(value, p):
@@ -92,6 +95,15 @@ class Edwards:
     def encode(self, point):
         return (point[1] | (point[0] & 1) << 255).to_bytes(32, "little")
 
+    def eddsa(self):
+        return self.p.bit_length() == 255 and self.p % 8 == 5
+
+    def order_of(self, point):
+        order, probe = 1, point
+        while probe != (0, 1):
+            probe, order = self.add(probe, point), order + 1
+        return order
+
     def decode(self, data):
         """RFC 8032 section 5.1.3 with OpenSSL's departures, or None."""
         value = int.from_bytes(data, "little")
@@ -113,6 +125,31 @@ def edwards25519():
     x = curve.x_for(y)
     curve.g = (x if x % 2 == 0 else p - x, y)
     return curve
+
+
+def file_curves():
+    """The E curves of CURVE_FILE by name."""
+    curves = {}
+    for line in open(CURVE_FILE):
+        words = line.split()
+        if not words or words[0].startswith("#") or words[1] != "E":
+            continue
+        p, d, gx, gy, n = (int(word, 16) for word in words[2:7])
+        curves[words[0]] = Edwards(words[0], p, d, (gx, gy), n, int(words[7]))
+    return curves
+
+
+def reference_verdict(curve, public, signature, digest):
+    """ED_VERIFY's status from the affine law and RFC 8032's encoding."""
+    s = int.from_bytes(signature[32:], "little")
+    if s >= curve.n:
+        return "SIG_INVALID"
+    a = curve.decode(public)
+    if a is None:
+        return "NOT_ON_CURVE"
+    k = int.from_bytes(digest, "little") % curve.n
+    point = curve.add(curve.mul(s, curve.g), curve.neg(curve.mul(k, a)))
+    return "OK" if curve.encode(point) == signature[:32] else "SIG_INVALID"
 
 
 # Ed25519 signing and OpenSSL's verdict
@@ -173,6 +210,8 @@ class EdwardsRunner:
         self.failed = 0
         self.log = []
         self.counts = {}
+        self.compared = 0
+        self.disagreements = []
 
     def check(self, name, good, detail=""):
         if good:
@@ -191,7 +230,7 @@ class EdwardsRunner:
             return None, None
         return self.machine.status_names.get(status, str(status)), job
 
-    def expect(self, name, opcode, context, operands, status, result=None, length=32):
+    def expect(self, name, opcode, context, operands, status, result=None):
         got, job = self.run(name, opcode, context, operands)
         if got is None:
             return None
@@ -200,7 +239,7 @@ class EdwardsRunner:
             return job
         if result is not None:
             try:
-                data = isk_ucsim.result_bytes(job, len(result) // length, length)
+                data = isk_ucsim.result_bytes(job, 2, len(result) // 2)
             except isk_ucsim.MicrocodeError as error:
                 self.check(name, False, str(error))
                 return job
@@ -231,12 +270,14 @@ class EdwardsRunner:
                     "GX_M": curve.g[0] * rp % p, "GY_M": curve.g[1] * rp % p}
         if p % 8 == 5:
             expected["SQRTM1_M"] = pow(2, (p - 1) // 4, p) * rp % p
+        else:
+            expected["SQRTM1_M"] = None
         for field, value in expected.items():
             got_value = context.fields.get(self.d["ISK_CF_" + field])
             self.check("CTX_LOAD %s %s" % (curve.name, field), got_value == value,
                        "got %s" % got_value)
         self.check("CTX_LOAD %s EdDSA context" % curve.name,
-                   context.eddsa == (p.bit_length() == 255 and p % 8 == 5))
+                   context.eddsa == curve.eddsa())
         point, twice, good = curve.g, curve.add(curve.g, curve.g), True
         for k in range(16):
             base = self.d["ISK_CF_TAB"] + 2 * k
@@ -279,15 +320,15 @@ class EdwardsRunner:
 
     # Raw commands
     def small_order_points(self, curve, rng):
-        """Points of order 1, 2, 4 and 8."""
+        """A point of each order that divides h: 1, 2, 4 and, for h = 8, 8."""
         points = {1: (0, 1), 2: (0, curve.p - 1)}
-        while 8 not in points:
+        while curve.h not in points:
             torsion = curve.mul(curve.n, curve.random_point(rng))
-            order = 1
-            probe = torsion
-            while probe != (0, 1):
-                probe, order = curve.add(probe, torsion), order + 1
-            points.setdefault(order, torsion)
+            points.setdefault(curve.order_of(torsion), torsion)
+        order = curve.h
+        while order > 2:
+            points.setdefault(order // 2, curve.add(points[order], points[order]))
+            order //= 2
         return points
 
     def point_suite(self, curve, context, rng):
@@ -320,7 +361,7 @@ class EdwardsRunner:
 
         pairs = [(points[0], points[1]), (points[0], points[0]), (points[0], curve.neg(points[0])),
                  (neutral, points[1]), (points[1], neutral), (neutral, neutral),
-                 (small[8], small[4]), (small[2], points[0])]
+                 (small[curve.h], small[curve.h // 2]), (small[2], points[0])]
         for k, (one, two) in enumerate(pairs):
             self.expect("PADD %s pair %d" % (name, k), "PADD", context, [pb(one), pb(two)], "OK",
                         pb(curve.add(one, two)))
@@ -350,7 +391,7 @@ class EdwardsRunner:
 
         cases = [(points[0], rng.randrange(n), points[1], rng.randrange(n)),
                  (points[0], 0, points[1], 0), (points[0], 3, curve.neg(points[0]), 3),
-                 (small[8], rng.randrange(n), curve.g, rng.randrange(n))]
+                 (small[curve.h], rng.randrange(n), curve.g, rng.randrange(n))]
         for k, (one, s, two, t) in enumerate(cases):
             expected = curve.add(curve.mul(s, one), curve.mul(t, two))
             self.expect("PMUL2 %s case %d" % (name, k), "PMUL2", context,
@@ -371,10 +412,25 @@ class EdwardsRunner:
                            [public, signature, digest], expected)
 
     def verdict(self, curve, public, signature, message, folder):
-        """NOT_ON_CURVE when A does not decode, otherwise OpenSSL's verdict."""
+        """NOT_ON_CURVE when A does not decode, otherwise OpenSSL's verdict.
+
+        Without a folder the verdict is the affine reference's. With one, the
+        reference is compared with OpenSSL too, so that the reference that
+        decides on the other curves is itself checked.
+        """
+        digest = hashlib.sha512(signature[:32] + public + message).digest()
+        reference = reference_verdict(curve, public, signature, digest)
+        if folder is None:
+            return reference
         if curve.decode(public) is None:
-            return "NOT_ON_CURVE"
-        return "OK" if openssl_verify(public, message, signature, folder) else "SIG_INVALID"
+            expected = "NOT_ON_CURVE"
+        else:
+            expected = "OK" if openssl_verify(public, message, signature, folder) else "SIG_INVALID"
+        self.compared += 1
+        if reference != expected:
+            self.disagreements.append("%s: reference %s, OpenSSL %s" % (
+                signature.hex()[:16], reference, expected))
+        return expected
 
     def forged(self, curve, rng, a, torsion, message, j=0):
         """A signature that meets [S]B - [k]A = R for A = [a]B + T and R = [r]B - [j]T.
@@ -383,10 +439,7 @@ class EdwardsRunner:
         small-order component -[j]T.
         """
         n = curve.n
-        order = 1
-        probe = torsion
-        while probe != (0, 1):
-            probe, order = curve.add(probe, torsion), order + 1
+        order = curve.order_of(torsion)
         public = curve.encode(curve.add(curve.mul(a, curve.g), torsion))
         shift = curve.neg(curve.mul(j, torsion))
         while True:
@@ -410,7 +463,7 @@ class EdwardsRunner:
                        openssl_verify(public, message, signature, folder))
             job = self.ed_verify("RFC 8032 %s" % label, context, public, signature, message, "OK")
             if job is not None:
-                self.counts["ED_VERIFY"] = job.counts
+                self.counts["ED_VERIFY %s" % curve.name] = job.counts
             bad = bytearray(signature)
             bad[5] ^= 0x10
             self.ed_verify("RFC 8032 %s R changed" % label, context, public, bytes(bad), message,
@@ -454,6 +507,137 @@ class EdwardsRunner:
                                 ("digest of 63 bytes", [public, signature, digest[:63]]),
                                 ("digest of 32 bytes", [public, signature, digest[:32]])]:
             self.expect("ED_VERIFY %s" % label, "ED_VERIFY", context, operands, "RANGE")
+
+        self.common_verify_suite(curve, context, rng, folder)
+
+    def signature_for(self, curve, rng, message, a=None):
+        """A signature by the RFC 8032 equations with the curve's B and L."""
+        n = curve.n
+        a = rng.randrange(1, n) if a is None else a
+        public = curve.encode(curve.mul(a, curve.g))
+        r = rng.randrange(1, n)
+        encoded = curve.encode(curve.mul(r, curve.g))
+        k = int.from_bytes(hashlib.sha512(encoded + public + message).digest(), "little") % n
+        return public, encoded + ((r + k * a) % n).to_bytes(32, "little")
+
+    def random_verify_suite(self, curve, context, rng):
+        """Signatures made here, on a curve that OpenSSL does not know."""
+        n = curve.n
+        for k in range(2 if self.quick else 6):
+            message = rng.randbytes(rng.randrange(0, 100))
+            public, signature = self.signature_for(curve, rng, message)
+            job = self.ed_verify("signature %d" % k, context, public, signature, message,
+                                 self.verdict(curve, public, signature, message, None))
+            if job is not None and k == 0:
+                self.counts["ED_VERIFY %s" % curve.name] = job.counts
+            for part, position in [("R", rng.randrange(32)), ("S", 32 + rng.randrange(31)),
+                                   ("message", None)]:
+                bad, text = bytearray(signature), message
+                if position is None:
+                    text = message + b"x"
+                else:
+                    bad[position] ^= 1 << rng.randrange(8)
+                self.ed_verify("signature %d %s changed" % (k, part), context, public,
+                               bytes(bad), text, self.verdict(curve, public, bytes(bad), text, None))
+
+        message = b"scalar range"
+        public, signature = self.signature_for(curve, rng, message)
+        s = int.from_bytes(signature[32:], "little")
+        for label, value in [("S = L", n), ("S = S + L", s + n), ("S = 2^256 - 1", (1 << 256) - 1)]:
+            bad = signature[:32] + value.to_bytes(32, "little")
+            self.ed_verify(label, context, public, bad, message, "SIG_INVALID")
+        self.common_verify_suite(curve, context, rng, None)
+
+    def crafted(self, curve, context, rng, label, a, torsion, t, j, r_for, folder, public=None):
+        """ED_VERIFY of a signature whose [S]B - [k]A is P = [t]B - [j]T and whose R is r_for(P).
+
+        A = [a]B + T, and the message counter runs until k = j modulo the order
+        of T, so any 32 bytes can stand in for R. r_for may give None to skip.
+        """
+        n = curve.n
+        point = curve.add(curve.mul(t, curve.g), curve.neg(curve.mul(j, torsion)))
+        r_bytes = r_for(point)
+        if r_bytes is None:
+            return
+        if public is None:
+            public = curve.encode(curve.add(curve.mul(a, curve.g), torsion))
+        order = curve.order_of(torsion)
+        count = 0
+        while True:
+            message = b"%s %d" % (label.encode(), count)
+            k = int.from_bytes(hashlib.sha512(r_bytes + public + message).digest(), "little") % n
+            if (k - j) % order == 0:
+                break
+            count += 1
+        signature = r_bytes + ((t + k * a) % n).to_bytes(32, "little")
+        self.ed_verify(label, context, public, signature, message,
+                       self.verdict(curve, public, signature, message, folder))
+
+    def r_suite(self, curve, context, rng, folder):
+        """R that is the result, its negation, y + p, x = 0 with the sign bit, or no point."""
+        p, n = curve.p, curve.n
+        small = self.small_order_points(curve, rng)
+        a = rng.randrange(1, n)
+        neutral = (0, 1)
+
+        def canonical(point):
+            return curve.encode(point)
+
+        def flipped(point):
+            return (int.from_bytes(curve.encode(point), "little") ^ 1 << 255).to_bytes(32, "little")
+
+        def plus_p(point):
+            value = point[1] + p
+            if value >> 255:
+                return None
+            return (value | (point[0] & 1) << 255).to_bytes(32, "little")
+
+        # A random result, and one whose y + p still fits 255 bits
+        t = rng.randrange(1, n)
+        for label, r_for in [("canonical", canonical), ("negated", flipped)]:
+            self.crafted(curve, context, rng, "R %s" % label, a, neutral, t, 0, r_for, folder)
+        for _ in range(200):
+            t = rng.randrange(1, n)
+            if plus_p(curve.mul(t, curve.g)) is not None:
+                self.crafted(curve, context, rng, "R with y + p", a, neutral, t, 0, plus_p, folder)
+                break
+
+        # Results of order 1, 2 and 4, R with and without the sign bit and with y + p
+        for order in (1, 2, 4):
+            torsion = small[order]
+            for label, r_for in [("canonical", canonical), ("with the sign bit flipped", flipped),
+                                 ("with y + p", plus_p)]:
+                self.crafted(curve, context, rng, "result of order %d, R %s" % (order, label), a,
+                             torsion, 0, 1 % order, r_for, folder)
+        torsion = small[curve.h]
+        self.crafted(curve, context, rng, "result with order %d part" % curve.h, a, torsion,
+                     rng.randrange(1, n), 1, canonical, folder)
+
+        # R that does not decode, and R of all ones
+        while True:
+            y = rng.randrange(p)
+            if curve.x_for(y) is None:
+                break
+        nowhere = (y | rng.randrange(2) << 255).to_bytes(32, "little")
+        self.crafted(curve, context, rng, "R does not decode", a, neutral, rng.randrange(1, n), 0,
+                     lambda point: nowhere, folder)
+        self.crafted(curve, context, rng, "R = 2^256 - 1", a, neutral, rng.randrange(1, n), 0,
+                     lambda point: b"\xff" * 32, folder)
+
+        # An A that does not decode outranks every R
+        while True:
+            y = rng.randrange(p)
+            if curve.x_for(y) is None:
+                break
+        public = y.to_bytes(32, "little")
+        for label, r_for in [("R with y + p", lambda point: (p + 1).to_bytes(32, "little")),
+                             ("R does not decode", lambda point: nowhere)]:
+            self.crafted(curve, context, rng, "A does not decode, %s" % label, a, neutral, 1, 0,
+                         r_for, folder, public)
+
+    def common_verify_suite(self, curve, context, rng, folder):
+        n = curve.n
+        self.r_suite(curve, context, rng, folder)
 
         # Small-order components in A and R
         small = self.small_order_points(curve, rng)
@@ -511,16 +695,22 @@ class EdwardsRunner:
                 break
         public = y.to_bytes(32, "little")
         message = b"no point"
-        bad = openssl_signature(folder, message)[1]
+        bad = self.signature_for(curve, rng, message)[1]
         self.ed_verify("A does not decode", context, public, bad, message, "NOT_ON_CURVE")
-        self.check("A that does not decode fails in OpenSSL",
-                   not openssl_verify(public, message, bad, folder))
+        if folder is not None:
+            self.check("A that does not decode fails in OpenSSL",
+                       not openssl_verify(public, message, bad, folder))
 
     def wrong_form(self, curve, context):
         self.expect("VERIFY on %s is FORM" % curve.name, "VERIFY", context,
                     [b"\0" * 64, b"\1" * 64, b"\1" * 32], "FORM")
         self.expect("KEY_CHECK on %s is FORM" % curve.name, "KEY_CHECK", context,
                     [curve.point_bytes(curve.g)], "FORM")
+        if not curve.eddsa():
+            message = b"not an EdDSA context"
+            public, signature = self.signature_for(curve, random.Random(curve.name), message)
+            self.ed_verify("on %s is FORM" % curve.name, context, public, signature, message,
+                           "FORM")
 
 
 def verify_counts(rom, entry, runner):
@@ -545,32 +735,68 @@ def verify_counts(rom, entry, runner):
     return job.counts
 
 
-def run(rom, entry, quick, seed):
+def jobs(rom, entry, quick, seed, names=None):
+    """Jobs for test_ucode.py's pool, one per E curve."""
+    if names is None:
+        names = ",".join(CURVES_QUICK if quick else CURVES)
+    return [("%s %s" % (JOB, name), rom, entry, quick, seed, False)
+            for name in names.split(",") if name]
+
+
+def owns(name):
+    return name.startswith(JOB + " ")
+
+
+def progress(name, runner, what):
+    print("curve %s: %s, %d passed, %d failed so far" % (name, what, runner.passed, runner.failed))
+    sys.stdout.flush()
+
+
+def run(job):
+    name, rom, entry, quick, seed, _ = job
+    curve_name = name[len(JOB) + 1:]
     machine = isk_ucsim.Machine(rom, entry)
     runner = EdwardsRunner(machine, quick)
-    rng = random.Random("%d %s" % (seed, JOB))
-    name = JOB
-    curve = edwards25519()
-    print("curve %s: started" % name)
-    sys.stdout.flush()
+    rng = random.Random("%d %s" % (seed, JOB if curve_name == "edwards25519" else name))
+    progress(name, runner, "started")
+    try:
+        curves = file_curves()
+    except (OSError, IndexError, ValueError) as error:
+        runner.check("E curves of %s" % CURVE_FILE, False, str(error))
+        return name, runner.passed, runner.failed, runner.log, None
+    if curve_name not in curves:
+        runner.check("E curve %s in %s" % (curve_name, CURVE_FILE), False, "not found")
+        return name, runner.passed, runner.failed, runner.log, None
+    curve = curves[curve_name]
+    if curve_name == "edwards25519":
+        named = edwards25519()
+        runner.check("edwards25519 of the curve file matches RFC 8032",
+                     (named.p, named.d, named.g, named.n, named.h) ==
+                     (curve.p, curve.d, curve.g, curve.n, curve.h))
+        curve = named
+    runner.check("%s G of order n" % curve.name,
+                 curve.on_curve(curve.g) and curve.mul(curve.n, curve.g) == (0, 1))
     context = runner.context_load(curve)
     if context is not None:
         runner.context_rejects(curve, rng)
-        print("curve %s: context load done, %d passed, %d failed so far" % (
-            name, runner.passed, runner.failed))
-        sys.stdout.flush()
+        progress(name, runner, "context load done")
         runner.wrong_form(curve, context)
         runner.point_suite(curve, context, rng)
-        print("curve %s: point commands done, %d passed, %d failed so far" % (
-            name, runner.passed, runner.failed))
-        sys.stdout.flush()
-        with tempfile.TemporaryDirectory() as folder:
-            runner.ed_verify_suite(curve, context, rng, folder)
-        print("curve %s: ED_VERIFY done, %d passed, %d failed so far" % (
-            name, runner.passed, runner.failed))
-        sys.stdout.flush()
-    verify = verify_counts(rom, entry, runner)
-    for label, count in sorted(runner.counts.items()) + [("VERIFY prime256v1", verify)]:
+        progress(name, runner, "point commands done")
+        if curve_name == "edwards25519":
+            with tempfile.TemporaryDirectory() as folder:
+                runner.ed_verify_suite(curve, context, rng, folder)
+            runner.check("affine reference agrees with OpenSSL on %d signatures" % runner.compared,
+                         runner.compared > 0 and not runner.disagreements,
+                         "; ".join(runner.disagreements[:4]))
+            progress(name, runner, "ED_VERIFY done")
+        elif curve.eddsa():
+            runner.random_verify_suite(curve, context, rng)
+            progress(name, runner, "ED_VERIFY done")
+    if curve_name == "edwards25519":
+        verify = verify_counts(rom, entry, runner)
+        runner.counts["VERIFY prime256v1"] = verify
+    for label, count in sorted(runner.counts.items()):
         if count:
             runner.log.append("  %s: MMUL %d, ALU %d, AUX %d, control %d" % (
                 label, count["MMUL"], count["ALU"], count["AUX"], count["CONTROL"]))
@@ -584,9 +810,13 @@ if __name__ == "__main__":
     parser.add_argument("--entry", default=os.path.join(ROOT, "rtl", "isk_ucode_entry.v"))
     parser.add_argument("--quick", action="store_true")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--curves-e", default=None)
     args = parser.parse_args()
-    result = run(args.rom, args.entry, args.quick, args.seed)
-    for line in result[3]:
-        print(line)
-    print("%d passed, %d failed" % (result[1], result[2]))
-    sys.exit(1 if result[2] else 0)
+    passed = failed = 0
+    for job in jobs(args.rom, args.entry, args.quick, args.seed, args.curves_e):
+        result = run(job)
+        for line in result[3]:
+            print(line)
+        passed, failed = passed + result[1], failed + result[2]
+    print("%d passed, %d failed" % (passed, failed))
+    sys.exit(1 if failed else 0)

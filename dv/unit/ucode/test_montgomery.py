@@ -11,7 +11,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.a
 sys.path.insert(0, os.path.join(ROOT, "tools"))
 import isk_ucsim  # noqa: E402
 
-VECTORS = os.path.join(ROOT, "dv", "tests", "cases", "rfc7748_x.txt")
+VECTORS = os.path.join(ROOT, "dv", "tests", "cases", "xdh_rfc7748.txt")
 CURVE_FILE = os.path.join(ROOT, "dv", "tests", "cases", "curves_em.txt")
 CURVES = ["curve25519", "curve448"]
 CURVES_QUICK = ["curve25519"]
@@ -387,14 +387,14 @@ class MontRunner:
     def vectors(self, curve, context):
         for line in open(VECTORS):
             words = line.split()
-            if not words or words[0].startswith("#") or words[1] != curve.function:
+            if not words or words[0].startswith("#") or words[0] != curve.function:
                 continue
-            if words[0] == "vector":
-                scalar, u, out = (bytes.fromhex(word) for word in words[2:5])
+            if words[1] != "iterate":
+                scalar, u, out = (bytes.fromhex(word) for word in words[1:4])
                 self.pmul(curve, context, "PMUL %s RFC 7748 vector %s" % (curve.name, out.hex()[:8]),
                           self.decode_u(curve, u), clamp(curve.function, scalar),
                           expected=int.from_bytes(out, "little"))
-            elif words[0] == "iterated":
+            else:
                 count = int(words[2])
                 if count > 1 and self.quick:
                     continue

@@ -1762,8 +1762,8 @@ def run_curve(job):
     name, rom, entry, quick, seed, full = job
     if test_montgomery.owns(name):
         return test_montgomery.run(job)
-    if name == test_edwards.JOB:
-        return test_edwards.run(rom, entry, quick, seed)
+    if test_edwards.owns(name):
+        return test_edwards.run(job)
     if name == "MODEXP":
         return run_modexp(rom, entry, quick, seed, full)
     if full:
@@ -1813,6 +1813,8 @@ def main():
                         help="comma-separated OpenSSL curve names for SIGN, ECDH and KEYGEN")
     parser.add_argument("--curves-m", default=None,
                         help="comma-separated M curves, curve25519, curve448 or random")
+    parser.add_argument("--curves-e", default=None,
+                        help="comma-separated E curves of dv/tests/cases/curves_em.txt")
     parser.add_argument("--no-modexp", dest="modexp", action="store_false",
                         help="leave out the MODEXP checks")
     parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1))
@@ -1828,7 +1830,7 @@ def main():
     jobs += [(name, args.rom, args.entry, args.quick, args.seed, True)
              for name in args.curves_f.split(",") if name]
     jobs += test_montgomery.jobs(args.rom, args.entry, args.quick, args.seed, args.curves_m)
-    jobs.append((test_edwards.JOB, args.rom, args.entry, args.quick, args.seed, False))
+    jobs += test_edwards.jobs(args.rom, args.entry, args.quick, args.seed, args.curves_e)
     jobs += [(name, args.rom, args.entry, args.quick, args.seed, False)
              for name in args.curves.split(",") if name]
     with multiprocessing.Pool(args.jobs) as pool:
