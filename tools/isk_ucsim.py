@@ -212,6 +212,11 @@ class Job:
         self.trace = None
         self.redraws = 0
         self.blinded = []
+        self.depths = {}
+        self.flag_depths = {}
+        self.floor = 0
+        self.op_depth = 0
+        self.chain = 0
 
     # Registers
     def modulus(self, msel):
@@ -224,6 +229,7 @@ class Job:
         if entry is None:
             raise MicrocodeError("r%d read before written" % reg)
         value, valid = entry
+        self.op_depth = max(self.op_depth, self.depths.get(reg, 0))
         if nw > valid:
             raise MicrocodeError("r%d read over %d words, written over %d" % (reg, nw, valid))
         return value & ((1 << (64 * nw)) - 1)
@@ -232,6 +238,7 @@ class Job:
         if value < 0 or value >= 1 << (64 * nw):
             raise MicrocodeError("r%d write of %d words does not fit" % (reg, nw))
         self.regs[reg] = (value, -(-nw // 4) * 4)
+        self.depths[reg] = self.op_depth
 
     def reduced(self, value, mod, what):
         if value >= mod.m:
@@ -241,9 +248,12 @@ class Job:
     def set_flags(self, **values):
         for name, value in values.items():
             bit = self.d["ISK_FLAG_" + name.upper()]
+            self.flag_depths[bit] = self.op_depth
             self.flags = (self.flags & ~(1 << bit)) | (int(bool(value)) << bit)
 
     def flag(self, bit):
+        """A flag's value; its depth joins the micro-op that reads it."""
+        self.op_depth = max(self.op_depth, self.flag_depths.get(bit, 0))
         return (self.flags >> bit) & 1
 
     def kill(self, name):
@@ -288,6 +298,7 @@ class Job:
                 raise MicrocodeError("indexed register out of range")
         if self.trace is not None:
             self.trace.append((pc, self.resolved(word, name, srca, imm, index, xmode)))
+        self.op_depth = self.floor
         if name == "SEL":
             imm = self.select(imm)
         target = imm & 0xFFF
@@ -304,6 +315,8 @@ class Job:
             mod = self.modulus(msel)
             a = self.reduced(self.read(srca, mod.nw), mod, "MMUL")
             b = self.reduced(self.read(srcb, mod.nw), mod, "MMUL")
+            self.op_depth += 1
+            self.chain = max(self.chain, self.op_depth)
             self.write(dst, a * b * mod.rinv % mod.m, mod.nw)
             return pc + 1
         if op < 0x20:
@@ -358,6 +371,7 @@ class Job:
             return target
         if name == "BR":
             taken = self.flag(bits(imm, d["ISK_CI_FLAG"])) != (imm >> 15 & 1)
+            self.floor = self.op_depth
             return target if taken else pc + 1
         if name == "BRX":
             cond = bits(imm, d["ISK_CI_XCOND"])
@@ -408,6 +422,9 @@ class Job:
         if name == "SETF":
             mask = imm & 0xFF
             self.flags = (self.flags & ~mask) | ((imm >> 8) & mask)
+            for bit in range(8):
+                if mask >> bit & 1:
+                    self.flag_depths[bit] = self.op_depth
             return pc + 1
         raise MicrocodeError("unhandled control op %s" % name)
 

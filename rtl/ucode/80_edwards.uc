@@ -314,6 +314,35 @@ ed_split_{@}_done:
 ed_split_{@}_end:
 .endm
 
+# Zero flag set when the plain value is even
+.macro ed_parity value
+  shr.p u0, {value}
+  add.p u0, u0, u0
+  sub.p u0, {value}, u0
+.endm
+
+# From a plain y below p: Montgomery y, u = y^2 - 1, v = d y^2 + 1, w = u v^3
+# and the powers b^1..b^7 of b = u v^7, with R^2 and d given in two registers
+.macro ed_root_setup r2p, dm, y, u, v, w, one, b1, b2, b3, b4, b5, b6, b7
+  mmul.p {y}, {y}, {r2p}
+  mmul.p {u}, {y}, {y}
+  mmul.p {v}, {u}, {dm}
+  msub.p {u}, {u}, {one}
+  madd.p {v}, {v}, {one}
+  mmul.p {w}, {v}, {v}
+  mmul.p {w}, {w}, {v}
+  mmul.p {b1}, {w}, {w}
+  mmul.p {b1}, {b1}, {v}
+  mmul.p {b1}, {b1}, {u}
+  mmul.p {w}, {w}, {u}
+  mmul.p {b2}, {b1}, {b1}
+  mmul.p {b3}, {b2}, {b1}
+  mmul.p {b4}, {b2}, {b2}
+  mmul.p {b5}, {b4}, {b1}
+  mmul.p {b6}, {b3}, {b3}
+  mmul.p {b7}, {b6}, {b1}
+.endm
+
 # Decode the 256-bit little-endian encoding in u0 into Montgomery (ox, oy)
 #
 # RFC 8032 section 5.1.3 with OpenSSL's departures: a y not below p is reduced,

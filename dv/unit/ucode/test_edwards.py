@@ -286,7 +286,7 @@ class EdwardsRunner:
                 good = False
             point = curve.add(point, twice)
         self.check("CTX_LOAD %s table" % curve.name, good)
-        self.counts["CTX_LOAD %s" % curve.name] = job.counts
+        self.counts["CTX_LOAD %s" % curve.name] = dict(job.counts, chain=job.chain)
         return context
 
     def context_rejects(self, curve, rng):
@@ -378,7 +378,7 @@ class EdwardsRunner:
                               [pb(point), scalar.to_bytes(curve.nsize, "big")], "OK",
                               pb(curve.mul(scalar, point)))
             if job is not None and k == 0:
-                self.counts["PMUL %s" % name] = job.counts
+                self.counts["PMUL %s" % name] = dict(job.counts, chain=job.chain)
         for order, point in sorted(small.items()):
             scalar = rng.randrange(n)
             self.expect("PMUL %s order %d" % (name, order), "PMUL", context,
@@ -463,7 +463,7 @@ class EdwardsRunner:
                        openssl_verify(public, message, signature, folder))
             job = self.ed_verify("RFC 8032 %s" % label, context, public, signature, message, "OK")
             if job is not None:
-                self.counts["ED_VERIFY %s" % curve.name] = job.counts
+                self.counts["ED_VERIFY %s" % curve.name] = dict(job.counts, chain=job.chain)
             bad = bytearray(signature)
             bad[5] ^= 0x10
             self.ed_verify("RFC 8032 %s R changed" % label, context, public, bytes(bad), message,
@@ -529,7 +529,7 @@ class EdwardsRunner:
             job = self.ed_verify("signature %d" % k, context, public, signature, message,
                                  self.verdict(curve, public, signature, message, None))
             if job is not None and k == 0:
-                self.counts["ED_VERIFY %s" % curve.name] = job.counts
+                self.counts["ED_VERIFY %s" % curve.name] = dict(job.counts, chain=job.chain)
             for part, position in [("R", rng.randrange(32)), ("S", 32 + rng.randrange(31)),
                                    ("message", None)]:
                 bad, text = bytearray(signature), message
@@ -732,7 +732,7 @@ def verify_counts(rom, entry, runner):
                 r.to_bytes(curve.nsize, "big") + s.to_bytes(curve.nsize, "big"), digest]
     status, job = machine.run(machine.defs["ISK_OPC_VERIFY"], context, operands)
     runner.check("VERIFY prime256v1 for the comparison", status == machine.defs["ISK_ST_OK"])
-    return job.counts
+    return dict(job.counts, chain=job.chain)
 
 
 def jobs(rom, entry, quick, seed, names=None):
@@ -798,8 +798,9 @@ def run(job):
         runner.counts["VERIFY prime256v1"] = verify
     for label, count in sorted(runner.counts.items()):
         if count:
-            runner.log.append("  %s: MMUL %d, ALU %d, AUX %d, control %d" % (
-                label, count["MMUL"], count["ALU"], count["AUX"], count["CONTROL"]))
+            runner.log.append("  %s: MMUL %d, ALU %d, AUX %d, control %d, chain %d" % (
+                label, count["MMUL"], count["ALU"], count["AUX"], count["CONTROL"],
+                count["chain"]))
     return name, runner.passed, runner.failed, runner.log, None
 
 
