@@ -671,7 +671,9 @@ every input. L is n of the context and B is G.
 4. k is the 64-byte digest read as a little-endian integer of 512 bits,
    reduced mod L.
 5. The signature is valid when the encoding of [S]B - [k]A equals the first
-   32 bytes of operand 1. R is not decoded.
+   32 bytes of operand 1. An R that encodes no point, such as one whose y
+   is not below p or whose x is 0 with the sign bit set, thus gives
+   SIG_INVALID.
 
 OpenSSL departs from the text of RFC 8032 in the decoding of A, and
 ED_VERIFY follows OpenSSL. A y not below p is reduced mod p rather than

@@ -27,9 +27,10 @@ Command                    Effect
 ``dv/unit/ucode/test_ucode.py``: ``--quick``, ``--curves secp256k1,secp160r1``
 to check some curves only with the build-V programs, ``--curves-f`` to do the
 same for SIGN, ECDH and KEYGEN, ``--curves-m curve25519`` for the M-form
-checks, ``--no-modexp`` to leave out MODEXP, ``--jobs
-N`` for the number of worker processes and ``--seed N``. ``--curves=
---curves-f= --curves-m=`` runs the MODEXP checks alone, which takes a few seconds. The checker prints a line per curve as each group
+checks, ``--curves-e edwards25519,e255`` for the E-form checks, ``--no-modexp``
+to leave out MODEXP, ``--jobs N`` for the number of worker processes and
+``--seed N``. ``--curves= --curves-f= --curves-m= --curves-e=`` runs the
+MODEXP checks alone, which takes a few seconds. The checker prints a line per curve as each group
 of checks (context load, verification, field commands, point commands, and
 for build F each program and the constant-time check) ends. When a curve's
 checks are done it prints their totals and then one line per check,
@@ -59,7 +60,11 @@ the machine: a modular operand that is not fully reduced, a register read over
 more beats than its writer wrote, a modulus used before its MODCHK, a return
 stack deeper than four, a CLD of a field never stored, an entropy stream
 that runs dry, a long micro-op before LBIND or on a value outside the region,
-or a long product whose operand is not below m. The checks in ``dv/unit/ucode/test_ucode.py`` take curve
+or a long product whose operand is not below m. It also gives each job
+``chain``, the length of its longest chain of dependent products. A result
+takes the largest chain of its sources, plus one for an MMUL, and a branch on
+a flag passes the chain of the flag's writer to every later micro-op, because
+the sequencer fetches nothing past the branch until the flag is known. The checks in ``dv/unit/ucode/test_ucode.py`` take curve
 parameters from ``openssl ecparam`` at run time and compare every result with
 plain Python arithmetic and a Python ECDSA signer and verifier.
 
@@ -753,45 +758,85 @@ to j = 0. A Montgomery product of the high half by R2_N gives it times
 R = 2^256 mod n, and an MADD adds the low half, so k takes one product and a
 few dozen ALU micro-ops, and no product sees an operand above n.
 
-The program decodes A, negates its x, recodes S into stream 0 with w = 6 and
+The program then decodes A and R together. Both encodings are split at bit
+255, A's y is reduced below p, and an R whose y is not below p goes aside to
+``ed_decode`` of A alone, which ends the job with NOT_ON_CURVE or
+SIG_INVALID. Otherwise ``ed_root_setup`` forms u, v, u v^3 and the powers 1
+to 7 of u v^7 for each encoding, A's in r2..r5 and r17..r23 and R's in r8,
+r10..r12 and r25..r31, as two blocks of one ``.weave``. One loop then raises
+both to (p - 5) / 8 in 3-bit windows with one NEXTD per window, so every
+window issues two independent squarings at a time. r16 and r24 hold one for
+the first digit, and later zero digits skip their products.
+
+A decodes as in ``ed_decode`` and fails NOT_ON_CURVE first. R is then held
+to OpenSSL's comparison of encodings. An R that does not decode, or whose x
+is zero with the sign bit set, has no point whose encoding it is and ends
+with SIG_INVALID. Otherwise R is the point (x_R, y_R), whose x has the parity
+of the sign bit, and no inversion is needed. The program keeps x_R and y_R in
+r14 and r15, negates A's x, reloads S, recodes S into stream 0 with w = 6 and
 k into stream 1 with w = 4, builds the table of -A and runs ``ed_ladder``
-once. ``ed_encode`` then encodes the result, and the job ends with OK when
-the encoding equals the first 32 bytes of operand 1 read as a little-endian
-integer, and with SIG_INVALID otherwise. An R whose y is not below p
-therefore never matches.
+once. The job ends with OK when X = x_R Z and Y = y_R Z, which holds exactly
+when the encoding of [S]B - [k]A equals the first 32 bytes of operand 1, and
+with SIG_INVALID otherwise. The check that R decodes never changes the
+verdict, because a result with y = y_R would give R its x, but it saves the
+ladder.
 
 ``make test-ucode`` prints the counts of CTX_LOAD, one PMUL and the last RFC
 8032 vector on edwards25519, and of one VERIFY on P-256 with a 32-byte digest
-for comparison. It gave these counts.
+for comparison, with the longest chain of dependent products. It gave these
+counts. The row marked before is ED_VERIFY as it was when it decoded A alone
+and encoded the result by a Fermat inversion of Z.
 
-=========================  =====  =====  =====  =======
-Program, curve             MMUL   ALU    AUX    Control
-=========================  =====  =====  =====  =======
-CTX_LOAD edwards25519      4,843  2,161  1,809  5,119
-PMUL edwards25519          2,522  2,405  599    1,970
-ED_VERIFY edwards25519     3,216  2,837  780    2,349
-VERIFY P-256               3,713  4,061  700    2,282
-=========================  =====  =====  =====  =======
+==============================  =====  =====  =====  =======  =====
+Program, curve                  MMUL   ALU    AUX    Control  Chain
+==============================  =====  =====  =====  =======  =====
+CTX_LOAD edwards25519           4,843  2,161  1,809  5,119    2,405
+PMUL edwards25519               2,522  2,405  599    1,970    928
+ED_VERIFY edwards25519 before   3,216  2,837  780    2,349    1,331
+ED_VERIFY edwards25519          3,253  2,841  734    2,218    1,031
+VERIFY P-256                    3,713  4,061  700    2,282    1,049
+==============================  =====  =====  =====  =======  =====
 
-Of ED_VERIFY's products, about 330 go to each of the two powers (the square
-root of A and the inversion of Z), 41 to the table of -A and about 2,500 to
-the ladder. The two powers are single chains of dependent products, which
-VERIFY avoids for its inversion by weaving. The simulator does not model
-issue timing, so the cycles per verification are not measured here.
+Of ED_VERIFY's products, about 340 go to each of the two square roots, which
+run side by side, 41 to the table of -A and about 2,500 to the ladder. The
+longest chain is the square root followed by the ladder. The chain of the
+inversion of Z, about 300 products after the ladder, is gone, and the
+square-root windows keep two products of the job in flight where one power
+kept one. The simulator does not model issue timing, so the cycles per
+verification and the share of busy lanes are not measured here, and no
+top-level performance test runs ED_VERIFY yet.
 
 ``dv/unit/ucode/test_edwards.py`` runs the E checks under ``make test-ucode``
-on edwards25519. It takes expected points from an affine double-and-add over
-the Edwards addition law, expected signature verdicts from ``openssl dgst
--verify`` and expected decodings from a Python decoder written from RFC 8032
-with OpenSSL's departures. The cases are the RFC 8032 section 7.1 vectors in
+on edwards25519 and on every E curve of ``dv/tests/cases/curves_em.txt``
+(e256, e255, e255b, e255q, e224 and e192), one job per curve. ``--quick``
+keeps edwards25519, e255, e255q and e192. It takes expected points from an
+affine double-and-add over the Edwards addition law, expected signature
+verdicts from ``openssl dgst -verify`` on edwards25519 and from an affine
+reference verifier on the other curves, and expected decodings from a Python
+decoder written from RFC 8032 with OpenSSL's departures. The reference
+verifier compares the RFC 8032 encoding of [S]B - [k]A with R, and on
+edwards25519 every verdict it gives is compared with OpenSSL's. The cases are the RFC 8032 section 7.1 vectors in
 ``dv/tests/cases/ed25519_rfc8032.txt`` (checked against OpenSSL and against a
 public key derived from each secret key), random OpenSSL signatures with R,
 S or the message changed, S = L, S + L and 2^256 - 1, wrong operand
 lengths, A and R with components of order 1, 2, 4 and 8, encodings of A with
-y + p or with the sign bit on x = 0, R with y + p, an A that does not decode,
-every check of the E branch of CTX_LOAD failing alone, FORM for VERIFY and
-KEY_CHECK, and the raw commands on random points, on the points of order 1 to
-8, on P + (-P), on the neutral element and with k of 0, 1, 2 and n - 1.
+y + p or with the sign bit on x = 0, an A that does not decode, every check
+of the E branch of CTX_LOAD failing alone, FORM for VERIFY and KEY_CHECK, and
+the raw commands on random points, on the points of order 1 to h, on
+P + (-P), on the neutral element and with k of 0, 1, 2 and n - 1. R is also
+set to any 32 bytes by a message counter that makes [S]B - [k]A a chosen
+point: the canonical encoding of a random result and of results of order 1,
+2 and 4, the same with the sign bit flipped (which puts the sign bit on x = 0
+for orders 1 and 2) and with y + p where it fits 255 bits, an R that does not
+decode, R = 2^256 - 1, and an A that does not decode with an R that is out
+of range or does not decode, which must give NOT_ON_CURVE.
+
+The random curves take the same context-load, FORM and raw-command checks.
+On e255 and e255b, the two EdDSA contexts, ED_VERIFY runs on signatures made
+by the RFC 8032 equations with the curve's G and n, changed in R, S or the
+message, with S = L, S + L and 2^256 - 1, and on all the cases above. On
+e256, e255q (p = 1 mod 8), e224 and e192, CTX_LOAD must leave SQRTM1_M
+unwritten where p = 1 mod 8, and ED_VERIFY must complete with FORM.
 
 VERIFY
 ~~~~~~

@@ -96,7 +96,9 @@ test-ucode     the microcode on an instruction-level model: context loads
                commands on curves of even order over each named prime (a = 0,
                -3 and random, b = -x0^3 - a x0) with the point T = (x0, 0) of
                order two, Q + T, 2T, T + T, k T and k (Q + T) for even and odd
-               k, and s P + t Q mixes of them
+               k, and s P + t Q mixes of them; the E and M programs on the
+               named curves and, for E, on every E curve of
+               ``dv/tests/cases/curves_em.txt``
 =============  ================================================================
 
 Reduced multiplier lane
