@@ -84,13 +84,16 @@ top-tb-stub:
 	$(TOP_BUILD)/stub/obj/Vtb +TEST=reg_reset +MAX_CYCLES=20000 > $(TOP_BUILD)/stub/run.log 2>&1; \
 		tail -3 $(TOP_BUILD)/stub/run.log
 
-# Build F: the same testbench over isk_top_f, and a copy with the sequencer issue probe for make ct
+# Build F: the same testbench over isk_top_f. It carries the sequencer issue probe, which records nothing
+# until a constant-time test turns it on, so that ct-short runs on it and the test command compiles one build F
+# simulator rather than two.
 $(TOP_BUILD)/simf/Vtb: $(TOP_TB_SRC) $(TOP_C_SRC) $(REF_SRC) $(wildcard rtl/*.v) rtl/isk_defs.vh rtl/isk_f.f
-	$(call top_compile,$(TOP_SIM_FLAGS) +define+ISK_BUILD_F,-f rtl/isk_f.f $(REF_SRC) $(TOP_TB_SRC) $(TOP_C_SRC))
+	$(call top_compile,$(TOP_SIM_FLAGS) +define+ISK_BUILD_F +define+ISK_CT_PROBE,-f rtl/isk_f.f $(REF_SRC) \
+		$(TOP_TB_SRC) $(TOP_C_SRC))
 
-$(TOP_BUILD)/ctsim/Vtb: $(TOP_TB_SRC) $(TOP_C_SRC) $(REF_SRC) $(wildcard rtl/*.v) rtl/isk_defs.vh rtl/isk_f.f
-	$(call top_compile,$(TOP_SIM_FLAGS) +define+ISK_BUILD_F +define+ISK_CT_PROBE,-f rtl/isk_f.f $(REF_SRC) $(TOP_TB_SRC) \
-		$(TOP_C_SRC))
+# Beside make test, the pool builds the build F simulator before test-top-f and ct-short start, because two
+# makes must never build one target at once
+$(BUILD)/logs/test/test-top-f.log $(BUILD)/logs/test/ct-short.log: | $(TOP_BUILD)/simf/Vtb
 
 # Build the build F testbench against the ports of the interface specification, with a port-only top
 # and a stand-in for the sequencer's start, done and issue ports that the ct probe reads
@@ -514,7 +517,7 @@ ct-report:
 # repeating the second's data and the fifth with a forced redraw
 ct-short:
 	@$(MAKE) --no-print-directory ct CT_CURVES=prime256v1 CT_N=5 CT_REDRAW=8 CT_SHARDS=1 CT_DIR=$(TOP_BUILD)/ct-short \
-		CT_RESULTS=$(TOP_BUILD)/ct-short/results CT_SIM=$(TOP_BUILD)/ctsim/Vtb CT_SEED=1 CT_MIX=0
+		CT_RESULTS=$(TOP_BUILD)/ct-short/results CT_SIM=$(TOP_BUILD)/simf/Vtb CT_SEED=1 CT_MIX=0
 TESTS += ct-short
 
 # MODEXP constant time in build F: CT_RSA_KEYS random m, b and e per length of m in CT_RSA_BITS, shared among
