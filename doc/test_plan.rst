@@ -434,8 +434,9 @@ Test               What it checks
 =================  ============================================================
 em_ctx_load        CTX_LOAD of the case file's curves (PART 0 edwards25519,
                    curve25519, e192, m192; PART 1 the 224 to 256-bit curves;
-                   PART 2 curve448 and the 384-bit curves; PART 3 the 521-bit
-                   curves), each used after its load, then 18 loads with one
+                   PART 2 curve448; PART 3 the 384 and 521-bit curves, which
+                   no run list holds while the case file lacks them), each
+                   used after its load, then 18 loads with one
                    fault each (FORM 3, the other form, p even, p + 2, d or A of
                    0, -1, 4, not below p or ±2, Gx not below p, G off the
                    curve, n + 2, n of 159 bits, n two bits wider than p, h of
@@ -456,6 +457,16 @@ ed_bus_error       SLVERR and DECERR on each ED_VERIFY operand, and a failed
 ed_abort           an abort with ED_VERIFYs in flight, then a reset with
                    ED_VERIFYs in flight and fresh loads after it
 =================  ============================================================
+
+The faults on h, FORM, Gx, G and n + 2, and another h on an M curve, fail
+alone. The others also break a second check: p + 2 and an even p move G off
+the curve, a d of 0, -1 or 4 or an A of ±2 does too, and an n of 159 bits or
+one two bits wider than p does not take G to the neutral element. The case
+file has no E curve over p = 3 mod 4 and none with a square d, which those
+two checks would need to fail alone. The M check n^2 > 16 p cannot fail
+alone at all, because (p + 1 - h n)^2 <= 4 p with h at most 255 already
+gives n^2 > 16 p for p above 2^22. Another h on an E curve loads with OK,
+since CTX_LOAD does not check the number of points of E.
 
 The ED_VERIFY kinds are a valid signature, M changed after signing, a bit of
 R flipped, S + 1, S = L, S above L (S + L, or near 2^256), A with y not below
@@ -478,7 +489,9 @@ count without a cofactor.
 Not covered yet: ED_SIGN, ED_KEYGEN, XDH and XDH_KEYGEN on the engine, the
 curve tags in ``s_key`` messages and the key store's types (the testbench's
 key driver sends no tag words yet), MSG_CHANGED, TEST 1024 of RFC 8032, and
-a 521-bit E or M curve where the case file has none.
+random E and M curves of 384 and 521 bits. The generator found no 384-bit
+curve within 20 minutes of search per curve on a loaded machine and has not
+searched for 521-bit ones, so the case file lacks them.
 
 Per-change coverage
 ~~~~~~~~~~~~~~~~~~~
