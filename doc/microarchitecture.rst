@@ -265,7 +265,9 @@ Scoreboard
 
 Per job, ``isk_seq`` keeps a pending-write bit per register, a pending-read
 count per register (two bits), a pending bit for the flags, a pending bit per
-digit stream and a written mask. At issue it sets the pending-write bit of the
+digit stream and a written mask. The scoreboard ``isk_seq_score`` in each job
+context ``isk_seq_job`` holds the pending bits and counts, the job's in-flight
+counts and its secret bit. At issue it sets the pending-write bit of the
 destination, adds one to the pending-read count of every distinct source, sets
 the flag pending bit for a flag writer and the stream pending bit for a
 recoding. A write event clears the pending-write bit; a read event subtracts

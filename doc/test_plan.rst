@@ -1247,6 +1247,9 @@ M61, M62, M64 to M69, M71 to M76, M87 and M88 in the scalar unit, M07 to M09,
 M47 and M48 in the DMA engine, M03 in the lane, M79 and M81 to M83 in the
 microcode) are applied at the matching line nearest the one drawn, so they
 follow edits above them, and a row whose text is gone is reported as such.
+A row whose line moved into a sub-unit when its module was split names the
+sub-unit's file and the line there. M11 and M80 moved to
+``rtl/isk_seq_score.v``.
 
 Build F
 -------

@@ -141,21 +141,12 @@ module isk_seq_job #(
   reg [1:0] sp_reg;
   reg [COUNT_W-1:0] count_reg[0:1];
   reg [`ISK_IDX_W-1:0] idx_reg[0:1];
-  reg [INFLIGHT_W-1:0] inflight_reg;
-  reg [`ISK_NREGS-1:0] pw_reg;
-  reg [`ISK_NREGS-1:0] rc_lo_reg;
-  reg [`ISK_NREGS-1:0] rc_hi_reg;
-  reg fpend_reg;
-  reg [1:0] spend_reg;
-  reg scal_busy_reg;
   reg [`ISK_NW_W-1:0] nw_p_reg;
   reg [`ISK_NW_W-1:0] nw_n_reg;
   reg [`ISK_BITLEN_W-1:0] bitlen_p_reg;
   reg [`ISK_BITLEN_W-1:0] bitlen_n_reg;
   reg [`ISK_ACLASS_W-1:0] aclass_reg;
   reg [`ISK_KEY_SLOT_W-1:0] key_reg;
-  reg secret_reg;
-  reg scrub_issued_reg;
 
   wire running = active_reg && !ended_reg && !killed_reg;
 
@@ -188,11 +179,10 @@ module isk_seq_job #(
   wire head_ctrl;
   wire head_bind;
   wire long_free;
-  reg part_read_reg;
-  reg [1:0] part_read_group_reg;
-  reg part_write_reg;
-  reg [1:0] part_write_group_reg;
-  reg [INFLIGHT_W-1:0] lane_inflight_reg;
+  wire [1:0] stream_pending;
+  wire scal_busy;
+  wire part_write_busy;
+  wire lane_quiet;
   wire ctrl_go;
   wire issue;
   wire window_offer;
@@ -228,21 +218,21 @@ module isk_seq_job #(
       .done_idx1        (done_idx1),
       .flags            (flags_reg),
       .key              (key_reg),
-      .pending_write    (pw_reg),
-      .pending_read_lo  (rc_lo_reg),
-      .pending_read_hi  (rc_hi_reg),
-      .flag_pending     (fpend_reg),
-      .stream_pending   (spend_reg),
-      .scal_busy        (scal_busy_reg),
+      .pending_write    (pending_write),
+      .pending_read_lo  (pending_read_lo),
+      .pending_read_hi  (pending_read_hi),
+      .flag_pending     (flag_pending),
+      .stream_pending   (stream_pending),
+      .scal_busy        (scal_busy),
       .mul_free         (mul_free),
       .alu_free         (alu_free),
       .aux_free         (aux_free),
       .aux_ready        (aux_ready),
       .long_free        (long_free),
-      .part_read_busy   (part_read_reg),
-      .part_read_group  (part_read_group_reg),
-      .part_write_busy  (part_write_reg),
-      .lane_quiet       (lane_inflight_reg == {INFLIGHT_W{1'b0}}),
+      .part_read_busy   (part_read_busy),
+      .part_read_group  (part_read_group),
+      .part_write_busy  (part_write_busy),
+      .lane_quiet       (lane_quiet),
       .candidate_valid  (candidate_valid),
       .cand_word        (cand_word),
       .cand_srca        (cand_srca),
@@ -278,23 +268,22 @@ module isk_seq_job #(
   // Offer a SCRUB once a job that touched secrets has drained
   reg scrub_offer_reg;
   wire offer_any = window_offer || scrub_offer_reg;
-  wire quiet = active_reg && (ended_reg || killed_reg) && inflight_reg == {INFLIGHT_W{1'b0}} &&
+  wire quiet = active_reg && (ended_reg || killed_reg) && inflight == {INFLIGHT_W{1'b0}} &&
       !offer_any && !bind_wait_reg && !bind_grant;
-  wire scrub_due = (FULL_BUILD != 0) && quiet && secret_reg && !scrub_issued_reg;
-  wire scrub_go = scrub_due && aux_free && aux_ready[`ISK_AUX_KEY];
+  wire scrub_go = scrub_request && aux_free && aux_ready[`ISK_AUX_KEY];
 
   assign request_mul = candidate_valid && cand_mul;
   assign request_alu = candidate_valid && cand_alu;
   assign request_aux = (candidate_valid && cand_aux) || scrub_go;
-  assign issue_unit = scrub_due ? UNIT_KEY : cand_unit;
-  assign issue_op = scrub_due ? `ISK_UOP_SCRUB : cand_word[`ISK_UOP_OP];
+  assign issue_unit = scrub_request ? UNIT_KEY : cand_unit;
+  assign issue_op = scrub_request ? `ISK_UOP_SCRUB : cand_word[`ISK_UOP_OP];
   assign issue_dst = cand_word[`ISK_UOP_DST];
   assign issue_srca = cand_srca;
   assign issue_srcb = cand_word[`ISK_UOP_SRCB];
   assign issue_msel = cand_word[`ISK_UOP_MSEL];
   assign issue_nw = is_long_reg ? LONG_NW : cand_word[`ISK_UOP_MSEL] ? nw_n_reg : nw_p_reg;
   assign issue_imm = cand_imm;
-  assign issue_writes = cand_write && !scrub_due;
+  assign issue_writes = cand_write && !scrub_request;
 
   wire scrub_issue = grant && scrub_offer_reg;
 
@@ -359,8 +348,8 @@ module isk_seq_job #(
   wire [`ISK_UOP_OP_W-1:0] head_op = head_word[`ISK_UOP_OP];
   wire reads_flags = (head_op == `ISK_UOP_BR) || (head_op == `ISK_UOP_BRX) ||
       (head_op == `ISK_UOP_SETF);
-  wire ctrl_wait = (reads_flags && fpend_reg) ||
-      (head_op == `ISK_UOP_SYNC && (inflight_reg != {INFLIGHT_W{1'b0}} || offer_any));
+  wire ctrl_wait = (reads_flags && flag_pending) ||
+      (head_op == `ISK_UOP_SYNC && (inflight != {INFLIGHT_W{1'b0}} || offer_any));
   assign ctrl_go = running && head_ctrl && !ctrl_wait;
   assign branch_resolve = ctrl_go && reads_flags;
 
@@ -392,112 +381,52 @@ module isk_seq_job #(
     endcase
   end
 
-  // Count dones against issues
-  wire [INFLIGHT_W-1:0] inflight_next = inflight_reg +
-      {{(INFLIGHT_W - 1) {1'b0}}, issue || scrub_issue} - {{(INFLIGHT_W - 4) {1'b0}}, done_count};
+  // Track the registers, flags and streams in flight
+  wire scrub_pending;
 
-  // Update the scoreboard
-  wire [`ISK_NREGS-1:0] set_write = issue ? offer_write_mask : {`ISK_NREGS{1'b0}};
-  wire [`ISK_NREGS-1:0] add_read = issue ? offer_read_mask : {`ISK_NREGS{1'b0}};
-  // Drop the read events of a partial reader. It reads only some registers of its group, and
-  // holds the group alone while it runs.
-  localparam [`ISK_NREGS-1:0] ONE_GROUP = {
-    {(`ISK_NREGS - `ISK_LONG_REGS) {1'b0}}, {`ISK_LONG_REGS{1'b1}}
-  };
-  wire [`ISK_NREGS-1:0] part_read_mask = part_read_reg ?
-      (ONE_GROUP << {part_read_group_reg, 3'b000}) : {`ISK_NREGS{1'b0}};
-  wire [`ISK_NREGS-1:0] counted_read = event_read & ~part_read_mask;
-  wire [`ISK_NREGS-1:0] step_up = add_read & ~counted_read;
-  wire [`ISK_NREGS-1:0] step_down = counted_read & ~add_read;
-
-  // Clear the pending writes that a partial writer left, at its completion. It runs alone on
-  // the lanes, so the first lane completion of the job is its own.
-  wire part_write_done = part_write_reg && lane_done_count != 3'd0;
-  wire [`ISK_NREGS-1:0] part_write_clear = part_write_done ?
-      (ONE_GROUP << {part_write_group_reg, 3'b000}) : {`ISK_NREGS{1'b0}};
-
-  // Count the job's micro-ops on the lanes
-  wire [INFLIGHT_W-1:0] lane_inflight_next = lane_inflight_reg +
-      {{(INFLIGHT_W - 1) {1'b0}}, issue && offer_mul} - {{(INFLIGHT_W - 3) {1'b0}}, lane_done_count};
-  wire [`ISK_NREGS-1:0] rc_lo_next = rc_lo_reg ^ (step_up | step_down);
-  wire [`ISK_NREGS-1:0] rc_hi_next = rc_hi_reg ^ ((step_up & rc_lo_reg) | (step_down & ~rc_lo_reg));
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pw_reg <= {`ISK_NREGS{1'b0}};
-      rc_lo_reg <= {`ISK_NREGS{1'b0}};
-      rc_hi_reg <= {`ISK_NREGS{1'b0}};
-      fpend_reg <= 1'b0;
-      spend_reg <= 2'b00;
-      scal_busy_reg <= 1'b0;
-      inflight_reg <= {INFLIGHT_W{1'b0}};
-      secret_reg <= 1'b0;
-      scrub_issued_reg <= 1'b0;
-      part_read_reg <= 1'b0;
-      part_read_group_reg <= 2'd0;
-      part_write_reg <= 1'b0;
-      part_write_group_reg <= 2'd0;
-      lane_inflight_reg <= {INFLIGHT_W{1'b0}};
-    end else if (start_valid) begin
-      pw_reg <= {`ISK_NREGS{1'b0}};
-      rc_lo_reg <= {`ISK_NREGS{1'b0}};
-      rc_hi_reg <= {`ISK_NREGS{1'b0}};
-      fpend_reg <= 1'b0;
-      spend_reg <= 2'b00;
-      scal_busy_reg <= 1'b0;
-      inflight_reg <= {INFLIGHT_W{1'b0}};
-      secret_reg <= 1'b0;
-      scrub_issued_reg <= 1'b0;
-      part_read_reg <= 1'b0;
-      part_write_reg <= 1'b0;
-      lane_inflight_reg <= {INFLIGHT_W{1'b0}};
-    end else begin
-      lane_inflight_reg <= lane_inflight_next;
-
-      // Track the one partial reader and the one partial writer in flight
-      if (issue && offer_part_read) begin
-        part_read_reg <= 1'b1;
-        part_read_group_reg <= offer_read_group;
-      end else if (scal_done) begin
-        part_read_reg <= 1'b0;
-      end
-      if (issue && offer_part_write) begin
-        part_write_reg <= 1'b1;
-        part_write_group_reg <= offer_write_group;
-      end else if (part_write_done) begin
-        part_write_reg <= 1'b0;
-      end
-      pw_reg <= (pw_reg & ~event_write & ~part_write_clear) | set_write;
-
-      // Mark a job that touched a key or entropy, and its one SCRUB
-      if (issue && offer_secret) begin
-        secret_reg <= 1'b1;
-      end
-      if (scrub_issue) begin
-        scrub_issued_reg <= 1'b1;
-      end
-      rc_lo_reg <= rc_lo_next;
-      rc_hi_reg <= rc_hi_next;
-      inflight_reg <= inflight_next;
-
-      if (issue && offer_flag_write) begin
-        fpend_reg <= 1'b1;
-      end else if (done_fmask != {`ISK_FLAGS_W{1'b0}}) begin
-        fpend_reg <= 1'b0;
-      end
-
-      // One SCAL micro-op per job is in flight, so its done clears both stream bits.
-      if (issue && offer_scal) begin
-        scal_busy_reg <= 1'b1;
-        if (offer_stream) begin
-          spend_reg[offer_stream_sel] <= 1'b1;
-        end
-      end else if (scal_done) begin
-        scal_busy_reg <= 1'b0;
-        spend_reg <= 2'b00;
-      end
-    end
-  end
+  isk_seq_score #(
+      .FULL_BUILD(FULL_BUILD),
+      .INFLIGHT_W(INFLIGHT_W)
+  ) u_score (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start_valid      (start_valid),
+      .issue            (issue),
+      .scrub_issue      (scrub_issue),
+      .offer_write_mask (offer_write_mask),
+      .offer_read_mask  (offer_read_mask),
+      .offer_flag_write (offer_flag_write),
+      .offer_mul        (offer_mul),
+      .offer_part_read  (offer_part_read),
+      .offer_part_write (offer_part_write),
+      .offer_read_group (offer_read_group),
+      .offer_write_group(offer_write_group),
+      .offer_scal       (offer_scal),
+      .offer_stream     (offer_stream),
+      .offer_stream_sel (offer_stream_sel),
+      .offer_secret     (offer_secret),
+      .event_write      (event_write),
+      .event_read       (event_read),
+      .done_count       (done_count),
+      .done_fmask       (done_fmask),
+      .scal_done        (scal_done),
+      .lane_done_count  (lane_done_count),
+      .quiet            (quiet),
+      .pending_write    (pending_write),
+      .pending_read_lo  (pending_read_lo),
+      .pending_read_hi  (pending_read_hi),
+      .flag_pending     (flag_pending),
+      .stream_pending   (stream_pending),
+      .scal_busy        (scal_busy),
+      .part_read_busy   (part_read_busy),
+      .part_read_group  (part_read_group),
+      .part_write_busy  (part_write_busy),
+      .lane_quiet       (lane_quiet),
+      .inflight         (inflight),
+      .secret           (job_secret),
+      .scrub_request    (scrub_request),
+      .scrub_pending    (scrub_pending)
+  );
 
   // Run control micro-ops and track job state
   always @(posedge clk) begin
@@ -607,7 +536,7 @@ module isk_seq_job #(
   end
 
   // Report the job finished
-  assign finish_request = quiet && !(FULL_BUILD != 0 && secret_reg && !scrub_issued_reg);
+  assign finish_request = quiet && !scrub_pending;
   assign job_status = status_reg;
   assign job_took_ref = took_ref_reg;
   assign job_is_load = is_load_reg;
@@ -615,15 +544,6 @@ module isk_seq_job #(
 
   // Expose scoreboard state
   assign job_active = active_reg;
-  assign pending_write = pw_reg;
-  assign pending_read_lo = rc_lo_reg;
-  assign pending_read_hi = rc_hi_reg;
-  assign flag_pending = fpend_reg;
-  assign part_read_busy = part_read_reg;
-  assign part_read_group = part_read_group_reg;
-  assign inflight = inflight_reg;
-  assign job_secret = secret_reg;
-  assign scrub_request = scrub_due;
   assign offer = offer_any;
 
 endmodule

@@ -37,6 +37,7 @@ rtl/isk_ucode_rom.v
 rtl/isk_ucode_entry.v
 rtl/isk_seq_decode.v
 rtl/isk_seq_window.v
+rtl/isk_seq_score.v
 rtl/isk_seq_job.v
 rtl/isk_seq_popcount.v
 rtl/isk_seq_events.v

@@ -1,12 +1,12 @@
 # Sequencer job window loop with one extra iteration
 
 [gold]
-read_slang -I gold gold/isk_seq_decode.v gold/isk_seq_window.v gold/isk_seq_job.v --top isk_seq_job
+read_slang -I gold gold/isk_seq_decode.v gold/isk_seq_window.v gold/isk_seq_score.v gold/isk_seq_job.v --top isk_seq_job
 prep -top isk_seq_job
 memory_map
 
 [gate]
-read_slang -I gate gate/isk_seq_decode.v gate/isk_seq_window.v gate/isk_seq_job.v --top isk_seq_job
+read_slang -I gate gate/isk_seq_decode.v gate/isk_seq_window.v gate/isk_seq_score.v gate/isk_seq_job.v --top isk_seq_job
 prep -top isk_seq_job
 memory_map
 

@@ -8,8 +8,8 @@ GATE_RTL_isk_dma := rtl/isk_ram_sp.v rtl/isk_dma_rd.v rtl/isk_dma_wr.v rtl/isk_d
 	rtl/isk_dma.v
 GATE_RTL_isk_ring := rtl/isk_ring.v
 GATE_RTL_isk_seq := rtl/isk_rr_arb.v rtl/isk_ucode_rom.v rtl/isk_ucode_entry.v rtl/isk_seq_decode.v rtl/isk_seq_window.v \
-	rtl/isk_seq_job.v rtl/isk_seq_popcount.v rtl/isk_seq_events.v rtl/isk_seq_bind.v rtl/isk_seq_start.v \
-	rtl/isk_seq_arb.v rtl/isk_seq_port.v rtl/isk_seq_issue.v rtl/isk_seq.v
+	rtl/isk_seq_score.v rtl/isk_seq_job.v rtl/isk_seq_popcount.v rtl/isk_seq_events.v rtl/isk_seq_bind.v \
+	rtl/isk_seq_start.v rtl/isk_seq_arb.v rtl/isk_seq_port.v rtl/isk_seq_issue.v rtl/isk_seq.v
 GATE_RTL_isk_mmul_lane := rtl/isk_ram_sp.v rtl/isk_mmul_tree.v rtl/isk_mmul_mi.v rtl/isk_mmul_array.v \
 	rtl/isk_mmul_out.v rtl/isk_mmul_tacc.v rtl/isk_mmul_lrow.v rtl/isk_mmul_lctx.v rtl/isk_mmul_long.v \
 	rtl/isk_mmul_lane.v

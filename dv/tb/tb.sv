@@ -298,11 +298,11 @@ module tb;
     assign job_ended[s] = dut.u_core.u_seq.g_job[s].u_job.ended_reg;
     assign job_killed[s] = dut.u_core.u_seq.g_job[s].u_job.killed_reg;
     assign job_stop[s] = dut.u_core.u_seq.g_job[s].u_job.u_window.stop_reg;
-    assign job_secret[s] = dut.u_core.u_seq.g_job[s].u_job.secret_reg;
-    assign job_scrubbed[s] = dut.u_core.u_seq.g_job[s].u_job.scrub_issued_reg;
-    assign job_scal_busy[s] = dut.u_core.u_seq.g_job[s].u_job.scal_busy_reg;
+    assign job_secret[s] = dut.u_core.u_seq.g_job[s].u_job.u_score.secret_reg;
+    assign job_scrubbed[s] = dut.u_core.u_seq.g_job[s].u_job.u_score.scrub_issued_reg;
+    assign job_scal_busy[s] = dut.u_core.u_seq.g_job[s].u_job.u_score.scal_busy_reg;
     assign job_pc[s] = 12'(dut.u_core.u_seq.g_job[s].u_job.fpc_reg);
-    assign job_inflight[s] = 6'(dut.u_core.u_seq.g_job[s].u_job.inflight_reg);
+    assign job_inflight[s] = 6'(dut.u_core.u_seq.g_job[s].u_job.u_score.inflight_reg);
     assign job_status[s] = 4'(dut.u_core.u_seq.g_job[s].u_job.status_reg);
     assign job_window[s] = 4'(dut.u_core.u_seq.g_job[s].u_job.u_window.occ_reg);
   end

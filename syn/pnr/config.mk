@@ -60,13 +60,13 @@ ifeq ($(ISK_UNIT)$(ISK_BLOCK)$(ISK_FLAT),isk_seq)
 export BLOCKS = isk_seq_job
 export SYNTH_BLACKBOXES = isk_seq_job
 
-# Leave the job's RTL and its window out of the sequencer's synthesis, so that slang takes
-# the block's liberty cell as its black box. Given the RTL it hands every job
-# instance all of the job's parameters and local parameters, which the
-# liberty cell lacks, so the hierarchy check fails. The FULL_BUILD override
-# is dropped with a warning, which is harmless because the block is built
-# with its default, the value of build V.
-export VERILOG_FILES := $(filter-out %/isk_seq_job.v %/isk_seq_window.v,$(VERILOG_FILES))
+# Leave the job's RTL, its window and its scoreboard out of the sequencer's
+# synthesis, so that slang takes the block's liberty cell as its black box.
+# Given the RTL it hands every job instance all of the job's parameters and
+# local parameters, which the liberty cell lacks, so the hierarchy check fails.
+# The FULL_BUILD override is dropped with a warning, which is harmless because
+# the block is built with its default, the value of build V.
+export VERILOG_FILES := $(filter-out %/isk_seq_job.v %/isk_seq_score.v %/isk_seq_window.v,$(VERILOG_FILES))
 export SYNTH_CANONICALIZE_TCL = $(ISK_ROOT)/syn/pnr/block_box.tcl
 export ISK_BOX_MODULE = isk_seq_job
 ISK_BLOCK_RESULTS = $(WORK_HOME)/results/$(PLATFORM)/isk_seq_isk_seq_job/base

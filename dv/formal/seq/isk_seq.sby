@@ -19,9 +19,9 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-port_mul: read_slang -I . isk_rr_arb.v isk_ucode_cut.sv isk_seq_decode.v isk_seq_window.v isk_seq_job.v isk_seq_popcount.v isk_seq_events.v isk_seq_bind.v isk_seq_start.v isk_seq_arb.v isk_seq_port.v isk_seq_issue.v isk_seq.v isk_seq_formal.sv --unroll-limit=20000 --top isk_seq_formal -G PORT=0
-port_alu: read_slang -I . isk_rr_arb.v isk_ucode_cut.sv isk_seq_decode.v isk_seq_window.v isk_seq_job.v isk_seq_popcount.v isk_seq_events.v isk_seq_bind.v isk_seq_start.v isk_seq_arb.v isk_seq_port.v isk_seq_issue.v isk_seq.v isk_seq_formal.sv --unroll-limit=20000 --top isk_seq_formal -G PORT=1
-port_aux: read_slang -I . isk_rr_arb.v isk_ucode_cut.sv isk_seq_decode.v isk_seq_window.v isk_seq_job.v isk_seq_popcount.v isk_seq_events.v isk_seq_bind.v isk_seq_start.v isk_seq_arb.v isk_seq_port.v isk_seq_issue.v isk_seq.v isk_seq_formal.sv --unroll-limit=20000 --top isk_seq_formal -G PORT=2
+port_mul: read_slang -I . isk_rr_arb.v isk_ucode_cut.sv isk_seq_decode.v isk_seq_window.v isk_seq_score.v isk_seq_job.v isk_seq_popcount.v isk_seq_events.v isk_seq_bind.v isk_seq_start.v isk_seq_arb.v isk_seq_port.v isk_seq_issue.v isk_seq.v isk_seq_formal.sv --unroll-limit=20000 --top isk_seq_formal -G PORT=0
+port_alu: read_slang -I . isk_rr_arb.v isk_ucode_cut.sv isk_seq_decode.v isk_seq_window.v isk_seq_score.v isk_seq_job.v isk_seq_popcount.v isk_seq_events.v isk_seq_bind.v isk_seq_start.v isk_seq_arb.v isk_seq_port.v isk_seq_issue.v isk_seq.v isk_seq_formal.sv --unroll-limit=20000 --top isk_seq_formal -G PORT=1
+port_aux: read_slang -I . isk_rr_arb.v isk_ucode_cut.sv isk_seq_decode.v isk_seq_window.v isk_seq_score.v isk_seq_job.v isk_seq_popcount.v isk_seq_events.v isk_seq_bind.v isk_seq_start.v isk_seq_arb.v isk_seq_port.v isk_seq_issue.v isk_seq.v isk_seq_formal.sv --unroll-limit=20000 --top isk_seq_formal -G PORT=2
 # Cut every output of the job contexts, so that each becomes a free input
 cutpoint w:dut.mul_offer w:dut.alu_offer w:dut.aux_offer w:dut.job_unit w:dut.job_op
 cutpoint w:dut.job_dst w:dut.job_srca w:dut.job_srcb w:dut.job_msel w:dut.job_imm w:dut.job_nw
@@ -47,6 +47,7 @@ dv/formal/seq/isk_ucode_cut.sv
 rtl/isk_seq_class.vh
 rtl/isk_seq_decode.v
 rtl/isk_seq_window.v
+rtl/isk_seq_score.v
 rtl/isk_seq_job.v
 rtl/isk_seq_popcount.v
 rtl/isk_seq_events.v

@@ -2,7 +2,7 @@
 
 SEQ_BUILD := $(BUILD)/seq
 SEQ_TB := dv/unit/seq/isk_seq_tb_pkg.sv dv/unit/seq/isk_ucode_rom.sv dv/unit/seq/isk_ucode_entry.sv \
-	rtl/isk_rr_arb.v rtl/isk_seq_decode.v rtl/isk_seq_window.v rtl/isk_seq_job.v rtl/isk_seq_popcount.v rtl/isk_seq_events.v rtl/isk_seq_bind.v rtl/isk_seq_start.v rtl/isk_seq_arb.v rtl/isk_seq_port.v rtl/isk_seq_issue.v rtl/isk_seq.v \
+	rtl/isk_rr_arb.v rtl/isk_seq_decode.v rtl/isk_seq_window.v rtl/isk_seq_score.v rtl/isk_seq_job.v rtl/isk_seq_popcount.v rtl/isk_seq_events.v rtl/isk_seq_bind.v rtl/isk_seq_start.v rtl/isk_seq_arb.v rtl/isk_seq_port.v rtl/isk_seq_issue.v rtl/isk_seq.v \
 	dv/chk/isk_seq_chk.sv dv/unit/seq/tb_isk_seq.sv
 
 # Compile without optimization. A build at -O1 took about 170 s of CPU against 56 s at -O0, and the run
