@@ -185,6 +185,7 @@ module isk_core #(
   wire [`ISK_CTX_W-1:0] start_ctx;
   wire [`ISK_KEY_SLOT_W-1:0] start_key;
   wire [7:0] start_flags;
+  wire [7:0] start_cofactor;
   wire job_done_valid;
   wire [`ISK_SLOT_W-1:0] job_done_slot;
   wire [`ISK_STATUS_W-1:0] job_done_status;
@@ -540,6 +541,7 @@ module isk_core #(
       .m_start_ctx      (start_ctx),
       .m_start_key      (start_key),
       .m_start_flags    (start_flags),
+      .m_start_cofactor (start_cofactor),
       .s_job_done_valid (job_done_valid),
       .s_job_done_slot  (job_done_slot),
       .s_job_done_status(job_done_status),
@@ -677,6 +679,7 @@ module isk_core #(
       .s_start_ctx       (start_ctx),
       .s_start_key       (start_key),
       .s_start_flags     (start_flags),
+      .s_start_cofactor  (start_cofactor),
       .m_job_done_valid  (job_done_valid),
       .m_job_done_slot   (job_done_slot),
       .m_job_done_status (job_done_status),

@@ -65,6 +65,7 @@ module isk_ring #(
     output wire [     `ISK_CTX_W-1:0] m_start_ctx,
     output wire [`ISK_KEY_SLOT_W-1:0] m_start_key,
     output wire [                7:0] m_start_flags,
+    output wire [                7:0] m_start_cofactor,
 
     // job done from isk_seq
     input wire                     s_job_done_valid,
@@ -118,6 +119,7 @@ module isk_ring #(
   localparam integer F_CTX = 8;
   localparam integer F_KEY = 16;
   localparam integer F_FLAGS = 24;
+  localparam integer F_COFACTOR = 96;
   localparam integer F_TAG = 128;
 
   integer slot_i1;
@@ -197,6 +199,7 @@ module isk_ring #(
   reg [`ISK_CTX_W-1:0] sv_ctx_reg;
   reg [`ISK_KEY_SLOT_W-1:0] sv_key_reg;
   reg [7:0] sv_flags_reg;
+  reg [7:0] sv_cofactor_reg;
   reg [SLOTS-1:0] kill_mask_reg;
 
   // Completion pipeline
@@ -638,27 +641,29 @@ module isk_ring #(
   // Start stage
   always @(posedge clk) begin
     if (!rst_n) begin
-      start_turn_reg <= {RING_W{1'b0}};
-      sv_valid_reg   <= 1'b0;
-      sv_slot_reg    <= {SLOT_W{1'b0}};
-      sv_ring_reg    <= {RING_W{1'b0}};
-      sv_opcode_reg  <= {`ISK_OPC_W{1'b0}};
-      sv_ctx_reg     <= {`ISK_CTX_W{1'b0}};
-      sv_key_reg     <= {`ISK_KEY_SLOT_W{1'b0}};
-      sv_flags_reg   <= 8'd0;
-      kill_mask_reg  <= {SLOTS{1'b0}};
+      start_turn_reg  <= {RING_W{1'b0}};
+      sv_valid_reg    <= 1'b0;
+      sv_slot_reg     <= {SLOT_W{1'b0}};
+      sv_ring_reg     <= {RING_W{1'b0}};
+      sv_opcode_reg   <= {`ISK_OPC_W{1'b0}};
+      sv_ctx_reg      <= {`ISK_CTX_W{1'b0}};
+      sv_key_reg      <= {`ISK_KEY_SLOT_W{1'b0}};
+      sv_flags_reg    <= 8'd0;
+      sv_cofactor_reg <= 8'd0;
+      kill_mask_reg   <= {SLOTS{1'b0}};
     end else begin
       kill_mask_reg <= kill_next;
 
       if (start_grant) begin
-        start_turn_reg <= start_ring;
-        sv_valid_reg   <= 1'b1;
-        sv_slot_reg    <= grant_slot;
-        sv_ring_reg    <= start_ring;
-        sv_opcode_reg  <= start_opcode_grant;
-        sv_ctx_reg     <= desc_buf_reg[grant_slot*DESC_W+F_CTX+:`ISK_CTX_W];
-        sv_key_reg     <= desc_buf_reg[grant_slot*DESC_W+F_KEY+:`ISK_KEY_SLOT_W];
-        sv_flags_reg   <= desc_buf_reg[grant_slot*DESC_W+F_FLAGS+:8];
+        start_turn_reg  <= start_ring;
+        sv_valid_reg    <= 1'b1;
+        sv_slot_reg     <= grant_slot;
+        sv_ring_reg     <= start_ring;
+        sv_opcode_reg   <= start_opcode_grant;
+        sv_ctx_reg      <= desc_buf_reg[grant_slot*DESC_W+F_CTX+:`ISK_CTX_W];
+        sv_key_reg      <= desc_buf_reg[grant_slot*DESC_W+F_KEY+:`ISK_KEY_SLOT_W];
+        sv_flags_reg    <= desc_buf_reg[grant_slot*DESC_W+F_FLAGS+:8];
+        sv_cofactor_reg <= desc_buf_reg[grant_slot*DESC_W+F_COFACTOR+:8];
       end else if (start_fire) begin
         sv_valid_reg <= 1'b0;
       end
@@ -816,29 +821,30 @@ module isk_ring #(
     end
   endgenerate
 
-  assign long_used      = long_used_reg;
-  assign evt_cpl        = evt_cpl_reg;
-  assign evt_cpl_error  = evt_cpl_error_reg;
+  assign long_used        = long_used_reg;
+  assign evt_cpl          = evt_cpl_reg;
+  assign evt_cpl_error    = evt_cpl_error_reg;
 
-  assign m_fetch_valid  = fb_valid_reg;
-  assign m_fetch_slot   = fb_slot_reg;
-  assign m_fetch_addr   = fb_addr_reg;
-  assign s_desc_rd_data = desc_rd_reg;
+  assign m_fetch_valid    = fb_valid_reg;
+  assign m_fetch_slot     = fb_slot_reg;
+  assign m_fetch_addr     = fb_addr_reg;
+  assign s_desc_rd_data   = desc_rd_reg;
 
-  assign m_start_valid  = sv_valid_reg;
-  assign m_start_slot   = sv_slot_reg;
-  assign m_start_ring   = sv_ring_reg;
-  assign m_start_opcode = sv_opcode_reg;
-  assign m_start_ctx    = sv_ctx_reg;
-  assign m_start_key    = sv_key_reg;
-  assign m_start_flags  = sv_flags_reg;
+  assign m_start_valid    = sv_valid_reg;
+  assign m_start_slot     = sv_slot_reg;
+  assign m_start_ring     = sv_ring_reg;
+  assign m_start_opcode   = sv_opcode_reg;
+  assign m_start_ctx      = sv_ctx_reg;
+  assign m_start_key      = sv_key_reg;
+  assign m_start_flags    = sv_flags_reg;
+  assign m_start_cofactor = sv_cofactor_reg;
 
-  assign m_kill_valid   = |kill_mask_reg;
-  assign m_kill_mask    = kill_mask_reg;
+  assign m_kill_valid     = |kill_mask_reg;
+  assign m_kill_mask      = kill_mask_reg;
 
-  assign m_cpl_valid    = cb_valid_reg;
-  assign m_cpl_ring     = cb_ring_reg;
-  assign m_cpl_addr     = cb_addr_reg;
-  assign m_cpl_data     = cb_data_reg;
+  assign m_cpl_valid      = cb_valid_reg;
+  assign m_cpl_ring       = cb_ring_reg;
+  assign m_cpl_addr       = cb_addr_reg;
+  assign m_cpl_data       = cb_data_reg;
 
 endmodule

@@ -19,6 +19,7 @@ module isk_seq #(
     input  wire [     `ISK_CTX_W-1:0] s_start_ctx,
     input  wire [`ISK_KEY_SLOT_W-1:0] s_start_key,
     input  wire [                7:0] s_start_flags,
+    input  wire [                7:0] s_start_cofactor,
 
     // job done to isk_ring
     output wire                     m_job_done_valid,
@@ -129,6 +130,7 @@ module isk_seq #(
   wire start_accept;
   wire start_is_load;
   wire start_is_long;
+  wire [`ISK_FORM_W-1:0] start_form;
   wire [`ISK_UADDR_W-1:0] entry_addr;
 
   isk_seq_start #(
@@ -150,6 +152,7 @@ module isk_seq #(
       .start_accept      (start_accept),
       .start_is_load     (start_is_load),
       .start_is_long     (start_is_long),
+      .start_form        (start_form),
       .entry_addr        (entry_addr),
       .m_ref_inc_valid   (m_ref_inc_valid),
       .m_ref_inc_ctx     (m_ref_inc_ctx),
@@ -305,6 +308,8 @@ module isk_seq #(
           .start_ctx      (s_start_ctx),
           .start_key      (s_start_key),
           .start_flags    (s_start_flags),
+          .start_form     (start_form),
+          .start_cofactor (s_start_cofactor),
           .kill           (kill_valid && kill_mask[j]),
           .ctx_nw_p       (ctx_nw_p),
           .ctx_nw_n       (ctx_nw_n),

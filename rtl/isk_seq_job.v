@@ -18,6 +18,8 @@ module isk_seq_job #(
     input wire [     `ISK_CTX_W-1:0] start_ctx,
     input wire [`ISK_KEY_SLOT_W-1:0] start_key,
     input wire [                7:0] start_flags,
+    input wire [    `ISK_FORM_W-1:0] start_form,
+    input wire [                7:0] start_cofactor,
 
     // ring abort
     input wire kill,
@@ -147,6 +149,8 @@ module isk_seq_job #(
   reg [`ISK_BITLEN_W-1:0] bitlen_n_reg;
   reg [`ISK_ACLASS_W-1:0] aclass_reg;
   reg [`ISK_KEY_SLOT_W-1:0] key_reg;
+  reg [`ISK_FORM_W-1:0] form_reg;
+  reg [7:0] cofactor_reg;
 
   wire running = active_reg && !ended_reg && !killed_reg;
 
@@ -272,6 +276,14 @@ module isk_seq_job #(
       !offer_any && !bind_wait_reg && !bind_grant;
   wire scrub_go = scrub_request && aux_free && aux_ready[`ISK_AUX_KEY];
 
+  // Give a PRE micro-op the form and cofactor of the job
+  wire [`ISK_UOP_IMM_W-1:0] pre_imm;
+  assign pre_imm[`ISK_UOP_IMM_W-1:16] = cand_imm[`ISK_UOP_IMM_W-1:16];
+  assign pre_imm[`ISK_PR_COFACTOR] = cofactor_reg;
+  assign pre_imm[7:6] = cand_imm[7:6];
+  assign pre_imm[`ISK_PR_FORM] = form_reg;
+  assign pre_imm[3:0] = cand_imm[3:0];
+
   assign request_mul = candidate_valid && cand_mul;
   assign request_alu = candidate_valid && cand_alu;
   assign request_aux = (candidate_valid && cand_aux) || scrub_go;
@@ -282,7 +294,7 @@ module isk_seq_job #(
   assign issue_srcb = cand_word[`ISK_UOP_SRCB];
   assign issue_msel = cand_word[`ISK_UOP_MSEL];
   assign issue_nw = is_long_reg ? LONG_NW : cand_word[`ISK_UOP_MSEL] ? nw_n_reg : nw_p_reg;
-  assign issue_imm = cand_imm;
+  assign issue_imm = (cand_word[`ISK_UOP_OP] == `ISK_UOP_PRE) ? pre_imm : cand_imm;
   assign issue_writes = cand_write && !scrub_request;
 
   wire scrub_issue = grant && scrub_offer_reg;
@@ -363,6 +375,9 @@ module isk_seq_job #(
       `ISK_XCOND_FULL_BUILD: xcond = (FULL_BUILD != 0);
       `ISK_XCOND_MOD_N: xcond = dflags_reg[`ISK_DFLAG_MOD_N];
       `ISK_XCOND_Y_ODD: xcond = dflags_reg[`ISK_DFLAG_Y_ODD];
+      `ISK_XCOND_FORM_E: xcond = (form_reg == `ISK_FORM_EDWARDS);
+      `ISK_XCOND_FORM_M: xcond = (form_reg == `ISK_FORM_MONT);
+      `ISK_XCOND_DERIVE: xcond = dflags_reg[`ISK_DFLAG_DERIVE];
       default: xcond = 1'b0;
     endcase
   end
@@ -441,6 +456,8 @@ module isk_seq_job #(
       ctx_reg <= {`ISK_CTX_W{1'b0}};
       key_reg <= {`ISK_KEY_SLOT_W{1'b0}};
       dflags_reg <= 8'd0;
+      form_reg <= `ISK_FORM_WEIER;
+      cofactor_reg <= 8'd0;
       flags_reg <= {`ISK_FLAGS_W{1'b0}};
       fpc_reg <= {`ISK_UADDR_W{1'b0}};
       sp_reg <= 2'd0;
@@ -459,6 +476,8 @@ module isk_seq_job #(
       ctx_reg <= start_ctx;
       key_reg <= start_key;
       dflags_reg <= start_flags;
+      form_reg <= start_form;
+      cofactor_reg <= start_cofactor;
       flags_reg <= {`ISK_FLAGS_W{1'b0}};
       fpc_reg <= start_entry;
       sp_reg <= 2'd0;

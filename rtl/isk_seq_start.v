@@ -26,6 +26,7 @@ module isk_seq_start #(
     output wire                     start_accept,
     output wire                     start_is_load,
     output wire                     start_is_long,
+    output wire [  `ISK_FORM_W-1:0] start_form,
     output wire [ `ISK_UADDR_W-1:0] entry_addr,
 
     // reference counting
@@ -73,6 +74,11 @@ module isk_seq_start #(
   wire form_known = (form_now != `ISK_FORM_W'd3);
   wire form_ok = (form_known && entry_forms[form_now]) ||
       (eddsa_now && entry_forms[`ISK_FMASK_EDDSA]);
+
+  // Form of the job. A CTX_LOAD takes its FORM flags and MODEXP, with no context, takes the
+  // short Weierstrass form.
+  assign start_form = start_is_load ? s_start_flags[`ISK_DFLAG_FORM] :
+      start_is_long ? `ISK_FORM_WEIER : form_now;
 
   reg [`ISK_STATUS_W-1:0] status;
   always @* begin

@@ -351,7 +351,7 @@ module isk_core_chk
                        $sformatf("CLD field %0d", aux_imm[5:0]));
           `ISK_UOP_PRE: begin
             check_source(aux_slot, aux_srca, "PRE");
-            if (sub == 0) expect_any(aux_slot, aux_dst, "PRE");
+            if (sub == `ISK_PR_MODCHK || sub == `ISK_PR_HN) expect_any(aux_slot, aux_dst, "PRE");
           end
           `ISK_UOP_SCAL: begin
             if (sub != 4) check_source(aux_slot, aux_srca, "SCAL");

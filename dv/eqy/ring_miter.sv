@@ -61,13 +61,14 @@ module ring_miter #(
 
   // Outputs of both copies
   localparam int OUT_W = RINGS * (2 * `ISK_RING_IDX_W + 2 + 5 + 2) + 1 + SLOT_W + `ISK_AXI_ADDR_W +
-      `ISK_DESC_W + 1 + SLOT_W + RING_W + `ISK_OPC_W + `ISK_CTX_W + `ISK_KEY_SLOT_W + 8 + 1 + SLOTS +
+      `ISK_DESC_W + 1 + SLOT_W + RING_W + `ISK_OPC_W + `ISK_CTX_W + `ISK_KEY_SLOT_W + 8 + 8 + 1 +
+      SLOTS +
       1 + RING_W + `ISK_AXI_ADDR_W + `ISK_CPL_W;
 
   // Output field positions
   localparam int P_START = RINGS * (2 * `ISK_RING_IDX_W + 9) + 1 + SLOT_W + `ISK_AXI_ADDR_W + `ISK_DESC_W;
   localparam int P_CTX = P_START + 1 + SLOT_W + RING_W + `ISK_OPC_W;
-  localparam int P_KILL = P_CTX + `ISK_CTX_W + `ISK_KEY_SLOT_W + 8;
+  localparam int P_KILL = P_CTX + `ISK_CTX_W + `ISK_KEY_SLOT_W + 8 + 8;
   localparam int P_CPL = P_KILL + 1 + SLOTS;
 
   wire [OUT_W-1:0] g_out;
@@ -102,6 +103,7 @@ module ring_miter #(
       .m_start_ctx(g_out[P_CTX+:`ISK_CTX_W]),
       .m_start_key(g_out[P_CTX+`ISK_CTX_W+:`ISK_KEY_SLOT_W]),
       .m_start_flags(g_out[P_CTX+`ISK_CTX_W+`ISK_KEY_SLOT_W+:8]),
+      .m_start_cofactor(g_out[P_CTX+`ISK_CTX_W+`ISK_KEY_SLOT_W+8+:8]),
       .m_kill_valid(g_out[P_KILL]),
       .m_kill_mask(g_out[P_KILL+1+:SLOTS]),
       .m_cpl_valid(g_out[P_CPL]),
@@ -138,6 +140,7 @@ module ring_miter #(
       .m_start_ctx(t_out[P_CTX+:`ISK_CTX_W]),
       .m_start_key(t_out[P_CTX+`ISK_CTX_W+:`ISK_KEY_SLOT_W]),
       .m_start_flags(t_out[P_CTX+`ISK_CTX_W+`ISK_KEY_SLOT_W+:8]),
+      .m_start_cofactor(t_out[P_CTX+`ISK_CTX_W+`ISK_KEY_SLOT_W+8+:8]),
       .m_kill_valid(t_out[P_KILL]),
       .m_kill_mask(t_out[P_KILL+1+:SLOTS]),
       .m_cpl_valid(t_out[P_CPL]),
@@ -160,7 +163,7 @@ module ring_miter #(
       `SAME(fa_index_reg) && `SAME(fb_valid_reg) && `SAME(fb_ring_reg) && `SAME(fb_slot_reg) &&
       `SAME(fb_addr_reg) && `SAME(start_turn_reg) && `SAME(sv_valid_reg) && `SAME(sv_slot_reg) &&
       `SAME(sv_ring_reg) && `SAME(sv_opcode_reg) && `SAME(sv_ctx_reg) && `SAME(sv_key_reg) &&
-      `SAME(sv_flags_reg) && `SAME(kill_mask_reg) && `SAME(cpl_turn_reg) && `SAME(ca_valid_reg) &&
+      `SAME(sv_flags_reg) && `SAME(sv_cofactor_reg) && `SAME(kill_mask_reg) && `SAME(cpl_turn_reg) && `SAME(ca_valid_reg) &&
       `SAME(ca_ring_reg) && `SAME(ca_index_reg) && `SAME(ca_data_reg) && `SAME(cb_valid_reg) &&
       `SAME(cb_ring_reg) && `SAME(cb_addr_reg) && `SAME(cb_data_reg) && `SAME(slot_long_reg) &&
       `SAME(long_used_reg);

@@ -64,6 +64,7 @@ module tb_gate_isk_ring;
   wire [     `ISK_CTX_W-1:0] m_start_ctx;
   wire [`ISK_KEY_SLOT_W-1:0] m_start_key;
   wire [                7:0] m_start_flags;
+  wire [                7:0] m_start_cofactor;
   reg                        s_job_done_valid;
   reg  [         SLOT_W-1:0] s_job_done_slot;
   reg  [  `ISK_STATUS_W-1:0] s_job_done_status;
@@ -137,6 +138,7 @@ module tb_gate_isk_ring;
       .m_start_ctx      (m_start_ctx),
       .m_start_key      (m_start_key),
       .m_start_flags    (m_start_flags),
+      .m_start_cofactor (m_start_cofactor),
       .s_job_done_valid (s_job_done_valid),
       .s_job_done_slot  (s_job_done_slot),
       .s_job_done_status(s_job_done_status),

@@ -45,6 +45,7 @@ module tb_gate_isk_seq;
   reg  [         `ISK_CTX_W-1:0] s_start_ctx;
   reg  [    `ISK_KEY_SLOT_W-1:0] s_start_key;
   reg  [                    7:0] s_start_flags;
+  reg  [                    7:0] s_start_cofactor;
   wire                           m_job_done_valid;
   wire [             SLOT_W-1:0] m_job_done_slot;
   wire [      `ISK_STATUS_W-1:0] m_job_done_status;
@@ -57,12 +58,15 @@ module tb_gate_isk_seq;
   reg  [ CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_p;
   reg  [ CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_n;
   reg  [ CTXS*`ISK_ACLASS_W-1:0] ctx_aclass;
+  reg  [   CTXS*`ISK_FORM_W-1:0] ctx_form;
+  reg  [               CTXS-1:0] ctx_eddsa;
   wire                           m_ref_inc_valid;
   wire [         `ISK_CTX_W-1:0] m_ref_inc_ctx;
   wire                           m_ref_dec_valid;
   wire [         `ISK_CTX_W-1:0] m_ref_dec_ctx;
   wire                           m_load_begin_valid;
   wire [         `ISK_CTX_W-1:0] m_load_begin_ctx;
+  wire [        `ISK_FORM_W-1:0] m_load_begin_form;
   wire                           m_load_end_valid;
   wire [         `ISK_CTX_W-1:0] m_load_end_ctx;
   wire                           m_load_end_ok;
@@ -127,6 +131,7 @@ module tb_gate_isk_seq;
       .s_start_ctx       (s_start_ctx),
       .s_start_key       (s_start_key),
       .s_start_flags     (s_start_flags),
+      .s_start_cofactor  (s_start_cofactor),
       .m_job_done_valid  (m_job_done_valid),
       .m_job_done_slot   (m_job_done_slot),
       .m_job_done_status (m_job_done_status),
@@ -139,12 +144,15 @@ module tb_gate_isk_seq;
       .ctx_bitlen_p      (ctx_bitlen_p),
       .ctx_bitlen_n      (ctx_bitlen_n),
       .ctx_aclass        (ctx_aclass),
+      .ctx_form          (ctx_form),
+      .ctx_eddsa         (ctx_eddsa),
       .m_ref_inc_valid   (m_ref_inc_valid),
       .m_ref_inc_ctx     (m_ref_inc_ctx),
       .m_ref_dec_valid   (m_ref_dec_valid),
       .m_ref_dec_ctx     (m_ref_dec_ctx),
       .m_load_begin_valid(m_load_begin_valid),
       .m_load_begin_ctx  (m_load_begin_ctx),
+      .m_load_begin_form (m_load_begin_form),
       .m_load_end_valid  (m_load_end_valid),
       .m_load_end_ctx    (m_load_end_ctx),
       .m_load_end_ok     (m_load_end_ok),
@@ -292,7 +300,8 @@ module tb_gate_isk_seq;
         `ISK_UOP_CMPM, `ISK_UOP_STORE, `ISK_UOP_CST, `ISK_UOP_KST, `ISK_UOP_LBIND: register_use = 3'b010;
         `ISK_UOP_SETI, `ISK_UOP_LOAD, `ISK_UOP_CLD, `ISK_UOP_KLD, `ISK_UOP_RND:
         register_use = 3'b100;
-        `ISK_UOP_PRE: register_use = {sub == `ISK_PR_MODCHK || sub == `ISK_PR_LCHK, 2'b10};
+        `ISK_UOP_PRE:
+        register_use = {sub == `ISK_PR_MODCHK || sub == `ISK_PR_LCHK || sub == `ISK_PR_HN, 2'b10};
         `ISK_UOP_SCAL: register_use = {sub == `ISK_SC_DIGEST, sub != `ISK_SC_NEXTD, 1'b0};
         default: register_use = 3'b000;
       endcase
@@ -703,6 +712,7 @@ module tb_gate_isk_seq;
           );
           s_start_key <= #DRIVE_LAG draw(`ISK_KEY_SLOTS);
           s_start_flags <= #DRIVE_LAG draw(4);
+          s_start_cofactor <= #DRIVE_LAG draw(256);
         end
       end
     end
@@ -825,7 +835,9 @@ module tb_gate_isk_seq;
         ctx_bitlen_p[ctx*`ISK_BITLEN_W+:`ISK_BITLEN_W] = ctx[0] ? 160 : 256;
         ctx_bitlen_n[ctx*`ISK_BITLEN_W+:`ISK_BITLEN_W] = ctx[0] ? 161 : 256;
         ctx_aclass[ctx*`ISK_ACLASS_W+:`ISK_ACLASS_W] = ctx % 3;
+        ctx_form[ctx*`ISK_FORM_W+:`ISK_FORM_W] = `ISK_FORM_WEIER;
       end
+      ctx_eddsa = 0;
       ctx_busy = 0;
     end
   endtask
@@ -881,6 +893,7 @@ module tb_gate_isk_seq;
     s_start_ctx = 0;
     s_start_key = 0;
     s_start_flags = 0;
+    s_start_cofactor = 0;
     kill_valid = 0;
     kill_mask = 0;
     set_contexts;

@@ -83,6 +83,7 @@ module isk_ring_formal #(
   wire [`ISK_CTX_W-1:0] m_start_ctx;
   wire [`ISK_KEY_SLOT_W-1:0] m_start_key;
   wire [7:0] m_start_flags;
+  wire [7:0] m_start_cofactor;
   wire m_kill_valid;
   wire [SLOTS-1:0] m_kill_mask;
   wire m_cpl_valid;
@@ -139,6 +140,7 @@ module isk_ring_formal #(
       .m_start_ctx      (m_start_ctx),
       .m_start_key      (m_start_key),
       .m_start_flags    (m_start_flags),
+      .m_start_cofactor (m_start_cofactor),
       .s_job_done_valid (s_job_done_valid),
       .s_job_done_slot  (s_job_done_slot),
       .s_job_done_status(s_job_done_status),

@@ -19,6 +19,7 @@ module isk_seq_formal #(
     input logic [                   `ISK_CTX_W-1:0] s_start_ctx,
     input logic [              `ISK_KEY_SLOT_W-1:0] s_start_key,
     input logic [                              7:0] s_start_flags,
+    input logic [                              7:0] s_start_cofactor,
     input logic                                     kill_valid,
     input logic [                   `ISK_SLOTS-1:0] kill_mask,
     input logic [      `ISK_CTXS*`ISK_CTX_ST_W-1:0] ctx_state,
@@ -28,6 +29,8 @@ module isk_seq_formal #(
     input logic [      `ISK_CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_p,
     input logic [      `ISK_CTXS*`ISK_BITLEN_W-1:0] ctx_bitlen_n,
     input logic [      `ISK_CTXS*`ISK_ACLASS_W-1:0] ctx_aclass,
+    input logic [        `ISK_CTXS*`ISK_FORM_W-1:0] ctx_form,
+    input logic [                    `ISK_CTXS-1:0] ctx_eddsa,
     input logic                                     m_mul_ready,
     input logic [        `ISK_LANES*`ISK_LCTXS-1:0] long_ready,
     input logic                                     m_alu_ready,
@@ -78,6 +81,7 @@ module isk_seq_formal #(
   wire [`ISK_CTX_W-1:0] m_ref_dec_ctx;
   wire m_load_begin_valid;
   wire [`ISK_CTX_W-1:0] m_load_begin_ctx;
+  wire [`ISK_FORM_W-1:0] m_load_begin_form;
   wire m_load_end_valid;
   wire [`ISK_CTX_W-1:0] m_load_end_ctx;
   wire m_load_end_ok;
@@ -128,6 +132,7 @@ module isk_seq_formal #(
       .s_start_ctx       (s_start_ctx),
       .s_start_key       (s_start_key),
       .s_start_flags     (s_start_flags),
+      .s_start_cofactor  (s_start_cofactor),
       .m_job_done_valid  (m_job_done_valid),
       .m_job_done_slot   (m_job_done_slot),
       .m_job_done_status (m_job_done_status),
@@ -140,12 +145,15 @@ module isk_seq_formal #(
       .ctx_bitlen_p      (ctx_bitlen_p),
       .ctx_bitlen_n      (ctx_bitlen_n),
       .ctx_aclass        (ctx_aclass),
+      .ctx_form          (ctx_form),
+      .ctx_eddsa         (ctx_eddsa),
       .m_ref_inc_valid   (m_ref_inc_valid),
       .m_ref_inc_ctx     (m_ref_inc_ctx),
       .m_ref_dec_valid   (m_ref_dec_valid),
       .m_ref_dec_ctx     (m_ref_dec_ctx),
       .m_load_begin_valid(m_load_begin_valid),
       .m_load_begin_ctx  (m_load_begin_ctx),
+      .m_load_begin_form (m_load_begin_form),
       .m_load_end_valid  (m_load_end_valid),
       .m_load_end_ctx    (m_load_end_ctx),
       .m_load_end_ok     (m_load_end_ok),

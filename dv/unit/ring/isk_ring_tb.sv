@@ -25,6 +25,7 @@ module isk_ring_tb;
     logic [3:0] ctx;
     logic [4:0] key;
     logic [7:0] flags;
+    logic [7:0] cofactor;
     bit desc_error;
     bit desc_done;
     bit started;
@@ -105,6 +106,7 @@ module isk_ring_tb;
   wire [3:0] m_start_ctx;
   wire [4:0] m_start_key;
   wire [7:0] m_start_flags;
+  wire [7:0] m_start_cofactor;
   logic s_job_done_valid;
   logic [SLOT_W-1:0] s_job_done_slot;
   logic [`ISK_STATUS_W-1:0] s_job_done_status;
@@ -180,6 +182,7 @@ module isk_ring_tb;
       .m_start_ctx      (m_start_ctx),
       .m_start_key      (m_start_key),
       .m_start_flags    (m_start_flags),
+      .m_start_cofactor (m_start_cofactor),
       .s_job_done_valid (s_job_done_valid),
       .s_job_done_slot  (s_job_done_slot),
       .s_job_done_status(s_job_done_status),
@@ -233,6 +236,7 @@ module isk_ring_tb;
   logic [3:0] host_ctx[RINGS][4096];
   logic [4:0] host_key[RINGS][4096];
   logic [7:0] host_flags[RINGS][4096];
+  logic [7:0] host_cofactor[RINGS][4096];
   int submitted[RINGS];
   int budget[RINGS];
   int fetch_pos[RINGS];
@@ -305,6 +309,7 @@ module isk_ring_tb;
     d[`ISK_DESC_CTX] = host_ctx[ring][index];
     d[`ISK_DESC_KEY] = host_key[ring][index];
     d[`ISK_DESC_FLAGS] = host_flags[ring][index];
+    d[`ISK_DESC_COFACTOR] = host_cofactor[ring][index];
     d[`ISK_DESC_TAG] = host_tag[ring][index];
     d[`ISK_DESC_RESULT] = {host_tag[ring][index][31:0], 32'h5a5a_0000 | index};
     return d;
@@ -328,6 +333,7 @@ module isk_ring_tb;
           host_ctx[r][index] = 4'($urandom);
           host_key[r][index] = 5'($urandom);
           host_flags[r][index] = 8'($urandom);
+          host_cofactor[r][index] = 8'($urandom);
           submitted[r]++;
           budget[r]--;
         end
@@ -380,6 +386,7 @@ module isk_ring_tb;
         e.ctx = host_ctx[ring][index];
         e.key = host_key[ring][index];
         e.flags = host_flags[ring][index];
+        e.cofactor = host_cofactor[ring][index];
         e.desc_error = pct(desc_error_pct);
         if (grant_long[ring].size() == 0) begin
           fail($sformatf("ring %0d fetched with no grant seen", ring));
@@ -458,7 +465,7 @@ module isk_ring_tb;
         int r = e.ring;
         if (int'(m_start_ring) != r) fail("start names the wrong ring");
         if (m_start_opcode != e.opcode || m_start_ctx != e.ctx || m_start_key != e.key ||
-            m_start_flags != e.flags) begin
+            m_start_flags != e.flags || m_start_cofactor != e.cofactor) begin
           fail($sformatf("start fields of slot %0d differ from the descriptor", m_start_slot));
         end
         for (int p = start_pos[r]; p < e.pos; p++) begin

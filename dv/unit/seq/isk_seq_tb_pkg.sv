@@ -30,6 +30,11 @@ package isk_seq_tb_pkg;
   localparam int LD_LONG = 'h40, LD_ELEN = 'h80, ST_LONG = 'h40, PR_LCHK = 2, SC_LWIN = 6;
   localparam int SC_FIRST = 'h100, LI_WHOLE = 1, LI_ONE = 1, LI_CHECK = 1;
 
+  // PRE sub-operations of curve forms, and the branch conditions on the form and DERIVE
+  localparam int PR_FORMCHK = 3, PR_HN = 4, PR_HASSE = 5;
+  localparam int X_FORM_E = 6, X_FORM_M = 7, X_DERIVE = 8;
+  localparam int FORM_W = 0, FORM_E = 1, FORM_M = 2;
+
   // Flags
   localparam int F_EQ = 0, F_LT = 1, F_ZERO = 2, F_INF = 3, F_DSIGN = 4, F_DZERO = 5;
   localparam int F_DEND = 6, F_CARRY = 7;
@@ -74,6 +79,7 @@ package isk_seq_tb_pkg;
   localparam int P_DUAL = 416, P_AUX_MIX = 448, P_MUL_RUN = 1024, P_ALU_RUN = 1536;
   localparam int P_LONG = 480;
   localparam int P_PLAIN_SELECT = 576;
+  localparam int P_FORM_SUB = 608, P_FORM = 640;
   localparam int RUN_LENGTH = 256;
 
   // One micro-op of a long run of independent MMUL or ALU micro-ops
@@ -267,7 +273,8 @@ package isk_seq_tb_pkg;
       195: return uop(CST, 0, 2, 0, 0, 0, 5);
       196: return uop(CLD, 3, 0, 0, 0, 0, 5);
       197: return uop(STORE, 0, 3, 0, 0, 0, 0);
-      198: return uop(END);
+      198: return uop(CALL, 0, 0, 0, 0, 0, P_FORM_SUB);
+      199: return uop(END);
 
       // Independent MUL stream
       224: return uop(MMUL, 0, 16, 24);
@@ -398,6 +405,33 @@ package isk_seq_tb_pkg;
       590: return uop(STORE, 0, 8, 0, 0, 0, 2);
       591: return uop(STORE, 0, 11, 0, 0, 0, 3);
       592: return uop(END);
+
+      // Branches on the job's form and DERIVE flag, then PRE micro-ops that carry the form and
+      // cofactor, HASSE reading the register HN writes
+      608: return uop(BRX, 0, 0, 0, 0, 0, brx_imm(X_FORM_E, 0, 611));
+      609: return uop(SETI, 20, 0, 0, 0, 0, 'h11);
+      610: return uop(JMP, 0, 0, 0, 0, 0, 612);
+      611: return uop(SETI, 20, 0, 0, 0, 0, 'h22);
+      612: return uop(BRX, 0, 0, 0, 0, 0, brx_imm(X_FORM_M, 1, 615));
+      613: return uop(SETI, 21, 0, 0, 0, 0, 'h33);
+      614: return uop(JMP, 0, 0, 0, 0, 0, 616);
+      615: return uop(SETI, 21, 0, 0, 0, 0, 'h44);
+      616: return uop(BRX, 0, 0, 0, 0, 0, brx_imm(X_DERIVE, 0, 619));
+      617: return uop(SETI, 22, 0, 0, 0, 0, 'h55);
+      618: return uop(JMP, 0, 0, 0, 0, 0, 620);
+      619: return uop(SETI, 22, 0, 0, 0, 0, 'h66);
+      620: return uop(PRE, 23, 20, 0, 1, 0, PR_HN);
+      621: return uop(PRE, 0, 23, 0, 0, 0, PR_HASSE);
+      622: return uop(PRE, 0, 21, 0, 0, 0, PR_FORMCHK);
+      623: return uop(RET);
+
+      640: return uop(LOAD, 1, 0, 0, 0, 0, 0);
+      641: return uop(CALL, 0, 0, 0, 0, 0, P_FORM_SUB);
+      642: return uop(STORE, 0, 20, 0, 0, 0, 0);
+      643: return uop(STORE, 0, 21, 0, 0, 0, 1);
+      644: return uop(STORE, 0, 22, 0, 0, 0, 2);
+      645: return uop(STORE, 0, 23, 0, 0, 0, 3);
+      646: return uop(END);
       default: return uop(END);
     endcase
   endfunction
@@ -434,6 +468,7 @@ package isk_seq_tb_pkg;
       8'h25: entry = P_PLAIN_SELECT;
       8'h26: entry = P_RATE;
       8'h27: entry = P_RATE;
+      8'h28: entry = P_FORM;
       8'h40: entry = P_LONG;
       8'h30: begin
         entry = P_SECRET;
@@ -548,7 +583,7 @@ package isk_seq_tb_pkg;
       KST: rda = 1;
       PRE: begin
         rda = 1;
-        wr  = (sub == 0 || sub == PR_LCHK);
+        wr  = (sub == 0 || sub == PR_LCHK || sub == PR_HN);
       end
       SCAL: begin
         rda = (sub != 4);
@@ -650,7 +685,7 @@ package isk_seq_tb_pkg;
 
   function automatic void run_iss(int entry, int slot, int ctx, bit [7:0] dflags, int aclass,
                                   int nw_p, int nw_n, int bitlen_p, int bitlen_n, int key, bit full,
-                                  output iss_result_t res);
+                                  int form, int cofactor, output iss_result_t res);
     bit [31:0] regs  [32];
     bit [ 7:0] flags;
     int pc, steps, sp;
@@ -695,6 +730,7 @@ package isk_seq_tb_pkg;
       end
       if (full && (op == KLD || op == KST)) imm = (imm & ~31) | (key & 31);
       if (op == SEL) imm = sel_resolve(imm, idx[0], idx[1], flags);
+      if (op == PRE) imm = (imm & ~'hff30) | ((cofactor & 'hff) << 8) | ((form & 3) << 4);
       uses(op, imm, wr, rda, rdb);
       if (op >= MADD) res.uops++;
       va = rda ? regs[a] : 0;
@@ -732,6 +768,9 @@ package isk_seq_tb_pkg;
             3: c = 0;
             4: c = dflags[0];
             5: c = dflags[1];
+            X_FORM_E: c = (form == FORM_E);
+            X_FORM_M: c = (form == FORM_M);
+            X_DERIVE: c = dflags[4];
             default: c = 0;
           endcase
           if (c ^ ((imm >> 15) & 1)) pc = imm & 'h7ff;

@@ -28,6 +28,7 @@ module tb_isk_seq;
   logic [3:0] s_start_ctx = 0;
   logic [4:0] s_start_key = 0;
   logic [7:0] s_start_flags = 0;
+  logic [7:0] s_start_cofactor = 0;
   wire m_job_done_valid;
   wire [3:0] m_job_done_slot;
   wire [`ISK_STATUS_W-1:0] m_job_done_status;
@@ -129,6 +130,7 @@ module tb_isk_seq;
       .s_start_ctx       (s_start_ctx),
       .s_start_key       (s_start_key),
       .s_start_flags     (s_start_flags),
+      .s_start_cofactor  (s_start_cofactor),
       .m_job_done_valid  (m_job_done_valid),
       .m_job_done_slot   (m_job_done_slot),
       .m_job_done_status (m_job_done_status),
@@ -275,12 +277,15 @@ module tb_isk_seq;
   int outstanding[SLOTS];
   int kill_seen[SLOTS];
   int job_key[SLOTS];
+  int job_form[SLOTS];
+  int job_cofactor[SLOTS];
   bit secret_exp[SLOTS];
   int scrub_seen[SLOTS];
   int scrubs_after_end = 0;
   int scrubs_after_kill = 0;
   int key_imm_checked = 0;
   int sel_checked = 0;
+  int pre_imm_checked = 0;
   iss_result_t expect_res[SLOTS];
   bit [31:0] regs[SLOTS][32];
   bit [31:0] stores[SLOTS][int];
@@ -651,6 +656,18 @@ module tb_isk_seq;
     if (op == SEL) begin
       check(imm[10:9] == 0, "SEL condition resolved before issue");
       sel_checked++;
+    end
+    if (op == PRE) begin
+      check(imm[5:4] == 2'(job_form[slot]) && imm[15:8] == 8'(job_cofactor[slot]), $sformatf(
+            "%s PRE of slot %0d form %0d cofactor %0d, expected %0d and %0d",
+            port,
+            slot,
+            imm[5:4],
+            imm[15:8],
+            job_form[slot],
+            job_cofactor[slot]
+            ));
+      pre_imm_checked++;
     end
     if (op == KLD || op == KST || op == RND || (op == SCAL && (imm & 15) == 5) ||
         (FULL && op == LOAD && (imm & LD_ELEN) != 0))
@@ -1167,6 +1184,9 @@ module tb_isk_seq;
     s_start_ring = 3'(rnd() % 8);
     s_start_key = 5'(rnd());
     job_key[slot] = s_start_key;
+    s_start_cofactor = 8'(rnd());
+    job_cofactor[slot] = s_start_cofactor;
+    job_form[slot] = load ? int'(flags[3:2]) : is_long_job[slot] ? FORM_W : form_of(ctx);
     secret_exp[slot] = 0;
     scrub_seen[slot] = 0;
     active[slot] = 1;
@@ -1202,7 +1222,8 @@ module tb_isk_seq;
       if (!is_long_job[slot]) true_ref[ctx]++;
       if (load) true_st[ctx] = `ISK_CTX_LOADING;
       run_iss(entry, slot, ctx, flags, ctx % 3, nw_p_of(ctx), nw_n_of(ctx), nw_p_of(ctx) * 64 - 3,
-              nw_n_of(ctx) * 64 - 5, job_key[slot], FULL, expect_res[slot]);
+              nw_n_of(ctx) * 64 - 5, job_key[slot], FULL, job_form[slot], job_cofactor[slot],
+              expect_res[slot]);
       exp_status[slot] = (entry == P_FAULT || entry == P_SECRET_FAULT) ? `ISK_ST_BUS_ERROR :
           expect_res[slot].status;
     end
@@ -1305,6 +1326,53 @@ module tb_isk_seq;
     single("CTX_LOAD of form M", 8'h01, 5, 8'h08);
     single("W-only job after the load", 8'h26, 5, 8'h00);
     check(load_begins > 0, $sformatf("%0d load_begin forms checked", load_begins));
+  endtask
+
+  // Branches on the job's form and DERIVE flag. A CTX_LOAD takes the form of its FORM flags and
+  // any other job the form of its context.
+  int form_taken[3][2];
+
+  task automatic form_job(string name, bit [7:0] opcode, int ctx, int form, bit derive);
+    int s;
+    bit [31:0] want[3];
+    single(name, opcode, ctx, 8'(form << 2) | (derive ? 8'h10 : 8'h00));
+    s = last_slot;
+    want[0] = (form == FORM_E) ? 'h22 : 'h11;
+    want[1] = (form == FORM_M) ? 'h33 : 'h44;
+    want[2] = derive ? 'h66 : 'h55;
+    for (int r = 0; r < 3; r++) begin
+      check(regs[s][20+r] == want[r], $sformatf(
+            "%s: r%0d = %h expected %h", name, 20 + r, regs[s][20+r], want[r]));
+    end
+    form_taken[0][form==FORM_E]++;
+    form_taken[1][form==FORM_M]++;
+    form_taken[2][derive]++;
+  endtask
+
+  task automatic case_form_branches();
+    int checked0;
+    $display("case form branches");
+    checked0 = pre_imm_checked;
+    for (int c = 0; c < 3; c++) begin
+      for (int d = 0; d < 2; d++) begin
+        form_job($sformatf("form job on context %0d derive %0d", c, d), 8'h28, c, form_of(c), d[0]);
+      end
+    end
+    // Context 13 has form E, so the loads of other forms show that a load follows its flags
+    for (int f = 0; f < 4; f++) begin
+      form_job($sformatf("CTX_LOAD of form %0d", f), 8'h01, 13, f, f[0]);
+    end
+    form_job("form job after the loads", 8'h28, 13, form_of(13), 1'b0);
+    for (int x = 0; x < 3; x++) begin
+      check(form_taken[x][0] > 0 && form_taken[x][1] > 0, $sformatf(
+            "condition %0d taken %0d times and not taken %0d times",
+            X_FORM_E + x,
+            form_taken[x][1],
+            form_taken[x][0]
+            ));
+    end
+    $display("  %0d PRE immediates checked", pre_imm_checked - checked0);
+    check(pre_imm_checked - checked0 >= 3 * 11, "PRE immediates of the form jobs checked");
   endtask
 
   // One job on two ports
@@ -1910,11 +1978,14 @@ module tb_isk_seq;
     case_kill_at_grant();
     case_long_runs();
     case_forms();
+    case_form_branches();
 
     $display("tb_isk_seq: %0d jobs started, %0d done, %0d checked against the interpreter", starts,
              dones, done_checked);
     check(starts == dones, "every start reported done");
     $display("tb_isk_seq: %0d selects issued with their condition resolved", sel_checked);
+    $display("tb_isk_seq: %0d PRE micro-ops issued with the job's form and cofactor",
+             pre_imm_checked);
     if (FULL) begin
       $display("tb_isk_seq: %0d SCRUBs after an end, %0d after a kill, %0d key immediates",
                scrubs_after_end, scrubs_after_kill, key_imm_checked);
