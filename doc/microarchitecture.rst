@@ -51,6 +51,31 @@ running job in the mask and sets its status to ABORTED. A unit completion with
 a nonzero status kills its job with that status, unless the job already has a
 nonzero status.
 
+Job fields
+~~~~~~~~~~
+
+``isk_ring`` presents the descriptor fields of a job with its start, and each
+job context ``isk_seq_job`` keeps them until the job's next start. The job's
+form comes from ``isk_seq_start``. A CTX_LOAD takes the ``FORM`` flags of its
+descriptor, 3 included, MODEXP takes W, and every other job takes the form
+its context shows at the start. A job that starts on a context that is not
+VALID is rejected, so it never runs on a stale form.
+
+==============  =====  ==========================================================
+Field           Bits   Source and use
+==============  =====  ==========================================================
+``key``         5      descriptor bits 20:16, imm[4:0] of KLD and KST in build F
+``dflags``      8      descriptor flags byte, BRX ``mod_n``, ``y_odd``, ``derive``
+``form``        2      ``FORM`` flags or the context's form, BRX ``form_e`` and
+                       ``form_m``, imm[5:4] of PRE
+``cofactor``    8      descriptor byte 12 (cofactor h), imm[15:8] of PRE
+==============  =====  ==========================================================
+
+``isk_seq_job`` writes the form and the cofactor into every PRE micro-op it
+issues, over whatever the microcode holds in those bits, so ``isk_pre`` sees
+them for FORMCHK, HN and HASSE. The sequencer counts HN as a write of its
+destination, as it does MODCHK and LCHK, so a reader of h n waits for it.
+
 Error records
 ~~~~~~~~~~~~~
 
@@ -381,7 +406,8 @@ JMP    jump to imm[11:0]
 BR     jump to imm[11:0] when flag imm[14:12] is set (clear when imm[15])
 BRX    jump to imm[11:0] when condition imm[19:16] holds (fails when
        imm[15]): a-class 0, a-class -3, a-class generic, full build,
-       descriptor flag MOD_N, descriptor flag Y_ODD
+       descriptor flag MOD_N, descriptor flag Y_ODD, job form E, job form
+       M, descriptor flag DERIVE
 CALL   push the next address and jump to imm[11:0] (four-entry stack)
 RET    pop and jump
 LDCNT  set loop counter imm[12] to: imm[11:0] (source 0), ``nw`` of msel

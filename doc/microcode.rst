@@ -208,9 +208,10 @@ Curve forms
 A job has a form: for CTX_LOAD the ``FORM`` flags of its descriptor (3
 included), for MODEXP W, and for every other job the form of its context when
 it starts. ``brx form_e`` and ``brx form_m`` branch on it, and ``brx derive``
-on the descriptor's ``DERIVE`` flag. The sequencer also writes the
-descriptor's ``FORM`` flags into imm[5:4] and its cofactor byte h into
-imm[15:8] of every PRE micro-op, so the assembler leaves those bits zero.
+on the descriptor's ``DERIVE`` flag. The sequencer also writes the job's
+form into imm[5:4] and the descriptor's cofactor byte h into imm[15:8] of
+every PRE micro-op, so the assembler leaves those bits zero. For a CTX_LOAD,
+the one job that runs FORMCHK, the job's form is its ``FORM`` flags.
 
 =======  ======================================================================
 PRE      Effect

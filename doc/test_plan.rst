@@ -33,7 +33,15 @@ test-seq       hazards (two readers then a writer, a held operand read),
                rejects and context races, FORM at start for a W-only and an
                EdDSA-only opcode on contexts of each form, the FORM flags
                on ``load_begin``, issue rate, bounded grants, and
-               four named cases. "One job on two ports" checks program
+               five named cases. "Form branches" runs BRX ``form_e``,
+               ``form_m`` (negated) and ``derive`` in jobs on contexts of
+               forms W, E and M with DERIVE clear and set, and in CTX_LOADs
+               of FORM 0 to 3 on a context of form E, so that a load follows
+               its flags and other jobs their context; each condition must
+               branch both ways. Every PRE of every job, MODEXP's LCHK
+               included, must carry the job's form in imm[5:4] and its
+               random cofactor in imm[15:8], and the PRE HN, HASSE pair
+               checks that a reader of h n waits for HN. "One job on two ports" checks program
                order and exactly-once issue of a job's independent MUL, ALU
                and AUX micro-ops, alone and among other jobs, and counts
                its issues on two ports in consecutive cycles. "Unit busy
@@ -84,7 +92,8 @@ test-dma       loads and stores of every length and alignment, digests,
 test-ring      ring order and exactly-once completion, the CTX_LOAD fence,
                aborts with slow descriptor reads, priority and weights,
                descriptor and completion errors, the error record of every
-               completion
+               completion; the start port's fields, cofactor byte included,
+               match the descriptor
 test-regs      reset values, access semantics, clamps, interrupts,
                coalescing by count, timeout and both, an acknowledgement
                racing a completion, settings changed while pending, the

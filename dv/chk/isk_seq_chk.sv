@@ -87,7 +87,12 @@ module isk_seq_chk (
     input wire [`ISK_REG_IDX_W-1:0] m_aux_dst,
     input wire [`ISK_REG_IDX_W-1:0] m_aux_srca,
     input wire [`ISK_UOP_IMM_W-1:0] m_aux_imm,
-    input wire                      m_job_done_valid
+    input wire                      m_job_done_valid,
+
+    input wire                       start_fire,
+    input wire [    `ISK_SLOT_W-1:0] s_start_slot,
+    input wire [    `ISK_FORM_W-1:0] start_form,
+    input wire [                7:0] s_start_cofactor
 );
 
   // Port payloads
@@ -117,6 +122,23 @@ module isk_seq_chk (
   ));
   aux_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(m_aux_valid));
+
+  // Give every PRE the form and cofactor its job started with
+  reg [`ISK_FORM_W-1:0] job_form[`ISK_SLOTS];
+  reg [7:0] job_cofactor[`ISK_SLOTS];
+
+  always @(posedge clk) begin
+    if (start_fire) begin
+      job_form[s_start_slot] <= start_form;
+      job_cofactor[s_start_slot] <= s_start_cofactor;
+    end
+  end
+
+  pre_form_cofactor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|m_aux_valid) && m_aux_op == `ISK_UOP_PRE |->
+      m_aux_imm[`ISK_PR_FORM] == job_form[m_aux_slot] &&
+      m_aux_imm[`ISK_PR_COFACTOR] == job_cofactor[m_aux_slot]);
 
   // Grant only requesters, at most one per port
   mul_grant_ok :
