@@ -611,10 +611,13 @@ M also needs:
 - G on the curve, and n G equal to the point at infinity;
 - (p + 1 - h n)^2 at most 4 p and n^2 above 16 p, so that h n is
   certainly the number of points of the curve and 2 p + 2 - h n that of its
-  quadratic twist.
+  quadratic twist. With h at most 255 and p of at least 160 bits, the
+  first of these implies the second.
 
 Any failed check ends the load with CTX_PARAM and leaves the context
-INVALID. An E context keeps a table of odd multiples of G as a W context
+INVALID. CTX_LOAD does not count points, so the h of an E context is taken
+as given. It enters only the curve tag and the clamping of build F's
+operations. An E context keeps a table of odd multiples of G as a W context
 does. An E context whose p has 255 bits and p = 5 mod 8 is an EdDSA
 context, on which the EdDSA operations run.
 
@@ -660,13 +663,16 @@ ED_VERIFY
 
 ED_VERIFY checks an Ed25519 signature (RFC 8032 section 5.1.7) with the
 host's digest, and returns the verdict of OpenSSL's Ed25519 verification for
-every input. L is n of the context and B is G.
+every input. L is n of the context and B is G. The host computes the digest
+over the bytes of R, A and M as it sends them, so a non-canonical A is
+hashed as given, as OpenSSL does.
 
 1. Operands of other lengths than 32, 64 and 64 bytes give RANGE.
 2. S, the last 32 bytes of operand 1 read as a little-endian integer, not
    below L gives SIG_INVALID.
 3. A is decoded as RFC 8032 section 5.1.3 says, with the square root
-   x = (u / v)^((p + 3) / 8) and the stored sqrt(-1). An A whose x does not
+   x = (u / v)^((p + 3) / 8) and the sqrt(-1) = 2^((p - 1) / 4) that
+   CTX_LOAD stores for the context. An A whose x does not
    exist gives NOT_ON_CURVE.
 4. k is the 64-byte digest read as a little-endian integer of 512 bits,
    reduced mod L.
