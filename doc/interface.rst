@@ -617,8 +617,8 @@ M also needs:
 Any failed check ends the load with CTX_PARAM and leaves the context
 INVALID. CTX_LOAD does not count points, so the h of an E context is taken
 as given. It enters only the curve tag. An E context keeps a table of odd
-multiples of G as a W context does. An E context whose p has 255 bits and p = 5 mod 8 is an EdDSA
-context, on which the EdDSA operations run.
+multiples of G as a W context does. An E context whose p has 255 bits and
+p = 5 mod 8 is an EdDSA context, on which the EdDSA operations run.
 
 Operations by form
 ~~~~~~~~~~~~~~~~~~
