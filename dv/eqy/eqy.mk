@@ -22,7 +22,8 @@ eqy-mutants:
 	test $$fail -eq 0
 
 # Proofs run side by side in the caller's job pool
-EQY_IDS = $(shell grep -v '^\#' $(EQY_LIST) 2>/dev/null | cut -f1)
+# Only the rows that the mutant run takes, so that the test command proves the survivors of its own rows
+EQY_IDS = $(filter $(or $(strip $(MUTANT_IDS)),%),$(shell grep -v '^\#' $(EQY_LIST) 2>/dev/null | cut -f1))
 EQY_RESULTS = $(EQY_IDS:%=$(BUILD)/eqy/%/result)
 
 $(BUILD)/eqy/%/result:

@@ -4,8 +4,11 @@ include $(wildcard dv/eqy/eqy.mk)
 
 .PHONY: mutants test-scal-f test-seq-f test-seq-v
 
-# Enabled rows as ID:TEST, all of them or those of MUTANT_IDS
-MUTANT_IDS ?=
+# Enabled rows as ID:TEST: those of MUTANT_IDS, or else those of dv/mutants/per_change.txt, or every one with
+# MUTANT_SET=all
+MUTANT_SET ?= per-change
+$(if $(filter-out per-change all,$(MUTANT_SET)),$(error MUTANT_SET is $(MUTANT_SET), not per-change or all))
+MUTANT_IDS ?= $(if $(filter per-change,$(MUTANT_SET)),$(shell sed -e 's/\#.*//' dv/mutants/per_change.txt))
 mutant_id = $(word 1,$(subst :, ,$(1)))
 mutant_test = $(word 2,$(subst :, ,$(1)))
 ifneq ($(filter mutants,$(pool_phases)),)
