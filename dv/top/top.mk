@@ -7,21 +7,21 @@ TOP_TB_SRC := dv/tb/isk_model_pkg.sv dv/tb/isk_tb_pkg.sv dv/tb/isk_tests_pkg.sv 
 TOP_C_SRC := dv/model/isk_model.c
 RTL_V := $(filter %.v,$(shell cat rtl/isk_v.f))
 # Runs are test.seed or test.seed.part; the longest go first so that parallel runs finish together. The
-# per-change run keeps every command, status and error path up to 256 bits. The rest of the 256-bit runs
-# wait for test-top-long, among them the random mix, which has no setting that shortens it. The longest
-# tests run in parts, so that no single run holds up the end of the test command.
-TOP_RUNS ?= ctx_load.1.0 modexp_mix.1 ring_order.1 ctx_fence.1 ctx_reload_traffic.1 ctx_reload_busy.1 \
-	modexp_sizes.1.0 bus_error.1 reset_traffic.1 modexp_sizes.1.3 modexp_values.1.1 modexp_values.1.2 \
-	modexp_limit.1.0 modexp_limit.1.1 modexp_limit.1.2 modexp_limit.1.3 modexp_limit.1.4 modexp_values.1.0 abort.1 \
-	abort_desc_read.1 ctx_load_killed.1 modexp_sizes.1.2 ctx_inval.1 verify.1.0 field_raw.1.0 \
-	even_order_verify.1.2 desc_error.1 modexp_reset.1 modexp_sizes.1.1 modexp_bus_error.1 coal_both.1 ring_wrap.1 \
-	errlog_kinds.1 modexp_abort.1 errlog_overflow.1 coal_count.1 coal_timeout.1 coal_change.1 coal_ack_race.1 \
-	coal_write_timing.1 coal_read_edges.1 coal_count.2 coal_timeout.2 coal_change.2 reset_busy.1 reg_reset.1 reg_access.1 \
-	reset_first_cycle.1 em_ctx_load.1.0 em_ctx_load.1.1 em_form.1 ed_verify.1.0 ed_verify.1.1 em_raw.1.0 em_raw.1.1 \
-	ed_verify_mix.1 ed_bus_error.1 ed_abort.1
+# per-change run keeps every command, status and error path up to 256 bits, sized so that the test command
+# fits two cores. The rest of the 256-bit runs wait for test-top-long, among them the random mix, which has
+# no setting that shortens it. The longest tests run in parts, so that no single run holds up the end of the
+# test command.
+TOP_RUNS ?= ctx_load.1.0 ctx_fence.1 ctx_reload_traffic.1 modexp_sizes.1.0 bus_error.1 reset_traffic.1 \
+	modexp_values.1.1 modexp_limit.1.0 modexp_limit.1.4 modexp_values.1.0 abort.1 abort_desc_read.1 \
+	ctx_load_killed.1 ctx_inval.1 verify.1.0 field_raw.1.0 even_order_verify.1.2 desc_error.1 modexp_reset.1 \
+	modexp_bus_error.1 coal_both.1 ring_wrap.1 errlog_kinds.1 modexp_abort.1 errlog_overflow.1 coal_count.1 \
+	coal_timeout.1 coal_change.1 coal_ack_race.1 coal_write_timing.1 coal_read_edges.1 coal_count.2 coal_timeout.2 \
+	coal_change.2 reset_busy.1 reg_reset.1 reg_access.1 reset_first_cycle.1 em_ctx_load.1.0 em_ctx_load.1.1 \
+	em_form.1 ed_verify.1.0 ed_verify.1.1 em_raw.1.0 em_raw.1.1 ed_verify_mix.1 ed_bus_error.1 ed_abort.1
 TOP_EXTRA_RUNS ?= random.1 random.2 random.3 ctx_load.1.1 ctx_load.1.2 ctx_load.1.3 field_raw.1.3 field_raw.1.2 \
 	field_raw.1.1 verify.1.1 verify.1.2 verify.2.0 even_order.1.0 even_order.1.1 even_order.1.2 even_order.1.3 \
-	even_order_verify.1.0 even_order_verify.1.1
+	even_order_verify.1.0 even_order_verify.1.1 modexp_mix.1 ring_order.1 ctx_reload_busy.1 modexp_sizes.1.1 \
+	modexp_sizes.1.2 modexp_sizes.1.3 modexp_values.1.2 modexp_limit.1.1 modexp_limit.1.2 modexp_limit.1.3
 # Curves wider than 256 bits take millions of cycles per job alone, so they run apart, and so do MODEXPs
 # with exponents of their modulus length above 1,024 bits (MODEXP_FULL_BITS)
 TOP_CI_BITS ?= 256
@@ -244,17 +244,18 @@ perf-rsa: $(TOP_BUILD)/perff/Vtb
 	test $$failed -eq 0
 
 # Build F runs. A keyed job takes hundreds of thousands of cycles, so the per-change run keeps the keyed
-# curve of secp160r1, the key errors, zeroize, even blinded scalars, an abort of entropy waits, the keyed
-# random mix, the MODEXP constant-time check, sizes and values up to 1,024 bits, bus errors and a few
-# build V tests on isk_top_f. The rest of the 256-bit runs, the MODEXPs above 1,024 bits, the other keyed
-# curves and every build V test run in test-top-long-f.
-TOP_F_RUNS ?= keyed.1.0 keyed_composite.1 blind_even.1 modexp_sizes.1.0 modexp_ct.1 kill_entropy.1 \
-	ecdh_even_order.1.0 ecdh_even_order.1.1 ecdh_even_order.1.2 modexp_values.1.1 modexp_values.1.0 \
-	pmul_even.1 keyed_random.1 key_zeroize.1 rng_abort.1 key_errors.1 modexp_bus_error.1
+# curve of secp160r1, the key errors, zeroize, SUBGROUP, an abort of entropy waits, the keyed random mix,
+# the MODEXP constant-time check, values and a bus error, and a few build V tests on isk_top_f. The rest of
+# the 256-bit runs, the MODEXPs above 1,024 bits, the other keyed curves and every build V test run in
+# test-top-long-f.
+TOP_F_RUNS ?= keyed.1.0 modexp_ct.1 ecdh_even_order.1.0 modexp_values.1.0 keyed_random.1 key_zeroize.1 \
+	rng_abort.1 key_errors.1 modexp_bus_error.1
 TOP_F_V_RUNS ?= abort.1 verify.1.0 reg_reset.1 reg_access.1 reset_first_cycle.1 em_form.1 ed_verify.1.0
-TOP_F_EXTRA_RUNS ?= modexp_sizes.1.3 modexp_sizes.1.2 modexp_sizes.1.1 modexp_values.1.2 modexp_mix.1 modexp_limit.1 \
-	modexp_abort.1 modexp_reset.1 keyed.1.2 keyed.1.1 key_slots.1 key_reset.1 rng_pause.1 sign_redraw.1 keyed_operands.1 \
-	ring_order.1 bus_error.1 reset_traffic.1 field_raw.1.0
+TOP_F_EXTRA_RUNS ?= modexp_sizes.1.3 modexp_sizes.1.2 modexp_sizes.1.1 modexp_values.1.2 modexp_mix.1 \
+	modexp_limit.1 modexp_abort.1 modexp_reset.1 keyed.1.2 keyed.1.1 key_slots.1 key_reset.1 rng_pause.1 \
+	sign_redraw.1 keyed_operands.1 ring_order.1 bus_error.1 reset_traffic.1 field_raw.1.0 keyed_composite.1 \
+	blind_even.1 modexp_sizes.1.0 kill_entropy.1 ecdh_even_order.1.1 ecdh_even_order.1.2 modexp_values.1.1 \
+	pmul_even.1
 TOP_F_LONG_RUNS ?= keyed.1.3 keyed.1.4 keyed.1.5 keyed.1.6 keyed.1.7 $(sort $(TOP_RUNS) $(TOP_EXTRA_RUNS) $(TOP_LONG_RUNS))
 
 $(TOP_BUILD)/runsf/%.log: $(TOP_BUILD)/simf/Vtb
