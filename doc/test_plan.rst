@@ -538,33 +538,35 @@ Item                       Per-change runs
 CTX_LOAD                   every run loads its curves with it;
                            ``ctx_load.1.0`` loads eight named curves
 VERIFY                     ``verify.1.0`` (secp256k1, every verify class and
-                           digest length), ``ring_order.1``,
-                           ``ctx_reload_traffic.1``, ``abort.1``; on
+                           digest length), ``ctx_reload_traffic.1``,
+                           ``abort.1``; on
                            ``isk_top_f`` ``verify.1.0`` and ``abort.1``
 KEY_CHECK                  ``verify.1.0``, ``field_raw.1.0`` and the
                            context check of ``ctx_load.1.0``, ``abort.1``,
                            ``bus_error.1`` and ``desc_error.1``
 DECOMPRESS                 ``field_raw.1.0`` (both y parities)
 FADD, FSUB, FMUL, FSQR,    ``field_raw.1.0`` (mod p and mod n); FMUL also in
-FINV, FEXP                 ``ring_order.1``, ``ctx_reload_traffic.1`` and
-                           ``bus_error.1``
-PADD, PDBL, PCHECK, PMUL,  ``field_raw.1.0``; PADD, PDBL, PMUL and PMUL2 on a
-PMUL2                      curve of even order in ``pmul_even.1``
-                           (``isk_top_f``)
+FINV, FEXP                 ``ctx_reload_traffic.1`` and ``bus_error.1``
+PADD, PDBL, PCHECK, PMUL,  ``field_raw.1.0``; on E and M contexts
+PMUL2                      ``em_raw.1.0`` and ``em_raw.1.1``
+CTX_LOAD of forms E and M  ``em_ctx_load.1.0`` and ``em_ctx_load.1.1`` (each
+                           check failing alone, then good loads)
+ED_VERIFY                  ``ed_verify.1.0`` (RFC 8032 vectors and random
+                           signatures), ``ed_verify.1.1``,
+                           ``ed_verify_mix.1``, ``ed_bus_error.1``,
+                           ``ed_abort.1``; on ``isk_top_f`` ``ed_verify.1.0``
 MODEXP                     ``modexp_sizes.1.0`` (1 to 16 words, full-length
                            exponents), ``modexp_values.1.0``,
                            ``modexp_values.1.1`` and ``modexp_bus_error.1``
-                           on both builds; ``modexp_sizes.1.1`` to
-                           ``modexp_sizes.1.3`` (17 to 64 words, short
-                           exponents), ``modexp_values.1.2`` (1,025 bits),
-                           ``modexp_mix.1``, ``modexp_limit.1.0`` to
-                           ``modexp_limit.1.4``,
+                           on ``isk_top_v``, ``modexp_values.1.0`` and
+                           ``modexp_bus_error.1`` on ``isk_top_f``;
+                           ``modexp_limit.1.0``, ``modexp_limit.1.4``,
                            ``modexp_abort.1`` and ``modexp_reset.1`` on
                            ``isk_top_v``; ``modexp_ct.1`` on ``isk_top_f``.
                            Build F runs its moduli above 1,024 bits in
                            ``test-top-long-f``
 SIGN, ECDH, KEYGEN         ``keyed.1.0`` (secp160r1), ``keyed_random.1``,
-                           ``key_zeroize.1``, ``blind_even.1``,
+                           ``key_zeroize.1``,
                            ``key_errors.1``, ``rng_abort.1`` and ``ct-short``
                            (P-256)
 undefined opcodes          0x00 and 0xFF in ``field_raw.1.0``, and in the
@@ -574,9 +576,9 @@ OK                         every run
 SIG_INVALID                ``verify.1.0`` (r or s zero, r = n, s >= n,
                            flipped signature or digest, forged signatures)
 RANGE                      ``verify.1.0`` (Q out of range), ``field_raw.1.0``,
-                           ``errlog_kinds.1``, ``modexp_values.1.0`` to
-                           ``.1.2`` (an operand byte above 4,096 bits, b not
-                           below m)
+                           ``errlog_kinds.1``, ``modexp_values.1.0`` and
+                           ``.1.1`` (an operand byte above 4,096 bits, b not
+                           below m), ``ed_verify.1.0`` (wrong lengths)
 NOT_ON_CURVE               ``verify.1.0``, ``field_raw.1.0``
 NOT_SQUARE                 ``field_raw.1.0`` draws x at random for each of
                            its DECOMPRESS jobs on secp160r1 (p = 3 mod 4), so
@@ -608,9 +610,11 @@ KEY_INVALID                ``key_errors.1`` (zero, n, wider than n, a P-521
                            key on P-256)
 SUBGROUP                   ``ecdh_even_order.1.0`` (peers of order 2, 4, 2n
                            and 4n on a curve of even order)
-MODULUS                    ``modexp_values.1.0`` to ``.1.2`` (m even, 1, 0
+MODULUS                    ``modexp_values.1.0`` and ``.1.1`` (m even, 1, 0
                            and empty), ``modexp_bus_error.1`` (with a failed
                            record write)
+FORM                       ``em_form.1`` (every opcode on every form) on
+                           both builds
 build V                    ``test-top``
 build F                    ``test-top-f``, ``ct-short``
 abort                      ``abort.1`` (both builds), ``abort_desc_read.1``,
@@ -618,7 +622,8 @@ abort                      ``abort.1`` (both builds), ``abort_desc_read.1``,
                            ``rng_abort.1``
 context reload under       ``ctx_reload_traffic.1`` (a reload of the context
 traffic                    in use, refused or waited out) and
-                           ``ctx_reload_busy.1`` (a reload of an idle valid
+                           ``ctx_reload_busy.1`` in ``test-top-long`` (a
+                           reload of an idle valid
                            context while jobs hold another), both on
                            ``isk_top_v`` only; not in the per-change run of
                            ``isk_top_f``
@@ -630,19 +635,43 @@ bus errors                 ``bus_error.1`` (operand read, result write with
                            ``isk_top_v``; not in the per-change run of
                            ``isk_top_f``
 curves of even order       ``even_order_verify.1.2`` (VERIFY, KEY_CHECK,
-                           DECOMPRESS), ``ecdh_even_order.1.0`` to ``.1.2``
-                           and
-                           ``pmul_even.1`` (``isk_top_f``)
-failure while a job waits  ``kill_entropy.1`` and ``rng_abort.1``
+                           DECOMPRESS) and ``ecdh_even_order.1.0``
+failure while a job waits  ``rng_abort.1``
 for entropy                (``isk_top_f``)
-long rings and the         ``modexp_limit.1.0`` to ``.1.3`` (limits 1 to 4)
-long-slot limit            and ``modexp_limit.1.4`` (a lowered limit),
-                           ``modexp_values.1.0`` to ``.1.2``,
-                           ``modexp_sizes``
+long rings and the         ``modexp_limit.1.0`` (limit 1) and
+long-slot limit            ``modexp_limit.1.4`` (a lowered limit),
+                           ``modexp_values.1.0`` and ``.1.1``,
+                           ``modexp_sizes.1.0``
 random mix                 ``keyed_random.1`` (``isk_top_f``); the build V
                            random mix (``random.1`` to ``random.3``) is not in
                            the per-change run
 =========================  ==================================================
+
+The per-change lists are sized so that the test command finishes within 90
+minutes on two cores. These runs were taken out of them and kept in the
+long lists, where every command, status and error path above still has a
+per-change run of its own:
+
+=================================  ==========================================
+Runs                               Now in
+=================================  ==========================================
+``modexp_mix.1``,                  ``test-top-long`` (``TOP_EXTRA_RUNS``)
+``ring_order.1``,
+``ctx_reload_busy.1``,
+``modexp_sizes.1.1`` to ``.1.3``,
+``modexp_values.1.2``,
+``modexp_limit.1.1`` to ``.1.3``
+``keyed_composite.1``,             ``test-top-long-f`` (``TOP_F_EXTRA_RUNS``)
+``blind_even.1``,
+``modexp_sizes.1.0``,
+``kill_entropy.1``,
+``ecdh_even_order.1.1`` and
+``.1.2``, ``modexp_values.1.1``,
+``pmul_even.1`` (all on
+``isk_top_f``)
+mutant rows outside                ``make mutants MUTANT_SET=all``
+``dv/mutants/per_change.txt``
+=================================  ==========================================
 
 Interrupt coalescing and the error log
 --------------------------------------
