@@ -72,6 +72,12 @@ package isk_seq_tb_pkg;
     return (imm & ~('h7 << 8)) | (int'(pick) << 8);
   endfunction
 
+  // Place the job's form in imm[5:4] and its cofactor in imm[15:8] of a PRE, as the sequencer
+  // does at issue
+  function automatic int pre_place(int imm, int form, int cofactor);
+    return (imm & ~'hff30) | ((cofactor & 'hff) << 8) | ((form & 3) << 4);
+  endfunction
+
   // Entry points
   localparam int P_HAZARD = 0, P_LOOP = 32, P_STREAM = 64, P_CTRL = 96, P_RATE = 128;
   localparam int P_FAULT = 160, P_LOAD = 192, P_MULRATE = 224, P_INDEX = 256;
@@ -730,7 +736,7 @@ package isk_seq_tb_pkg;
       end
       if (full && (op == KLD || op == KST)) imm = (imm & ~31) | (key & 31);
       if (op == SEL) imm = sel_resolve(imm, idx[0], idx[1], flags);
-      if (op == PRE) imm = (imm & ~'hff30) | ((cofactor & 'hff) << 8) | ((form & 3) << 4);
+      if (op == PRE) imm = pre_place(imm, form, cofactor);
       uses(op, imm, wr, rda, rdb);
       if (op >= MADD) res.uops++;
       va = rda ? regs[a] : 0;

@@ -733,6 +733,7 @@ module tb_isk_seq;
       r.a   = w[36:32];
       r.b   = w[31:27];
       r.imm = w[23:0];
+      if (r.op == PRE) r.imm = pre_place(r.imm, job_form[slot], job_cofactor[slot]);
       uses(r.op, r.imm & 15, r.wr, r.rda, r.rdb);
       r.port = port_of(r.op);
       r.t_present = -1;
