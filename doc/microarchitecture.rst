@@ -300,6 +300,15 @@ step every six cycles, so a product of ``nw`` words occupies its phase for
 ``2 nw ceil(nw/4)`` turns. Each phase holds a running product and one waiting
 product, each with its own operand buffers.
 
+The lane's phase control (``isk_mmul_phase``) holds the state of the six
+phases, the cached modulus tags and the load queue. It accepts products,
+issues their operand reads and modulus fetches, and decides and registers the
+step of the phase in turn. The lane itself (``isk_mmul_lane``) keeps the
+operand and modulus buffers, selects the step's operands and passes the step
+through the array (``isk_mmul_array``), the quotient path (``isk_mmul_mi``)
+and the output stage (``isk_mmul_out``). It also shares the operand memory
+ports with long mode.
+
 A lane binds a new product to a phase when it accepts it, and reads the sources
 of its waiting products one beat per cycle in accept order. It takes the first
 free phase, idle ones first, counting from the phase whose turn comes as the
@@ -1042,7 +1051,10 @@ A long context takes a micro-op into a queue of two whenever the queue has
 room, so ``long_ready`` falls only in a cycle in which it takes one, and the
 next product can be offered the cycle the previous one is accepted. The
 context runs one micro-op at a time in accept order. LBIND keeps m', N and
-the ``WHOLE`` bit. The context keeps the rows of m in flops (16 rows for long
+the ``WHOLE`` bit. The operand memory transfers of LBIND, LMVI and LMVO run in
+``isk_mmul_lmove``, which masks the words of LMVI from N up and passes the
+rows of LMVO through a four-entry buffer, so that store reads never wait for
+the write grant. The context keeps the rows of m in flops (16 rows for long
 context 0, 4 for long context 1) and refreshes them on every store write to
 value 0, so m must be value 0 of the region. Neither a product, a doubling nor
 the output stage reads m from the store.

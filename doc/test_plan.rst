@@ -1249,7 +1249,9 @@ microcode) are applied at the matching line nearest the one drawn, so they
 follow edits above them, and a row whose text is gone is reported as such.
 A row whose line moved into a sub-unit when its module was split names the
 sub-unit's file and the line there. M11 and M80 moved to
-``rtl/isk_seq_score.v``.
+``rtl/isk_seq_score.v``, and M03 to ``rtl/isk_mmul_phase.v``, where its line
+now assigns the phase unit's output instead of declaring a wire. The fault
+is the same.
 
 Build F
 -------

@@ -337,49 +337,49 @@ module isk_mmul_lctx #(
       (row_reg[3:0] == seed_row) ? seed_value : {ROW_W{1'b0}};
   assign row_wr_carry = dbl_write ? out_diff : {ROW_W{1'b0}};
 
-  // Operand memory reads of LBIND and LMVI
-  reg [4:0] rd_issue_reg;
-  reg [4:0] rd_back_reg;
-  wire rd_active = (state_reg == ST_BIND && rd_issue_reg == 5'd0) ||
-      (state_reg == ST_MVI && !rd_issue_reg[4]);
-  assign m_rd_valid = rd_active;
-  assign m_rd_reg   = cur_srca_reg + {{(REG_IDX_W - 3) {1'b0}}, rd_issue_reg[3:1]};
-  assign m_rd_beat  = {{(BEAT_IDX_W - 1) {1'b0}}, rd_issue_reg[0]};
-  assign m_rd_final = state_reg == ST_BIND || rd_issue_reg[0];
-  wire                rd_take = m_rd_valid && m_rd_ready;
+  // Operand memory moves of LBIND, LMVI and LMVO
+  wire [4:0] mvi_back;
+  wire [ROW_W-1:0] mvi_row;
+  wire mvi_high;
+  wire mvo_issue;
+  wire mvo_done;
 
-  // Mask words from N up and look for them
-  reg     [ROW_W-1:0] mvi_row;
-  reg                 mvi_high;
-  reg     [      6:0] word_index;
-  integer             w;
-  always @* begin
-    mvi_row  = m_rd_rsp_data;
-    mvi_high = 1'b0;
-    for (w = 0; w < 4; w = w + 1) begin
-      word_index = {1'b0, rd_back_reg[3:0], w[1:0]};
-      if (word_index >= nw_reg) begin
-        mvi_row[w*WORD_W+:WORD_W] = {WORD_W{1'b0}};
-        mvi_high = mvi_high || m_rd_rsp_data[w*WORD_W+:WORD_W] != {WORD_W{1'b0}};
-      end
-    end
-  end
-
-  // LMVO beats through a four-entry buffer, so that reads never wait for the write grant
-  reg [ROW_W-1:0] mvo_buf_reg[0:3];
-  reg [1:0] mvo_wr_ptr_reg;
-  reg [1:0] mvo_rd_ptr_reg;
-  reg [2:0] mvo_fill_reg;
-  reg mvo_flight_reg;
-  reg [4:0] mvo_sent_reg;
-  wire mvo_issue = state_reg == ST_MVO && !row_reg[4] && row_reg[3:0] <= last_row &&
-      (mvo_fill_reg + {2'b00, mvo_flight_reg}) < 3'd3;
-  wire mvo_pop = m_wr_valid && m_wr_ready;
-  assign m_wr_valid = state_reg == ST_MVO && mvo_fill_reg != 3'd0;
-  assign m_wr_reg   = cur_dst_reg + {{(REG_IDX_W - 3) {1'b0}}, mvo_sent_reg[3:1]};
-  assign m_wr_beat  = {{(BEAT_IDX_W - 1) {1'b0}}, mvo_sent_reg[0]};
-  assign m_wr_final = mvo_sent_reg[0] || mvo_sent_reg[3:0] == last_row;
-  assign m_wr_data  = mvo_buf_reg[mvo_rd_ptr_reg];
+  isk_mmul_lmove #(
+      .WORD_W    (WORD_W),
+      .REG_IDX_W (REG_IDX_W),
+      .BEAT_IDX_W(BEAT_IDX_W)
+  ) u_move (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (queue_pop),
+      .run_bind      (state_reg == ST_BIND),
+      .run_mvi       (state_reg == ST_MVI),
+      .run_mvo       (state_reg == ST_MVO),
+      .nw            (nw_reg),
+      .last_row      (last_row),
+      .row           (row_reg),
+      .srca          (cur_srca_reg),
+      .dst           (cur_dst_reg),
+      .mvi_back      (mvi_back),
+      .mvi_row       (mvi_row),
+      .mvi_high      (mvi_high),
+      .mvo_issue     (mvo_issue),
+      .mvo_done      (mvo_done),
+      .st_rdata      (st_rdata),
+      .m_rd_valid    (m_rd_valid),
+      .m_rd_ready    (m_rd_ready),
+      .m_rd_reg      (m_rd_reg),
+      .m_rd_beat     (m_rd_beat),
+      .m_rd_final    (m_rd_final),
+      .m_rd_rsp_valid(m_rd_rsp_valid),
+      .m_rd_rsp_data (m_rd_rsp_data),
+      .m_wr_valid    (m_wr_valid),
+      .m_wr_ready    (m_wr_ready),
+      .m_wr_reg      (m_wr_reg),
+      .m_wr_beat     (m_wr_beat),
+      .m_wr_data     (m_wr_data),
+      .m_wr_final    (m_wr_final)
+  );
 
   // Store port
   always @* begin
@@ -389,9 +389,9 @@ module isk_mmul_lctx #(
     st_wdata = {ROW_W{1'b0}};
     case (state_reg)
       ST_MVI: begin
-        st_en    = m_rd_rsp_valid && !rd_back_reg[4] && rd_back_reg[3:0] <= last_row;
+        st_en    = m_rd_rsp_valid && !mvi_back[4] && mvi_back[3:0] <= last_row;
         st_we    = 1'b1;
-        st_row   = value_row(nw_reg, cur_dst_reg, rd_back_reg[3:0]);
+        st_row   = value_row(nw_reg, cur_dst_reg, mvi_back[3:0]);
         st_wdata = mvi_row;
       end
       ST_MVO:  st_en = mvo_issue;
@@ -474,13 +474,6 @@ module isk_mmul_lctx #(
       b_fetch_reg    <= 1'b0;
       history_reg    <= 5'd0;
       feed_valid_reg <= 1'b0;
-      rd_issue_reg   <= 5'd0;
-      rd_back_reg    <= 5'd0;
-      mvo_wr_ptr_reg <= 2'd0;
-      mvo_rd_ptr_reg <= 2'd0;
-      mvo_fill_reg   <= 3'd0;
-      mvo_flight_reg <= 1'b0;
-      mvo_sent_reg   <= 5'd0;
     end else begin
       done_valid <= 1'b0;
       feed_valid_reg <= 1'b0;
@@ -511,16 +504,12 @@ module isk_mmul_lctx #(
             chunk_reg <= 4'd0;
             ibase_reg <= {POS_W{1'b0}};
             b_fresh_reg <= 1'b0;
-            rd_issue_reg <= 5'd0;
-            rd_back_reg <= 5'd0;
-            mvo_sent_reg <= 5'd0;
             count_reg <= (start_state == ST_SEED) ? RMOD_DOUBLINGS : nw_reg;
           end
         end
 
         // Read m' and the word count
         ST_BIND: begin
-          if (rd_take) rd_issue_reg <= 5'd1;
           if (m_rd_rsp_valid) begin
             mprime_reg <= m_rd_rsp_data[WORD_W-1:0];
             nw_reg     <= m_rd_rsp_data[WORD_W+`ISK_LNW_W-1:WORD_W];
@@ -531,28 +520,16 @@ module isk_mmul_lctx #(
 
         // Read all sixteen beats, keep rows below N
         ST_MVI: begin
-          if (rd_take) rd_issue_reg <= rd_issue_reg + 1'b1;
           if (m_rd_rsp_valid) begin
-            rd_back_reg <= rd_back_reg + 1'b1;
             if (mvi_high) flag_reg <= 1'b1;
-            if (rd_back_reg == 5'd15) state_reg <= ST_WAIT;
+            if (mvi_back == 5'd15) state_reg <= ST_WAIT;
           end
         end
 
         // Write the value's rows, one beat each
         ST_MVO: begin
           if (mvo_issue) row_reg <= row_reg + 1'b1;
-          mvo_flight_reg <= mvo_issue;
-          if (mvo_flight_reg) begin
-            mvo_buf_reg[mvo_wr_ptr_reg] <= st_rdata;
-            mvo_wr_ptr_reg <= mvo_wr_ptr_reg + 1'b1;
-          end
-          if (mvo_pop) begin
-            mvo_rd_ptr_reg <= mvo_rd_ptr_reg + 1'b1;
-            mvo_sent_reg   <= mvo_sent_reg + 1'b1;
-            if (mvo_sent_reg[3:0] == last_row) state_reg <= ST_WAIT;
-          end
-          mvo_fill_reg <= mvo_fill_reg + {2'b00, mvo_flight_reg} - {2'b00, mvo_pop};
+          if (mvo_done) state_reg <= ST_WAIT;
         end
 
         // Read a row, then write it

@@ -11,8 +11,10 @@ rtl/isk_mmul_mi.v
 rtl/isk_mmul_out.v
 rtl/isk_mmul_tacc.v
 rtl/isk_mmul_lrow.v
+rtl/isk_mmul_lmove.v
 rtl/isk_mmul_lctx.v
 rtl/isk_mmul_long.v
+rtl/isk_mmul_phase.v
 rtl/isk_mmul_lane.v
 rtl/isk_mmul.v
 rtl/isk_ctx_store.v

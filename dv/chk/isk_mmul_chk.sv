@@ -182,7 +182,7 @@ bind isk_mmul_lane isk_mmul_chk #(
     .rst_n         (rst_n),
     .s_uop_valid   (s_uop_valid && !s_uop_long),
     .s_uop_ready   (s_uop_ready),
-    .accept_taken  (nxt_valid_reg[pick_phase]),
+    .accept_taken  (u_phase.nxt_valid_reg[pick_phase]),
     .m_mod_valid   (m_mod_valid),
     .m_mod_ready   (m_mod_ready),
     .m_mod_ctx     (m_mod_ctx),
@@ -203,13 +203,13 @@ bind isk_mmul_lane isk_mmul_chk #(
     .m_wr_data     (ec_wr_data),
     .m_wr_final    (ec_wr_final),
     .m_done_valid  (ec_done_valid),
-    .dec_phase     (dec_phase_reg),
+    .dec_phase     (u_phase.dec_phase_reg),
     .lane_empty    (lane_empty),
     .step_issue    (issue_run || issue_start),
     .step_start    (issue_start),
     .step_credit   (credit_take),
     .credit_ok     (credit_ok),
-    .load_fill     (lq_fill_reg)
+    .load_fill     (u_phase.lq_fill_reg)
 );
 
 // Long context checker

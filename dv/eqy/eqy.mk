@@ -38,11 +38,21 @@ SPLIT_SEQ_MMUL_FILES := isk_seq_job.v isk_mmul_lane.v isk_mmul_lctx.v
 SPLIT_SEQ_MMUL_BUILD := $(BUILD)/eqy-split
 
 # Proofs: eqy file and the top module's parameters in both copies
-SPLIT_SEQ_MMUL_IDS := seq_job_v seq_job_f
+SPLIT_SEQ_MMUL_IDS := seq_job_v seq_job_f lctx_0 lctx_1 lane lane_reduced
 SPLIT_EQY_seq_job_v := dv/eqy/split/seq_job.eqy
 SPLIT_PARAMS_seq_job_v := -G FULL_BUILD=0
 SPLIT_EQY_seq_job_f := dv/eqy/split/seq_job.eqy
 SPLIT_PARAMS_seq_job_f := -G FULL_BUILD=1
+# long contexts 0 and 1 as isk_mmul_long builds them; the other parameters are the product's defaults
+SPLIT_EQY_lctx_0 := dv/eqy/split/lctx.eqy
+SPLIT_PARAMS_lctx_0 := -G LCTX=0 -G MC_ROWS=16
+SPLIT_EQY_lctx_1 := dv/eqy/split/lctx.eqy
+SPLIT_PARAMS_lctx_1 := -G LCTX=1 -G MC_ROWS=4
+# the lane at the product's size (its defaults), and at the reduced size of the lane layout
+SPLIT_EQY_lane := dv/eqy/split/lane.eqy
+SPLIT_PARAMS_lane :=
+SPLIT_EQY_lane_reduced := dv/eqy/split/lane.eqy
+SPLIT_PARAMS_lane_reduced := -G WORD_W=8 -G CHUNK_WORDS=4 -G MAX_WORDS=4
 
 SPLIT_SEQ_MMUL_RESULTS = $(SPLIT_SEQ_MMUL_IDS:%=$(SPLIT_SEQ_MMUL_BUILD)/%/result)
 

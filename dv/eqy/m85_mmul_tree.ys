@@ -4,14 +4,14 @@
 # instance becomes its own module at the parameters of its lane. The trees are
 # combinational and are compared port to port. Identical cells on the same inputs are
 # merged, and any output pair left apart goes to SAT.
-read_slang -I gold --keep-hierarchy gold/isk_mmul_tree.v gold/isk_mmul_mi.v gold/isk_mmul_array.v gold/isk_mmul_out.v gold/isk_ram_sp.v gold/isk_mmul_tacc.v gold/isk_mmul_lrow.v gold/isk_mmul_lctx.v gold/isk_mmul_long.v gold/isk_mmul_lane.v gold/isk_mmul.v --top isk_mmul
+read_slang -I gold --keep-hierarchy gold/isk_mmul_tree.v gold/isk_mmul_mi.v gold/isk_mmul_array.v gold/isk_mmul_out.v gold/isk_ram_sp.v gold/isk_mmul_tacc.v gold/isk_mmul_lrow.v gold/isk_mmul_lmove.v gold/isk_mmul_lctx.v gold/isk_mmul_long.v gold/isk_mmul_phase.v gold/isk_mmul_lane.v gold/isk_mmul.v --top isk_mmul
 hierarchy -top isk_mmul
 proc
 rename -hide */w:* */x:* %d
 opt_clean -purge
 design -stash gold
 
-read_slang -I gate --keep-hierarchy gate/isk_mmul_tree.v gate/isk_mmul_mi.v gate/isk_mmul_array.v gate/isk_mmul_out.v gate/isk_ram_sp.v gate/isk_mmul_tacc.v gate/isk_mmul_lrow.v gate/isk_mmul_lctx.v gate/isk_mmul_long.v gate/isk_mmul_lane.v gate/isk_mmul.v --top isk_mmul
+read_slang -I gate --keep-hierarchy gate/isk_mmul_tree.v gate/isk_mmul_mi.v gate/isk_mmul_array.v gate/isk_mmul_out.v gate/isk_ram_sp.v gate/isk_mmul_tacc.v gate/isk_mmul_lrow.v gate/isk_mmul_lmove.v gate/isk_mmul_lctx.v gate/isk_mmul_long.v gate/isk_mmul_phase.v gate/isk_mmul_lane.v gate/isk_mmul.v --top isk_mmul
 hierarchy -top isk_mmul
 proc
 rename -hide */w:* */x:* %d

@@ -11,8 +11,8 @@ GATE_RTL_isk_seq := rtl/isk_rr_arb.v rtl/isk_ucode_rom.v rtl/isk_ucode_entry.v r
 	rtl/isk_seq_score.v rtl/isk_seq_job.v rtl/isk_seq_popcount.v rtl/isk_seq_events.v rtl/isk_seq_bind.v \
 	rtl/isk_seq_start.v rtl/isk_seq_arb.v rtl/isk_seq_port.v rtl/isk_seq_issue.v rtl/isk_seq.v
 GATE_RTL_isk_mmul_lane := rtl/isk_ram_sp.v rtl/isk_mmul_tree.v rtl/isk_mmul_mi.v rtl/isk_mmul_array.v \
-	rtl/isk_mmul_out.v rtl/isk_mmul_tacc.v rtl/isk_mmul_lrow.v rtl/isk_mmul_lctx.v rtl/isk_mmul_long.v \
-	rtl/isk_mmul_lane.v
+	rtl/isk_mmul_out.v rtl/isk_mmul_tacc.v rtl/isk_mmul_lrow.v rtl/isk_mmul_lmove.v rtl/isk_mmul_lctx.v \
+	rtl/isk_mmul_long.v rtl/isk_mmul_phase.v rtl/isk_mmul_lane.v
 # The RAM wrapper is also instantiated outside the units, so the top-level run keeps its RTL
 GATE_SHARED_RTL := rtl/isk_ram_sp.v
 # Models of the platform macros that a unit's netlist holds

@@ -65,7 +65,7 @@ unit_test() {
   case $base in
     isk_rr_arb) echo test-seq ;;
     isk_ram_sp) echo test-opm ;;
-    isk_mmul_long | isk_mmul_lctx | isk_mmul_tacc | isk_mmul_lrow) echo test-mmul-long ;;
+    isk_mmul_long | isk_mmul_lctx | isk_mmul_lmove | isk_mmul_tacc | isk_mmul_lrow) echo test-mmul-long ;;
     isk_scal_full | isk_scal_ent | isk_scal_rng | isk_scal_mul | isk_scal_regular) echo test-scal-f ;;
     isk_top_v) echo build/top/runs/reg_access.1.log ;;
     isk_core | isk_top_f | isk_ucode_entry) echo build/top/runsf/key_errors.1.log ;;

@@ -12,8 +12,10 @@ export VERILOG_FILES = $(ISK_ROOT)/rtl/isk_ram_sp.v \
 	$(ISK_ROOT)/rtl/isk_mmul_out.v \
 	$(ISK_ROOT)/rtl/isk_mmul_tacc.v \
 	$(ISK_ROOT)/rtl/isk_mmul_lrow.v \
+	$(ISK_ROOT)/rtl/isk_mmul_lmove.v \
 	$(ISK_ROOT)/rtl/isk_mmul_lctx.v \
 	$(ISK_ROOT)/rtl/isk_mmul_long.v \
+	$(ISK_ROOT)/rtl/isk_mmul_phase.v \
 	$(ISK_ROOT)/rtl/isk_mmul_lane.v
 export VERILOG_INCLUDE_DIRS = $(ISK_ROOT)/rtl
 export VERILOG_DEFINES = -D ISK_ASAP7_MACROS

@@ -5,7 +5,8 @@ FORMAL_MMUL_TASKS := digit array mi cios_low cios cios_bound control cover lane 
 FORMAL_MMUL_TIMEOUT ?= 420
 FORMAL_MMUL_PRODUCT_SRC := dv/formal/mmul/isk_mmul_formal_pkg.sv dv/formal/mmul/isk_mmul_product_check.sv
 FORMAL_MMUL_LONG_SRC := $(addprefix rtl/,isk_mmul_tree.v isk_mmul_mi.v isk_mmul_array.v isk_mmul_out.v \
-	isk_ram_sp.v isk_mmul_tacc.v isk_mmul_lrow.v isk_mmul_lctx.v isk_mmul_long.v isk_mmul_lane.v) \
+	isk_ram_sp.v isk_mmul_tacc.v isk_mmul_lrow.v isk_mmul_lmove.v isk_mmul_lctx.v isk_mmul_long.v \
+	isk_mmul_phase.v isk_mmul_lane.v) \
 	dv/formal/mmul/isk_mmul_long_formal.sv dv/formal/mmul/isk_mmul_long_sim.sv
 
 FORMAL += formal-mmul

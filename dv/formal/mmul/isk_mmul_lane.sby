@@ -88,11 +88,11 @@ cios_low: read_slang isk_mmul_formal_pkg.sv isk_mmul_cios_model.sv isk_mmul_cios
 cios: read_slang isk_mmul_formal_pkg.sv isk_mmul_cios_model.sv isk_mmul_cios_formal.sv --top isk_mmul_cios_formal -G PART=1
 cios_bound: read_slang isk_mmul_formal_pkg.sv isk_mmul_cios_model.sv isk_mmul_cios_formal.sv --top isk_mmul_cios_formal -G PART=2
 cios_model: prep -top isk_mmul_cios_formal
-control_model: read_slang -I . isk_mmul_tree.v isk_mmul_mi.v isk_mmul_array.v isk_mmul_out.v isk_ram_sp.v isk_mmul_tacc.v isk_mmul_lrow.v isk_mmul_lctx.v isk_mmul_long.v isk_mmul_lane.v isk_mmul_cios_model.sv isk_mmul_lane_formal.sv --top isk_mmul_lane_formal -G DATA_CHECKS=0
-lane_model: read_slang -I . isk_mmul_tree.v isk_mmul_mi.v isk_mmul_array.v isk_mmul_out.v isk_ram_sp.v isk_mmul_tacc.v isk_mmul_lrow.v isk_mmul_lctx.v isk_mmul_long.v isk_mmul_lane.v isk_mmul_cios_model.sv isk_mmul_lane_formal.sv --top isk_mmul_lane_formal
+control_model: read_slang -I . isk_mmul_tree.v isk_mmul_mi.v isk_mmul_array.v isk_mmul_out.v isk_ram_sp.v isk_mmul_tacc.v isk_mmul_lrow.v isk_mmul_lmove.v isk_mmul_lctx.v isk_mmul_long.v isk_mmul_phase.v isk_mmul_lane.v isk_mmul_cios_model.sv isk_mmul_lane_formal.sv --top isk_mmul_lane_formal -G DATA_CHECKS=0
+lane_model: read_slang -I . isk_mmul_tree.v isk_mmul_mi.v isk_mmul_array.v isk_mmul_out.v isk_ram_sp.v isk_mmul_tacc.v isk_mmul_lrow.v isk_mmul_lmove.v isk_mmul_lctx.v isk_mmul_long.v isk_mmul_phase.v isk_mmul_lane.v isk_mmul_cios_model.sv isk_mmul_lane_formal.sv --top isk_mmul_lane_formal
 control_model: prep -top isk_mmul_lane_formal
 lane_model: prep -top isk_mmul_lane_formal
-long_model: read_slang -I . isk_mmul_tree.v isk_mmul_mi.v isk_mmul_array.v isk_mmul_out.v isk_ram_sp.v isk_mmul_tacc.v isk_mmul_lrow.v isk_mmul_lctx.v isk_mmul_long.v isk_mmul_lane.v isk_mmul_long_formal.sv --top isk_mmul_long_formal
+long_model: read_slang -I . isk_mmul_tree.v isk_mmul_mi.v isk_mmul_array.v isk_mmul_out.v isk_ram_sp.v isk_mmul_tacc.v isk_mmul_lrow.v isk_mmul_lmove.v isk_mmul_lctx.v isk_mmul_long.v isk_mmul_phase.v isk_mmul_lane.v isk_mmul_long_formal.sv --top isk_mmul_long_formal
 long_model: prep -top isk_mmul_long_formal
 # Map the phase and step arrays to flip-flops, as for the ring proof
 memory_map
@@ -102,12 +102,14 @@ rtl/isk_defs.vh
 rtl/isk_ram_sp.v
 rtl/isk_mmul_tacc.v
 rtl/isk_mmul_lrow.v
+rtl/isk_mmul_lmove.v
 rtl/isk_mmul_lctx.v
 rtl/isk_mmul_long.v
 rtl/isk_mmul_tree.v
 rtl/isk_mmul_mi.v
 rtl/isk_mmul_array.v
 rtl/isk_mmul_out.v
+rtl/isk_mmul_phase.v
 rtl/isk_mmul_lane.v
 dv/formal/mmul/isk_mmul_digit_formal.sv
 dv/formal/mmul/isk_mmul_array_formal.sv

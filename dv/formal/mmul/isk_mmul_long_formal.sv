@@ -381,6 +381,6 @@ module isk_mmul_long_formal #(
 
   a_quiet :
   assert property (@(posedge clk) !(rst_n && (m_wr_valid || m_mod_valid ||
-      (lane_busy && !dut.s1_long_reg))));
+      (lane_busy && !dut.s1_long))));
 
 endmodule

@@ -173,7 +173,7 @@ module tb_isk_mmul;
     m_mod_mprime <= tab_mprime[m_mod_ctx][m_mod_msel];
     if (s_uop_valid && s_uop_ready) begin
       accept_cycle = cycle;
-      accept_phase = dut.g_lane[0].u_lane.dec_phase_reg;
+      accept_phase = dut.g_lane[0].u_lane.u_phase.dec_phase_reg;
       accept_pick  = dut.g_lane[0].u_lane.pick_phase;
     end
     if (|lane_busy) begin
@@ -424,19 +424,19 @@ module tb_isk_mmul;
   function automatic void show_lanes();
     $display(
         "lane 0: next %b%b%b%b%b%b read %b%b%b%b%b%b fetch %b%b%b%b%b%b run %b%b%b%b%b%b queue %0d",
-        dut.g_lane[0].u_lane.nxt_valid_reg[0], dut.g_lane[0].u_lane.nxt_valid_reg[1],
-        dut.g_lane[0].u_lane.nxt_valid_reg[2], dut.g_lane[0].u_lane.nxt_valid_reg[3],
-        dut.g_lane[0].u_lane.nxt_valid_reg[4], dut.g_lane[0].u_lane.nxt_valid_reg[5],
-        dut.g_lane[0].u_lane.nxt_read_wait_reg[0], dut.g_lane[0].u_lane.nxt_read_wait_reg[1],
-        dut.g_lane[0].u_lane.nxt_read_wait_reg[2], dut.g_lane[0].u_lane.nxt_read_wait_reg[3],
-        dut.g_lane[0].u_lane.nxt_read_wait_reg[4], dut.g_lane[0].u_lane.nxt_read_wait_reg[5],
-        dut.g_lane[0].u_lane.nxt_fetch_wait_reg[0], dut.g_lane[0].u_lane.nxt_fetch_wait_reg[1],
-        dut.g_lane[0].u_lane.nxt_fetch_wait_reg[2], dut.g_lane[0].u_lane.nxt_fetch_wait_reg[3],
-        dut.g_lane[0].u_lane.nxt_fetch_wait_reg[4], dut.g_lane[0].u_lane.nxt_fetch_wait_reg[5],
-        dut.g_lane[0].u_lane.cur_valid_reg[0], dut.g_lane[0].u_lane.cur_valid_reg[1],
-        dut.g_lane[0].u_lane.cur_valid_reg[2], dut.g_lane[0].u_lane.cur_valid_reg[3],
-        dut.g_lane[0].u_lane.cur_valid_reg[4], dut.g_lane[0].u_lane.cur_valid_reg[5],
-        dut.g_lane[0].u_lane.lq_fill_reg);
+        dut.g_lane[0].u_lane.u_phase.nxt_valid_reg[0], dut.g_lane[0].u_lane.u_phase.nxt_valid_reg[1],
+        dut.g_lane[0].u_lane.u_phase.nxt_valid_reg[2], dut.g_lane[0].u_lane.u_phase.nxt_valid_reg[3],
+        dut.g_lane[0].u_lane.u_phase.nxt_valid_reg[4], dut.g_lane[0].u_lane.u_phase.nxt_valid_reg[5],
+        dut.g_lane[0].u_lane.u_phase.nxt_read_wait_reg[0], dut.g_lane[0].u_lane.u_phase.nxt_read_wait_reg[1],
+        dut.g_lane[0].u_lane.u_phase.nxt_read_wait_reg[2], dut.g_lane[0].u_lane.u_phase.nxt_read_wait_reg[3],
+        dut.g_lane[0].u_lane.u_phase.nxt_read_wait_reg[4], dut.g_lane[0].u_lane.u_phase.nxt_read_wait_reg[5],
+        dut.g_lane[0].u_lane.u_phase.nxt_fetch_wait_reg[0], dut.g_lane[0].u_lane.u_phase.nxt_fetch_wait_reg[1],
+        dut.g_lane[0].u_lane.u_phase.nxt_fetch_wait_reg[2], dut.g_lane[0].u_lane.u_phase.nxt_fetch_wait_reg[3],
+        dut.g_lane[0].u_lane.u_phase.nxt_fetch_wait_reg[4], dut.g_lane[0].u_lane.u_phase.nxt_fetch_wait_reg[5],
+        dut.g_lane[0].u_lane.u_phase.cur_valid_reg[0], dut.g_lane[0].u_lane.u_phase.cur_valid_reg[1],
+        dut.g_lane[0].u_lane.u_phase.cur_valid_reg[2], dut.g_lane[0].u_lane.u_phase.cur_valid_reg[3],
+        dut.g_lane[0].u_lane.u_phase.cur_valid_reg[4], dut.g_lane[0].u_lane.u_phase.cur_valid_reg[5],
+        dut.g_lane[0].u_lane.u_phase.lq_fill_reg);
     $display("lane 0: credit %0d fill %0d wr_valid %b", dut.g_lane[0].u_lane.u_out.credit_reg,
              dut.g_lane[0].u_lane.u_out.fill_reg, m_wr_valid);
   endfunction

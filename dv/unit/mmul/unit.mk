@@ -2,8 +2,8 @@
 
 MMUL_BUILD := $(BUILD)/mmul
 MMUL_RTL := rtl/isk_ram_sp.v rtl/isk_mmul_tree.v rtl/isk_mmul_mi.v rtl/isk_mmul_array.v rtl/isk_mmul_out.v \
-	rtl/isk_mmul_tacc.v rtl/isk_mmul_lrow.v rtl/isk_mmul_lctx.v rtl/isk_mmul_long.v \
-	rtl/isk_mmul_lane.v rtl/isk_mmul.v
+	rtl/isk_mmul_tacc.v rtl/isk_mmul_lrow.v rtl/isk_mmul_lmove.v rtl/isk_mmul_lctx.v rtl/isk_mmul_long.v \
+	rtl/isk_mmul_phase.v rtl/isk_mmul_lane.v rtl/isk_mmul.v
 MMUL_SRC := $(MMUL_RTL) dv/chk/isk_mmul_chk.sv dv/unit/mmul/tb_isk_mmul.sv
 MMUL_LANE_SRC := $(filter-out rtl/isk_mmul.v,$(MMUL_RTL)) dv/chk/isk_mmul_chk.sv dv/unit/mmul/tb_isk_mmul_lane.sv
 
