@@ -1096,6 +1096,25 @@ On ``rtl/`` tree 8e372444 a copy of the harness whose bound on the watched
 MUL job's lost cycles was two below the true one failed its induction step
 with bitwuzla, so the engine does not pass that task vacuously.
 
+``make eqy-split`` proves with eqy that ``isk_seq_job``, ``isk_mmul_lctx``
+and ``isk_mmul_lane`` equal their RTL at the commit before they were split
+into sub-units. The gold copy takes the three files of that commit with
+``git show``, and the gate copy is the current RTL. The job context is proven
+in both builds, the long context as long contexts 0 and 1, and the lane at
+the product's size and at the size of the lane layout (8-bit words in
+four-word chunks, four-word moduli). Modules that are the same in both copies
+stay black boxes: the row engine in the long context, and the array, the
+quotient path, the output stage and long mode in the lane. The target is not
+part of ``make formal``. It proves the split alone, so it fails once the
+logic of these modules changes on purpose.
+
+With three proofs at a time beside other jobs, at a load of about 25 on eight
+cores, the run took 713 s. The product-size lane took 700 s, the reduced lane
+115 s, long contexts 0 and 1 took 179 s and 106 s, and the job context 178 s
+in build V and 181 s in build F. A copy of ``isk_seq_score.v`` with the
+partial writer's completion inverted, and a copy of ``isk_mmul_lmove.v``
+that lets the LMVO buffer take a fourth row in flight, each failed its proof.
+
 Mutants
 ~~~~~~~
 

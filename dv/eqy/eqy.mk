@@ -37,8 +37,8 @@ SPLIT_SEQ_MMUL_REV := 42540f9730e604be60919b1078c048ab93c691b6
 SPLIT_SEQ_MMUL_FILES := isk_seq_job.v isk_mmul_lane.v isk_mmul_lctx.v
 SPLIT_SEQ_MMUL_BUILD := $(BUILD)/eqy-split
 
-# Proofs: eqy file and the top module's parameters in both copies
-SPLIT_SEQ_MMUL_IDS := seq_job_v seq_job_f lctx_0 lctx_1 lane lane_reduced
+# Proofs, longest first: eqy file and the top module's parameters in both copies
+SPLIT_SEQ_MMUL_IDS := lane lane_reduced lctx_0 lctx_1 seq_job_v seq_job_f
 SPLIT_EQY_seq_job_v := dv/eqy/split/seq_job.eqy
 SPLIT_PARAMS_seq_job_v := -G FULL_BUILD=0
 SPLIT_EQY_seq_job_f := dv/eqy/split/seq_job.eqy

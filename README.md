@@ -108,6 +108,7 @@ error path. Set `BUILD` to use another build folder.
 | `make ct-rsa`, `make ct-rsa-directed`, `make ct-rsa-report` | build F's MODEXP over 100 random m, b and e at 1,024 and at 2,048 bits in shards, the directed exponents of `dv/tests/cases/ct_modexp.txt`, and the merge of the committed results | about 40 CPU seconds per 1,024-bit job and 150 per 2,048-bit job, so 4 CPU hours for the 100 at 2,048 bits | no |
 | `make coverage` | line, branch, cover-point and microcode-word coverage | about two hours, most of it the two sequencer unit compiles | no |
 | `make formal-seq` | the sequencer's issue order and bounded grant by induction, with free job contexts | about 12 minutes, a minute or so per proof task; one cover task fails | no |
+| `make eqy-split` | eqy proofs that `isk_seq_job`, `isk_mmul_lctx` and `isk_mmul_lane` equal their RTL before they were split into sub-units, at the product's parameters in both builds and for the lane also at the layout's reduced size | about 12 minutes at `JOBS=3` beside other jobs | no |
 | `make syn-lane`, `make synth` | one multiplier lane, and each whole build, synthesized and timed on ASAP7 | about 45 minutes, and about an hour per build | no |
 | `make pnr UNIT=<unit>`, `make pnr-report` | the layout of `isk_dma`, `isk_ring`, `isk_seq` or `isk_mmul`, and its report; `PNR_SEQ_SLOTS=4` lays the sequencer out flat at four job slots | 1 to 2.5 hours per unit | no |
 | `make test-gate`, `make test-gate-top` | the gate-level reset test of each unit's netlist in Icarus, and one top-level run with a unit's netlist in place of its RTL; `PNR_SEQ_SLOTS=4` tests the sequencer's four-slot netlist and `PNR_LANE_REDUCED=1` the lane of the multiplier's layout | 10 to 20 minutes per unit | no |
