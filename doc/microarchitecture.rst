@@ -1175,6 +1175,32 @@ STORE, ``LONG``        long store engine, 17 register read beats,
                        ``ceil((n + a mod 16) / 16)`` write beats
 =====================  =====================================================
 
+Staging clear
+^^^^^^^^^^^^^
+
+The staging RAMs keep the last long operand they held, which can be a
+MODEXP's secret exponent. In build F the engine therefore clears both RAMs
+after every long load. Once the last of the 24 register beats is written, a
+walker writes zero to one row of both RAMs per cycle, 16 cycles in all, and
+only then does the load report done. The walker also runs after reset and
+after each ``zeroize`` pulse that ``isk_regs`` sends for ``ZEROIZE`` in
+``KEY_CTRL``. A zeroize that arrives during a load is served by that load's
+own walk.
+
+The walker uses the RAM wrapper's one port and runs only between loads. The
+next long load waits in the queue until the walk has ended, so a walk delays
+it by at most 16 cycles and never changes the order of the queue. Every long
+load takes the same 16 extra cycles whatever its value, so MODEXP's cycle
+count still depends only on its lengths. Build V has no walker, and the RAMs
+keep their last contents there.
+
+``isk_dma_lrd_chk`` models both RAMs from their write port, since the flop
+and macro branches of ``isk_ram_sp`` cannot be read alike. A row is unknown
+until its first write. In build F it asserts that every row is known and zero
+whenever the engine is idle and whenever a long load reports done. A job's
+completion record follows the done of its last long load, so none of its
+operand bytes is left in the RAMs when the record is written.
+
 Long modulus check
 ~~~~~~~~~~~~~~~~~~
 

@@ -69,7 +69,13 @@ test-dma       loads and stores of every length and alignment, digests,
                stores that cross a 4 KB boundary from every offset up to 96
                bytes before it, where every AR and AW must start at the next
                beat and run to the end of the operand, 16 beats or the page
-               end, whichever comes first
+               end, whichever comes first. It runs in build F and build V. The
+               long load staging RAMs, read from the behavioral RAM model,
+               must be zero in build F after each long load, after reset
+               and after a zeroize on an idle engine (both stuffed with random
+               rows before), and after zeroize pulses during queued long
+               loads, which must still arrive whole and in order. Build V
+               must show the residue instead
 test-ring      ring order and exactly-once completion, the CTX_LOAD fence,
                aborts with slow descriptor reads, priority and weights,
                descriptor and completion errors, the error record of every

@@ -562,7 +562,9 @@ module isk_core #(
       .s_wr_err_addr    (wr_err_addr)
   );
 
-  isk_dma u_dma (
+  isk_dma #(
+      .FULL_BUILD(FULL_BUILD)
+  ) u_dma (
       .clk              (clk),
       .rst_n            (rst_n),
       .m_axi_awid       (m_axi_awid),
@@ -658,7 +660,8 @@ module isk_core #(
       .m_dig_len        (dig_len),
       .m_done_valid     (dma_done_valid),
       .m_done_slot      (dma_done_slot),
-      .m_done_status    (dma_done_status)
+      .m_done_status    (dma_done_status),
+      .zeroize          (zeroize)
   );
 
   isk_seq #(

@@ -1,7 +1,9 @@
 // AXI4 master for descriptors, operands and completions
 `include "isk_defs.vh"
 
-module isk_dma (
+module isk_dma #(
+    parameter integer FULL_BUILD = 0
+) (
     input wire clk,
     input wire rst_n,
 
@@ -119,7 +121,10 @@ module isk_dma (
     // completion
     output wire                     m_done_valid,
     output wire [  `ISK_SLOT_W-1:0] m_done_slot,
-    output wire [`ISK_STATUS_W-1:0] m_done_status
+    output wire [`ISK_STATUS_W-1:0] m_done_status,
+
+    // key zeroize command
+    input wire zeroize
 );
 
   localparam integer CREDIT_W = 3;
@@ -486,9 +491,12 @@ module isk_dma (
   wire [`ISK_SLOT_W-1:0] lg_done_slot;
   wire [`ISK_STATUS_W-1:0] lg_done_status;
 
-  isk_dma_lrd u_lrd (
+  isk_dma_lrd #(
+      .FULL_BUILD(FULL_BUILD)
+  ) u_lrd (
       .clk          (clk),
       .rst_n        (rst_n),
+      .zeroize      (zeroize),
       .s_ld_valid   (d_valid_reg && !d_store_reg && d_long_reg),
       .s_ld_slot    (d_slot_reg),
       .s_ld_dst     (d_reg_reg),

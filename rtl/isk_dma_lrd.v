@@ -1,9 +1,14 @@
 // DMA long operand load
 `include "isk_defs.vh"
 
-module isk_dma_lrd (
+module isk_dma_lrd #(
+    parameter integer FULL_BUILD = 0
+) (
     input wire clk,
     input wire rst_n,
+
+    // key zeroize command
+    input wire zeroize,
 
     // decoded long loads, queue space guaranteed by the caller
     input  wire                       s_ld_valid,
@@ -76,6 +81,9 @@ module isk_dma_lrd (
   localparam [2:0] ST_FETCH = 3'd3;
   localparam [2:0] ST_WRITE = 3'd4;
   localparam [2:0] ST_DONE = 3'd5;
+  localparam [2:0] ST_CLEAR = 3'd6;
+  localparam [ROW_W-1:0] ROW_LAST = {ROW_W{1'b1}};
+  localparam FULL = (FULL_BUILD != 0);
 
   integer i;
 
@@ -124,7 +132,14 @@ module isk_dma_lrd (
   reg dig_pend_reg;
   reg free_reg;
 
-  wire pop = (state_reg == ST_IDLE) && (q_count_reg != 0);
+  // staging clear
+  wire clear_pend;
+  wire clear_last;
+  wire clear_load;
+  wire [ROW_W-1:0] clear_row;
+
+  wire clearing = (state_reg == ST_CLEAR);
+  wire pop = (state_reg == ST_IDLE) && !clear_pend && (q_count_reg != 0);
 
   // queue decoded loads
   always @(posedge clk) begin
@@ -167,21 +182,64 @@ module isk_dma_lrd (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg <= ST_IDLE;
+      state_reg <= FULL ? ST_CLEAR : ST_IDLE;
     end else begin
       case (state_reg)
-        ST_IDLE:  if (pop) state_reg <= head_empty ? ST_FETCH : ST_STREAM;
+        ST_IDLE: begin
+          if (clear_pend) state_reg <= ST_CLEAR;
+          else if (pop) state_reg <= head_empty ? ST_FETCH : ST_STREAM;
+        end
         ST_STREAM: begin
           if (a_valid_reg && a_last_reg) state_reg <= flush_needed ? ST_FLUSH : ST_FETCH;
         end
         ST_FLUSH: state_reg <= ST_FETCH;
         ST_FETCH: state_reg <= ST_WRITE;
-        ST_WRITE: if (wr_hs && (out_index_reg == OUT_LAST)) state_reg <= ST_DONE;
+        ST_WRITE: begin
+          if (wr_hs && (out_index_reg == OUT_LAST)) state_reg <= FULL ? ST_CLEAR : ST_DONE;
+        end
+        ST_CLEAR: if (clear_last) state_reg <= clear_load ? ST_DONE : ST_IDLE;
         ST_DONE:  if (m_done_ready && !dig_pend_reg) state_reg <= ST_IDLE;
         default:  state_reg <= ST_IDLE;
       endcase
     end
   end
+
+  // Clear the staging banks after each load, on zeroize and after reset (build F)
+  //
+  // The walk writes zero to one row of both banks per cycle. It runs between loads only, so the
+  // next load waits in the queue until the walk has ended. A load's own walk ends before its done.
+  generate
+    if (FULL) begin : g_clear
+      reg [ROW_W-1:0] row_reg;
+      reg pend_reg;
+      reg load_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          row_reg  <= {ROW_W{1'b0}};
+          pend_reg <= 1'b0;
+          load_reg <= 1'b0;
+        end else begin
+          if (clearing) row_reg <= row_reg + 1'b1;
+          pend_reg <= zeroize || (pend_reg && !(clearing && clear_last));
+          if (state_reg == ST_WRITE) load_reg <= 1'b1;
+          else if (state_reg == ST_IDLE) load_reg <= 1'b0;
+        end
+      end
+
+      assign clear_pend = pend_reg;
+      assign clear_row  = row_reg;
+      assign clear_last = (row_reg == ROW_LAST);
+      assign clear_load = load_reg;
+    end else begin : g_no_clear
+      assign clear_pend = 1'b0;
+      assign clear_row  = {ROW_W{1'b0}};
+      assign clear_last = 1'b0;
+      assign clear_load = 1'b0;
+
+      wire unused_zeroize = zeroize;
+    end
+  endgenerate
 
   // size the next burst: up to 16 beats, never past the 4 KB page
   wire [4:0] burst_cap = (ar_addr_reg[7:4] == 4'hf) ? 5'd16 - {1'b0, ar_addr_reg[3:0]} :
@@ -343,16 +401,23 @@ module isk_dma_lrd (
   wire [`ISK_AXI_DATA_W-1:0] even_rdata;
   wire [`ISK_AXI_DATA_W-1:0] odd_rdata;
 
+  // bank ports, the clear walk first
+  wire bank_we = group_write || clearing;
+  wire even_en = (group_write && !group[0]) || fetch || clearing;
+  wire odd_en = (group_write && group[0]) || fetch || clearing;
+  wire [ROW_W-1:0] bank_addr = clearing ? clear_row : group_write ? write_row : read_row;
+  wire [`ISK_AXI_DATA_W-1:0] bank_wdata = clearing ? {`ISK_AXI_DATA_W{1'b0}} : group_data;
+
   isk_ram_sp #(
       .DEPTH (ROWS),
       .WIDTH (`ISK_AXI_DATA_W),
       .ADDR_W(ROW_W)
   ) u_even (
       .clk  (clk),
-      .en   ((group_write && !group[0]) || fetch),
-      .we   (group_write),
-      .addr (group_write ? write_row : read_row),
-      .wdata(group_data),
+      .en   (even_en),
+      .we   (bank_we),
+      .addr (bank_addr),
+      .wdata(bank_wdata),
       .rdata(even_rdata)
   );
 
@@ -362,10 +427,10 @@ module isk_dma_lrd (
       .ADDR_W(ROW_W)
   ) u_odd (
       .clk  (clk),
-      .en   ((group_write && group[0]) || fetch),
-      .we   (group_write),
-      .addr (group_write ? write_row : read_row),
-      .wdata(group_data),
+      .en   (odd_en),
+      .we   (bank_we),
+      .addr (bank_addr),
+      .wdata(bank_wdata),
       .rdata(odd_rdata)
   );
 

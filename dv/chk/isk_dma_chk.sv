@@ -252,8 +252,10 @@ bind isk_dma isk_dma_chk u_chk (.*);
 bind isk_dma_rd isk_dma_rd_chk u_rd_chk (.*);
 bind isk_dma_wr isk_dma_wr_chk u_wr_chk (.*);
 
-// Long load engine: bursts, the eight-register write and its reports
-module isk_dma_lrd_chk (
+// Long load engine: bursts, the eight-register write, its reports and the staging clear
+module isk_dma_lrd_chk #(
+    parameter integer FULL_BUILD = 0
+) (
     input wire clk,
     input wire rst_n,
     input wire m_ar_valid,
@@ -277,7 +279,13 @@ module isk_dma_lrd_chk (
     input wire [`ISK_REG_IDX_W-1:0] dst_reg,
     input wire [4:0] out_index_reg,
     input wire [12:0] rx_left_reg,
-    input wire [12:0] ar_left_reg
+    input wire [12:0] ar_left_reg,
+    input wire zeroize,
+    input wire even_en,
+    input wire odd_en,
+    input wire bank_we,
+    input wire [3:0] bank_addr,
+    input wire [`ISK_AXI_DATA_W-1:0] bank_wdata
 );
 
   default clocking cb @(posedge clk);
@@ -328,9 +336,56 @@ module isk_dma_lrd_chk (
   cov_long_uop_load :
   cover property (m_done_valid && m_done_ready);
 
+  // Model the staging banks from their write port; a row is unknown until written
+  localparam int ROWS = 16;
+  localparam bit [2:0] ST_IDLE = 3'd0;
+  localparam bit [2:0] ST_CLEAR = 3'd6;
+
+  logic [`ISK_AXI_DATA_W-1:0] even_model[ROWS];
+  logic [`ISK_AXI_DATA_W-1:0] odd_model[ROWS];
+  bit even_known[ROWS];
+  bit odd_known[ROWS];
+  bit staged_zero;
+
+  always @(posedge clk) begin
+    if (even_en && bank_we) begin
+      even_model[bank_addr] <= bank_wdata;
+      even_known[bank_addr] <= 1'b1;
+    end
+    if (odd_en && bank_we) begin
+      odd_model[bank_addr] <= bank_wdata;
+      odd_known[bank_addr] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    staged_zero = 1'b1;
+    for (int r = 0; r < ROWS; r++) begin
+      if (!even_known[r] || even_model[r] != '0 || !odd_known[r] || odd_model[r] != '0)
+        staged_zero = 1'b0;
+    end
+  end
+
+  // In build F the banks hold zero whenever the engine is idle and when a load reports done
+  generate
+    if (FULL_BUILD != 0) begin : g_clear
+      a_clear_idle :
+      assert property (state_reg == ST_IDLE |-> staged_zero)
+      else $error("long load staging banks not clear while the engine is idle");
+      a_clear_done :
+      assert property (m_done_valid |-> staged_zero)
+      else $error("long load staging banks not clear at the load's done");
+      a_clear_zero :
+      assert property (state_reg == ST_CLEAR |-> bank_we && even_en && odd_en && bank_wdata == '0);
+
+      cov_clear_zeroize :
+      cover property (state_reg == ST_IDLE && zeroize ##2 state_reg == ST_CLEAR);
+    end
+  endgenerate
+
 endmodule
 
-bind isk_dma_lrd isk_dma_lrd_chk u_lrd_chk (.*);
+bind isk_dma_lrd isk_dma_lrd_chk #(.FULL_BUILD(FULL_BUILD)) u_lrd_chk (.*);
 
 // Long store engine: channel hand-over, bursts and the writes in flight
 module isk_dma_lwr_chk (

@@ -209,7 +209,8 @@ module tb_gate_isk_dma;
       .m_dig_len        (m_dig_len),
       .m_done_valid     (m_done_valid),
       .m_done_slot      (m_done_slot),
-      .m_done_status    (m_done_status)
+      .m_done_status    (m_done_status),
+      .zeroize          (1'b0)
   );
 
 `ifdef ISK_GATE_NETLIST

@@ -48,7 +48,7 @@ $(BUILD)/mutants/chains/seq-%.tsv:
 # built only after it has started every other job it can, which would put the chains last. Their first
 # compiles wait on the sequencer locks behind the product's instead.
 MUTANT_WARM_test-alu := $(ALU_BUILD)/Visk_alu_tb
-MUTANT_WARM_test-dma := $(DMA_BUILD)/tb_isk_dma
+MUTANT_WARM_test-dma := $(DMA_BUILD)/f/tb_isk_dma $(DMA_BUILD)/v/tb_isk_dma
 MUTANT_WARM_test-mmul := $(MMUL_BUILD)/Vtb_isk_mmul $(MMUL_BUILD)/lane/Vtb_isk_mmul_lane
 MUTANT_WARM_test-mmul-long := $(MMUL_LONG)
 MUTANT_WARM_test-opm := $(OPM_BUILD)/Visk_opm_tb

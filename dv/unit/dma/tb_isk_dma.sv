@@ -1,7 +1,9 @@
 // DMA unit test
 `include "isk_defs.vh"
 
-module tb_isk_dma;
+module tb_isk_dma #(
+    parameter int FULL_BUILD = 1
+);
 
   localparam int SLOTS = `ISK_SLOTS;
   localparam int RD_LAT = `ISK_OPM_RD_LAT;
@@ -94,8 +96,11 @@ module tb_isk_dma;
   logic done_valid;
   logic [3:0] done_slot;
   logic [`ISK_STATUS_W-1:0] done_status;
+  logic zeroize;
 
-  isk_dma u_dut (
+  isk_dma #(
+      .FULL_BUILD(FULL_BUILD)
+  ) u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
       .m_axi_awid       (awid),
@@ -191,7 +196,8 @@ module tb_isk_dma;
       .m_dig_len        (dig_len),
       .m_done_valid     (done_valid),
       .m_done_slot      (done_slot),
-      .m_done_status    (done_status)
+      .m_done_status    (done_status),
+      .zeroize          (zeroize)
   );
 
   // backpressure settings, percent ready
@@ -201,6 +207,14 @@ module tb_isk_dma;
 
   // answer reads and write responses oldest first instead of in a random order
   bit in_order = 0;
+
+  // Pulse the zeroize command at random, per mille of cycles, or once from a test
+  int zeroize_permille = 0;
+  bit zeroize_now = 0;
+
+  always @(posedge clk) begin
+    zeroize <= rst_n && (zeroize_now || ($urandom_range(999) < zeroize_permille));
+  end
 
   function automatic bit coin(int pct);
     return ($urandom_range(99) < pct);
@@ -1534,6 +1548,78 @@ module tb_isk_dma;
     in_order = 0;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // long load staging banks: contents read straight from the behavioral RAM model
+  function automatic int staged_nonzero();
+    int n = 0;
+    for (int r = 0; r < 16; r++) begin
+      if (u_dut.u_lrd.u_even.mem_reg[r] != '0) n++;
+      if (u_dut.u_lrd.u_odd.mem_reg[r] != '0) n++;
+    end
+    return n;
+  endfunction
+
+  function automatic void stage_garbage();
+    for (int r = 0; r < 16; r++) begin
+      u_dut.u_lrd.u_even.mem_reg[r] = {$urandom, $urandom, $urandom, $urandom};
+      u_dut.u_lrd.u_odd.mem_reg[r]  = {$urandom, $urandom, $urandom, $urandom};
+    end
+  endfunction
+
+  // Expect clear banks in build F and the given residue in build V
+  function automatic void expect_staged(string what, int residue);
+    int n = staged_nonzero();
+    int want = (FULL_BUILD != 0) ? 0 : residue;
+    if ((want == 0) ? (n != 0) : (n == 0))
+      fail($sformatf("%s: %0d nonzero staging rows, expected %s", what, n,
+                     (want == 0) ? "none" : "a residue"));
+    else passed++;
+    $display("[%0d] %s: %0d nonzero staging rows", cycle, what, n);
+  endfunction
+
+  task automatic pulse_zeroize();
+    @(negedge clk);
+    zeroize_now = 1;
+    @(negedge clk);
+    zeroize_now = 0;
+  endtask
+
+  // The banks clear after each long load, on zeroize and after reset in build F only
+  task automatic test_clear();
+    int lens[] = '{1, 100, 512, 700};
+    $display("[%0d] staging clear: end of long load, zeroize, zeroize during loads (build %s)", cycle,
+             (FULL_BUILD != 0) ? "F" : "V");
+    foreach (lens[i]) begin
+      longint unsigned a = next_region() + $urandom_range(4095);
+      fill(a, lens[i], 0, 0);
+      mem[a+lens[i]-1] = 8'($urandom_range(1, 255));
+      issue_long_load(a, lens[i], 1, "clear");
+      wait_idle();
+      repeat (4) @(posedge clk);
+      expect_staged($sformatf("after a long load of %0d bytes", lens[i]), 1);
+    end
+
+    stage_garbage();
+    pulse_zeroize();
+    repeat (24) @(posedge clk);
+    expect_staged("after zeroize on an idle engine", 32);
+
+    // zeroize while loads stream and wait, each load still whole and in order
+    for (int i = 0; i < 8; i++) begin
+      for (int k = 0; k < 3; k++) begin
+        int len = $urandom_range(1, 600);
+        longint unsigned a = next_region() + $urandom_range(4095);
+        fill(a, len, (len > 512) ? len - 512 : 0, 0);
+        issue_long_load(a, len, k == 2, "clear zeroize");
+      end
+      repeat ($urandom_range(2, 120)) @(posedge clk);
+      pulse_zeroize();
+      wait_idle();
+      repeat (24) @(posedge clk);
+      expect_staged("after zeroize during long loads", 1);
+    end
+  endtask
+
   task automatic finish();
     $display("failing transfers reported: %0d reads, %0d writes", rd_reports, wr_reports);
     if (rd_expect.size() != 0 || wr_expect.size() != 0)
@@ -1568,8 +1654,11 @@ module tb_isk_dma;
     bitlen_p = '0;
     bitlen_n = '0;
     repeat (5) @(posedge clk);
+    stage_garbage();
     rst_n <= 1;
     @(posedge clk);
+    repeat (24) @(posedge clk);
+    expect_staged("after reset", 32);
     for (int p = 0; p < 4; p++) begin
       set_profile(p);
       $display("[%0d] profile %0d: ready %0d%%, latency up to %0d", cycle, p, ready_pct, lat_max);
@@ -1580,7 +1669,9 @@ module tb_isk_dma;
       test_page_cross();
       test_digest();
       test_range();
+      zeroize_permille = (p == 3) ? 5 : 0;
       test_long_load();
+      zeroize_permille = 0;
       test_long_store();
       test_fetch_cpl();
       test_bus_errors();
@@ -1588,6 +1679,7 @@ module tb_isk_dma;
       $display("[%0d] profile %0d: %0d passed, %0d failed", cycle, p, passed, failed);
     end
     test_idle_restart();
+    test_clear();
     finish();
   end
 
