@@ -821,7 +821,7 @@ name. The gates do not read them.
 The build V testbench is then compiled over the netlist without
 ``ISK_HANG_PROBE``, because the hang report reads registers that the netlist
 no longer has. For the same reason the checkers bound into the swapped
-modules are left out (``isk_dma_chk``, ``isk_dma_rd_chk``, ``isk_dma_wr_chk``,
+modules are left out (``isk_dma_chk``, ``isk_dma_rd_chk``, ``isk_dma_writeback_chk``, ``isk_dma_wr_chk``,
 ``isk_ring_chk``, ``isk_seq_chk``, ``isk_rr_arb_chk`` and the cover checkers of
 those modules). Every other checker stays, among them the core's result
 checker and the port checker of ``isk_top_v``.

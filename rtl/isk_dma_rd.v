@@ -81,7 +81,6 @@ module isk_dma_rd (
 );
 
   localparam integer LD_CTXS = 4;
-  localparam integer FETCHES = 4;
   localparam integer REQS = LD_CTXS + 2;
   localparam integer REQ_FETCH = LD_CTXS;
   localparam integer REQ_LONG = LD_CTXS + 1;
@@ -104,10 +103,6 @@ module isk_dma_rd (
   localparam [1:0] CTX_FREE = 2'd0;
   localparam [1:0] CTX_BUSY = 2'd1;
   localparam [1:0] CTX_DONE = 2'd2;
-
-  localparam [1:0] OUT_IDLE = 2'd0;
-  localparam [1:0] OUT_WRITE = 2'd1;
-  localparam [1:0] OUT_DONE = 2'd2;
 
   integer i;
 
@@ -175,15 +170,12 @@ module isk_dma_rd (
   reg [ADDR_HI_W-1:0] ctx_rx_burst_reg[0:LD_CTXS-1];
   reg ctx_rx_new_reg[0:LD_CTXS-1];
 
-  // descriptor fetches
-  reg [FETCHES-1:0] fetch_busy_reg;
-  reg [`ISK_SLOT_W-1:0] fetch_slot_reg[0:FETCHES-1];
-  reg [1:0] fetch_beat_reg[0:FETCHES-1];
-  reg fetch_err_reg[0:FETCHES-1];
-  reg [ADDR_HI_W-1:0] fetch_addr_reg[0:FETCHES-1];
-  reg fetch_pend_reg;
-  reg [1:0] fetch_pend_id_reg;
-  reg [ADDR_HI_W-1:0] fetch_pend_addr_reg;
+  // descriptor fetch requests and beats
+  wire fetch_req_valid;
+  wire [1:0] fetch_req_id;
+  wire [ADDR_HI_W-1:0] fetch_req_addr;
+  wire [`ISK_SLOT_W-1:0] fetch_beat_slot;
+  wire [ADDR_HI_W-1:0] fetch_beat_addr;
 
   // AR channel
   reg ar_valid_reg;
@@ -208,29 +200,6 @@ module isk_dma_rd (
   reg r1_land_reg;
   reg r1_final_reg;
 
-  // descriptor outputs
-  reg desc_wr_valid_reg;
-  reg [`ISK_SLOT_W-1:0] desc_wr_slot_reg;
-  reg [1:0] desc_wr_beat_reg;
-  reg [`ISK_AXI_DATA_W-1:0] desc_wr_data_reg;
-  reg desc_done_valid_reg;
-  reg [`ISK_SLOT_W-1:0] desc_done_slot_reg;
-  reg desc_done_error_reg;
-
-  // register write-back
-  reg [1:0] out_state_reg;
-  reg [LD_CTXS-1:0] out_last_reg;
-  reg [`ISK_REG_W-1:0] out_data_reg;
-  reg [`ISK_SLOT_W-1:0] out_slot_reg;
-  reg [`ISK_REG_IDX_W-1:0] out_dst_reg;
-  reg [`ISK_BEAT_IDX_W-1:0] out_beat_reg;
-  reg [`ISK_BEAT_IDX_W-1:0] out_last_beat_reg;
-  reg [`ISK_STATUS_W-1:0] out_status_reg;
-  reg dig_valid_reg;
-  reg [`ISK_SLOT_W-1:0] dig_slot_reg;
-  reg [`ISK_DESC_LEN_W-1:0] dig_len_reg;
-  reg ld_free_reg;
-
   // pick a context for a new load
   reg [1:0] free_ctx;
   always @(*) begin
@@ -248,18 +217,6 @@ module isk_dma_rd (
   wire ld_empty = (s_ld_len == 0) || (s_ld_status != `ISK_ST_OK);
   wire [BEATS_W-1:0] ld_beats = ld_top[TOP_W-2:4] + 1'b1;
 
-  // pick a fetch id
-  reg [1:0] free_fetch;
-  always @(*) begin
-    free_fetch = 2'd0;
-    for (i = FETCHES - 1; i >= 0; i = i - 1) begin
-      if (!fetch_busy_reg[i]) free_fetch = i[1:0];
-    end
-  end
-
-  wire fetch_accept = s_fetch_valid && s_fetch_ready;
-  assign s_fetch_ready = rready_reg && !fetch_pend_reg && !(&fetch_busy_reg);
-
   // cap a burst at 16 beats and at the 4 KB page end
   reg [8:0] burst_cap[0:LD_CTXS-1];
   always @(*) begin
@@ -275,7 +232,7 @@ module isk_dma_rd (
     for (i = 0; i < LD_CTXS; i = i + 1) begin
       ar_req[i] = (ctx_state_reg[i] == CTX_BUSY) && (ctx_ar_left_reg[i] != 0) && ctx_ar_fresh_reg[i];
     end
-    ar_req[REQ_FETCH] = fetch_pend_reg;
+    ar_req[REQ_FETCH] = fetch_req_valid;
     ar_req[REQ_LONG]  = s_long_ar_valid;
   end
 
@@ -313,8 +270,8 @@ module isk_dma_rd (
         ar_valid_reg <= 1'b1;
         ar_last_reg  <= ar_grant;
         if (ar_grant[REQ_FETCH]) begin
-          ar_id_reg   <= {1'b1, 1'b0, fetch_pend_id_reg};
-          ar_addr_reg <= fetch_pend_addr_reg;
+          ar_id_reg   <= {1'b1, 1'b0, fetch_req_id};
+          ar_addr_reg <= fetch_req_addr;
           ar_len_reg  <= `ISK_DESC_BEATS - 1;
         end else if (ar_grant[REQ_LONG]) begin
           ar_id_reg   <= {2'b01, 2'b00};
@@ -416,86 +373,35 @@ module isk_dma_rd (
   wire [WIDE_W-1:0] r1_wide = {{(8 * (LAND_MAX + 1)) {1'b0}}, r1_rev_reg} << {r1_shift_reg, 3'b000};
   wire [`ISK_REG_W-1:0] r1_part = r1_land_reg ? r1_wide[8*(LANES-1)+:`ISK_REG_W] : {`ISK_REG_W{1'b0}};
 
-  // forward descriptor beats
+  // descriptor fetches
   wire [1:0] r0_fetch_id = r0_id_reg[1:0];
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      desc_wr_valid_reg <= 1'b0;
-      desc_wr_slot_reg <= 0;
-      desc_wr_beat_reg <= 0;
-      desc_done_valid_reg <= 1'b0;
-      desc_done_slot_reg <= 0;
-      desc_done_error_reg <= 1'b0;
-    end else begin
-      desc_wr_valid_reg <= r0_valid_reg && r0_fetch;
-      desc_wr_slot_reg <= fetch_slot_reg[r0_fetch_id];
-      desc_wr_beat_reg <= fetch_beat_reg[r0_fetch_id];
-      desc_done_valid_reg <= r0_valid_reg && r0_fetch && (fetch_beat_reg[r0_fetch_id] == 2'd3);
-      desc_done_slot_reg <= fetch_slot_reg[r0_fetch_id];
-      desc_done_error_reg <= fetch_err_reg[r0_fetch_id] || r0_err_reg;
-    end
-  end
 
-  always @(posedge clk) begin
-    desc_wr_data_reg <= r0_data_reg;
-  end
-
-  assign m_desc_wr_valid = desc_wr_valid_reg;
-  assign m_desc_wr_slot  = desc_wr_slot_reg;
-  assign m_desc_wr_beat  = desc_wr_beat_reg;
-  assign m_desc_wr_data  = desc_wr_data_reg;
-
-  // delay the fetch completion one cycle behind its last beat
-  reg desc_done_out_reg;
-  reg [`ISK_SLOT_W-1:0] desc_done_out_slot_reg;
-  reg desc_done_out_error_reg;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      desc_done_out_reg <= 1'b0;
-      desc_done_out_slot_reg <= 0;
-      desc_done_out_error_reg <= 1'b0;
-    end else begin
-      desc_done_out_reg <= desc_done_valid_reg;
-      desc_done_out_slot_reg <= desc_done_slot_reg;
-      desc_done_out_error_reg <= desc_done_error_reg;
-    end
-  end
-
-  assign m_desc_done_valid = desc_done_out_reg;
-  assign m_desc_done_slot  = desc_done_out_slot_reg;
-  assign m_desc_done_error = desc_done_out_error_reg;
-
-  // track descriptor fetches
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fetch_busy_reg <= 0;
-      fetch_pend_reg <= 1'b0;
-      fetch_pend_id_reg <= 0;
-      fetch_pend_addr_reg <= 0;
-      for (i = 0; i < FETCHES; i = i + 1) begin
-        fetch_slot_reg[i] <= 0;
-        fetch_beat_reg[i] <= 0;
-        fetch_err_reg[i]  <= 1'b0;
-      end
-    end else begin
-      if (ar_grant[REQ_FETCH]) fetch_pend_reg <= 1'b0;
-      if (r0_valid_reg && r0_fetch) begin
-        fetch_beat_reg[r0_fetch_id] <= fetch_beat_reg[r0_fetch_id] + 1'b1;
-        fetch_err_reg[r0_fetch_id]  <= fetch_err_reg[r0_fetch_id] || r0_err_reg;
-        if (fetch_beat_reg[r0_fetch_id] == 2'd3) fetch_busy_reg[r0_fetch_id] <= 1'b0;
-      end
-      if (fetch_accept) begin
-        fetch_pend_reg <= 1'b1;
-        fetch_pend_id_reg <= free_fetch;
-        fetch_pend_addr_reg <= s_fetch_addr[`ISK_AXI_ADDR_W-1:4];
-        fetch_busy_reg[free_fetch] <= 1'b1;
-        fetch_slot_reg[free_fetch] <= s_fetch_slot;
-        fetch_beat_reg[free_fetch] <= 2'd0;
-        fetch_err_reg[free_fetch] <= 1'b0;
-        fetch_addr_reg[free_fetch] <= s_fetch_addr[`ISK_AXI_ADDR_W-1:4];
-      end
-    end
-  end
+  isk_dma_fetch u_fetch (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_fetch_valid    (s_fetch_valid),
+      .s_fetch_ready    (s_fetch_ready),
+      .s_fetch_slot     (s_fetch_slot),
+      .s_fetch_addr     (s_fetch_addr),
+      .s_open           (rready_reg),
+      .m_req_valid      (fetch_req_valid),
+      .s_req_grant      (ar_grant[REQ_FETCH]),
+      .m_req_id         (fetch_req_id),
+      .m_req_addr       (fetch_req_addr),
+      .s_beat_valid     (r0_valid_reg && r0_fetch),
+      .s_beat_id        (r0_fetch_id),
+      .s_beat_data      (r0_data_reg),
+      .s_beat_err       (r0_err_reg),
+      .m_beat_slot      (fetch_beat_slot),
+      .m_beat_addr      (fetch_beat_addr),
+      .m_desc_wr_valid  (m_desc_wr_valid),
+      .m_desc_wr_slot   (m_desc_wr_slot),
+      .m_desc_wr_beat   (m_desc_wr_beat),
+      .m_desc_wr_data   (m_desc_wr_data),
+      .m_desc_done_valid(m_desc_done_valid),
+      .m_desc_done_slot (m_desc_done_slot),
+      .m_desc_done_error(m_desc_done_error)
+  );
 
   // follow the burst of each load beat, relying on bursts of one id returning in order
   wire [ADDR_HI_W-1:0] r0_beat_addr = ctx_rx_addr_reg[r0_ctx];
@@ -538,8 +444,8 @@ module isk_dma_rd (
       err_valid_reg <= r0_valid_reg && r0_err_reg && !r0_long;
       err_resp_reg  <= r0_resp_reg;
       if (r0_fetch) begin
-        err_slot_reg <= fetch_slot_reg[r0_fetch_id];
-        err_addr_reg <= fetch_addr_reg[r0_fetch_id];
+        err_slot_reg <= fetch_beat_slot;
+        err_addr_reg <= fetch_beat_addr;
       end else begin
         err_slot_reg <= ctx_slot_reg[r0_ctx];
         err_addr_reg <= r0_burst_addr;
@@ -552,52 +458,74 @@ module isk_dma_rd (
   assign m_err_resp  = err_resp_reg;
   assign m_err_addr  = {err_addr_reg, 4'b0000};
 
-  // pick a finished context for write-back
+  // write finished contexts back
   reg [LD_CTXS-1:0] done_req;
-  reg [LD_CTXS-1:0] done_above;
-  reg [LD_CTXS-1:0] done_masked;
-  reg [1:0] out_ctx;
   always @(*) begin
     for (i = 0; i < LD_CTXS; i = i + 1) begin
       done_req[i] = (ctx_state_reg[i] == CTX_DONE);
     end
-    done_above[0] = 1'b0;
-    for (i = 1; i < LD_CTXS; i = i + 1) begin
-      done_above[i] = done_above[i-1] | out_last_reg[i-1];
-    end
-    done_masked = done_req & done_above;
-    if (done_masked == 0) done_masked = done_req;
-    out_ctx = 2'd0;
-    for (i = LD_CTXS - 1; i >= 0; i = i - 1) begin
-      if (done_masked[i]) out_ctx = i[1:0];
-    end
   end
 
-  wire out_pick = (out_state_reg == OUT_IDLE) && (done_req != 0);
+  wire out_pick;
+  wire [1:0] out_ctx;
+  wire [LD_CTXS*`ISK_SLOT_W-1:0] ctx_slot_bus;
+  wire [LD_CTXS*`ISK_REG_IDX_W-1:0] ctx_dst_bus;
+  wire [2*LD_CTXS-1:0] ctx_kind_bus;
+  wire [LD_CTXS*`ISK_NW_W-1:0] ctx_nw_bus;
+  wire [LD_CTXS*`ISK_REG_W-1:0] ctx_acc_bus;
+  wire [LD_CTXS-1:0] ctx_err_bus;
+  wire [LD_CTXS-1:0] ctx_range_bus;
+  wire [LD_CTXS*`ISK_STATUS_W-1:0] ctx_status_bus;
+  wire [LD_CTXS*`ISK_DESC_LEN_W-1:0] ctx_dig_len_bus;
 
-  // mask words from nw up, keep all nine for raw
-  wire [1:0] pick_kind = ctx_kind_reg[out_ctx];
-  wire [`ISK_NW_W-1:0] pick_nw = (pick_kind == `ISK_LD_KIND_RAW) ? `ISK_WORDS :
-      (ctx_nw_reg[out_ctx] == 0) ? 4'd1 : ctx_nw_reg[out_ctx];
-  reg [`ISK_REG_W-1:0] pick_data;
-  always @(*) begin
-    for (i = 0; i < `ISK_WORDS; i = i + 1) begin
-      pick_data[`ISK_WORD_W*i+:`ISK_WORD_W] = (i < pick_nw) ?
-          ctx_acc_reg[out_ctx][`ISK_WORD_W*i+:`ISK_WORD_W] : {`ISK_WORD_W{1'b0}};
+  genvar c;
+  generate
+    for (c = 0; c < LD_CTXS; c = c + 1) begin : g_ctx
+      assign ctx_slot_bus[`ISK_SLOT_W*c+:`ISK_SLOT_W] = ctx_slot_reg[c];
+      assign ctx_dst_bus[`ISK_REG_IDX_W*c+:`ISK_REG_IDX_W] = ctx_dst_reg[c];
+      assign ctx_kind_bus[2*c+:2] = ctx_kind_reg[c];
+      assign ctx_nw_bus[`ISK_NW_W*c+:`ISK_NW_W] = ctx_nw_reg[c];
+      assign ctx_acc_bus[`ISK_REG_W*c+:`ISK_REG_W] = ctx_acc_reg[c];
+      assign ctx_err_bus[c] = ctx_err_reg[c];
+      assign ctx_range_bus[c] = ctx_range_reg[c];
+      assign ctx_status_bus[`ISK_STATUS_W*c+:`ISK_STATUS_W] = ctx_status_reg[c];
+      assign ctx_dig_len_bus[`ISK_DESC_LEN_W*c+:`ISK_DESC_LEN_W] = ctx_dig_len_reg[c];
     end
-  end
+  endgenerate
 
-  wire [`ISK_NW_W-1:0] pick_nw_up = pick_nw + 4'd3;
-  wire [`ISK_BEAT_IDX_W-1:0] pick_last_beat = pick_nw_up[3:2] - 1'b1;
-
-  reg [`ISK_STATUS_W-1:0] pick_status;
-  always @(*) begin
-    if (ctx_err_reg[out_ctx]) pick_status = `ISK_ST_BUS_ERROR;
-    else if (ctx_status_reg[out_ctx] != `ISK_ST_OK) pick_status = ctx_status_reg[out_ctx];
-    else if (ctx_range_reg[out_ctx])
-      pick_status = (pick_kind == `ISK_LD_KIND_SIG) ? `ISK_ST_SIG_INVALID : `ISK_ST_RANGE;
-    else pick_status = `ISK_ST_OK;
-  end
+  isk_dma_writeback #(
+      .LD_CTXS(LD_CTXS)
+  ) u_writeback (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_done_req   (done_req),
+      .s_slot       (ctx_slot_bus),
+      .s_dst        (ctx_dst_bus),
+      .s_kind       (ctx_kind_bus),
+      .s_nw         (ctx_nw_bus),
+      .s_acc        (ctx_acc_bus),
+      .s_err        (ctx_err_bus),
+      .s_range      (ctx_range_bus),
+      .s_status     (ctx_status_bus),
+      .s_dig_len    (ctx_dig_len_bus),
+      .m_pick       (out_pick),
+      .m_pick_ctx   (out_ctx),
+      .m_wr_valid   (m_wr_valid),
+      .m_wr_ready   (m_wr_ready),
+      .m_wr_slot    (m_wr_slot),
+      .m_wr_reg     (m_wr_reg),
+      .m_wr_beat    (m_wr_beat),
+      .m_wr_data    (m_wr_data),
+      .m_wr_final   (m_wr_final),
+      .m_dig_valid  (m_dig_valid),
+      .m_dig_slot   (m_dig_slot),
+      .m_dig_len    (m_dig_len),
+      .m_ld_free    (m_ld_free),
+      .m_done_valid (m_done_valid),
+      .m_done_ready (m_done_ready),
+      .m_done_slot  (m_done_slot),
+      .m_done_status(m_done_status)
+  );
 
   // update load contexts
   always @(posedge clk) begin
@@ -679,84 +607,9 @@ module isk_dma_rd (
     if (s_ld_valid) ctx_acc_reg[free_ctx] <= {`ISK_REG_W{1'b0}};
   end
 
-  // write the register back and report done
-  wire wr_hs = m_wr_valid && m_wr_ready;
-  wire wr_final = (out_beat_reg == out_last_beat_reg);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      out_state_reg <= OUT_IDLE;
-      out_last_reg <= 0;
-      out_slot_reg <= 0;
-      out_dst_reg <= 0;
-      out_beat_reg <= 0;
-      out_last_beat_reg <= 0;
-      out_status_reg <= 0;
-      dig_valid_reg <= 1'b0;
-      dig_slot_reg <= 0;
-      dig_len_reg <= 0;
-      ld_free_reg <= 1'b0;
-    end else begin
-      dig_valid_reg <= 1'b0;
-      ld_free_reg   <= 1'b0;
-      case (out_state_reg)
-        OUT_IDLE: begin
-          if (out_pick) begin
-            out_state_reg <= OUT_WRITE;
-            out_last_reg <= 0;
-            out_last_reg[out_ctx] <= 1'b1;
-            out_slot_reg <= ctx_slot_reg[out_ctx];
-            out_dst_reg <= ctx_dst_reg[out_ctx];
-            out_beat_reg <= 0;
-            out_last_beat_reg <= pick_last_beat;
-            out_status_reg <= pick_status;
-            dig_valid_reg <= (pick_kind == `ISK_LD_KIND_DIGEST);
-            dig_slot_reg <= ctx_slot_reg[out_ctx];
-            dig_len_reg <= ctx_dig_len_reg[out_ctx];
-            ld_free_reg <= 1'b1;
-          end else begin
-            out_last_reg <= 0;
-          end
-        end
-        OUT_WRITE: begin
-          if (wr_hs) begin
-            out_beat_reg <= out_beat_reg + 1'b1;
-            if (wr_final) out_state_reg <= OUT_DONE;
-          end
-        end
-        default: begin
-          if (m_done_ready) out_state_reg <= OUT_IDLE;
-        end
-      endcase
-    end
-  end
-
-  always @(posedge clk) begin
-    if (out_pick) out_data_reg <= pick_data;
-  end
-
-  assign m_wr_valid = (out_state_reg == OUT_WRITE);
-  assign m_wr_slot = out_slot_reg;
-  assign m_wr_reg = out_dst_reg;
-  assign m_wr_beat = out_beat_reg;
-  assign m_wr_data = (out_beat_reg == 2'd0) ? out_data_reg[0+:`ISK_BEAT_W] :
-      (out_beat_reg == 2'd1) ? out_data_reg[`ISK_BEAT_W+:`ISK_BEAT_W] :
-      {{(3 * `ISK_BEAT_W - `ISK_REG_W) {1'b0}}, out_data_reg[`ISK_REG_W-1:2*`ISK_BEAT_W]};
-  assign m_wr_final = wr_final;
-
-  assign m_dig_valid = dig_valid_reg;
-  assign m_dig_slot = dig_slot_reg;
-  assign m_dig_len = dig_len_reg;
-
-  assign m_ld_free = ld_free_reg;
-
-  assign m_done_valid = (out_state_reg == OUT_DONE);
-  assign m_done_slot = out_slot_reg;
-  assign m_done_status = out_status_reg;
-
   // tie off bits that carry no information here
-  wire unused_bits = &{1'b0, s_fetch_addr[3:0], r1_wide[8*(LANES-1)-1:0], r1_wide[$bits(
+  wire unused_bits = &{1'b0, r1_wide[8*(LANES-1)-1:0], r1_wide[$bits(
       r1_wide
-  )-1:8*(LANES-1)+`ISK_REG_W], pick_nw_up[1:0]};
+  )-1:8*(LANES-1)+`ISK_REG_W]};
 
 endmodule

@@ -31,10 +31,13 @@ rtl/isk_scal_regular.v
 rtl/isk_scal_ent.v
 rtl/isk_scal_full.v
 rtl/isk_scal.v
+rtl/isk_dma_fetch.v
+rtl/isk_dma_writeback.v
 rtl/isk_dma_rd.v
 rtl/isk_dma_lrd.v
 rtl/isk_dma_lwr.v
 rtl/isk_dma_wr.v
+rtl/isk_dma_decode.v
 rtl/isk_dma.v
 rtl/isk_ring.v
 rtl/isk_regs_coal.v

@@ -198,15 +198,12 @@ module isk_dma_chk (
 
 endmodule
 
-// DMA read engine: its arbiters restart while nothing waits
+// DMA read engine: its read order restarts while nothing waits
 module isk_dma_rd_chk (
     input wire       clk,
     input wire       rst_n,
     input wire [5:0] ar_req,
     input wire [5:0] ar_last_reg,
-    input wire [3:0] done_req,
-    input wire [3:0] out_last_reg,
-    input wire [1:0] out_state_reg,
     input wire       s_ld_valid,
     input wire [1:0] free_ctx
 );
@@ -215,12 +212,6 @@ module isk_dma_rd_chk (
   a_ar_restart :
   assert property (@(posedge clk) disable iff (!rst_n) ar_req == 6'd0 |=> ar_last_reg == 6'd0)
   else $error("read round-robin order kept across a cycle without requests");
-
-  // Restart the write-back order whenever no load waits for it
-  a_out_restart :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_state_reg == 2'd0 && done_req == 4'd0 |=> out_last_reg == 4'd0)
-  else $error("write-back order kept across an idle write-back");
 
   // A load into an idle engine takes the first context
   wire all_free = isk_dma_rd.ctx_state_reg[0] == 2'd0 && isk_dma_rd.ctx_state_reg[1] == 2'd0 &&
@@ -248,8 +239,26 @@ module isk_dma_wr_chk (
 
 endmodule
 
+// DMA load write-back: its order restarts while no load waits
+module isk_dma_writeback_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire [3:0] s_done_req,
+    input wire [3:0] out_last_reg,
+    input wire [1:0] out_state_reg
+);
+
+  // Restart the write-back order whenever no load waits for it
+  a_out_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_state_reg == 2'd0 && s_done_req == 4'd0 |=> out_last_reg == 4'd0)
+  else $error("write-back order kept across an idle write-back");
+
+endmodule
+
 bind isk_dma isk_dma_chk u_chk (.*);
 bind isk_dma_rd isk_dma_rd_chk u_rd_chk (.*);
+bind isk_dma_writeback isk_dma_writeback_chk u_writeback_chk (.*);
 bind isk_dma_wr isk_dma_wr_chk u_wr_chk (.*);
 
 // Long load engine: bursts, the eight-register write, its reports and the staging clear

@@ -5,6 +5,49 @@ EQY_MK := 1
 
 EQY_LIST := dv/mutants/equivalent.txt
 
+# ---------------------------------------------------------------------------
+# Split equivalence of isk_dma and isk_dma_rd, apart from make formal
+
+# The commit before isk_dma and isk_dma_rd were split into isk_dma_decode,
+# isk_dma_fetch and isk_dma_writeback, from which the gold copies are taken
+SPLIT_DMA_REV := 448a584e6494a0e73e48cd503d7909a4eef78369
+SPLIT_DMA_FILES := isk_dma.v isk_dma_rd.v
+# The split commit as the gate copy, or the working tree when empty
+SPLIT_DMA_GATE_REV ?=
+SPLIT_DMA_BUILD := $(BUILD)/eqy-split-dma
+
+# Proofs: eqy file and the top module's parameters in both copies
+SPLIT_DMA_IDS := dma_rd dma_v dma_f
+SPLIT_DMA_EQY_dma_rd := dv/eqy/split_dma/dma_rd.eqy
+SPLIT_DMA_PARAMS_dma_rd :=
+SPLIT_DMA_EQY_dma_v := dv/eqy/split_dma/dma.eqy
+SPLIT_DMA_PARAMS_dma_v := -G FULL_BUILD=0
+SPLIT_DMA_EQY_dma_f := dv/eqy/split_dma/dma.eqy
+SPLIT_DMA_PARAMS_dma_f := -G FULL_BUILD=1
+
+SPLIT_DMA_RESULTS = $(SPLIT_DMA_IDS:%=$(SPLIT_DMA_BUILD)/%/result)
+
+.PHONY: eqy-split-dma
+eqy-split-dma:
+	@mkdir -p $(SPLIT_DMA_BUILD)
+	@echo "eqy-split-dma: $(SPLIT_DMA_IDS), $(or $(SPLIT_DMA_GATE_REV),the working tree) against $(SPLIT_DMA_FILES) at $(SPLIT_DMA_REV)"
+	@rm -f $(SPLIT_DMA_RESULTS)
+	@begin=$$(date +%s); \
+	$(MAKE) --no-print-directory -k $(SUB_J) $(SPLIT_DMA_RESULTS) || true; \
+	pass=0; fail=0; \
+	for id in $(SPLIT_DMA_IDS); do \
+		if [ "$$(cat $(SPLIT_DMA_BUILD)/$$id/result 2>/dev/null)" = pass ]; then pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
+	done; \
+	echo "eqy-split-dma: finished in $$(( $$(date +%s) - begin )) s"; \
+	echo "eqy-split-dma: $$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+$(SPLIT_DMA_BUILD)/%/result:
+	@dv/eqy/split_dma/prove.sh $(BUILD) $(SPLIT_DMA_REV) "$(SPLIT_DMA_GATE_REV)" "$(SPLIT_DMA_FILES)" $* \
+		$(SPLIT_DMA_EQY_$*) $(SPLIT_DMA_PARAMS_$*) || true
+
+# ---------------------------------------------------------------------------
+
 FORMAL += eqy-mutants
 
 .PHONY: eqy-mutants

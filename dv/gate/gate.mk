@@ -4,8 +4,8 @@ GATE_BUILD := $(abspath $(BUILD))/gate
 GATE_UNITS ?= isk_dma isk_ring isk_seq isk_mmul_lane
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GATE_RTL_isk_dma := rtl/isk_ram_sp.v rtl/isk_dma_rd.v rtl/isk_dma_wr.v rtl/isk_dma_lrd.v rtl/isk_dma_lwr.v \
-	rtl/isk_dma.v
+GATE_RTL_isk_dma := rtl/isk_ram_sp.v rtl/isk_dma_fetch.v rtl/isk_dma_writeback.v rtl/isk_dma_rd.v rtl/isk_dma_wr.v rtl/isk_dma_lrd.v rtl/isk_dma_lwr.v \
+	rtl/isk_dma_decode.v rtl/isk_dma.v
 GATE_RTL_isk_ring := rtl/isk_ring.v
 GATE_RTL_isk_seq := rtl/isk_rr_arb.v rtl/isk_ucode_rom.v rtl/isk_ucode_entry.v rtl/isk_seq_decode.v rtl/isk_seq_window.v \
 	rtl/isk_seq_job.v rtl/isk_seq_popcount.v rtl/isk_seq_events.v rtl/isk_seq_bind.v rtl/isk_seq_start.v \

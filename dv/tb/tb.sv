@@ -352,13 +352,14 @@ module tb;
 
       // Print the bus and scalar unit queues
       $display("  isk_dma: stages %0b%0b%0b%0b%0b, load credit %0d, store credit %0d",
-               dut.u_core.u_dma.a_valid_reg, dut.u_core.u_dma.r_valid_reg, dut.u_core.u_dma.b_valid_reg,
-               dut.u_core.u_dma.c_valid_reg, dut.u_core.u_dma.d_valid_reg, dut.u_core.u_dma.ld_credit_reg,
-               dut.u_core.u_dma.st_credit_reg);
+               dut.u_core.u_dma.u_decode.a_valid_reg, dut.u_core.u_dma.u_decode.r_valid_reg,
+               dut.u_core.u_dma.u_decode.b_valid_reg, dut.u_core.u_dma.u_decode.c_valid_reg,
+               dut.u_core.u_dma.u_decode.d_valid_reg, dut.u_core.u_dma.u_decode.ld_credit_reg,
+               dut.u_core.u_dma.u_decode.st_credit_reg);
       $display("  isk_dma_rd: load contexts %0d %0d %0d %0d, fetches %b, reads %0d, ar %0b",
                dut.u_core.u_dma.u_rd.ctx_state_reg[0], dut.u_core.u_dma.u_rd.ctx_state_reg[1],
                dut.u_core.u_dma.u_rd.ctx_state_reg[2], dut.u_core.u_dma.u_rd.ctx_state_reg[3],
-               dut.u_core.u_dma.u_rd.fetch_busy_reg, dut.u_core.u_dma.u_rd.reads_reg,
+               dut.u_core.u_dma.u_rd.u_fetch.fetch_busy_reg, dut.u_core.u_dma.u_rd.reads_reg,
                dut.u_core.u_dma.u_rd.ar_valid_reg);
       $display("  isk_dma_wr: queue %0d, job %0d, record pending %0b, writes %0d, ids %b, aw %0b w %0b",
                dut.u_core.u_dma.u_wr.q_count_reg, dut.u_core.u_dma.u_wr.job_reg,

@@ -3,7 +3,7 @@
 DMA_BUILD := $(BUILD)/dma
 DMA_SEED ?= 1
 DMA_ARGS ?=
-DMA_SRC := rtl/isk_dma_rd.v rtl/isk_dma_lrd.v rtl/isk_dma_lwr.v rtl/isk_dma_wr.v rtl/isk_dma.v rtl/isk_ram_sp.v dv/chk/isk_dma_chk.sv \
+DMA_SRC := rtl/isk_dma_fetch.v rtl/isk_dma_writeback.v rtl/isk_dma_rd.v rtl/isk_dma_lrd.v rtl/isk_dma_lwr.v rtl/isk_dma_wr.v rtl/isk_dma_decode.v rtl/isk_dma.v rtl/isk_ram_sp.v dv/chk/isk_dma_chk.sv \
 	dv/unit/dma/tb_isk_dma.sv
 
 .PHONY: test-dma

@@ -1,0 +1,30 @@
+# DMA against its RTL before the decode, fetch and write-back split
+
+[gold]
+read_slang -I gold gold/isk_ram_sp.v gold/isk_dma_rd.v gold/isk_dma_lrd.v gold/isk_dma_lwr.v gold/isk_dma_wr.v gold/isk_dma.v --top isk_dma @PARAMS@
+prep -top isk_dma
+memory_map
+
+[gate]
+read_slang -I gate gate/isk_ram_sp.v gate/isk_dma_decode.v gate/isk_dma_fetch.v gate/isk_dma_writeback.v gate/isk_dma_rd.v gate/isk_dma_lrd.v gate/isk_dma_lwr.v gate/isk_dma_wr.v gate/isk_dma.v --top isk_dma @PARAMS@
+prep -top isk_dma
+memory_map
+
+# The moved registers keep their names inside u_decode, u_fetch and u_writeback
+[match isk_dma]
+gate-match u_decode.a_*_reg a_\1_reg
+gate-match u_decode.r_*_reg r_\1_reg
+gate-match u_decode.b_*_reg b_\1_reg
+gate-match u_decode.c_*_reg c_\1_reg
+gate-match u_decode.d_*_reg d_\1_reg
+gate-match u_decode.*_credit_reg \1_credit_reg
+gate-match u_decode.run_reg run_reg
+gate-match u_rd.u_fetch.fetch_* u_rd.fetch_\1
+gate-match u_rd.u_fetch.desc_*_reg u_rd.desc_\1_reg
+gate-match u_rd.u_writeback.out_*_reg u_rd.out_\1_reg
+gate-match u_rd.u_writeback.dig_*_reg u_rd.dig_\1_reg
+gate-match u_rd.u_writeback.ld_free_reg u_rd.ld_free_reg
+
+[strategy sat]
+use sat
+depth 5

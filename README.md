@@ -205,8 +205,7 @@ None of these is a wrong result or a hang. Each names its kind.
 | A long product takes 549 cycles at 32 words and 2,109 at 64 in a chain of squarings, 12 and 20 cycles more than the design's budget: the fetch of B's next row costs one step cycle in every fourth iteration, and the serial tail is 5 cycles over. | performance limit | the MODEXP cycle targets are still met (`make perf-rsa`) |
 | The long task of `make formal-mmul` proves one LMUL at N = 9 words and 8-bit words for one m, one B and the 256 values of A's low word, on long context 0 with fixed store values. Its Verilator run (`long_sim`) checks the same assertions on 2,000 random LMULs at N = 9. Other N, the whole-store binding, LMUL's `ONE` flag, a refused register read, a second long product or short products beside it, and LDBL, LRMOD, LCOPY, LCMP and LMVO are in neither, and LBIND and LMVI run only as the product's setup. LRMOD's seed of 2^(64 (N - 1)) and its 64 doublings are written for 64-bit words, so at the proof's 8-bit words it would not give R mod m. | limit of the method | with 12 free bits of A the task took 467 s, past its 420 s (`doc/test_plan.rst`) |
 | The long contexts keep the rows of m in flops (16 rows for long context 0, 4 for long context 1, per lane), and each half of a long store is mapped onto two 64-row macros. | area | about 5 kbit of flops per lane beyond the design's budget |
-| In build F the DMA's long-load staging RAMs keep the last long operand of a job, which can be e, until the next long load overwrites it. | secret residue | the RAMs are read only by the long load engine, and no register, result or bus reads them |
-| `isk_mmul_lane.v` (932 lines), `isk_dma.v` (780), `isk_scal.v` (791), `isk_dma_rd.v` (762), `isk_mmul_lctx.v` (716) and `isk_seq_job.v` (629) are past the guide of about 600 lines. | style | most of the added lines are port wiring of the new long-mode modules |
+| `isk_mmul_lane.v` (932 lines), `isk_scal.v` (791), `isk_mmul_lctx.v` (716) and `isk_seq_job.v` (629) are past the guide of about 600 lines. | style | most of the added lines are port wiring of the new long-mode modules |
 | The micro-op hash of `make ct-rsa` records an LMUL whose source is a table entry with a marker instead of the entry, because the entry comes from the secret exponent's digit. | verification gap | the cycle counts cover the timing; `make test-ucode` checks the table index against the microcode |
 | `make elab` never compiles the RAM wrapper's ASAP7 branch (`ISK_ASAP7_MACROS`), and `make lint` elaborates it only in the units of the gate-level lists (`lint-gate-lists`), so the RAM shapes of `isk_opm`, `isk_ctx_store`, `isk_key` and `isk_scal_store` are compiled only by synthesis and, for the key RAM, `make test-key-macros`. | verification gap | `make synth` elaborates it for both builds |
 | The joined floorplans of `make synth` peak at 13.5 GB (V) and 13.9 GB (F), just under its 14 GB memory limit (`SYNTH_MEMORY_KB`). | tool limit | set `SYNTH_MEMORY_KB` higher on a larger machine |
