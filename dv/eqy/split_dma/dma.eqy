@@ -25,6 +25,10 @@ gate-match u_rd.u_writeback.out_*_reg u_rd.out_\1_reg
 gate-match u_rd.u_writeback.dig_*_reg u_rd.dig_\1_reg
 gate-match u_rd.u_writeback.ld_free_reg u_rd.ld_free_reg
 
+# the loop index keeps the value of the last loop, which moved with the split
+gold-nomatch u_rd.i
+gate-nomatch u_rd.i
+
 [strategy sat]
 use sat
 depth 5

@@ -18,6 +18,10 @@ gate-match u_writeback.out_*_reg out_\1_reg
 gate-match u_writeback.dig_*_reg dig_\1_reg
 gate-match u_writeback.ld_free_reg ld_free_reg
 
+# the loop index keeps the value of the last loop, which moved with the split
+gold-nomatch i
+gate-nomatch i
+
 [strategy sat]
 use sat
 depth 5
