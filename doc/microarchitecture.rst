@@ -346,6 +346,45 @@ a cycle without a finished context, and the write engine with stores first
 while neither a store nor a record waits. So the reads and writes of a job
 that runs alone are ordered the same way whatever ran before it.
 
+Byte order and exact lengths
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A LOAD with imm[8] ``LE`` reads its string little-endian, byte 0 least
+significant, for the element, raw and signature kinds, at any length and
+byte address, whole or as either half. The rules of the kinds stay the same.
+A nonzero byte at or above the width (``nw`` words, or 9 words for raw) gives
+RANGE, or SIG_INVALID for a signature half, and for a little-endian string
+those bytes are the last ones. The first half of the string (part 1) and the
+second half (part 2) are each an integer of their own. A bus error gives
+BUS_ERROR as for a big-endian load.
+
+A load context reverses each beat of a big-endian string and shifts it by the
+beat's top byte. For a little-endian string it keeps the lanes in order and
+shifts the beat by a position that starts at ``15 - a mod 16`` and grows by
+16 per beat, so both orders share the context's shifter and accumulator. The
+range check takes the lanes above a per-beat bound instead of those at or
+below it.
+
+A little-endian digest (kind 1) is decoded as a raw load of the first
+``min(L', 72)`` bytes of its part, L' being the part's length. It writes all
+nine words, checks no range and sends no digest length to ``isk_scal``, so a
+64-byte digest lands whole in one register as a 512-bit integer.
+
+With imm[9] ``EXACT`` a LOAD completes with RANGE, without reading, unless
+the operand's length L is exactly ``ceil(bitlen(m)/8)`` for the micro-op's
+modulus m, or twice that for a half part or a digest. This check comes
+first, so it also decides an odd length with a half part. imm[7] ``ELEN``
+cannot express such a length, because it only passes a long load's effective
+length to ``isk_scal``. On an Ed25519 context (p of 255 bits) ``load.p`` with
+``EXACT`` requires 32 bytes for A, 64 for R and S as halves of one operand
+and 64 for the digest, and XDH's peer u needs ``ceil(bitlen(p)/8)`` bytes.
+
+A STORE with imm[8] ``LE`` writes the same ``ceil(bitlen(m)/8)`` bytes and
+strobes as a big-endian one, with byte k of the value at offset k. The write
+engine shifts the value by ``15 - a mod 16 + 16 w`` bytes for beat w and keeps
+the lanes in order instead of reversing them. The long load and store
+engines ignore imm[8] and imm[9].
+
 Micro-op word
 -------------
 
@@ -437,8 +476,11 @@ LOAD    dma     dst = descriptor operand imm[1:0], part imm[3:2] (0 whole,
                 signature component (as 0, but a nonzero byte above nw words
                 is SIG_INVALID). An odd
                 length with a half part is RANGE. A bus error is BUS_ERROR.
+                imm[8] ``LE`` reads the string little-endian, imm[9]
+                ``EXACT`` checks its length (see `DMA`_)
 STORE   dma     writes srca as a big-endian string of ceil(bitlen(m)/8) bytes
-                at the result address plus imm[3:0] times that length
+                at the result address plus imm[3:0] times that length, or a
+                little-endian one with imm[8] ``LE``
 CLD     ctx     dst = context field imm[5:0] of the job's context
 CST     ctx     context field imm[5:0] of the job's context = srca
 PRE     pre     imm[3:0] = 0 MODCHK: srca holds a modulus for msel; checks it

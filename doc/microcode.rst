@@ -647,6 +647,34 @@ Bits     Build  Squarings  Table  Window   Long total  Control
 The build-V counts vary with the number of zero digits in e, and
 ``make test-ucode`` prints them for its own random values.
 
+LOAD and STORE immediates
+-------------------------
+
+The assembler packs the options of ``load`` and ``store`` into these
+immediate bits, and ``isk_dma`` decodes them as the microarchitecture guide
+describes. ``le=1`` sets ``LE`` and ``exact=1`` sets ``EXACT`` on a load, and
+``le=1`` sets ``LE`` on a store. Neither combines with ``long=1``.
+
+=====  =====  ======  =========================================================
+Op     Bits   Field   Meaning
+=====  =====  ======  =========================================================
+LOAD   1:0    OPND    descriptor operand 0 to 3
+LOAD   3:2    PART    0 whole, 1 first half, 2 second half of the string
+LOAD   5:4    KIND    0 element, 1 digest, 2 raw, 3 signature half
+LOAD   6      LONG    long operand of up to 512 bytes in eight registers
+LOAD   7      ELEN    with ``LONG``, pass the effective length to ``isk_scal``
+LOAD   8      LE      little-endian string, byte 0 least significant
+LOAD   9      EXACT   RANGE unless the length is ``ceil(bitlen(m)/8)``, or
+                      twice that for a half or a digest
+STORE  3:0    ELEM    element index k, written at k times the element length
+STORE  6      LONG    long result from eight registers
+STORE  8      LE      little-endian string
+=====  =====  ======  =========================================================
+
+A little-endian digest loads the first 72 bytes of its part as one integer of
+nine words, with no range check and no digest length, so the 64-byte digest
+of ED_VERIFY arrives whole as a 512-bit integer.
+
 Limits
 ------
 

@@ -75,7 +75,13 @@ test-dma       loads and stores of every length and alignment, digests,
                and after a zeroize on an idle engine (both stuffed with random
                rows before), and after zeroize pulses during queued long
                loads, which must still arrive whole and in order. Build V
-               must show the residue instead
+               must show the residue instead. Little-endian loads of every
+               kind and part at lengths 0 to 65,535 and every alignment,
+               little-endian stores of 20 to 66 bytes, bus errors on both,
+               and loads with ``EXACT`` one and two bytes either side of
+               the exact length on either modulus, the Ed25519 operands
+               among them, are checked against the testbench's own byte
+               model
 test-ring      ring order and exactly-once completion, the CTX_LOAD fence,
                aborts with slow descriptor reads, priority and weights,
                descriptor and completion errors, the error record of every
@@ -1161,8 +1167,8 @@ Catching test                      Runs
                                    under ``runsf``
 =================================  ============================================
 
-A unit test row of the DMA engine runs with ``+cycle_limit=2000000``. The
-whole DMA test takes under 150,000 cycles, so a copy that hangs trips the
+A unit test row of the DMA engine runs with ``+cycle_limit=2000000``. Each
+build of the DMA test takes under 350,000 cycles, so a copy that hangs trips the
 testbench's watchdog at two million cycles instead of at 160 million, and the
 watchdog is still a kill.
 

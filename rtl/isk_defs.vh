@@ -343,6 +343,7 @@
 `define ISK_LD_LONG 6
 `define ISK_LD_ELEN 7
 `define ISK_LD_LE 8
+`define ISK_LD_EXACT 9
 
 // STORE immediate fields
 `define ISK_ST_ELEM 3:0

@@ -148,6 +148,7 @@ module isk_dma #(
   wire [`ISK_STATUS_W-1:0] dec_status;
   wire dec_long;
   wire dec_elen;
+  wire dec_le;
   wire dec_lstore;
   wire [3:0] dec_elem;
 
@@ -186,6 +187,7 @@ module isk_dma #(
       .m_status      (dec_status),
       .m_long        (dec_long),
       .m_elen        (dec_elen),
+      .m_le          (dec_le),
       .m_lstore      (dec_lstore),
       .m_elem        (dec_elem)
   );
@@ -252,6 +254,7 @@ module isk_dma #(
       .s_ld_len         (dec_len),
       .s_ld_status      (dec_status),
       .s_ld_dig_len     (dec_dig_len),
+      .s_ld_le          (dec_le),
       .m_ld_free        (ld_free),
       .s_long_ar_valid  (long_ar_valid),
       .s_long_ar_grant  (long_ar_grant),
@@ -528,6 +531,7 @@ module isk_dma #(
       .s_st_nw         (dec_nw),
       .s_st_addr       (dec_addr),
       .s_st_len        (dec_len[7:0]),
+      .s_st_le         (dec_le),
       .m_st_free       (st_free),
       .m_rd_valid      (wr_rd_valid),
       .m_rd_ready      (m_rd_ready && !lw_owner),

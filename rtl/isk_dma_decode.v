@@ -46,6 +46,7 @@ module isk_dma_decode (
     output wire [  `ISK_STATUS_W-1:0] m_status,
     output wire                       m_long,
     output wire                       m_elen,
+    output wire                       m_le,
     output wire                       m_lstore,
     output wire [                3:0] m_elem
 );
@@ -54,7 +55,8 @@ module isk_dma_decode (
   localparam [CREDIT_W-1:0] LD_CREDITS = 3'd4;
   localparam [CREDIT_W-1:0] ST_CREDITS = 3'd4;
   localparam integer OFF_W = `ISK_DESC_LEN_W;
-  localparam integer IMM_W = 8;
+  localparam integer IMM_W = 10;
+  localparam [`ISK_DESC_LEN_W-1:0] RAW_BYTES = `ISK_REG_W / 8;
 
   wire uop_accept = s_uop_valid && s_uop_ready;
   wire uop_store = (s_uop_op == `ISK_UOP_STORE);
@@ -92,6 +94,7 @@ module isk_dma_decode (
   reg [`ISK_AXI_ADDR_W-1:0] b_addr_reg;
   reg [`ISK_DESC_LEN_W-1:0] b_len_reg;
   reg [`ISK_BITLEN_W-1:0] b_bitlen_reg;
+  reg [`ISK_BITLEN_W-1:0] b_exact_bitlen_reg;
 
   // decode stage C: part, truncation and element offset
   reg c_valid_reg;
@@ -108,6 +111,7 @@ module isk_dma_decode (
   reg [`ISK_STATUS_W-1:0] c_status_reg;
   reg c_long_reg;
   reg c_elen_reg;
+  reg c_le_reg;
   reg c_lstore_reg;
   reg [3:0] c_elem_reg;
 
@@ -125,6 +129,7 @@ module isk_dma_decode (
   reg [`ISK_STATUS_W-1:0] d_status_reg;
   reg d_long_reg;
   reg d_elen_reg;
+  reg d_le_reg;
   reg d_lstore_reg;
   reg [3:0] d_elem_reg;
 
@@ -217,6 +222,7 @@ module isk_dma_decode (
     b_addr_reg <= r_store_reg ? m_desc_rd_data[`ISK_DESC_RESULT] : opnd_addr;
     b_len_reg <= opnd_len;
     b_bitlen_reg <= (r_store_reg && (r_msel_reg == `ISK_MSEL_P)) ? bitlen_p : bitlen_n;
+    b_exact_bitlen_reg <= (r_msel_reg == `ISK_MSEL_P) ? bitlen_p : bitlen_n;
   end
 
   // size the part and the element
@@ -234,6 +240,21 @@ module isk_dma_decode (
   wire b_long_load = !b_store_reg && b_imm_reg[`ISK_LD_LONG];
   wire b_long_store = b_store_reg && b_imm_reg[`ISK_ST_LONG];
 
+  // A little-endian digest loads its first 72 bytes as a raw value
+  wire b_le = b_imm_reg[`ISK_LD_LE];
+  wire b_digest = (b_kind == `ISK_LD_KIND_DIGEST);
+  wire b_le_digest = b_le && b_digest;
+  wire [`ISK_DESC_LEN_W-1:0] b_raw_keep = (RAW_BYTES < b_part_len) ? RAW_BYTES : b_part_len;
+
+  // check an exact length: one element of the modulus, two for a half or a digest
+  wire [`ISK_BITLEN_W-1:0] b_exact_up = b_exact_bitlen_reg + 10'd7;
+  wire [`ISK_BITLEN_W-4:0] b_exact_bytes = b_exact_up[`ISK_BITLEN_W-1:3];
+  wire [`ISK_BITLEN_W-3:0] b_exact_len = (b_half || b_digest) ? {b_exact_bytes, 1'b0} :
+      {1'b0, b_exact_bytes};
+  wire b_exact_bad = b_imm_reg[`ISK_LD_EXACT] &&
+      (b_len_reg != {{(`ISK_DESC_LEN_W - `ISK_BITLEN_W + 2) {1'b0}}, b_exact_len});
+  wire b_short_bad = (b_half && b_len_reg[0]) || b_exact_bad;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       c_valid_reg <= 1'b0;
@@ -250,12 +271,13 @@ module isk_dma_decode (
     c_srcb_reg <= b_srcb_reg;
     c_elem_reg <= b_imm_reg[`ISK_ST_ELEM];
     c_lstore_reg <= b_long_store;
-    c_kind_reg <= b_kind;
+    c_kind_reg <= b_le_digest ? `ISK_LD_KIND_RAW : b_kind;
     c_addr_reg <= b_addr_reg;
     c_dig_len_reg <= b_part_len;
-    c_status_reg <= (b_half && b_len_reg[0] && !b_long_load) ? `ISK_ST_RANGE : `ISK_ST_OK;
+    c_status_reg <= (b_short_bad && !b_store_reg && !b_long_load) ? `ISK_ST_RANGE : `ISK_ST_OK;
     c_long_reg <= b_long_load;
     c_elen_reg <= b_imm_reg[`ISK_LD_ELEN];
+    c_le_reg <= b_le;
     if (b_long_load) begin
       c_off_reg <= {OFF_W{1'b0}};
       c_len_reg <= b_len_reg;
@@ -267,7 +289,7 @@ module isk_dma_decode (
       c_len_reg <= {8'd0, b_bytes};
     end else begin
       c_off_reg <= b_part_off;
-      c_len_reg <= (b_kind == `ISK_LD_KIND_DIGEST) ? b_dig_keep : b_part_len;
+      c_len_reg <= b_le_digest ? b_raw_keep : b_digest ? b_dig_keep : b_part_len;
     end
   end
 
@@ -295,6 +317,7 @@ module isk_dma_decode (
     d_status_reg <= c_status_reg;
     d_long_reg <= c_long_reg;
     d_elen_reg <= c_elen_reg;
+    d_le_reg <= c_le_reg;
   end
 
   assign m_valid   = d_valid_reg;
@@ -310,10 +333,11 @@ module isk_dma_decode (
   assign m_status  = d_status_reg;
   assign m_long    = d_long_reg;
   assign m_elen    = d_elen_reg;
+  assign m_le      = d_le_reg;
   assign m_lstore  = d_lstore_reg;
   assign m_elem    = d_elem_reg;
 
   // tie off bits that carry no information here
-  wire unused_bits = &{1'b0, s_uop_imm[`ISK_UOP_IMM_W-1:IMM_W], b_bitlen_up[2:0]};
+  wire unused_bits = &{1'b0, s_uop_imm[`ISK_UOP_IMM_W-1:IMM_W], b_bitlen_up[2:0], b_exact_up[2:0]};
 
 endmodule

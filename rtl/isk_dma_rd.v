@@ -41,6 +41,7 @@ module isk_dma_rd (
     input  wire [`ISK_DESC_LEN_W-1:0] s_ld_len,
     input  wire [  `ISK_STATUS_W-1:0] s_ld_status,
     input  wire [`ISK_DESC_LEN_W-1:0] s_ld_dig_len,
+    input  wire                       s_ld_le,
     output wire                       m_ld_free,
 
     // long load bursts and their beats
@@ -159,6 +160,8 @@ module isk_dma_rd (
   reg [BEATS_W-1:0] ctx_rx_left_reg[0:LD_CTXS-1];
   reg signed [RTOP_W-1:0] ctx_top_reg[0:LD_CTXS-1];
   reg signed [RTOP_W-1:0] ctx_rtop_reg[0:LD_CTXS-1];
+  reg signed [RTOP_W-1:0] ctx_pos_reg[0:LD_CTXS-1];
+  reg ctx_le_reg[0:LD_CTXS-1];
   reg ctx_first_reg[0:LD_CTXS-1];
   reg [3:0] ctx_lo_reg[0:LD_CTXS-1];
   reg ctx_err_reg[0:LD_CTXS-1];
@@ -195,7 +198,7 @@ module isk_dma_rd (
   reg r0_last_reg;
   reg r1_valid_reg;
   reg [1:0] r1_ctx_reg;
-  reg [`ISK_AXI_DATA_W-1:0] r1_rev_reg;
+  reg [`ISK_AXI_DATA_W-1:0] r1_beat_reg;
   reg [SHIFT_W-1:0] r1_shift_reg;
   reg r1_land_reg;
   reg r1_final_reg;
@@ -216,6 +219,12 @@ module isk_dma_rd (
       (s_ld_kind == `ISK_LD_KIND_DIGEST) ? 9'h1ff : {2'b00, s_ld_nw, 3'b000};
   wire ld_empty = (s_ld_len == 0) || (s_ld_status != `ISK_ST_OK);
   wire [BEATS_W-1:0] ld_beats = ld_top[TOP_W-2:4] + 1'b1;
+
+  // A little-endian beat starts at byte 15 - lo of the wide shift and steps up by 16, and its
+  // lanes from limit + lo on, minus 16 per beat, lie above the width
+  wire signed [RTOP_W-1:0] ld_le_pos = {{(RTOP_W - 4) {1'b0}}, 4'd15 - s_ld_addr[3:0]};
+  wire signed [RTOP_W-1:0] ld_le_rtop = {{(RTOP_W - 9) {1'b0}}, ld_limit} +
+      {{(RTOP_W - 4) {1'b0}}, s_ld_addr[3:0]} - 1'b1;
 
   // cap a burst at 16 beats and at the 4 KB page end
   reg [8:0] burst_cap[0:LD_CTXS-1];
@@ -334,20 +343,28 @@ module isk_dma_rd (
   wire [1:0] r0_ctx = r0_id_reg[1:0];
   wire signed [RTOP_W-1:0] r0_top = ctx_top_reg[r0_ctx];
   wire signed [RTOP_W-1:0] r0_rtop = ctx_rtop_reg[r0_ctx];
+  wire r0_le = ctx_le_reg[r0_ctx];
+  wire signed [RTOP_W-1:0] r0_pos = r0_le ? ctx_pos_reg[r0_ctx] : r0_top;
   wire [LANES-1:0] r0_mask = lane_mask(r0_top, ctx_first_reg[r0_ctx], ctx_lo_reg[r0_ctx]);
-  wire [LANES-1:0] r0_high = lane_mask(r0_rtop, 1'b0, 4'd0);
+  wire [LANES-1:0] r0_below = lane_mask(r0_rtop, 1'b0, 4'd0);
 
-  reg [`ISK_AXI_DATA_W-1:0] r0_rev;
+  // Lanes at or below rtop lie above the width of a big-endian string, and lanes above it lie
+  // above the width of a little-endian one
+  wire [LANES-1:0] r0_high = r0_le ? ~r0_below : r0_below;
+
+  // Keep a little-endian beat in lane order and reverse a big-endian one
+  reg [`ISK_AXI_DATA_W-1:0] r0_beat;
   reg r0_range;
   always @(*) begin
     r0_range = 1'b0;
     for (i = 0; i < LANES; i = i + 1) begin
-      r0_rev[8*(LANES-1-i)+:8] = r0_mask[i] ? r0_data_reg[8*i+:8] : 8'h00;
+      if (r0_le) r0_beat[8*i+:8] = r0_mask[i] ? r0_data_reg[8*i+:8] : 8'h00;
+      else r0_beat[8*(LANES-1-i)+:8] = r0_mask[i] ? r0_data_reg[8*i+:8] : 8'h00;
       if (r0_mask[i] && r0_high[i] && (r0_data_reg[8*i+:8] != 8'h00)) r0_range = 1'b1;
     end
   end
 
-  wire r0_land = (r0_top <= LAND_TOP);
+  wire r0_land = (r0_pos <= LAND_TOP);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -359,18 +376,18 @@ module isk_dma_rd (
     end else begin
       r1_valid_reg <= r0_load;
       r1_ctx_reg   <= r0_ctx;
-      r1_shift_reg <= r0_top[SHIFT_W-1:0];
+      r1_shift_reg <= r0_pos[SHIFT_W-1:0];
       r1_land_reg  <= r0_land;
       r1_final_reg <= (ctx_rx_left_reg[r0_ctx] == 1);
     end
   end
 
   always @(posedge clk) begin
-    r1_rev_reg <= r0_rev;
+    r1_beat_reg <= r0_beat;
   end
 
-  // place the reversed beat under the accumulator
-  wire [WIDE_W-1:0] r1_wide = {{(8 * (LAND_MAX + 1)) {1'b0}}, r1_rev_reg} << {r1_shift_reg, 3'b000};
+  // place the beat under the accumulator
+  wire [WIDE_W-1:0] r1_wide = {{(8 * (LAND_MAX + 1)) {1'b0}}, r1_beat_reg} << {r1_shift_reg, 3'b000};
   wire [`ISK_REG_W-1:0] r1_part = r1_land_reg ? r1_wide[8*(LANES-1)+:`ISK_REG_W] : {`ISK_REG_W{1'b0}};
 
   // descriptor fetches
@@ -543,6 +560,8 @@ module isk_dma_rd (
         ctx_rx_left_reg[i] <= 0;
         ctx_top_reg[i] <= 0;
         ctx_rtop_reg[i] <= 0;
+        ctx_pos_reg[i] <= 0;
+        ctx_le_reg[i] <= 1'b0;
         ctx_first_reg[i] <= 1'b0;
         ctx_lo_reg[i] <= 0;
         ctx_err_reg[i] <= 1'b0;
@@ -569,6 +588,7 @@ module isk_dma_rd (
       if (r0_load) begin
         ctx_top_reg[r0_ctx] <= r0_top - TOP_STEP;
         ctx_rtop_reg[r0_ctx] <= r0_rtop - TOP_STEP;
+        ctx_pos_reg[r0_ctx] <= ctx_pos_reg[r0_ctx] + TOP_STEP;
         ctx_first_reg[r0_ctx] <= 1'b0;
         ctx_rx_left_reg[r0_ctx] <= ctx_rx_left_reg[r0_ctx] - 1'b1;
         ctx_err_reg[r0_ctx] <= ctx_err_reg[r0_ctx] || r0_err_reg;
@@ -590,7 +610,9 @@ module isk_dma_rd (
         ctx_ar_fresh_reg[free_ctx] <= 1'b0;
         ctx_rx_left_reg[free_ctx] <= ld_beats;
         ctx_top_reg[free_ctx] <= {1'b0, ld_top};
-        ctx_rtop_reg[free_ctx] <= {1'b0, ld_top} - {{(RTOP_W - 9) {1'b0}}, ld_limit};
+        ctx_rtop_reg[free_ctx] <= s_ld_le ? ld_le_rtop : {1'b0, ld_top} - {{(RTOP_W - 9) {1'b0}}, ld_limit};
+        ctx_pos_reg[free_ctx] <= ld_le_pos;
+        ctx_le_reg[free_ctx] <= s_ld_le;
         ctx_first_reg[free_ctx] <= 1'b1;
         ctx_lo_reg[free_ctx] <= s_ld_addr[3:0];
         ctx_err_reg[free_ctx] <= 1'b0;

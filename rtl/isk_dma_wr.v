@@ -40,6 +40,7 @@ module isk_dma_wr (
     input  wire [      `ISK_NW_W-1:0] s_st_nw,
     input  wire [`ISK_AXI_ADDR_W-1:0] s_st_addr,
     input  wire [                7:0] s_st_len,
+    input  wire                       s_st_le,
     output wire                       m_st_free,
 
     // operand memory read port
@@ -96,6 +97,7 @@ module isk_dma_wr (
   reg [3:0] q_first_reg[0:QUEUE-1];
   reg [TOP_W-1:0] q_top_reg[0:QUEUE-1];
   reg [3:0] q_lo_reg[0:QUEUE-1];
+  reg q_le_reg[0:QUEUE-1];
   reg [1:0] q_wr_ptr_reg;
   reg [1:0] q_rd_ptr_reg;
   reg [2:0] q_count_reg;
@@ -119,6 +121,8 @@ module isk_dma_wr (
   reg [3:0] job_w_idx_reg;
   reg signed [TOP_W:0] job_top_reg;
   reg [3:0] job_lo_reg;
+  reg job_le_reg;
+  reg [7:0] job_pos_reg;
   reg [`ISK_BEAT_IDX_W-1:0] job_rd_beat_reg;
   reg [`ISK_BEAT_IDX_W-1:0] job_last_beat_reg;
   reg job_rd_busy_reg;
@@ -217,6 +221,7 @@ module isk_dma_wr (
       q_first_reg[q_wr_ptr_reg] <= st_first;
       q_top_reg[q_wr_ptr_reg] <= st_top;
       q_lo_reg[q_wr_ptr_reg] <= s_st_addr[3:0];
+      q_le_reg[q_wr_ptr_reg] <= s_st_le;
     end
   end
 
@@ -276,12 +281,17 @@ module isk_dma_wr (
     end
   end
 
+  // Shift the value by the beat's top byte in big-endian order and by 15 - lo + 16 w bytes in
+  // little-endian order (w the beat's index), then reverse only a big-endian beat
+  wire [7:0] st_shift = job_le_reg ? job_pos_reg : job_top_reg[7:0];
   wire [`ISK_REG_W+8*(LANES-1)-1:0] st_wide =
-      {job_value_reg, {(8 * (LANES - 1)) {1'b0}}} >> {job_top_reg[7:0], 3'b000};
+      {job_value_reg, {(8 * (LANES - 1)) {1'b0}}} >> {st_shift, 3'b000};
   reg [`ISK_AXI_DATA_W-1:0] st_data;
   always @(*) begin
     for (i = 0; i < LANES; i = i + 1) begin
-      st_data[8*i+:8] = st_strb[i] ? st_wide[8*(LANES-1-i)+:8] : 8'h00;
+      if (!st_strb[i]) st_data[8*i+:8] = 8'h00;
+      else if (job_le_reg) st_data[8*i+:8] = st_wide[8*i+:8];
+      else st_data[8*i+:8] = st_wide[8*(LANES-1-i)+:8];
     end
   end
 
@@ -300,6 +310,8 @@ module isk_dma_wr (
       job_w_idx_reg <= 0;
       job_top_reg <= 0;
       job_lo_reg <= 0;
+      job_le_reg <= 1'b0;
+      job_pos_reg <= 0;
       job_rd_beat_reg <= 0;
       job_last_beat_reg <= 0;
       job_rd_busy_reg <= 1'b0;
@@ -348,6 +360,8 @@ module isk_dma_wr (
         job_w_idx_reg <= 0;
         job_top_reg <= {1'b0, q_top_reg[q_rd_ptr_reg]};
         job_lo_reg <= q_lo_reg[q_rd_ptr_reg];
+        job_le_reg <= q_le_reg[q_rd_ptr_reg];
+        job_pos_reg <= {4'd0, 4'd15 - q_lo_reg[q_rd_ptr_reg]};
         job_rd_beat_reg <= 0;
         job_last_beat_reg <= head_nw_up[3:2] - 1'b1;
         job_rd_busy_reg <= 1'b1;
@@ -391,6 +405,7 @@ module isk_dma_wr (
         w_last_reg <= w_last_beat;
         job_w_idx_reg <= job_w_idx_reg + 1'b1;
         job_top_reg <= job_top_reg - TOP_STEP;
+        job_pos_reg <= job_pos_reg + TOP_STEP[7:0];
         if (job_w_idx_reg + 1'b1 == job_total_reg) job_reg <= JOB_IDLE;
       end
     end

@@ -707,10 +707,18 @@ module tb_isk_dma #(
   // LOAD: expected value and status from the string bytes
   task automatic issue_load(longint unsigned a, int len, int opnd, int part, int kind, int nw,
                             int bits_n, string tag);
+    issue_load_x(a, len, opnd, part, kind, nw, bits_n, 0, 0, 0, 1, tag);
+  endtask
+
+  // LOAD with the byte order, the exact-length switch and the modulus of that length. For a
+  // little-endian string byte k has weight 256^k, so the bytes past the width sit at its end.
+  task automatic issue_load_x(longint unsigned a, int len, int opnd, int part, int kind, int nw,
+                              int bits_n, int bits_p, bit le, bit exact, bit msel, string tag);
     int s;
-    int hl, off, keep, limit, st;
+    int hl, off, keep, limit, st, want;
     bit [575:0] val = 0;
     bit range = 0;
+    bit le_digest = le && kind == 1;
     get_slot(s);
     desc[s] = {
       $urandom,
@@ -735,46 +743,44 @@ module tb_isk_dma #(
     read_lens[s].push_back(len);
     desc[s][32+16*opnd+:16] = len[15:0];
     bitlen_n[10*s+:10] = bits_n[9:0];
-    bitlen_p[10*s+:10] = 10'($urandom_range(160, 521));
+    bitlen_p[10*s+:10] = (bits_p != 0) ? bits_p[9:0] : 10'($urandom_range(160, 521));
     hl = (part != 0) ? len / 2 : len;
     off = (part == 2) ? len / 2 : 0;
     keep = (kind == 1 && hl > (bits_n + 7) / 8) ? (bits_n + 7) / 8 : hl;
-    limit = (kind == 2) ? 72 : (kind == 1) ? 1 << 20 : nw * 8;
+    if (le_digest) keep = (hl > 72) ? 72 : hl;
+    limit = (kind == 2 || le_digest) ? 72 : (kind == 1) ? 1 << 20 : nw * 8;
     for (int k = 0; k < keep; k++) begin
-      int j = keep - 1 - k;
+      int j = le ? k : keep - 1 - k;
       byte unsigned b = mem_rd(a + off + k);
       if (j < limit && j < 72) val[8*j+:8] = b;
       else if (b != 0) range = 1;
     end
-    if (kind != 2) for (int w = nw; w < 9; w++) val[64*w+:64] = 0;
+    if (kind != 2 && !le_digest) for (int w = nw; w < 9; w++) val[64*w+:64] = 0;
+    want = ((msel ? bits_n : bitlen_p[10*s+:10]) + 7) / 8;
+    if (part != 0 || kind == 1) want = 2 * want;
     st = `ISK_ST_OK;
-    if (part != 0 && len[0]) st = `ISK_ST_RANGE;
+    if (exact && len != want) st = `ISK_ST_RANGE;
+    else if (part != 0 && len[0]) st = `ISK_ST_RANGE;
     else if (span_err(a + off, keep)) st = `ISK_ST_BUS_ERROR;
     else if (range) st = (kind == 3) ? `ISK_ST_SIG_INVALID : `ISK_ST_RANGE;
     for (int r = 0; r < 32; r++)
       opm[s][r] = {$urandom, $urandom, $urandom, $urandom, 448'b0} ^ 576'(r);
     job_store[s] = 0;
-    job_nb[s] = (kind == 2) ? 3 : (nw + 3) / 4;
+    job_nb[s] = (kind == 2 || le_digest) ? 3 : (nw + 3) / 4;
     job_reg[s] = $urandom_range(31);
     job_status[s] = st[`ISK_STATUS_W-1:0];
     job_long[s] = 0;
     job_value[s] = val;
-    job_dig[s] = (kind == 1);
+    job_dig[s] = (kind == 1 && !le);
     job_dig_len[s] = hl;
     job_dig_seen[s] = 0;
     job_beats[s] = 0;
     job_finals[s] = 0;
     job_name[s] = $sformatf(
-        "%s load a=%h len=%0d part=%0d kind=%0d nw=%0d bits=%0d",
-        tag,
-        a,
-        len,
-        part,
-        kind,
-        nw,
-        bits_n
-    );
-    uq.push_back('{s, `ISK_UOP_LOAD, nw, job_reg[s], 1'b1, opnd | (part << 2) | (kind << 4)});
+        "%s load a=%h len=%0d part=%0d kind=%0d nw=%0d bits=%0d le=%0d exact=%0d msel=%0d",
+        tag, a, len, part, kind, nw, bits_n, le, exact, msel);
+    uq.push_back('{s, `ISK_UOP_LOAD, nw, job_reg[s], msel,
+                   opnd | (part << 2) | (kind << 4) | (le << `ISK_LD_LE) | (exact << `ISK_LD_EXACT)});
   endtask
 
   // Long LOAD: value of the low min(L, 512) bytes in eight registers, RANGE above them
@@ -809,8 +815,8 @@ module tb_isk_dma #(
     job_finals[s] = 0;
     job_name[s] = $sformatf("%s long load a=%h len=%0d elen=%0d", tag, a, len, elen);
     uq.push_back('{s, `ISK_UOP_LOAD, $urandom_range(15), job_reg[s], 1'b1,
-                   opnd | ($urandom_range(15) << 2) | (1 << `ISK_LD_LONG) | (elen << `ISK_LD_ELEN)
-                   });
+                   opnd | ($urandom_range(15) << 2) | (1 << `ISK_LD_LONG) | (elen << `ISK_LD_ELEN) |
+                   ($urandom_range(3) << `ISK_LD_LE)});
   endtask
 
   // Long STORE: ceil(bitlen/8) bytes of eight registers at element elem of that length
@@ -856,6 +862,12 @@ module tb_isk_dma #(
 
   // STORE: expected bytes of the big-endian string
   task automatic issue_store(longint unsigned result, int elem, int bits, bit msel, string tag);
+    issue_store_x(result, elem, bits, msel, 0, tag);
+  endtask
+
+  // STORE in either byte order; a little-endian string holds byte k of the value at offset k
+  task automatic issue_store_x(longint unsigned result, int elem, int bits, bit msel, bit le,
+                               string tag);
     int s, len, nw;
     longint unsigned d;
     bit [575:0] v;
@@ -894,7 +906,7 @@ module tb_isk_dma #(
     job_reg[s] = $urandom_range(31);
     opm[s][job_reg[s]] = v;
     for (int k = 0; k < len; k++) begin
-      int j = len - 1 - k;
+      int j = le ? k : len - 1 - k;
       allowed[d+k] = (j < 8 * nw) ? v[8*j+:8] : 8'h00;
     end
     job_store[s] = 1;
@@ -906,8 +918,9 @@ module tb_isk_dma #(
     job_finals[s] = 0;
     job_addr[s] = d;
     job_len[s] = len;
-    job_name[s] = $sformatf("%s store d=%h bits=%0d elem=%0d", tag, d, bits, elem);
-    uq.push_back('{s, `ISK_UOP_STORE, nw, job_reg[s], msel, elem | ($urandom_range(15) << 8)});
+    job_name[s] = $sformatf("%s store d=%h bits=%0d elem=%0d le=%0d", tag, d, bits, elem, le);
+    uq.push_back('{s, `ISK_UOP_STORE, nw, job_reg[s], msel,
+                   elem | (le << `ISK_ST_LE) | ($urandom_range(7) << (`ISK_ST_LE + 1))});
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1439,16 +1452,158 @@ module tb_isk_dma #(
           int nw = nw_of(bits);
           int len = $urandom_range(90);
           int width = (kind == 2) ? 72 : 8 * nw;
-          fill(a, len, len - width, 3);
-          issue_load(a, len, $urandom_range(3), part, kind, nw, bits, "random");
+          if (what == 4) begin
+            fill_le(a, len, width, 3);
+            issue_load_x(a, len, $urandom_range(3), part, kind, nw, bits, 0, 1, 0, 1, "random le");
+          end else begin
+            fill(a, len, len - width, 3);
+            issue_load(a, len, $urandom_range(3), part, kind, nw, bits, "random");
+          end
         end else begin
-          issue_store(a, $urandom_range(15), 160 + $urandom_range(361), $urandom_range(1),
-                      "random");
+          issue_store_x(a, $urandom_range(15), 160 + $urandom_range(361), $urandom_range(1),
+                        what == 9, "random");
         end
       end
       for (int i = 0; i < n / 8; i++) do_fetch(next_region() + 64 * $urandom_range(63));
       for (int i = 0; i < n / 8; i++) do_cpl(next_region() + 16 * $urandom_range(255));
     join
+    wait_idle();
+  endtask
+
+  // Fill a little-endian string: bytes from width on are zero, each nonzero at nonzero_pct
+  function automatic void fill_le(longint unsigned a, int len, int width, int nonzero_pct);
+    byte unsigned b[$];
+    for (int k = 0; k < len; k++) begin
+      byte unsigned x = byte'($urandom);
+      if (k >= width && !coin(nonzero_pct)) x = 0;
+      b.push_back(x);
+    end
+    put_bytes(a, b);
+  endfunction
+
+  // little-endian loads of every kind and part, lengths around the widths, every alignment
+  task automatic test_le_sweep();
+    int lens[] = '{0, 1, 2, 31, 32, 33, 63, 64, 65, 71, 72, 73, 80, 130, 1000, 65535};
+    int idx = 0;
+    $display("[%0d] little-endian load sweep: lengths 0 to 65535, every alignment, kind and part",
+             cycle);
+    foreach (lens[l]) begin
+      for (int al = 0; al < 16; al++) begin
+        for (int pick = 0; pick < 4; pick++) begin
+          int len = lens[l];
+          int kind = (idx + pick) % 4;
+          int part = ((idx / 4) + pick) % 3;
+          int bits = (kind == 1) ? 160 + $urandom_range(361) : 64 * $urandom_range(1, 9) -
+              $urandom_range(63);
+          int nw = nw_of(bits);
+          int hl = (part != 0) ? len / 2 : len;
+          int width = (kind == 2 || kind == 1) ? 72 : 8 * nw;
+          longint unsigned a = next_region() + ((idx % 2) ? 64'h1000 - 40 + al : 64'h100 + al);
+          if (len > 4000 && (al % 4 != 0 || pick != 0)) continue;
+          if (part == 0) fill_le(a, len, width, 3);
+          else begin
+            fill_le(a, hl, width, 3);
+            fill_le(a + hl, hl + 1, width, 3);
+          end
+          issue_load_x(a, len, idx % 4, part, kind, nw, bits, 0, 1, 0, $urandom_range(1), "le");
+          idx++;
+        end
+      end
+      if (lens[l] > 4000) wait_idle();
+    end
+    wait_idle();
+  endtask
+
+  // exact lengths: one element, twice that for a half or a digest, both byte orders
+  task automatic test_exact();
+    int bl[] = '{160, 255, 256, 384, 448, 521};
+    int count = 0;
+    $display("[%0d] exact lengths for bit lengths 160 to 521 on either modulus", cycle);
+    foreach (bl[b]) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        for (int part = 0; part < 3; part++) begin
+          int xl = (bl[b] + 7) / 8;
+          int want = (part != 0 || kind == 1) ? 2 * xl : xl;
+          int deltas[] = '{-2, -1, 0, 1, 2};
+          foreach (deltas[d]) begin
+            bit msel = $urandom_range(1);
+            bit le = $urandom_range(1);
+            int len = want + deltas[d];
+            int bits_n = msel ? bl[b] : 160 + $urandom_range(361);
+            int bits_p = msel ? 160 + $urandom_range(361) : bl[b];
+            int bits = msel ? bl[b] : bits_p;
+            int nw = nw_of(bits);
+            longint unsigned a = next_region() + $urandom_range(4095);
+            if (len < 0) continue;
+            if (le) fill_le(a, len, (kind == 2 || kind == 1) ? 72 : 8 * nw, 0);
+            else fill(a, len, len - ((kind == 2) ? 72 : 8 * nw), 0);
+            issue_load_x(a, len, $urandom_range(3), part, kind, nw, bits_n, bits_p, le, 1, msel,
+                         "exact");
+            count++;
+          end
+        end
+      end
+    end
+    // the operands of an Ed25519 verification: A, R and S, and a 64-byte digest of 512 bits
+    for (int i = 0; i < 8; i++) begin
+      longint unsigned a = next_region() + $urandom_range(4095);
+      fill_le(a, 64, 64, 0);
+      issue_load_x(a, 32, 0, 0, 0, 4, 253, 255, 1, 1, 0, "ed25519 A");
+      issue_load_x(a, 64, 1, 1, 0, 4, 253, 255, 1, 1, 0, "ed25519 R");
+      issue_load_x(a, 64, 1, 2, 3, 4, 253, 255, 1, 1, 0, "ed25519 S");
+      issue_load_x(a, 64, 2, 0, 1, 4, 253, 255, 1, 1, 0, "ed25519 digest");
+      issue_load_x(a, 64 + $urandom_range(1) * 2 - 1, 2, 0, 1, 4, 253, 255, 1, 1, 0,
+                   "ed25519 digest length");
+      count += 5;
+    end
+    wait_idle();
+    $display("[%0d] exact lengths: %0d loads", cycle, count);
+  endtask
+
+  // little-endian stores of every width at every alignment, and on failing addresses
+  task automatic test_le_store();
+    $display("[%0d] little-endian stores: widths 20 to 66 bytes at every alignment", cycle);
+    for (int len = 20; len <= 66; len++) begin
+      for (int al = 0; al < 16; al += 3) begin
+        int bits = 8 * len - $urandom_range(7);
+        int elem = $urandom_range(15);
+        longint unsigned base = next_region();
+        longint unsigned result;
+        if (bits < 160) bits = 160;
+        if (bits > 521) bits = 521;
+        if (al % 2) result = base + 64'h1000 - elem * ((bits + 7) / 8) - $urandom_range(70) + al;
+        else result = base + 64'h200 + al;
+        issue_store_x(result, elem, bits, $urandom_range(1), 1, "le");
+      end
+    end
+    wait_idle();
+  endtask
+
+  // bus errors on little-endian loads and stores
+  task automatic test_le_bus_errors();
+    $display("[%0d] bus errors on little-endian loads and stores", cycle);
+    for (int i = 0; i < 48; i++) begin
+      longint unsigned lo = (i % 2) ? SLV_LO : DEC_LO;
+      longint unsigned hi = (i % 2) ? SLV_HI : DEC_HI;
+      longint unsigned a;
+      int len = 1 + $urandom_range(79);
+      case (i % 4)
+        0: a = err_region(i % 2 == 0) + $urandom_range(4000);
+        1: a = lo - len + 1 + $urandom_range(len - 1);
+        2: a = hi - $urandom_range(len);
+        default: a = err_region(i % 2 == 0) + 64'h1000 - $urandom_range(len);
+      endcase
+      if ((i / 4) % 2) begin
+        int kind = $urandom_range(3);
+        fill_le(a, len, 72, 0);
+        issue_load_x(a, len, $urandom_range(3), 0, kind, 9, 521, 0, 1, 0, 1, "le error");
+      end else begin
+        int bits = 160 + $urandom_range(361);
+        issue_store_x(a - 64'h40000, 0, bits, 0, 1, "le ok-store");
+        issue_store_x(a, 0, bits, 1, 1, "le error");
+      end
+      if (i % 4 == 3) wait_idle();
+    end
     wait_idle();
   endtask
 
@@ -1675,6 +1830,10 @@ module tb_isk_dma #(
       test_long_store();
       test_fetch_cpl();
       test_bus_errors();
+      if (p == 0 || p == 2) test_le_sweep();
+      test_exact();
+      test_le_store();
+      test_le_bus_errors();
       test_random(400);
       $display("[%0d] profile %0d: %0d passed, %0d failed", cycle, p, passed, failed);
     end
