@@ -346,6 +346,14 @@ a cycle without a finished context, and the write engine with stores first
 while neither a store nor a record waits. So the reads and writes of a job
 that runs alone are ordered the same way whatever ran before it.
 
+``isk_dma_decode`` takes the micro-ops, reads the descriptor and sizes each
+transfer over five pipeline stages, and it holds the load and store credits.
+``isk_dma_rd`` runs the read channels and the load contexts, with
+``isk_dma_fetch`` for the descriptor fetches and ``isk_dma_writeback`` for the
+register write-back of finished contexts. ``isk_dma_wr`` runs the element
+stores and completion records, and ``isk_dma_lrd`` and ``isk_dma_lwr`` the
+long loads and stores.
+
 Byte order and exact lengths
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -138,7 +138,7 @@ module isk_dma_lrd #(
   wire clear_load;
   wire [ROW_W-1:0] clear_row;
 
-  wire clearing = (state_reg == ST_CLEAR);
+  wire clearing = FULL && (state_reg == ST_CLEAR);
   wire pop = (state_reg == ST_IDLE) && !clear_pend && (q_count_reg != 0);
 
   // queue decoded loads

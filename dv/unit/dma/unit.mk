@@ -22,9 +22,11 @@ $(DMA_BUILD)/v/tb_isk_dma: $(DMA_SRC) rtl/isk_defs.vh
 	$(VERILATOR) $(VL_SIM_FLAGS) -j 2 --top-module tb_isk_dma -GFULL_BUILD=0 -Mdir $(DMA_BUILD)/v \
 		-o tb_isk_dma $(DMA_SRC)
 
-test-dma: $(DMA_BUILD)/f/tb_isk_dma $(DMA_BUILD)/v/tb_isk_dma
+# Build F runs before build V is compiled, so that a mutant copy that fails build F stops early
+test-dma: $(DMA_BUILD)/f/tb_isk_dma
 	@echo "test-dma: running build F"
 	set -o pipefail; $(DMA_BUILD)/f/tb_isk_dma +seed=$(DMA_SEED) $(DMA_ARGS) | tee $(DMA_BUILD)/f.log
+	@$(MAKE) --no-print-directory $(DMA_BUILD)/v/tb_isk_dma
 	@echo "test-dma: running build V"
 	set -o pipefail; $(DMA_BUILD)/v/tb_isk_dma +seed=$(DMA_SEED) $(DMA_ARGS) | tee $(DMA_BUILD)/v.log
 	@sed -nE 's/^([0-9]+) passed, ([0-9]+) failed$$/\1 \2/p' $(DMA_BUILD)/f.log $(DMA_BUILD)/v.log \
