@@ -353,16 +353,19 @@ module isk_dma_rd (
   wire [LANES-1:0] r0_high = r0_le ? ~r0_below : r0_below;
 
   // Keep a little-endian beat in lane order and reverse a big-endian one
-  reg [`ISK_AXI_DATA_W-1:0] r0_beat;
+  reg [`ISK_AXI_DATA_W-1:0] r0_fwd;
+  reg [`ISK_AXI_DATA_W-1:0] r0_rev;
   reg r0_range;
   always @(*) begin
     r0_range = 1'b0;
     for (i = 0; i < LANES; i = i + 1) begin
-      if (r0_le) r0_beat[8*i+:8] = r0_mask[i] ? r0_data_reg[8*i+:8] : 8'h00;
-      else r0_beat[8*(LANES-1-i)+:8] = r0_mask[i] ? r0_data_reg[8*i+:8] : 8'h00;
+      r0_fwd[8*i+:8] = r0_mask[i] ? r0_data_reg[8*i+:8] : 8'h00;
+      r0_rev[8*(LANES-1-i)+:8] = r0_mask[i] ? r0_data_reg[8*i+:8] : 8'h00;
       if (r0_mask[i] && r0_high[i] && (r0_data_reg[8*i+:8] != 8'h00)) r0_range = 1'b1;
     end
   end
+
+  wire [`ISK_AXI_DATA_W-1:0] r0_beat = r0_le ? r0_fwd : r0_rev;
 
   wire r0_land = (r0_pos <= LAND_TOP);
 
