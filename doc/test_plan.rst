@@ -1260,6 +1260,22 @@ M47 and M48 in the DMA engine, M03 in the lane, M79 and M81 to M83 in the
 microcode) are applied at the matching line nearest the one drawn, so they
 follow edits above them, and a row whose text is gone is reported as such.
 
+DMA split
+~~~~~~~~~
+
+``make eqy-split-dma`` proves with eqy that splitting ``isk_dma`` into
+``isk_dma_decode`` and ``isk_dma_rd`` into ``isk_dma_fetch`` and
+``isk_dma_writeback`` changed no behaviour. The gold copy takes
+``isk_dma.v`` and ``isk_dma_rd.v`` from the commit before the split
+(``SPLIT_DMA_REV``) and the gate copy the RTL of the split commit
+(``SPLIT_DMA_GATE_REV``, or the working tree when you set it empty). The
+moved registers keep their names inside the new units, and the eqy files in
+``dv/eqy/split_dma`` map them back. Three proofs run: ``isk_dma_rd`` alone,
+and ``isk_dma`` with ``FULL_BUILD`` 0 and 1. Every partition must be proved
+by the SAT strategy at depth 5. One after another, with ``JOBS=1`` on a
+machine loaded about fourfold by other work, the three proofs took 290 s,
+945 s and 722 s, 2,433 s in all.
+
 Build F
 -------
 

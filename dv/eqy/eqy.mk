@@ -12,8 +12,8 @@ EQY_LIST := dv/mutants/equivalent.txt
 # isk_dma_fetch and isk_dma_writeback, from which the gold copies are taken
 SPLIT_DMA_REV := 448a584e6494a0e73e48cd503d7909a4eef78369
 SPLIT_DMA_FILES := isk_dma.v isk_dma_rd.v
-# The split commit as the gate copy, or the working tree when empty
-SPLIT_DMA_GATE_REV ?=
+# The split commit, from which the gate copies are taken; empty for the working tree
+SPLIT_DMA_GATE_REV ?= 3247e0adad27e664e785d3293c809597337117b6
 SPLIT_DMA_BUILD := $(BUILD)/eqy-split-dma
 
 # Proofs: eqy file and the top module's parameters in both copies
