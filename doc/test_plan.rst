@@ -88,7 +88,19 @@ test-dma       loads and stores of every length and alignment, digests,
                stores that cross a 4 KB boundary from every offset up to 96
                bytes before it, where every AR and AW must start at the next
                beat and run to the end of the operand, 16 beats or the page
-               end, whichever comes first
+               end, whichever comes first. It runs in build F and build V. The
+               long load staging RAMs, read from the behavioral RAM model,
+               must be zero in build F after each long load, after reset
+               and after a zeroize on an idle engine (both stuffed with random
+               rows before), and after zeroize pulses during queued long
+               loads, which must still arrive whole and in order. Build V
+               must show the residue instead. Little-endian loads of every
+               kind and part at lengths 0 to 65,535 and every alignment,
+               little-endian stores of 20 to 66 bytes, bus errors on both,
+               and loads with ``EXACT`` one and two bytes either side of
+               the exact length on either modulus, the Ed25519 operands
+               among them, are checked against the testbench's own byte
+               model
 test-ring      ring order and exactly-once completion, the CTX_LOAD fence,
                aborts with slow descriptor reads, priority and weights,
                descriptor and completion errors, the error record of every
@@ -978,7 +990,7 @@ name. The gates do not read them.
 The build V testbench is then compiled over the netlist without
 ``ISK_HANG_PROBE``, because the hang report reads registers that the netlist
 no longer has. For the same reason the checkers bound into the swapped
-modules are left out (``isk_dma_chk``, ``isk_dma_rd_chk``, ``isk_dma_wr_chk``,
+modules are left out (``isk_dma_chk``, ``isk_dma_rd_chk``, ``isk_dma_writeback_chk``, ``isk_dma_wr_chk``,
 ``isk_ring_chk``, ``isk_seq_chk``, ``isk_rr_arb_chk`` and the cover checkers of
 those modules). Every other checker stays, among them the core's result
 checker and the port checker of ``isk_top_v``.
@@ -1337,8 +1349,8 @@ Catching test                      Runs
                                    under ``runsf``
 =================================  ============================================
 
-A unit test row of the DMA engine runs with ``+cycle_limit=2000000``. The
-whole DMA test takes under 150,000 cycles, so a copy that hangs trips the
+A unit test row of the DMA engine runs with ``+cycle_limit=2000000``. Each
+build of the DMA test takes under 350,000 cycles, so a copy that hangs trips the
 testbench's watchdog at two million cycles instead of at 160 million, and the
 watchdog is still a kill.
 
@@ -1434,6 +1446,22 @@ sub-unit's file and the line there. M11 and M80 moved to
 ``rtl/isk_seq_score.v``, and M03 to ``rtl/isk_mmul_phase.v``, where its line
 now assigns the phase unit's output instead of declaring a wire. The fault
 is the same.
+
+DMA split
+~~~~~~~~~
+
+``make eqy-split-dma`` proves with eqy that splitting ``isk_dma`` into
+``isk_dma_decode`` and ``isk_dma_rd`` into ``isk_dma_fetch`` and
+``isk_dma_writeback`` changed no behaviour. The gold copy takes
+``isk_dma.v`` and ``isk_dma_rd.v`` from the commit before the split
+(``SPLIT_DMA_REV``) and the gate copy the RTL of the split commit
+(``SPLIT_DMA_GATE_REV``, or the working tree when you set it empty). The
+moved registers keep their names inside the new units, and the eqy files in
+``dv/eqy/split_dma`` map them back. Three proofs run: ``isk_dma_rd`` alone,
+and ``isk_dma`` with ``FULL_BUILD`` 0 and 1. Every partition must be proved
+by the SAT strategy at depth 5. One after another, with ``JOBS=1`` on a
+machine loaded about fourfold by other work, the three proofs took 290 s,
+945 s and 722 s, 2,433 s in all.
 
 Build F
 -------
