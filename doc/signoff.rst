@@ -34,12 +34,42 @@ Check             Wall time     CPU time
 
 The compiler cache served 1,532 of 2,048 compiles in that run.
 
-``make perf`` queues 64 verifications on one ring, on secp256k1 and on P-256,
-and reports the amortized cycles per verification and the share of cycles in
-which the multiplier lanes are busy. ``make perf-widths`` loads one curve per
-width and runs 32 verifications with 16 in flight on one ring. Every result
-of both targets is checked against the reference model, and each target fails
-when a run fails or a figure misses its target. At 192 bits the 32
+``make perf`` runs two tests on the simulator with the lane probe
+(``ISK_LANE_PROBE``), one process each. The ``perf`` test queues 64 VERIFYs
+on one ring, on secp256k1 and on P-256, and the ``perf_ed`` test queues 64
+ED_VERIFYs on edwards25519 in the same way. The ring's in-flight limit is 16,
+so 16 verifications run at once until the queue empties. Each test loads its
+curve first, then counts the cycles from the first descriptor written to the
+last record checked, and divides them by 64 for the amortized cycles per
+verification. Over the same span the lane probe adds up the busy multiplier
+lanes of every cycle, and the lane use is that sum over four times the span.
+
+The ED_VERIFYs carry valid signatures that the reference model draws. Before
+the span starts the model predicts every one and takes its verdict from
+OpenSSL's Ed25519 verification through ``EVP_DigestVerify``. The test fails
+when the model finds a signature invalid or EVP gives fewer verdicts than
+there are jobs, and each completion record is checked against the model's
+verdict as it is collected.
+
+=========================================  ==================  ==============
+Figure of ``make perf``                    Test                Target
+=========================================  ==================  ==============
+secp256k1 VERIFY, cycles each              ``perf``            at most 11,250
+P-256 VERIFY, cycles each                  ``perf``            at most 11,250
+edwards25519 ED_VERIFY, cycles each        ``perf_ed``         at most 11,250
+Lanes busy, each of the three curves       ``perf``,           at least 65%
+                                           ``perf_ed``
+=========================================  ==================  ==============
+
+Each figure line prints its target beside it, and a figure that misses it
+also prints ``target missed``. ``make perf`` fails when a test's run fails,
+ends without its passed line, leaves out one of its figure lines, or prints
+a figure that is not measured or misses its target.
+
+``make perf-widths`` loads one curve per width and runs 32 verifications with
+16 in flight on one ring. Every result is checked against the reference
+model, and the target fails when a run fails or its lane use is not measured
+or below 65%. At 192 bits the 32
 verifications take 6,249 cycles each and at 521 bits 109,294. The 192-bit
 lane use has the thinnest margin, because there the ALU's issue-to-done
 latency limits the rate. ``make test-mmul`` also feeds one lane continuously

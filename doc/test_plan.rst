@@ -475,7 +475,17 @@ ed_bus_error       SLVERR and DECERR on each ED_VERIFY operand, and a failed
                    record write
 ed_abort           an abort with ED_VERIFYs in flight, then a reset with
                    ED_VERIFYs in flight and fresh loads after it
+perf_ed            64 valid ED_VERIFYs on edwards25519 with 16 in flight on
+                   one ring, each verdict also taken from EVP before the run,
+                   for the cycles per verification and the lane use
 =================  ============================================================
+
+``perf_ed`` belongs to ``make perf`` rather than to ``test-top``, because it
+needs the simulator with the lane probe. It fails when the model finds one of
+its signatures invalid, when EVP gives fewer verdicts than there are jobs, or
+when a record differs from the model. A figure that misses its target fails
+``make perf`` rather than the test, as for the VERIFYs of ``perf``. The
+sign-off document describes how both tests count.
 
 The faults on h, FORM, Gx, G and n + 2, and another h on an M curve, fail
 alone. The others also break a second check: p + 2 and an even p move G off

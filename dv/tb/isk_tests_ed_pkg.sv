@@ -392,8 +392,66 @@ package isk_tests_ed_pkg;
       env.drain(1);
     endtask
 
+    // Amortized ED_VERIFY cost and multiplier lane use on edwards25519, queued and counted as test_perf
+    // does for VERIFY
+    task test_perf_ed();
+      string name = "perf edwards25519 ED_VERIFY";
+      int batches = 4;
+      longint evp_before;
+      longint start;
+      longint finish;
+      longint busy_before;
+      longint each;
+      real busy;
+      isk_job q[$];
+      find_named();
+      if (edwards25519 < 0) return;
+      env.slave.set_speed(100, 100, 8);
+      env.axil.max_gap = 0;
+      env.setup_ring(0, 64, 1, 16, 16);
+      env.load_curve(0, 0, edwards25519);
+      expect_ctx_state(0, 2, "edwards25519 before the measurement");
+
+      // Valid signatures only, each verdict from EVP before the clock starts
+      evp_before = isk_model_ed_evp_verdicts();
+      for (int i = 0; i < 16 * batches; i++) begin
+        isk_job job = env.make_job(edwards25519, OpEdVerify, 0, 0, EdValid);
+        env.predict(job);
+        if (job.phase_status[0] != StOk)
+          fail($sformatf("model predicts status %0d for valid ED_VERIFY %0d", job.phase_status[0], i));
+        q.push_back(job);
+      end
+      if (isk_model_ed_evp_verdicts() - evp_before != q.size())
+        fail($sformatf("EVP gave %0d verdicts for %0d ED_VERIFYs", isk_model_ed_evp_verdicts() - evp_before,
+                       q.size()));
+      $display("%0d valid ED_VERIFYs on edwards25519, every verdict also from EVP, 16 in flight on ring 0",
+               q.size());
+
+      busy_before = lane_busy_total;
+      start = env.cycle();
+      env.submit(0, q);
+      env.drain(1, 2000000);
+      finish = env.cycle();
+      each = (finish - start) / q.size();
+      $display("%0d ED_VERIFY records checked against the model", q.size());
+
+      // Figures beside their targets
+      $display("%s: %0d verifications in %0d cycles, %0d cycles each (target 11250)", name, q.size(),
+               finish - start, each);
+      if (each > 11250) $display("%s: target missed", name);
+      if (lane_probe) begin
+        busy = 100.0 * (lane_busy_total - busy_before) / (4.0 * (finish - start));
+        $display("%s: multiplier lanes busy %0.1f%% (target 65%%)", name, busy);
+        if (busy < 65.0) $display("%s: target missed", name);
+      end else begin
+        $display("%s: multiplier lane use not measured", name);
+        fail("ED_VERIFY lane use not measured: the simulator has no lane probe");
+      end
+    endtask
+
     function longint cycle_budget(string name);
       case (name)
+        "perf_ed": return 6_000_000;
         "em_ctx_load", "em_raw": return 200_000_000;
         "em_form", "ed_verify", "ed_verify_mix", "ed_bus_error", "ed_abort": return 40_000_000;
         default: return super.cycle_budget(name);
@@ -409,6 +467,7 @@ package isk_tests_ed_pkg;
         "ed_verify_mix": test_ed_verify_mix();
         "ed_bus_error": test_ed_bus_error();
         "ed_abort": test_ed_abort();
+        "perf_ed": test_perf_ed();
         default: super.run(name);
       endcase
     endtask

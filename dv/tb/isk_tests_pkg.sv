@@ -1155,13 +1155,14 @@ package isk_tests_pkg;
         busy   = lane_busy_total - busy_before;
         $display("perf %s: %0d verifications in %0d cycles, %0d cycles each (target 11250)",
                  names[h], q.size(), finish - start, (finish - start) / q.size());
-        if (lane_probe)
+        if (lane_probe) begin
           $display(
-              "perf %s: multiplier lanes busy %0.1f%%",
+              "perf %s: multiplier lanes busy %0.1f%% (target 65%%)",
               names[h],
               100.0 * busy / (4.0 * (finish - start))
           );
-        else $display("perf %s: multiplier lane use not measured", names[h]);
+          if (100.0 * busy / (4.0 * (finish - start)) < 65.0) $display("perf %s: target missed", names[h]);
+        end else $display("perf %s: multiplier lane use not measured", names[h]);
         if ((finish - start) / q.size() > 11250) $display("perf %s: target missed", names[h]);
       end
     endtask

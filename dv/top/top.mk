@@ -165,15 +165,40 @@ test-top-long:
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
-# Measure amortized verify cycles and multiplier lane use
+# Measure amortized verify cycles and multiplier lane use: VERIFY on secp256k1 and P-256 (test perf) and
+# ED_VERIFY on edwards25519 (test perf_ed), one process each. A test fails when its run fails, ends without
+# its passed line, leaves out one of its figure lines, or prints a figure not measured or missing its target.
+PERF_TESTS := perf perf_ed
+PERF_LINES_perf := '^perf secp256k1: [0-9]+ verifications in [0-9]+ cycles, [0-9]+ cycles each \(target 11250\)$$' \
+	'^perf secp256k1: multiplier lanes busy [0-9.]+% \(target 65%\)$$' \
+	'^perf P-256: [0-9]+ verifications in [0-9]+ cycles, [0-9]+ cycles each \(target 11250\)$$' \
+	'^perf P-256: multiplier lanes busy [0-9.]+% \(target 65%\)$$'
+PERF_LINES_perf_ed := \
+	'^perf edwards25519 ED_VERIFY: [0-9]+ verifications in [0-9]+ cycles, [0-9]+ cycles each \(target 11250\)$$' \
+	'^perf edwards25519 ED_VERIFY: multiplier lanes busy [0-9.]+% \(target 65%\)$$'
 perf: $(TOP_BUILD)/perf/Vtb
 	@mkdir -p $(TOP_BUILD)/logs
-	@seed=1; timeout $(TOP_PERF_TIMEOUT) $(TOP_BUILD)/perf/Vtb +TEST=perf $(TOP_RUN_FLAGS) \
-		> $(TOP_BUILD)/logs/perf.log 2>&1; status=$$?; \
-	grep '^perf' $(TOP_BUILD)/logs/perf.log; \
-	if [ $$status -ne 0 ] || ! grep -q '^1 passed, 0 failed' $(TOP_BUILD)/logs/perf.log \
-		|| grep -q 'target missed' $(TOP_BUILD)/logs/perf.log; then \
-		tail -5 $(TOP_BUILD)/logs/perf.log; echo "perf run failed"; exit 1; fi
+	@echo "perf: $(words $(PERF_TESTS)) tests on rtl $(CT_RTL), one process each"; \
+	for test in $(PERF_TESTS); do \
+		( seed=1; start=$$(date +%s); timeout $(TOP_PERF_TIMEOUT) $(TOP_BUILD)/perf/Vtb +TEST=$$test $(TOP_RUN_FLAGS) \
+			> $(TOP_BUILD)/logs/$$test.log 2>&1; echo $$? > $(TOP_BUILD)/logs/$$test.status; \
+			echo "perf: $$test ended in $$(( $$(date +%s) - start )) s" ) & \
+	done; wait; failed=0; \
+	for test in $(PERF_TESTS); do \
+		log=$(TOP_BUILD)/logs/$$test.log; grep '^perf' $$log; missing=0; \
+		case $$test in perf) lines=($(PERF_LINES_perf));; *) lines=($(PERF_LINES_perf_ed));; esac; \
+		for line in "$${lines[@]}"; do \
+			grep -qE "$$line" $$log || { echo "perf: $$test printed no line matching $$line"; missing=1; }; \
+		done; \
+		if [ "$$(cat $(TOP_BUILD)/logs/$$test.status)" != 0 ] || ! grep -q '^1 passed, 0 failed' $$log \
+			|| grep -qE 'target missed|not measured' $$log || [ $$missing -ne 0 ] \
+			|| ! awk '/^perf .* cycles each \(target 11250\)$$/ {if ($$(NF - 4) + 0 > 11250) bad = 1} \
+				/^perf .*: multiplier lanes busy .*\(target 65%\)$$/ {if ($$(NF - 2) + 0 < 65.0) bad = 1} \
+				END {exit bad}' $$log; then \
+			tail -5 $$log; echo "perf: $$test failed"; failed=$$((failed + 1)); fi; \
+	done; \
+	echo "perf: $$(( $(words $(PERF_TESTS)) - failed )) passed, $$failed failed"; \
+	test $$failed -eq 0 || { echo "perf run failed"; exit 1; }
 TESTS += test-top
 
 # Measure multiplier lane use at every width, one process per width. A part fails when its run fails, ends
