@@ -69,10 +69,9 @@ a figure that is not measured or misses its target.
 ``make perf-widths`` loads one curve per width and runs 32 verifications with
 16 in flight on one ring. Every result is checked against the reference
 model, and the target fails when a run fails or its lane use is not measured
-or below 65%. At 192 bits the 32
-verifications take 6,249 cycles each and at 521 bits 109,294. The 192-bit
-lane use has the thinnest margin, because there the ALU's issue-to-done
-latency limits the rate. ``make test-mmul`` also feeds one lane continuously
+or below 65%. At 192 bits the 32 verifications take 6,249 cycles each and at
+521 bits 109,294. The 192-bit lane use has the thinnest margin, because there
+the ALU's issue-to-done latency limits the rate. ``make test-mmul`` also feeds one lane continuously
 at 256 and 521 bits and reports its use.
 
 ``make perf-rsa`` runs the ``perf_rsa`` test on a build F simulator with the
