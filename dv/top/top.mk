@@ -30,7 +30,8 @@ TOP_LONG_RUNS ?= modexp_long_rings.1 modexp_long_verify.1 modexp_sizes.1.3 modex
 	random.1 verify.1.3 verify.1.4 verify.1.5 field_raw.1.4 field_raw.1.5 field_raw.1.6 field_raw.1.7 abort.1 \
 	ctx_load.1.0 ctx_load.1.1 ctx_load.1.2 ctx_load.1.3 em_ctx_load.1.2 em_raw.1.2
 TOP_TIMEOUT ?= 2400
-TOP_PERF_TIMEOUT ?= 900
+# The perf tests end at their cycle budgets, so their wall-clock limit leaves room for a loaded machine
+TOP_PERF_TIMEOUT ?= 3600
 TOP_LONG_TIMEOUT ?= 7200
 TOP_VL_FLAGS := $(VL_SIM_FLAGS) --top-module tb --timescale 1ns/1ps -j 2 -CFLAGS -Wno-deprecated-declarations
 # Simulators of the whole engine print its internal state in a hang report; the port-only stubs cannot
@@ -69,9 +70,7 @@ $(TOP_BUILD)/sim/Vtb: $(TOP_TB_SRC) $(TOP_C_SRC) $(REF_SRC) $(RTL_V) rtl/isk_def
 	$(call top_compile,$(TOP_SIM_FLAGS),-f rtl/isk_v.f $(REF_SRC) $(TOP_TB_SRC) $(TOP_C_SRC))
 
 $(TOP_BUILD)/perf/Vtb: $(TOP_TB_SRC) $(TOP_C_SRC) $(REF_SRC) $(RTL_V) rtl/isk_defs.vh rtl/isk_v.f
-	@mkdir -p $(@D)
-	$(VERILATOR) $(TOP_SIM_FLAGS) +define+ISK_LANE_PROBE -Mdir $(@D) -f rtl/isk_v.f $(REF_SRC) $(TOP_TB_SRC) \
-		$(TOP_C_SRC) -o Vtb > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+	$(call top_compile,$(TOP_SIM_FLAGS) +define+ISK_LANE_PROBE,-f rtl/isk_v.f $(REF_SRC) $(TOP_TB_SRC) $(TOP_C_SRC))
 
 # Build the testbench against the top's port list alone, with every output left undriven
 top-tb-stub:
