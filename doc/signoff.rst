@@ -49,7 +49,8 @@ the span starts the model predicts every one and takes its verdict from
 OpenSSL's Ed25519 verification through ``EVP_DigestVerify``. The test fails
 when the model finds a signature invalid or EVP gives fewer verdicts than
 there are jobs, and each completion record is checked against the model's
-verdict as it is collected.
+verdict as it is collected. A run with any error, a failed curve load among
+them, prints its figures as not measured.
 
 =========================================  ==================  ==============
 Figure of ``make perf``                    Test                Target

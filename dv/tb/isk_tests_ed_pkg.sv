@@ -411,6 +411,10 @@ package isk_tests_ed_pkg;
       env.setup_ring(0, 64, 1, 16, 16);
       env.load_curve(0, 0, edwards25519);
       expect_ctx_state(0, 2, "edwards25519 before the measurement");
+      if (errors > 0) begin
+        $display("%s: not measured, edwards25519 did not load", name);
+        return;
+      end
 
       // Valid signatures only, each verdict from EVP before the clock starts
       evp_before = isk_model_ed_evp_verdicts();
@@ -434,6 +438,12 @@ package isk_tests_ed_pkg;
       finish = env.cycle();
       each = (finish - start) / q.size();
       $display("%0d ED_VERIFY records checked against the model", q.size());
+
+      // A span with wrong outcomes measures nothing, so it prints no figures
+      if (errors > 0) begin
+        $display("%s: not measured, %0d errors in the run", name, errors);
+        return;
+      end
 
       // Figures beside their targets
       $display("%s: %0d verifications in %0d cycles, %0d cycles each (target 11250)", name, q.size(),
