@@ -67,6 +67,16 @@ also prints ``target missed``. ``make perf`` fails when a test's run fails,
 ends without its passed line, leaves out one of its figure lines, or prints
 a figure that is not measured or misses its target.
 
+On ``rtl/`` tree 3b7111fa neither test of ``make perf`` measures its
+figures, so the ED_VERIFY figures have not been measured yet. The first
+CTX_LOAD of each test, secp256k1 in ``perf`` and edwards25519 in
+``perf_ed``, never completes. Its sequencer job stays active with nothing in
+flight and the DMA idle, and the run stops at the hang limit of 300,000
+cycles. Tree 260a7ef3, the same tree without the sequencer's job form, stops
+in the same place. On tree 858de4e, which has the Edwards programs without
+the forms RTL, ``perf`` gave the VERIFY figures of the README, 9,050 and
+9,504 cycles each with the lanes busy 75.2% and 76.9% of the time.
+
 ``make perf-widths`` loads one curve per width and runs 32 verifications with
 16 in flight on one ring. Every result is checked against the reference
 model, and the target fails when a run fails or its lane use is not measured
