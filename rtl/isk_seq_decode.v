@@ -128,7 +128,7 @@ module isk_seq_decode #(
       `ISK_UOP_PRE: begin
         uop_class[D_AUX] = 1'b1;
         uop_class[D_UNIT_LO+:`ISK_AUX_UNITS] = UNIT_PRE;
-        uop_class[D_RDA] = 1'b1;
+        uop_class[D_RDA] = (sub != `ISK_PR_FORMCHK) && (sub != `ISK_PR_HN);
         uop_class[D_WR] = (sub == `ISK_PR_MODCHK) || (sub == `ISK_PR_LCHK) || (sub == `ISK_PR_HN);
         uop_class[D_RDA8] = (sub == `ISK_PR_LCHK);
         uop_class[D_FW] = (sub == `ISK_PR_LCHK);

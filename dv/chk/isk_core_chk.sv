@@ -350,7 +350,7 @@ module isk_core_chk
           expect_write(aux_slot, aux_dst, context_store[aux_ctx][aux_imm[5:0]], aux_nw,
                        $sformatf("CLD field %0d", aux_imm[5:0]));
           `ISK_UOP_PRE: begin
-            check_source(aux_slot, aux_srca, "PRE");
+            if (sub != `ISK_PR_FORMCHK && sub != `ISK_PR_HN) check_source(aux_slot, aux_srca, "PRE");
             if (sub == `ISK_PR_MODCHK || sub == `ISK_PR_HN) expect_any(aux_slot, aux_dst, "PRE");
           end
           `ISK_UOP_SCAL: begin

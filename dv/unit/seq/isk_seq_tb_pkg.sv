@@ -588,7 +588,7 @@ package isk_seq_tb_pkg;
       SETI, LOAD, CLD, KLD, RND, LMVO: wr = 1;
       KST: rda = 1;
       PRE: begin
-        rda = 1;
+        rda = (sub != PR_FORMCHK && sub != PR_HN);
         wr  = (sub == 0 || sub == PR_LCHK || sub == PR_HN);
       end
       SCAL: begin
