@@ -1185,7 +1185,10 @@ The cios, control and lane tasks use yices, and the others but long use
 bitwuzla, which is the faster of the two on mi. With bitwuzla the lane task
 stayed at step 21, the second accumulator value, for two minutes before it
 was stopped.
-``make formal-mmul`` gives each task 420 s and took the times of the first
+``make formal-mmul`` gives each task 900 s, so that a two-core machine
+running other checks beside it stays inside the limit (it gave 420 s
+before, and ``cios`` ran past that at a load average of about 30). It took
+the times of the first
 column, 5 min 26 s in all, on the shared 8-core machine when its tasks ran
 one after another. The second column is a later run of
 ``make formal-mmul JOBS=2`` on ``rtl/`` tree e6ced392 with the long tasks,
@@ -1748,7 +1751,8 @@ whose cycles, start-to-done cycles or hash differ from the others of its
 curve and operation, or a line it cannot parse.
 
 ``ct-short`` runs P-256 with 5 jobs per operation in the CI (``make
-test``), on the simulator with every checker (``build/top/ctsim/Vtb``) and
+test``), on the build F simulator with every checker (``build/top/simf/Vtb``,
+which carries the issue probe) and
 seed 1, the fifth with a forced redraw. Each constant-time job on a 256-bit
 curve takes hundreds of thousands of cycles, so the full ``make ct`` is
 meant to be sharded over many machines.

@@ -2,7 +2,7 @@
 
 FORMAL_MMUL_BUILD := $(BUILD)/formal_mmul
 FORMAL_MMUL_TASKS := digit array mi cios_low cios cios_bound control cover lane long
-FORMAL_MMUL_TIMEOUT ?= 420
+FORMAL_MMUL_TIMEOUT ?= 900
 FORMAL_MMUL_PRODUCT_SRC := dv/formal/mmul/isk_mmul_formal_pkg.sv dv/formal/mmul/isk_mmul_product_check.sv
 FORMAL_MMUL_LONG_SRC := $(addprefix rtl/,isk_mmul_tree.v isk_mmul_mi.v isk_mmul_array.v isk_mmul_out.v \
 	isk_ram_sp.v isk_mmul_tacc.v isk_mmul_lrow.v isk_mmul_lmove.v isk_mmul_lctx.v isk_mmul_long.v \

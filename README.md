@@ -98,9 +98,9 @@ error path. Set `BUILD` to use another build folder.
 | `make lint` | Verilator -Wall and slang on each build, and slang on each gate-level unit's file list alone (`lint-gate-lists`) | under a minute | yes |
 | `make elab` | Yosys elaboration of each build, failing on latches, combinational loops and undriven or multiply driven nets | under a minute | yes |
 | `make test` | every unit test, the per-change top-level runs of both builds up to 256 bits, MODEXPs with full-length exponents up to 1,024 bits and, in build V, at every word count to 64 with short exponents and at 1,025 bits, and `ct-short` | about 30 minutes on 8 cores beside the other phases | yes |
-| `make formal` | `formal-arb`, `formal-issue`, `formal-ring`, `formal-mmul` and the equivalence proofs of surviving mutants | about 5 minutes | yes |
+| `make formal` | `formal-arb`, `formal-issue`, `formal-ring`, `formal-mmul` and the equivalence proofs of the surviving mutants among the rows that `make mutants` runs | about 5 minutes | yes |
 | `make test-top-seeds SEEDS=...`, `make test-top-seeds-f SEEDS=...` | the random mix of build V, or the keyed random mix of build F, once on each seed given | about 2 to 4 minutes per seed | no |
-| `make mutants` | each row of `dv/mutants/mutants.tsv` on a copy of the tree, against the test that the row names | shares the pool with `make test` | yes |
+| `make mutants` | the rows of `dv/mutants/per_change.txt` (30 of `dv/mutants/mutants.tsv`, two or three of each catching test) on a copy of the tree each, against the test that the row names; `MUTANT_SET=all` runs every row, as a release does | shares the pool with `make test` | yes, the per-change rows |
 | `make test-top-long`, `make test-top-long-f` | the other 256-bit runs, the random mix, the curves wider than 256 bits and the MODEXPs of 2,048 and 4,096 bits with full-length exponents on each build, and build F's MODEXPs above 1,024 bits (`modexp_sizes` from 17 to 64 words, `modexp_values` at 1,025 bits) | hours, the longest run about 85 minutes | no |
 | `make perf`, `make perf-widths` | cycles per verification and lane use, and lane use at every width | a whole-top compile and up to 15 minutes for `perf` | no |
 | `make perf-rsa` | MODEXP cycles alone at 2,048 and 4,096 bits, lane use with eight 1,024-bit MODEXPs in flight, and the long product's steps per cycle and serial tail, on build F | a build F compile and about 35 minutes, set by the 4,096-bit part | no |
