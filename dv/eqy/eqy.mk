@@ -78,6 +78,9 @@ $(BUILD)/eqy/%/result:
 # The commit before these three modules were split into sub-units, from which
 # the gold copies of their files are taken
 SPLIT_SEQ_MMUL_REV := 42540f9730e604be60919b1078c048ab93c691b6
+# The commit of the split, whose RTL the gate copies take, so that later changes to these modules do not
+# break the proof; give SPLIT_SEQ_MMUL_GATE_REV= to prove the working tree instead
+SPLIT_SEQ_MMUL_GATE_REV ?= dac6cf499e3158e3b402e6744d7c41c765668ab5
 SPLIT_SEQ_MMUL_FILES := isk_seq_job.v isk_mmul_lane.v isk_mmul_lctx.v
 SPLIT_SEQ_MMUL_BUILD := $(BUILD)/eqy-split
 
@@ -117,7 +120,7 @@ eqy-split:
 
 $(SPLIT_SEQ_MMUL_BUILD)/%/result:
 	@echo "eqy-split: $* started"
-	@dv/eqy/split/prove_split.sh $(BUILD) $(SPLIT_SEQ_MMUL_REV) "$(SPLIT_SEQ_MMUL_FILES)" $* \
+	@SPLIT_GATE_REV=$(SPLIT_SEQ_MMUL_GATE_REV) dv/eqy/split/prove_split.sh $(BUILD) $(SPLIT_SEQ_MMUL_REV) "$(SPLIT_SEQ_MMUL_FILES)" $* \
 		$(SPLIT_EQY_$*) $(SPLIT_PARAMS_$*) || true
 
 endif

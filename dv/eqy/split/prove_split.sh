@@ -26,9 +26,17 @@ fail() {
   exit 1
 }
 
-# Copy the current RTL, then put the files of REV into the gold copy
-cp rtl/*.v rtl/*.vh "$dir/gate/" || fail "no RTL"
-cp rtl/*.v rtl/*.vh "$dir/gold/"
+# Copy the RTL of GATE_REV (or the working tree when it is empty), then put the files of REV into the gold
+# copy
+if [[ -n ${SPLIT_GATE_REV:-} ]]; then
+  git archive "$SPLIT_GATE_REV" rtl | tar -x -C "$dir" || fail "rtl/ not in $SPLIT_GATE_REV"
+  cp "$dir"/rtl/*.v "$dir"/rtl/*.vh "$dir/gate/"
+  cp "$dir"/rtl/*.v "$dir"/rtl/*.vh "$dir/gold/"
+  rm -rf "$dir/rtl"
+else
+  cp rtl/*.v rtl/*.vh "$dir/gate/" || fail "no RTL"
+  cp rtl/*.v rtl/*.vh "$dir/gold/"
+fi
 for file in $files; do
   git show "$rev:rtl/$file" >"$dir/gold/$file" || fail "rtl/$file not in $rev"
 done
