@@ -387,6 +387,19 @@
 `define ISK_PR_FORM 5:4
 `define ISK_PR_COFACTOR 15:8
 
+// HASH immediate fields (build F)
+`define ISK_HS_FIELDS 2:0
+`define ISK_HS_FLEN 4:3
+`define ISK_HS_STREAM 5
+`define ISK_HS_OPND 7:6
+`define ISK_HS_POLY 8
+`define ISK_HS_KEY 13:9
+`define ISK_HS_PDST 18:14
+`define ISK_HS_RSVD 23:19
+`define ISK_HS_FLEN_32 2'd0
+`define ISK_HS_FLEN_64 2'd1
+`define ISK_HS_FLEN_72 2'd2
+
 // Context constant store fields (CLD and CST imm[5:0])
 `define ISK_CF_W 6
 `define ISK_CF_P 6'd0
