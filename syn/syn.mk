@@ -1,6 +1,7 @@
 # Synthesis and floorplan timing runs
 
 SYN_LANE_WORK := $(abspath $(BUILD))/syn_lane
+SYN_SHA_WORK := $(abspath $(BUILD))/syn_sha_flow
 SYN_FLOW_ARGS = -f $(FLOW_HOME)/Makefile ISK_ROOT=$(CURDIR) FLOW_VARIANT=base
 
 # Whole builds to synthesize and the units timed in each
@@ -17,7 +18,7 @@ SYNTH_TIMING_STAGE ?= 2_1_floorplan
 # Keep each flow run within this much virtual memory (KiB)
 SYNTH_MEMORY_KB ?= 14680064
 
-.PHONY: syn-lane synth
+.PHONY: syn-lane syn-sha synth
 
 # Stop after the floorplan's timing repair, whose metrics give the slack.
 # Placing the long-operand store macros takes longer than the whole floorplan
@@ -31,6 +32,18 @@ syn-lane:
 	@metrics=$$(ls $(SYN_LANE_WORK)/logs/asap7/isk_mmul_lane/base/2_1_floorplan.json 2>/dev/null); \
 	slack=$$(sed -n 's/.*"floorplan__timing__setup__ws" *: *\([-0-9.eE+]*\).*/\1/p' $$metrics | head -1); \
 	if [ -z "$$slack" ]; then echo "syn-lane: no setup slack in the floorplan metrics"; exit 1; fi; \
+	echo "  $$slack"
+
+# The SHA-512 unit alone, timed the same way after the floorplan's timing repair
+syn-sha:
+	@test -n "$(FLOW_HOME)" || { echo "syn-sha: FLOW_HOME is not set"; exit 1; }
+	@echo "synthesizing the SHA-512 unit"
+	$(MAKE) $(SYN_FLOW_ARGS) DESIGN_CONFIG=$(CURDIR)/syn/sha/config.mk WORK_HOME=$(SYN_SHA_WORK) \
+		$(SYN_SHA_WORK)/results/asap7/isk_sha/base/2_1_floorplan.odb
+	@echo "worst setup slack at the slow corner after floorplan (ps):"
+	@metrics=$$(ls $(SYN_SHA_WORK)/logs/asap7/isk_sha/base/2_1_floorplan.json 2>/dev/null); \
+	slack=$$(sed -n 's/.*"floorplan__timing__setup__ws" *: *\([-0-9.eE+]*\).*/\1/p' $$metrics | head -1); \
+	if [ -z "$$slack" ]; then echo "syn-sha: no setup slack in the floorplan metrics"; exit 1; fi; \
 	echo "  $$slack"
 
 synth: $(addprefix synth-,$(SYNTH_BUILDS))
