@@ -723,6 +723,169 @@ one with source 1, and apply a digit's sign with an MNEG and a source-2
 select on DSIGN. No register number, constant-store field or branch depends
 on a secret.
 
+SHA-512 unit
+~~~~~~~~~~~~
+
+``isk_sha`` computes SHA-512 (FIPS 180-4) for the HASH micro-op of build F.
+A HASH hashes a list of fields taken from the job's registers, followed by an
+optional message stream that ``isk_dma`` reads from a descriptor operand, and
+writes the 64-byte digest to ``dst`` as a little-endian integer: digest byte
+0 is bits 7:0 of word 0, words 0 to 7 hold the digest and word 8 is zero.
+When the micro-op asks for it, the unit also computes a keyed polynomial hash
+of the stream over GF(2^128), which ED_SIGN uses to check that both reads of
+M returned the same bytes. The HASH fields are given in the microcode guide.
+``isk_core`` does not instantiate the unit yet, so it has no AUX target,
+operand memory port or done port number of its own.
+
+==================  =========  ==================================================
+Port                Direction  Meaning
+==================  =========  ==================================================
+``s_uop_*``         in         AUX micro-op (valid, ready, slot, ctx, nw, op,
+                               dst, srca, imm), as ``isk_ctx`` takes it
+``kill_valid``,     in         ring abort with its slot mask
+``kill_mask``
+``s_done_*``        in         the unit completions that ``isk_seq`` reads
+``m_msg_*``         out        stream request (valid, ready, slot, operand)
+``s_msg_*``         in         stream words (valid, ready, data, bytes, last,
+                               error)
+``m_rd_*``          out        operand memory reads, 256-bit beats, data
+                               ``ISK_OPM_RD_LAT`` cycles after the grant
+``m_wr_*``          out        operand memory writes
+``m_done_*``        out        completion (valid, slot, status)
+==================  =========  ==================================================
+
+You should read a HASH's message as the field bytes followed by the stream
+bytes. A field of L bytes is bytes 0 to L - 1 of its register, byte j being
+bits 8 j + 7 to 8 j. The three field lengths (32, 64 and 72 bytes) are whole
+words, so the unit moves the message as 64-bit words and only the last word
+of the stream can be partial. ED_SIGN's h = SHA-512(seed) is one 32-byte
+field, r = SHA-512(prefix || M) a 32-byte field and the stream, k =
+SHA-512(R || A || M) two 32-byte fields and the stream, and CTX_LOAD's curve
+tag seven 72-byte fields without a stream.
+
+The HASH reads these registers and writes these, which the sequencer's
+scoreboard must track.
+
+=========================  ====================================================
+Register                   Use
+=========================  ====================================================
+srca to srca + FIELDS - 1  fields, modulo 32, read once each
+KEY                        polynomial key in bits 127:0, read when POLY is set
+dst                        digest, three beats written
+PDST                       polynomial hash in bits 127:0, the rest zero, three
+                           beats written when POLY is set
+=========================  ====================================================
+
+KEY must not name a field register, and dst and PDST must differ from both.
+The unit sets ``m_rd_final`` on the last beat of each field and on the key
+beat, and ``m_wr_final`` on beat 2 of each destination.
+
+Message stream
+^^^^^^^^^^^^^^
+
+When it starts a HASH with STREAM set, the unit raises ``m_msg_valid`` with
+the slot and the descriptor operand OPND, and holds them until
+``m_msg_ready``. ``isk_dma`` then reads the operand and delivers its bytes in
+order as 64-bit words, byte 0 of the message in bits 7:0 of the first word.
+A word moves when ``s_msg_valid`` and ``s_msg_ready`` are both high. The DMA
+packs the bytes whatever the operand's alignment on the bus, so every word
+but the last is full. The last word has ``s_msg_last`` set and carries its
+byte count, 1 to 8, in ``s_msg_bytes``. An empty message is a single word
+with ``s_msg_last`` set and a count of 0. The unit reads ``s_msg_bytes`` only
+on the last word and ignores the bytes above the count.
+
+A word with ``s_msg_error`` set reports a bus error on the operand and ends
+the stream. Its data, count and ``s_msg_last`` are ignored, and the HASH
+completes with BUS_ERROR and writes nothing. Once the request has been
+taken, the DMA must deliver the stream up to a word with ``s_msg_last`` or
+``s_msg_error``, also when the job is killed, because the unit drains the
+stream before it completes a killed HASH. The DMA may end a killed job's
+stream early with an error word.
+
+The unit takes stream words only after its last field word, so the DMA's
+first reads overlap the field reads. It keeps a block buffer beside the
+round's message schedule, so the stream fills the next block while the
+current one is compressed.
+
+Rounds
+^^^^^^
+
+A round takes two cycles. The first forms T1 + d and T1 + T2 in carry-save
+form from h + K[t] + W[t], which the previous round summed, and extends the
+message schedule by one word. The second resolves a and e with one
+carry-propagate add each and sums h + K[t + 1] + W[t + 1] for the next round,
+h being g of this one. No stage holds more than one 64-bit carry-propagate
+add in series. A block takes 162 cycles: one to load the buffer into the
+schedule, 160 for the rounds and one to add the working variables into the
+hash value. Padding and the 128-bit length are written into the buffer a
+word per cycle after the last message word.
+
+A 65,535-byte message with the stream always valid and the operand memory
+always ready takes 83,180 cycles from issue to completion, 0.787 bytes per
+cycle, as ``make test-sha`` measures. With the polynomial hash the stream
+rate stays the same, because the polynomial hash takes 16 bytes in nine
+cycles.
+
+Polynomial hash
+^^^^^^^^^^^^^^^
+
+The polynomial hash works in GF(2^128) modulo P(x) = x^128 + x^7 + x^2 + x +
+1, bit i of a 128-bit value being the coefficient of x^i. The key K is bits
+127:0 of register KEY. The stream of L bytes is cut into n = ceil(L / 16)
+blocks of 16 bytes, the last one padded with zero bytes, and block B_j is
+read as a little-endian integer, byte 0 in bits 7:0. The hash is
+
+  acc_0 = 0, acc_(j+1) = (acc_j + B_j) K for j = 0 to n - 1,
+  tag = (acc_n + L) K,
+
+where + is addition in GF(2^128) (exclusive or) and L is the byte count as
+a 128-bit value. An empty stream gives zero. The fields are not part of the
+polynomial hash. The unit multiplies by K 16 bits of the operand per cycle,
+most significant first, so a product takes eight cycles. It collects the
+next 16 bytes while a product runs.
+
+Service order and kills
+^^^^^^^^^^^^^^^^^^^^^^^
+
+One HASH holds the unit from its first read to its completion. HASHes that
+arrive while the unit is busy wait in a queue of 16 entries, one per job
+slot, and the unit serves them oldest first, so a waiting HASH is served
+before 16 others have started. ``s_uop_ready`` is low only when the queue is
+full, which cannot happen while each job has at most one HASH in flight.
+The unit then takes a micro-op in any cycle, and ``isk_seq`` never holds the
+AUX port for it.
+
+The unit kills a slot as ``isk_scal`` does, in the cycle in which its ring
+aborts or any unit completes one of its micro-ops with a status other than
+OK. A killed HASH that waits in the queue completes with ABORTED when it
+reaches the head, without reading anything. A running HASH that is killed
+finishes the operand read it has started, drains the stream and completes
+with ABORTED without writing. A kill that arrives while the digest is being
+written lets the writes finish, and the HASH completes with ABORTED.
+
+========================  =========================================
+Case                      Status
+========================  =========================================
+done                      OK
+FLEN 3, or POLY without   BAD_OPCODE, nothing read or written
+STREAM
+error word on the stream  BUS_ERROR, nothing written
+killed                    ABORTED
+========================  =========================================
+
+Clearing
+^^^^^^^^
+
+The unit completes every HASH from one state, whatever its status, and in
+that cycle clears the hash value, the working variables, the schedule, the
+round's carry-save and partial sums, the block buffer, the message length,
+the field beat and every register of the polynomial hash, key included.
+Reset clears them too. The next HASH therefore starts from zero, and
+``isk_sha_chk`` asserts that all of them are zero whenever the unit is
+idle. Nothing in the unit can be read except through its digest and
+polynomial hash writes, and ``m_wr_data`` is zero whenever ``m_wr_valid`` is
+low.
+
 Long mode
 ---------
 

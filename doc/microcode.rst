@@ -647,6 +647,42 @@ Bits     Build  Squarings  Table  Window   Long total  Control
 The build-V counts vary with the number of zero digits in e, and
 ``make test-ucode`` prints them for its own random values.
 
+HASH micro-op
+-------------
+
+HASH (``ISK_UOP_HASH``, build F) runs SHA-512 on ``isk_sha`` over FIELDS
+registers from srca up, followed by the message stream of descriptor operand
+OPND when STREAM is set, and writes the digest to dst. The immediate holds
+the rest, with positions in ``ISK_HS_*`` of ``rtl/isk_defs.vh``.
+
+=======  ======  ===========================================================
+Field    Bits    Meaning
+=======  ======  ===========================================================
+FIELDS   2:0     fields, 0 to 7, in registers srca to srca + FIELDS - 1
+                 modulo 32
+FLEN     4:3     length of every field: 0 32 bytes, 1 64 bytes, 2 72 bytes;
+                 3 is BAD_OPCODE
+STREAM   5       the message stream follows the fields
+OPND     7:6     descriptor operand that ``isk_dma`` streams
+POLY     8       also write the polynomial hash of the stream to PDST, under
+                 the key in bits 127:0 of KEY; BAD_OPCODE without STREAM
+KEY      13:9    register of the polynomial key
+PDST     18:14   register of the polynomial hash
+--       23:19   ignored, write zero
+=======  ======  ===========================================================
+
+A field of L bytes is bytes 0 to L - 1 of its register in little-endian
+order, and the digest is written as a little-endian integer, digest byte 0
+in bits 7:0. ED_SIGN's three hashes take FIELDS 1 with STREAM clear for h,
+FIELDS 1 with STREAM set for r, and FIELDS 2 with R and A in consecutive
+registers and STREAM set for k, each with FLEN 0. Both stream HASHes set
+POLY with the same key, and the program compares their PDST registers to
+find MSG_CHANGED. CTX_LOAD's curve tag takes FIELDS 7 and FLEN 2 over F, p,
+c1, c2, Gx, Gy and n in consecutive registers, and its tag is bits 127:0 of
+dst. KEY must not be one of the field registers, and dst and PDST must be
+neither a field register nor KEY. The microarchitecture guide defines the
+polynomial hash and the stream.
+
 Limits
 ------
 

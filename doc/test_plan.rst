@@ -62,6 +62,9 @@ test-scal      wNAF and fixed-window recoding, digest truncation for 20- to
                at once by a BLIND whose digit stream is checked against the
                reference model
 test-pre       m', R mod m, bit length and rejections for every width
+test-sha       SHA-512 and the polynomial hash of the HASH micro-op against
+               OpenSSL and a C model, with stalls, bus errors, kills and
+               sixteen waiting slots (below)
 test-ctx       context states, reference counts, invalidation, CLD and CST
 test-dma       loads and stores of every length and alignment, digests,
                descriptor fetch, completion writes, SLVERR and DECERR, the
@@ -199,6 +202,67 @@ The model's assertions check that a request is held until it is taken, that
 no beat above 2 is addressed, and that every granted read, and nothing else,
 is answered at the fixed latency. The three tests count their checks and print
 their final line through ``dv/unit/common/isk_unit_pkg.sv``.
+
+SHA-512 unit
+~~~~~~~~~~~~
+
+``make test-sha`` drives ``isk_sha`` alone, with the operand memory model, a
+stream driver in the place of ``isk_dma`` and the checker ``isk_sha_chk``
+bound. Expected digests come from OpenSSL's SHA-512 through ``EVP`` over DPI
+(``dv/unit/sha/isk_sha_ref.c``). Expected polynomial hashes come from a C
+model in the same file, written from the definition in the microarchitecture
+guide. The model multiplies one bit of K at a time, while the unit
+multiplies 16 bits of the operand at a time. Every field register, key and
+stream byte is random, and the destination registers hold random values
+first, so that a HASH that must not write is caught.
+
+The stream driver fills the bytes above the count of the last word, and the
+count of every other word, with random values, which the unit must ignore.
+It pauses between words with a set probability, and the unit's backpressure
+stalls it further. The operand memory model grants a random share of
+requests, and the stream request waits a random number of cycles.
+
+======================  =======================================================
+Case                    What is checked
+======================  =======================================================
+fields alone            every field count from 0 to 7 at each length,
+                        h = SHA-512(seed), and the curve tag over seven
+                        72-byte fields
+padding edges           streams of 111, 112, 127, 128, 239 and 240 bytes, and
+                        32 + abs(M) and 64 + abs(M) for abs(M) of 0, 15, 16,
+                        31, 32, 47, 48, 63, 64, 79, 80, 95 and 96, each also
+                        plus 128
+every length            each total from 0 to 300 bytes, as a stream alone and
+                        again split into random fields and a stream
+random                  60 HASHes of up to 7 fields and 3,000 stream bytes
+                        under random stalls
+long message            65,535 bytes with the stream always valid and the
+                        memory always ready; prints the bytes per cycle and
+                        fails below 0.6 or above 170 cycles per block
+bus error               an error word at words 20 to 23 of a 300-byte stream,
+                        in its second block: BUS_ERROR and no register
+                        written, then a clean HASH on the same and on another
+                        slot
+kill while hashing      ring aborts and another unit's failing completion at
+                        twelve points from the key read to the last blocks:
+                        ABORTED, or OK when the HASH ended first, then a clean
+                        HASH in the slot
+sixteen slots waiting   HASHes from all sixteen slots in random order, two
+                        killed while waiting and one killed in the cycle of its
+                        issue: completions in issue order, the killed ones
+                        ABORTED and the others checked
+reserved codes          FLEN 3 and POLY without STREAM give BAD_OPCODE and
+                        write nothing
+======================  =======================================================
+
+``isk_sha_chk`` asserts that operand memory requests and the stream request
+are held until taken, and that the unit reads, writes, streams and completes
+only for the HASH it serves. It asserts that the whole datapath is zero
+whenever the unit is idle and that ``m_wr_data`` is zero without a write.
+For the queue it asserts that no slot has two HASHes waiting or running,
+that every HASH leaves the queue oldest first, that an idle unit with a
+waiting HASH starts it, and that no HASH is passed by 16 others while it
+waits.
 
 Top-level tests
 ---------------

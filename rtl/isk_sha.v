@@ -116,20 +116,20 @@ module isk_sha (
   wire [`ISK_SLOTS-1:0] job_kill_mask = ({`ISK_SLOTS{kill_valid}} & kill_mask) | fail_mask;
 
   // Waiting HASHes, oldest first
-  reg  [   `ISK_SLOT_W-1:0] queue_slot_reg  [0:QUEUE_DEPTH-1];
-  reg  [`ISK_REG_IDX_W-1:0] queue_dst_reg   [0:QUEUE_DEPTH-1];
-  reg  [`ISK_REG_IDX_W-1:0] queue_srca_reg  [0:QUEUE_DEPTH-1];
-  reg  [         IMM_W-1:0] queue_imm_reg   [0:QUEUE_DEPTH-1];
-  reg  [   QUEUE_DEPTH-1:0] queue_live_reg;
-  reg  [   QUEUE_DEPTH-1:0] queue_killed_reg;
-  reg  [         PTR_W-1:0] queue_head_reg;
-  reg  [         PTR_W-1:0] queue_tail_reg;
-  reg  [           PTR_W:0] queue_count_reg;
-  reg  [               3:0] state_reg;
+  reg [`ISK_SLOT_W-1:0] queue_slot_reg[0:QUEUE_DEPTH-1];
+  reg [`ISK_REG_IDX_W-1:0] queue_dst_reg[0:QUEUE_DEPTH-1];
+  reg [`ISK_REG_IDX_W-1:0] queue_srca_reg[0:QUEUE_DEPTH-1];
+  reg [IMM_W-1:0] queue_imm_reg[0:QUEUE_DEPTH-1];
+  reg [QUEUE_DEPTH-1:0] queue_live_reg;
+  reg [QUEUE_DEPTH-1:0] queue_killed_reg;
+  reg [PTR_W-1:0] queue_head_reg;
+  reg [PTR_W-1:0] queue_tail_reg;
+  reg [PTR_W:0] queue_count_reg;
+  reg [3:0] state_reg;
 
-  wire                      queue_push = s_uop_valid && s_uop_ready;
-  wire                      queue_pop = (state_reg == ST_IDLE) && (queue_count_reg != 0);
-  wire                      push_killed = job_kill_mask[s_uop_slot];
+  wire queue_push = s_uop_valid && s_uop_ready;
+  wire queue_pop = (state_reg == ST_IDLE) && (queue_count_reg != 0);
+  wire push_killed = job_kill_mask[s_uop_slot];
 
   assign s_uop_ready = (queue_count_reg != QUEUE_FULL);
 
@@ -266,7 +266,7 @@ module isk_sha (
             else state_reg <= ST_FIELD;
           end
         end
-        ST_KEY: if (rd_grant) state_reg <= ST_KEY_WAIT;
+        ST_KEY:   if (rd_grant) state_reg <= ST_KEY_WAIT;
         ST_KEY_WAIT: begin
           if (m_rd_rsp_valid) state_reg <= killed_reg ? ST_DRAIN : ST_FIELD;
         end
@@ -302,7 +302,7 @@ module isk_sha (
         ST_DRAIN: begin
           if (!request_reg && (stream_ended_reg || msg_end || !stream_reg)) state_reg <= ST_DONE;
         end
-        default: state_reg <= ST_IDLE;
+        default:  state_reg <= ST_IDLE;
       endcase
     end
   end
@@ -319,25 +319,24 @@ module isk_sha (
       word_reg         <= 3'd0;
       write_reg        <= 3'd0;
     end else if (queue_pop) begin
-      slot_reg         <= queue_slot_reg[queue_head_reg];
-      dst_reg          <= queue_dst_reg[queue_head_reg];
-      srca_reg         <= queue_srca_reg[queue_head_reg];
-      fields_reg       <= head_imm[`ISK_HS_FIELDS];
+      slot_reg <= queue_slot_reg[queue_head_reg];
+      dst_reg <= queue_dst_reg[queue_head_reg];
+      srca_reg <= queue_srca_reg[queue_head_reg];
+      fields_reg <= head_imm[`ISK_HS_FIELDS];
       field_length_reg <= head_imm[`ISK_HS_FLEN];
-      stream_reg       <= head_imm[`ISK_HS_STREAM] && head_start;
-      operand_reg      <= head_imm[`ISK_HS_OPND];
-      poly_reg         <= head_imm[`ISK_HS_POLY];
-      key_reg          <= head_imm[`ISK_HS_KEY];
-      poly_dst_reg     <= head_imm[`ISK_HS_PDST];
-      killed_reg       <= 1'b0;
-      request_reg      <= head_imm[`ISK_HS_STREAM] && head_start;
+      stream_reg <= head_imm[`ISK_HS_STREAM] && head_start;
+      operand_reg <= head_imm[`ISK_HS_OPND];
+      poly_reg <= head_imm[`ISK_HS_POLY];
+      key_reg <= head_imm[`ISK_HS_KEY];
+      poly_dst_reg <= head_imm[`ISK_HS_PDST];
+      killed_reg <= 1'b0;
+      request_reg <= head_imm[`ISK_HS_STREAM] && head_start;
       stream_ended_reg <= 1'b0;
-      status_reg       <= head_killed ? `ISK_ST_ABORTED :
-          head_bad ? `ISK_ST_BAD_OPCODE : `ISK_ST_OK;
-      field_reg        <= 3'd0;
-      beat_reg         <= 2'd0;
-      word_reg         <= 3'd0;
-      write_reg        <= 3'd0;
+      status_reg <= head_killed ? `ISK_ST_ABORTED : head_bad ? `ISK_ST_BAD_OPCODE : `ISK_ST_OK;
+      field_reg <= 3'd0;
+      beat_reg <= 2'd0;
+      word_reg <= 3'd0;
+      write_reg <= 3'd0;
     end else begin
       if (run_hit) killed_reg <= 1'b1;
       if (m_msg_valid && m_msg_ready) request_reg <= 1'b0;
@@ -382,9 +381,9 @@ module isk_sha (
 
   // Read the key, then each field beat in turn
   assign m_rd_valid = (state_reg == ST_KEY) || ((state_reg == ST_FIELD) && !fields_done);
-  assign m_rd_slot = slot_reg;
-  assign m_rd_reg = (state_reg == ST_KEY) ? key_reg : srca_reg + {2'b00, field_reg};
-  assign m_rd_beat = (state_reg == ST_KEY) ? 2'd0 : beat_reg;
+  assign m_rd_slot  = slot_reg;
+  assign m_rd_reg   = (state_reg == ST_KEY) ? key_reg : srca_reg + {2'b00, field_reg};
+  assign m_rd_beat  = (state_reg == ST_KEY) ? 2'd0 : beat_reg;
   assign m_rd_final = (state_reg == ST_KEY) || (beat_reg == last_beat);
 
   // Write the digest, then the polynomial hash, three beats each

@@ -58,7 +58,9 @@ module isk_sha_chk (
       {m_wr_slot, m_wr_reg, m_wr_beat, m_wr_data, m_wr_final}
   ));
   a_msg_hold :
-  assert property (m_msg_valid && !m_msg_ready |=> m_msg_valid && $stable({m_msg_slot, m_msg_opnd}));
+  assert property (m_msg_valid && !m_msg_ready |=> m_msg_valid && $stable(
+      {m_msg_slot, m_msg_opnd}
+  ));
 
   // Issue stays open and known
   a_uop_ready_known :
@@ -140,44 +142,52 @@ module isk_sha_chk (
 endmodule
 
 bind isk_sha isk_sha_chk u_sha_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_uop_valid  (s_uop_valid),
-    .s_uop_ready  (s_uop_ready),
-    .s_uop_slot   (s_uop_slot),
-    .m_msg_valid  (m_msg_valid),
-    .m_msg_ready  (m_msg_ready),
-    .m_msg_slot   (m_msg_slot),
-    .m_msg_opnd   (m_msg_opnd),
-    .s_msg_valid  (s_msg_valid),
-    .s_msg_ready  (s_msg_ready),
-    .m_rd_valid   (m_rd_valid),
-    .m_rd_ready   (m_rd_ready),
-    .m_rd_slot    (m_rd_slot),
-    .m_rd_reg     (m_rd_reg),
-    .m_rd_beat    (m_rd_beat),
-    .m_rd_final   (m_rd_final),
-    .m_wr_valid   (m_wr_valid),
-    .m_wr_ready   (m_wr_ready),
-    .m_wr_slot    (m_wr_slot),
-    .m_wr_reg     (m_wr_reg),
-    .m_wr_beat    (m_wr_beat),
-    .m_wr_data    (m_wr_data),
-    .m_wr_final   (m_wr_final),
-    .m_done_valid (m_done_valid),
-    .m_done_slot  (m_done_slot),
-    .queue_pop    (queue_pop),
-    .head_slot    (queue_slot_reg[queue_head_reg]),
-    .run_slot     (slot_reg),
-    .idle         (state_reg == 4'd0),
-    .digest       (digest),
-    .block        (block_data),
-    .work         (u_round.work_reg),
-    .window       (u_round.window_reg),
-    .round_temps  ({u_round.partial_reg, u_round.constant_reg, u_round.schedule_reg,
-                    u_round.a_sum_reg, u_round.a_carry_reg, u_round.e_sum_reg, u_round.e_carry_reg}),
-    .pack_length  (u_pack.length_reg),
-    .poly_state   ({u_poly.key_reg, u_poly.acc_reg, u_poly.operand_reg, u_poly.collect_reg, tag,
-                    u_poly.length_reg}),
-    .beat         (data_reg)
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_uop_valid(s_uop_valid),
+    .s_uop_ready(s_uop_ready),
+    .s_uop_slot(s_uop_slot),
+    .m_msg_valid(m_msg_valid),
+    .m_msg_ready(m_msg_ready),
+    .m_msg_slot(m_msg_slot),
+    .m_msg_opnd(m_msg_opnd),
+    .s_msg_valid(s_msg_valid),
+    .s_msg_ready(s_msg_ready),
+    .m_rd_valid(m_rd_valid),
+    .m_rd_ready(m_rd_ready),
+    .m_rd_slot(m_rd_slot),
+    .m_rd_reg(m_rd_reg),
+    .m_rd_beat(m_rd_beat),
+    .m_rd_final(m_rd_final),
+    .m_wr_valid(m_wr_valid),
+    .m_wr_ready(m_wr_ready),
+    .m_wr_slot(m_wr_slot),
+    .m_wr_reg(m_wr_reg),
+    .m_wr_beat(m_wr_beat),
+    .m_wr_data(m_wr_data),
+    .m_wr_final(m_wr_final),
+    .m_done_valid(m_done_valid),
+    .m_done_slot(m_done_slot),
+    .queue_pop(queue_pop),
+    .head_slot(queue_slot_reg[queue_head_reg]),
+    .run_slot(slot_reg),
+    .idle(state_reg == 4'd0),
+    .digest(digest),
+    .block(block_data),
+    .work(u_round.work_reg),
+    .window(u_round.window_reg),
+    .round_temps({
+      u_round.partial_reg,
+      u_round.constant_reg,
+      u_round.schedule_reg,
+      u_round.a_sum_reg,
+      u_round.a_carry_reg,
+      u_round.e_sum_reg,
+      u_round.e_carry_reg
+    }),
+    .pack_length(u_pack.length_reg),
+    .poly_state({
+      u_poly.key_reg, u_poly.acc_reg, u_poly.operand_reg, u_poly.collect_reg, tag, u_poly.length_reg
+    }),
+    .beat(data_reg)
 );

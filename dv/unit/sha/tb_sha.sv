@@ -9,7 +9,7 @@ module tb_sha;
   import "DPI-C" function void isk_sha_ref_mark_stream();
   import "DPI-C" function int isk_sha_ref_digest(output bit [511:0] digest);
   import "DPI-C" function void isk_sha_ref_poly(
-    input bit [127:0] key,
+    input  bit [127:0] key,
     output bit [127:0] tag
   );
 
@@ -138,9 +138,9 @@ module tb_sha;
   always @(posedge clk) begin
     if (m_done_valid) begin
       done_t d;
-      d.slot = m_done_slot;
+      d.slot   = m_done_slot;
       d.status = m_done_status;
-      d.cycle = cycle;
+      d.cycle  = cycle;
       dones.push_back(d);
     end
   end
@@ -191,8 +191,8 @@ module tb_sha;
         words = stream_words(stream_slot);
         bytes = stream_data[stream_slot].size();
         s_msg_valid = 1;
-        s_msg_data  = {$urandom, $urandom};
-        s_msg_last  = (stream_word == words - 1);
+        s_msg_data = {$urandom, $urandom};
+        s_msg_last = (stream_word == words - 1);
         s_msg_error = (stream_word == stream_error[stream_slot]);
         s_msg_bytes = s_msg_last ? 4'(bytes - 8 * stream_word) : 4'($urandom_range(15));
         for (int b = 0; b < 8; b++) begin
@@ -272,9 +272,9 @@ module tb_sha;
       end
     end
     value = random_reg();
-    key = value[127:0];
+    key   = value[127:0];
     u_opm.preload(4'(h.slot), 5'(reg_at(h.srca, 7)), value);
-    old_dst[h.slot] = random_reg();
+    old_dst[h.slot]  = random_reg();
     old_pdst[h.slot] = random_reg();
     u_opm.preload(4'(h.slot), 5'(reg_at(h.srca, 8)), old_dst[h.slot]);
     u_opm.preload(4'(h.slot), 5'(reg_at(h.srca, 9)), old_pdst[h.slot]);
@@ -315,7 +315,7 @@ module tb_sha;
       end
       if (cycle - start > limit) begin
         check(0, $sformatf("slot %0d: no completion", slot));
-        d.slot = slot;
+        d.slot   = slot;
         d.status = 5'h1f;
         return;
       end
@@ -340,7 +340,7 @@ module tb_sha;
   endfunction
 
   function automatic hash_t make_hash(int slot, int fields, int flen, bit stream, bit poly,
-                                     int length);
+                                      int length);
     hash_t h;
     h.slot = slot;
     h.srca = $urandom_range(31);
@@ -373,16 +373,16 @@ module tb_sha;
     $display("test-sha: stream lengths 0 to 300");
     set_traffic(70, 20, 70);
     for (int length = 0; length <= 300; length++) begin
-      run_one(make_hash($urandom_range(15), 0, 0, 1, length % 3 != 0, length),
-              $sformatf("stream of %0d bytes", length));
+      run_one(make_hash($urandom_range(15), 0, 0, 1, length % 3 != 0, length), $sformatf(
+              "stream of %0d bytes", length));
     end
     $display("test-sha: totals 0 to 300 with fields");
     for (int length = 0; length <= 300; length++) begin
       int flen = $urandom_range(2);
       int most = length / field_bytes(flen);
       int fields = $urandom_range((most > 7) ? 7 : most);
-      run_one(make_hash($urandom_range(15), fields, flen, 1, 1, length - fields * field_bytes(flen)),
-              $sformatf("total of %0d bytes over %0d fields", length, fields));
+      run_one(make_hash($urandom_range(15), fields, flen, 1, 1, length - fields * field_bytes(flen)
+              ), $sformatf("total of %0d bytes over %0d fields", length, fields));
     end
   endtask
 
@@ -394,8 +394,7 @@ module tb_sha;
     set_traffic(80, 10, 100);
     foreach (edges[i]) begin
       run_one(make_hash(3, 0, 0, 1, 1, edges[i]), $sformatf("edge %0d", edges[i]));
-      run_one(make_hash(4, 0, 0, 1, 0, edges[i]), $sformatf("edge %0d, no message hash",
-                                                            edges[i]));
+      run_one(make_hash(4, 0, 0, 1, 0, edges[i]), $sformatf("edge %0d, no message hash", edges[i]));
     end
     foreach (messages[i]) begin
       for (int extra = 0; extra <= 128; extra += 128) begin
@@ -427,9 +426,21 @@ module tb_sha;
       int flen = $urandom_range(2);
       bit stream = $urandom_range(3) != 0;
       set_traffic($urandom_range(30, 100), $urandom_range(80), $urandom_range(20, 100));
-      run_one(make_hash($urandom_range(15), $urandom_range(7), flen, stream,
-                        stream && $urandom_range(1), stream ? $urandom_range(3000) : 0),
-              $sformatf("random %0d", i));
+      run_one(make_hash(
+              $urandom_range(
+                  15
+              ),
+              $urandom_range(
+                  7
+              ),
+              flen,
+              stream,
+              stream && $urandom_range(
+                  1
+              ),
+              stream ? $urandom_range(
+                  3000) : 0
+              ), $sformatf("random %0d", i));
     end
   endtask
 
@@ -501,8 +512,8 @@ module tb_sha;
       kill_mask = 0;
       other_done_valid = 0;
       wait_done(h.slot, d);
-      check(d.status == `ISK_ST_ABORTED || d.status == `ISK_ST_OK,
-            $sformatf("kill %0d after %0d cycles: status %0d", i, delay, d.status));
+      check(d.status == `ISK_ST_ABORTED || d.status == `ISK_ST_OK, $sformatf(
+            "kill %0d after %0d cycles: status %0d", i, delay, d.status));
       if (d.status == `ISK_ST_OK) check_result(h.slot, d, `ISK_ST_OK, "HASH done before its kill");
       if (delay < 600) check(d.status == `ISK_ST_ABORTED, $sformatf("kill %0d aborted", i));
       run_one(make_hash(i, 2, 0, 1, 1, 150), $sformatf("HASH after kill %0d", i));
@@ -520,8 +531,9 @@ module tb_sha;
     for (int s = 0; s < SLOTS; s++) order.push_back(s);
     order.shuffle();
     foreach (order[i]) begin
-      hash_t h = make_hash(order[i], $urandom_range(2), 0, 1, $urandom_range(1),
-                           $urandom_range(400));
+      hash_t h = make_hash(
+          order[i], $urandom_range(2), 0, 1, $urandom_range(1), $urandom_range(400)
+      );
       prepare(h);
       issue(h, i == 9);
       issued[order[i]] = cycle;
@@ -537,8 +549,8 @@ module tb_sha;
     foreach (order[i]) begin
       bit [4:0] want = (i == 2 || i == 3 || i == 9) ? `ISK_ST_ABORTED : `ISK_ST_OK;
       wait_done(order[i], d);
-      check(dones.size() == 0 || dones[0].cycle > d.cycle,
-            $sformatf("slot %0d completed in order", order[i]));
+      check(dones.size() == 0 || dones[0].cycle > d.cycle, $sformatf(
+            "slot %0d completed in order", order[i]));
       check_result(order[i], d, want, $sformatf("queued %0d", i));
       if (d.cycle - issued[order[i]] > longest) longest = d.cycle - issued[order[i]];
     end
