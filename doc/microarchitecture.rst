@@ -820,6 +820,10 @@ schedule, 160 for the rounds and one to add the working variables into the
 hash value. Padding and the 128-bit length are written into the buffer a
 word per cycle after the last message word.
 
+``make syn-sha`` synthesizes the unit alone on ASAP7 at 2,222 ps and prints
+the worst setup slack at the slow corner after the floorplan's timing
+repair, as ``make syn-lane`` does for a multiplier lane.
+
 A 65,535-byte message with the stream always valid and the operand memory
 always ready takes 83,180 cycles from issue to completion, 0.787 bytes per
 cycle, as ``make test-sha`` measures. With the polynomial hash the stream
@@ -849,8 +853,8 @@ Service order and kills
 
 One HASH holds the unit from its first read to its completion. HASHes that
 arrive while the unit is busy wait in a queue of 16 entries, one per job
-slot, and the unit serves them oldest first, so a waiting HASH is served
-before 16 others have started. ``s_uop_ready`` is low only when the queue is
+slot, and the unit serves them oldest first, so at most 15 others start
+while a HASH waits. ``s_uop_ready`` is low only when the queue is
 full, which cannot happen while each job has at most one HASH in flight.
 The unit then takes a micro-op in any cycle, and ``isk_seq`` never holds the
 AUX port for it.

@@ -660,12 +660,13 @@ Field    Bits    Meaning
 =======  ======  ===========================================================
 FIELDS   2:0     fields, 0 to 7, in registers srca to srca + FIELDS - 1
                  modulo 32
-FLEN     4:3     length of every field: 0 32 bytes, 1 64 bytes, 2 72 bytes;
-                 3 is BAD_OPCODE
+FLEN     4:3     length of every field, 0 for 32 bytes, 1 for 64 and 2 for
+                 72, while 3 is BAD_OPCODE
 STREAM   5       the message stream follows the fields
 OPND     7:6     descriptor operand that ``isk_dma`` streams
 POLY     8       also write the polynomial hash of the stream to PDST, under
-                 the key in bits 127:0 of KEY; BAD_OPCODE without STREAM
+                 the key in bits 127:0 of KEY, which is BAD_OPCODE without
+                 STREAM
 KEY      13:9    register of the polynomial key
 PDST     18:14   register of the polynomial hash
 --       23:19   ignored, write zero

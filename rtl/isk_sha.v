@@ -238,6 +238,7 @@ module isk_sha (
   wire [3:0] stream_bytes = (s_msg_last && (s_msg_bytes < FULL_BYTES)) ? s_msg_bytes : FULL_BYTES;
   wire stream_word = stream_open && s_msg_valid && !s_msg_error;
 
+  // Drain the stream of a killed HASH up to its end, so that no word of it reaches the next HASH
   assign s_msg_ready = (stream_open && stream_room) || (state_reg == ST_DRAIN);
   assign pack_valid = ((state_reg == ST_UNPACK) && !killed_reg) ||
       ((state_reg == ST_END) && !killed_reg) || (stream_word && stream_room);
@@ -298,6 +299,7 @@ module isk_sha (
           if (killed_reg) state_reg <= ST_DRAIN;
           else if (finished) state_reg <= ST_WRITE;
         end
+        // Finish the writes of a killed HASH, since a write request is held until taken
         ST_WRITE: if (wr_grant && write_last) state_reg <= ST_DONE;
         ST_DRAIN: begin
           if (!request_reg && (stream_ended_reg || msg_end || !stream_reg)) state_reg <= ST_DONE;
