@@ -1,8 +1,8 @@
 # Ishikawa-PKA
 
-Ishikawa-PKA is an elliptic-curve public-key engine for short Weierstrass
-curves over prime fields of 160 to 521 bits. Curve parameters are loaded at
-run time into one of 16 contexts. Software submits 64-byte descriptors on up
+Ishikawa-PKA is an elliptic-curve public-key engine for short Weierstrass,
+twisted Edwards and Montgomery curves over prime fields of 160 to 521 bits.
+Curve parameters are loaded at run time into one of 16 contexts. Software submits 64-byte descriptors on up
 to eight rings in host memory, and the engine runs up to 16 jobs at once on
 four Montgomery multiplier lanes, writing a completion record per descriptor
 in ring order. Build V verifies ECDSA signatures and runs raw field and
@@ -15,7 +15,10 @@ The `VERSION` register reads 0x00010001 (release 1.1), which adds RSA
 modular exponentiation (MODEXP) to release 1.0. Two of release 1.1's
 sign-off targets were missed after two attempts each and are listed in the
 known issues: the multiplier lane's routed layout with long mode and the
-test command's 30-minute target.
+test command's 30-minute target. The Edwards and Montgomery forms of release
+1.2 are in progress: contexts of both forms, their raw point commands and
+ED_VERIFY run in both builds, and build F's EdDSA and XDH operations are not
+built yet (see the known issues).
 
 ```
  s_axil --> isk_regs --> isk_ring --(slot, descriptor)--> isk_seq --+-- MUL --> isk_mmul (4 lanes, long stores)
@@ -49,6 +52,15 @@ test command's 30-minute target.
   `LONG_LIMIT` bounds the job slots that long rings hold. Build F treats e
   as secret: every digit is multiplied, so the cycle count depends only on
   the word count of m and the length of e, and the job slot is scrubbed.
+- Twisted Edwards (a = -1) and Montgomery contexts beside the short
+  Weierstrass ones, chosen by the form flags of CTX_LOAD, with the cofactor
+  of the curve. The engine checks each form's conditions (d not a square,
+  A^2 not 4, n G at the neutral element or at infinity, and for Montgomery
+  curves h n inside the Hasse interval). The raw point commands take affine
+  Edwards points, and PMUL on a Montgomery context runs the x-only ladder
+  on the u-coordinate, twist points included. ED_VERIFY checks Ed25519
+  signatures with the host's digest and returns OpenSSL's verdict on every
+  input, on both builds.
 - Curves over any prime of 160 to 521 bits in 16 contexts. The engine
   derives the Montgomery constants, checks the parameters and builds a
   16-point table of G.
