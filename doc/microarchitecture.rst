@@ -1275,22 +1275,22 @@ Checks
 ``isk_seq_bind`` assert the following in every test that contains the
 sequencer.
 
-=======================  ======================================================
-Assertion                Statement
-=======================  ======================================================
-``region_bound_once``    a grant takes only regions that no job holds
-``release_by_owner``     a release frees only regions its job holds
-``grant_unbound_job``    a job is granted only while it holds no binding
-``release_at_done``      a job's binding is released in the cycle it is
-                         reported done, and only then
-``long_to_bound_target`` a presented long micro-op goes to its job's binding
-``long_ready_contract``  ``isk_mmul`` takes a long micro-op exactly when its
-                         target is ready
-``long_in_order``        no long micro-op issues while an older long
-                         micro-op of its job waits in the window
-``oldest_first``         the served waiter has waited longest, or as long with
-                         a lower slot
-=======================  ======================================================
+==========================  ======================================================
+Assertion                   Statement
+==========================  ======================================================
+``region_bound_once``       a grant takes only regions that no job holds
+``release_by_owner``        a release frees only regions its job holds
+``grant_unbound_job``       a job is granted only while it holds no binding
+``release_at_done``         a job's binding is released in the cycle it is
+                            reported done, and only then
+``long_to_bound_target``    a presented long micro-op goes to its job's binding
+``long_ready_contract``     ``isk_mmul`` takes a long micro-op exactly when its
+                            target is ready
+``long_in_order``           no long micro-op issues while an older long
+                            micro-op of its job waits in the window
+``oldest_first``            the served waiter has waited longest, or as long with
+                            a lower slot
+==========================  ======================================================
 
 Lane long mode
 ~~~~~~~~~~~~~~
@@ -1489,10 +1489,10 @@ beats.
 
 ``isk_pre`` runs HN and HASSE in ``isk_pre_form``, which shares one 64-bit
 adder between three word-serial steps. It forms hn - p - 1 over nine words
-and negates it when it is negative, squares |p + 1 - hn| and, when it is
+and negates it when it is negative, squares the magnitude of p + 1 - hn and, when it is
 needed, n by most-significant-bit-first shift and add into a ten-word
 accumulator (ten cycles a bit over 320 bits), and compares the square with
-4 p or 16 p formed by wiring. An |p + 1 - hn| or an n of more than five words
+4 p or 16 p formed by wiring. A magnitude of p + 1 - hn or an n of more than five words
 decides the check at once, since then the square exceeds 4 p or 16 p for
 every p of up to 521 bits. HN takes 80 cycles and HASSE at most about 6,500.
 The modulus table port switches between p and n, with one wait cycle after

@@ -1042,7 +1042,7 @@ immediate bits, and ``isk_dma`` decodes them as the microarchitecture guide
 describes. ``le=1`` sets ``LE`` and ``exact=1`` sets ``EXACT`` on a load, and
 ``le=1`` sets ``LE`` on a store. Neither combines with ``long=1``.
 
-=====  =====  ======  ==================================================
+=====  =====  ======  =========================================================
 Op     Bits   Field   Meaning
 =====  =====  ======  =========================================================
 LOAD   1:0    OPND    descriptor operand 0 to 3
