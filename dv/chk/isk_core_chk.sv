@@ -66,6 +66,10 @@ module isk_core_chk
     input logic                       aux_msel,
     input logic [`ISK_UOP_IMM_W-1:0]  aux_imm,
 
+    input logic                      pre_done_valid,
+    input logic [   `ISK_SLOT_W-1:0] pre_done_slot,
+    input logic [ `ISK_STATUS_W-1:0] pre_done_status,
+
     input logic                      scal_done_valid,
     input logic [   `ISK_SLOT_W-1:0] scal_done_slot,
     input logic [ `ISK_STATUS_W-1:0] scal_done_status,
@@ -98,6 +102,7 @@ module isk_core_chk
   value_t expect_value[Slots][Regs];
   int expect_nw[Slots][Regs];
   bit expect_valid[Slots][Regs];
+  int pre_dst[Slots];
   string expect_what[Slots][Regs];
   bit [`ISK_FLAGS_W-1:0] expect_flags[Slots];
   bit expect_flags_valid[Slots];
@@ -351,7 +356,10 @@ module isk_core_chk
                        $sformatf("CLD field %0d", aux_imm[5:0]));
           `ISK_UOP_PRE: begin
             if (sub != `ISK_PR_FORMCHK && sub != `ISK_PR_HN) check_source(aux_slot, aux_srca, "PRE");
-            if (sub == `ISK_PR_MODCHK || sub == `ISK_PR_HN) expect_any(aux_slot, aux_dst, "PRE");
+            if (sub == `ISK_PR_MODCHK || sub == `ISK_PR_HN) begin
+              expect_any(aux_slot, aux_dst, "PRE");
+              pre_dst[aux_slot] = int'(aux_dst);
+            end else pre_dst[aux_slot] = -1;
           end
           `ISK_UOP_SCAL: begin
             if (sub != 4) check_source(aux_slot, aux_srca, "SCAL");
@@ -422,6 +430,15 @@ module isk_core_chk
         endcase
       end
 
+      // Drop the expected write of a PRE that failed its check, which writes nothing
+      if (pre_done_valid && pre_done_status != `ISK_ST_OK && pre_dst[pre_done_slot] >= 0) begin
+        int register;
+        register = pre_dst[pre_done_slot];
+        if (expect_valid[pre_done_slot][register] && expect_unknown[pre_done_slot][register] &&
+            expect_what[pre_done_slot][register] == "PRE")
+          expect_valid[pre_done_slot][register] = 1'b0;
+      end
+
       // Compare digits
       if (scal_done_valid && scal_done_idx_we) begin
         int d;
@@ -466,6 +483,9 @@ module isk_core_chk
 endmodule
 
 bind isk_core isk_core_chk u_core_chk (
+    .pre_done_valid (pre_done_valid),
+    .pre_done_slot  (pre_done_slot),
+    .pre_done_status(pre_done_status),
     .clk           (clk),
     .rst_n         (rst_n),
     .opm_valid     (opm_valid),
