@@ -109,11 +109,11 @@ error path. Set `BUILD` to use another build folder.
 | --- | --- | --- | --- |
 | `make lint` | Verilator -Wall and slang on each build, and slang on each gate-level unit's file list alone (`lint-gate-lists`) | under a minute | yes |
 | `make elab` | Yosys elaboration of each build, failing on latches, combinational loops and undriven or multiply driven nets | under a minute | yes |
-| `make test` | every unit test, the per-change top-level runs of both builds up to 256 bits, MODEXPs with full-length exponents up to 1,024 bits and, in build V, at every word count to 64 with short exponents and at 1,025 bits, and `ct-short` | about 30 minutes on 8 cores beside the other phases | yes |
+| `make test` | every unit test, the per-change top-level runs of both builds up to 256 bits (among them the E and M forms and ED_VERIFY), MODEXPs of 1 to 16 words with full-length exponents, and `ct-short`; `doc/test_plan.rst` lists the runs that moved to the long lists so that the test command fits two cores | see the measured results | yes |
 | `make formal` | `formal-arb`, `formal-issue`, `formal-ring`, `formal-mmul` and the equivalence proofs of the surviving mutants among the rows that `make mutants` runs | about 5 minutes | yes |
 | `make test-top-seeds SEEDS=...`, `make test-top-seeds-f SEEDS=...` | the random mix of build V, or the keyed random mix of build F, once on each seed given | about 2 to 4 minutes per seed | no |
 | `make mutants` | the rows of `dv/mutants/per_change.txt` (30 of `dv/mutants/mutants.tsv`, two or three of each catching test) on a copy of the tree each, against the test that the row names; `MUTANT_SET=all` runs every row, as a release does | shares the pool with `make test` | yes, the per-change rows |
-| `make test-top-long`, `make test-top-long-f` | the other 256-bit runs, the random mix, the curves wider than 256 bits and the MODEXPs of 2,048 and 4,096 bits with full-length exponents on each build, and build F's MODEXPs above 1,024 bits (`modexp_sizes` from 17 to 64 words, `modexp_values` at 1,025 bits) | hours, the longest run about 85 minutes | no |
+| `make test-top-long`, `make test-top-long-f` | the other 256-bit runs, the random mix, the curves wider than 256 bits, MODEXPs of 17 to 64 words, at 1,025 bits and of 2,048 and 4,096 bits with full-length exponents on each build, and the longer ordering, reload, MODEXP and keyed runs that left the per-change lists | hours, the longest run about 85 minutes | no |
 | `make perf`, `make perf-widths` | cycles per verification and lane use, and lane use at every width | a whole-top compile and up to 15 minutes for `perf` | no |
 | `make perf-rsa` | MODEXP cycles alone at 2,048 and 4,096 bits, lane use with eight 1,024-bit MODEXPs in flight, and the long product's steps per cycle and serial tail, on build F | a build F compile and about 35 minutes, set by the 4,096-bit part | no |
 | `make ct`, `make ct-directed`, `make ct-report` | SIGN, ECDH and KEYGEN over 1,000 random keys per curve in shards, the directed sets of `dv/tests/cases/`, and the merge of the committed results | a few minutes per 256-bit shard of 10 keys | no |
@@ -151,9 +151,9 @@ them on the new tree.
 
 | Figure | Value | Target | Make target | `rtl/` tree |
 | --- | --- | --- | --- | --- |
-| secp256k1 verify, 64 queued on one ring, amortized | 9,050 cycles | at most 11,250 | `make perf` | 8e372444 |
-| P-256 verify, 64 queued on one ring, amortized | 9,504 cycles | at most 11,250 | `make perf` | 8e372444 |
-| Lanes busy, secp256k1 / P-256 | 75.2% / 76.9% | at least 65% | `make perf` | 8e372444 |
+| secp256k1 verify, 64 queued on one ring, amortized | 9,050 cycles | at most 11,250 | `make perf` | 8e372444, f475b92f |
+| P-256 verify, 64 queued on one ring, amortized | 9,504 cycles | at most 11,250 | `make perf` | 8e372444, f475b92f |
+| Lanes busy, secp256k1 / P-256 | 75.2% / 76.9% | at least 65% | `make perf` | 8e372444, f475b92f |
 | Lanes busy, 16 in flight, 192 bits (prime192v1) | 66.1% | at least 65% | `make perf-widths` | 8e372444 |
 | Lanes busy, 224 bits (secp224r1) | 77.1% | at least 65% | `make perf-widths` | 8e372444 |
 | Lanes busy, 256 bits (secp256k1) | 74.7% | at least 65% | `make perf-widths` | 8e372444 |
@@ -170,7 +170,12 @@ them on the new tree.
 | One lane fed continuously, 256 / 521 bits | 100.0% / 100.0% | none | `make test-mmul` | e3a6b531 |
 | SIGN / ECDH / KEYGEN on P-256, one job in flight | 226,650 / 227,636 / 202,310 cycles, identical over 4 / 5 / 4 jobs | identical counts | `make ct-short` | a446b66a |
 | SIGN, ECDH, KEYGEN: directed set and random keys per operation | every pair's directed set (19 to 24 cases); random keys per operation 500 on secp256k1, 500 on brainpoolP256r1 and on P-256 300 for SIGN, 300 for ECDH and 700 for KEYGEN, 10 on P-384 and brainpoolP384r1, none on P-521 and brainpoolP512r1; identical cycles and micro-op hash within each pair | 1,000 keys per curve, identical counts | `make ct`, `make ct-directed` | e3a6b531 |
-| Test command on 8 cores | 2,127 s with nothing beside it on a clean clone, every check passes (mutants 77 killed, 13 proved equivalent, 2 waived of 92) | at most 30 minutes | `.ci/run` | 8e372444 |
+| Test command on 8 cores | 2,127 s with nothing beside it on a clean clone, every check passes (mutants 77 killed, 13 proved equivalent, 2 waived of 92); not measured again since the per-change lists were cut | at most 30 minutes | `.ci/run` | 8e372444 |
+| Test command on 2 cores (`taskset -c 0,1`) | TWO_CORE_FIGURE | at most 90 minutes | `.ci/run` | e36ebc3d |
+| ED_VERIFY on edwards25519, build V, 64 queued on one ring, amortized | 6,869 cycles | at most 11,250 | `make perf` | f475b92f |
+| Lanes busy, 16 ED_VERIFYs in flight | 94.5% | at least 65% | `make perf` | f475b92f |
+| `isk_sha` alone: a 65,535-byte message, one 128-byte block | 0.787 bytes per cycle, 162 cycles per block (80 rounds) | at least 0.6 bytes per cycle, at most two cycles per round | `make test-sha` | e36ebc3d |
+| `isk_sha` alone, worst setup slack at 450 MHz, slow corner, after floorplan | +619 ps (27,672 cells), on a control path from the done bus into the round registers' load enable | 0 ps or more | `make syn-sha` | e36ebc3d |
 | Long runs, build F | 72 of 72 runs pass | all pass | `make test-top-long-f` | e3a6b531 |
 | MODEXP long runs, both builds | `modexp_long_rings.1` (sixteen 4,096-bit MODEXPs on four long rings, `LONG_USED` at most 4, 560 and 579 batches of 8 verifies completing beside them, the slowest in 135,956 cycles), `modexp_long_verify.1` (four 4,096-bit MODEXPs beside 141 and 145 batches of verifies) and full-length `modexp_sizes.1.1` (17 to 32 words) and `modexp_sizes.1.2` (33 to 48 words) pass in both; in build F `modexp_sizes.1.1`, `.1.2`, `modexp_mix.1`, `modexp_limit.1`, `modexp_abort.1` and `modexp_reset.1` of the extra list pass; in build V `random.1`, `random.2` and `random.3`, whose mix draws MODEXP, pass | all pass | `make test-top-long`, `make test-top-long-f` | e6ced392 |
 | Long runs, build V, the 31 that `make test-top-long` adds | 31 of 31 runs pass | all pass | `make test-top-long` | e3a6b531 |
@@ -212,6 +217,13 @@ None of these is a wrong result or a hang. Each names its kind.
 
 | Issue | Kind | Figure or reason |
 | --- | --- | --- |
+| Build F's EdDSA and XDH operations are not built. ED_SIGN, ED_KEYGEN, XDH and XDH_KEYGEN complete with BAD_OPCODE in both builds, key slots have no type or curve tag, and CTX_LOAD computes no curve tag. `isk_sha` (SHA-512 with the message polynomial hash) is built and passes `make test-sha` alone, and it is not yet connected to `isk_core`, `isk_seq` or `isk_dma`; the HASH micro-op has no sequencer decode. | feature not yet built | the specification of these operations is in `doc/interface.rst` |
+| The twist order 2p + 2 - h n of curve448 has 449 bits, one more than the word count of p holds, so the context keeps it less 2^448. A true twist order is at least p + 1 - 2 sqrt(p), so a kept value below 2 sqrt(p) + 1 marks this case. Build F's XDH blinding will need the whole value. | limit | `doc/microcode.rst` gives the rule |
+| The random Edwards and Montgomery curves of `dv/tests/cases/curves_em.txt` go up to 256 bits, beside curve448. PARI/GP found no 384-bit curve of the required order in 20 minutes per form, and no 521-bit search was finished. | verification gap | rerun `dv/tests/gen_curves.sh` on an idle machine |
+| No bound checker states an invariant of the Edwards or ladder routines themselves. Every product and ALU result of every routine is compared with the reference model's arithmetic by the core checker, so every field result is below its modulus and equal to the model's, and the results of each job are compared with the OpenSSL model. | verification gap | the microcode checks of `make test-ucode` cover the routines' values |
+| CTX_LOAD of an E context costs about 4,800 products, most of them the one-bit-window inversions of its four table batches, and HASSE in `isk_pre` takes up to about 6,500 cycles by shift and add. | performance | only context loads; no target applies |
+| `make pnr UNIT=isk_mmul` of the reduced lane with long mode did not run a third time, because the router needs about 16 GB free and the machine ran the integration builds beside it. | unmeasured check | see the row of the lane's layout above |
+| The gate-level runs (`make test-gate`, `make test-gate-top`) were not run on the new tree. The DMA's netlist lacks its new `zeroize` port and sub-units until `make pnr-synth UNIT=isk_dma` runs again. | unmeasured check | outside the test command |
 | The lane has no routed layout with long mode. The reduced lane of `make pnr UNIT=isk_mmul` now has 8-bit words in four-word chunks, which build long mode with each store half on a `fakeram7_256x32` macro. On tree c3f46f03 it reached global routing with no overflow. Detailed routing was killed by the out-of-memory killer at 8.7 GB and again at 13.4 GB beside other jobs, and a third run was stopped at 14.4 GB in the router's second pass (80% of the design, 6,021 violations open) when the shared machine ran out of memory. The DRC count, unrouted nets and extracted timing are unmeasured. This was the second attempt at this target. | missed target | best +236.2 ps setup (WC) and +22.4 ps hold after global routing with estimated parasitics; the router needs about 16 GB free; `make syn-lane` gives the full lane +566.9 ps after floorplan |
 | The routed figures of the reduced lane without long mode (16-bit words in one-word chunks) belong to tree e3a6b531, and `syn/pnr/config.mk` now lays out the lane with long mode instead. On tree 8e372444 the lane without long mode reached global routing at +173.0 ps setup (WC) and +22.3 ps hold (BC) with estimated parasitics, and detailed routing ran out of memory at 7.2 GB beside other jobs. | unmeasured check | `make pnr UNIT=isk_mmul` |
 | Of the MODEXP long runs, full-length `modexp_sizes.1.3` (49 to 64 words) has not run to completion in either build, and the elliptic-curve long runs were not run again on the MODEXP RTL. | unmeasured check | `.1.3` takes about three CPU hours per build |
