@@ -67,15 +67,23 @@ also prints ``target missed``. ``make perf`` fails when a test's run fails,
 ends without its passed line, leaves out one of its figure lines, or prints
 a figure that is not measured or misses its target.
 
-On ``rtl/`` tree 3b7111fa neither test of ``make perf`` measures its
-figures, so the ED_VERIFY figures have not been measured yet. The first
-CTX_LOAD of each test, secp256k1 in ``perf`` and edwards25519 in
-``perf_ed``, never completes. Its sequencer job stays active with nothing in
-flight and the DMA idle, and the run stops at the hang limit of 300,000
-cycles. Tree 260a7ef3, the same tree without the sequencer's job form, stops
-in the same place. On tree 858de4e, which has the Edwards programs without
-the forms RTL, ``perf`` gave the VERIFY figures of the README, 9,050 and
-9,504 cycles each with the lanes busy 75.2% and 76.9% of the time.
+On ``rtl/`` tree f475b92f ``make perf`` printed these figures. The VERIFY
+figures are those of release 1.1. Tree e36ebc3d differs from f475b92f only
+in the unconnected ``isk_sha`` unit and its defines, which no build compiles.
+
+=========================================  ===========================
+Figure                                     Value
+=========================================  ===========================
+secp256k1 VERIFY, cycles each              9,050 (579,253 for 64)
+P-256 VERIFY, cycles each                  9,504 (608,307 for 64)
+edwards25519 ED_VERIFY, cycles each        6,869 (439,633 for 64)
+Lanes busy, secp256k1 / P-256              75.2% / 76.9%
+Lanes busy, edwards25519 ED_VERIFY         94.5%
+=========================================  ===========================
+
+An ED_VERIFY issues fewer products than a P-256 VERIFY (3,253 against
+3,713 in the microcode simulator) and far fewer ALU micro-ops (2,841
+against 4,061), so the lanes rather than the ALU set its rate.
 
 ``make perf-widths`` loads one curve per width and runs 32 verifications with
 16 in flight on one ring. Every result is checked against the reference
