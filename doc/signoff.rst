@@ -191,8 +191,9 @@ ran its directed set. The 256-bit curves ran shards of ``CT_SHARDS=10``
 (100 keys each), P-384 and brainpoolP384r1 shard 0 of ``CT_SHARDS=100``
 (10 keys each), and P-521 and brainpoolP512r1 their directed sets only.
 Shards 0, 1, 2 and 9 and every directed set ran two public jobs before each
-keyed job (``CT_MIX=2``). Shard 3 of secp256k1 and brainpoolP256r1 and
-shards 6 to 8 of P-256 KEYGEN ran with ``CT_MIX=0``, so that the mix stays
+keyed job (``CT_MIX=2``). Shards 3 and 4 of secp256k1 and brainpoolP256r1,
+shard 3 of P-256 and shards 6 to 8 of P-256 KEYGEN ran with ``CT_MIX=0``, so
+that the mix stays
 on a share of the keys at a lower cost. Within each curve and
 operation every job, random and directed, took the same cycles from first
 to last issue and from start to done (103 cycles more for SIGN and KEYGEN
@@ -204,15 +205,15 @@ each took 331 to 661 cycles more than the other jobs.
 ==================  =========  ========  ===========  ==========  ========
 Curve               Operation  Directed  Random keys  Cycles      Hash
 ==================  =========  ========  ===========  ==========  ========
-P-256               SIGN       24        300          226,650     555991fe
-P-256               ECDH       21        300          227,636     618eecfc
-P-256               KEYGEN     19        700          202,310     b597c630
-secp256k1           SIGN       24        500          175,203     81add1bc
-secp256k1           ECDH       21        500          170,137     5a41cbb5
-secp256k1           KEYGEN     19        500          149,351     274d2521
-brainpoolP256r1     SIGN       24        500          229,406     c1d1ad30
-brainpoolP256r1     ECDH       21        500          227,640     cba36960
-brainpoolP256r1     KEYGEN     19        500          207,250     6d9f3cda
+P-256               SIGN       24        400          226,650     555991fe
+P-256               ECDH       21        400          227,636     618eecfc
+P-256               KEYGEN     19        800          202,310     b597c630
+secp256k1           SIGN       24        600          175,203     81add1bc
+secp256k1           ECDH       21        600          170,137     5a41cbb5
+secp256k1           KEYGEN     19        600          149,351     274d2521
+brainpoolP256r1     SIGN       24        600          229,406     c1d1ad30
+brainpoolP256r1     ECDH       21        600          227,640     cba36960
+brainpoolP256r1     KEYGEN     19        600          207,250     6d9f3cda
 P-384               SIGN       24        10           760,800     6417c8eb
 P-384               ECDH       21        10           755,112     ae09ff90
 P-384               KEYGEN     19        10           655,753     5e5e1ab5
@@ -227,13 +228,16 @@ brainpoolP512r1     ECDH       21        0            1,297,384   dd6ac461
 brainpoolP512r1     KEYGEN     19        0            1,165,534   1f15b300
 ==================  =========  ========  ===========  ==========  ========
 
-``make ct-report`` therefore fails. On the 256-bit curves 4,700 keys are
-missing in all, 500 per operation on secp256k1 and brainpoolP256r1 and 700,
-700 and 300 for SIGN, ECDH and KEYGEN on P-256. 990 keys per operation are
+``make ct-report`` therefore fails. On the 256-bit curves 3,800 keys are
+missing in all, 400 per operation on secp256k1 and brainpoolP256r1 and 600,
+600 and 200 for SIGN, ECDH and KEYGEN on P-256. 990 keys per operation are
 missing on P-384 and brainpoolP384r1 and 1,000 on P-521 and
 brainpoolP512r1. At the lean simulator's 28,600 cycles per CPU second the
-missing 256-bit keys take about 10 core-hours of simulated cycles, and the
-wider curves about 136 more. A 100-key shard of a 256-bit curve with
+missing 256-bit keys take about 8 core-hours of simulated cycles, and the
+wider curves about 136 more. Shard 4 of secp256k1 and
+brainpoolP256r1 and shard 3 of P-256 ran with ``CT_MIX=0``, three at a time
+at normal priority on three cores, in 25 to 30 minutes for the three
+operations of a shard. A 100-key shard of a 256-bit curve with
 ``CT_MIX=0`` took 55 to 80 minutes at nice 19 beside a coverage run, a
 layout and the test command, and with ``CT_MIX=2`` 16 to 25 minutes with
 four shards and a layout beside it. A directed set of P-521 took about

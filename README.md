@@ -169,7 +169,7 @@ them on the new tree.
 | MODEXP constant time, same, 2,048-bit m | 100 random m, b and e and 6 directed exponents: 1,419,569 cycles and hash 53796bf3 for every one; exponents of 512, 520 and 600 bytes: equal compute cycles | 100 random, identical counts | `make ct-rsa`, `make ct-rsa-directed` | 8e372444 |
 | One lane fed continuously, 256 / 521 bits | 100.0% / 100.0% | none | `make test-mmul` | e3a6b531 |
 | SIGN / ECDH / KEYGEN on P-256, one job in flight | 226,650 / 227,636 / 202,310 cycles, identical over 4 / 5 / 4 jobs | identical counts | `make ct-short` | a446b66a |
-| SIGN, ECDH, KEYGEN: directed set and random keys per operation | every pair's directed set (19 to 24 cases); random keys per operation 500 on secp256k1, 500 on brainpoolP256r1 and on P-256 300 for SIGN, 300 for ECDH and 700 for KEYGEN, 10 on P-384 and brainpoolP384r1, none on P-521 and brainpoolP512r1; identical cycles and micro-op hash within each pair | 1,000 keys per curve, identical counts | `make ct`, `make ct-directed` | e3a6b531 |
+| SIGN, ECDH, KEYGEN: directed set and random keys per operation | every pair's directed set (19 to 24 cases); random keys per operation 600 on secp256k1, 600 on brainpoolP256r1 and on P-256 400 for SIGN, 400 for ECDH and 800 for KEYGEN, 10 on P-384 and brainpoolP384r1, none on P-521 and brainpoolP512r1; identical cycles and micro-op hash within each pair | 1,000 keys per curve, identical counts | `make ct`, `make ct-directed` | e3a6b531 |
 | Test command on 8 cores | 2,127 s with nothing beside it on a clean clone, every check passes (mutants 77 killed, 13 proved equivalent, 2 waived of 92); not measured again since the per-change lists were cut | at most 30 minutes | `.ci/run` | 8e372444 |
 | Test command on 2 cores (`taskset -c 0,1`) | TWO_CORE_FIGURE | at most 90 minutes | `.ci/run` | e36ebc3d |
 | ED_VERIFY on edwards25519, build V, 64 queued on one ring, amortized | 6,869 cycles | at most 11,250 | `make perf` | f475b92f |
@@ -236,7 +236,7 @@ None of these is a wrong result or a hang. Each names its kind.
 | The joined floorplans of `make synth` peak at 13.5 GB (V) and 13.9 GB (F), just under its 14 GB memory limit (`SYNTH_MEMORY_KB`). | tool limit | set `SYNTH_MEMORY_KB` higher on a larger machine |
 | `make test-gate-top` has not run on tree 8e372444. The long-mode run of `make test-gate-isk_mmul_lane` on the full lane did not finish (its RTL half reached cycle 2,651 of 4,000 with its 52 long micro-ops matching the testbench's model), so only the reduced lane's netlist has a gate-level result with long mode. In that netlist `a3_long_reg` and `a4_long_reg` of `isk_mmul_array` leave no flop or wire of their name, so the reset check does not cover them. The reset check now places each flop in its RTL module, and it has run on the DMA, ring and reduced lane netlists, not yet on the sequencer's. The DMA's gate-level testbench issues one long load of 32 bytes and no long store, so the long store engine of the `isk_dma` netlist is checked only through reset and while idle. | unmeasured check | each outside the test command; the ring and sequencer gate runs pass with long-mode traffic |
 | `make pnr UNIT=isk_seq` at the full 16 slots has no routed result. The hardened job block routes and meets, but the top level's global routing fails on congestion, mostly on M6 and M7 above the blocks. The sequencer is routed flat at four slots (`PNR_SEQ_SLOTS=4`), which the specification allows past 40,000 cells. | missed target | best -58.0 ps setup at WC after the clock-tree stage at 16 slots; +417.5 ps routed at 4 slots (`doc/signoff.rst`) |
-| `make ct` on release 1.0's tree has run these numbers of the 1,000 random keys per operation: 500 on secp256k1, 500 on brainpoolP256r1 and on P-256 300 for SIGN, 300 for ECDH and 700 for KEYGEN, 10 on P-384 and brainpoolP384r1 and none on P-521 and brainpoolP512r1, so `make ct-report` fails. Every pair's directed set passes, and within each pair every job took the same cycles and micro-op hash. The shards ran at nice 19 on the cores that other work left idle. | missed target | 4,700 keys are missing on the 256-bit curves, about 9 core-hours at 28,600 cycles per CPU second, and about 136 core-hours more for 1,000 keys on the wider curves (`doc/signoff.rst`) |
+| `make ct` on release 1.0's tree has run these numbers of the 1,000 random keys per operation: 600 on secp256k1, 600 on brainpoolP256r1 and on P-256 400 for SIGN, 400 for ECDH and 800 for KEYGEN, 10 on P-384 and brainpoolP384r1 and none on P-521 and brainpoolP512r1, so `make ct-report` fails. Every pair's directed set passes, and within each pair every job took the same cycles and micro-op hash. The shards ran at nice 19 on the cores that other work left idle. | missed target | 3,800 keys are missing on the 256-bit curves, about 7 core-hours at 28,600 cycles per CPU second, and about 136 core-hours more for 1,000 keys on the wider curves (`doc/signoff.rst`) |
 | The ring and the lane are routed only at reduced sizes. | limit of the method | the specification allows reduced sizes past 40,000 cells |
 | No whole build is placed, so the timing margin left for placement and wires is not measured. | unmeasured check | +316 ps (V) and +318 ps (F) with ideal clocks and no wires, on tree a446b66a |
 | `isk_seq` synthesized alone with every input at 60% of the period misses. | probe beyond the budget | -136.5 ps from `s_start_slot`; nothing fails at the 20% of `constraint.sdc` |
