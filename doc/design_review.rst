@@ -48,13 +48,13 @@ First review
      - high
      - The lane's modulus tag carries the context's load generation.
      - ``test-mmul`` rounds "context reload N", and ``ctx_reload_traffic``
-       and ``ctx_fence`` in ``test-top``
+       and ``ctx_fence`` in ``make test-top-long``
    * - 4
      - Sixteen verifies, a CTX_LOAD and an ECDH on one ring: the load
        started while the verifies held the context and was rejected.
      - high
      - A CTX_LOAD starts only after every older job of its ring completed.
-     - ``test-ring`` phase "fence" and ``ctx_fence`` in ``test-top``
+     - ``test-ring`` phase "fence" and ``ctx_fence`` in ``make test-top-long``
    * - 5
      - An abort freed a slot with its descriptor read outstanding, and the
        late beats landed in another ring's descriptor.
@@ -76,7 +76,7 @@ First review
      - high
      - The fence is enforced at job start, with jobs of a ring starting in
        ring order.
-     - ``test-ring`` phase "fence" and ``ctx_fence`` in ``test-top``
+     - ``test-ring`` phase "fence" and ``ctx_fence`` in ``make test-top-long``
    * - 8
      - Same case as 3, found independently.
      - high
@@ -109,7 +109,7 @@ First review
      - medium
      - Add n when even, by constant-time select.
      - ``test-scal`` phase "BLIND and NEXTD, both parities, w 3 and 5,
-       and w 1, 2 and 4" (build F) and ``blind_even`` in ``test-top-f``
+       and w 1, 2 and 4" (build F) and ``blind_even`` in ``make test-top-long-f``
        (SIGN, ECDH and KEYGEN with k + lambda n even)
    * - 13
      - The lane's m_i loop did not close in six phases at N <= 4.
@@ -200,7 +200,7 @@ Second review
      - medium
      - Build F runs the raw k P command on the variable-time path, whose
        scalar is public.
-     - ``pmul_even`` in ``test-top-f`` (k P on a random curve of even order
+     - ``pmul_even`` in ``make test-top-long-f`` (k P on a random curve of even order
        against OpenSSL)
 
 Layout

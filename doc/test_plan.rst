@@ -634,8 +634,9 @@ DECOMPRESS                 ``field_raw.1.0`` (both y parities)
 FADD, FSUB, FMUL, FSQR,    ``field_raw.1.0`` (mod p and mod n); FMUL also in
 FINV, FEXP                 ``ctx_reload_traffic.1`` and ``bus_error.1``
 PADD, PDBL, PCHECK, PMUL,  ``field_raw.1.0``; on E and M contexts
-PMUL2                      ``em_raw.1.0`` and ``em_raw.1.1``
-CTX_LOAD of forms E and M  ``em_ctx_load.1.0`` and ``em_ctx_load.1.1`` (each
+PMUL2                      ``em_raw.1.0`` (edwards25519, curve25519 and
+                           the 192-bit curves)
+CTX_LOAD of forms E and M  ``em_ctx_load.1.0`` (each
                            check failing alone, then good loads)
 ED_VERIFY                  ``ed_verify.1.0`` (RFC 8032 vectors and random
                            signatures), ``ed_verify.1.1``,
@@ -743,6 +744,9 @@ Runs                               Now in
 =================================  ==========================================
 ``modexp_mix.1``,                  ``test-top-long`` (``TOP_EXTRA_RUNS``)
 ``ring_order.1``,
+``ctx_fence.1``,
+``em_ctx_load.1.1``,
+``em_raw.1.1``,
 ``ctx_reload_busy.1``,
 ``modexp_sizes.1.1`` to ``.1.3``,
 ``modexp_values.1.2``,

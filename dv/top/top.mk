@@ -11,17 +11,18 @@ RTL_V := $(filter %.v,$(shell cat rtl/isk_v.f))
 # fits two cores. The rest of the 256-bit runs wait for test-top-long, among them the random mix, which has
 # no setting that shortens it. The longest tests run in parts, so that no single run holds up the end of the
 # test command.
-TOP_RUNS ?= ctx_load.1.0 ctx_fence.1 ctx_reload_traffic.1 modexp_sizes.1.0 bus_error.1 reset_traffic.1 \
-	modexp_values.1.1 modexp_limit.1.0 modexp_limit.1.4 modexp_values.1.0 abort.1 abort_desc_read.1 \
-	ctx_load_killed.1 ctx_inval.1 verify.1.0 field_raw.1.0 even_order_verify.1.2 desc_error.1 modexp_reset.1 \
-	modexp_bus_error.1 coal_both.1 ring_wrap.1 errlog_kinds.1 modexp_abort.1 errlog_overflow.1 coal_count.1 \
-	coal_timeout.1 coal_change.1 coal_ack_race.1 coal_write_timing.1 coal_read_edges.1 coal_count.2 coal_timeout.2 \
-	coal_change.2 reset_busy.1 reg_reset.1 reg_access.1 reset_first_cycle.1 em_ctx_load.1.0 em_ctx_load.1.1 \
-	em_form.1 ed_verify.1.0 ed_verify.1.1 em_raw.1.0 em_raw.1.1 ed_verify_mix.1 ed_bus_error.1 ed_abort.1
+TOP_RUNS ?= ctx_load.1.0 ctx_reload_traffic.1 modexp_sizes.1.0 bus_error.1 reset_traffic.1 modexp_values.1.1 \
+	modexp_limit.1.0 modexp_limit.1.4 modexp_values.1.0 abort.1 abort_desc_read.1 ctx_load_killed.1 ctx_inval.1 \
+	verify.1.0 field_raw.1.0 even_order_verify.1.2 desc_error.1 modexp_reset.1 modexp_bus_error.1 coal_both.1 \
+	ring_wrap.1 errlog_kinds.1 modexp_abort.1 errlog_overflow.1 coal_count.1 coal_timeout.1 coal_change.1 \
+	coal_ack_race.1 coal_write_timing.1 coal_read_edges.1 coal_count.2 coal_timeout.2 coal_change.2 reset_busy.1 \
+	reg_reset.1 reg_access.1 reset_first_cycle.1 em_ctx_load.1.0 em_form.1 ed_verify.1.0 ed_verify.1.1 em_raw.1.0 \
+	ed_verify_mix.1 ed_bus_error.1 ed_abort.1
 TOP_EXTRA_RUNS ?= random.1 random.2 random.3 ctx_load.1.1 ctx_load.1.2 ctx_load.1.3 field_raw.1.3 field_raw.1.2 \
 	field_raw.1.1 verify.1.1 verify.1.2 verify.2.0 even_order.1.0 even_order.1.1 even_order.1.2 even_order.1.3 \
 	even_order_verify.1.0 even_order_verify.1.1 modexp_mix.1 ring_order.1 ctx_reload_busy.1 modexp_sizes.1.1 \
-	modexp_sizes.1.2 modexp_sizes.1.3 modexp_values.1.2 modexp_limit.1.1 modexp_limit.1.2 modexp_limit.1.3
+	modexp_sizes.1.2 modexp_sizes.1.3 modexp_values.1.2 modexp_limit.1.1 modexp_limit.1.2 modexp_limit.1.3 \
+	em_ctx_load.1.1 em_raw.1.1 ctx_fence.1
 # Curves wider than 256 bits take millions of cycles per job alone, so they run apart, and so do MODEXPs
 # with exponents of their modulus length above 1,024 bits (MODEXP_FULL_BITS)
 TOP_CI_BITS ?= 256
