@@ -369,10 +369,7 @@
 // s_key message header word
 `define ISK_KH_SLOT 7:0
 `define ISK_KH_WORDS 11:8
-`define ISK_KH_TYPE 13:12
-`define ISK_KH_RSVD 63:14
-`define ISK_KEY_TAG_WORDS 2
-`define ISK_KEY_SEED_WORDS 4
+`define ISK_KH_RSVD 63:12
 `define ISK_KEY_WORDS_MAX 9
 
 // PRE sub-operations: imm[3:0]
