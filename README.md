@@ -217,7 +217,7 @@ None of these is a wrong result or a hang. Each names its kind.
 
 | Issue | Kind | Figure or reason |
 | --- | --- | --- |
-| Build F's EdDSA and XDH operations are not built. ED_SIGN, ED_KEYGEN, XDH and XDH_KEYGEN complete with BAD_OPCODE in both builds, key slots have no type or curve tag, and CTX_LOAD computes no curve tag. `isk_sha` (SHA-512 with the message polynomial hash) is built and passes `make test-sha` alone, and it is not yet connected to `isk_core`, `isk_seq` or `isk_dma`; the HASH micro-op has no sequencer decode. | feature not yet built | the specification of these operations is in `doc/interface.rst` |
+| Build F's EdDSA and XDH operations are not built. ED_SIGN, ED_KEYGEN, XDH and XDH_KEYGEN complete with BAD_OPCODE in both builds, key slots have no type or curve tag, and CTX_LOAD computes no curve tag. The key store still takes release 1.1's `s_key` message (a header with bits 63:12 reserved, then the key words), not the message with TYPE and the two tag words that `doc/interface.rst` and `sw/isk_regs.h` give. `isk_sha` (SHA-512 with the message polynomial hash) is built and passes `make test-sha` alone, and it is not yet connected to `isk_core`, `isk_seq` or `isk_dma`; the HASH micro-op has no sequencer decode. | feature not yet built | the specification of these operations is in `doc/interface.rst` |
 | The twist order 2p + 2 - h n of curve448 has 449 bits, one more than the word count of p holds, so the context keeps it less 2^448. A true twist order is at least p + 1 - 2 sqrt(p), so a kept value below 2 sqrt(p) + 1 marks this case. Build F's XDH blinding will need the whole value. | limit | `doc/microcode.rst` gives the rule |
 | The random Edwards and Montgomery curves of `dv/tests/cases/curves_em.txt` go up to 256 bits, beside curve448. PARI/GP found no 384-bit curve of the required order in 20 minutes per form, and no 521-bit search was finished. | verification gap | rerun `dv/tests/gen_curves.sh` on an idle machine |
 | No bound checker states an invariant of the Edwards or ladder routines themselves. Every product and ALU result of every routine is compared with the reference model's arithmetic by the core checker, so every field result is below its modulus and equal to the model's, and the results of each job are compared with the OpenSSL model. | verification gap | the microcode checks of `make test-ucode` cover the routines' values |
