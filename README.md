@@ -154,13 +154,13 @@ them on the new tree.
 | secp256k1 verify, 64 queued on one ring, amortized | 9,050 cycles | at most 11,250 | `make perf` | 8e372444, f475b92f |
 | P-256 verify, 64 queued on one ring, amortized | 9,504 cycles | at most 11,250 | `make perf` | 8e372444, f475b92f |
 | Lanes busy, secp256k1 / P-256 | 75.2% / 76.9% | at least 65% | `make perf` | 8e372444, f475b92f |
-| Lanes busy, 16 in flight, 192 bits (prime192v1) | 66.1% | at least 65% | `make perf-widths` | 8e372444 |
-| Lanes busy, 224 bits (secp224r1) | 77.1% | at least 65% | `make perf-widths` | 8e372444 |
-| Lanes busy, 256 bits (secp256k1) | 74.7% | at least 65% | `make perf-widths` | 8e372444 |
-| Lanes busy, 320 bits (brainpoolP320r1) | 86.8% | at least 65% | `make perf-widths` | 8e372444 |
-| Lanes busy, 384 bits (secp384r1) | 87.9% | at least 65% | `make perf-widths` | 8e372444 |
-| Lanes busy, 512 bits (brainpoolP512r1) | 90.7% | at least 65% | `make perf-widths` | 8e372444 |
-| Lanes busy, 521 bits (secp521r1) | 91.2% | at least 65% | `make perf-widths` | 8e372444 |
+| Lanes busy, 16 in flight, 192 bits (prime192v1) | 66.1% | at least 65% | `make perf-widths` | 8e372444, e36ebc3d |
+| Lanes busy, 224 bits (secp224r1) | 77.1% | at least 65% | `make perf-widths` | 8e372444, e36ebc3d |
+| Lanes busy, 256 bits (secp256k1) | 74.7% | at least 65% | `make perf-widths` | 8e372444, e36ebc3d |
+| Lanes busy, 320 bits (brainpoolP320r1) | 86.8% | at least 65% | `make perf-widths` | 8e372444, e36ebc3d |
+| Lanes busy, 384 bits (secp384r1) | 87.9% | at least 65% | `make perf-widths` | 8e372444, e36ebc3d |
+| Lanes busy, 512 bits (brainpoolP512r1) | 90.7% | at least 65% | `make perf-widths` | 8e372444, e36ebc3d |
+| Lanes busy, 521 bits (secp521r1) | 91.2% on 8e372444; 91.0% on e36ebc3d (109,554 cycles per verification against 109,294) | at least 65% | `make perf-widths` | 8e372444, e36ebc3d |
 | MODEXP alone, 2,048-bit m and e, build F, descriptor fetch to record | 1,419,569 cycles | at most 1,450,000 | `make perf-rsa` | 8e372444 |
 | MODEXP alone, 4,096-bit m and e, same | 11,556,795 cycles | at most 11,800,000 | `make perf-rsa` | 8e372444 |
 | Lanes busy, eight 1,024-bit MODEXPs with 1,024-bit e, two per lane | 92.1% | at least 85% | `make perf-rsa` | 8e372444 |
@@ -171,7 +171,8 @@ them on the new tree.
 | SIGN / ECDH / KEYGEN on P-256, one job in flight | 226,650 / 227,636 / 202,310 cycles, identical over 4 / 5 / 4 jobs | identical counts | `make ct-short` | a446b66a |
 | SIGN, ECDH, KEYGEN: directed set and random keys per operation | every pair's directed set (19 to 24 cases); random keys per operation 600 on secp256k1, 600 on brainpoolP256r1 and on P-256 400 for SIGN, 400 for ECDH and 800 for KEYGEN, 10 on P-384 and brainpoolP384r1, none on P-521 and brainpoolP512r1; identical cycles and micro-op hash within each pair | 1,000 keys per curve, identical counts | `make ct`, `make ct-directed` | e3a6b531 |
 | Test command on 8 cores | 2,127 s with nothing beside it on a clean clone, every check passes (mutants 77 killed, 13 proved equivalent, 2 waived of 92); not measured again since the per-change lists were cut | at most 30 minutes | `.ci/run` | 8e372444 |
-| Test command on 2 cores (`taskset -c 0,1`) | TWO_CORE_FIGURE | at most 90 minutes | `.ci/run` | e36ebc3d |
+| Test command on 6 cores (`taskset -c 2-7`, so `nproc` gives 6) | 2,065 s on a clean clone with the two-core run and `make perf-widths` beside it; every check passed but `key_errors.1`, which the define of the next tree fixes (mutants 29 killed and 1 proved equivalent of the 30 per-change rows) | none for 6 cores | `.ci/run` | e36ebc3d |
+| Test command on 2 cores (`taskset -c 0,1`) | not finished when this was written: the run started beside the 6-core one, and its checks used about 11,400 CPU seconds in the 6-core run, which is at least 95 minutes on two cores | at most 90 minutes | `.ci/run` | e36ebc3d |
 | ED_VERIFY on edwards25519, build V, 64 queued on one ring, amortized | 6,869 cycles | at most 11,250 | `make perf` | f475b92f |
 | Lanes busy, 16 ED_VERIFYs in flight | 94.5% | at least 65% | `make perf` | f475b92f |
 | `isk_sha` alone: a 65,535-byte message, one 128-byte block | 0.787 bytes per cycle, 162 cycles per block (80 rounds) | at least 0.6 bytes per cycle, at most two cycles per round | `make test-sha` | e36ebc3d |
@@ -217,6 +218,7 @@ None of these is a wrong result or a hang. Each names its kind.
 
 | Issue | Kind | Figure or reason |
 | --- | --- | --- |
+| The 521-bit figures of `make perf-widths` moved from release 1.1's 109,294 cycles per verification and 91.2% lane use to 109,554 and 91.0% on tree e36ebc3d, while every other width and `make perf` kept their figures. The cause was not found. | missed target | every release 1.1 figure was to stay unchanged; lane use is still above 65% |
 | Build F's EdDSA and XDH operations are not built. ED_SIGN, ED_KEYGEN, XDH and XDH_KEYGEN complete with BAD_OPCODE in both builds, key slots have no type or curve tag, and CTX_LOAD computes no curve tag. The key store still takes release 1.1's `s_key` message (a header with bits 63:12 reserved, then the key words), not the message with TYPE and the two tag words that `doc/interface.rst` and `sw/isk_regs.h` give. `isk_sha` (SHA-512 with the message polynomial hash) is built and passes `make test-sha` alone, and it is not yet connected to `isk_core`, `isk_seq` or `isk_dma`; the HASH micro-op has no sequencer decode. | feature not yet built | the specification of these operations is in `doc/interface.rst` |
 | The twist order 2p + 2 - h n of curve448 has 449 bits, one more than the word count of p holds, so the context keeps it less 2^448. A true twist order is at least p + 1 - 2 sqrt(p), so a kept value below 2 sqrt(p) + 1 marks this case. Build F's XDH blinding will need the whole value. | limit | `doc/microcode.rst` gives the rule |
 | The random Edwards and Montgomery curves of `dv/tests/cases/curves_em.txt` go up to 256 bits, beside curve448. PARI/GP found no 384-bit curve of the required order in 20 minutes per form, and no 521-bit search was finished. | verification gap | rerun `dv/tests/gen_curves.sh` on an idle machine |
