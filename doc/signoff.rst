@@ -89,7 +89,9 @@ against 4,061), so the lanes rather than the ALU set its rate.
 16 in flight on one ring. Every result is checked against the reference
 model, and the target fails when a run fails or its lane use is not measured
 or below 65%. At 192 bits the 32 verifications take 6,249 cycles each and at
-521 bits 109,294. The 192-bit lane use has the thinnest margin, because there
+521 bits 109,294 on tree 8e372444. On tree e36ebc3d every width gave the
+same figures except 521 bits, at 109,554 cycles each and 91.0% lane use, and
+the cause of that change was not found. The 192-bit lane use has the thinnest margin, because there
 the ALU's issue-to-done latency limits the rate. ``make test-mmul`` also feeds one lane continuously
 at 256 and 521 bits and reports its use.
 
