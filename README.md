@@ -219,7 +219,7 @@ None of these is a wrong result or a hang. Each names its kind.
 
 | Issue | Kind | Figure or reason |
 | --- | --- | --- |
-| The test command takes 5,876 s (98 minutes) on two cores, over its 90-minute target, with test-top at 3,583 s of it. This was the first attempt after the per-change lists were cut. | missed target | best 5,876 s on tree e36ebc3d; the Edwards and Montgomery runs added about 1,200 CPU seconds to test-top |
+| The test command takes 5,876 s (98 minutes) on two cores, over its 90-minute target, with test-top at 3,583 s of it. This was the first attempt after the per-change lists were cut. | missed target | best 5,876 s on tree e36ebc3d; the Edwards and Montgomery runs add about 1,300 CPU seconds to test-top |
 | The 521-bit figures of `make perf-widths` moved from release 1.1's 109,294 cycles per verification and 91.2% lane use to 109,554 and 91.0% on tree e36ebc3d, while every other width and `make perf` kept their figures. The cause was not found. | missed target | every release 1.1 figure was to stay unchanged; lane use is still above 65% |
 | Build F's EdDSA and XDH operations are not built. ED_SIGN, ED_KEYGEN, XDH and XDH_KEYGEN complete with BAD_OPCODE in both builds, key slots have no type or curve tag, and CTX_LOAD computes no curve tag. The key store still takes release 1.1's `s_key` message (a header with bits 63:12 reserved, then the key words), not the message with TYPE and the two tag words that `doc/interface.rst` and `sw/isk_regs.h` give. `isk_sha` (SHA-512 with the message polynomial hash) is built and passes `make test-sha` alone, and it is not yet connected to `isk_core`, `isk_seq` or `isk_dma`; the HASH micro-op has no sequencer decode. | feature not yet built | the specification of these operations is in `doc/interface.rst` |
 | The twist order 2p + 2 - h n of curve448 has 449 bits, one more than the word count of p holds, so the context keeps it less 2^448. A true twist order is at least p + 1 - 2 sqrt(p), so a kept value below 2 sqrt(p) + 1 marks this case. Build F's XDH blinding will need the whole value. | limit | `doc/microcode.rst` gives the rule |
