@@ -149,8 +149,9 @@ Offset    Name               Access  Description
                                      of the last dropped message
 ========  =================  ======  ========================================
 
-Other offsets below 0x100 read as zero. In build V the key registers read as
-zero and ignore writes.
+The write-only registers (``CTX_INVAL``, ``ERR_CTRL`` and ``KEY_CTRL``) read
+as zero, and so do the other offsets below 0x100. In build V the key
+registers read as zero and ignore writes.
 
 Ring registers
 ~~~~~~~~~~~~~~
@@ -167,8 +168,9 @@ Offset    Name               Access  Description
                                      3:0 read as zero)
 +0x0C     ``CQ_BASE_HI``     RW      completion ring base, bits 63:32
 +0x10     ``SIZE``           RW      bits 12:0: entries, 2 to 4,096 (a
-                                     smaller value is stored as 2, a larger
-                                     one as 4,096); reset value 2
+                                     write's bits 12:0 are clamped to that
+                                     range, and its bits 31:13 are
+                                     ignored); reset value 2
 +0x14     ``CTRL``           RW      bit 0 ``ENABLE``; bit 1 ``ABORT`` (write
                                      1, reads 0); bit 4 ``LEVEL`` (1 high);
                                      bit 5 ``LONG`` (long ring); bits 11:8
