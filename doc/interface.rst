@@ -238,13 +238,15 @@ it, so ``PENDING`` becomes 1, the timer starts again and, with ``COUNT`` 0 or
 1, ``CPL`` is set again. Completions keep adding to ``PENDING`` while ``CPL``
 is set.
 
-From the cycle after a ``COAL`` write acts, ``CPL`` is set at once when
-``PENDING`` is not below the new ``COUNT``. A running timer is compared with
-``TIMEOUT`` in every cycle, so a ``TIMEOUT`` lowered below the time already
-elapsed sets ``CPL`` in that cycle without waiting for a tick. An abort
-changes nothing in the count except that its records are completions like any
-other. Reset clears ``PENDING``, ``CPL`` and every timer, and restarts the
-prescaler.
+The ``COUNT`` and ``TIMEOUT`` of a ``COAL`` write take effect in the cycle
+after the write acts. When ``PENDING`` is not below the new ``COUNT``,
+``CPL`` is set in that cycle, so a read accepted at edge e + 3 or later
+returns it, where cycle e is the one in which the write acts. A running timer
+is compared with ``TIMEOUT`` in every cycle, so a ``TIMEOUT`` lowered below
+the time already elapsed also sets ``CPL`` in that cycle, without waiting for
+a tick. An abort changes nothing in the count except that its records are
+completions like any other. Reset clears ``PENDING``, ``CPL`` and every
+timer, and restarts the prescaler.
 
 The timer of a ring sets ``CPL`` more than ``TIMEOUT`` and at most
 ``TIMEOUT`` + 1 ticks after ``PENDING`` rose from zero, so the interrupt
@@ -312,9 +314,12 @@ To submit work you write descriptors at ``PROD`` and onwards, then write the
 new ``PROD``. A ring fetches while it is running (``ENABLE`` set), its
 ``PROD`` differs from its ``FETCH``, fewer than its in-flight limit of its
 descriptors are accepted and not completed, and a job slot is free. A
-descriptor is accepted when its fetch is issued, and ``FETCH`` advances at
-that point. Every accepted descriptor completes exactly once, and ``COMP``
-advances when the write of its record has its response.
+descriptor is accepted when its ring is granted the fetch. ``FETCH`` advances
+at that point and thus counts every accepted descriptor, and the
+descriptor's read follows on m_axi a few cycles after its acceptance, or
+later while other reads hold the master. Every accepted descriptor completes
+exactly once, and ``COMP`` advances when the write of its record has its
+response.
 
 A ring with ``LONG`` set fetches only while ``LONG_USED`` is below
 ``LONG_LIMIT``. Each descriptor fetched from a long ring counts in
@@ -695,7 +700,8 @@ The engine holds 16 curve contexts. Each is INVALID, LOADING or VALID and is
 referenced by every running job that names it. A CTX_LOAD that starts sets
 its context LOADING; it ends VALID on success and INVALID with any other
 status, including a kill by a bus error or an abort. A rejected CTX_LOAD
-changes nothing.
+changes nothing, and neither does one that an abort completes before it
+starts.
 
 Concurrency and ordering
 ------------------------
@@ -705,8 +711,9 @@ The engine defines the outcome wherever two requests meet:
 - Jobs of one ring start in ring order, and their records are written in ring
   order. Records of different rings are written in any order.
 - A CTX_LOAD starts only after every older descriptor of its ring has
-  completed, and no younger descriptor of its ring starts before the load has
-  completed. Younger descriptors may be fetched meanwhile.
+  completed (its record's write has its response), and no younger descriptor
+  of its ring starts before the load has completed. Younger descriptors may
+  be fetched meanwhile.
 - Across rings there is no ordering. A job that starts while its context is
   LOADING or INVALID completes with CTX_INVALID. A CTX_LOAD on a context that
   a job of any ring references completes with CTX_BUSY.

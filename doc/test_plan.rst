@@ -788,8 +788,9 @@ unless the write was held. ``irq`` and the ``IRQ`` bits may follow a change
 of their cause by up to 2 cycles. The timer sets ``CPL`` between ``TIMEOUT`` x
 (``COAL_TICK`` + 1) and (``TIMEOUT`` + 1) x (``COAL_TICK`` + 1) cycles after
 the completion that started it, widened to the shortest and longest tick
-when ``COAL_TICK`` changes while the timer runs. A ``COAL`` write may govern
-the cycle it is taken in or the next one. A write that s_axil takes while the
+when ``COAL_TICK`` changes while the timer runs. A ``COAL`` write takes
+effect in the cycle after it acts, and the model accepts either setting in
+the cycle in which it acts. A write that s_axil takes while the
 response to the previous write still waits for ``s_axil_bready`` may act in
 any cycle up to the one that begins at the edge taking that response, so the
 model leaves the registers it writes unchecked until then and ``PENDING``
