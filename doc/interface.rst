@@ -285,8 +285,7 @@ Bits     Field      Meaning
 18:16    RING       ring
 23:20    STATUS     bits 3:0 of the job's completion status (for a failed
                     record write, the status the record carried)
-25:24    RESP       AXI response of the failed transfer (2 SLVERR, 3 DECERR),
-                    0 for RANGE
+25:24    RESP       AXI response of the failed transfer (2 SLVERR, 3 DECERR)
 26       WRITE      the failed transfer was a write
 27       CPL        the completion record write failed
 28       ADDR       ``ERR_ADDR`` holds the start address of the failed burst
@@ -294,11 +293,14 @@ Bits     Field      Meaning
 31       VALID      the log is not empty
 =======  =========  ==========================================================
 
-For BUS_ERROR the record names the first transfer of the job whose response
-was SLVERR or DECERR, and ``ERR_ADDR`` holds the start address of that burst
-(a result that crosses a 4 KB page is written as two bursts). For DESC_ERROR
-it names the descriptor read. Reset empties the log and clears ``OVERFLOW``
-and the lost count.
+For BUS_ERROR the record names the job's first transfer to fail, by the edge
+at which m_axi took its SLVERR or DECERR read beat or write response, and a
+write response comes before a read beat taken at the same edge. ``ERR_ADDR``
+holds the start address of that burst (a result that crosses a 4 KB page is
+written as two bursts). For DESC_ERROR the record names the descriptor read.
+A RANGE record names no transfer, so when its record write succeeds its
+``RESP``, ``WRITE``, ``CPL`` and ``ADDR`` are zero. Reset empties the log and
+clears ``OVERFLOW`` and the lost count.
 
 Rings
 -----
