@@ -477,7 +477,9 @@ CTX_LOAD checks that p and n are odd, that p has 160 to 521 bits and n at
 least 160 bits and at most one bit more than p, that a, b, Gx and Gy are below
 p, that 4a^3 + 27b^2 is not zero mod p and that G is on the curve. It then
 derives the Montgomery constants and a table of odd multiples of G. Any
-failed check ends the load with CTX_PARAM.
+failed check ends the load with CTX_PARAM. A nonzero byte above the low nine
+words of p or n, or above p's word count in a, b, Gx or Gy (d, A, Gu or Gv
+on the other forms), gives RANGE instead.
 
 CTX_LOAD also records in the context whether the group order is certainly n.
 It is when 2n > p + 1 + 2^(ceil(bitlen(p)/2) + 1), because the curve has at
@@ -499,11 +501,11 @@ infinity.
 KEY_CHECK and PCHECK check the coordinate range and the curve equation. PADD,
 PDBL, PMUL and PMUL2 make the same checks on every point operand, and their
 scalars k, s and t must be below n (otherwise RANGE). FEXP takes any exponent
-that fits the word count of m. FINV of zero gives RANGE. DECOMPRESS needs
-p = 3 mod 4 (otherwise CTX_PARAM) and gives NOT_SQUARE when x is not the
-x-coordinate of a point. When the root is zero, DECOMPRESS returns (x, 0)
-with OK whatever ``Y_ODD`` asks, because zero is the only root. Point
-results at infinity give INFINITY.
+that fits the word count of m, and a zero exponent gives 1, also when a is 0.
+FINV of zero gives RANGE. DECOMPRESS needs p = 3 mod 4 (otherwise CTX_PARAM)
+and gives NOT_SQUARE when x is not the x-coordinate of a point. When the root
+is zero, DECOMPRESS returns (x, 0) with OK whatever ``Y_ODD`` asks, because
+zero is the only root. Point results at infinity give INFINITY.
 
 A job that ends with any status but OK writes no result, except that a job
 ending with BUS_ERROR or ABORTED may have written part of its result. When a
@@ -623,11 +625,12 @@ M also needs:
   quadratic twist. With h at most 255 and p of at least 160 bits, the
   first of these implies the second.
 
-Any failed check ends the load with CTX_PARAM and leaves the context
-INVALID. CTX_LOAD does not count points, so the h of an E context is taken
-as given. It enters only the curve tag. An E context keeps a table of odd
-multiples of G as a W context does. An E context whose p has 255 bits and
-p = 5 mod 8 is an EdDSA context, on which the EdDSA operations run.
+Any failed check ends the load with CTX_PARAM, or with RANGE where
+`Operations`_ says, and leaves the context INVALID. CTX_LOAD does not count
+points, so the h of an E context is taken as given. It enters only the curve
+tag. An E context keeps a table of odd multiples of G as a W context does. An
+E context whose p has 255 bits and p = 5 mod 8 is an EdDSA context, on which
+the EdDSA operations run.
 
 Operations by form
 ~~~~~~~~~~~~~~~~~~
