@@ -532,9 +532,9 @@ Code   Name              Meaning
 11     DESC_ERROR        the descriptor read failed
 12     BUS_ERROR         an operand read or result write failed
 13     ABORTED           the ring was aborted
-14     KEY_INVALID       the key in the slot is zero, not below n of the
-                         job's context or wider than n, or its type or curve
-                         tag is not the job's (build F)
+14     KEY_INVALID       the key in the slot is zero or not below n of the
+                         job's context, or its type or curve tag is not the
+                         job's (build F)
 15     SUBGROUP          ECDH peer point whose order does not divide n, on a
                          context whose group order is not certainly n (build
                          F)
@@ -801,8 +801,9 @@ any context. A peer point of order n on such a curve gives the same result as
 on a curve of prime order.
 
 A job whose key slot is empty completes with KEY_EMPTY, and one whose key is
-zero, not below n of its context or wider than n's word count completes with
-KEY_INVALID. Neither writes a result.
+zero or not below n of its context completes with KEY_INVALID. Neither writes
+a result. A key is judged by its value, so it may have zero words above n's
+word count.
 
 Sign, ECDH and key generation take a number of cycles that does not depend on
 the private key, the nonce or any value drawn from the entropy input, when
@@ -943,7 +944,7 @@ reserved header bit is set, ``s_key_last`` comes with the header or before
 the last key word, or does not come with it. A malformed message is dropped
 whole: its buffered words are cleared, the words up to the next
 ``s_key_last`` are consumed, the slot keeps its old contents, and
-``KEY_STATUS`` records it with one of these reasons.
+``KEY_STATUS`` records it with the lowest of these reasons that applies.
 
 =====  ======================================================================
 Code   Reason
