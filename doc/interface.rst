@@ -807,7 +807,7 @@ word count.
 
 Sign, ECDH and key generation take a number of cycles that does not depend on
 the private key, the nonce or any value drawn from the entropy input, when
-one job is in flight. Only the redraw of a zero nonce, a zero r or a zero s,
+one job is in flight. Only the redraws that a zero k, d, Z, r or s causes,
 the wait for entropy words and the bus timing of the job's own transfers
 (the latency and order of the read data and write responses) change the
 count. The jobs that ran before it, on any ring and context, do not change
@@ -980,22 +980,29 @@ Entropy
 ~~~~~~~
 
 Words from ``s_rng`` pass through a four-word queue. A job that needs entropy
-takes whole words in arrival order and waits while the queue is empty.
+takes whole words in arrival order and waits while the queue is empty. A job
+that waits keeps its job slot, so waiting jobs can hold all 16 slots and stop
+the fetches of every ring. You should give the rings of keyed jobs in-flight
+limits that leave slots for the others.
 
 A value uniform in 1 to m - 1 takes ``ceil((bitlen(m) + 64) / 64)`` words,
 the first word least significant, keeps their low bitlen(m) + 64 bits and
-reduces them mod m. A zero result draws again with new words. A blinding
-factor lambda is one word. SIGN draws k mod n, lambda and Z mod p, in that
-order and again for every redraw. ECDH draws lambda and Z. KEYGEN draws d mod
-n, lambda and Z. ED_SIGN draws the two words of its message hash key, then
-lambda and Z. ED_KEYGEN draws the four seed words (without ``DERIVE``), then
-lambda and Z. XDH draws lambda and Z, and XDH_KEYGEN its scalar words, then
-lambda and Z. Only that job waits, and other jobs go on. A slow or paused ``s_rng`` only delays
-the jobs that draw from it. ``s_rng_ready`` is low while ``rst_n`` is low.
-A job that fails while it waits for entropy ends without taking another
-entropy word and completes with its status. It fails by an abort of its ring
-or by a failing status of another of its operations, such as BUS_ERROR from an
-operand read. So such a job completes even while ``s_rng`` delivers nothing.
+reduces them mod m. A zero k, d or Z is drawn again at once from new words,
+before the next value. A blinding factor lambda is one word. SIGN draws k mod
+n, lambda and Z mod p, in that order, and a zero r or s makes it draw k,
+lambda and Z again. ECDH draws lambda and Z. KEYGEN draws d mod n, lambda and
+Z. ED_SIGN draws the two words of its message hash key, then lambda and Z.
+ED_KEYGEN draws the four seed words (without ``DERIVE``), then lambda and Z.
+XDH draws lambda and Z, and XDH_KEYGEN its scalar words, then lambda and Z.
+``s_rng_ready`` is low while ``rst_n`` is low.
+
+A SIGN or ECDH that fails with KEY_EMPTY, KEY_INVALID, RANGE, NOT_ON_CURVE
+or SUBGROUP takes no entropy word. How many words any other job takes before
+it fails is free. A job that fails while it waits for entropy ends without
+taking another entropy word and completes with its status. It fails by an
+abort of its ring or by a failing status of another of its operations, such
+as BUS_ERROR from an operand read. So such a job completes even while
+``s_rng`` delivers nothing.
 
 Secret data
 ~~~~~~~~~~~
