@@ -70,6 +70,10 @@ module isk_key_chk (
   a_zeroize_clears :
   assert property (zeroize |=> key_busy && key_valid == '0);
 
+  // Set no valid bit before the walker has ended
+  a_busy_empty :
+  assert property (key_busy |-> key_valid == '0);
+
   // Keep the write data at zero while no write is offered
   a_wr_data_quiet :
   assert property (!m_wr_valid |-> m_wr_data == '0);

@@ -407,6 +407,161 @@ module tb_key;
     for (int s = 0; s < KEY_SLOTS; s++) ref_valid[s] = 0;
   endfunction
 
+  // Offer one key word, hold it until taken and report the cycle of the transfer
+  task automatic offer_word(bit [63:0] data, bit last, output int at);
+    s_key_valid = 1;
+    s_key_data = data;
+    s_key_last = last;
+    while (!s_key_ready) @(negedge clk);
+    at = cyc;
+    @(negedge clk);
+    s_key_valid = 0;
+    s_key_data  = 0;
+    s_key_last  = 0;
+  endtask
+
+  function automatic string from_pulse(int offset);
+    return offset < 0 ? $sformatf("z-%0d", -offset) : $sformatf("z+%0d", offset);
+  endfunction
+
+  task automatic wait_cycle(int target);
+    while (cyc < target) @(negedge clk);
+  endtask
+
+  // Race one message against a zeroize pulse. The header, or with late_last the last of three key
+  // words, is offered the given number of cycles after the pulse (before it when negative).
+  task automatic zeroize_race(int offset, bit late_last);
+    localparam int LEAD = 12;
+    localparam int SLOT = 16;
+    localparam int NEXT_SLOT = 17;
+    int start;
+    int zeroize_at;
+    int header_at;
+    int last_at;
+    int at;
+    int words;
+    bit ready_low;
+    bit kept;
+    string what;
+    key_t old_key;
+    key_t new_key;
+    key_t next_key;
+
+    // Load the slot with an old key and clear KEY_STATUS
+    wait_idle();
+    old_key = random_key(2);
+    send_key(SLOT, 2, old_key);
+    settle();
+    ref_key[SLOT] = old_key;
+    ref_words[SLOT] = 2;
+    ref_valid[SLOT] = 1;
+    check_valid_bits("old key loaded");
+    pulse_clear();
+
+    words = late_last ? 3 : 2;
+    new_key = random_key(words);
+    what = $sformatf("%s offered at %s", late_last ? string'("last word") : string'("header"),
+                     from_pulse(offset));
+    @(negedge clk);
+    start = cyc;
+    fork
+      // Pulse zeroize, then watch s_key_ready until the walker ends
+      begin
+        wait_cycle(start + LEAD);
+        zeroize = 1;
+        zeroize_at = cyc;
+        @(negedge clk);
+        zeroize = 0;
+        check(key_busy, $sformatf("%s: walker pending in the cycle after the pulse", what));
+        ready_low = 1;
+        while (key_busy) begin
+          if (s_key_ready) ready_low = 0;
+          @(negedge clk);
+        end
+      end
+
+      // Send the message on its schedule
+      begin
+        if (late_last) begin
+          offer_word(header(SLOT, words), 0, header_at);
+          offer_word(new_key[63:0], 0, at);
+          offer_word(new_key[127:64], 0, at);
+          wait_cycle(start + LEAD + offset);
+          offer_word(new_key[191:128], 1, last_at);
+        end else begin
+          wait_cycle(start + LEAD + offset);
+          offer_word(header(SLOT, words), 0, header_at);
+          offer_word(new_key[63:0], 0, at);
+          offer_word(new_key[127:64], 1, last_at);
+        end
+      end
+    join
+    wait_idle();
+    settle();
+    forget_all();
+
+    // Keep a message written wholly after the pulse, erase or discard every other
+    kept = header_at > zeroize_at;
+    if (kept) begin
+      ref_key[SLOT] = new_key;
+      ref_words[SLOT] = words;
+      ref_valid[SLOT] = 1;
+    end
+    $display("  %s: header taken at %s, last at %s, valid %0d (expect %0d), MSG_ERR %0d", what,
+             from_pulse(header_at - zeroize_at), from_pulse(last_at - zeroize_at), key_valid[SLOT],
+             kept, key_msg_err);
+    check(ready_low, $sformatf("%s: s_key ready before the walker ended", what));
+    check_valid_bits(what);
+    expect_status(0, 0, 0, 0, what);
+    expect_load(SLOT, 9, what);
+
+    // Check that the receiver takes the next message whole
+    next_key = random_key(1);
+    send_key(NEXT_SLOT, 1, next_key);
+    settle();
+    ref_key[NEXT_SLOT] = next_key;
+    ref_words[NEXT_SLOT] = 1;
+    ref_valid[NEXT_SLOT] = 1;
+    check_valid_bits($sformatf("%s: next message", what));
+    expect_status(0, 0, 0, 0, $sformatf("%s: next message", what));
+    expect_load(NEXT_SLOT, 1, $sformatf("%s: next message", what));
+  endtask
+
+  // Race a zeroize against a commit that waits for a SCRUB to end. The offset counts from the cycle
+  // in which the SCRUB is taken.
+  task automatic zeroize_waiting_commit(int offset);
+    localparam int SLOT = 18;
+    int status;
+    string what;
+    key_t new_key;
+
+    wait_idle();
+    new_key = random_key(2);
+    what = $sformatf("zeroize %0d cycles after a SCRUB with a waiting commit", offset);
+    last_accept_at = -1;
+    fork
+      run_uop(SCRUB, 1, 3, 0, 0, 0, status);
+      begin
+        wait (last_accept_at >= 0);
+        send_key(SLOT, 2, new_key);
+        check(!s_key_ready && key_valid[SLOT] == 0, $sformatf("%s: commit waits", what));
+        wait_cycle(last_accept_at + offset);
+        zeroize = 1;
+        @(negedge clk);
+        zeroize = 0;
+      end
+    join
+    wait_idle();
+    settle();
+    forget_all();
+    $display("  %s: SCRUB done at +%0d, valid %0d (expect 0)", what, last_done_at - last_accept_at,
+             key_valid[SLOT]);
+    check(status == ST_OK, $sformatf("%s: SCRUB status %0d", what, status));
+    check_valid_bits(what);
+    expect_status(0, 0, 0, 0, what);
+    expect_load(SLOT, 9, what);
+  endtask
+
   int st;
   int errors_seen;
   key_t k;
@@ -633,6 +788,15 @@ module tb_key;
       forget_all();
       wait_idle();
     end
+
+    $display("key: message header against a zeroize");
+    for (int offset = -8; offset <= 4; offset++) zeroize_race(offset, 0);
+
+    $display("key: last message word against a zeroize");
+    for (int offset = -6; offset <= 4; offset++) zeroize_race(offset, 1);
+
+    $display("key: waiting commit against a zeroize");
+    for (int offset = 92; offset <= 100; offset++) zeroize_waiting_commit(offset);
 
     $display("key: KLD of an empty slot and of a wide key");
     expect_load(20, 9, "empty slot");
