@@ -664,6 +664,16 @@ until the commit has written the slot. Both buffers are cleared when their
 message or operation ends, when a message is dropped and on reset, so no key
 bit stays in a flop after its use.
 
+A ``zeroize`` pulse clears the valid bits and sets the walker pending at the
+next edge. The pending walker holds ``s_key_ready`` low, so a header offered
+in any later cycle waits until the walker has ended, and its message is then
+kept. A message with a word taken in the pulse's cycle or earlier is erased
+or discarded. Its buffered words are cleared, a running commit stops without
+setting the valid bit, and a waiting commit does not start in the pulse's
+cycle, because the walker is not pending there yet. The rest of a discarded
+message is consumed up to ``s_key_last`` after the walker, and no
+``KEY_STATUS`` record is made.
+
 ``isk_seq`` places the job's key slot from the descriptor in imm[4:0] of KLD
 and KST, so microcode never names a slot. SCRUB is not in microcode.
 ``isk_seq`` sets a per-job secret bit when it issues KLD, KST, RND or SCAL
