@@ -245,8 +245,6 @@ module isk_key (
         S_IDLE: begin
           beat_reg <= 2'd0;
           row_reg  <= 5'd0;
-          // Start no commit beside a zeroize. The walker is not pending yet, and the commit would set
-          // its valid bit after the zeroize has cleared it.
           if (walk_pending_reg) begin
             state_reg <= S_WALK;
           end else if (commit_valid && !zeroize) begin
