@@ -247,7 +247,7 @@ module isk_key (
           row_reg  <= 5'd0;
           if (walk_pending_reg) begin
             state_reg <= S_WALK;
-          end else if (commit_valid) begin
+          end else if (commit_valid && !zeroize) begin
             state_reg <= S_COMMIT;
           end else if (uop_fire) begin
             case (s_uop_op)
