@@ -173,14 +173,6 @@ module isk_regs #(
   reg [IRQ_W-1:0] irq_en_reg[0:RINGS-1];
   reg [LIMIT_W-1:0] long_limit_reg;
 
-  // Control pulses
-  reg [RINGS-1:0] enable_set_reg;
-  reg [RINGS-1:0] enable_clr_reg;
-  reg [RINGS-1:0] abort_reg;
-  reg [RINGS-1:0] idx_clear_reg;
-  reg inval_valid_reg;
-  reg [`ISK_CTXS-1:0] inval_mask_reg;
-
   // Bus state
   reg aw_full_reg;
   reg [ADDR_W-1:0] aw_addr_reg;
@@ -397,27 +389,9 @@ module isk_regs #(
         irq_reg[r]     <= {IRQ_W{1'b0}};
         irq_en_reg[r]  <= {IRQ_W{1'b0}};
       end
-      level_reg       <= {RINGS{1'b0}};
-      long_reg        <= {RINGS{1'b0}};
-      enable_set_reg  <= {RINGS{1'b0}};
-      enable_clr_reg  <= {RINGS{1'b0}};
-      abort_reg       <= {RINGS{1'b0}};
-      idx_clear_reg   <= {RINGS{1'b0}};
-      inval_valid_reg <= 1'b0;
-      inval_mask_reg  <= {`ISK_CTXS{1'b0}};
+      level_reg <= {RINGS{1'b0}};
+      long_reg  <= {RINGS{1'b0}};
     end else begin
-      enable_set_reg  <= {RINGS{1'b0}};
-      enable_clr_reg  <= {RINGS{1'b0}};
-      abort_reg       <= {RINGS{1'b0}};
-      idx_clear_reg   <= {RINGS{1'b0}};
-      inval_valid_reg <= 1'b0;
-
-      // Invalidate contexts
-      if (write_go && !write_ring && (aw_addr_reg == A_CTX_INVAL)) begin
-        inval_valid_reg <= 1'b1;
-        inval_mask_reg  <= w_data_reg[`ISK_CTXS-1:0] & strb_mask[`ISK_CTXS-1:0];
-      end
-
       for (r = 0; r < RINGS; r = r + 1) begin
         // Clear interrupt bits written with one
         if (write_go && write_ring && (write_index == r[`ISK_RING_W-1:0]) && (write_offset == R_IRQ)) begin
@@ -463,16 +437,12 @@ module isk_regs #(
             if (idle(write_index)) begin
               size_reg[write_index] <= clamp_size(size_next[IDX_W-1:0]);
               prod_reg[write_index] <= {IDX_W{1'b0}};
-              idx_clear_reg[write_index] <= 1'b1;
             end
           end
           R_CTRL: begin
             if (w_strb_reg[0]) begin
-              enable_set_reg[write_index] <= w_data_reg[C_ENABLE];
-              enable_clr_reg[write_index] <= !w_data_reg[C_ENABLE];
-              abort_reg[write_index] <= w_data_reg[C_ABORT];
               level_reg[write_index] <= w_data_reg[C_LEVEL];
-              long_reg[write_index] <= w_data_reg[C_LONG];
+              long_reg[write_index]  <= w_data_reg[C_LONG];
             end
             if (w_strb_reg[1]) begin
               weight_reg[write_index] <= w_data_reg[C_WEIGHT+:4];
@@ -511,6 +481,7 @@ module isk_regs #(
   wire [DATA_W-1:0] tick_next = merge({16'd0, tick_value}, w_data_reg, strb_mask);
   wire key_write = write_global && (aw_addr_reg == A_KEY_CTRL) && w_strb_reg[0];
   wire limit_write = write_global && (aw_addr_reg == A_LONG_LIMIT);
+  wire inval_write = write_global && (aw_addr_reg == A_CTX_INVAL);
   wire [DATA_W-1:0] limit_next = merge(
       {{(DATA_W - LIMIT_W) {1'b0}}, long_limit_reg}, w_data_reg, strb_mask
   );
@@ -534,13 +505,20 @@ module isk_regs #(
     end
   end
 
+  // Decode the writes and commands of each ring
   genvar ga;
   generate
     for (ga = 0; ga < RINGS; ga = ga + 1) begin : g_ring_write
+      localparam [`ISK_RING_W-1:0] INDEX = ga;
       wire selected = write_go && write_ring && (write_index == ga);
+      wire ctrl_write = selected && (write_offset == R_CTRL) && w_strb_reg[0];
       assign cpl_ack[ga] = selected && (write_offset == R_IRQ) && w_strb_reg[0] &&
           w_data_reg[I_CPL];
       assign coal_write[ga] = selected && (write_offset == R_COAL);
+      assign ctl_enable_set[ga] = ctrl_write && w_data_reg[C_ENABLE];
+      assign ctl_enable_clr[ga] = ctrl_write && !w_data_reg[C_ENABLE];
+      assign ctl_abort[ga] = ctrl_write && w_data_reg[C_ABORT];
+      assign ctl_idx_clear[ga] = selected && (write_offset == R_SIZE) && idle(INDEX);
     end
   endgenerate
 
@@ -579,25 +557,12 @@ module isk_regs #(
   );
 
   // Key registers, zero and silent in build V
-  reg zeroize_reg;
-  reg key_err_clear_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      zeroize_reg       <= 1'b0;
-      key_err_clear_reg <= 1'b0;
-    end else begin
-      zeroize_reg       <= FULL && key_write && w_data_reg[K_ZEROIZE];
-      key_err_clear_reg <= FULL && key_write && w_data_reg[K_CLEAR];
-    end
-  end
-
   assign key_valid_value = FULL ? key_valid : {DATA_W{1'b0}};
   assign key_status_value = FULL ? {
     8'd0, key_err_slot, key_err_count, 1'b0, key_err_reason, 2'd0, key_msg_err, key_busy
   } : {DATA_W{1'b0}};
-  assign m_zeroize = zeroize_reg;
-  assign m_key_err_clear = key_err_clear_reg;
+  assign m_zeroize = FULL && key_write && w_data_reg[K_ZEROIZE];
+  assign m_key_err_clear = FULL && key_write && w_data_reg[K_CLEAR];
 
   // Outputs
   genvar gr;
@@ -616,12 +581,8 @@ module isk_regs #(
   assign cfg_level      = level_reg;
   assign ring_long      = long_reg;
   assign long_limit     = long_limit_reg;
-  assign ctl_enable_set = enable_set_reg;
-  assign ctl_enable_clr = enable_clr_reg;
-  assign ctl_abort      = abort_reg;
-  assign ctl_idx_clear  = idx_clear_reg;
-  assign m_inval_valid  = inval_valid_reg;
-  assign m_inval_mask   = inval_mask_reg;
+  assign m_inval_valid  = inval_write;
+  assign m_inval_mask   = w_data_reg[`ISK_CTXS-1:0] & strb_mask[`ISK_CTXS-1:0];
 
   // Gate the readies with the reset itself, because a registered ready would stay high for the
   // first cycle of a reset.

@@ -287,6 +287,43 @@ module isk_regs_tb;
     if (rst_n && dut.err_pop && err_valid) pop_races++;
   end
 
+  // Edges of the last write handshakes and of the last pulse of each command
+  typedef enum int {
+    CMD_SET,
+    CMD_CLR,
+    CMD_ABORT,
+    CMD_CLEAR,
+    CMD_INVAL,
+    CMD_ZEROIZE,
+    CMD_KEY_CLEAR,
+    CMDS
+  } command_t;
+  int edge_now = 0;
+  int aw_edge;
+  int w_edge;
+  int cmd_edge[CMDS];
+  int cmd_count[CMDS];
+  logic [RINGS-1:0] cmd_rings[CMDS];
+
+  function automatic void note_command(command_t cmd, logic [RINGS-1:0] rings);
+    cmd_edge[cmd] = edge_now;
+    cmd_count[cmd]++;
+    cmd_rings[cmd] = rings;
+  endfunction
+
+  always @(posedge clk) begin
+    edge_now++;
+    if (awvalid && awready) aw_edge = edge_now;
+    if (wvalid && wready) w_edge = edge_now;
+    if (ctl_enable_set != 0) note_command(CMD_SET, ctl_enable_set);
+    if (ctl_enable_clr != 0) note_command(CMD_CLR, ctl_enable_clr);
+    if (ctl_abort != 0) note_command(CMD_ABORT, ctl_abort);
+    if (ctl_idx_clear != 0) note_command(CMD_CLEAR, ctl_idx_clear);
+    if (inval_valid) note_command(CMD_INVAL, '0);
+    if (zeroize_f) note_command(CMD_ZEROIZE, '0);
+    if (key_err_clear_f) note_command(CMD_KEY_CLEAR, '0);
+  end
+
   // Pulses straight out of reset
   logic reset_seen = 1'b0;
   bit   reset_pulse = 0;
@@ -1301,6 +1338,180 @@ module isk_regs_tb;
     for (int r = 0; r < RINGS; r++) axil_write(ring_reg(r, 'h28), 32'h4);
   endtask
 
+  // Write with address and data together, and return the edges from the one that took the write
+  // to the one that sampled the command, which is 1 for a command in the write's own cycle
+  task automatic command_lag(logic [11:0] addr, logic [31:0] data, command_t cmd,
+                             logic [RINGS-1:0] rings, output bit ok);
+    int count_before = cmd_count[cmd];
+    int taken;
+    int lag;
+    axil_write(addr, data, 4'hF, 2);
+    repeat (3) @(posedge clk);
+    taken = aw_edge > w_edge ? aw_edge : w_edge;
+    lag = cmd_edge[cmd] - taken;
+    ok = cmd_count[cmd] == count_before + 1 && lag == 1 && cmd_rings[cmd] == rings;
+    if (!ok) begin
+      $display("  %s: %0d pulses, edge %0d after the write's edge, rings %b", cmd.name(),
+               cmd_count[cmd] - count_before, lag, cmd_rings[cmd]);
+    end
+  endtask
+
+  // Act on each command at the next edge, as the ring, context and key units do
+  bit units_on = 0;
+
+  task automatic unit_models();
+    while (units_on) begin
+      @(posedge clk);
+      for (int r = 0; r < RINGS; r++) begin
+        if (ctl_enable_set[r]) sts_state[r*2+:2] <= 2'd1;
+        if (ctl_enable_clr[r] || ctl_abort[r]) sts_state[r*2+:2] <= 2'd0;
+        if (ctl_idx_clear[r]) begin
+          sts_fetch[r*IDX_W+:IDX_W] <= '0;
+          sts_comp[r*IDX_W+:IDX_W]  <= '0;
+        end
+      end
+      for (int k = 0; k < 16; k++) if (inval_valid && inval_mask[k]) ctx_state[k*2+:2] <= 2'd0;
+      if (zeroize_f) begin
+        key_valid <= '0;
+        key_busy  <= 1'b1;
+      end
+      if (key_err_clear_f) begin
+        key_msg_err    <= 1'b0;
+        key_err_reason <= '0;
+        key_err_count  <= '0;
+        key_err_slot   <= '0;
+      end
+    end
+  endtask
+
+  // Commands act in the cycle of their write, and their results show at the second edge after it
+  task automatic phase_command_timing();
+    logic [31:0] value;
+    logic [31:0] old_value;
+    logic [31:0] new_value;
+    bit on_time;
+    bit ok;
+    bit all_ok;
+    $display("command timing");
+    sts_state = '0;
+    sts_inflight = '0;
+
+    // Each command in its write's cycle
+    all_ok = 1;
+    model_update(5, 'h14, 32'h0000_0001, 4'hF);
+    command_lag(ring_reg(5, 'h14), 32'h0000_0001, CMD_SET, 8'h20, ok);
+    all_ok &= ok;
+    model_update(5, 'h14, 32'h0000_0000, 4'hF);
+    command_lag(ring_reg(5, 'h14), 32'h0000_0000, CMD_CLR, 8'h20, ok);
+    all_ok &= ok;
+    command_lag(ring_reg(6, 'h14), 32'h0000_0002, CMD_ABORT, 8'h40, ok);
+    all_ok &= ok;
+    model_update(6, 'h14, 32'h0000_0002, 4'hF);
+    model_update(2, 'h10, 32'd64, 4'hF);
+    command_lag(ring_reg(2, 'h10), 32'd64, CMD_CLEAR, 8'h04, ok);
+    all_ok &= ok;
+    command_lag(12'h018, 32'h0000_0300, CMD_INVAL, '0, ok);
+    all_ok &= ok;
+    full_build = 1;
+    @(posedge clk);
+    command_lag(12'h054, 32'h1, CMD_ZEROIZE, '0, ok);
+    all_ok &= ok;
+    command_lag(12'h054, 32'h2, CMD_KEY_CLEAR, '0, ok);
+    all_ok &= ok;
+    full_build = 0;
+    @(posedge clk);
+    check("every command pulses in the cycle of its write", all_ok);
+
+    // Results read at the write's edge and the two after it
+    units_on = 1;
+    fork
+      unit_models();
+    join_none
+    all_ok = 1;
+    for (int edge_after = 0; edge_after < 3; edge_after++) begin
+      int r = 3 + edge_after;
+      logic [31:0] ctrl = edge_after == 1 ? 32'h0000_0002 : 32'h0000_0000;
+      model_update(r, 'h14, 32'h0000_0001, 4'hF);
+      write_read_at(ring_reg(r, 'h14), 32'h0000_0001, 4'hF, ring_reg(r, 'h14), edge_after, value,
+                    on_time);
+      all_ok &= edge_ok(
+          $sformatf("ENABLE set, CTRL of ring %0d", r), edge_after, value, on_time, 0, 32'h1
+      );
+      old_value = expect_value(ring_reg(r, 'h24));
+      model_update(r, 'h14, ctrl, 4'hF);
+      write_read_at(ring_reg(r, 'h14), ctrl, 4'hF, ring_reg(r, 'h24), edge_after, value, on_time);
+      new_value = old_value & ~32'h3;
+      all_ok &= edge_ok(
+          $sformatf("stop, STATUS of ring %0d", r), edge_after, value, on_time, old_value, new_value
+      );
+    end
+    check("ENABLE and STATUS at the edges of CTRL writes", all_ok);
+
+    all_ok = 1;
+    for (int edge_after = 0; edge_after < 3; edge_after++) begin
+      int r = edge_after;
+      sts_fetch[r*IDX_W+:IDX_W] = 13'h1005 + 13'(edge_after);
+      sts_comp[r*IDX_W+:IDX_W]  = 13'h1003;
+      @(posedge clk);
+      old_value = expect_value(ring_reg(r, 'h1C));
+      model_update(r, 'h10, 32'd32, 4'hF);
+      write_read_at(ring_reg(r, 'h10), 32'd32, 4'hF, ring_reg(r, 'h1C), edge_after, value, on_time);
+      all_ok &= edge_ok(
+          $sformatf("SIZE, FETCH of ring %0d", r), edge_after, value, on_time, old_value, 0
+      );
+      sts_comp[r*IDX_W+:IDX_W] = 13'h1003;
+      @(posedge clk);
+      old_value = expect_value(ring_reg(r, 'h20));
+      write_read_at(ring_reg(r, 'h10), 32'd32, 4'hF, ring_reg(r, 'h20), edge_after, value, on_time);
+      all_ok &= edge_ok(
+          $sformatf("SIZE, COMP of ring %0d", r), edge_after, value, on_time, old_value, 0
+      );
+    end
+    check("FETCH and COMP at the edges of an accepted SIZE write", all_ok);
+
+    all_ok = 1;
+    for (int edge_after = 0; edge_after < 3; edge_after++) begin
+      ctx_state = 32'hAAAA_AAAA;
+      @(posedge clk);
+      old_value = ctx_state;
+      new_value = old_value & ~(32'h3 << (4 * edge_after));
+      write_read_at(12'h018, 32'h1 << (2 * edge_after), 4'hF, 12'h010, edge_after, value, on_time);
+      all_ok &= edge_ok("CTX_INVAL, CTX_STATE", edge_after, value, on_time, old_value, new_value);
+    end
+    check("CTX_STATE at the edges of a CTX_INVAL write", all_ok);
+
+    all_ok = 1;
+    full_build = 1;
+    for (int edge_after = 0; edge_after < 3; edge_after++) begin
+      key_valid = 32'h0000_1000;
+      key_busy  = 1'b0;
+      @(posedge clk);
+      write_read_at(12'h054, 32'h1, 4'hF, 12'h050, edge_after, value, on_time);
+      all_ok &= edge_ok("ZEROIZE, KEY_VALID", edge_after, value, on_time, 32'h0000_1000, 0);
+      key_busy = 1'b0;
+      @(posedge clk);
+      write_read_at(12'h054, 32'h1, 4'hF, 12'h058, edge_after, value, on_time);
+      all_ok &= edge_ok("ZEROIZE, KEY_STATUS", edge_after, value, on_time, 0, 32'h1);
+      key_busy = 1'b0;
+      key_msg_err = 1'b1;
+      key_err_reason = 3'd2;
+      key_err_count = 8'd3;
+      key_err_slot = 8'h21;
+      @(posedge clk);
+      write_read_at(12'h054, 32'h2, 4'hF, 12'h058, edge_after, value, on_time);
+      all_ok &= edge_ok("CLEAR, KEY_STATUS", edge_after, value, on_time, 32'h0021_0322, 0);
+    end
+    full_build = 0;
+    units_on   = 0;
+    repeat (2) @(posedge clk);
+    check("KEY_VALID and KEY_STATUS at the edges of ZEROIZE and CLEAR", all_ok);
+    key_valid = '0;
+    key_busy  = 1'b0;
+    ctx_state = '0;
+    sts_fetch = '0;
+    sts_comp  = '0;
+  endtask
+
   // Key registers in build F and their absence in build V
   task automatic phase_key();
     logic [31:0] value;
@@ -1582,6 +1793,7 @@ module isk_regs_tb;
     phase_push_pop();
     phase_lost_saturation();
     phase_read_edges();
+    phase_command_timing();
     phase_key();
     phase_long();
     check_all("registers after the coalescing, error log, key and long-slot phases");
