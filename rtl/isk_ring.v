@@ -148,7 +148,6 @@ module isk_ring #(
 
   // Per-ring state
   reg [1:0] state_reg[0:RINGS-1];
-  reg [IDX_W-1:0] fetch_reg[0:RINGS-1];
   reg [IDX_W-1:0] issue_reg[0:RINGS-1];
   reg [IDX_W-1:0] comp_reg[0:RINGS-1];
   reg [CNT_W-1:0] count_reg[0:RINGS-1];
@@ -181,12 +180,10 @@ module isk_ring #(
   reg [RING_W-1:0] turn_reg[0:LEVELS-1];
   reg [CREDIT_W-1:0] credit_reg[0:LEVELS-1];
   reg fa_valid_reg;
-  reg [RING_W-1:0] fa_ring_reg;
   reg [SLOT_W-1:0] fa_slot_reg;
   reg [ADDR_W-1:0] fa_base_reg;
   reg [IDX_W-2:0] fa_index_reg;
   reg fb_valid_reg;
-  reg [RING_W-1:0] fb_ring_reg;
   reg [SLOT_W-1:0] fb_slot_reg;
   reg [ADDR_W-1:0] fb_addr_reg;
 
@@ -269,7 +266,7 @@ module isk_ring #(
   always @(*) begin
     for (ring_i2 = 0; ring_i2 < RINGS; ring_i2 = ring_i2 + 1) begin
       fetch_eligible[ring_i2] = (state_reg[ring_i2] == ST_RUNNING) && (prod[ring_i2] != issue_reg[ring_i2]) &&
-          (count_reg[ring_i2] <= {1'b0, limit_m1[ring_i2]}) && !ctl_idx_clear[ring_i2] && free_any && fa_open &&
+          (count_reg[ring_i2] <= {1'b0, limit_m1[ring_i2]}) && free_any && fa_open &&
           (!ring_long[ring_i2] || long_room);
     end
   end
@@ -417,7 +414,6 @@ module isk_ring #(
     if (!rst_n) begin
       for (ring_i9 = 0; ring_i9 < RINGS; ring_i9 = ring_i9 + 1) begin
         state_reg[ring_i9] <= ST_STOPPED;
-        fetch_reg[ring_i9] <= {IDX_W{1'b0}};
         issue_reg[ring_i9] <= {IDX_W{1'b0}};
         comp_reg[ring_i9]  <= {IDX_W{1'b0}};
         count_reg[ring_i9] <= {CNT_W{1'b0}};
@@ -468,10 +464,6 @@ module isk_ring #(
           issue_reg[ring_i9] <= next_index(issue_reg[ring_i9], size[ring_i9]);
         end
 
-        if (fetch_fire && (fb_ring_reg == ring_i9[RING_W-1:0])) begin
-          fetch_reg[ring_i9] <= next_index(fetch_reg[ring_i9], size[ring_i9]);
-        end
-
         // Advance the start pointer
         if (start_skip[ring_i9] || (start_grant && (start_ring == ring_i9[RING_W-1:0])) ||
             (s_cpl_done_valid && (s_cpl_done_ring == ring_i9[RING_W-1:0]) &&
@@ -500,7 +492,6 @@ module isk_ring #(
 
         // Clear the indices
         if (ctl_idx_clear[ring_i9]) begin
-          fetch_reg[ring_i9] <= {IDX_W{1'b0}};
           issue_reg[ring_i9] <= {IDX_W{1'b0}};
           comp_reg[ring_i9]  <= {IDX_W{1'b0}};
         end
@@ -596,12 +587,10 @@ module isk_ring #(
         credit_reg[step_i12] <= {CREDIT_W{1'b0}};
       end
       fa_valid_reg <= 1'b0;
-      fa_ring_reg  <= {RING_W{1'b0}};
       fa_slot_reg  <= {SLOT_W{1'b0}};
       fa_base_reg  <= {ADDR_W{1'b0}};
       fa_index_reg <= {(IDX_W - 1) {1'b0}};
       fb_valid_reg <= 1'b0;
-      fb_ring_reg  <= {RING_W{1'b0}};
       fb_slot_reg  <= {SLOT_W{1'b0}};
       fb_addr_reg  <= {ADDR_W{1'b0}};
     end else begin
@@ -618,7 +607,6 @@ module isk_ring #(
       // Select the base
       if (fetch_grant) begin
         fa_valid_reg <= 1'b1;
-        fa_ring_reg  <= fetch_ring;
         fa_slot_reg  <= free_slot;
         fa_base_reg  <= sq_base[fetch_ring];
         fa_index_reg <= issue_reg[fetch_ring][IDX_W-2:0];
@@ -629,7 +617,6 @@ module isk_ring #(
       // Add the offset
       if (fb_load) begin
         fb_valid_reg <= 1'b1;
-        fb_ring_reg  <= fa_ring_reg;
         fb_slot_reg  <= fa_slot_reg;
         fb_addr_reg  <= fa_base_reg + {{(ADDR_W - IDX_W - 5) {1'b0}}, fa_index_reg, 6'd0};
       end else if (fetch_fire) begin
@@ -814,7 +801,7 @@ module isk_ring #(
   genvar gr;
   generate
     for (gr = 0; gr < RINGS; gr = gr + 1) begin : g_status
-      assign sts_fetch[gr*IDX_W+:IDX_W] = fetch_reg[gr];
+      assign sts_fetch[gr*IDX_W+:IDX_W] = issue_reg[gr];
       assign sts_comp[gr*IDX_W+:IDX_W]  = comp_reg[gr];
       assign sts_state[gr*2+:2]         = state_reg[gr];
       assign sts_inflight[gr*5+:5]      = count_reg[gr];

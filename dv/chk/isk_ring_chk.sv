@@ -11,6 +11,8 @@ module isk_ring_chk #(
     input logic rst_n,
     input logic [RINGS*`ISK_RING_IDX_W-1:0] cfg_size,
     input logic [RINGS-1:0] ctl_idx_clear,
+    input logic [RINGS-1:0] ctl_enable_clr,
+    input logic [RINGS-1:0] ctl_abort,
     input logic [RINGS*`ISK_RING_IDX_W-1:0] sts_fetch,
     input logic [RINGS*`ISK_RING_IDX_W-1:0] sts_comp,
     input logic [RINGS*2-1:0] sts_state,
@@ -177,6 +179,19 @@ module isk_ring_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) sts_state[gr*2+:2] != 2'd3);
     a_inflight_bound :
     assert property (@(posedge clk) disable iff (!rst_n) sts_inflight[gr*5+:5] <= 5'(SLOTS));
+
+    // Accept at the grant, stop granting at the edge that takes a stop, clear only an idle ring
+    a_fetch_at_grant :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fetch_grant && fetch_ring == RING_W'(gr) |=> sts_fetch[gr*IDX_W+:IDX_W] == advance(
+        $past(sts_fetch[gr*IDX_W+:IDX_W]), $past(cfg_size[gr*IDX_W+:IDX_W])
+    ));
+    a_stop_no_grant :
+    assert property (@(posedge clk) disable iff (!rst_n) ctl_enable_clr[gr] || ctl_abort[gr] |=>
+        !(fetch_grant && fetch_ring == RING_W'(gr)));
+    a_clear_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) ctl_idx_clear[gr] |->
+        sts_state[gr*2+:2] == 2'd0 && sts_inflight[gr*5+:5] == 5'd0);
   end
 
   // Mark each slot taken by a long ring at its grant
@@ -330,6 +345,8 @@ bind isk_ring isk_ring_chk #(
     .rst_n            (rst_n),
     .cfg_size         (cfg_size),
     .ctl_idx_clear    (ctl_idx_clear),
+    .ctl_enable_clr   (ctl_enable_clr),
+    .ctl_abort        (ctl_abort),
     .sts_fetch        (sts_fetch),
     .sts_comp         (sts_comp),
     .sts_state        (sts_state),

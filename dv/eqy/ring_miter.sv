@@ -152,15 +152,15 @@ module ring_miter #(
 
   // Every state register but the completion base
   wire same_state =
-      `SAME(state_reg) && `SAME(fetch_reg) && `SAME(issue_reg) && `SAME(comp_reg) &&
+      `SAME(state_reg) && `SAME(issue_reg) && `SAME(comp_reg) &&
       `SAME(count_reg) && `SAME(head_reg) && `SAME(start_reg) && `SAME(tail_reg) &&
       `SAME(order_reg) && `SAME(fence_reg) && `SAME(cpl_busy_reg) && `SAME(evt_cpl_reg) &&
       `SAME(evt_cpl_error_reg) && `SAME(slot_busy_reg) && `SAME(slot_fetched_reg) &&
       `SAME(slot_desc_error_reg) && `SAME(slot_issued_reg) && `SAME(slot_started_reg) &&
       `SAME(slot_done_reg) && `SAME(slot_ring_reg) && `SAME(slot_status_reg) &&
       `SAME(desc_buf_reg) && `SAME(desc_rd_reg) && `SAME(turn_reg) && `SAME(credit_reg) &&
-      `SAME(fa_valid_reg) && `SAME(fa_ring_reg) && `SAME(fa_slot_reg) && `SAME(fa_base_reg) &&
-      `SAME(fa_index_reg) && `SAME(fb_valid_reg) && `SAME(fb_ring_reg) && `SAME(fb_slot_reg) &&
+      `SAME(fa_valid_reg) && `SAME(fa_slot_reg) && `SAME(fa_base_reg) &&
+      `SAME(fa_index_reg) && `SAME(fb_valid_reg) && `SAME(fb_slot_reg) &&
       `SAME(fb_addr_reg) && `SAME(start_turn_reg) && `SAME(sv_valid_reg) && `SAME(sv_slot_reg) &&
       `SAME(sv_ring_reg) && `SAME(sv_opcode_reg) && `SAME(sv_ctx_reg) && `SAME(sv_key_reg) &&
       `SAME(sv_flags_reg) && `SAME(sv_cofactor_reg) && `SAME(kill_mask_reg) && `SAME(cpl_turn_reg) && `SAME(ca_valid_reg) &&

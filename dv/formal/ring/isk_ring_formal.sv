@@ -303,8 +303,8 @@ module isk_ring_formal #(
     end
 
     // Hold the ring invariants that make the proof inductive
-    wire in_fa = dut.fa_valid_reg && dut.fa_ring_reg == RING_W'(r);
-    wire in_fb = dut.fb_valid_reg && dut.fb_ring_reg == RING_W'(r);
+    wire in_fa = dut.fa_valid_reg && dut.slot_ring_reg[dut.fa_slot_reg] == RING_W'(r);
+    wire in_fb = dut.fb_valid_reg && dut.slot_ring_reg[dut.fb_slot_reg] == RING_W'(r);
     wire in_ca = dut.ca_valid_reg && dut.ca_ring_reg == RING_W'(r);
     wire in_cb = dut.cb_valid_reg && dut.cb_ring_reg == RING_W'(r);
     wire [IDX_W-1:0] fetch_next = advance(fetch_index, size);
@@ -316,7 +316,7 @@ module isk_ring_formal #(
 
     always_comb begin
       assert (!rst_n || state != 2'd3);
-      assert (!rst_n || sts_fetch[r*IDX_W+:IDX_W] == fetch_index);
+      assert (!rst_n || sts_fetch[r*IDX_W+:IDX_W] == issue_expect);
       assert (!rst_n || dut.issue_reg[r] == issue_expect);
       assert (!rst_n || fetch_index[IDX_W-2:0] < 12'(size));
       assert (!rst_n || record_index[IDX_W-2:0] < 12'(size));
@@ -332,6 +332,29 @@ module isk_ring_formal #(
       assert (!rst_n || !(writing || in_ca || in_cb) || (dut.slot_busy_reg[head_slot] &&
           dut.slot_fetched_reg[head_slot] && (dut.slot_done_reg[head_slot] ||
           (state == 2'd2 && !dut.slot_issued_reg[head_slot]))));
+    end
+
+    // Advance FETCH at a grant, and grant nothing in the cycle after a stop
+    logic live_q;
+    logic granted_q;
+    logic stopped_q;
+    logic cleared_q;
+    logic [IDX_W-1:0] fetch_q;
+    wire granted = dut.fetch_grant && dut.fetch_ring == RING_W'(r);
+    wire [IDX_W-1:0] fetch_step = cleared_q ? '0 : granted_q ? advance(fetch_q, size) : fetch_q;
+
+    always_ff @(posedge clk) begin
+      live_q    <= rst_n;
+      granted_q <= granted;
+      stopped_q <= ctl_enable_clr[r] || ctl_abort[r];
+      cleared_q <= ctl_idx_clear[r];
+      fetch_q   <= sts_fetch[r*IDX_W+:IDX_W];
+    end
+
+    always_comb begin
+      assert (!rst_n || !live_q || sts_fetch[r*IDX_W+:IDX_W] == fetch_step);
+      assert (!rst_n || !live_q || !stopped_q || !granted);
+      cover (rst_n && live_q && stopped_q && granted_q);
     end
 
     // Hold the order queue consistent with the slot flags

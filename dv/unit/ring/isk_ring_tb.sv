@@ -245,8 +245,6 @@ module isk_ring_tb;
   int start_pos[RINGS];
   int load_pos[RINGS];
   bit aborting[RINGS];
-  bit abort_seen[RINGS];
-  int abort_fetches[RINGS];
   int fetch_count[RINGS];
   int max_outstanding[RINGS];
   int record_errors;
@@ -364,10 +362,6 @@ module isk_ring_tb;
         fail($sformatf("fetch address %h names no ring", m_fetch_addr));
       end else begin
         if (m_fetch_addr[5:0] != 0 || m_fetch_addr[63:36] != 0) fail("fetch address misaligned");
-        if (abort_seen[ring]) begin
-          abort_fetches[ring]++;
-          if (abort_fetches[ring] > 2) fail($sformatf("ring %0d fetched after its abort", ring));
-        end
         if (fetch_pos[ring] >= submitted[ring]) begin
           fail($sformatf("ring %0d fetched beyond PROD", ring));
         end
@@ -734,10 +728,16 @@ module isk_ring_tb;
              "ring %0d COMP %h, model %h", r, sts_comp[r*IDX_W+:IDX_W], pos_index(r, retire_pos[r])
              ));
       end
-      if (sts_fetch[r*IDX_W+:IDX_W] != pos_index(r, fetch_pos[r]) && !idx_clear[r]) begin
+      if (sts_fetch[r*IDX_W+:IDX_W] != pos_index(r, accept_pos[r]) && !idx_clear[r]) begin
         fail($sformatf(
-             "ring %0d FETCH %h, model %h", r, sts_fetch[r*IDX_W+:IDX_W], pos_index(r, fetch_pos[r])
+             "ring %0d FETCH %h, %0d descriptors granted",
+             r,
+             sts_fetch[r*IDX_W+:IDX_W],
+             accept_pos[r]
              ));
+      end
+      if (fetch_pos[r] > accept_pos[r]) begin
+        fail($sformatf("ring %0d fetched position %0d before its grant", r, fetch_pos[r] - 1));
       end
       if (int'(sts_inflight[r*5+:5]) < fetch_pos[r] - retire_pos[r]) begin
         fail($sformatf("ring %0d in-flight count below the model", r));
@@ -783,6 +783,10 @@ module isk_ring_tb;
             int'(snap_done_valid && snap_done_ring == r);
         if (delta == 1) begin
           grants++;
+          accept_pos[r]++;
+          if (!grant_allowed[r][(cycle_now-2)%4]) begin
+            fail($sformatf("ring %0d granted in the cycle after a stop acted", r));
+          end
           grant_long[r].push_back(snap_long[r]);
           held_long[r].push_back(snap_long[r]);
           if (snap_long[r]) begin
@@ -832,11 +836,48 @@ module isk_ring_tb;
     long_snap_valid = 1'b1;
   endtask
 
+  // Stop model: a command acts at the edge that ends its cycle, and a FETCH read taken at the
+  // edge of a stop write sees at most two more descriptors accepted
+  int accept_pos[RINGS];
+  int accept_prev[RINGS];
+  int cycle_now;
+  bit ring_on[RINGS];
+  bit grant_allowed[RINGS][4];
+  bit stop_pending[RINGS];
+  int stop_accept[RINGS];
+  int stops;
+  int max_after_stop;
+
+  task automatic stop_step();
+    for (int r = 0; r < RINGS; r++) begin
+      if (abort[r] || enable_clr[r]) begin
+        if (ring_on[r]) begin
+          stop_pending[r] = 1'b1;
+          stop_accept[r]  = accept_prev[r];
+          stops++;
+        end
+        ring_on[r] = 1'b0;
+      end else if (enable_set[r]) begin
+        ring_on[r] = 1'b1;
+        stop_pending[r] = 1'b0;
+      end
+      grant_allowed[r][cycle_now%4] = ring_on[r];
+      if (stop_pending[r]) begin
+        int after = accept_pos[r] - stop_accept[r];
+        if (after > 2) fail($sformatf("ring %0d accepted %0d descriptors after a stop", r, after));
+        if (after > max_after_stop) max_after_stop = after;
+      end
+      accept_prev[r] = accept_pos[r];
+    end
+  endtask
+
   // Run the models every cycle
   bit models_on = 1'b0;
   always @(posedge clk) begin
     if (models_on) begin
+      cycle_now++;
       long_step();
+      stop_step();
       submit_step();
       status_step();
       cpl_step();
@@ -899,13 +940,16 @@ module isk_ring_tb;
       submitted[r] = 0;
       budget[r] = 0;
       fetch_pos[r] = 0;
+      accept_pos[r] = 0;
+      accept_prev[r] = 0;
+      ring_on[r] = 1'b0;
+      stop_pending[r] = 1'b0;
+      grant_allowed[r] = '{default: 1'b0};
       record_pos[r] = 0;
       retire_pos[r] = 0;
       start_pos[r] = 0;
       load_pos[r] = -1;
       aborting[r] = 1'b0;
-      abort_seen[r] = 1'b0;
-      abort_fetches[r] = 0;
       fetch_count[r] = 0;
       max_outstanding[r] = 0;
       record_outstanding[r] = 1'b0;
@@ -931,12 +975,6 @@ module isk_ring_tb;
 
   // Pulse control bits for one cycle
   task automatic pulse_enable(logic [RINGS-1:0] mask);
-    for (int r = 0; r < RINGS; r++) begin
-      if (mask[r]) begin
-        abort_seen[r] = 1'b0;
-        abort_fetches[r] = 0;
-      end
-    end
     enable_set <= mask;
     @(posedge clk);
     enable_set <= '0;
@@ -944,14 +982,17 @@ module isk_ring_tb;
 
   task automatic pulse_abort(logic [RINGS-1:0] mask);
     for (int r = 0; r < RINGS; r++) begin
-      if (mask[r]) begin
-        abort_seen[r] = 1'b1;
-        aborting[r]   = 1'b1;
-      end
+      if (mask[r]) aborting[r] = 1'b1;
     end
     abort <= mask;
     @(posedge clk);
     abort <= '0;
+  endtask
+
+  task automatic pulse_clear(logic [RINGS-1:0] mask);
+    enable_clr <= mask;
+    @(posedge clk);
+    enable_clr <= '0;
   endtask
 
   // Resize an idle, stopped ring and clear its indices
@@ -962,12 +1003,14 @@ module isk_ring_tb;
     @(posedge clk);
     idx_clear[r] <= 1'b0;
     entries[r].delete();
-    submitted[r]  = 0;
-    fetch_pos[r]  = 0;
+    submitted[r] = 0;
+    fetch_pos[r] = 0;
+    accept_pos[r] = 0;
+    accept_prev[r] = 0;
     record_pos[r] = 0;
     retire_pos[r] = 0;
-    start_pos[r]  = 0;
-    load_pos[r]   = -1;
+    start_pos[r] = 0;
+    load_pos[r] = -1;
     @(posedge clk);
   endtask
 
@@ -1087,6 +1130,48 @@ module isk_ring_tb;
     pulse_abort(8'h80);
     @(posedge clk);
     check("idle abort stops at once", state_of(7) == ST_STOPPED);
+  endtask
+
+  // Stop a ring that is granting back to back, 2 to 9 cycles after it was enabled with six
+  // descriptors waiting
+  task automatic phase_stop();
+    bit ok = 1'b1;
+    bit drained;
+    int errors_before = errors;
+    int stops_before = stops;
+    int aborted_before = aborted_records;
+    $display("phase stop: ENABLE cleared or ABORT written while a ring fetches");
+    fetch_ready_pct = 100;
+    limit_m1[2] <= 4'd15;
+    max_after_stop = 0;
+    pulse_clear(8'h04);
+    drain(100000, drained);
+    resize(2, 64);
+    for (int n = 0; n < 16; n++) begin
+      int offset = 2 + n % 8;
+      bit use_abort = n >= 8;
+      pulse_clear(8'h04);
+      drain(100000, drained);
+      budget[2] = 6;
+      while (budget[2] > 0) @(posedge clk);
+      pulse_enable(8'h04);
+      repeat (offset - 1) @(posedge clk);
+      if (use_abort) pulse_abort(8'h04);
+      else pulse_clear(8'h04);
+      drain(100000, drained);
+      run_all();
+      drain(100000, drained);
+      ok &= drained;
+    end
+    $display("  %0d stops, at most %0d descriptors accepted after the FETCH of a stop's edge",
+             stops - stops_before, max_after_stop);
+    check("stops drain and restart", ok && all_retired());
+    check("no grant after the cycle in which a stop acts, at most two after its FETCH",
+          errors == errors_before && stops - stops_before >= 16);
+    check("two grants raced a stop", max_after_stop == 2);
+    check("descriptors granted before an abort complete as ABORTED",
+          aborted_records > aborted_before);
+    fetch_ready_pct = 70;
   endtask
 
   task automatic phase_weights();
@@ -1293,6 +1378,7 @@ module isk_ring_tb;
     phase_fence();
     phase_abort();
     phase_idle_abort();
+    phase_stop();
     phase_weights();
     phase_long_limit();
     phase_long_lower();
