@@ -28,6 +28,16 @@ at most one per cycle, each ring's jobs in ring order. ``isk_ring`` also holds
 back a CTX_LOAD until every older job of its ring has completed, and holds
 back every younger job of the ring until the CTX_LOAD has completed.
 
+``isk_regs`` decodes the commands of ``CTRL``, of an accepted ``SIZE`` write,
+of ``CTX_INVAL`` and of ``KEY_CTRL`` from the held write in the cycle in which
+the write acts, and ``isk_ring``, ``isk_ctx`` or ``isk_key`` takes the command
+at the next edge. Its result therefore shows to an s_axil read accepted two
+edges after the edge that took the write. ``isk_ring`` accepts a descriptor at
+its fetch grant, and ``FETCH`` and the in-flight count include it from the
+next edge. A ring that is stopped or aborted grants nothing from the cycle
+after the command, so a descriptor granted in the command's own cycle is the
+last one accepted.
+
 ``isk_seq`` decodes the opcode and checks it against the build (BAD_OPCODE),
 then checks the context: a CTX_LOAD needs the context neither LOADING nor
 referenced by any job (otherwise CTX_BUSY); every other opcode needs the
@@ -676,8 +686,8 @@ job done only after the SCRUB's ``done``.
 ==================  =========  =================================================
 Signal              Direction  Meaning
 ==================  =========  =================================================
-``zeroize``         to key     one-cycle pulse on a ``ZEROIZE`` write
-``key_err_clear``   to key     one-cycle pulse on a ``KEY_CTRL.CLEAR`` write
+``zeroize``         to key     high in the cycle a ``ZEROIZE`` write acts
+``key_err_clear``   to key     high in the cycle a ``CLEAR`` write acts
 ``key_valid``       to regs    32 valid bits
 ``key_busy``        to regs    walker running
 ``key_msg_err``     to regs    sticky dropped-message flag
@@ -1126,9 +1136,8 @@ take the free slots, whatever their levels. When you lower ``LONG_LIMIT`` below
 completed. An abort completes the ring's descriptors as usual and frees their
 slots, and reset clears the count.
 
-``LONG_USED`` counts a descriptor from its slot allocation, which is up to two
-cycles before ``FETCH`` advances for it, as the in-flight count in ``STATUS``
-does.
+``LONG_USED``, ``FETCH`` and the in-flight count in ``STATUS`` all count a
+descriptor from the edge after its fetch grant, which allocates its slot.
 
 Sequencer long mode
 ~~~~~~~~~~~~~~~~~~~
