@@ -336,7 +336,9 @@ are limited to ``SEEDS_BITS`` bits (256 unless you set it), and the target
 fails when any run fails, even one listed in ``dv/known_failures.txt``. Pick
 seeds that no run list uses, so that each run draws new traffic. A seed that
 fails is added to its build's list of 256-bit long runs (``TOP_EXTRA_RUNS``
-or ``TOP_F_EXTRA_RUNS``) and listed as a known failure.
+or ``TOP_F_EXTRA_RUNS``), and ``dv/known_failures.txt`` lists it under that
+build (V or F) with its failure as the reason. An entry there forgives its
+run in the build it names and in no other.
 
 ``ring_wrap`` sets ring 3 to 4,096 descriptors, loads secp160r1 and
 submits 4,160 FADD and FSUB jobs, so that the ring fills, its last index

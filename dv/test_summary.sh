@@ -31,7 +31,7 @@ for test in "$@"; do
   fi
 
   # report known failures without failing the run
-  if [[ $fail != 0 ]] && awk -v t="$test" '$1 == t {found = 1} END {exit !found}' "$known" 2>/dev/null; then
+  if [[ $fail != 0 ]] && awk -v t="$test" '$1 == "target" && $2 == t {found = 1} END {exit !found}' "$known" 2>/dev/null; then
     echo "summary: $test: $pass passed, $fail failed (known issue)"
   elif [[ $fail != 0 ]]; then
     echo "summary: $test: $pass passed, $fail failed"

@@ -126,16 +126,17 @@ coverage:
 	echo "coverage: runs took $$(( $$(date +%s) - begin )) s"
 	@$(MAKE) --no-print-directory coverage-report
 
-# Merge and report the runs of the lists as they stand; a top-level run listed in dv/known_failures.txt
-# does not fail the target, but its data must still be there
+# Merge and report the runs of the lists as they stand. A top-level run that dv/known_failures.txt lists for
+# its build (runs/v is build V, runs/f build F) does not fail the target, but its data must still be there.
 coverage-report:
 	@rm -f $(COV_BUILD)/merged.dat $(COV_BUILD)/report.txt
 	@failed=0; known=0; dats=""; \
 	for log in $(COV_LOGS); do \
 		run=$$(basename $$log .log); \
+		case $$log in */runs/v/*) build=V;; */runs/f/*) build=F;; *) build=none;; esac; \
 		if ! grep -qx PASS $${log%.log}.result 2>/dev/null; then \
-			if [[ $$log != */unit/* ]] && awk -v r="$$run" '$$1 == r {found = 1} END {exit !found}' dv/known_failures.txt; then \
-				known=$$((known + 1)); echo "coverage: FAIL $$log (known issue)"; \
+			if awk -v b=$$build -v r="$$run" '$$1 == b && $$2 == r {found = 1} END {exit !found}' dv/known_failures.txt; then \
+				known=$$((known + 1)); echo "coverage: FAIL $$log (known issue of build $$build)"; \
 			else failed=$$((failed + 1)); echo "coverage: FAIL $$log"; fi; \
 		fi; \
 		if [ -s $${log%.log}.dat ]; then dats="$$dats $${log%.log}.dat"; \

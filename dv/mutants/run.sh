@@ -8,9 +8,9 @@
 # cycle watchdog trips. A copy that does not build, or a run that times out,
 # is not a kill. A survivor passes only when equivalent.txt names its proof
 # and eqy-mutants proves it, or when waivers.txt gives a reason (at most two).
-# A survivor listed in dv/known_failures.txt is reported as a known issue and
-# does not fail the run. A row with no result, because its run did not start
-# or did not finish, fails.
+# A survivor that dv/known_failures.txt lists as a mutant is reported as a
+# known issue and does not fail the run. A row with no result, because its
+# run did not start or did not finish, fails.
 # IDs limit the run to those rows, started in the order given.
 # Usage: dv/mutants/run.sh BUILD_DIR JOBS [ID...]
 #        dv/mutants/run.sh --list                 enabled rows, as ID:TEST
@@ -272,7 +272,7 @@ while IFS=$'\t' read -r id test result seconds; do
   elif [[ $result == survived ]] && listed "$id" "$waivers"; then
     waived=$((waived + 1))
     result="survived, waived"
-  elif [[ $result == survived ]] && awk -v r="$id" '$1 == r {found = 1} END {exit !found}' dv/known_failures.txt; then
+  elif [[ $result == survived ]] && awk -v r="$id" '$1 == "mutant" && $2 == r {found = 1} END {exit !found}' dv/known_failures.txt; then
     known=$((known + 1))
     result="survived, known issue in dv/known_failures.txt"
   else

@@ -150,7 +150,7 @@ test-top:
 	@rm -rf $(TOP_BUILD)/runs; mkdir -p $(TOP_BUILD)/runs
 	@begin=$$(date +%s); \
 	$(MAKE) --no-print-directory -k $(SUB_J) $(call top_logs,runs,model $(TOP_RUNS)); \
-	$(call top_tally,$(TOP_BUILD)/runs,model $(TOP_RUNS)); \
+	$(call top_tally,V,$(TOP_BUILD)/runs,model $(TOP_RUNS)); \
 	echo "test-top took $$(( $$(date +%s) - begin )) s"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
@@ -160,7 +160,7 @@ test-top-long:
 	@rm -rf $(TOP_BUILD)/extra $(TOP_BUILD)/long; mkdir -p $(TOP_BUILD)/extra $(TOP_BUILD)/long
 	@begin=$$(date +%s); \
 	$(MAKE) --no-print-directory -k $(SUB_J) $(call top_logs,extra,$(TOP_EXTRA_RUNS)) $(call top_logs,long,$(TOP_LONG_RUNS)); \
-	$(call top_tally,$(TOP_BUILD)/extra,$(TOP_EXTRA_RUNS),$(TOP_BUILD)/long,$(TOP_LONG_RUNS)); \
+	$(call top_tally,V,$(TOP_BUILD)/extra,$(TOP_EXTRA_RUNS),$(TOP_BUILD)/long,$(TOP_LONG_RUNS)); \
 	echo "test-top-long took $$(( $$(date +%s) - begin )) s"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
@@ -292,18 +292,18 @@ $(TOP_BUILD)/extraf/%.log: $(TOP_BUILD)/simf/Vtb
 $(TOP_BUILD)/longf/%.log: $(TOP_BUILD)/simf/Vtb
 	$(call top_run,$(TOP_LONG_TIMEOUT),+HANG_CYCLES=4000000 +MAX_CYCLES=4000000000 +MODEXP_FULL_BITS=$(TOP_LONG_FULL_BITS),$(TOP_BUILD)/simf/Vtb)
 
-# Tally the result files of run folders $(1) and $(3); a failing run listed in dv/known_failures.txt is
-# reported as a known issue and does not fail the target
+# Tally the result files of build $(1)'s run folders $(2) and $(4). A failing run that dv/known_failures.txt
+# lists for build $(1) is reported as a known issue and does not fail the target.
 define top_tally
 	passed=0; failed=0; known=0; \
-	for path in $(addprefix $(1)/,$(2)) $(if $(3),$(addprefix $(3)/,$(4))); do \
+	for path in $(addprefix $(2)/,$(3)) $(if $(4),$(addprefix $(4)/,$(5))); do \
 		run=$${path##*/}; \
 		if grep -qx PASS $$path.result 2>/dev/null; then passed=$$((passed + 1)); \
-		elif awk -v r="$$run" '$$1 == r {found = 1} END {exit !found}' dv/known_failures.txt; then \
-			known=$$((known + 1)); echo "FAIL $$run (known issue)"; \
+		elif awk -v b=$(1) -v r="$$run" '$$1 == b && $$2 == r {found = 1} END {exit !found}' dv/known_failures.txt; then \
+			known=$$((known + 1)); echo "FAIL $$run (known issue of build $(1))"; \
 		else failed=$$((failed + 1)); echo "FAIL $$run"; fi; \
 	done; \
-	if [ $$known -ne 0 ]; then echo "$$known known failures, listed in dv/known_failures.txt"; fi
+	if [ $$known -ne 0 ]; then echo "$$known known failures of build $(1), listed in dv/known_failures.txt"; fi
 endef
 
 # Check the run lists of every goal named on the command line before any of them starts, because
@@ -322,7 +322,7 @@ test-top-f:
 	@rm -rf $(TOP_BUILD)/runsf; mkdir -p $(TOP_BUILD)/runsf
 	@begin=$$(date +%s); \
 	$(MAKE) --no-print-directory -k $(SUB_J) $(call top_logs,runsf,$(TOP_F_RUNS) $(TOP_F_V_RUNS)); \
-	$(call top_tally,$(TOP_BUILD)/runsf,$(TOP_F_RUNS) $(TOP_F_V_RUNS)); \
+	$(call top_tally,F,$(TOP_BUILD)/runsf,$(TOP_F_RUNS) $(TOP_F_V_RUNS)); \
 	echo "test-top-f took $$(( $$(date +%s) - begin )) s"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
@@ -335,7 +335,7 @@ test-top-long-f:
 	@begin=$$(date +%s); \
 	$(MAKE) --no-print-directory -k $(SUB_J) $(call top_logs,extraf,$(TOP_F_EXTRA_RUNS)) \
 		$(call top_logs,longf,$(TOP_F_LONG_RUNS)); \
-	$(call top_tally,$(TOP_BUILD)/extraf,$(TOP_F_EXTRA_RUNS),$(TOP_BUILD)/longf,$(TOP_F_LONG_RUNS)); \
+	$(call top_tally,F,$(TOP_BUILD)/extraf,$(TOP_F_EXTRA_RUNS),$(TOP_BUILD)/longf,$(TOP_F_LONG_RUNS)); \
 	echo "test-top-long-f took $$(( $$(date +%s) - begin )) s"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
@@ -511,7 +511,7 @@ ct:
 	@mkdir -p $(CT_DIR) $(CT_RESULTS)
 	@rm -f $(addprefix $(CT_DIR)/,$(addsuffix .log,$(CT_RUNS)) $(addsuffix .result,$(CT_RUNS)))
 	@$(MAKE) --no-print-directory -k $(SUB_J) $(addprefix $(CT_DIR)/,$(addsuffix .log,$(CT_RUNS))); \
-	$(call top_tally,$(CT_DIR),$(CT_RUNS)); \
+	$(call top_tally,F,$(CT_DIR),$(CT_RUNS)); \
 	echo "ct: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
@@ -598,7 +598,7 @@ ct-rsa:
 	@mkdir -p $(CT_RSA_DIR) $(CT_RSA_RESULTS)
 	@rm -f $(addprefix $(CT_RSA_DIR)/,$(addsuffix .log,$(CT_RSA_RUNS)) $(addsuffix .result,$(CT_RSA_RUNS)))
 	@$(MAKE) --no-print-directory -k $(SUB_J) $(addprefix $(CT_RSA_DIR)/,$(addsuffix .log,$(CT_RSA_RUNS))); \
-	$(call top_tally,$(CT_RSA_DIR),$(CT_RSA_RUNS)); \
+	$(call top_tally,F,$(CT_RSA_DIR),$(CT_RSA_RUNS)); \
 	echo "ct-rsa: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 	$(if $(CT_SHARD)$(filter 1,$(CT_DIRECTED)),,@$(MAKE) --no-print-directory ct-rsa-report)

@@ -101,9 +101,12 @@ phase fails the command. Every Verilator model is compiled through ccache in
 `build/ccache`. On a machine with less than 20 GB of memory the whole-top
 compiles run one at a time, and so do the sequencer compiles
 (`TOP_SERIAL_BUILD=1`, the default there; set it to 0 or 1 to choose).
-`dv/known_failures.txt` lists any test that fails today without failing the
-run, and `doc/test_plan.rst` says which run covers each command, status and
-error path. Set `BUILD` to use another build folder.
+`dv/known_failures.txt` lists the runs that fail today without failing their
+target. Each entry names a build (V or F) and a run, then the failure, and it
+forgives that run in that build alone, so a run that fails in both builds
+needs an entry for each. A surviving mutant is listed as `mutant` and its row
+id, and a whole make target as `target` and its name. `doc/test_plan.rst`
+says which run covers each command, status and error path. Set `BUILD` to use another build folder.
 
 | Target | What it does | Typical time | In CI |
 | --- | --- | --- | --- |
