@@ -225,6 +225,7 @@ None of these is a wrong result or a hang. Each names its kind.
 | The test command takes 5,876 s (98 minutes) on two cores, over its 90-minute target, with test-top at 3,583 s of it. This was the first attempt after the per-change lists were cut. | missed target | best 5,876 s on tree e36ebc3d; the Edwards and Montgomery runs add about 1,300 CPU seconds to test-top |
 | The 521-bit figures of `make perf-widths` moved from release 1.1's 109,294 cycles per verification and 91.2% lane use to 109,554 and 91.0% on tree e36ebc3d, while every other width and `make perf` kept their figures. The cause was not found. | missed target | every release 1.1 figure was to stay unchanged; lane use is still above 65% |
 | Build F's EdDSA and XDH operations are not built. ED_SIGN, ED_KEYGEN, XDH and XDH_KEYGEN complete with BAD_OPCODE in both builds, key slots have no type or curve tag, and CTX_LOAD computes no curve tag. The key store still takes release 1.1's `s_key` message (a header with bits 63:12 reserved, then the key words), not the message with TYPE and the two tag words that `doc/interface.rst` and `sw/isk_regs.h` give. `isk_sha` (SHA-512 with the message polynomial hash) is built and passes `make test-sha` alone, and it is not yet connected to `isk_core`, `isk_seq` or `isk_dma`; the HASH micro-op has no sequencer decode. | feature not yet built | the specification of these operations is in `doc/interface.rst` |
+| `em_form.1` fails in build F. ED_SIGN, ED_KEYGEN, XDH and XDH_KEYGEN complete with BAD_OPCODE there, where the model expects FORM (12 jobs) or CTX_INVALID (4 jobs). `dv/known_failures.txt` lists it for build F alone, so `test-top-f` and `test-top-long-f` report it as a known failure and pass, and any other failure of `em_form.1` in build F is reported as known too. | known failure | the run passes in build V, where a failure fails `test-top`; the four operations are not built in build F |
 | The twist order 2p + 2 - h n of curve448 has 449 bits, one more than the word count of p holds, so the context keeps it less 2^448. A true twist order is at least p + 1 - 2 sqrt(p), so a kept value below 2 sqrt(p) + 1 marks this case. Build F's XDH blinding will need the whole value. | limit | `doc/microcode.rst` gives the rule |
 | The random Edwards and Montgomery curves of `dv/tests/cases/curves_em.txt` go up to 256 bits, beside curve448. PARI/GP found no 384-bit curve of the required order in 20 minutes per form, and no 521-bit search was finished. | verification gap | rerun `dv/tests/gen_curves.sh` on an idle machine |
 | No bound checker states an invariant of the Edwards or ladder routines themselves. Every product and ALU result of every routine is compared with the reference model's arithmetic by the core checker, so every field result is below its modulus and equal to the model's, and the results of each job are compared with the OpenSSL model. | verification gap | the microcode checks of `make test-ucode` cover the routines' values |
