@@ -703,7 +703,8 @@ MODULUS                    ``modexp_values.1.0`` and ``.1.1`` (m even, 1, 0
                            and empty), ``modexp_bus_error.1`` (with a failed
                            record write)
 FORM                       ``em_form.1`` (every opcode on every form) on
-                           both builds
+                           build V; build F runs it as a listed known
+                           failure
 build V                    ``test-top``
 build F                    ``test-top-f``, ``ct-short``
 abort                      ``abort.1`` (both builds), ``abort_desc_read.1``,

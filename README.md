@@ -218,7 +218,7 @@ shards and the gate-level results.
 
 ## Known issues
 
-None of these is a wrong result or a hang. Each names its kind.
+None of these is a hang, and the only status that differs from the specification is that of the operations not yet built in build F. Each names its kind.
 
 | Issue | Kind | Figure or reason |
 | --- | --- | --- |
