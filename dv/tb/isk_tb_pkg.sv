@@ -304,6 +304,9 @@ package isk_tb_pkg;
     int ready_percent = 70;
     int valid_percent = 80;
     int max_latency = 30;
+    // Write response delay after a burst's last beat; a negative bound keeps up to max_latency / 2
+    int b_delay_min = -1;
+    int b_delay_max = -1;
     // Return reads and write responses oldest first across IDs rather than in a random order
     bit in_order = 0;
     longint cycle = 0;
@@ -335,6 +338,7 @@ package isk_tb_pkg;
     bit [127:0] wbeats_data[$];
     bit [15:0] wbeats_strb[$];
     bit wbeats_last[$];
+    longint wbeats_cycle[$];
 
     function new(virtual isk_axi_if vif, isk_mem mem);
       this.vif = vif;
@@ -345,6 +349,11 @@ package isk_tb_pkg;
       this.ready_percent = ready_percent;
       this.valid_percent = valid_percent;
       this.max_latency   = max_latency;
+    endfunction
+
+    function void set_b_delay(int low, int high);
+      b_delay_min = low;
+      b_delay_max = high;
     endfunction
 
     function bit chance(int percent);
@@ -368,6 +377,7 @@ package isk_tb_pkg;
       wbeats_data.delete();
       wbeats_strb.delete();
       wbeats_last.delete();
+      wbeats_cycle.delete();
       reads_out  = 0;
       writes_out = 0;
     endfunction
@@ -492,11 +502,30 @@ package isk_tb_pkg;
           writes.push_back(b);
           writes_out++;
           if (writes_out > peak_writes) peak_writes = writes_out;
-          if (writes_out > WriteLimit) fail($sformatf("%0d writes outstanding", writes_out));
+          if (writes_out > WriteLimit)
+            fail($sformatf(
+                 "%0d writes outstanding at cycle %0d: AW id %0d len %0d addr %h, waiting for B%s",
+                 writes_out,
+                 cycle,
+                 b.id,
+                 b.len,
+                 b.addr,
+                 outstanding_writes()
+                 ));
         end
         vif.awready <= vif.rst_n && chance(ready_percent);
       end
     endtask
+
+    // List the write bursts taken and not yet answered, as id/beats
+    function string outstanding_writes();
+      string text = "";
+      foreach (responses[i])
+      text = {text, $sformatf(" %0d/%0d", responses[i].id, responses[i].len + 1)};
+      text = {text, ", waiting for W"};
+      foreach (writes[i]) text = {text, $sformatf(" %0d/%0d", writes[i].id, writes[i].len + 1)};
+      return text;
+    endfunction
 
     // Apply W beats to the oldest address burst
     function void apply_beats();
@@ -506,6 +535,7 @@ package isk_tb_pkg;
         bit last = wbeats_last.pop_front();
         bit [127:0] data = wbeats_data.pop_front();
         bit [15:0] strb = wbeats_strb.pop_front();
+        longint taken_at = wbeats_cycle.pop_front();
         if (b.resp == RespOkay) begin
           if (trace) $display("[%0d] W addr %h strb %h data %h", cycle, base, strb, data);
           for (int i = 0; i < 16; i++) if (strb[i]) mem.bytes[base+i] = data[8*i+:8];
@@ -517,7 +547,9 @@ package isk_tb_pkg;
                "wlast %0d on beat %0d of a %0d-beat burst at %h", last, b.beat, b.len + 1, b.addr));
         writes[0].beat++;
         if (last) begin
-          b.ready_at = cycle + $urandom_range(max_latency / 2);
+          if (b_delay_min >= 0 && b_delay_max >= b_delay_min)
+            b.ready_at = taken_at + $urandom_range(b_delay_max, b_delay_min);
+          else b.ready_at = cycle + $urandom_range(max_latency / 2);
           responses.push_back(b);
           void'(writes.pop_front());
         end
@@ -531,6 +563,7 @@ package isk_tb_pkg;
           wbeats_data.push_back(vif.wdata);
           wbeats_strb.push_back(vif.wstrb);
           wbeats_last.push_back(vif.wlast);
+          wbeats_cycle.push_back(cycle);
         end
         apply_beats();
         vif.wready <= vif.rst_n && chance(ready_percent);

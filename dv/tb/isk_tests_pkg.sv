@@ -1293,6 +1293,71 @@ package isk_tests_pkg;
       use_context(1, 3, p256);
     endtask
 
+    // Field additions and subtractions on a 160-bit context, some results across a 4 KB page
+    function void field_batch(ref isk_job q[$], input int handle, int ctx, int count);
+      for (int i = 0; i < count; i++) begin
+        isk_job job = env.make_job(
+            handle, $urandom_range(1) ? OpFadd : OpFsub, ctx, $urandom_range(1), GenValid
+        );
+        if ($urandom_range(3) == 0) job.cross_page = 5'b10000;
+        q.push_back(job);
+      end
+    endfunction
+
+    // MODEXP result stores beside element stores and records, with write responses held back
+    task test_write_limit();
+      int handle = named("secp160r1");
+      int sizes[$] = '{1025, $urandom_range(1026, 2048), $urandom_range(2049, 4095), 4096};
+      isk_job long_jobs[$];
+      isk_job q[$];
+      int rounds = 0;
+      env.hang_cycles = 2_000_000;
+      env.slave.set_b_delay(60, 260);
+      env.setup_ring(0, 16, 0, 1, 16, 1, 1);
+      env.setup_ring(1, 64);
+      env.setup_ring(2, 64);
+      env.load_curve(1, 4, handle);
+      $display("write responses 60 to 260 cycles after each last beat, context loaded at cycle %0d",
+               env.cycle());
+
+      // Start the MODEXPs on the long ring
+      foreach (sizes[i]) begin
+        isk_job job = env.make_modexp(sizes[i], $urandom_range(2, 5));
+        if (i % 2 == 1) job.cross_page = 5'b10000;
+        long_jobs.push_back(job);
+        $display("  MODEXP of %0d bits%s", sizes[i],
+                 job.cross_page[4] ? ", result across a page" : "");
+      end
+      env.submit(0, long_jobs);
+
+      // Keep two rings busy with element stores until the MODEXPs are done
+      while (env.rings[0].pending.size() > 0) begin
+        for (int r = 1; r <= 2; r++) begin
+          q.delete();
+          field_batch(q, handle, 4, 6);
+          env.submit(r, q);
+        end
+        repeat ($urandom_range(200, 600)) @(posedge axi_vif.clk);
+        for (int r = 0; r <= 2; r++) env.collect(r);
+        rounds++;
+        if (rounds % 20 == 0)
+          $display(
+              "  round %0d at cycle %0d: %0d MODEXPs pending, %0d jobs checked, peak %0d writes",
+              rounds,
+              env.cycle(),
+              env.rings[0].pending.size(),
+              env.jobs_checked,
+              env.slave.peak_writes
+          );
+      end
+      env.drain(3'b111);
+      foreach (long_jobs[i])
+        if (long_jobs[i].status != StOk)
+          fail($sformatf("%s: status %0d", long_jobs[i].describe(), long_jobs[i].status));
+      $display("write limit: %0d rounds, %0d jobs checked, peak %0d writes outstanding", rounds,
+               env.jobs_checked, env.slave.peak_writes);
+    endtask
+
     // Cycle limit of a whole test run
     function longint cycle_budget(string name);
       case (name)
@@ -1301,6 +1366,7 @@ package isk_tests_pkg;
         "perf": return 4_000_000;
         "perf_width": return 400_000_000;
         "random": return 5_000_000;
+        "write_limit": return 4_000_000;
         default: return 2_000_000;
       endcase
     endfunction
@@ -1330,6 +1396,7 @@ package isk_tests_pkg;
         "ring_wrap": test_ring_wrap();
         "ctx_reload_busy": test_ctx_reload_busy();
         "perf": test_perf();
+        "write_limit": test_write_limit();
         default: fail($sformatf("no test named %s", name));
       endcase
     endtask
