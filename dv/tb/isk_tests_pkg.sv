@@ -1358,6 +1358,269 @@ package isk_tests_pkg;
                env.jobs_checked, env.slave.peak_writes);
     endtask
 
+    // Top-level ports for the path check
+    string port_names[$];
+    logic [127:0] port_values[$];
+    bit comb_on = 0;
+    bit comb_running = 0;
+    longint comb_changes = 0;
+    int comb_hits[string];
+
+    function void port(string name, logic [127:0] value);
+      port_names.push_back(name);
+      port_values.push_back(value);
+    endfunction
+
+    function void sample_ports();
+      port_names.delete();
+      port_values.delete();
+      port("s_axil_awready", 128'(axil_vif.awready));
+      port("s_axil_wready", 128'(axil_vif.wready));
+      port("s_axil_bresp", 128'(axil_vif.bresp));
+      port("s_axil_bvalid", 128'(axil_vif.bvalid));
+      port("s_axil_arready", 128'(axil_vif.arready));
+      port("s_axil_rdata", 128'(axil_vif.rdata));
+      port("s_axil_rresp", 128'(axil_vif.rresp));
+      port("s_axil_rvalid", 128'(axil_vif.rvalid));
+      port("m_axi_awid", 128'(axi_vif.awid));
+      port("m_axi_awaddr", 128'(axi_vif.awaddr));
+      port("m_axi_awlen", 128'(axi_vif.awlen));
+      port("m_axi_awsize", 128'(axi_vif.awsize));
+      port("m_axi_awburst", 128'(axi_vif.awburst));
+      port("m_axi_awvalid", 128'(axi_vif.awvalid));
+      port("m_axi_wdata", 128'(axi_vif.wdata));
+      port("m_axi_wstrb", 128'(axi_vif.wstrb));
+      port("m_axi_wlast", 128'(axi_vif.wlast));
+      port("m_axi_wvalid", 128'(axi_vif.wvalid));
+      port("m_axi_bready", 128'(axi_vif.bready));
+      port("m_axi_arid", 128'(axi_vif.arid));
+      port("m_axi_araddr", 128'(axi_vif.araddr));
+      port("m_axi_arlen", 128'(axi_vif.arlen));
+      port("m_axi_arsize", 128'(axi_vif.arsize));
+      port("m_axi_arburst", 128'(axi_vif.arburst));
+      port("m_axi_arvalid", 128'(axi_vif.arvalid));
+      port("m_axi_rready", 128'(axi_vif.rready));
+      port("irq", 128'(axi_vif.irq));
+      if (full_build) begin
+        port("s_key_ready", 128'(env.keys.vif.ready));
+        port("s_rng_ready", 128'(env.rng.vif.ready));
+      end
+    endfunction
+
+    // Inputs the path check changes, with their widths
+    function int input_count();
+      return full_build ? 25 : 20;
+    endfunction
+
+    function string input_name(int which);
+      string names[25] = '{
+          "m_axi_bid",
+          "m_axi_bvalid",
+          "m_axi_bresp",
+          "m_axi_rid",
+          "m_axi_rvalid",
+          "m_axi_rdata",
+          "m_axi_rresp",
+          "m_axi_rlast",
+          "m_axi_arready",
+          "m_axi_awready",
+          "m_axi_wready",
+          "s_axil_awaddr",
+          "s_axil_awvalid",
+          "s_axil_wdata",
+          "s_axil_wstrb",
+          "s_axil_wvalid",
+          "s_axil_bready",
+          "s_axil_araddr",
+          "s_axil_arvalid",
+          "s_axil_rready",
+          "s_key_data",
+          "s_key_last",
+          "s_key_valid",
+          "s_rng_data",
+          "s_rng_valid"
+      };
+      return names[which];
+    endfunction
+
+    function int input_width(int which);
+      case (which)
+        0, 3, 14: return 4;
+        2, 6: return 2;
+        5: return 128;
+        11, 17: return 12;
+        13: return 32;
+        20, 23: return 64;
+        default: return 1;
+      endcase
+    endfunction
+
+    function logic [127:0] get_input(int which);
+      case (which)
+        0: return 128'(axi_vif.bid);
+        1: return 128'(axi_vif.bvalid);
+        2: return 128'(axi_vif.bresp);
+        3: return 128'(axi_vif.rid);
+        4: return 128'(axi_vif.rvalid);
+        5: return axi_vif.rdata;
+        6: return 128'(axi_vif.rresp);
+        7: return 128'(axi_vif.rlast);
+        8: return 128'(axi_vif.arready);
+        9: return 128'(axi_vif.awready);
+        10: return 128'(axi_vif.wready);
+        11: return 128'(axil_vif.awaddr);
+        12: return 128'(axil_vif.awvalid);
+        13: return 128'(axil_vif.wdata);
+        14: return 128'(axil_vif.wstrb);
+        15: return 128'(axil_vif.wvalid);
+        16: return 128'(axil_vif.bready);
+        17: return 128'(axil_vif.araddr);
+        18: return 128'(axil_vif.arvalid);
+        19: return 128'(axil_vif.rready);
+        20: return 128'(env.keys.vif.data);
+        21: return 128'(env.keys.vif.last);
+        22: return 128'(env.keys.vif.valid);
+        23: return 128'(env.rng.vif.data);
+        default: return 128'(env.rng.vif.valid);
+      endcase
+    endfunction
+
+    function void set_input(int which, logic [127:0] value);
+      case (which)
+        0: axi_vif.bid = 4'(value);
+        1: axi_vif.bvalid = value[0];
+        2: axi_vif.bresp = 2'(value);
+        3: axi_vif.rid = 4'(value);
+        4: axi_vif.rvalid = value[0];
+        5: axi_vif.rdata = value;
+        6: axi_vif.rresp = 2'(value);
+        7: axi_vif.rlast = value[0];
+        8: axi_vif.arready = value[0];
+        9: axi_vif.awready = value[0];
+        10: axi_vif.wready = value[0];
+        11: axil_vif.awaddr = 12'(value);
+        12: axil_vif.awvalid = value[0];
+        13: axil_vif.wdata = 32'(value);
+        14: axil_vif.wstrb = 4'(value);
+        15: axil_vif.wvalid = value[0];
+        16: axil_vif.bready = value[0];
+        17: axil_vif.araddr = 12'(value);
+        18: axil_vif.arvalid = value[0];
+        19: axil_vif.rready = value[0];
+        20: env.keys.vif.data = 64'(value);
+        21: env.keys.vif.last = value[0];
+        22: env.keys.vif.valid = value[0];
+        23: env.rng.vif.data = 64'(value);
+        default: env.rng.vif.valid = value[0];
+      endcase
+    endfunction
+
+    // Change each input in turn in the first half of every cycle, while clk is high, let the logic
+    // settle and compare every output. Each input is restored 0.4 ns or more before the falling edge, so
+    // no flop, monitor or checker samples a change.
+    task change_inputs();
+      int round = 0;
+      comb_running = 1;
+      while (comb_on) begin
+        logic [127:0] settled[$];
+        @(posedge axi_vif.clk);
+        #0.1;
+        if (!axi_vif.rst_n) continue;
+        sample_ports();
+        settled = port_values;
+        for (int which = 0; which < input_count(); which++) begin
+          logic [127:0] old;
+          logic [127:0] mask;
+          string name = input_name(which);
+          int width = input_width(which);
+          mask = round % 2 == 0 ? {128{1'b1}} >> (128 - width) :
+              128'(1) << $urandom_range(width - 1);
+          old = get_input(which);
+          set_input(which, old ^ mask);
+          #0.01;
+          sample_ports();
+          comb_changes++;
+          foreach (port_values[i]) begin
+            string pair;
+            if (port_values[i] === settled[i]) continue;
+
+            // The stream readies may follow their own valid
+            if (name == "s_key_valid" && port_names[i] == "s_key_ready") continue;
+            if (name == "s_rng_valid" && port_names[i] == "s_rng_ready") continue;
+            pair = {port_names[i], " from ", name};
+            if (!comb_hits.exists(pair)) begin
+              comb_hits[pair] = 0;
+              fail($sformatf(
+                   "%s follows %s within cycle %0d: %0h to %0h with %s %0h to %0h",
+                   port_names[i],
+                   name,
+                   env.cycle(),
+                   settled[i],
+                   port_values[i],
+                   name,
+                   old,
+                   old ^ mask
+                   ));
+            end
+            comb_hits[pair]++;
+          end
+          set_input(which, old);
+          #0.01;
+          sample_ports();
+          foreach (port_values[i])
+          if (port_values[i] !== settled[i])
+            fail($sformatf(
+                 "%s did not return to %0h after %s was restored in cycle %0d",
+                 port_names[i],
+                 settled[i],
+                 name,
+                 env.cycle()
+                 ));
+        end
+        round++;
+      end
+      comb_running = 0;
+    endtask
+
+    // Traffic on every port while each input changes within a cycle
+    task test_comb_paths();
+      int handle = named("secp160r1");
+      isk_job q[$];
+      int ops[$] = '{OpFmul, OpFadd, OpFsub, OpFinv, OpPadd, OpPmul, OpVerify, OpKeyCheck};
+      env.setup_ring(0, 16, 0, 1, 16, 1, 1);
+      env.setup_ring(1, 64);
+      env.setup_ring(2, 64, 1);
+      env.use_irq = 1;
+      comb_on = 1;
+      fork
+        change_inputs();
+      join_none
+      $display("changing every input within every cycle from cycle %0d", env.cycle());
+      env.load_curve(1, 6, handle);
+
+      // Keys on s_key in build F
+      if (full_build)
+        for (int slot = 0; slot < 2; slot++) begin
+          int slot_field;
+          env.load_key(slot, isk_model_gen_key(handle, KeyRandom), MsgGood, slot_field);
+        end
+      q.push_back(env.make_modexp(1025, 3));
+      env.submit(0, q);
+      for (int r = 1; r <= 2; r++) begin
+        q.delete();
+        foreach (ops[i]) q.push_back(env.make_job(handle, ops[i], 6));
+        field_batch(q, handle, 6, 4);
+        env.submit(r, q);
+      end
+      env.drain(3'b111);
+      $display("  traffic done at cycle %0d, %0d input changes", env.cycle(), comb_changes);
+      comb_on = 0;
+      wait (!comb_running);
+      $display("comb paths: %0d input changes, %0d output and input pairs seen to follow",
+               comb_changes, comb_hits.num());
+      foreach (comb_hits[pair]) $display("  %s in %0d cycles", pair, comb_hits[pair]);
+    endtask
+
     // Cycle limit of a whole test run
     function longint cycle_budget(string name);
       case (name)
@@ -1397,6 +1660,7 @@ package isk_tests_pkg;
         "ctx_reload_busy": test_ctx_reload_busy();
         "perf": test_perf();
         "write_limit": test_write_limit();
+        "comb_paths": test_comb_paths();
         default: fail($sformatf("no test named %s", name));
       endcase
     endtask
