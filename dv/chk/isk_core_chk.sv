@@ -249,6 +249,14 @@ module isk_core_chk
       for (int s = 0; s < Slots; s++) begin
         for (int r = 0; r < Regs; r++) expect_valid[s][r] = 1'b0;
         expect_flags_valid[s] = 1'b0;
+        next_digit_valid[s] = 1'b0;
+        pre_dst[s] = -1;
+        exp_len[s] = 0;
+        piece_cursor[s] = 0;
+        for (int stream = 0; stream < 2; stream++) begin
+          regular[s][stream] = 1'b0;
+          digits[s][stream].delete();
+        end
       end
     end else begin
       for (int p = 0; p < WritePorts; p++) begin

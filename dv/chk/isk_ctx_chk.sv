@@ -65,10 +65,11 @@ module isk_ctx_chk (
       // Legal state transitions
       a_state_code :
       assert property (state != 2'd3);
-      // Keep last cycle's state and requests
+      // Keep last cycle's state and requests, and whether that cycle was out of reset
       logic [1:0] prev_state;
-      logic prev_begin, prev_end_ok, prev_end, prev_inval_idle;
+      logic prev_live, prev_begin, prev_end_ok, prev_end, prev_inval_idle;
       always_ff @(posedge clk) begin
+        prev_live <= rst_n;
         prev_state <= state;
         prev_begin <= begin_hit;
         prev_end <= end_hit;
@@ -77,13 +78,16 @@ module isk_ctx_chk (
       end
 
       a_to_loading :
-      assert property (state == `ISK_CTX_LOADING && prev_state != `ISK_CTX_LOADING |-> prev_begin);
+      assert property (prev_live && state == `ISK_CTX_LOADING && prev_state != `ISK_CTX_LOADING |->
+          prev_begin);
       a_to_valid :
-      assert property (state == `ISK_CTX_VALID && prev_state != `ISK_CTX_VALID |-> prev_end_ok);
+      assert property (prev_live && state == `ISK_CTX_VALID && prev_state != `ISK_CTX_VALID |->
+          prev_end_ok);
       a_leave_loading :
-      assert property (state != `ISK_CTX_LOADING && prev_state == `ISK_CTX_LOADING |-> prev_end);
+      assert property (prev_live && state != `ISK_CTX_LOADING && prev_state == `ISK_CTX_LOADING |->
+          prev_end);
       a_inval_idle :
-      assert property (state == `ISK_CTX_INVALID && prev_state == `ISK_CTX_VALID |->
+      assert property (prev_live && state == `ISK_CTX_INVALID && prev_state == `ISK_CTX_VALID |->
           prev_end || prev_inval_idle);
     end
   endgenerate

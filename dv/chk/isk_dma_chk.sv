@@ -67,7 +67,9 @@ module isk_dma_chk (
   int cpls;
   int aw_lens[$];
   int w_beat;
-  bit in_reset;
+
+  // Set only after a reset edge, so that the first reset cycle from power-up is not checked
+  bit in_reset = 1'b0;
 
   wire ar_hs = m_axi_arvalid && m_axi_arready;
   wire r_last_hs = m_axi_rvalid && m_axi_rready && m_axi_rlast;
@@ -352,8 +354,8 @@ module isk_dma_lrd_chk #(
 
   logic [`ISK_AXI_DATA_W-1:0] even_model[ROWS];
   logic [`ISK_AXI_DATA_W-1:0] odd_model[ROWS];
-  bit even_known[ROWS];
-  bit odd_known[ROWS];
+  bit even_known[ROWS] = '{default: 1'b0};
+  bit odd_known[ROWS] = '{default: 1'b0};
   bit staged_zero;
 
   always @(posedge clk) begin

@@ -63,10 +63,16 @@ module isk_opm_chk #(
         a_no_write_response :
         assert property (@(posedge clk) disable iff (!rst_n) !s_rsp_valid[p]);
       end else begin : g_read
+        // Keep the handshakes of the last RD_LAT cycles. A reset edge clears them, so that no response
+        // is expected from a request sampled at or before it.
+        logic [RD_LAT:0] taken_reg;
+        always_ff @(posedge clk) begin
+          if (!rst_n) taken_reg <= '0;
+          else taken_reg <= {taken_reg[RD_LAT-1:0], s_req_valid[p] && s_req_ready[p]};
+        end
+
         a_response_latency :
-        assert property (@(posedge clk) disable iff (!rst_n) s_rsp_valid[p] == $past(
-            s_req_valid[p] && s_req_ready[p], RD_LAT
-        ));
+        assert property (@(posedge clk) disable iff (!rst_n) s_rsp_valid[p] == taken_reg[RD_LAT-1]);
       end
     end
   endgenerate

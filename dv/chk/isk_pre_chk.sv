@@ -72,10 +72,15 @@ module isk_pre_chk (
   a_long_carry_zero :
   assert property (m_done_valid && m_done_fval[7] |-> m_done_fval[2]);
 
-  // A rejected modulus writes nothing
+  // A rejected modulus writes nothing in its last two cycles, counted from reset
+  logic [1:0] wr_seen_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) wr_seen_reg <= '0;
+    else wr_seen_reg <= {wr_seen_reg[0], m_wr_valid};
+  end
+
   a_modulus_no_write :
-  assert property (m_done_valid && m_done_status == 5'd16 |-> long_reg &&
-      $past(!m_wr_valid, 1) && $past(!m_wr_valid, 2));
+  assert property (m_done_valid && m_done_status == 5'd16 |-> long_reg && wr_seen_reg == 2'b00);
 
   // Cover a long check run to its done
   cov_long_uop_lchk :

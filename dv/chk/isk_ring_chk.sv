@@ -65,6 +65,7 @@ module isk_ring_chk #(
   logic [RINGS-1:0] writing;
   logic [IDX_W-1:0] expect_index[RINGS];
   logic [IDX_W-1:0] fetch_last[RINGS];
+  logic [RINGS-1:0] clear_last;
   int unsigned accepted[RINGS];
   int unsigned recorded[RINGS];
 
@@ -85,6 +86,7 @@ module isk_ring_chk #(
         accepted[r]     <= 0;
         recorded[r]     <= 0;
       end
+      clear_last <= '0;
     end else begin
       if (s_desc_done_valid) begin
         reading[s_desc_done_slot]  <= 1'b0;
@@ -96,6 +98,7 @@ module isk_ring_chk #(
       end
       if (s_job_done_valid) running[s_job_done_slot] <= 1'b0;
       if (start_fire) running[m_start_slot] <= 1'b1;
+      clear_last <= ctl_idx_clear;
       for (int r = 0; r < RINGS; r++) begin
         fetch_last[r] <= sts_fetch[r*IDX_W+:IDX_W];
         if (ctl_idx_clear[r]) begin
@@ -103,7 +106,7 @@ module isk_ring_chk #(
         end else if (cpl_fire && m_cpl_ring == RING_W'(r)) begin
           expect_index[r] <= advance(expect_index[r], cfg_size[r*IDX_W+:IDX_W]);
         end
-        if (!$past(ctl_idx_clear[r]) && sts_fetch[r*IDX_W+:IDX_W] != fetch_last[r]) begin
+        if (!clear_last[r] && sts_fetch[r*IDX_W+:IDX_W] != fetch_last[r]) begin
           accepted[r] <= accepted[r] + 1;
         end
         if (cpl_fire && m_cpl_ring == RING_W'(r)) begin
@@ -170,9 +173,7 @@ module isk_ring_chk #(
     a_comp_follows :
     assert property (@(posedge clk) disable iff (!rst_n)
         !writing[gr] && !m_cpl_valid |-> sts_comp[gr*IDX_W+:IDX_W] == expect_index[gr] ||
-        $past(
-        ctl_idx_clear[gr]
-    ));
+        clear_last[gr]);
     a_state_legal :
     assert property (@(posedge clk) disable iff (!rst_n) sts_state[gr*2+:2] != 2'd3);
     a_inflight_bound :

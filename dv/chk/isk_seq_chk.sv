@@ -123,12 +123,16 @@ module isk_seq_chk (
   aux_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(m_aux_valid));
 
-  // Give every PRE the form and cofactor its job started with
+  // Give every PRE the form and cofactor its job started with since reset
+  reg [`ISK_SLOTS-1:0] job_started;
   reg [`ISK_FORM_W-1:0] job_form[`ISK_SLOTS];
   reg [7:0] job_cofactor[`ISK_SLOTS];
 
   always @(posedge clk) begin
-    if (start_fire) begin
+    if (!rst_n) begin
+      job_started <= '0;
+    end else if (start_fire) begin
+      job_started[s_start_slot] <= 1'b1;
       job_form[s_start_slot] <= start_form;
       job_cofactor[s_start_slot] <= s_start_cofactor;
     end
@@ -136,7 +140,7 @@ module isk_seq_chk (
 
   pre_form_cofactor :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (|m_aux_valid) && m_aux_op == `ISK_UOP_PRE |->
+      (|m_aux_valid) && m_aux_op == `ISK_UOP_PRE |-> job_started[m_aux_slot] &&
       m_aux_imm[`ISK_PR_FORM] == job_form[m_aux_slot] &&
       m_aux_imm[`ISK_PR_COFACTOR] == job_cofactor[m_aux_slot]);
 
@@ -224,7 +228,7 @@ module isk_seq_chk (
       reg won_writes;
       reg [`ISK_REG_IDX_W-1:0] won_dst;
       always @(posedge clk) begin
-        won_writes <= won && job_writes[j];
+        won_writes <= rst_n && won && job_writes[j];
         won_dst <= job_dst[j*`ISK_REG_IDX_W+:`ISK_REG_IDX_W];
       end
       wire dst_busy = job_pending_write[j*`ISK_NREGS+won_dst] ||

@@ -1293,6 +1293,12 @@ package isk_tests_pkg;
       use_context(1, 3, p256);
     endtask
 
+    // Power-up reset length of a test
+    function int first_reset_cycles(string name);
+      if (name == "reset_short") return part < 0 ? 1 : part % 3 + 1;
+      return 10;
+    endfunction
+
     // Field additions and subtractions on a 160-bit context, some results across a 4 KB page
     function void field_batch(ref isk_job q[$], input int handle, int ctx, int count);
       for (int i = 0; i < count; i++) begin
@@ -1621,6 +1627,86 @@ package isk_tests_pkg;
       foreach (comb_hits[pair]) $display("  %s in %0d cycles", pair, comb_hits[pair]);
     endtask
 
+    // Resets of 1 to 3 cycles from power-up, in mid-traffic and during a CTX_LOAD, each followed by
+    // checked traffic
+    task traffic_after_reset(int handle, string what);
+      isk_job q[$];
+      int ops[$] = '{OpFmul, OpFadd, OpFsub, OpFsqr};
+      env.setup_ring(0, 16);
+      env.setup_ring(3, 16, 1);
+      env.load_curve(0, 1, handle);
+      foreach (ops[i]) q.push_back(env.make_job(handle, ops[i], 1, $urandom_range(1)));
+      env.submit(0, q);
+      q.delete();
+      q.push_back(env.make_job(handle, OpPmul, 1));
+      q.push_back(env.make_job(handle, OpVerify, 1));
+      env.submit(3, q);
+      env.drain(4'b1001);
+      $display("  %s: checked at cycle %0d", what, env.cycle());
+    endtask
+
+    task expect_reset_state(string what);
+      env.axil.expect_reg(RegCtxState, 0, {"CTX_STATE ", what});
+      env.axil.expect_reg(RegIrqStatus, 0, {"IRQ_STATUS ", what});
+      for (int r = 0; r < 4; r += 3) begin
+        string ring = $sformatf("ring %0d", r);
+        env.axil.expect_reg(env.rings[r].reg_addr(RingCtrl), 0, {ring, " CTRL ", what});
+        env.axil.expect_reg(env.rings[r].reg_addr(RingFetch), 0, {ring, " FETCH ", what});
+        env.axil.expect_reg(env.rings[r].reg_addr(RingComp), 0, {ring, " COMP ", what});
+      end
+    endtask
+
+    task test_reset_short();
+      int handle = named("secp160r1");
+      int lengths[$];
+      isk_job q[$];
+      longint load_cycles;
+      longint start;
+      if (part < 0) lengths = '{1, 2, 3};
+      else lengths = '{part % 3 + 1};
+
+      $display("register access and one FMUL after the reset from power-up");
+      env.axil.expect_reg(RegId, IdValue, "ID after a short reset");
+      env.axil.write(env.rings[0].reg_addr(RingIrqEn), 32'h3);
+      env.axil.expect_reg(env.rings[0].reg_addr(RingIrqEn), 32'h3, "IRQ_EN after a short reset");
+      env.setup_ring(0, 16);
+      start = env.cycle();
+      env.load_curve(0, 1, handle);
+      load_cycles = env.cycle() - start;
+      q.push_back(env.make_job(handle, OpFmul, 1));
+      env.submit(0, q);
+      env.drain(1);
+      $display("  CTX_LOAD and FMUL checked at cycle %0d, the load in %0d cycles", env.cycle(),
+               load_cycles);
+
+      foreach (lengths[i]) begin
+        bit [31:0] state;
+        $display("reset of %0d cycles in mid-traffic", lengths[i]);
+        env.setup_ring(3, 16, 1);
+        q.delete();
+        for (int k = 0; k < 4; k++) q.push_back(env.make_job(handle, k % 2 ? OpFmul : OpPmul, 1));
+        env.submit(0, q);
+        q.delete();
+        for (int k = 0; k < 4; k++) q.push_back(env.make_job(handle, k % 2 ? OpFadd : OpVerify, 1));
+        env.submit(3, q);
+        repeat ($urandom_range(100, 3000)) @(posedge axi_vif.clk);
+        reset(lengths[i]);
+        expect_reset_state($sformatf("after a %0d-cycle reset in mid-traffic", lengths[i]));
+
+        $display("reset of %0d cycles during a CTX_LOAD", lengths[i]);
+        env.setup_ring(0, 16);
+        q.delete();
+        q.push_back(env.make_job(handle, OpCtxLoad, 2));
+        env.submit(0, q);
+        repeat ($urandom_range(20, int'(load_cycles) / 2)) @(posedge axi_vif.clk);
+        env.axil.read(RegCtxState, state);
+        $display("  context 2 in state %0d at the reset", state[5:4]);
+        reset(lengths[i]);
+        expect_reset_state($sformatf("after a %0d-cycle reset during a CTX_LOAD", lengths[i]));
+        traffic_after_reset(handle, "traffic after the reset");
+      end
+    endtask
+
     // Cycle limit of a whole test run
     function longint cycle_budget(string name);
       case (name)
@@ -1661,6 +1747,7 @@ package isk_tests_pkg;
         "perf": test_perf();
         "write_limit": test_write_limit();
         "comb_paths": test_comb_paths();
+        "reset_short": test_reset_short();
         default: fail($sformatf("no test named %s", name));
       endcase
     endtask

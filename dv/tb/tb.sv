@@ -442,6 +442,7 @@ module tb;
   initial begin
     string name = "reg_reset";
     longint seed = 1;
+    int reset_cycles;
     void'($value$plusargs("TEST=%s", name));
     void'($value$plusargs("SEED=%d", seed));
     process::self().srandom(int'(seed));
@@ -468,7 +469,11 @@ module tb;
     tests_f = new(env);
     max_cycles = tests_f.cycle_budget(name);
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
-    repeat (10) @(posedge clk);
+    reset_cycles = tests_f.first_reset_cycles(name);
+    void'($value$plusargs("RESET_CYCLES=%d", reset_cycles));
+    if (reset_cycles < 1) reset_cycles = 1;
+    $display("rst_n low for %0d cycles from power-up", reset_cycles);
+    repeat (reset_cycles) @(posedge clk);
     axi.rst_n <= 1;
     @(posedge clk);
 
