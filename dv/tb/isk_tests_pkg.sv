@@ -1331,8 +1331,8 @@ package isk_tests_pkg;
         isk_job job = env.make_modexp(sizes[i], $urandom_range(2, 5));
         if (i % 2 == 1) job.cross_page = 5'b10000;
         long_jobs.push_back(job);
-        $display("  MODEXP of %0d bits%s", sizes[i],
-                 job.cross_page[4] ? ", result across a page" : "");
+        if (job.cross_page[4]) $display("  MODEXP of %0d bits, result across a page", sizes[i]);
+        else $display("  MODEXP of %0d bits", sizes[i]);
       end
       env.submit(0, long_jobs);
 
