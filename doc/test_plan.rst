@@ -5,7 +5,9 @@ You run every test below with ``make test``; each prints its progress and a
 final line of passed and failed checks. Expected values come from the
 OpenSSL reference functions in ``dv/model`` or from independent models in
 the testbenches, never from the design. Every unit checker in ``dv/chk`` is
-bound in its unit test and again in the top-level runs.
+bound in its unit test and again in the top-level runs. A checker looks back
+only on values sampled after the last reset edge, however short the reset,
+so its history registers are cleared by reset or marked live only after it.
 
 Unit tests
 ----------
@@ -314,7 +316,8 @@ tests on the wider curves. The tests are ``reg_reset``, ``reg_access``,
 ``ring_wrap``, ``ctx_inval``, ``ctx_fence``, ``ctx_reload_traffic``,
 ``ctx_reload_busy``, ``abort``, ``abort_desc_read``, ``desc_error``,
 ``bus_error``, ``ctx_load_killed``, ``field_raw``, ``even_order``,
-``even_order_verify``, ``reset_traffic``, ``random`` and the MODEXP tests below. A result checker bound in the core recomputes every multiplier and ALU result from the operands at issue
+``even_order_verify``, ``reset_traffic``, ``reset_short``, ``write_limit``,
+``comb_paths``, ``random`` and the MODEXP tests below. A result checker bound in the core recomputes every multiplier and ALU result from the operands at issue
 and checks every digit the scalar unit returns. A run fails when the checker
 reports an error, even when the test itself passed.
 
@@ -343,6 +346,38 @@ submits 4,160 FADD and FSUB jobs, so that the ring fills, its last index
 completes and the indices wrap. Each record is checked against the model as
 it is collected, and the test ends by checking that COMP has its wrap bit
 set at index 65.
+
+``write_limit`` holds each write response back 60 to 260 cycles after the
+burst's last beat. A long ring runs MODEXPs of 1,025, 1,026 to 2,048, 2,049
+to 4,095 and 4,096 bits with exponents of 2 to 5 bits, two of them with
+results across a 4 KB page, while two other rings keep submitting FADD and
+FSUB jobs on secp160r1, a quarter of them with results across a page, until
+the MODEXPs are done. The memory model fails the run when a fifth write is
+outstanding (from its AW until its B), and every result is checked against
+the model.
+
+``comb_paths`` checks that no output of the top follows an input within a
+cycle. While traffic runs (a CTX_LOAD of secp160r1, a 1,025-bit MODEXP on a
+long ring, field, point, VERIFY and KEY_CHECK jobs on two rings with
+interrupts in use, and in build F two ``s_key`` messages), the test changes
+every ``m_axi`` and ``s_axil`` input in turn, and in build F every ``s_key``
+and ``s_rng`` input, 0.1 to 0.6 ns after each rising edge while ``clk`` is
+high. On alternate cycles it inverts the whole input or one random bit. It
+waits 10 ps, compares every output with its value before the change,
+restores the input and checks that every output returns. The input is back
+before the falling edge, and the memory model, monitors and checkers sample
+only at rising edges, so the design's behaviour is unchanged. ``rst_n`` is
+left out, and ``s_key_ready`` and ``s_rng_ready`` may follow their own valid,
+as the interface specification allows. Each pair of input and output seen
+to follow fails the run once, and the test prints how often each was seen.
+
+``reset_short`` holds ``rst_n`` low for 1, 2 or 3 cycles from power-up (part
+0, 1 or 2; ``+RESET_CYCLES=N`` sets the first reset of any test, 10 by
+default), then reads ``ID``, writes and reads ``IRQ_EN``, loads secp160r1 and
+runs one FMUL. With the same reset length it then resets in mid-traffic
+(PMUL, FMUL, VERIFY and FADD on two rings) and during a CTX_LOAD, checks the
+context, interrupt and ring registers after each reset, and ends with a
+load and traffic whose every result is checked against the model.
 
 ``ctx_reload_busy`` loads secp256k1 into context 2 and P-256 into context 3.
 In each of two rounds it queues 8 verifies on context 2 on ring 0 and waits
@@ -729,6 +764,11 @@ long rings and the         ``modexp_limit.1.0`` (limit 1) and
 long-slot limit            ``modexp_limit.1.4`` (a lowered limit),
                            ``modexp_values.1.0`` and ``.1.1``,
                            ``modexp_sizes.1.0``
+outstanding write limit    ``write_limit.1`` (both builds)
+combinational paths        ``comb_paths.1`` (both builds)
+short resets               ``reset_short.1.0`` (1 cycle, both builds),
+                           ``reset_short.1.1`` and ``.1.2`` (2 and 3 cycles,
+                           ``isk_top_v``)
 random mix                 ``keyed_random.1`` (``isk_top_f``); the build V
                            random mix (``random.1`` to ``random.3``) is not in
                            the per-change run

@@ -12,7 +12,8 @@ RTL_V := $(filter %.v,$(shell cat rtl/isk_v.f))
 # no setting that shortens it. The longest tests run in parts, so that no single run holds up the end of the
 # test command.
 TOP_RUNS ?= ctx_load.1.0 ctx_reload_traffic.1 modexp_sizes.1.0 bus_error.1 reset_traffic.1 modexp_values.1.1 \
-	modexp_limit.1.0 modexp_limit.1.4 modexp_values.1.0 abort.1 abort_desc_read.1 ctx_load_killed.1 ctx_inval.1 \
+	modexp_limit.1.0 modexp_limit.1.4 modexp_values.1.0 comb_paths.1 abort.1 abort_desc_read.1 ctx_load_killed.1 \
+	ctx_inval.1 reset_short.1.0 reset_short.1.1 reset_short.1.2 write_limit.1 \
 	verify.1.0 field_raw.1.0 even_order_verify.1.2 desc_error.1 modexp_reset.1 modexp_bus_error.1 coal_both.1 \
 	ring_wrap.1 errlog_kinds.1 modexp_abort.1 errlog_overflow.1 coal_count.1 coal_timeout.1 coal_change.1 \
 	coal_ack_race.1 coal_write_timing.1 coal_read_edges.1 coal_count.2 coal_timeout.2 coal_change.2 reset_busy.1 \
@@ -275,7 +276,8 @@ perf-rsa: $(TOP_BUILD)/perff/Vtb
 # test-top-long-f.
 TOP_F_RUNS ?= keyed.1.0 modexp_ct.1 ecdh_even_order.1.0 modexp_values.1.0 keyed_random.1 key_zeroize.1 \
 	rng_abort.1 key_errors.1 modexp_bus_error.1
-TOP_F_V_RUNS ?= abort.1 verify.1.0 reg_reset.1 reg_access.1 reset_first_cycle.1 em_form.1 ed_verify.1.0
+TOP_F_V_RUNS ?= abort.1 verify.1.0 comb_paths.1 reset_short.1.0 write_limit.1 reg_reset.1 reg_access.1 \
+	reset_first_cycle.1 em_form.1 ed_verify.1.0
 TOP_F_EXTRA_RUNS ?= modexp_sizes.1.3 modexp_sizes.1.2 modexp_sizes.1.1 modexp_values.1.2 modexp_mix.1 \
 	modexp_limit.1 modexp_abort.1 modexp_reset.1 keyed.1.2 keyed.1.1 key_slots.1 key_reset.1 rng_pause.1 \
 	sign_redraw.1 keyed_operands.1 ring_order.1 bus_error.1 reset_traffic.1 field_raw.1.0 keyed_composite.1 \
