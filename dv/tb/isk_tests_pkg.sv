@@ -1293,6 +1293,420 @@ package isk_tests_pkg;
       use_context(1, 3, p256);
     endtask
 
+    // Power-up reset length of a test
+    function int first_reset_cycles(string name);
+      if (name == "reset_short") return part < 0 ? 1 : part % 3 + 1;
+      return 10;
+    endfunction
+
+    // Field additions and subtractions on a 160-bit context, some results across a 4 KB page
+    function void field_batch(ref isk_job q[$], input int handle, int ctx, int count);
+      for (int i = 0; i < count; i++) begin
+        isk_job job = env.make_job(
+            handle, $urandom_range(1) ? OpFadd : OpFsub, ctx, $urandom_range(1), GenValid
+        );
+        if ($urandom_range(3) == 0) job.cross_page = 5'b10000;
+        q.push_back(job);
+      end
+    endfunction
+
+    // MODEXP result stores beside element stores and records, with write responses held back
+    task test_write_limit();
+      int handle = named("secp160r1");
+      int sizes[$] = '{1025, $urandom_range(1026, 2048), $urandom_range(2049, 4095), 4096};
+      isk_job long_jobs[$];
+      isk_job q[$];
+      int rounds = 0;
+      env.hang_cycles = 2_000_000;
+      env.slave.set_b_delay(60, 260);
+      env.setup_ring(0, 16, 0, 1, 16, 1, 1);
+      env.setup_ring(1, 64);
+      env.setup_ring(2, 64);
+      env.load_curve(1, 4, handle);
+      $display("write responses 60 to 260 cycles after each last beat, context loaded at cycle %0d",
+               env.cycle());
+
+      // Start the MODEXPs on the long ring
+      foreach (sizes[i]) begin
+        isk_job job = env.make_modexp(sizes[i], $urandom_range(2, 5));
+        if (i % 2 == 1) job.cross_page = 5'b10000;
+        long_jobs.push_back(job);
+        if (job.cross_page[4]) $display("  MODEXP of %0d bits, result across a page", sizes[i]);
+        else $display("  MODEXP of %0d bits", sizes[i]);
+      end
+      env.submit(0, long_jobs);
+
+      // Keep two rings busy with element stores until the MODEXPs are done
+      while (env.rings[0].pending.size() > 0) begin
+        for (int r = 1; r <= 2; r++) begin
+          q.delete();
+          field_batch(q, handle, 4, 6);
+          env.submit(r, q);
+        end
+        repeat ($urandom_range(200, 600)) @(posedge axi_vif.clk);
+        for (int r = 0; r <= 2; r++) env.collect(r);
+        rounds++;
+        if (rounds % 20 == 0)
+          $display(
+              "  round %0d at cycle %0d: %0d MODEXPs pending, %0d jobs checked, peak %0d writes",
+              rounds,
+              env.cycle(),
+              env.rings[0].pending.size(),
+              env.jobs_checked,
+              env.slave.peak_writes
+          );
+      end
+      env.drain(3'b111);
+      foreach (long_jobs[i])
+        if (long_jobs[i].status != StOk)
+          fail($sformatf("%s: status %0d", long_jobs[i].describe(), long_jobs[i].status));
+      $display("write limit: %0d rounds, %0d jobs checked, peak %0d writes outstanding", rounds,
+               env.jobs_checked, env.slave.peak_writes);
+    endtask
+
+    // Top-level ports for the path check
+    string port_names[$];
+    logic [127:0] port_values[$];
+    bit comb_on = 0;
+    bit comb_running = 0;
+    longint comb_changes = 0;
+    int comb_hits[string];
+
+    function void port(string name, logic [127:0] value);
+      port_names.push_back(name);
+      port_values.push_back(value);
+    endfunction
+
+    function void sample_ports();
+      port_names.delete();
+      port_values.delete();
+      port("s_axil_awready", 128'(axil_vif.awready));
+      port("s_axil_wready", 128'(axil_vif.wready));
+      port("s_axil_bresp", 128'(axil_vif.bresp));
+      port("s_axil_bvalid", 128'(axil_vif.bvalid));
+      port("s_axil_arready", 128'(axil_vif.arready));
+      port("s_axil_rdata", 128'(axil_vif.rdata));
+      port("s_axil_rresp", 128'(axil_vif.rresp));
+      port("s_axil_rvalid", 128'(axil_vif.rvalid));
+      port("m_axi_awid", 128'(axi_vif.awid));
+      port("m_axi_awaddr", 128'(axi_vif.awaddr));
+      port("m_axi_awlen", 128'(axi_vif.awlen));
+      port("m_axi_awsize", 128'(axi_vif.awsize));
+      port("m_axi_awburst", 128'(axi_vif.awburst));
+      port("m_axi_awvalid", 128'(axi_vif.awvalid));
+      port("m_axi_wdata", 128'(axi_vif.wdata));
+      port("m_axi_wstrb", 128'(axi_vif.wstrb));
+      port("m_axi_wlast", 128'(axi_vif.wlast));
+      port("m_axi_wvalid", 128'(axi_vif.wvalid));
+      port("m_axi_bready", 128'(axi_vif.bready));
+      port("m_axi_arid", 128'(axi_vif.arid));
+      port("m_axi_araddr", 128'(axi_vif.araddr));
+      port("m_axi_arlen", 128'(axi_vif.arlen));
+      port("m_axi_arsize", 128'(axi_vif.arsize));
+      port("m_axi_arburst", 128'(axi_vif.arburst));
+      port("m_axi_arvalid", 128'(axi_vif.arvalid));
+      port("m_axi_rready", 128'(axi_vif.rready));
+      port("irq", 128'(axi_vif.irq));
+      if (full_build) begin
+        port("s_key_ready", 128'(env.keys.vif.ready));
+        port("s_rng_ready", 128'(env.rng.vif.ready));
+      end
+    endfunction
+
+    // Inputs the path check changes, with their widths
+    function int input_count();
+      return full_build ? 25 : 20;
+    endfunction
+
+    function string input_name(int which);
+      string names[25] = '{
+          "m_axi_bid",
+          "m_axi_bvalid",
+          "m_axi_bresp",
+          "m_axi_rid",
+          "m_axi_rvalid",
+          "m_axi_rdata",
+          "m_axi_rresp",
+          "m_axi_rlast",
+          "m_axi_arready",
+          "m_axi_awready",
+          "m_axi_wready",
+          "s_axil_awaddr",
+          "s_axil_awvalid",
+          "s_axil_wdata",
+          "s_axil_wstrb",
+          "s_axil_wvalid",
+          "s_axil_bready",
+          "s_axil_araddr",
+          "s_axil_arvalid",
+          "s_axil_rready",
+          "s_key_data",
+          "s_key_last",
+          "s_key_valid",
+          "s_rng_data",
+          "s_rng_valid"
+      };
+      return names[which];
+    endfunction
+
+    function int input_width(int which);
+      case (which)
+        0, 3, 14: return 4;
+        2, 6: return 2;
+        5: return 128;
+        11, 17: return 12;
+        13: return 32;
+        20, 23: return 64;
+        default: return 1;
+      endcase
+    endfunction
+
+    function logic [127:0] get_input(int which);
+      case (which)
+        0: return 128'(axi_vif.bid);
+        1: return 128'(axi_vif.bvalid);
+        2: return 128'(axi_vif.bresp);
+        3: return 128'(axi_vif.rid);
+        4: return 128'(axi_vif.rvalid);
+        5: return axi_vif.rdata;
+        6: return 128'(axi_vif.rresp);
+        7: return 128'(axi_vif.rlast);
+        8: return 128'(axi_vif.arready);
+        9: return 128'(axi_vif.awready);
+        10: return 128'(axi_vif.wready);
+        11: return 128'(axil_vif.awaddr);
+        12: return 128'(axil_vif.awvalid);
+        13: return 128'(axil_vif.wdata);
+        14: return 128'(axil_vif.wstrb);
+        15: return 128'(axil_vif.wvalid);
+        16: return 128'(axil_vif.bready);
+        17: return 128'(axil_vif.araddr);
+        18: return 128'(axil_vif.arvalid);
+        19: return 128'(axil_vif.rready);
+        20: return 128'(env.keys.vif.data);
+        21: return 128'(env.keys.vif.last);
+        22: return 128'(env.keys.vif.valid);
+        23: return 128'(env.rng.vif.data);
+        default: return 128'(env.rng.vif.valid);
+      endcase
+    endfunction
+
+    function void set_input(int which, logic [127:0] value);
+      case (which)
+        0: axi_vif.bid = 4'(value);
+        1: axi_vif.bvalid = value[0];
+        2: axi_vif.bresp = 2'(value);
+        3: axi_vif.rid = 4'(value);
+        4: axi_vif.rvalid = value[0];
+        5: axi_vif.rdata = value;
+        6: axi_vif.rresp = 2'(value);
+        7: axi_vif.rlast = value[0];
+        8: axi_vif.arready = value[0];
+        9: axi_vif.awready = value[0];
+        10: axi_vif.wready = value[0];
+        11: axil_vif.awaddr = 12'(value);
+        12: axil_vif.awvalid = value[0];
+        13: axil_vif.wdata = 32'(value);
+        14: axil_vif.wstrb = 4'(value);
+        15: axil_vif.wvalid = value[0];
+        16: axil_vif.bready = value[0];
+        17: axil_vif.araddr = 12'(value);
+        18: axil_vif.arvalid = value[0];
+        19: axil_vif.rready = value[0];
+        20: env.keys.vif.data = 64'(value);
+        21: env.keys.vif.last = value[0];
+        22: env.keys.vif.valid = value[0];
+        23: env.rng.vif.data = 64'(value);
+        default: env.rng.vif.valid = value[0];
+      endcase
+    endfunction
+
+    // Change each input in turn in the first half of every cycle, while clk is high, let the logic
+    // settle and compare every output. Each input is restored 0.4 ns or more before the falling edge, so
+    // no flop, monitor or checker samples a change.
+    task change_inputs();
+      int round = 0;
+      comb_running = 1;
+      while (comb_on) begin
+        logic [127:0] settled[$];
+        @(posedge axi_vif.clk);
+        #0.1;
+        if (!axi_vif.rst_n) continue;
+        sample_ports();
+        settled = port_values;
+        for (int which = 0; which < input_count(); which++) begin
+          logic [127:0] old;
+          logic [127:0] mask;
+          string name = input_name(which);
+          int width = input_width(which);
+          mask = round % 2 == 0 ? {128{1'b1}} >> (128 - width) :
+              128'(1) << $urandom_range(width - 1);
+          old = get_input(which);
+          set_input(which, old ^ mask);
+          #0.01;
+          sample_ports();
+          comb_changes++;
+          foreach (port_values[i]) begin
+            string pair;
+            if (port_values[i] === settled[i]) continue;
+
+            // The stream readies may follow their own valid
+            if (name == "s_key_valid" && port_names[i] == "s_key_ready") continue;
+            if (name == "s_rng_valid" && port_names[i] == "s_rng_ready") continue;
+            pair = {port_names[i], " from ", name};
+            if (!comb_hits.exists(pair)) begin
+              comb_hits[pair] = 0;
+              fail($sformatf(
+                   "%s follows %s within cycle %0d: %0h to %0h with %s %0h to %0h",
+                   port_names[i],
+                   name,
+                   env.cycle(),
+                   settled[i],
+                   port_values[i],
+                   name,
+                   old,
+                   old ^ mask
+                   ));
+            end
+            comb_hits[pair]++;
+          end
+          set_input(which, old);
+          #0.01;
+          sample_ports();
+          foreach (port_values[i])
+          if (port_values[i] !== settled[i])
+            fail($sformatf(
+                 "%s did not return to %0h after %s was restored in cycle %0d",
+                 port_names[i],
+                 settled[i],
+                 name,
+                 env.cycle()
+                 ));
+        end
+        round++;
+      end
+      comb_running = 0;
+    endtask
+
+    // Traffic on every port while each input changes within a cycle
+    task test_comb_paths();
+      int handle = named("secp160r1");
+      isk_job q[$];
+      int ops[$] = '{OpFmul, OpFadd, OpFsub, OpFinv, OpPadd, OpPmul, OpVerify, OpKeyCheck};
+      env.setup_ring(0, 16, 0, 1, 16, 1, 1);
+      env.setup_ring(1, 64);
+      env.setup_ring(2, 64, 1);
+      env.use_irq = 1;
+      comb_on = 1;
+      fork
+        change_inputs();
+      join_none
+      $display("changing every input within every cycle from cycle %0d", env.cycle());
+      env.load_curve(1, 6, handle);
+
+      // Keys on s_key in build F
+      if (full_build)
+        for (int slot = 0; slot < 2; slot++) begin
+          int slot_field;
+          env.load_key(slot, isk_model_gen_key(handle, KeyRandom), MsgGood, slot_field);
+        end
+      q.push_back(env.make_modexp(1025, 3));
+      env.submit(0, q);
+      for (int r = 1; r <= 2; r++) begin
+        q.delete();
+        foreach (ops[i]) q.push_back(env.make_job(handle, ops[i], 6));
+        field_batch(q, handle, 6, 4);
+        env.submit(r, q);
+      end
+      env.drain(3'b111);
+      $display("  traffic done at cycle %0d, %0d input changes", env.cycle(), comb_changes);
+      comb_on = 0;
+      wait (!comb_running);
+      $display("comb paths: %0d input changes, %0d output and input pairs seen to follow",
+               comb_changes, comb_hits.num());
+      foreach (comb_hits[pair]) $display("  %s in %0d cycles", pair, comb_hits[pair]);
+    endtask
+
+    // Resets of 1 to 3 cycles from power-up, in mid-traffic and during a CTX_LOAD, each followed by
+    // checked traffic
+    task traffic_after_reset(int handle, string what);
+      isk_job q[$];
+      int ops[$] = '{OpFmul, OpFadd, OpFsub, OpFsqr};
+      env.setup_ring(0, 16);
+      env.setup_ring(3, 16, 1);
+      env.load_curve(0, 1, handle);
+      foreach (ops[i]) q.push_back(env.make_job(handle, ops[i], 1, $urandom_range(1)));
+      env.submit(0, q);
+      q.delete();
+      q.push_back(env.make_job(handle, OpPmul, 1));
+      q.push_back(env.make_job(handle, OpVerify, 1));
+      env.submit(3, q);
+      env.drain(4'b1001);
+      $display("  %s: checked at cycle %0d", what, env.cycle());
+    endtask
+
+    task expect_reset_state(string what);
+      env.axil.expect_reg(RegCtxState, 0, {"CTX_STATE ", what});
+      env.axil.expect_reg(RegIrqStatus, 0, {"IRQ_STATUS ", what});
+      for (int r = 0; r < 4; r += 3) begin
+        string ring = $sformatf("ring %0d", r);
+        env.axil.expect_reg(env.rings[r].reg_addr(RingCtrl), 0, {ring, " CTRL ", what});
+        env.axil.expect_reg(env.rings[r].reg_addr(RingFetch), 0, {ring, " FETCH ", what});
+        env.axil.expect_reg(env.rings[r].reg_addr(RingComp), 0, {ring, " COMP ", what});
+      end
+    endtask
+
+    task test_reset_short();
+      int handle = named("secp160r1");
+      int lengths[$];
+      isk_job q[$];
+      longint load_cycles;
+      longint start;
+      if (part < 0) lengths = '{1, 2, 3};
+      else lengths = '{part % 3 + 1};
+
+      $display("register access and one FMUL after the reset from power-up");
+      env.axil.expect_reg(RegId, IdValue, "ID after a short reset");
+      env.axil.write(env.rings[0].reg_addr(RingIrqEn), 32'h3);
+      env.axil.expect_reg(env.rings[0].reg_addr(RingIrqEn), 32'h3, "IRQ_EN after a short reset");
+      env.setup_ring(0, 16);
+      start = env.cycle();
+      env.load_curve(0, 1, handle);
+      load_cycles = env.cycle() - start;
+      q.push_back(env.make_job(handle, OpFmul, 1));
+      env.submit(0, q);
+      env.drain(1);
+      $display("  CTX_LOAD and FMUL checked at cycle %0d, the load in %0d cycles", env.cycle(),
+               load_cycles);
+
+      foreach (lengths[i]) begin
+        bit [31:0] state;
+        $display("reset of %0d cycles in mid-traffic", lengths[i]);
+        env.setup_ring(3, 16, 1);
+        q.delete();
+        for (int k = 0; k < 4; k++) q.push_back(env.make_job(handle, k % 2 ? OpFmul : OpPmul, 1));
+        env.submit(0, q);
+        q.delete();
+        for (int k = 0; k < 4; k++) q.push_back(env.make_job(handle, k % 2 ? OpFadd : OpVerify, 1));
+        env.submit(3, q);
+        repeat ($urandom_range(100, 3000)) @(posedge axi_vif.clk);
+        reset(lengths[i]);
+        expect_reset_state($sformatf("after a %0d-cycle reset in mid-traffic", lengths[i]));
+
+        $display("reset of %0d cycles during a CTX_LOAD", lengths[i]);
+        env.setup_ring(0, 16);
+        q.delete();
+        q.push_back(env.make_job(handle, OpCtxLoad, 2));
+        env.submit(0, q);
+        repeat ($urandom_range(20, int'(load_cycles) / 2)) @(posedge axi_vif.clk);
+        env.axil.read(RegCtxState, state);
+        $display("  context 2 in state %0d at the reset", state[5:4]);
+        reset(lengths[i]);
+        expect_reset_state($sformatf("after a %0d-cycle reset during a CTX_LOAD", lengths[i]));
+        traffic_after_reset(handle, "traffic after the reset");
+      end
+    endtask
+
     // Cycle limit of a whole test run
     function longint cycle_budget(string name);
       case (name)
@@ -1301,6 +1715,7 @@ package isk_tests_pkg;
         "perf": return 4_000_000;
         "perf_width": return 400_000_000;
         "random": return 5_000_000;
+        "write_limit": return 4_000_000;
         default: return 2_000_000;
       endcase
     endfunction
@@ -1330,6 +1745,9 @@ package isk_tests_pkg;
         "ring_wrap": test_ring_wrap();
         "ctx_reload_busy": test_ctx_reload_busy();
         "perf": test_perf();
+        "write_limit": test_write_limit();
+        "comb_paths": test_comb_paths();
+        "reset_short": test_reset_short();
         default: fail($sformatf("no test named %s", name));
       endcase
     endtask
