@@ -320,10 +320,9 @@ module tb;
       // Print the ring pointers and slot bookkeeping
       $display("  engine at cycle %0d:", cycles);
       for (int r = 0; r < RingCount; r++) begin
-        $write("  isk_ring %0d: state %0d fetch %h issue %h comp %h count %0d", r,
-               dut.u_core.u_ring.state_reg[r], dut.u_core.u_ring.fetch_reg[r],
-               dut.u_core.u_ring.issue_reg[r], dut.u_core.u_ring.comp_reg[r],
-               dut.u_core.u_ring.count_reg[r]);
+        $write("  isk_ring %0d: state %0d fetch %h comp %h count %0d", r,
+               dut.u_core.u_ring.state_reg[r], dut.u_core.u_ring.issue_reg[r],
+               dut.u_core.u_ring.comp_reg[r], dut.u_core.u_ring.count_reg[r]);
         $display(" head %0d start %0d tail %0d fence %0b cpl_busy %0b", dut.u_core.u_ring.head_reg[r],
                  dut.u_core.u_ring.start_reg[r], dut.u_core.u_ring.tail_reg[r],
                  dut.u_core.u_ring.fence_reg[r], dut.u_core.u_ring.cpl_busy_reg[r]);
