@@ -393,6 +393,23 @@ register write-back of finished contexts. ``isk_dma_wr`` runs the element
 stores and completion records, and ``isk_dma_lrd`` and ``isk_dma_lwr`` the
 long loads and stores.
 
+Each limit on outstanding bursts is kept by one count for the whole master.
+``isk_dma_rd`` issues every AR, for load contexts, descriptor fetches and long
+loads alike, and counts a read from the cycle it is issued until its last R
+beat, so at most 8 are outstanding. ``isk_dma_wr`` counts every write of the
+master from the cycle an engine decides to issue it until its B is taken: its
+own stores, whose two bursts across a 4 KB page are counted together when the
+store starts, its completion records, and each burst of the long store engine.
+Neither engine issues an AW that would take the count past 4, so a store or a
+record also waits for responses to long bursts, and a long burst for responses
+to element stores and records, only while 4 writes are outstanding.
+
+Every AXI output of ``isk_dma`` comes from registers, and no AXI input
+reaches one within the cycle. ``m_axi_bready`` is high while the element store
+engine has no store completion waiting to be reported, whatever the ID of the
+response, so a response to a long burst can wait a cycle or two behind such a
+report. Every valid and ready of the master is low while ``rst_n`` is low.
+
 Byte order and exact lengths
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1426,13 +1443,15 @@ A STORE with imm[6] ``LONG`` runs on the long store engine. It first reads
 word 1 of register ``srcb`` and takes bitlen from bits 28:16, then reads beats
 0 and 1 of registers ``srca`` to ``srca`` + 7. It writes ``n = ceil(bitlen/8)``
 bytes, big-endian, at the result address plus ``imm[3:0] x n``, with byte
-strobes, in bursts of at most 16 beats that never cross a 4 KB page, and with
-up to 4 bursts outstanding on AXI id 4. A bitlen above 4,096 is taken as
-4,096 and a bitlen of 0 as 8. While a long store runs it owns the write
-channels and the register read port, so the element store engine finishes
-its current store or record first and takes no new one until the long store
-is done. The status is BUS_ERROR when any write response failed, each
-failing burst being reported with its address.
+strobes, in bursts of at most 16 beats that never cross a 4 KB page, on AXI
+id 4, within the master's limit of 4 outstanding writes. A bitlen above 4,096
+is taken as 4,096 and a bitlen of 0 as 8. While a long store waits to start
+or sends, it owns the write channels and the register read port, so the
+element store engine finishes its current store or record first and takes no
+new one until the long store has sent its last beat. The long store then
+hands the channels back and waits for its own responses. The status is
+BUS_ERROR when any write response failed, each failing burst being reported
+with its address.
 
 The opcode's srcb field reaches ``isk_dma`` on the ``s_uop_srcb`` port.
 

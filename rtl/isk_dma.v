@@ -405,6 +405,8 @@ module isk_dma #(
   wire [1:0] wr_err_resp;
   wire [`ISK_AXI_ADDR_W-1:0] wr_err_addr;
   wire wr_idle;
+  wire [2:0] writes;
+  wire lw_aw_issue;
   wire lw_hold;
   wire lw_owner;
   wire [`ISK_AXI_ADDR_W-1:0] lw_awaddr;
@@ -442,6 +444,8 @@ module isk_dma #(
       .m_hold        (lw_hold),
       .s_other_idle  (wr_idle),
       .m_owner       (lw_owner),
+      .s_writes      (writes),
+      .m_aw_issue    (lw_aw_issue),
       .m_axi_awaddr  (lw_awaddr),
       .m_axi_awlen   (lw_awlen),
       .m_axi_awvalid (lw_awvalid),
@@ -451,7 +455,7 @@ module isk_dma #(
       .m_axi_wlast   (lw_wlast),
       .m_axi_wvalid  (lw_wvalid),
       .m_axi_wready  (m_axi_wready && lw_owner),
-      .s_b_valid     (m_axi_bvalid && b_long),
+      .s_b_valid     (m_axi_bvalid && m_axi_bready && b_long),
       .s_b_resp      (m_axi_bresp),
       .m_rd_valid    (lw_rd_valid),
       .m_rd_ready    (m_rd_ready && lw_owner),
@@ -480,7 +484,7 @@ module isk_dma #(
   assign m_axi_wstrb = lw_owner ? lw_wstrb : wr_wstrb;
   assign m_axi_wlast = lw_owner ? lw_wlast : wr_wlast;
   assign m_axi_wvalid = lw_owner ? lw_wvalid : wr_wvalid;
-  assign m_axi_bready = b_long || wr_bready;
+  assign m_axi_bready = wr_bready;
   assign m_rd_valid = lw_owner ? lw_rd_valid : wr_rd_valid;
   assign m_rd_slot = lw_owner ? lw_rd_slot : wr_rd_slot;
   assign m_rd_reg = lw_owner ? lw_rd_reg : wr_rd_reg;
@@ -547,6 +551,8 @@ module isk_dma #(
       .m_err_addr      (wr_err_addr),
       .s_hold          (lw_hold),
       .m_idle          (wr_idle),
+      .s_other_aw      (lw_aw_issue),
+      .m_writes        (writes),
       .m_done_valid    (st_done_valid),
       .m_done_ready    (st_done_ready),
       .m_done_slot     (st_done_slot),

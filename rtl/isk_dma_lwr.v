@@ -14,10 +14,12 @@ module isk_dma_lwr (
     input  wire [`ISK_AXI_ADDR_W-1:0] s_st_addr,
     output wire                       m_st_free,
 
-    // write channel hand-over with the element store engine
-    output wire m_hold,
-    input  wire s_other_idle,
-    output wire m_owner,
+    // write channel hand-over with the element store engine, and the master's writes in flight
+    output wire       m_hold,
+    input  wire       s_other_idle,
+    output wire       m_owner,
+    input  wire [2:0] s_writes,
+    output wire       m_aw_issue,
 
     // AXI4 write channels while the owner
     output wire [`ISK_AXI_ADDR_W-1:0] m_axi_awaddr,
@@ -115,7 +117,6 @@ module isk_dma_lwr (
   reg aw_valid_reg;
   reg [BEATS_W-1:0] aw_sent_reg;
   reg [BEATS_W-1:0] aw_taken_reg;
-  reg [2:0] writes_reg;
   reg [4:0] burst_len_reg[0:QUEUE-1];
   reg [ADDR_HI_W-1:0] burst_addr_reg[0:QUEUE-1];
   reg [PTR_W-1:0] burst_wr_ptr_reg;
@@ -189,8 +190,10 @@ module isk_dma_lwr (
     end
   end
 
-  assign m_hold  = (state_reg != ST_IDLE);
-  assign m_owner = (state_reg != ST_IDLE) && (state_reg != ST_WAIT);
+  // Hand the channels back once every burst and beat is out. The element engine then waits only
+  // for room among the master's writes in flight, not for this store's responses.
+  assign m_hold  = (state_reg != ST_IDLE) && (state_reg != ST_DRAIN) && (state_reg != ST_DONE);
+  assign m_owner = m_hold && (state_reg != ST_WAIT);
 
   // take the store and size it from bit length, element and result address
   wire [`ISK_LBITLEN_W-1:0] info_bitlen = m_rd_rsp_data[`ISK_WORD_W+16+:`ISK_LBITLEN_W];
@@ -334,7 +337,7 @@ module isk_dma_lwr (
       MAX_BURST[4:0];
   wire aw_hs = aw_valid_reg && m_axi_awready;
   wire aw_load = (state_reg == ST_SEND) && (aw_left_reg != 0) && aw_fresh_reg &&
-      (!aw_valid_reg || m_axi_awready) && (writes_reg < MAX_WRITES);
+      (!aw_valid_reg || m_axi_awready) && (s_writes < MAX_WRITES);
   wire b_take = s_b_valid;
 
   always @(posedge clk) begin
@@ -345,7 +348,6 @@ module isk_dma_lwr (
       aw_beats_reg <= 0;
       aw_sent_reg <= 0;
       aw_taken_reg <= 0;
-      writes_reg <= 0;
       burst_wr_ptr_reg <= 0;
       burst_w_ptr_reg <= 0;
       burst_b_ptr_reg <= 0;
@@ -366,7 +368,6 @@ module isk_dma_lwr (
         burst_wr_ptr_reg <= burst_wr_ptr_reg + 1'b1;
         b_left_reg <= b_left_reg + 1'b1;
       end
-      writes_reg <= writes_reg + (aw_load ? 3'd1 : 3'd0) - (b_take ? 3'd1 : 3'd0);
       if (b_take) begin
         burst_b_ptr_reg <= burst_b_ptr_reg + 1'b1;
         err_reg <= err_reg || s_b_resp[1];
@@ -406,6 +407,7 @@ module isk_dma_lwr (
   assign m_axi_awvalid = aw_valid_reg & rst_n;
   assign m_axi_awaddr  = {aw_out_addr_reg, 4'b0000};
   assign m_axi_awlen   = aw_out_len_reg;
+  assign m_aw_issue    = aw_load;
 
   // send W beats of bursts whose address went out
   always @(posedge clk) begin

@@ -306,7 +306,7 @@ module isk_dma_rd (
   assign m_axi_arid = ar_id_reg;
   assign m_axi_araddr = {ar_addr_reg, 4'b0000};
   assign m_axi_arlen = ar_len_reg;
-  assign m_axi_rready = rready_reg;
+  assign m_axi_rready = rready_reg & rst_n;
 
   // capture R beats
   always @(posedge clk) begin

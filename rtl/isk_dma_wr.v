@@ -59,9 +59,11 @@ module isk_dma_wr (
     output wire [                1:0] m_err_resp,
     output wire [`ISK_AXI_ADDR_W-1:0] m_err_addr,
 
-    // write channel hand-over with the long store engine
-    input  wire s_hold,
-    output wire m_idle,
+    // write channel hand-over with the long store engine, and the master's writes in flight
+    input  wire       s_hold,
+    output wire       m_idle,
+    input  wire       s_other_aw,
+    output wire [2:0] m_writes,
 
     // store completion
     output wire                     m_done_valid,
@@ -187,6 +189,7 @@ module isk_dma_wr (
   wire aw_hs = aw_valid_reg && m_axi_awready;
   wire w_hs = w_valid_reg && m_axi_wready;
   wire b_hs = m_axi_bvalid && m_axi_bready && !m_axi_bid[LONG_ID_BIT];
+  wire b_other_hs = m_axi_bvalid && m_axi_bready && m_axi_bid[LONG_ID_BIT];
   wire [1:0] b_id = m_axi_bid[1:0];
   wire b_final = (id_count_reg[b_id] == 2'd1);
   wire [1:0] aw_sent_next = job_aw_sent_reg + (aw_hs ? 2'd1 : 2'd0);
@@ -439,9 +442,9 @@ module isk_dma_wr (
   assign m_axi_wdata = w_data_reg;
   assign m_axi_wstrb = w_strb_reg;
   assign m_axi_wlast = w_last_reg;
-  assign m_axi_bready = run_reg && !done_pend_reg;
+  assign m_axi_bready = run_reg && !done_pend_reg && rst_n;
 
-  // count bursts and retire write ids on B
+  // count the bursts of both engines and retire write ids on B
   always @(posedge clk) begin
     if (!rst_n) begin
       writes_reg <= 0;
@@ -462,6 +465,7 @@ module isk_dma_wr (
       cpl_done_reg <= 1'b0;
       if (m_done_ready) done_pend_reg <= 1'b0;
       writes_reg <= writes_reg + (pick_cpl ? 3'd1 : 3'd0) +
+          (s_other_aw ? 3'd1 : 3'd0) - (b_other_hs ? 3'd1 : 3'd0) +
           (pick_store ? {1'b0, head_bursts} : 3'd0) - (b_hs ? 3'd1 : 3'd0);
 
       if (b_hs) begin
@@ -537,6 +541,7 @@ module isk_dma_wr (
 
   assign m_st_free = st_free_reg;
   assign m_idle = job_idle && !aw_valid_reg && !w_valid_reg;
+  assign m_writes = writes_reg;
 
   assign m_done_valid = done_pend_reg;
   assign m_done_slot = done_slot_reg;

@@ -164,6 +164,10 @@ module isk_dma_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_awvalid |-> m_axi_awsize == 3'd4 && m_axi_awburst == 2'b01 && m_axi_awaddr[3:0] == 0);
 
+  // keep both response readies low in reset
+  a_reset_ready :
+  assert property (@(posedge clk) !rst_n |-> !m_axi_bready && !m_axi_rready);
+
   // keep every valid low in reset
   a_reset_quiet :
   assert property (@(posedge clk)
@@ -419,7 +423,7 @@ module isk_dma_lwr_chk (
     input wire m_done_valid,
     input wire m_done_ready,
     input wire [3:0] state_reg,
-    input wire [2:0] writes_reg,
+    input wire [2:0] s_writes,
     input wire [5:0] w_index_reg,
     input wire [5:0] aw_taken_reg,
     input wire [5:0] total_reg
@@ -451,12 +455,12 @@ module isk_dma_lwr_chk (
       {m_rd_reg, m_rd_beat, m_rd_final}
   ));
 
-  // Bursts of at most 16 beats inside one 4 KB page, at most 4 in flight
+  // Bursts of at most 16 beats inside one 4 KB page, at most 4 writes in flight on the master
   a_burst_size :
   assert property (m_axi_awvalid |-> m_axi_awlen < 8'd16 &&
       {1'b0, m_axi_awaddr[11:4]} + 9'(m_axi_awlen) < 9'd256);
   a_writes :
-  assert property (writes_reg <= 3'd4);
+  assert property (s_writes <= 3'd4);
 
   // W beats only for bursts whose address was taken, never more than the store's beats
   a_w_after_aw :
