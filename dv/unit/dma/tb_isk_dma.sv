@@ -44,6 +44,12 @@ module tb_isk_dma #(
   logic [127:0] wdata, rdata;
   logic [15:0] wstrb;
 
+  // changes to the AXI inputs in the low half of the clock, on top of the slave's values
+  logic [3:0] probe_bid = '0, probe_rid = '0;
+  logic [1:0] probe_bresp = '0, probe_rresp = '0;
+  logic [127:0] probe_rdata = '0;
+  logic probe_awready = 0, probe_wready = 0, probe_arready = 0, probe_rlast = 0;
+
   logic fetch_valid, fetch_ready;
   logic [3:0] fetch_slot;
   logic [63:0] fetch_addr;
@@ -109,14 +115,14 @@ module tb_isk_dma #(
       .m_axi_awsize     (awsize),
       .m_axi_awburst    (awburst),
       .m_axi_awvalid    (awvalid),
-      .m_axi_awready    (awready),
+      .m_axi_awready    (awready ^ probe_awready),
       .m_axi_wdata      (wdata),
       .m_axi_wstrb      (wstrb),
       .m_axi_wlast      (wlast),
       .m_axi_wvalid     (wvalid),
-      .m_axi_wready     (wready),
-      .m_axi_bid        (bid),
-      .m_axi_bresp      (bresp),
+      .m_axi_wready     (wready ^ probe_wready),
+      .m_axi_bid        (bid ^ probe_bid),
+      .m_axi_bresp      (bresp ^ probe_bresp),
       .m_axi_bvalid     (bvalid),
       .m_axi_bready     (bready),
       .m_axi_arid       (arid),
@@ -125,11 +131,11 @@ module tb_isk_dma #(
       .m_axi_arsize     (arsize),
       .m_axi_arburst    (arburst),
       .m_axi_arvalid    (arvalid),
-      .m_axi_arready    (arready),
-      .m_axi_rid        (rid),
-      .m_axi_rdata      (rdata),
-      .m_axi_rresp      (rresp),
-      .m_axi_rlast      (rlast),
+      .m_axi_arready    (arready ^ probe_arready),
+      .m_axi_rid        (rid ^ probe_rid),
+      .m_axi_rdata      (rdata ^ probe_rdata),
+      .m_axi_rresp      (rresp ^ probe_rresp),
+      .m_axi_rlast      (rlast ^ probe_rlast),
       .m_axi_rvalid     (rvalid),
       .m_axi_rready     (rready),
       .s_fetch_valid    (fetch_valid),
@@ -207,6 +213,11 @@ module tb_isk_dma #(
 
   // answer reads and write responses oldest first instead of in a random order
   bit in_order = 0;
+
+  // write response delay after the last beat, from b_delay_min to b_delay_max cycles when the
+  // latter is set, else up to lat_max
+  int b_delay_min = 0;
+  int b_delay_max = 0;
 
   // Pulse the zeroize command at random, per mille of cycles, or once from a test
   int zeroize_permille = 0;
@@ -431,7 +442,8 @@ module tb_isk_dma #(
             automatic bresp_t b;
             b.id   = awq[0].beat;
             b.resp = w_resp;
-            b.due  = cycle + $urandom_range(lat_max);
+            b.due  = cycle + ((b_delay_max != 0) ? $urandom_range(b_delay_max, b_delay_min) :
+                $urandom_range(lat_max));
             b.addr = awq[0].addr;
             bq[b.id].push_back(b);
             w_resp = 0;
@@ -457,6 +469,65 @@ module tb_isk_dma #(
           bresp <= bq[id][0].resp;
         end
       end
+    end
+  end
+
+  // Count the writes in flight, from AW to B, and fail an AW taken while 4 are in flight
+  int writes_out = 0;
+  int writes_peak = 0;
+  int aw_to_limit = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      writes_out <= 0;
+    end else begin
+      if (awvalid && awready) begin
+        if (writes_out >= 4) fail($sformatf("AW id %0d taken with %0d writes in flight", awid,
+                                            writes_out));
+        if (writes_out == 3) aw_to_limit++;
+      end
+      writes_out <= writes_out + int'(awvalid && awready) - int'(bvalid && bready);
+      if (writes_out > writes_peak) writes_peak = writes_out;
+    end
+  end
+
+  // Change the AXI inputs that carry no transfer (a ready beside a low valid, the payload beside
+  // a low valid) in the low half of every clock, and fail on any AXI output that follows them
+  // before the next edge. A private generator leaves the test's random sequence unchanged.
+  bit [31:0] probe_state = 32'h2545_f491;
+  int probes = 0;
+  int probe_fails = 0;
+
+  function automatic bit [31:0] probe_next();
+    probe_state ^= probe_state << 13;
+    probe_state ^= probe_state >> 17;
+    probe_state ^= probe_state << 5;
+    return probe_state;
+  endfunction
+
+  always @(clk) begin
+    {probe_bid, probe_bresp, probe_rid, probe_rresp, probe_rlast} <= '0;
+    probe_rdata <= '0;
+    {probe_awready, probe_wready, probe_arready} <= '0;
+    if (!clk && rst_n) begin
+      if (!bvalid) {probe_bid, probe_bresp} <= 6'(probe_next());
+      if (!rvalid) begin
+        {probe_rid, probe_rresp, probe_rlast} <= 7'(probe_next());
+        probe_rdata <= {probe_next(), probe_next(), probe_next(), probe_next()};
+      end
+      if (!awvalid) probe_awready <= probe_next() % 2;
+      if (!wvalid) probe_wready <= probe_next() % 2;
+      if (!arvalid) probe_arready <= probe_next() % 2;
+      probes++;
+    end
+  end
+
+  always @(bready, rready, awvalid, awid, awaddr, awlen, wvalid, wdata, wstrb, wlast, arvalid, arid,
+           araddr, arlen) begin
+    if (!clk && rst_n) begin
+      probe_fails++;
+      fail($sformatf("AXI output moved in the low clock phase: bready %0d rready %0d awvalid %0d",
+                     bready, rready, awvalid));
     end
   end
 
@@ -1775,6 +1846,38 @@ module tb_isk_dma #(
     end
   endtask
 
+  // Element stores, completion records and long stores side by side, some across a 4 KB page,
+  // with write responses 60 to 260 cycles after the last beat
+  task automatic test_write_limit();
+    int limit_before = aw_to_limit;
+    $display("[%0d] write limit: stores, records and long stores, responses 60 to 260 cycles late",
+             cycle);
+    b_delay_min = 60;
+    b_delay_max = 260;
+    writes_peak = 0;
+    fork
+      for (int i = 0; i < 16; i++) begin
+        longint unsigned r = next_region() + ((i % 2) ? 4096 - $urandom_range(1, 600) :
+            $urandom_range(4095));
+        issue_long_store(r, $urandom_range(3), $urandom_range(1025, 4096), "limit");
+      end
+      for (int i = 0; i < 40; i++) begin
+        longint unsigned r = next_region() + ((i % 3) ? $urandom_range(8191) :
+            4096 - $urandom_range(1, 60));
+        issue_store(r, $urandom_range(3), 160 + $urandom_range(361), $urandom_range(1), "limit");
+      end
+      for (int i = 0; i < 40; i++) do_cpl(next_region() + 16 * $urandom_range(255));
+    join
+    wait_idle();
+    b_delay_min = 0;
+    b_delay_max = 0;
+    $display("[%0d] write limit: at most %0d writes in flight, %0d AWs raised them to 4", cycle,
+             writes_peak, aw_to_limit - limit_before);
+    if (writes_peak != 4 || aw_to_limit == limit_before)
+      fail($sformatf("write limit: peak of %0d writes in flight, expected 4", writes_peak));
+    else passed++;
+  endtask
+
   task automatic finish();
     $display("failing transfers reported: %0d reads, %0d writes", rd_reports, wr_reports);
     if (rd_expect.size() != 0 || wr_expect.size() != 0)
@@ -1784,6 +1887,10 @@ module tb_isk_dma #(
            wr_expect.size()
            ));
     if (rd_reports == 0 || wr_reports == 0) fail("no failing read or write was reported");
+    $display("AXI inputs changed in %0d low clock phases, %0d outputs followed", probes,
+             probe_fails);
+    if (probes == 0) fail("no AXI input changed in a low clock phase");
+    else if (probe_fails == 0) passed++;
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "isk_dma unit test failed");
     $finish;
@@ -1835,6 +1942,7 @@ module tb_isk_dma #(
       test_le_store();
       test_le_bus_errors();
       test_random(400);
+      test_write_limit();
       $display("[%0d] profile %0d: %0d passed, %0d failed", cycle, p, passed, failed);
     end
     test_idle_restart();
