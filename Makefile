@@ -86,7 +86,8 @@ lint-%:
 	$(SLANG) -q -f rtl/isk_$*.f --top $(TOP_$*)
 	@echo "lint-$*: 1 passed, 0 failed"
 
-# Elaborate every build in Yosys and reject latches, loops and bad nets
+# Elaborate every build in Yosys and reject latches, loops, bad nets and combinational paths from an
+# input port other than clk and rst_n to an output port
 elab: pool
 	@dv/test_summary.sh $(BUILD)/logs/elab $(addprefix elab-,$(BUILDS))
 
@@ -96,7 +97,7 @@ elab-%:
 	$(YOSYS) -q -l $(BUILD)/elab/isk_$*.log -p "read_slang -f rtl/isk_$*.f --top $(TOP_$*); \
 		hierarchy -check -top $(TOP_$*); proc; flatten; opt_clean; \
 		select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-		check -assert -noinit"
+		check -assert -noinit; opt; tcl syn/isk_port_paths.tcl $(TOP_$*)"
 	@echo "elab: build $* has no latch, loop, undriven or multiply driven net"
 	@echo "elab-$*: 1 passed, 0 failed"
 
