@@ -97,7 +97,7 @@ elab-%:
 	$(YOSYS) -q -l $(BUILD)/elab/isk_$*.log -p "read_slang -f rtl/isk_$*.f --top $(TOP_$*); \
 		hierarchy -check -top $(TOP_$*); proc; flatten; opt_clean; \
 		select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-		check -assert -noinit; opt; tcl syn/isk_port_paths.tcl $(TOP_$*)"
+		check -assert -noinit; opt_expr; opt_clean; tcl syn/isk_port_paths.tcl $(TOP_$*)"
 	@echo "elab: build $* has no latch, loop, undriven or multiply driven net"
 	@echo "elab-$*: 1 passed, 0 failed"
 

@@ -1,6 +1,7 @@
 # Combinational paths between top ports
 #
-# Runs inside yosys on the flattened top after proc and opt, with the top's name as its argument:
+# Runs inside yosys on the flattened top after proc and constant folding, with the top's name as
+# its argument:
 #   tcl syn/isk_port_paths.tcl isk_top_v
 
 set top [lindex $argv 0]
