@@ -405,9 +405,12 @@ and 1 failed. ``cover_aux`` stays a listed unreachable cover, so
 ``make formal-seq`` is not part of ``make formal``.
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
-the tree and runs the one test that the row names. The table holds 92 rows,
-M01 to M98 less M14, whose line ``rtl/`` does not contain, and five whose
-copies slang rejects. On ``rtl/`` tree e3a6b531 the 82 rows up to M88 ran.
+the tree and runs the one test that the row names. The table holds 90 rows,
+M01 to M98 less M14, M21 and M97, whose lines ``rtl/`` no longer contains,
+and five whose copies slang rejects. M21 faulted the pulse register of the
+ring index clear and M97 the long store engine's own write count, and both
+registers are gone, because the register commands now act in the write's
+cycle and the master keeps one count of its writes. On ``rtl/`` tree e3a6b531 the 82 rows up to M88 ran.
 Of these, 67 are killed and 13 are proved equivalent in ``dv/eqy`` (listed
 in ``dv/mutants/equivalent.txt``). M57 and M86 survive and are waived with
 their reasons in ``dv/mutants/waivers.txt``, so no mutant survives without a

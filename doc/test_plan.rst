@@ -1475,7 +1475,7 @@ Catching test                      Runs
 =================================  ============================================
 
 A unit test row of the DMA engine runs with ``+cycle_limit=2000000``. Each
-build of the DMA test takes under 350,000 cycles, so a copy that hangs trips the
+build of the DMA test takes under 400,000 cycles, so a copy that hangs trips the
 testbench's watchdog at two million cycles instead of at 160 million, and the
 watchdog is still a kill.
 

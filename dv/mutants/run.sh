@@ -172,7 +172,7 @@ lines = open(p).read().split("\n"); lines[n - 1] = t; open(p, "w").write("\n".jo
       verdict="build error (not a kill)"
     fi
   else
-    # Each build of the DMA test takes under 350,000 cycles, so a hang trips its watchdog at two million
+    # Each build of the DMA test takes under 400,000 cycles, so a hang trips its watchdog at two million
     timeout 1200 make -C "$dir" --no-print-directory BUILD=build POOL_PHASES= CCACHE_DIR="$build/ccache" SEQ_COMPILE_LOCK="$build/seq-compile.lock" \
       DMA_ARGS=+cycle_limit=2000000 "$test" >"$log" 2>&1
     code=$?
