@@ -62,7 +62,7 @@ module isk_key_chk (
 
   // Refuse key words in reset and while the walker runs
   a_key_ready_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_key_ready);
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !s_key_ready);
   a_key_ready_walk :
   assert property (key_busy |-> !s_key_ready);
   a_busy_after_reset :
