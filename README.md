@@ -111,7 +111,7 @@ says which run covers each command, status and error path. Set `BUILD` to use an
 | Target | What it does | Typical time | In CI |
 | --- | --- | --- | --- |
 | `make lint` | Verilator -Wall and slang on each build, and slang on each gate-level unit's file list alone (`lint-gate-lists`) | under a minute | yes |
-| `make elab` | Yosys elaboration of each build, failing on latches, combinational loops and undriven or multiply driven nets | under a minute | yes |
+| `make elab` | Yosys elaboration of each build, failing on latches, combinational loops, undriven or multiply driven nets, and any input port other than `clk` and `rst_n` that reaches an output port through logic alone (`syn/isk_port_paths.tcl`) | about two minutes | yes |
 | `make test` | every unit test, the per-change top-level runs of both builds up to 256 bits (among them the E and M forms and ED_VERIFY), MODEXPs of 1 to 16 words with full-length exponents, and `ct-short`; `doc/test_plan.rst` lists the runs that moved to the long lists so that the test command fits two cores | see the measured results | yes |
 | `make formal` | `formal-arb`, `formal-issue`, `formal-ring`, `formal-mmul` and the equivalence proofs of the surviving mutants among the rows that `make mutants` runs | about 5 minutes | yes |
 | `make test-top-seeds SEEDS=...`, `make test-top-seeds-f SEEDS=...` | the random mix of build V, or the keyed random mix of build F, once on each seed given | about 2 to 4 minutes per seed | no |
