@@ -105,12 +105,21 @@ test-dma       loads and stores of every length and alignment, digests,
                and loads with ``EXACT`` one and two bytes either side of
                the exact length on either modulus, the Ed25519 operands
                among them, are checked against the testbench's own byte
-               model
+               model. Long stores, element stores and completion records
+               run side by side with every write response 60 to 260 cycles
+               late, and no AW may be taken while 4 writes are
+               outstanding. While the clock is low, inputs that carry no
+               transfer are changed, and no AXI output may move before the
+               next edge
 test-ring      ring order and exactly-once completion, the CTX_LOAD fence,
                aborts with slow descriptor reads, priority and weights,
                descriptor and completion errors, the error record of every
                completion; the start port's fields, cofactor byte included,
-               match the descriptor
+               match the descriptor. ``FETCH`` must equal the count of
+               granted descriptors in every cycle, and a stop or abort 2 to
+               9 cycles after a ring is enabled must end the grants after
+               its own cycle, with at most two descriptors accepted after
+               the ``FETCH`` read at its edge
 test-regs      reset values, access semantics, clamps, interrupts,
                coalescing by count, timeout and both, an acknowledgement
                racing a completion, settings changed while pending, the
@@ -126,7 +135,20 @@ test-regs      reset values, access semantics, clamps, interrupts,
                acknowledgement, of every ERR register after a POP and of
                ``ERR_STATUS`` after a CLEAR are accepted at the edge that
                takes the write, at the next edge (both must return the value
-               before the write) and at the second edge (the value after it)
+               before the write) and at the second edge (the value after it).
+               Every command to the ring, context and key units must be high
+               in the cycle that begins at the edge that takes its write, and
+               ``CTRL``, ``STATUS``, ``FETCH``, ``COMP``, ``CTX_STATE``,
+               ``KEY_VALID`` and ``KEY_STATUS`` must show it from the second
+               edge
+test-key       the key store alone: messages, KLD, KST, SCRUB and zeroize,
+               with a zeroize pulse swept against the header of a message
+               (8 cycles before to 4 after), against its last word (6
+               before to 4 after) and against a commit that waits for a
+               SCRUB. Only a message written wholly after the pulse may be
+               kept, ``s_key_ready`` must stay low from the cycle after the
+               pulse until the walker ends, and no valid bit may be set
+               while the walker is pending
 test-ucode     the microcode on an instruction-level model: the assembler's
                syntax for forms, LE and EXACT loads and stores, FORMCHK, HN,
                HASSE and the form branches, the entry table's form masks
