@@ -217,6 +217,9 @@ package isk_regs_model_pkg;
     // next acknowledgement that acts in a known cycle
     bit pending_unsure[Rings];
 
+    // Cycle in which the last acknowledgement of CPL acted
+    longint ack_cycle[Rings];
+
     // Effects of the s_axil writes that act in the current cycle
     bit [2:0] clear_bits[Rings];
     bit coal_written[Rings];
@@ -316,6 +319,7 @@ package isk_regs_model_pkg;
         window_enable[r] = 0;
         window_coal[r] = 0;
         pending_unsure[r] = 0;
+        ack_cycle[r] = -10;
       end
       window_tick = 0;
       view_cycle = -10;
@@ -527,7 +531,9 @@ package isk_regs_model_pkg;
             bits[1] = newest[r].cpl_err;
             bits[2] = newest[r].err;
             for (int c = 1; c <= Lag; c++) begin
-              bits[0] = level_merge(bits[0], history[c][r].cpl);
+              // Leave out the cycles before an acknowledgement that shows by now, since CPL is set in
+              // the cycle after its completion counts and cleared in the acknowledgement's own cycle
+              if (before_write || now - 1 - c >= ack_cycle[r]) bits[0] = level_merge(bits[0], history[c][r].cpl);
               bits[1] = level_merge(bits[1], history[c][r].cpl_err);
               bits[2] = level_merge(bits[2], history[c][r].err);
             end
@@ -829,6 +835,7 @@ package isk_regs_model_pkg;
         level_t cpl_before;
         if (clear_bits[r][0]) begin
           acks[r]++;
+          ack_cycle[r] = now;
           state[r].cpl = Low;
           state[r].pending = 0;
           timer_on[r] = 0;
