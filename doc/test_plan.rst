@@ -785,7 +785,9 @@ takes its address. A read taken at the edge after a write acted still
 returns the registers as they were before that write, with the completions
 counted in the write's cycle, and the model checks it against that value
 unless the write was held. ``irq`` and the ``IRQ`` bits may follow a change
-of their cause by up to 2 cycles. The timer sets ``CPL`` between ``TIMEOUT`` x
+of their cause by up to 2 cycles, except that a read of ``IRQ`` taken at the
+second edge after an acknowledgement acts must show ``CPL`` clear unless a
+completion has set it again. The timer sets ``CPL`` between ``TIMEOUT`` x
 (``COAL_TICK`` + 1) and (``TIMEOUT`` + 1) x (``COAL_TICK`` + 1) cycles after
 the completion that started it, widened to the shortest and longest tick
 when ``COAL_TICK`` changes while the timer runs. A ``COAL`` write may govern
@@ -864,6 +866,28 @@ reset_busy         reset with 6 records in the log, a timer running and jobs
                    first cycle after reset, the first-cycle ID read and
                    ``IRQ_EN`` write, every coalescing register at its reset
                    value, then traffic on the reset settings
+cmd_write_timing   command writes read at the first edge after the edge that
+                   takes them (the value before the write) and at the second
+                   (the value after it): ``CTX_INVAL`` of idle VALID contexts
+                   with ``CTX_STATE``; ``CTRL`` clearing and setting
+                   ``ENABLE`` of an idle ring with ``STATUS`` and ``CTRL``;
+                   ``ABORT`` of an idle running ring, written with and
+                   without ``ENABLE``, which must clear ``ENABLE``; accepted
+                   ``SIZE`` writes with ``FETCH``, ``COMP`` and ``PROD``;
+                   then the plain registers ``PROD``, ``LONG_LIMIT``, ``IRQ``
+                   (``CPL`` acknowledged) and ``ERR_CTRL`` (``POP``) the same
+                   way
+stop_fetch_race    six FINVs on secp160r1 on a fresh ring of 64 entries with
+                   an in-flight limit of 16, a ``PROD`` write taken at edge p
+                   and, at each edge p + 2 to p + 9, a ``CTRL`` write that
+                   clears ``ENABLE`` (eight cases) or writes ``ABORT`` with
+                   ``ENABLE`` (eight cases) taken with a read of ``FETCH`` at
+                   the same edge; once the ring has stopped, at most 2 more
+                   descriptors may have been read on m_axi than that read
+                   returned, ``FETCH``, ``COMP`` and the records must match
+                   the descriptors read, every one completes OK after a
+                   disable and ABORTED (or OK) after an abort, no other
+                   record is written and ``ENABLE`` reads 0
 =================  ============================================================
 
 The saturation of the lost count at 65,535 is tested in ``test-regs`` alone,
@@ -1632,6 +1656,24 @@ Test                  What it checks
                       kept), then with SIGN, ECDH and KEYGEN in flight: each
                       completes OK with the old key or KEY_EMPTY, and only a
                       KEYGEN that completed OK may leave its slot valid
+``key_zeroize_race``  ``KEY_CTRL.CLEAR`` after a dropped message and ``ZEROIZE``
+                      with four slots loaded, each read at the first edge
+                      after the edge e that takes the write (``KEY_STATUS``
+                      and ``KEY_VALID`` before the write, ``BUSY`` clear) and
+                      at the second (fields cleared, ``KEY_VALID`` 0,
+                      ``BUSY`` set); then ``ZEROIZE`` with a secp160r1 key for
+                      slot 6 on ``s_key`` and a key in slot 7, driven cycle
+                      by cycle: messages whose words go back to back from
+                      a header offered in cycle e - 1, e, e + 1 or e + 2,
+                      and messages whose last word is aimed at edge e - 4 to
+                      e + 2 after the rest was taken 40 cycles earlier. A message whose last word is taken
+                      at edge e + 1 or earlier, or whose header is taken at
+                      edge e or earlier, must leave slot 6 empty; one whose
+                      header is taken at edge e + 2 or later must be kept; a
+                      header taken at edge e + 1 may go either way. Slot 7 is
+                      erased, ``KEY_STATUS`` has no record, and a SIGN with
+                      slot 6 completes OK with a kept key and KEY_EMPTY
+                      otherwise
 ``key_reset``         reset in the middle of a message and of keyed traffic,
                       then a ``KEY_STATUS`` read, an ``s_key`` message and
                       ``s_rng`` words offered from the first cycles after

@@ -1846,9 +1846,200 @@ package isk_tests_f_pkg;
                        env.jobs_checked - checked_before, value[12:8]));
     endtask
 
+    // Wait until KEY_VALID shows every key the model holds, so that no commit is still running
+    task settle_key_store(string what);
+      bit [31:0] value;
+      bit [31:0] want = 32'(isk_model_key_valid_mask());
+      longint start = env.cycle();
+      do env.axil.read(RegKeyValid, value); while ((value & want) != want && env.cycle() - start < 400);
+      if ((value & want) != want) fail($sformatf("%s: KEY_VALID %h, expected %h", what, value, want));
+      repeat (4) @(posedge axi_vif.clk);
+    endtask
+
+    // Offer the words of one message on s_key from the cycles in offer (relative to the cycle that begins
+    // at edge E), each no earlier than the edge after its predecessor was taken, and a ZEROIZE write in
+    // cycle E - 1. Returns the edges, relative to E, that took each word and the write.
+    task drive_zeroize_race(bit [63:0] words[$], bit lasts[$], int offer[$], ref int taken[$],
+                            output int write_edge, output bit done);
+      virtual isk_stream_if key_vif = env.keys.vif;
+      bit aw_done = 0;
+      bit w_done = 0;
+      int responses = 0;
+      int next = 0;
+      int now = offer[0] < -2 ? offer[0] : -2;
+      taken.delete();
+      write_edge = 1 << 30;
+      env.axil.lock.get();
+      axil_vif.bready <= 1;
+      @(posedge axi_vif.clk);
+      while ((next < words.size() || write_edge == 1 << 30 || responses == 0) && now < 4000) begin
+        // Drive cycle now
+        if (now == -1) begin
+          axil_vif.awaddr  <= RegKeyCtrl;
+          axil_vif.wdata   <= 32'h1;
+          axil_vif.wstrb   <= 4'hF;
+          axil_vif.awvalid <= 1;
+          axil_vif.wvalid  <= 1;
+        end
+        if (next < words.size() && now >= offer[next]) begin
+          key_vif.data  <= words[next];
+          key_vif.last  <= lasts[next];
+          key_vif.valid <= 1;
+        end else begin
+          key_vif.valid <= 0;
+          key_vif.last  <= 0;
+        end
+
+        // Sample the edge that ends it
+        @(posedge axi_vif.clk);
+        now++;
+        if (key_vif.valid && key_vif.ready && key_vif.rst_n) begin
+          taken.push_back(now);
+          next++;
+        end
+        if (axil_vif.awvalid && axil_vif.awready) begin
+          aw_done = 1;
+          axil_vif.awvalid <= 0;
+        end
+        if (axil_vif.wvalid && axil_vif.wready) begin
+          w_done = 1;
+          axil_vif.wvalid <= 0;
+        end
+        if (aw_done && w_done && write_edge == 1 << 30) write_edge = now;
+        if (axil_vif.bvalid && axil_vif.bready) responses++;
+      end
+      key_vif.valid <= 0;
+      key_vif.last <= 0;
+      axil_vif.bready <= 0;
+      env.axil.lock.put();
+      done = next == words.size() && write_edge != 1 << 30 && responses == 1;
+    endtask
+
+    // One ZEROIZE write with a message for slot 6 on s_key and a key in slot 7, then KEY_VALID, KEY_STATUS
+    // and a SIGN with slot 6. The outcome follows from the edges that took the header and the last word,
+    // relative to edge e that took the write:
+    //   last word taken at e + 1 or earlier  the slot ends empty (written before the command, or its
+    //                                        last word shares cycle e with the command)
+    //   header taken at e or earlier         the slot ends empty (the message was in progress)
+    //   header taken at e + 1                either outcome (the header shares cycle e with the command,
+    //                                        and whether the message was then in progress is left open)
+    //   header taken at e + 2 or later       the message is kept (written wholly after the command)
+    // No case leaves a KEY_STATUS record.
+    task zeroize_race(int curve, int offer[$], string what, output int last_edge);
+      bit [63:0] words[$];
+      bit lasts[$];
+      int taken[$];
+      int slot_field;
+      int write_edge;
+      int header;
+      int last;
+      bit done;
+      bit [31:0] valid;
+      bit [31:0] status;
+      string key_hex = isk_model_gen_key(curve, KeyRandom);
+      string outcome;
+      int want;
+      isk_job job;
+      load_key(7, isk_model_gen_key(curve, KeyRandom));
+      settle_key_store(what);
+      env.keys.build(6, key_hex, MsgGood, words, lasts, slot_field);
+      env.leaks.add_key(key_hex);
+      drive_zeroize_race(words, lasts, offer, taken, write_edge, done);
+      isk_model_key_clear();
+      last_edge = 1 << 30;
+      if (!done) begin
+        fail($sformatf("%s: %0d of %0d words taken, write taken at %0d", what, taken.size(), words.size(),
+                       write_edge));
+        return;
+      end
+      header = taken[0] - write_edge;
+      last = taken[$] - write_edge;
+      last_edge = last;
+      wait_walker(what);
+      env.axil.read(RegKeyValid, valid);
+      env.axil.read(RegKeyStatus, status);
+      if (last <= 1) want = 0;
+      else if (header <= 0) want = 0;
+      else if (header == 1) want = -1;
+      else want = 1;
+      outcome = "either";
+      if (want == 0) outcome = "empty";
+      if (want == 1) outcome = "kept";
+      $display("  %s: write at e = %0d, header at e + %0d, last word at e + %0d; slot 6 valid %0d, expected %s",
+               what, write_edge, header, last, valid[6], outcome);
+      if (valid[6] && want == 0) fail($sformatf("%s: slot 6 valid after ZEROIZE, expected empty", what));
+      if (!valid[6] && want == 1)
+        fail($sformatf("%s: message begun after ZEROIZE lost, slot 6 empty", what));
+      if ((valid & ~32'h40) != 0) fail($sformatf("%s: KEY_VALID %h after ZEROIZE", what, valid));
+      if ((status & 32'h00FF_FF73) != 0)
+        fail($sformatf("%s: KEY_STATUS %h, expected no record and BUSY clear", what, status));
+
+      // Tell the model what the slot holds, and let a SIGN show it
+      if (valid[6] && want != 0) void'(isk_model_key_set(6, key_hex));
+      job = keyed_job(curve, OpSign, 0, 6, GenValid, 20);
+      run_single(0, job);
+      expect_status(job, valid[6] && want != 0 ? StOk : StKeyEmpty, $sformatf("%s, SIGN with slot 6", what));
+    endtask
+
+    // Command writes of KEY_CTRL read at the first and second edge, then ZEROIZE against s_key messages
+    // that end or begin around it
+    task test_key_zeroize_race();
+      int curve = named("secp160r1");
+      int last_edge;
+      int hits = 0;
+      int offer[$];
+      require_full();
+      env.setup_ring(0, 16, 0, 1, 16);
+      env.load_curve(0, 0, curve);
+      wait_walker("after reset");
+
+      $display("KEY_CTRL.CLEAR after a dropped message, KEY_STATUS read at the first and second edge");
+      for (int edge_after = 1; edge_after <= 2; edge_after++) begin
+        int slot_field;
+        bit [31:0] old_value;
+        env.load_key(4, isk_model_gen_key(curve, KeyRandom), MsgSlot, slot_field);
+        repeat (8) @(posedge axi_vif.clk);
+        expect_key_status(1, MsgSlot, 1, slot_field, "KEY_STATUS after a dropped message");
+        old_value = {8'd0, 8'(slot_field), 8'd1, 1'b0, 3'(MsgSlot), 4'b0010};
+        expect_after_write("KEY_CTRL.CLEAR, KEY_STATUS", RegKeyCtrl, 32'h2, RegKeyStatus, edge_after,
+                           edge_after == 1 ? old_value : 32'h0, 32'h00FF_FF72);
+      end
+
+      $display("KEY_CTRL.ZEROIZE with keys loaded, KEY_VALID and KEY_STATUS read at the first and second edge");
+      for (int edge_after = 1; edge_after <= 2; edge_after++) begin
+        bit [31:0] old_value;
+        for (int slot = 0; slot < 4; slot++) load_key(slot, isk_model_gen_key(curve, KeyRandom));
+        settle_key_store("keys loaded before ZEROIZE");
+        old_value = 32'(isk_model_key_valid_mask());
+        expect_after_write("KEY_CTRL.ZEROIZE, KEY_VALID", RegKeyCtrl, 32'h1, RegKeyValid, edge_after,
+                           edge_after == 1 ? old_value : 32'h0, 32'hFFFF_FFFF);
+        isk_model_key_clear();
+        wait_walker("after ZEROIZE");
+        expect_after_write("KEY_CTRL.ZEROIZE, KEY_STATUS.BUSY", RegKeyCtrl, 32'h1, RegKeyStatus, edge_after,
+                           edge_after == 1 ? 32'h0 : 32'h1, 32'h1);
+        wait_walker("after ZEROIZE");
+      end
+
+      $display("ZEROIZE at edge e, a three-word key for slot 6 offered from cycle e + k");
+      for (int k = -1; k <= 2; k++) begin
+        offer.delete();
+        for (int i = 0; i < 4; i++) offer.push_back(k + i);
+        zeroize_race(curve, offer, $sformatf("header offered from cycle e + %0d", k), last_edge);
+      end
+
+      $display("ZEROIZE at edge e, the last word of a three-word key for slot 6 aimed at edge e + d");
+      for (int d = -4; d <= 2; d++) begin
+        offer = '{-40, -39, -38, d - 1};
+        zeroize_race(curve, offer, $sformatf("last word aimed at edge e + %0d", d), last_edge);
+        if (last_edge == d) hits++;
+        else if (d <= 0) fail($sformatf("last word aimed at edge e + %0d taken at e + %0d", d, last_edge));
+      end
+      $display("%0d of 7 last words taken at the edge aimed at", hits);
+    endtask
+
     function longint cycle_budget(string name);
       case (name)
-        "key_slots", "key_zeroize", "key_reset", "key_errors": return 20_000_000;
+        "key_slots", "key_zeroize", "key_reset", "key_errors", "key_zeroize_race": return 20_000_000;
         "rng_pause", "rng_abort", "keyed_random", "pmul_even": return 40_000_000;
         "keyed": return 400_000_000;
         "sign_redraw", "blind_even", "keyed_operands", "ecdh_even_order", "kill_entropy": return 20_000_000;
@@ -1864,6 +2055,7 @@ package isk_tests_f_pkg;
         "key_zeroize": test_key_zeroize();
         "key_reset": test_key_reset();
         "key_errors": test_key_errors();
+        "key_zeroize_race": test_key_zeroize_race();
         "rng_pause": test_rng_pause();
         "rng_abort": test_rng_abort();
         "pmul_even": test_pmul_even();

@@ -565,11 +565,19 @@ package isk_tests_regs_pkg;
     // after the edge that takes the write (0: the same edge), and leave the read data to the model
     task write_read_edge(bit [11:0] waddr, bit [31:0] data, bit [3:0] strb, bit [11:0] raddr,
                          int edge_after, output bit on_time);
+      bit [31:0] value;
+      write_read_value(waddr, data, strb, raddr, edge_after, value, on_time);
+    endtask
+
+    // The same, returning the read data; edges are counted here rather than by the bus model
+    task write_read_value(bit [11:0] waddr, bit [31:0] data, bit [3:0] strb, bit [11:0] raddr,
+                          int edge_after, output bit [31:0] value, output bit on_time);
       bit aw_done = 0;
       bit w_done = 0;
       bit ar_done = 0;
-      longint taken = -1;
-      longint accepted = -1;
+      int edges = 0;
+      int taken = -1;
+      int accepted = -1;
       env.axil.lock.get();
       axil_vif.awaddr  <= waddr;
       axil_vif.awvalid <= 1;
@@ -580,6 +588,7 @@ package isk_tests_regs_pkg;
       if (edge_after == 0) axil_vif.arvalid <= 1;
       while (!(aw_done && w_done && ar_done)) begin
         @(posedge axi_vif.clk);
+        edges++;
         if (axil_vif.awvalid && axil_vif.awready) begin
           aw_done = 1;
           axil_vif.awvalid <= 0;
@@ -590,18 +599,33 @@ package isk_tests_regs_pkg;
         end
         if (axil_vif.arvalid && axil_vif.arready) begin
           ar_done  = 1;
-          accepted = env.cycle();
+          accepted = edges;
           axil_vif.arvalid <= 0;
         end
-        if (aw_done && w_done && taken < 0) taken = env.cycle();
-        if (taken >= 0 && !ar_done && env.cycle() == taken + edge_after - 1) axil_vif.arvalid <= 1;
+        if (aw_done && w_done && taken < 0) taken = edges;
+        if (taken >= 0 && !ar_done && edges == taken + edge_after - 1) axil_vif.arvalid <= 1;
       end
       axil_vif.rready <= 1;
       do @(posedge axi_vif.clk); while (!axil_vif.rvalid);
+      value = axil_vif.rdata;
       axil_vif.rready <= 0;
       take_response();
       env.axil.lock.put();
       on_time = taken >= 0 && accepted == taken + edge_after;
+    endtask
+
+    // Write, read at edge e + edge_after where edge e took the write, and compare under a mask
+    task expect_after_write(string what, bit [11:0] waddr, bit [31:0] data, bit [11:0] raddr,
+                            int edge_after, bit [31:0] want, bit [31:0] mask);
+      bit [31:0] value;
+      bit on_time;
+      write_read_value(waddr, data, 4'hF, raddr, edge_after, value, on_time);
+      $display("  %s: write %h of %h, read of %h at edge e + %0d returned %h, expected %h under mask %h", what,
+               waddr, data, raddr, edge_after, value, want, mask);
+      if (!on_time) fail($sformatf("%s: read not taken at edge e + %0d", what, edge_after));
+      else if ((value & mask) != (want & mask))
+        fail($sformatf("%s: read %h at edge e + %0d, expected %h under mask %h", what, value, edge_after, want,
+                       mask));
     endtask
 
     // Write settings and read them back at the write's edge and the two after it while traffic runs
@@ -1113,11 +1137,299 @@ package isk_tests_regs_pkg;
       require(model.count_sets[3] + model.count_sets[5] >= 4, "fewer than 4 CPL sets after reset");
     endtask
 
+    // Stop ring r after jobs quick jobs, write SIZE and read one index register at edge e + edge_after,
+    // which returns the index before the write at the first edge and zero from the second
+    task size_clear(int r, int jobs, bit [11:0] offset, string name, int edge_after);
+      isk_ring ring = env.rings[r];
+      env.set_ctrl(r, 1);
+      submit_quick(r, jobs);
+      env.set_ctrl(r, 0);
+      expect_after_write($sformatf("SIZE written after %0d jobs, %s", jobs, name), ring.reg_addr(RingSize),
+                         32'(ring.size), ring.reg_addr(offset), edge_after, edge_after == 1 ? 32'(ring.prod) : 32'h0,
+                         32'h1FFF);
+      ring.prod = 0;
+      ring.comp = 0;
+    endtask
+
+    // Command writes and plain register writes, each read at the first and at the second edge after the
+    // edge that takes the write
+    task test_cmd_write_timing();
+      int r = $urandom_range(Rings - 1);
+      isk_ring ring = env.rings[r];
+      int curve = named("secp160r1");
+      bit [11:0] ctrl = ring.reg_addr(RingCtrl);
+      bit [11:0] status = ring.reg_addr(RingStatus);
+      bit [11:0] prod = ring.reg_addr(RingProd);
+      bit [11:0] irq = ring.reg_addr(RingIrq);
+      bit [31:0] ctrl_on = 32'h0000_F001;
+      bit [31:0] ctrl_off = 32'h0000_F000;
+      bit [31:0] ctrl_mask = 32'h0000_FF33;
+      bit [31:0] status_mask = 32'h0000_1F03;
+      env.setup_ring(r, 16, 0, 1, 16);
+      $display("ring %0d: loading secp160r1 into contexts 1 and 2", r);
+      env.load_curve(r, 1, curve);
+      env.load_curve(r, 2, curve);
+
+      $display("CTX_INVAL of idle VALID contexts");
+      expect_after_write("CTX_INVAL of context 1, CTX_STATE", RegCtxInval, 32'h2, RegCtxState, 1, 32'h28, 32'h3C);
+      expect_after_write("CTX_INVAL of context 2, CTX_STATE", RegCtxInval, 32'h4, RegCtxState, 2, 32'h0, 32'h3C);
+      env.ctx_handle[1] = -1;
+      env.ctx_handle[2] = -1;
+
+      $display("ring %0d: CTRL clearing and setting ENABLE of an idle ring", r);
+      expect_after_write("ENABLE cleared, STATUS", ctrl, ctrl_off, status, 1, 32'h1, status_mask);
+      expect_after_write("ENABLE set, STATUS", ctrl, ctrl_on, status, 1, 32'h0, status_mask);
+      expect_after_write("ENABLE cleared, STATUS", ctrl, ctrl_off, status, 2, 32'h0, status_mask);
+      expect_after_write("ENABLE set, STATUS", ctrl, ctrl_on, status, 2, 32'h1, status_mask);
+      expect_after_write("ENABLE cleared, CTRL", ctrl, ctrl_off, ctrl, 1, ctrl_on, ctrl_mask);
+      expect_after_write("ENABLE set, CTRL", ctrl, ctrl_on, ctrl, 1, ctrl_off, ctrl_mask);
+      expect_after_write("ENABLE cleared, CTRL", ctrl, ctrl_off, ctrl, 2, ctrl_off, ctrl_mask);
+      expect_after_write("ENABLE set, CTRL", ctrl, ctrl_on, ctrl, 2, ctrl_on, ctrl_mask);
+
+      // The abort clears ENABLE even when the write sets it
+      $display("ring %0d: ABORT of an idle running ring", r);
+      expect_after_write("ABORT with ENABLE written, CTRL", ctrl, ctrl_on | 32'h2, ctrl, 1, ctrl_on, ctrl_mask);
+      env.axil.write(ctrl, ctrl_on);
+      expect_after_write("ABORT with ENABLE written, CTRL", ctrl, ctrl_on | 32'h2, ctrl, 2, ctrl_off, ctrl_mask);
+      env.axil.write(ctrl, ctrl_on);
+      expect_after_write("ABORT with ENABLE written, STATUS", ctrl, ctrl_on | 32'h2, status, 2, 32'h0,
+                         status_mask);
+      env.axil.write(ctrl, ctrl_on);
+      expect_after_write("ABORT alone, CTRL", ctrl, ctrl_off | 32'h2, ctrl, 2, ctrl_off, ctrl_mask);
+
+      $display("ring %0d: accepted SIZE writes clear FETCH and COMP", r);
+      size_clear(r, 3, RingFetch, "FETCH", 1);
+      size_clear(r, 3, RingFetch, "FETCH", 2);
+      size_clear(r, 2, RingComp, "COMP", 1);
+      size_clear(r, 2, RingComp, "COMP", 2);
+      size_clear(r, 1, RingProd, "PROD", 2);
+
+      $display("ring %0d: plain registers PROD, LONG_LIMIT, IRQ and ERR_CTRL", r);
+      expect_after_write("PROD of a stopped ring", prod, 32'h3, prod, 1, 32'h0, 32'h1FFF);
+      expect_after_write("PROD of a stopped ring", prod, 32'h5, prod, 2, 32'h5, 32'h1FFF);
+      env.axil.write(ring.reg_addr(RingSize), 32'(ring.size));
+      expect_after_write("LONG_LIMIT", RegLongLimit, 32'h7, RegLongLimit, 1, 32'(LongLimitReset), 32'hF);
+      expect_after_write("LONG_LIMIT", RegLongLimit, 32'h9, RegLongLimit, 2, 32'h9, 32'hF);
+      env.axil.write(RegLongLimit, LongLimitReset);
+      env.set_ctrl(r, 1);
+      submit_quick(r, 1);
+      expect_after_write("IRQ CPL acknowledged", irq, IrqCpl, irq, 1, IrqCpl, IrqCpl);
+      submit_quick(r, 1);
+      expect_after_write("IRQ CPL acknowledged", irq, IrqCpl, irq, 2, 32'h0, IrqCpl);
+      env.mem.add_error(ring.sq_base, 64 * ring.size, RespSlverr, 1, 0);
+      desc_errors(r, 2);
+      env.drain(1 << r);
+      env.mem.clear_errors();
+      env.axil.expect_reg(RegErrStatus, 32'h2, "ERR_STATUS after two descriptor errors", 32'h1F);
+      expect_after_write("ERR_CTRL.POP, ERR_STATUS", RegErrCtrl, ErrPop, RegErrStatus, 1, 32'h2, 32'h1F);
+      expect_after_write("ERR_CTRL.POP, ERR_STATUS", RegErrCtrl, ErrPop, RegErrStatus, 2, 32'h0, 32'h1F);
+      model.expected[r].delete();
+    endtask
+
+    // Take a PROD write of ring r at edge p and then, at edge p + offset, a CTRL write of ctrl_value
+    // together with a read of FETCH. PROD's write response is taken as soon as it comes, so that the CTRL
+    // write acts in the cycle that begins at its own edge.
+    task race_stop(int r, bit [31:0] ctrl_value, int offset, output bit [31:0] fetch_read, output bit on_time);
+      isk_ring ring = env.rings[r];
+      bit aw_done = 0;
+      bit w_done = 0;
+      int edges = 0;
+      int responses = 0;
+      int prod_taken = -1;
+      int prod_response = -1;
+      int ctrl_taken = -1;
+      int fetch_taken = -1;
+      env.axil.lock.get();
+      axil_vif.awaddr  <= ring.reg_addr(RingProd);
+      axil_vif.wdata   <= 32'(ring.prod);
+      axil_vif.wstrb   <= 4'hF;
+      axil_vif.awvalid <= 1;
+      axil_vif.wvalid  <= 1;
+      axil_vif.bready  <= 1;
+      while ((ctrl_taken < 0 || fetch_taken < 0) && edges < 1000) begin
+        @(posedge axi_vif.clk);
+        edges++;
+        if (axil_vif.bvalid && axil_vif.bready) begin
+          responses++;
+          if (responses == 1) prod_response = edges;
+        end
+        if (axil_vif.awvalid && axil_vif.awready) begin
+          aw_done = 1;
+          axil_vif.awvalid <= 0;
+        end
+        if (axil_vif.wvalid && axil_vif.wready) begin
+          w_done = 1;
+          axil_vif.wvalid <= 0;
+        end
+        if (axil_vif.arvalid && axil_vif.arready) begin
+          fetch_taken = edges;
+          axil_vif.arvalid <= 0;
+        end
+        if (aw_done && w_done) begin
+          if (prod_taken < 0) prod_taken = edges;
+          else ctrl_taken = edges;
+          aw_done = 0;
+          w_done  = 0;
+        end
+        if (prod_taken >= 0 && edges == prod_taken + offset - 1) begin
+          axil_vif.awaddr  <= ring.reg_addr(RingCtrl);
+          axil_vif.wdata   <= ctrl_value;
+          axil_vif.awvalid <= 1;
+          axil_vif.wvalid  <= 1;
+          axil_vif.araddr  <= ring.reg_addr(RingFetch);
+          axil_vif.arvalid <= 1;
+        end
+      end
+
+      // Take the read data and both write responses
+      axil_vif.rready <= 1;
+      do begin
+        @(posedge axi_vif.clk);
+        edges++;
+        if (axil_vif.bvalid && axil_vif.bready) begin
+          responses++;
+          if (responses == 1) prod_response = edges;
+        end
+      end while (!axil_vif.rvalid && edges < 2000);
+      fetch_read = axil_vif.rdata;
+      axil_vif.rready <= 0;
+      while (responses < 2 && edges < 2000) begin
+        @(posedge axi_vif.clk);
+        edges++;
+        if (axil_vif.bvalid && axil_vif.bready) begin
+          responses++;
+          if (responses == 1) prod_response = edges;
+        end
+      end
+      axil_vif.bready <= 0;
+      env.axil.lock.put();
+      on_time = prod_taken >= 0 && ctrl_taken == prod_taken + offset && fetch_taken == ctrl_taken &&
+          prod_response >= 0 && prod_response <= ctrl_taken && responses == 2;
+      if (!on_time)
+        fail($sformatf(
+             "ring %0d: PROD taken at edge %0d with its response at %0d, CTRL at %0d and FETCH read at %0d, not at PROD + %0d",
+             r,
+             prod_taken,
+             prod_response,
+             ctrl_taken,
+             fetch_taken,
+             offset
+             ));
+    endtask
+
+    // Six FINVs on a fresh ring, then a stop taken offset edges after the PROD write with a read of FETCH
+    // at the stop's edge. That read returns FETCH as of the cycle before the stop acts, so at most the
+    // fetch decided in that cycle and the one that meets the stop in its own cycle come after it.
+    task stop_race(int r, int curve, bit abort, int offset, ref int worst);
+      isk_ring ring = env.rings[r];
+      isk_job q[$];
+      bit fetched_index[int];
+      bit [31:0] fetch_read;
+      bit [31:0] fetch;
+      bit [31:0] comp;
+      bit [31:0] status;
+      bit [31:0] ctrl;
+      bit on_time;
+      int fetched;
+      int checked;
+      int ok = 0;
+      int aborted = 0;
+      longint start;
+      string what = $sformatf("ENABLE cleared at PROD + %0d", offset);
+      if (abort) what = $sformatf("ABORT at PROD + %0d", offset);
+      env.setup_ring(r, 64, 0, 1, 16);
+      ring.abort_tail = abort;
+      for (int i = 0; i < 6; i++) begin
+        isk_job job = env.make_job(curve, OpFinv, 0);
+        env.predict(job);
+        if (abort) job.allowed |= 32'(1) << StAborted;
+        q.push_back(job);
+      end
+      env.submit(r, q, 0);
+      env.slave.read_log_addr.delete();
+      env.slave.read_log_len.delete();
+      env.slave.read_log_cycle.delete();
+      env.slave.log_reads = 1;
+      race_stop(r, abort ? 32'h0000_F003 : 32'h0000_F000, offset, fetch_read, on_time);
+
+      // Wait until the ring is stopped with nothing accepted
+      start = env.cycle();
+      do env.axil.read(ring.reg_addr(RingStatus), status);
+      while ((status[1:0] != 0 || status[12:8] != 0) && env.cycle() - start < 200000);
+      env.slave.log_reads = 0;
+      if (status[1:0] != 0 || status[12:8] != 0) begin
+        fail($sformatf("%s: ring %0d STATUS %h 200,000 cycles after the stop", what, r, status));
+        env.report_rings();
+        env.stop_after_hang();
+      end
+
+      // Count the descriptors read on m_axi
+      foreach (env.slave.read_log_addr[i]) begin
+        bit [63:0] lo = env.slave.read_log_addr[i];
+        bit [63:0] hi = lo + env.slave.read_log_len[i];
+        for (bit [63:0] a = lo & ~64'hF; a < hi; a += 16)
+        if (a >= ring.sq_base && a < ring.sq_base + 64 * ring.size) fetched_index[int'((a-ring.sq_base)/64)] = 1;
+      end
+      fetched = fetched_index.num();
+      for (int i = 0; i < fetched; i++)
+      if (!fetched_index.exists(i)) fail($sformatf("%s: descriptor %0d not read, but a later one was", what, i));
+
+      // Check the records of the fetched descriptors; the others must have none
+      env.axil.read(ring.reg_addr(RingFetch), fetch);
+      env.axil.read(ring.reg_addr(RingComp), comp);
+      env.axil.read(ring.reg_addr(RingCtrl), ctrl);
+      checked = env.jobs_checked;
+      for (int i = 0; i < q.size(); i++) q[i].status = -1;
+      env.collect(r);
+      checked = env.jobs_checked - checked;
+      foreach (q[i]) begin
+        bit [63:0] slot = ring.cq_base + 16 * i;
+        if (q[i].status == StOk) ok++;
+        if (q[i].status == StAborted) aborted++;
+        if (q[i].status < 0 && env.mem.beat_writes.exists(slot) && env.mem.beat_writes[slot] != 0)
+          fail($sformatf("%s: record written for descriptor %0d, which COMP never passed", what, i));
+      end
+      ring.pending.delete();
+      ring.abort_tail = 0;
+      $display("  %s: FETCH read %0d at the stop's edge; %0d descriptors read, FETCH %0d, COMP %0d, %0d records (%0d OK, %0d ABORTED)",
+               what, fetch_read[12:0], fetched, fetch[12:0], comp[12:0], checked, ok, aborted);
+      if (fetched - int'(fetch_read[12:0]) > worst) worst = fetched - int'(fetch_read[12:0]);
+      if (!on_time) return;
+      if (fetched > fetch_read[12:0] + 2)
+        fail($sformatf("%s: %0d descriptors fetched, FETCH read %0d at the stop's edge, more than 2 beyond it", what,
+                       fetched, fetch_read[12:0]));
+      if (fetched < fetch_read[12:0])
+        fail($sformatf("%s: FETCH read %0d, but only %0d descriptors fetched", what, fetch_read[12:0], fetched));
+      if (fetch[12:0] != 13'(fetched) || comp[12:0] != 13'(fetched) || checked != fetched)
+        fail($sformatf("%s: %0d descriptors fetched, but FETCH %0d, COMP %0d and %0d records", what, fetched,
+                       fetch[12:0], comp[12:0], checked));
+      if (ctrl[0]) fail($sformatf("%s: ENABLE set after the ring stopped", what));
+      if (abort ? ok + aborted != checked : ok != checked)
+        fail($sformatf("%s: %0d OK and %0d ABORTED among %0d records", what, ok, aborted, checked));
+    endtask
+
+    // A stop that meets the first fetches of a ring, from the second to the ninth edge after PROD
+    task test_stop_fetch_race();
+      int r = $urandom_range(Rings - 1);
+      int curve = named("secp160r1");
+      int worst = 0;
+      env.setup_ring(r, 64, 0, 1, 16);
+      $display("ring %0d: loading secp160r1 into context 0", r);
+      env.load_curve(r, 0, curve);
+      for (int abort = 0; abort < 2; abort++) begin
+        if (abort) $display("ring %0d: six FINVs, then ABORT with a FETCH read at its edge", r);
+        else $display("ring %0d: six FINVs, then ENABLE cleared with a FETCH read at its edge", r);
+        for (int offset = 2; offset <= 9; offset++) stop_race(r, curve, abort, offset, worst);
+      end
+      $display("at most %0d descriptors fetched beyond the FETCH read at the stop's edge", worst);
+    endtask
+
     function longint cycle_budget(string name);
       case (name)
         "coal_count", "coal_timeout", "coal_both", "coal_change", "coal_ack_race": return 3_000_000;
         "coal_write_timing", "coal_read_edges": return 3_000_000;
         "errlog_kinds", "errlog_overflow", "reset_busy": return 3_000_000;
+        "cmd_write_timing", "stop_fetch_race": return 3_000_000;
         default: return super.cycle_budget(name);
       endcase
     endfunction
@@ -1140,6 +1452,8 @@ package isk_tests_regs_pkg;
         "errlog_kinds": test_errlog_kinds();
         "errlog_overflow": test_errlog_overflow();
         "reset_busy": test_reset_busy();
+        "cmd_write_timing": test_cmd_write_timing();
+        "stop_fetch_race": test_stop_fetch_race();
         default: super.run(name);
       endcase
     endtask

@@ -15,8 +15,8 @@ TOP_RUNS ?= ctx_load.1.0 ctx_reload_traffic.1 modexp_sizes.1.0 bus_error.1 reset
 	modexp_limit.1.0 modexp_limit.1.4 modexp_values.1.0 abort.1 abort_desc_read.1 ctx_load_killed.1 ctx_inval.1 \
 	verify.1.0 field_raw.1.0 even_order_verify.1.2 desc_error.1 modexp_reset.1 modexp_bus_error.1 coal_both.1 \
 	ring_wrap.1 errlog_kinds.1 modexp_abort.1 errlog_overflow.1 coal_count.1 coal_timeout.1 coal_change.1 \
-	coal_ack_race.1 coal_write_timing.1 coal_read_edges.1 coal_count.2 coal_timeout.2 coal_change.2 reset_busy.1 \
-	reg_reset.1 reg_access.1 reset_first_cycle.1 em_ctx_load.1.0 em_form.1 ed_verify.1.0 ed_verify.1.1 em_raw.1.0 \
+	coal_ack_race.1 coal_write_timing.1 coal_read_edges.1 stop_fetch_race.1 coal_count.2 coal_timeout.2 coal_change.2 reset_busy.1 \
+	cmd_write_timing.1 reg_reset.1 reg_access.1 reset_first_cycle.1 em_ctx_load.1.0 em_form.1 ed_verify.1.0 ed_verify.1.1 em_raw.1.0 \
 	ed_verify_mix.1 ed_bus_error.1 ed_abort.1
 TOP_EXTRA_RUNS ?= random.1 random.2 random.3 ctx_load.1.1 ctx_load.1.2 ctx_load.1.3 field_raw.1.3 field_raw.1.2 \
 	field_raw.1.1 verify.1.1 verify.1.2 verify.2.0 even_order.1.0 even_order.1.1 even_order.1.2 even_order.1.3 \
@@ -274,8 +274,9 @@ perf-rsa: $(TOP_BUILD)/perff/Vtb
 # the 256-bit runs, the MODEXPs above 1,024 bits, the other keyed curves and every build V test run in
 # test-top-long-f.
 TOP_F_RUNS ?= keyed.1.0 modexp_ct.1 ecdh_even_order.1.0 modexp_values.1.0 keyed_random.1 key_zeroize.1 \
-	rng_abort.1 key_errors.1 modexp_bus_error.1
-TOP_F_V_RUNS ?= abort.1 verify.1.0 reg_reset.1 reg_access.1 reset_first_cycle.1 em_form.1 ed_verify.1.0
+	key_zeroize_race.1 rng_abort.1 key_errors.1 modexp_bus_error.1
+TOP_F_V_RUNS ?= abort.1 verify.1.0 cmd_write_timing.1 reg_reset.1 reg_access.1 reset_first_cycle.1 em_form.1 \
+	ed_verify.1.0
 TOP_F_EXTRA_RUNS ?= modexp_sizes.1.3 modexp_sizes.1.2 modexp_sizes.1.1 modexp_values.1.2 modexp_mix.1 \
 	modexp_limit.1 modexp_abort.1 modexp_reset.1 keyed.1.2 keyed.1.1 key_slots.1 key_reset.1 rng_pause.1 \
 	sign_redraw.1 keyed_operands.1 ring_order.1 bus_error.1 reset_traffic.1 field_raw.1.0 keyed_composite.1 \
