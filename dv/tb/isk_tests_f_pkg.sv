@@ -1939,6 +1939,7 @@ package isk_tests_f_pkg;
       string key_hex = isk_model_gen_key(curve, KeyRandom);
       string outcome;
       int want;
+      longint start;
       isk_job job;
       load_key(7, isk_model_gen_key(curve, KeyRandom));
       settle_key_store(what);
@@ -1956,7 +1957,10 @@ package isk_tests_f_pkg;
       last = taken[$] - write_edge;
       last_edge = last;
       wait_walker(what);
-      env.axil.read(RegKeyValid, valid);
+
+      // Give a commit that follows the last word time to set the valid bit
+      start = env.cycle();
+      do env.axil.read(RegKeyValid, valid); while (!valid[6] && env.cycle() - start < 400);
       env.axil.read(RegKeyStatus, status);
       if (last <= 1) want = 0;
       else if (header <= 0) want = 0;
