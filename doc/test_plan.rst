@@ -2414,9 +2414,9 @@ The default lists of ``make coverage`` are every unit run of
 ``COV_UNIT_RUNS`` (16, with the lane's long mode test ``mmul_long.1``),
 ``TOP_RUNS`` with ``verify.1.1``, ``verify.1.2``, ``field_raw.1.2``,
 ``field_raw.1.3``, ``even_order.1.0`` and ``modexp_pieces.1`` on
-``isk_top_v`` (47 runs), and ``TOP_F_RUNS`` and ``TOP_F_V_RUNS`` with
+``isk_top_v`` (58 runs), and ``TOP_F_RUNS`` and ``TOP_F_V_RUNS`` with
 ``keyed_operands.1``, ``key_slots.1``, ``rng_pause.1`` and
-``modexp_pieces.1`` on ``isk_top_f`` (24 runs). The MODEXP runs of
+``modexp_pieces.1`` on ``isk_top_f`` (25 runs). The MODEXP runs of
 ``TOP_RUNS`` and ``TOP_F_RUNS`` are the short-exponent runs of
 ``make test``, so moduli above 1,024 bits get exponents of 17 to 40 bits.
 ``modexp_pieces.1`` adds the words that 3-bit windows take for a second
