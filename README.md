@@ -263,7 +263,7 @@ None of these is a hang, and the only status that differs from the specification
 | SIGN and ECDH draw no entropy before their operand reads complete, so an error on an operand read ends them before their first draw. At top level only an abort kills a keyed job that waits for entropy. | verification gap | `kill_entropy` shows both from the `s_rng` port's traffic, and `test-scal` checks killed RND and SCAL BLIND micro-ops at the unit |
 | At the reduced lane's 8-bit words, long mode runs only in the gate-level test's four long jobs (12 long products), because the lane test of `make test-mmul` drives no long micro-op, and that testbench writes a long job's bit length into a field that an 8-bit word cannot hold, which the lane does not read. | verification gap | `make test-mmul-long` runs long mode at the lane's full size |
 | The models of the RAM macros in `dv/macros` hold their output while the macro is disabled, where the platform gives no behaviour. Only the key store was run with a model that drives unknowns while disabled (`make test-key-macros` passes with it). | verification gap | the RTL's own RAM model also holds its output |
-| When a job's failing read beat and failing write response are taken at the same edge, the engine's error record names the write, as `doc/interface.rst` says, but the register model would name the read. The tests do not make such a tie, because a job writes its result after its operand reads have returned. | verification gap | every other order of failing transfers is checked against the model (`bus_error.1`, `errlog_kinds.1`) |
+| When a job's failing read beat and failing write response are taken at the same edge, the engine's error record names the write, as `doc/interface.rst` says, but the register model would name the read. The tests do not make such a tie, because a job writes its result after its operand reads have returned. | verification gap | the model checks the error record of every failing job in `bus_error.1` and `errlog_kinds.1` |
 | The changes to `isk_regs`, `isk_ring`, `isk_key` and `isk_dma` that make register commands act in the write's own cycle, count `FETCH` at the grant, keep one write count for the AXI master and take `m_axi_bready` from registers have not been laid out, and the layout figures above for `isk_dma` and `isk_ring` belong to earlier trees. | unmeasured check | `make pnr UNIT=isk_dma`, `make pnr UNIT=isk_ring` |
 | The coalescing model leaves unchecked an s_axil read at the edge after a write that was held behind a write response. | verification gap | reads at the edge after every other write are checked against the value before it (`coal_read_edges`) |
 | An AUX unit takes at most one micro-op every three cycles. | performance limit | `make perf` shows no loss from it |
