@@ -34,6 +34,12 @@ Check             Wall time     CPU time
 
 The compiler cache served 1,532 of 2,048 compiles in that run.
 
+On ``rtl/`` tree 301590f2 the same command on a clean clone on 8 cores, with
+``TOP_SERIAL_BUILD=1`` and ``make synth-f`` running beside it, took 1,745 s
+and passed every check. ``test-top`` took 1,546 s (3,837 CPU s) and
+``test-top-f`` 455 s (1,772 CPU s) in the shared pool, and the 30
+per-change mutant rows gave 29 killed and 1 proved equivalent.
+
 ``make perf`` runs two tests on the simulator with the lane probe
 (``ISK_LANE_PROBE``), one process each. The ``perf`` test queues 64 VERIFYs
 on one ring, on secp256k1 and on P-256, and the ``perf_ed`` test queues 64

@@ -173,7 +173,7 @@ them on the new tree.
 | One lane fed continuously, 256 / 521 bits | 100.0% / 100.0% | none | `make test-mmul` | e3a6b531 |
 | SIGN / ECDH / KEYGEN on P-256, one job in flight | 226,650 / 227,636 / 202,310 cycles, identical over 4 / 5 / 4 jobs | identical counts | `make ct-short` | a446b66a |
 | SIGN, ECDH, KEYGEN: directed set and random keys per operation | every pair's directed set (19 to 24 cases); random keys per operation 600 on secp256k1, 600 on brainpoolP256r1 and on P-256 400 for SIGN, 400 for ECDH and 800 for KEYGEN, 10 on P-384 and brainpoolP384r1, none on P-521 and brainpoolP512r1; identical cycles and micro-op hash within each pair | 1,000 keys per curve, identical counts | `make ct`, `make ct-directed` | e3a6b531 |
-| Test command on 8 cores | 2,127 s with nothing beside it on a clean clone, every check passes (mutants 77 killed, 13 proved equivalent, 2 waived of 92); not measured again since the per-change lists were cut | at most 30 minutes | `.ci/run` | 8e372444 |
+| Test command on 8 cores | 1,745 s on a clean clone with `TOP_SERIAL_BUILD=1` and `make synth-f` beside it; every check passes (mutants 29 killed and 1 proved equivalent of the 30 per-change rows), `test-top` 1,546 s and `test-top-f` 455 s in the shared pool | at most 30 minutes | `.ci/run` | 301590f2 |
 | Test command on 6 cores (`taskset -c 2-7`, so `nproc` gives 6), final tree | 2,134 s on a clean clone with the two-core run beside it; every check passes (mutants 29 killed and 1 proved equivalent of the 30 per-change rows) | none for 6 cores | `.ci/run` | c4dab0f6 |
 | Test command on 6 cores (`taskset -c 2-7`, so `nproc` gives 6) | 2,065 s on a clean clone with the two-core run and `make perf-widths` beside it; every check passed but `key_errors.1`, which the define of the next tree fixes (mutants 29 killed and 1 proved equivalent of the 30 per-change rows) | none for 6 cores | `.ci/run` | e36ebc3d |
 | Test command on 2 cores (`taskset -c 0,1`) | 5,876 s (98 minutes) on a clean clone with the 6-core runs beside it on the other cores; every check passed but `key_errors.1`, which the next tree fixes. Peak memory of its processes 5.7 GB. This is the first attempt at the target, and it misses it | at most 90 minutes | `.ci/run` | e36ebc3d |
@@ -253,7 +253,6 @@ None of these is a hang, and the only status that differs from the specification
 | M57 and M86 survive and are waived. | waiver | at most two are allowed; reasons in `dv/mutants/waivers.txt` |
 | One reachable microcode word is fetched by no run: VERIFY's SIG_INVALID for an r from p - 2n to below p - n. | coverage exclusion | reasons in `dv/cov/rom_misses.txt` |
 | `make coverage` is not in the test command. | unmeasured in CI | its builds and runs take about two hours |
-| The test command took 2,127 s on 8 cores with nothing beside it on tree 8e372444, over its 30-minute target, after two attempts to shorten it (a lighter sequencer compile, then split and rescheduled top-level runs). `test-top` took 1,817 s and `test-top-f` 1,660 s in the shared pool, with 3,744 and 3,123 CPU s. On tree c3f46f03 it passed every check in 4,054 s, which is not a figure of the target: a layout beside it ran the machine out of memory for its first 25 minutes, and its whole-top compile took 2,415 s. | missed target | best 2,127 s (`.ci/run`); moving build V's MODEXP parts above 1,024 bits (`modexp_sizes.1.2`, `.1.3`) or the whole-top mutant rows out of the pool would shorten it |
 | The test command has not been timed on a 2-core machine. A sequencer compile of a mutant copy was sampled at up to 6.2 GB of resident memory, and a whole-top compile was not sampled. | unmeasured check | below 20 GB of memory `TOP_SERIAL_BUILD` defaults to 1, so one whole-top and one sequencer compile run at a time |
 | The random mix, `keyed.1.1`, `keyed.1.2` and the other extra runs are not in the test command, and each top-level run has a 2,400 s wall-clock limit. | test scheduling | they run in `make test-top-long`; a heavily loaded machine can exceed the limit |
 | SIGN on a context whose n is not prime gives no valid signature, because k is inverted by Fermat's little theorem. | limit of the specification | keyed commands are defined only on contexts whose n is prime; `doc/interface.rst` (Contexts whose n is not prime) gives what the engine returns on the others, and `keyed_composite.1` checks it |
