@@ -518,12 +518,45 @@ Unit                   V slack       F slack       F cells       F flops
 On the release tree e3a6b531, before long mode, the same target gave +519 ps
 (V) and +549 ps (F) with 1,974,063 and 2,036,391 cells as synthesized.
 
+On ``rtl/`` tree 301590f2, where the register commands act in the cycle of
+their write, ``FETCH`` counts a descriptor at its grant, the AXI master keeps
+one count of its writes and ``m_axi_bready`` comes from registers, ``make
+synth`` gave these figures after the floorplan. It was not run as
+synthesized on this tree.
+
+=====  ===========  =====  =========  ==========  =======
+Build  Worst slack  TNS    Cells      Area (um2)  Flops
+=====  ===========  =====  =========  ==========  =======
+V      +357 ps      0 ps   2,945,176  448,783     366,505
+F      +337 ps      0 ps   3,023,610  461,946     373,646
+=====  ===========  =====  =========  ==========  =======
+
+=====================  ============  ============  ============  ============
+Unit                   V slack       F slack       F cells       F flops
+=====================  ============  ============  ============  ============
+``u_regs``             +1,180 ps     +1,205 ps     24,308        3,428
+``u_ring``             +670 ps       +608 ps       73,989        11,638
+``u_dma``              +644 ps       +587 ps       108,875       18,512
+``u_seq``              +357 ps       +337 ps       195,354       12,435
+``u_ctx``              +726 ps       +762 ps       226,179       25,404
+``u_pre``              +822 ps       +813 ps       32,506        3,488
+``u_scal``             +840 ps       +667 ps       111,523       11,750
+``u_mmul`` (4 lanes)   +626 ps       +643 ps       2,042,449     261,288
+``u_alu``              +706 ps       +731 ps       164,579       20,392
+``u_opm``              +654 ps       +636 ps       33,187        4,019
+``g_key.u_key``                      +644 ps       9,059         1,292
+``top``                +1,328 ps     +1,326 ps     1,602         0
+=====================  ============  ============  ============  ============
+
+The floorplans of these runs peaked at 13.7 GB (V) and 14.1 GB (F) resident.
+The first floorplan of build F stopped when it reached the former 14 GB
+limit of virtual memory, so ``SYNTH_MEMORY_KB`` is now 19,000,000 KiB.
+
 On a machine shared with long simulations the lane took 30 minutes to
 synthesize, the rest of build V 58 minutes and of build F 41. Joining,
 floorplanning and timing one build took 10 to 13 minutes more, and timing it
-again as synthesized about 6 minutes. The floorplans of the joined builds
-peaked at 13.5 GB (V) and 13.9 GB (F), just under the 14 GB
-(``SYNTH_MEMORY_KB``) that each flow run may take.
+again as synthesized about 6 minutes. On tree a446b66a the floorplans of
+the joined builds peaked at 13.5 GB (V) and 13.9 GB (F).
 
 ``make syn-lane`` synthesizes and floorplans one lane alone and stops after
 the floorplan's timing repair. The lane with long mode is compared below

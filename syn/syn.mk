@@ -16,7 +16,7 @@ SYNTH_PATHS_PER_UNIT ?= 10
 SYNTH_TIMING_STAGE ?= 2_1_floorplan
 
 # Keep each flow run within this much virtual memory (KiB)
-SYNTH_MEMORY_KB ?= 14680064
+SYNTH_MEMORY_KB ?= 19000000
 
 .PHONY: syn-lane syn-sha synth
 

@@ -194,6 +194,9 @@ them on the new tree.
 | Mutants | 92 rows, M89 to M98 on the lines MODEXP added or changed among them: 77 killed, 13 proved equivalent, 2 waived | none survives, at most 2 waived | `make mutants` | c3f46f03 |
 | Lane with long mode, worst setup slack, slow corner, 450 MHz, after floorplan | +566.9 ps (509,530 cells, 73,639 um2, four 64 x 256 macros) | 0 ps or more | `make syn-lane` | a446b66a |
 | Cells and area that long mode adds to a lane, as synthesized | 215,632 cells, 32,977 um2 (6,070 um2 of it macros), 25,306 flops | none | `make syn-lane` on trees e3a6b531 and a446b66a | a446b66a |
+| Build V worst setup slack, slow corner, 450 MHz, after floorplan | +357 ps, total negative slack 0 ps | 0 ps or more | `make synth` | 301590f2 |
+| Build F worst setup slack, same | +337 ps, total negative slack 0 ps | 0 ps or more | `make synth` | 301590f2 |
+| Build V / F size after floorplan | 2,945,176 / 3,023,610 cells, 448,783 / 461,946 um2 | none | `make synth` | 301590f2 |
 | Build V worst setup slack, slow corner, 450 MHz, as synthesized / after floorplan | +316 ps / +316 ps, total negative slack 0 ps | 0 ps or more | `make synth` with `SYNTH_TIMING_STAGE=1_synth`, and `make synth` | a446b66a |
 | Build F worst setup slack, same | +318 ps / +318 ps, total negative slack 0 ps | 0 ps or more | `make synth` with `SYNTH_TIMING_STAGE=1_synth`, and `make synth` | a446b66a |
 | Build V / F size as synthesized | 2,904,746 / 2,981,447 cells, 444,588 / 457,648 um2 | none | `make synth` | a446b66a |
@@ -241,7 +244,7 @@ None of these is a hang, and the only status that differs from the specification
 | `isk_scal.v` (794 lines, 686 without blank and comment lines) and `isk_ring.v` (850, 701) are past the guide of about 600 lines of logic. `isk_core.v` (1,042) is past it in port wiring alone, and `isk_mmul_lctx.v` (696) holds 594 lines of logic. | style | `make eqy-split` and `make eqy-split-dma` prove the splits of the job context, the lane, the long context and the DMA against their previous RTL |
 | The micro-op hash of `make ct-rsa` records an LMUL whose source is a table entry with a marker instead of the entry, because the entry comes from the secret exponent's digit. | verification gap | the cycle counts cover the timing; `make test-ucode` checks the table index against the microcode |
 | `make elab` never compiles the RAM wrapper's ASAP7 branch (`ISK_ASAP7_MACROS`), and `make lint` elaborates it only in the units of the gate-level lists (`lint-gate-lists`), so the RAM shapes of `isk_opm`, `isk_ctx_store`, `isk_key` and `isk_scal_store` are compiled only by synthesis and, for the key RAM, `make test-key-macros`. | verification gap | `make synth` elaborates it for both builds |
-| The joined floorplans of `make synth` peak at 13.5 GB (V) and 13.9 GB (F), just under its 14 GB memory limit (`SYNTH_MEMORY_KB`). | tool limit | set `SYNTH_MEMORY_KB` higher on a larger machine |
+| The joined floorplans of `make synth` peak at 13.7 GB (V) and 14.1 GB (F) resident on tree 301590f2, and each flow run may take 19,000,000 KiB of virtual memory (`SYNTH_MEMORY_KB`), so `make synth` needs a machine with about 20 GB free. | tool limit | set `SYNTH_MEMORY_KB` to what the machine has |
 | `make test-gate-top` has not run on tree 8e372444. The long-mode run of `make test-gate-isk_mmul_lane` on the full lane did not finish (its RTL half reached cycle 2,651 of 4,000 with its 52 long micro-ops matching the testbench's model), so only the reduced lane's netlist has a gate-level result with long mode. In that netlist `a3_long_reg` and `a4_long_reg` of `isk_mmul_array` leave no flop or wire of their name, so the reset check does not cover them. The reset check now places each flop in its RTL module, and it has run on the DMA, ring and reduced lane netlists, not yet on the sequencer's. The DMA's gate-level testbench issues one long load of 32 bytes and no long store, so the long store engine of the `isk_dma` netlist is checked only through reset and while idle. | unmeasured check | each outside the test command; the ring and sequencer gate runs pass with long-mode traffic |
 | `make pnr UNIT=isk_seq` at the full 16 slots has no routed result. The hardened job block routes and meets, but the top level's global routing fails on congestion, mostly on M6 and M7 above the blocks. The sequencer is routed flat at four slots (`PNR_SEQ_SLOTS=4`), which the specification allows past 40,000 cells. | missed target | best -58.0 ps setup at WC after the clock-tree stage at 16 slots; +417.5 ps routed at 4 slots (`doc/signoff.rst`) |
 | `make ct` on release 1.0's tree has run these numbers of the 1,000 random keys per operation: 600 on secp256k1, 600 on brainpoolP256r1 and on P-256 400 for SIGN, 400 for ECDH and 800 for KEYGEN, 10 on P-384 and brainpoolP384r1 and none on P-521 and brainpoolP512r1, so `make ct-report` fails. Every pair's directed set passes, and within each pair every job took the same cycles and micro-op hash. The shards ran at nice 19 on the cores that other work left idle. | missed target | 3,800 keys are missing on the 256-bit curves, about 7 core-hours at 28,600 cycles per CPU second, and about 136 core-hours more for 1,000 keys on the wider curves (`doc/signoff.rst`) |
