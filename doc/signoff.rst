@@ -38,7 +38,10 @@ On ``rtl/`` tree 301590f2 the same command on a clean clone on 8 cores, with
 ``TOP_SERIAL_BUILD=1`` and ``make synth-f`` running beside it, took 1,745 s
 and passed every check. ``test-top`` took 1,546 s (3,837 CPU s) and
 ``test-top-f`` 455 s (1,772 CPU s) in the shared pool, and the 30
-per-change mutant rows gave 29 killed and 1 proved equivalent.
+per-change mutant rows gave 29 killed and 1 proved equivalent. On two cores
+(``taskset -c 0,1``) of the same machine, with a layout on four others, it
+took 5,211 s and passed every check, with ``test-top`` at 3,091 s and
+``test-top-f`` at 1,039 s.
 
 ``make perf`` runs two tests on the simulator with the lane probe
 (``ISK_LANE_PROBE``), one process each. The ``perf`` test queues 64 VERIFYs

@@ -176,7 +176,7 @@ them on the new tree.
 | Test command on 8 cores | 1,745 s on a clean clone with `TOP_SERIAL_BUILD=1` and `make synth-f` beside it; every check passes (mutants 29 killed and 1 proved equivalent of the 30 per-change rows), `test-top` 1,546 s and `test-top-f` 455 s in the shared pool | at most 30 minutes | `.ci/run` | 301590f2 |
 | Test command on 6 cores (`taskset -c 2-7`, so `nproc` gives 6), final tree | 2,134 s on a clean clone with the two-core run beside it; every check passes (mutants 29 killed and 1 proved equivalent of the 30 per-change rows) | none for 6 cores | `.ci/run` | c4dab0f6 |
 | Test command on 6 cores (`taskset -c 2-7`, so `nproc` gives 6) | 2,065 s on a clean clone with the two-core run and `make perf-widths` beside it; every check passed but `key_errors.1`, which the define of the next tree fixes (mutants 29 killed and 1 proved equivalent of the 30 per-change rows) | none for 6 cores | `.ci/run` | e36ebc3d |
-| Test command on 2 cores (`taskset -c 0,1`) | 5,876 s (98 minutes) on a clean clone with the 6-core runs beside it on the other cores; every check passed but `key_errors.1`, which the next tree fixes. Peak memory of its processes 5.7 GB. This is the first attempt at the target, and it misses it | at most 90 minutes | `.ci/run` | e36ebc3d |
+| Test command on 2 cores (`taskset -c 0,1`) | 5,211 s (87 minutes) on a clean clone, with `make pnr UNIT=isk_dma` on four of the other cores; every check passes (mutants 29 killed and 1 proved equivalent of the 30 per-change rows), `test-top` 3,091 s and `test-top-f` 1,039 s in the shared pool. Its peak memory was not measured. The first attempt, on tree e36ebc3d, took 5,876 s | at most 90 minutes | `.ci/run` | 301590f2 |
 | ED_VERIFY on edwards25519, build V, 64 queued on one ring, amortized | 6,869 cycles | at most 11,250 | `make perf` | f475b92f |
 | Lanes busy, 16 ED_VERIFYs in flight | 94.5% | at least 65% | `make perf` | f475b92f |
 | `isk_sha` alone: a 65,535-byte message, one 128-byte block | 0.787 bytes per cycle, 162 cycles per block (80 rounds) | at least 0.6 bytes per cycle, at most two cycles per round | `make test-sha` | e36ebc3d |
@@ -225,7 +225,6 @@ None of these is a hang, and the only status that differs from the specification
 
 | Issue | Kind | Figure or reason |
 | --- | --- | --- |
-| The test command takes 5,876 s (98 minutes) on two cores, over its 90-minute target, with test-top at 3,583 s of it. This was the first attempt after the per-change lists were cut. | missed target | best 5,876 s on tree e36ebc3d; the Edwards and Montgomery runs add about 1,300 CPU seconds to test-top |
 | The 521-bit figures of `make perf-widths` moved from release 1.1's 109,294 cycles per verification and 91.2% lane use to 109,554 and 91.0% on tree e36ebc3d, while every other width and `make perf` kept their figures. The cause was not found. | missed target | every release 1.1 figure was to stay unchanged; lane use is still above 65% |
 | Build F's EdDSA and XDH operations are not built. ED_SIGN, ED_KEYGEN, XDH and XDH_KEYGEN complete with BAD_OPCODE in both builds, key slots have no type or curve tag, and CTX_LOAD computes no curve tag. The key store still takes release 1.1's `s_key` message (a header with bits 63:12 reserved, then the key words), not the message with TYPE and the two tag words that `doc/interface.rst` and `sw/isk_regs.h` give. `isk_sha` (SHA-512 with the message polynomial hash) is built and passes `make test-sha` alone, and it is not yet connected to `isk_core`, `isk_seq` or `isk_dma`; the HASH micro-op has no sequencer decode. | feature not yet built | the specification of these operations is in `doc/interface.rst` |
 | `em_form.1` fails in build F. ED_SIGN, ED_KEYGEN, XDH and XDH_KEYGEN complete with BAD_OPCODE there, where the model expects FORM (12 jobs) or CTX_INVALID (4 jobs). `dv/known_failures.txt` lists it for build F alone, so `test-top-f` and `test-top-long-f` report it as a known failure and pass, and any other failure of `em_form.1` in build F is reported as known too. | known failure | the run passes in build V, where a failure fails `test-top`; the four operations are not built in build F |
