@@ -13,9 +13,10 @@ an OpenSSL reference model.
 
 The `VERSION` register reads 0x00010001 (release 1.1), which adds RSA
 modular exponentiation (MODEXP) to release 1.0. Two of release 1.1's
-sign-off targets were missed after two attempts each and are listed in the
-known issues: the multiplier lane's routed layout with long mode and the
-test command's 30-minute target, which the present tree meets on 8 cores and within 90 minutes on two. The Edwards and Montgomery forms of release
+sign-off targets were missed after two attempts each: the multiplier lane's
+routed layout with long mode, which the known issues list, and the test
+command's 30-minute target, which the present tree meets on 8 cores, as it
+meets the 90-minute target on two. The Edwards and Montgomery forms of release
 1.2 are in progress: contexts of both forms, their raw point commands and
 ED_VERIFY run in both builds, and build F's EdDSA and XDH operations are not
 built yet (see the known issues).
