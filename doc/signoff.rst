@@ -704,6 +704,18 @@ Nets are signal nets. Detailed routing took most of each run and all of its
 peak memory (53 minutes for the DMA and 32 for the ring with
 ``PNR_CORES=4``, and 29 for the lane with ``PNR_CORES=3``).
 
+On ``rtl/`` tree 301590f2, whose DMA has the long load and store engines,
+one write count for the master and a registered ``m_axi_bready``, ``make pnr
+UNIT=isk_dma PNR_CORES=4`` synthesized the DMA to 107,046 cells (14,866 um2)
+and reached global routing with no overflow, 108,682 signal nets and 52%
+utilization. The flow's global route report, with estimated parasitics,
+gives +388.5 ps of worst setup slack, no total negative slack and +13.9 ps
+of worst hold slack. Detailed routing stopped with ``out of memory`` after
+15 minutes, at 20% of the design with no violation open, when the router
+reached the 21,000,000 KiB of virtual memory that ``PNR_MEMORY_KB`` allows
+(20.7 GB resident). So the DMA has no routed result on this tree, and the
+ring was not laid out on it.
+
 The lane's RTL has changed since tree e3a6b531, because long mode added its
 hooks to the lane's issue, step and completion logic, so the lane's layout
 above does not hold for tree 8e372444. On that tree ``make pnr UNIT=isk_mmul
