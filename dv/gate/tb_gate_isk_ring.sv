@@ -207,17 +207,19 @@ module tb_gate_isk_ring;
   // Dump every output of one cycle
   task dump_outputs;
     begin
-      $fdisplay(dump_fd, {"%0d sts_fetch=%b sts_comp=%b sts_state=%b sts_inflight=%b evt_cpl=%b",
-                          " evt_cpl_error=%b long_used=%b evt_err_valid=%b evt_err_info=%b evt_err_addr=%b",
-                          " m_fetch_valid=%b m_fetch_slot=%b m_fetch_addr=%b s_desc_rd_data=%b",
-                          " m_start_valid=%b m_start_slot=%b m_start_ring=%b m_start_opcode=%b",
-                          " m_start_ctx=%b m_start_key=%b m_start_flags=%b m_kill_valid=%b",
-                          " m_kill_mask=%b m_cpl_valid=%b m_cpl_ring=%b m_cpl_addr=%b m_cpl_data=%b"
-                }, cycle, sts_fetch, sts_comp, sts_state, sts_inflight, evt_cpl, evt_cpl_error,
-                long_used, evt_err_valid, evt_err_info, evt_err_addr, m_fetch_valid, m_fetch_slot,
-                m_fetch_addr, s_desc_rd_data, m_start_valid, m_start_slot, m_start_ring,
-                m_start_opcode, m_start_ctx, m_start_key, m_start_flags, m_kill_valid, m_kill_mask,
-                m_cpl_valid, m_cpl_ring, m_cpl_addr, m_cpl_data);
+      $fdisplay(
+          dump_fd, {
+          "%0d sts_fetch=%b sts_comp=%b sts_state=%b sts_inflight=%b evt_cpl=%b",
+          " evt_cpl_error=%b long_used=%b evt_err_valid=%b evt_err_info=%b evt_err_addr=%b",
+          " m_fetch_valid=%b m_fetch_slot=%b m_fetch_addr=%b s_desc_rd_data=%b",
+          " m_start_valid=%b m_start_slot=%b m_start_ring=%b m_start_opcode=%b",
+          " m_start_ctx=%b m_start_key=%b m_start_flags=%b m_start_cofactor=%b m_kill_valid=%b",
+          " m_kill_mask=%b m_cpl_valid=%b m_cpl_ring=%b m_cpl_addr=%b m_cpl_data=%b"}, cycle,
+          sts_fetch, sts_comp, sts_state, sts_inflight, evt_cpl, evt_cpl_error, long_used,
+          evt_err_valid, evt_err_info, evt_err_addr, m_fetch_valid, m_fetch_slot, m_fetch_addr,
+          s_desc_rd_data, m_start_valid, m_start_slot, m_start_ring, m_start_opcode, m_start_ctx,
+          m_start_key, m_start_flags, m_start_cofactor, m_kill_valid, m_kill_mask, m_cpl_valid,
+          m_cpl_ring, m_cpl_addr, m_cpl_data);
     end
   endtask
 
