@@ -977,12 +977,27 @@ alone, once as the RTL run compiles it and once with the defines of
 sees it. It takes about a second, and every ``make test-gate-<unit>`` runs
 the same check first.
 
-The DMA's testbench (``dv/gate/tb_gate_isk_dma.sv``) runs 400 cycles. It
+The DMA's testbench (``dv/gate/tb_gate_isk_dma.sv``) runs 800 cycles. It
 fetches three descriptors, one of them from an address that answers with
-SLVERR, writes two completion records, one to such an address, and issues
-two short loads, two short stores and one long load of 32 bytes. The bus
-and operand memory ports are ready at random, and each bus read returns data
-derived from its address. It issues no long store.
+SLVERR, writes four completion records, one to such an address, and issues
+two short loads, one long load of 32 bytes, nine element stores and two long
+stores. The bus and operand memory ports are ready at random, and each bus
+read returns data derived from its address.
+
+A burst whose address is taken from cycle 118 on gets its write response 50
+cycles after its last beat, so the master's four outstanding writes are
+reached. The first long store reads a bit length of 3,000 and writes its 375
+bytes across a 4 KB page. It arrives between element stores, so the element
+store engine holds stores while the long bursts go out and then waits for
+their responses. The second reads a bit length of 4,200, which the engine
+takes as 4,096, and follows three element stores and a record whose writes
+fill the limit, so its bursts wait for their responses. One element store
+writes to an address that answers with SLVERR. The testbench supplies each
+long store's bit length in word 1 of its ``srcb`` register. It prints the long
+store bursts, the write responses and the write errors reported, and the run
+fails when a long store does not complete or more than four writes are
+outstanding on the bus. ``zeroize`` is pulsed twice, but the netlist is build
+V's, which has no staging clear.
 
 The macro models read the addressed row in every enabled cycle, a write
 cycle included, and hold their output while disabled. The platform's own

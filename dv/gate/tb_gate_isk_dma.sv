@@ -4,11 +4,25 @@
 
 module tb_gate_isk_dma;
 
-  localparam integer CYCLES = 400;
+  localparam integer CYCLES = 800;
   localparam integer RESET_CYCLES = 8;
   localparam integer AXI_Q = 16;
   localparam integer RD_LAT = `ISK_OPM_RD_LAT;
   localparam [63:0] ERROR_BASE = 64'h0000_0000_0000_e000;
+  localparam integer UOPS = 14;
+  localparam integer CPLS = 4;
+  localparam integer LONG_STORES = 2;
+  localparam integer WRITE_LIMIT = 4;
+  localparam [`ISK_AXI_ID_W-1:0] LONG_ID = 4'd4;
+
+  // Stores that meet the long stores
+  localparam integer LATE_FROM = RESET_CYCLES + 110;
+  localparam integer SECOND_FROM = LATE_FROM + 200;
+  localparam integer B_LATE = 50;
+  localparam [`ISK_SLOT_W-1:0] WR_ERROR_SLOT = 4'd6;
+  localparam [`ISK_SLOT_W-1:0] LONG_SLOT_FIRST = 4'd8;
+  localparam [`ISK_SLOT_W-1:0] LONG_SLOT_SECOND = 4'd14;
+  localparam [`ISK_REG_IDX_W-1:0] LONG_BITLEN_REG = 5'd20;
 
   `include "isk_gate_tb.svh"
 
@@ -87,6 +101,7 @@ module tb_gate_isk_dma;
   reg  [          `ISK_UOP_OP_W-1:0] s_uop_op;
   reg  [         `ISK_REG_IDX_W-1:0] s_uop_dst;
   reg  [         `ISK_REG_IDX_W-1:0] s_uop_srca;
+  reg  [         `ISK_REG_IDX_W-1:0] s_uop_srcb;
   reg                                s_uop_msel;
   reg  [         `ISK_UOP_IMM_W-1:0] s_uop_imm;
   wire                               s_uop_ready;
@@ -113,6 +128,7 @@ module tb_gate_isk_dma;
   wire                               m_done_valid;
   wire [            `ISK_SLOT_W-1:0] m_done_slot;
   wire [          `ISK_STATUS_W-1:0] m_done_status;
+  reg                                zeroize;
 
   isk_dma dut (
       .clk              (clk),
@@ -187,6 +203,7 @@ module tb_gate_isk_dma;
       .s_uop_op         (s_uop_op),
       .s_uop_dst        (s_uop_dst),
       .s_uop_srca       (s_uop_srca),
+      .s_uop_srcb       (s_uop_srcb),
       .s_uop_msel       (s_uop_msel),
       .s_uop_imm        (s_uop_imm),
       .m_rd_valid       (m_rd_valid),
@@ -210,7 +227,7 @@ module tb_gate_isk_dma;
       .m_done_valid     (m_done_valid),
       .m_done_slot      (m_done_slot),
       .m_done_status    (m_done_status),
-      .zeroize          (1'b0)
+      .zeroize          (zeroize)
   );
 
 `ifdef ISK_GATE_NETLIST
@@ -240,6 +257,18 @@ module tb_gate_isk_dma;
   integer fetch_index;
   integer cpl_index;
   integer uop_index;
+  integer aw_cycle[0:AXI_Q-1];
+  integer w_cycle[0:AXI_Q-1];
+  integer writes_peak;
+  integer writes_full;
+  integer long_bursts;
+  integer long_bursts_shared;
+  integer b_total;
+  integer b_long;
+  integer b_failed;
+  integer wr_errors;
+  integer long_done;
+  reg [`ISK_SLOTS-1:0] stores_pending;
 
   // Build the descriptor of a slot
   function [`ISK_DESC_W-1:0] descriptor;
@@ -253,7 +282,8 @@ module tb_gate_isk_dma;
       descriptor[`ISK_DESC_TAG] = {8{4'h5, slot}};
       descriptor[`ISK_DESC_ADDR0] = 64'h0000_0000_0000_4000 + {slot, 8'h00};
       descriptor[`ISK_DESC_ADDR1] = ERROR_BASE + {slot, 8'h00};
-      descriptor[`ISK_DESC_RESULT] = 64'h0000_0000_0000_5000 + {slot, 8'h10};
+      descriptor[`ISK_DESC_RESULT] = (slot == WR_ERROR_SLOT) ? ERROR_BASE + {slot, 8'h10} :
+          64'h0000_0000_0000_5000 + {slot, 8'h10};
     end
   endfunction
 
@@ -264,6 +294,69 @@ module tb_gate_isk_dma;
       memory_data = {4{addr[31:0] ^ 32'h9e37_79b9}} ^ {addr[15:0], 112'h0};
     end
   endfunction
+
+  // Give the cycle from which a completion record is due
+  function integer cpl_due;
+    input integer index;
+    begin
+      cpl_due = (index < 2) ? RESET_CYCLES + 20 + 6 * index : (index == 2) ? LATE_FROM + 14 :
+          SECOND_FROM + 6;
+    end
+  endfunction
+
+  // Give the cycle from which a micro-op is due
+  function integer uop_due;
+    input integer index;
+    begin
+      if (index < 5) uop_due = RESET_CYCLES + 30 + 10 * index;
+      else if (index < 10) uop_due = LATE_FROM + 2 * (index - 5);
+      else if (index + 1 == LONG_SLOT_SECOND) uop_due = SECOND_FROM + 30;
+      else uop_due = SECOND_FROM + 2 * (index - 10);
+    end
+  endfunction
+
+  // Give the bit length a long store reads from word 1 of its srcb. The second is above 4,096,
+  // so the engine clips it.
+  function [12:0] long_bitlen;
+    input [`ISK_SLOT_W-1:0] slot;
+    begin
+      long_bitlen = (slot == LONG_SLOT_FIRST) ? 13'd3000 : 13'd4200;
+    end
+  endfunction
+
+  // Drive one micro-op. Loads and element stores come first, then element stores on both sides
+  // of the first long store, so that the element engine holds stores while the long bursts go
+  // out. The second long store follows element stores whose writes fill the limit.
+  task present_uop;
+    input integer index;
+    begin
+      s_uop_valid <= #DRIVE_LAG 1'b1;
+      s_uop_slot  <= #DRIVE_LAG index + 1;
+      s_uop_ctx   <= #DRIVE_LAG index + 1;
+      s_uop_srcb  <= #DRIVE_LAG 5'd9 + index;
+      if (index < 5) begin
+        s_uop_nw   <= #DRIVE_LAG 4'd4 - index[0];
+        s_uop_op   <= #DRIVE_LAG index[0] ? `ISK_UOP_STORE : `ISK_UOP_LOAD;
+        s_uop_dst  <= #DRIVE_LAG 5'd5 + index;
+        s_uop_srca <= #DRIVE_LAG 5'd7 + index;
+        s_uop_msel <= #DRIVE_LAG 1'b1;
+        s_uop_imm  <= #DRIVE_LAG(index == 4) ? 24'd1 << `ISK_LD_LONG : (index == 2) ? 24'd1 : 24'd0;
+      end else begin
+        s_uop_nw   <= #DRIVE_LAG 4'd4;
+        s_uop_op   <= #DRIVE_LAG `ISK_UOP_STORE;
+        s_uop_dst  <= #DRIVE_LAG 5'd0;
+        s_uop_srca <= #DRIVE_LAG 5'd10 + index;
+        s_uop_msel <= #DRIVE_LAG index[0];
+        s_uop_imm  <= #DRIVE_LAG 24'd0;
+      end
+      if (index + 1 == LONG_SLOT_FIRST || index + 1 == LONG_SLOT_SECOND) begin
+        s_uop_srca <= #DRIVE_LAG 5'd8;
+        s_uop_srcb <= #DRIVE_LAG LONG_BITLEN_REG;
+        s_uop_imm  <= #DRIVE_LAG(24'd1 << `ISK_ST_LONG) |
+            (index + 1 == LONG_SLOT_FIRST ? 24'd5 : 24'd0);
+      end
+    end
+  endtask
 
   // Present the next request of each channel once it is due and the last was taken
   task schedule;
@@ -281,10 +374,11 @@ module tb_gate_isk_dma;
 
       if (!s_cpl_valid || s_cpl_ready) begin
         s_cpl_valid <= #DRIVE_LAG 1'b0;
-        if (cpl_index < 2 && cycle >= RESET_CYCLES + 20 + 6 * cpl_index) begin
+        if (cpl_index < CPLS && cycle >= cpl_due(cpl_index)) begin
           s_cpl_valid <= #DRIVE_LAG 1'b1;
           s_cpl_ring <= #DRIVE_LAG 3 + cpl_index;
-          s_cpl_addr <= #DRIVE_LAG(cpl_index == 1) ? ERROR_BASE : 64'h0000_0000_0000_3000;
+          s_cpl_addr <= #DRIVE_LAG(cpl_index == 1) ? ERROR_BASE :
+              64'h0000_0000_0000_3000 + 64 * cpl_index;
           s_cpl_data <= #DRIVE_LAG{
             32'hc0de_0003 + cpl_index, 32'h1111_2222, 32'h3333_4444, 32'h5555_6666
           };
@@ -294,17 +388,8 @@ module tb_gate_isk_dma;
 
       if (!s_uop_valid || s_uop_ready) begin
         s_uop_valid <= #DRIVE_LAG 1'b0;
-        if (uop_index < 5 && cycle >= RESET_CYCLES + 30 + 10 * uop_index) begin
-          s_uop_valid <= #DRIVE_LAG 1'b1;
-          s_uop_slot  <= #DRIVE_LAG uop_index + 1;
-          s_uop_ctx   <= #DRIVE_LAG uop_index + 1;
-          s_uop_nw    <= #DRIVE_LAG 4'd4 - uop_index[0];
-          s_uop_op    <= #DRIVE_LAG uop_index[0] ? `ISK_UOP_STORE : `ISK_UOP_LOAD;
-          s_uop_dst   <= #DRIVE_LAG 5'd5 + uop_index;
-          s_uop_srca  <= #DRIVE_LAG 5'd7 + uop_index;
-          s_uop_msel  <= #DRIVE_LAG 1'b1;
-          s_uop_imm   <= #DRIVE_LAG(uop_index == 4) ? 24'd1 << `ISK_LD_LONG :
-              (uop_index == 2) ? 24'd1 : 24'd0;
+        if (uop_index < UOPS && cycle >= uop_due(uop_index)) begin
+          present_uop(uop_index);
           uop_index = uop_index + 1;
         end
       end
@@ -376,11 +461,17 @@ module tb_gate_isk_dma;
         ar_tail                = ar_tail + 1;
       end
       if (m_axi_awvalid && m_axi_awready) begin
-        aw_id[aw_tail%AXI_Q]   = m_axi_awid;
-        aw_addr[aw_tail%AXI_Q] = m_axi_awaddr;
-        aw_tail                = aw_tail + 1;
+        aw_id[aw_tail%AXI_Q]    = m_axi_awid;
+        aw_addr[aw_tail%AXI_Q]  = m_axi_awaddr;
+        aw_cycle[aw_tail%AXI_Q] = cycle;
+        aw_tail                 = aw_tail + 1;
+        if (m_axi_awid == LONG_ID) begin
+          long_bursts = long_bursts + 1;
+          if (stores_pending != 0) long_bursts_shared = long_bursts_shared + 1;
+        end
       end
       if (m_axi_wvalid && m_axi_wready && m_axi_wlast) begin
+        w_cycle[w_bursts%AXI_Q] = cycle;
         w_bursts = w_bursts + 1;
       end
 
@@ -394,7 +485,19 @@ module tb_gate_isk_dma;
         end
       end
       if (m_axi_bvalid && m_axi_bready) begin
-        b_tail = b_tail + 1;
+        b_tail  = b_tail + 1;
+        b_total = b_total + 1;
+        if (m_axi_bid == LONG_ID) b_long = b_long + 1;
+        if (m_axi_bresp != 2'b00) b_failed = b_failed + 1;
+      end
+
+      // Follow the writes outstanding on the bus
+      if (aw_tail - b_tail > writes_peak) writes_peak = aw_tail - b_tail;
+      if (aw_tail - b_tail == WRITE_LIMIT) writes_full = writes_full + 1;
+      if (aw_tail - b_tail > WRITE_LIMIT) begin
+        errors = errors + 1;
+        $display("gate: FAIL: %0d writes outstanding at cycle %0d, above the limit of %0d",
+                 aw_tail - b_tail, cycle, WRITE_LIMIT);
       end
 
       // Present the next read beat
@@ -409,11 +512,14 @@ module tb_gate_isk_dma;
         m_axi_rlast <= #DRIVE_LAG(r_beat == ar_len[ar_head%AXI_Q]);
       end
 
-      // Present the next write response
+      // Present the next write response. Bursts addressed from LATE_FROM on are answered B_LATE
+      // cycles after their last beat, so that the writes pile up to the limit.
       if (!m_axi_bvalid || m_axi_bready) begin
         m_axi_bvalid <= #DRIVE_LAG 1'b0;
       end
-      if ((!m_axi_bvalid || m_axi_bready) && b_tail < w_bursts && b_tail < aw_tail && random_reg[5]) begin
+      if ((!m_axi_bvalid || m_axi_bready) && b_tail < w_bursts && b_tail < aw_tail &&
+          random_reg[5] &&
+          (aw_cycle[b_tail%AXI_Q] < LATE_FROM || cycle >= w_cycle[b_tail%AXI_Q] + B_LATE)) begin
         m_axi_bvalid <= #DRIVE_LAG 1'b1;
         m_axi_bid <= #DRIVE_LAG aw_id[b_tail%AXI_Q];
         m_axi_bresp <= #DRIVE_LAG(aw_addr[b_tail%AXI_Q] >= ERROR_BASE) ? 2'b10 : 2'b00;
@@ -431,12 +537,58 @@ module tb_gate_isk_dma;
         rsp_data_pipe[step] = rsp_data_pipe[step-1];
       end
       rsp_data_pipe[0] = {8{3'd0, m_rd_slot, m_rd_reg, m_rd_beat, 16'h6a09, cycle[1:0]}};
+      if ((m_rd_slot == LONG_SLOT_FIRST || m_rd_slot == LONG_SLOT_SECOND) &&
+          m_rd_reg == LONG_BITLEN_REG && m_rd_beat == 0) begin
+        rsp_data_pipe[0][64+16+:13] = long_bitlen(m_rd_slot);
+      end
       m_rd_rsp_valid <= #DRIVE_LAG rsp_pipe[RD_LAT-1];
       m_rd_rsp_data  <= #DRIVE_LAG rsp_data_pipe[RD_LAT-1];
 
       // Answer the descriptor read port one cycle later
       m_desc_rd_data <= #DRIVE_LAG descriptor(m_desc_rd_slot);
 
+      // Pulse zeroize twice
+      zeroize <= #DRIVE_LAG(cycle == RESET_CYCLES + 85 || cycle == CYCLES - 40);
+
+    end
+  endtask
+
+  // Follow element stores from issue to done, and the long stores' done
+  task track_stores;
+    begin
+      if (s_uop_valid && s_uop_ready && s_uop_op == `ISK_UOP_STORE &&
+          !s_uop_imm[`ISK_ST_LONG]) begin
+        stores_pending[s_uop_slot] = 1'b1;
+      end
+      if (m_done_valid) begin
+        stores_pending[m_done_slot] = 1'b0;
+        if (m_done_slot == LONG_SLOT_FIRST || m_done_slot == LONG_SLOT_SECOND) begin
+          long_done = long_done + 1;
+          $display("gate: cycle %0d long store of slot %0d done with status %0d", cycle,
+                   m_done_slot, m_done_status);
+        end
+      end
+      if (m_wr_err_valid) begin
+        wr_errors = wr_errors + 1;
+        $display("gate: cycle %0d write error of slot %0d, response %b, address %h", cycle,
+                 m_wr_err_slot, m_wr_err_resp, m_wr_err_addr);
+      end
+    end
+  endtask
+
+  // Print the write traffic and fail a run in which a long store did not complete
+  task report_writes;
+    begin
+      $display("gate: %0d write bursts, %0d B responses (%0d failing), %0d write errors reported",
+               aw_tail, b_total, b_failed, wr_errors);
+      $display("gate: %0d long store bursts, %0d with element stores pending, %0d B responses",
+               long_bursts, long_bursts_shared, b_long);
+      $display("gate: writes outstanding at most %0d, %0d cycles at the limit of %0d", writes_peak,
+               writes_full, WRITE_LIMIT);
+      if (long_done < LONG_STORES) begin
+        errors = errors + 1;
+        $display("gate: FAIL: %0d of %0d long stores completed", long_done, LONG_STORES);
+      end
     end
   endtask
 
@@ -452,6 +604,16 @@ module tb_gate_isk_dma;
     fetch_index = 0;
     cpl_index = 0;
     uop_index = 0;
+    writes_peak = 0;
+    writes_full = 0;
+    long_bursts = 0;
+    long_bursts_shared = 0;
+    b_total = 0;
+    b_long = 0;
+    b_failed = 0;
+    wr_errors = 0;
+    long_done = 0;
+    stores_pending = 0;
     rsp_pipe = {RD_LAT{1'b0}};
     rst_n = 1'b0;
     m_axi_bid = 0;
@@ -482,12 +644,14 @@ module tb_gate_isk_dma;
     s_uop_op = 0;
     s_uop_dst = 0;
     s_uop_srca = 0;
+    s_uop_srcb = 0;
     s_uop_msel = 0;
     s_uop_imm = 0;
     m_rd_ready = 0;
     m_rd_rsp_valid = 0;
     m_rd_rsp_data = 0;
     m_wr_ready = 0;
+    zeroize = 0;
     $display("gate: isk_dma from X through %0d reset cycles", RESET_CYCLES);
 
     for (cycle = 0; cycle < CYCLES; cycle = cycle + 1) begin
@@ -501,6 +665,7 @@ module tb_gate_isk_dma;
       end
       rst_n <= #DRIVE_LAG(cycle + 1 >= RESET_CYCLES);
       if (cycle >= RESET_CYCLES) begin
+        track_stores;
         respond;
         schedule;
       end
@@ -509,6 +674,7 @@ module tb_gate_isk_dma;
         $display("gate: cycle %0d", cycle);
       end
     end
+    report_writes;
     finish_test;
   end
 
