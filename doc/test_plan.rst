@@ -979,8 +979,8 @@ the same check first.
 
 The DMA's testbench (``dv/gate/tb_gate_isk_dma.sv``) runs 800 cycles. It
 fetches three descriptors, one of them from an address that answers with
-SLVERR, writes four completion records, one to such an address, and issues
-two short loads, one long load of 32 bytes, nine element stores and two long
+SLVERR, writes four completion records, one to such an address, and issues two
+short loads, one long load of 32 bytes, eleven element stores and three long
 stores. The bus and operand memory ports are ready at random, and each bus
 read returns data derived from its address.
 
@@ -991,10 +991,15 @@ bytes across a 4 KB page. It arrives between element stores, so the element
 store engine holds stores while the long bursts go out and then waits for
 their responses. The second reads a bit length of 4,200, which the engine
 takes as 4,096, and follows three element stores and a record whose writes
-fill the limit, so its bursts wait for their responses. One element store
-writes to an address that answers with SLVERR. The testbench supplies each
-long store's bit length in word 1 of its ``srcb`` register. It prints the long
-store bursts, the write responses and the write errors reported, and the run
+fill the limit, so its bursts wait for their responses. The third reads a bit
+length of 0, which the engine takes as 8, and writes its one byte between two
+element stores to an address that answers with SLVERR, as one earlier element
+store does. The responses to these three bursts are held until cycle 618 and
+then given back to back, so the long burst's response meets ``m_axi_bready``
+low while the first element store's completion is reported. The testbench
+supplies each long store's bit length in word 1 of its ``srcb`` register. It
+prints the long store bursts, the write responses, the write errors reported
+and the cycles in which a response waits for ``m_axi_bready``, and the run
 fails when a long store does not complete or more than four writes are
 outstanding on the bus. ``zeroize`` is pulsed twice, but the netlist is build
 V's, which has no staging clear.

@@ -9,19 +9,22 @@ module tb_gate_isk_dma;
   localparam integer AXI_Q = 16;
   localparam integer RD_LAT = `ISK_OPM_RD_LAT;
   localparam [63:0] ERROR_BASE = 64'h0000_0000_0000_e000;
-  localparam integer UOPS = 14;
+  localparam integer UOPS = 17;
   localparam integer CPLS = 4;
-  localparam integer LONG_STORES = 2;
+  localparam integer LONG_STORES = 3;
   localparam integer WRITE_LIMIT = 4;
   localparam [`ISK_AXI_ID_W-1:0] LONG_ID = 4'd4;
 
   // Stores that meet the long stores
   localparam integer LATE_FROM = RESET_CYCLES + 110;
   localparam integer SECOND_FROM = LATE_FROM + 200;
+  localparam integer THIRD_FROM = SECOND_FROM + 200;
+  localparam integer THIRD_RELEASE = THIRD_FROM + 100;
   localparam integer B_LATE = 50;
   localparam [`ISK_SLOT_W-1:0] WR_ERROR_SLOT = 4'd6;
   localparam [`ISK_SLOT_W-1:0] LONG_SLOT_FIRST = 4'd8;
   localparam [`ISK_SLOT_W-1:0] LONG_SLOT_SECOND = 4'd14;
+  localparam [`ISK_SLOT_W-1:0] LONG_SLOT_THIRD = WR_ERROR_SLOT;
   localparam [`ISK_REG_IDX_W-1:0] LONG_BITLEN_REG = 5'd20;
 
   `include "isk_gate_tb.svh"
@@ -269,6 +272,9 @@ module tb_gate_isk_dma;
   integer wr_errors;
   integer long_done;
   reg [`ISK_SLOTS-1:0] stores_pending;
+  reg [`ISK_SLOTS-1:0] long_pending;
+  reg b_due;
+  integer b_held;
 
   // Build the descriptor of a slot
   function [`ISK_DESC_W-1:0] descriptor;
@@ -310,29 +316,56 @@ module tb_gate_isk_dma;
     begin
       if (index < 5) uop_due = RESET_CYCLES + 30 + 10 * index;
       else if (index < 10) uop_due = LATE_FROM + 2 * (index - 5);
-      else if (index + 1 == LONG_SLOT_SECOND) uop_due = SECOND_FROM + 30;
-      else uop_due = SECOND_FROM + 2 * (index - 10);
+      else if (index == 13) uop_due = SECOND_FROM + 30;
+      else if (index < 14) uop_due = SECOND_FROM + 2 * (index - 10);
+      else uop_due = THIRD_FROM + 2 * (index - 14);
     end
   endfunction
 
-  // Give the bit length a long store reads from word 1 of its srcb. The second is above 4,096,
-  // so the engine clips it.
+  // Give the slot of a micro-op. The last three reuse slots whose jobs have ended.
+  function [`ISK_SLOT_W-1:0] uop_slot;
+    input integer index;
+    begin
+      case (index)
+        14: uop_slot = 4'd4;
+        15: uop_slot = LONG_SLOT_THIRD;
+        16: uop_slot = 4'd5;
+        default: uop_slot = index + 1;
+      endcase
+    end
+  endfunction
+
+  // Give the bit length a long store reads from word 1 of its srcb. The engine takes 4,200 as
+  // 4,096 and 0 as 8.
   function [12:0] long_bitlen;
     input [`ISK_SLOT_W-1:0] slot;
     begin
-      long_bitlen = (slot == LONG_SLOT_FIRST) ? 13'd3000 : 13'd4200;
+      case (slot)
+        LONG_SLOT_FIRST: long_bitlen = 13'd3000;
+        LONG_SLOT_SECOND: long_bitlen = 13'd4200;
+        default: long_bitlen = 13'd0;
+      endcase
+    end
+  endfunction
+
+  // Tell whether a micro-op is a long store
+  function long_store;
+    input integer index;
+    begin
+      long_store = index == LONG_SLOT_FIRST - 1 || index == LONG_SLOT_SECOND - 1 || index == 15;
     end
   endfunction
 
   // Drive one micro-op. Loads and element stores come first, then element stores on both sides
   // of the first long store, so that the element engine holds stores while the long bursts go
-  // out. The second long store follows element stores whose writes fill the limit.
+  // out. The second long store follows element stores whose writes fill the limit. The third
+  // sits between element stores again, and its one burst fails.
   task present_uop;
     input integer index;
     begin
       s_uop_valid <= #DRIVE_LAG 1'b1;
-      s_uop_slot  <= #DRIVE_LAG index + 1;
-      s_uop_ctx   <= #DRIVE_LAG index + 1;
+      s_uop_slot  <= #DRIVE_LAG uop_slot(index);
+      s_uop_ctx   <= #DRIVE_LAG uop_slot(index);
       s_uop_srcb  <= #DRIVE_LAG 5'd9 + index;
       if (index < 5) begin
         s_uop_nw   <= #DRIVE_LAG 4'd4 - index[0];
@@ -349,7 +382,7 @@ module tb_gate_isk_dma;
         s_uop_msel <= #DRIVE_LAG index[0];
         s_uop_imm  <= #DRIVE_LAG 24'd0;
       end
-      if (index + 1 == LONG_SLOT_FIRST || index + 1 == LONG_SLOT_SECOND) begin
+      if (long_store(index)) begin
         s_uop_srca <= #DRIVE_LAG 5'd8;
         s_uop_srcb <= #DRIVE_LAG LONG_BITLEN_REG;
         s_uop_imm  <= #DRIVE_LAG(24'd1 << `ISK_ST_LONG) |
@@ -490,6 +523,7 @@ module tb_gate_isk_dma;
         if (m_axi_bid == LONG_ID) b_long = b_long + 1;
         if (m_axi_bresp != 2'b00) b_failed = b_failed + 1;
       end
+      if (m_axi_bvalid && !m_axi_bready) b_held = b_held + 1;
 
       // Follow the writes outstanding on the bus
       if (aw_tail - b_tail > writes_peak) writes_peak = aw_tail - b_tail;
@@ -513,13 +547,20 @@ module tb_gate_isk_dma;
       end
 
       // Present the next write response. Bursts addressed from LATE_FROM on are answered B_LATE
-      // cycles after their last beat, so that the writes pile up to the limit.
+      // cycles after their last beat, so that the writes pile up to the limit. Those addressed
+      // from THIRD_FROM on are held to THIRD_RELEASE and then answered back to back, so that a
+      // response meets m_axi_bready low behind an element store's report.
       if (!m_axi_bvalid || m_axi_bready) begin
         m_axi_bvalid <= #DRIVE_LAG 1'b0;
       end
-      if ((!m_axi_bvalid || m_axi_bready) && b_tail < w_bursts && b_tail < aw_tail &&
-          random_reg[5] &&
-          (aw_cycle[b_tail%AXI_Q] < LATE_FROM || cycle >= w_cycle[b_tail%AXI_Q] + B_LATE)) begin
+      if (aw_cycle[b_tail%AXI_Q] < LATE_FROM) begin
+        b_due = random_reg[5];
+      end else if (aw_cycle[b_tail%AXI_Q] < THIRD_FROM) begin
+        b_due = random_reg[5] && cycle >= w_cycle[b_tail%AXI_Q] + B_LATE;
+      end else begin
+        b_due = cycle >= THIRD_RELEASE;
+      end
+      if ((!m_axi_bvalid || m_axi_bready) && b_tail < w_bursts && b_tail < aw_tail && b_due) begin
         m_axi_bvalid <= #DRIVE_LAG 1'b1;
         m_axi_bid <= #DRIVE_LAG aw_id[b_tail%AXI_Q];
         m_axi_bresp <= #DRIVE_LAG(aw_addr[b_tail%AXI_Q] >= ERROR_BASE) ? 2'b10 : 2'b00;
@@ -537,8 +578,7 @@ module tb_gate_isk_dma;
         rsp_data_pipe[step] = rsp_data_pipe[step-1];
       end
       rsp_data_pipe[0] = {8{3'd0, m_rd_slot, m_rd_reg, m_rd_beat, 16'h6a09, cycle[1:0]}};
-      if ((m_rd_slot == LONG_SLOT_FIRST || m_rd_slot == LONG_SLOT_SECOND) &&
-          m_rd_reg == LONG_BITLEN_REG && m_rd_beat == 0) begin
+      if (long_pending[m_rd_slot] && m_rd_reg == LONG_BITLEN_REG && m_rd_beat == 0) begin
         rsp_data_pipe[0][64+16+:13] = long_bitlen(m_rd_slot);
       end
       m_rd_rsp_valid <= #DRIVE_LAG rsp_pipe[RD_LAT-1];
@@ -556,13 +596,14 @@ module tb_gate_isk_dma;
   // Follow element stores from issue to done, and the long stores' done
   task track_stores;
     begin
-      if (s_uop_valid && s_uop_ready && s_uop_op == `ISK_UOP_STORE &&
-          !s_uop_imm[`ISK_ST_LONG]) begin
-        stores_pending[s_uop_slot] = 1'b1;
+      if (s_uop_valid && s_uop_ready && s_uop_op == `ISK_UOP_STORE) begin
+        if (s_uop_imm[`ISK_ST_LONG]) long_pending[s_uop_slot] = 1'b1;
+        else stores_pending[s_uop_slot] = 1'b1;
       end
       if (m_done_valid) begin
         stores_pending[m_done_slot] = 1'b0;
-        if (m_done_slot == LONG_SLOT_FIRST || m_done_slot == LONG_SLOT_SECOND) begin
+        if (long_pending[m_done_slot]) begin
+          long_pending[m_done_slot] = 1'b0;
           long_done = long_done + 1;
           $display("gate: cycle %0d long store of slot %0d done with status %0d", cycle,
                    m_done_slot, m_done_status);
@@ -585,6 +626,7 @@ module tb_gate_isk_dma;
                long_bursts, long_bursts_shared, b_long);
       $display("gate: writes outstanding at most %0d, %0d cycles at the limit of %0d", writes_peak,
                writes_full, WRITE_LIMIT);
+      $display("gate: %0d cycles with a write response held by m_axi_bready low", b_held);
       if (long_done < LONG_STORES) begin
         errors = errors + 1;
         $display("gate: FAIL: %0d of %0d long stores completed", long_done, LONG_STORES);
@@ -614,6 +656,8 @@ module tb_gate_isk_dma;
     wr_errors = 0;
     long_done = 0;
     stores_pending = 0;
+    long_pending = 0;
+    b_held = 0;
     rsp_pipe = {RD_LAT{1'b0}};
     rst_n = 1'b0;
     m_axi_bid = 0;

@@ -213,7 +213,7 @@ them on the new tree.
 | Flat sequencer netlist against its RTL, 4,000 cycles of traffic | 470,836 known output bits match; 2,038 MUL, 1,912 ALU and 1,842 AUX micro-ops taken | all match | `make test-gate-isk_seq` | e3a6b531 |
 | Routed four-slot sequencer against its RTL, 16,000 cycles of traffic | 981,746 known output bits match, 875 reset bits known; 4,136 MUL, 5,462 ALU and 3,625 AUX micro-ops taken | all match | `make test-gate-isk_seq PNR_SEQ_SLOTS=4` | e3a6b531 |
 | Ring and sequencer netlists against their RTL with long-mode traffic | `isk_ring` 407,124 known output bits over 500 cycles with two long rings and the long-slot limit reached; flat `isk_seq` 515,956 bits over 4,000 cycles with 816 long micro-ops and 31 MODEXPs done; four-slot `isk_seq` as synthesized 1,075,534 bits over 16,000 cycles with 1,650 long micro-ops; all match, every reset bit known | all match | `make test-gate-isk_ring`, `make test-gate-isk_seq`, `make test-gate-isk_seq PNR_SEQ_SLOTS=4` | 8e372444 |
-| DMA netlist with the long load and store engines against its RTL, 800 cycles of descriptor fetches, completions, short loads, element stores, one long load and two long stores with late write responses | synthesized, 107,046 cells: 1,717 reset register bits known after reset, 762,538 known output bits match; 5 long store bursts, writes outstanding up to the limit of 4 for 85 cycles, one SLVERR reported on an element store | all match | `make test-gate-isk_dma` | 301590f2 |
+| DMA netlist with the long load and store engines against its RTL, 800 cycles of descriptor fetches, completions, short loads, element stores, one long load and three long stores with late write responses | synthesized, 107,046 cells: 1,717 reset register bits known after reset, 762,538 known output bits match; 6 long store bursts, writes outstanding up to the limit of 4 for 85 cycles, SLVERR reported on one element store and one long store | all match | `make test-gate-isk_dma` | 301590f2 |
 | Reduced multiplier lane (8-bit words in four-word chunks, four-word operands) against its model | 14,004 checks pass | all pass | `make test-mmul` | c3f46f03 |
 | Reduced lane's synthesized netlist with long mode against its RTL, 4,000 cycles | 357,507 known output bits match, 367 reset bits known; 521 products and 52 long micro-ops, whose 12 LMULs, 12 moved-out values and 16 flag results match the testbench's model | all match | `make test-gate-isk_mmul_lane PNR_LANE_REDUCED=1` | c3f46f03 |
 
@@ -246,7 +246,7 @@ None of these is a hang, and the only status that differs from the specification
 | The micro-op hash of `make ct-rsa` records an LMUL whose source is a table entry with a marker instead of the entry, because the entry comes from the secret exponent's digit. | verification gap | the cycle counts cover the timing; `make test-ucode` checks the table index against the microcode |
 | `make elab` never compiles the RAM wrapper's ASAP7 branch (`ISK_ASAP7_MACROS`), and `make lint` elaborates it only in the units of the gate-level lists (`lint-gate-lists`), so the RAM shapes of `isk_opm`, `isk_ctx_store`, `isk_key` and `isk_scal_store` are compiled only by synthesis and, for the key RAM, `make test-key-macros`. | verification gap | `make synth` elaborates it for both builds |
 | The joined floorplans of `make synth` peak at 13.7 GB (V) and 14.1 GB (F) resident on tree 301590f2, and each flow run may take 19,000,000 KiB of virtual memory (`SYNTH_MEMORY_KB`), so `make synth` needs a machine with about 20 GB free. | tool limit | set `SYNTH_MEMORY_KB` to what the machine has |
-| `make test-gate-top` has not run on tree 8e372444. The long-mode run of `make test-gate-isk_mmul_lane` on the full lane did not finish (its RTL half reached cycle 2,651 of 4,000 with its 52 long micro-ops matching the testbench's model), so only the reduced lane's netlist has a gate-level result with long mode. In that netlist `a3_long_reg` and `a4_long_reg` of `isk_mmul_array` leave no flop or wire of their name, so the reset check does not cover them. The reset check now places each flop in its RTL module, and it has run on the DMA, ring and reduced lane netlists, not yet on the sequencer's. The DMA's gate-level testbench gives no failing response to a long store burst, and the staging clear that `zeroize` starts is not in its build V netlist. | unmeasured check | each outside the test command; the ring and sequencer gate runs pass with long-mode traffic |
+| `make test-gate-top` has not run on tree 8e372444. The long-mode run of `make test-gate-isk_mmul_lane` on the full lane did not finish (its RTL half reached cycle 2,651 of 4,000 with its 52 long micro-ops matching the testbench's model), so only the reduced lane's netlist has a gate-level result with long mode. In that netlist `a3_long_reg` and `a4_long_reg` of `isk_mmul_array` leave no flop or wire of their name, so the reset check does not cover them. The reset check now places each flop in its RTL module, and it has run on the DMA, ring and reduced lane netlists, not yet on the sequencer's. The staging clear that `zeroize` starts is not in the DMA's build V netlist, so the DMA's gate-level test does not reach it. | unmeasured check | each outside the test command; the ring and sequencer gate runs pass with long-mode traffic |
 | `make pnr UNIT=isk_seq` at the full 16 slots has no routed result. The hardened job block routes and meets, but the top level's global routing fails on congestion, mostly on M6 and M7 above the blocks. The sequencer is routed flat at four slots (`PNR_SEQ_SLOTS=4`), which the specification allows past 40,000 cells. | missed target | best -58.0 ps setup at WC after the clock-tree stage at 16 slots; +417.5 ps routed at 4 slots (`doc/signoff.rst`) |
 | `make ct` on release 1.0's tree has run these numbers of the 1,000 random keys per operation: 600 on secp256k1, 600 on brainpoolP256r1 and on P-256 400 for SIGN, 400 for ECDH and 800 for KEYGEN, 10 on P-384 and brainpoolP384r1 and none on P-521 and brainpoolP512r1, so `make ct-report` fails. Every pair's directed set passes, and within each pair every job took the same cycles and micro-op hash. The shards ran at nice 19 on the cores that other work left idle. | missed target | 3,800 keys are missing on the 256-bit curves, about 7 core-hours at 28,600 cycles per CPU second, and about 136 core-hours more for 1,000 keys on the wider curves (`doc/signoff.rst`) |
 | The ring and the lane are routed only at reduced sizes. | limit of the method | the specification allows reduced sizes past 40,000 cells |
