@@ -76,9 +76,10 @@ also prints ``target missed``. ``make perf`` fails when a test's run fails,
 ends without its passed line, leaves out one of its figure lines, or prints
 a figure that is not measured or misses its target.
 
-On ``rtl/`` tree f475b92f ``make perf`` printed these figures. The VERIFY
-figures are those of release 1.1. Tree e36ebc3d differs from f475b92f only
-in the unconnected ``isk_sha`` unit and its defines, which no build compiles.
+On ``rtl/`` tree 301590f2 ``make perf`` printed these figures, the same as
+on tree f475b92f. The VERIFY figures are those of release 1.1. Bus traces
+of ``perf`` and ``perf_ed`` on trees e36ebc3d and 301590f2 show every
+address and data beat in the same cycle.
 
 =========================================  ===========================
 Figure                                     Value
@@ -98,9 +99,13 @@ against 4,061), so the lanes rather than the ALU set its rate.
 16 in flight on one ring. Every result is checked against the reference
 model, and the target fails when a run fails or its lane use is not measured
 or below 65%. At 192 bits the 32 verifications take 6,249 cycles each and at
-521 bits 109,294 on tree 8e372444. On tree e36ebc3d every width gave the
-same figures except 521 bits, at 109,554 cycles each and 91.0% lane use, and
-the cause of that change was not found. The 192-bit lane use has the thinnest margin, because there
+521 bits 109,294 on tree 8e372444. On trees e36ebc3d and 301590f2 every
+width gave the same figures except 521 bits, at 109,554 cycles each and
+91.0% lane use. Both trees run the same 241,764 products at 521 bits, but
+bus traces show each job's operands at other host addresses. The testbench
+draws its poll intervals and its operand offsets from one random stream, and
+the 521-bit CTX_LOAD ends 48 cycles later on e36ebc3d, which would move the
+layout. This was not confirmed. The 192-bit lane use has the thinnest margin, because there
 the ALU's issue-to-done latency limits the rate. ``make test-mmul`` also feeds one lane continuously
 at 256 and 521 bits and reports its use.
 
@@ -123,15 +128,14 @@ checked against the reference model. The target fails when a part fails or
 times out, leaves out one of its figure lines, or prints a figure that misses
 its target.
 
-On ``rtl/`` tree 8e372444, the tree of release 1.1, ``make perf-rsa``
-printed these figures, the same as on tree e6ced392 before it.
+On ``rtl/`` tree 301590f2 ``make perf-rsa`` printed these figures.
 
 ==================================================  ===========================  ==================
 Figure                                              Value                        Target
 ==================================================  ===========================  ==================
-2,048-bit MODEXP alone, descriptor fetch to record  1,419,569 cycles             at most 1,450,000
-4,096-bit MODEXP alone, descriptor fetch to record  11,556,795 cycles            at most 11,800,000
-Lanes busy, eight 1,024-bit MODEXPs, two per lane   92.1% over 360,683 cycles    at least 85%
+2,048-bit MODEXP alone, descriptor fetch to record  1,419,617 cycles             at most 1,450,000
+4,096-bit MODEXP alone, descriptor fetch to record  11,556,843 cycles            at most 11,800,000
+Lanes busy, eight 1,024-bit MODEXPs, two per lane   92.1% over 360,452 cycles    at least 85%
 Long product at 32 words                            512 steps in 519 cycles      none
 Serial tail at 32 words, to the result / next step  27 / 30 cycles               none
 Long product at 64 words                            2,048 steps in 2,063 cycles  none
@@ -142,16 +146,21 @@ A lone product thus takes 549 cycles at 32 words and 2,109 at 64, as in
 ``make test-mmul-long``, and a step enters the array in 0.987 and 0.993 of
 the cycles of its product. The gaps are one cycle in every fourth iteration,
 in which the context fetches the next row of B from the store. The 2,582
-products at 2,048 bits and the 5,478 at 4,096 take all but 2,111 and 3,785
+products at 2,048 bits and the 5,478 at 4,096 take all but 2,159 and 3,833
 cycles of the job, so the loads, the doublings, the moves and the store cost
 less than 0.2%. Against the design's 512 + 25 and 2,048 + 41 cycles per
 product, the row fetches of B add 7 and 15 cycles and the serial tail 5. In
 part 2 a product takes 256 cycles from its first to its last step, because
 the two contexts of a lane share the array's turns, and 22 more until the
 context's next product starts, so each lane takes 256 steps in every 278
-cycles. With other runs beside them, part 1 took 1,749 s, part 0 190 s and
-part 2 49 s. On the same tree ``make perf`` and ``make perf-widths`` gave the
-figures of the README, which match those of tree e6ced392.
+cycles. With other runs beside them, part 1 took 1,840 s, part 0 219 s and
+part 2 65 s.
+
+Release 1.1's tree 8e372444 gave 1,419,569 and 11,556,795 cycles and 92.1%
+over 360,683 cycles. In build F each long load now clears both staging RAMs
+for 16 cycles before it reports done, so each of a MODEXP's three loads
+ends 16 cycles later. The eight jobs of part 2 start further apart, which
+shortens the span in which all eight run.
 
 ``make test-top-long`` runs the 256-bit runs that the test command leaves out,
 the random mix among them, and the curves wider than 256 bits.

@@ -145,7 +145,8 @@ register, and a446b66a from e6ced392 only in the same ASAP7 branch. Only
 synthesis and the gate-level file lists compile that branch
 (`ISK_ASAP7_MACROS`). No other register, result or cycle depends on any
 of these changes, so the figures on e6ced392, a446b66a and 8e372444 hold
-for this release. The figures on trees e3a6b531,
+for this release. Build F's MODEXP takes 48 cycles more on later trees,
+because each long load there clears its staging RAMs before it reports done. The figures on trees e3a6b531,
 5ef7db69, fc9ba55c and 9ffe350b belong to release 1.0 and were not measured
 again on the MODEXP RTL (see the known issues). Among them are the
 1,000-key constant-time runs of SIGN, ECDH and KEYGEN (`make ct`), which
@@ -155,20 +156,20 @@ them on the new tree.
 
 | Figure | Value | Target | Make target | `rtl/` tree |
 | --- | --- | --- | --- | --- |
-| secp256k1 verify, 64 queued on one ring, amortized | 9,050 cycles | at most 11,250 | `make perf` | 8e372444, f475b92f |
-| P-256 verify, 64 queued on one ring, amortized | 9,504 cycles | at most 11,250 | `make perf` | 8e372444, f475b92f |
-| Lanes busy, secp256k1 / P-256 | 75.2% / 76.9% | at least 65% | `make perf` | 8e372444, f475b92f |
-| Lanes busy, 16 in flight, 192 bits (prime192v1) | 66.1% | at least 65% | `make perf-widths` | 8e372444, e36ebc3d |
-| Lanes busy, 224 bits (secp224r1) | 77.1% | at least 65% | `make perf-widths` | 8e372444, e36ebc3d |
-| Lanes busy, 256 bits (secp256k1) | 74.7% | at least 65% | `make perf-widths` | 8e372444, e36ebc3d |
-| Lanes busy, 320 bits (brainpoolP320r1) | 86.8% | at least 65% | `make perf-widths` | 8e372444, e36ebc3d |
-| Lanes busy, 384 bits (secp384r1) | 87.9% | at least 65% | `make perf-widths` | 8e372444, e36ebc3d |
-| Lanes busy, 512 bits (brainpoolP512r1) | 90.7% | at least 65% | `make perf-widths` | 8e372444, e36ebc3d |
-| Lanes busy, 521 bits (secp521r1) | 91.2% on 8e372444; 91.0% on e36ebc3d (109,554 cycles per verification against 109,294) | at least 65% | `make perf-widths` | 8e372444, e36ebc3d |
-| MODEXP alone, 2,048-bit m and e, build F, descriptor fetch to record | 1,419,569 cycles | at most 1,450,000 | `make perf-rsa` | 8e372444 |
-| MODEXP alone, 4,096-bit m and e, same | 11,556,795 cycles | at most 11,800,000 | `make perf-rsa` | 8e372444 |
-| Lanes busy, eight 1,024-bit MODEXPs with 1,024-bit e, two per lane | 92.1% | at least 85% | `make perf-rsa` | 8e372444 |
-| Lone long product at 64 / 32 words: steps per cycle, and serial tail to the result / to the next product | 0.993 (2,048 steps in 2,063 cycles), 43 / 46 cycles; 0.987 (512 in 519), 27 / 30 cycles | none | `make perf-rsa` | 8e372444 |
+| secp256k1 verify, 64 queued on one ring, amortized | 9,050 cycles | at most 11,250 | `make perf` | 301590f2 |
+| P-256 verify, 64 queued on one ring, amortized | 9,504 cycles | at most 11,250 | `make perf` | 301590f2 |
+| Lanes busy, secp256k1 / P-256 | 75.2% / 76.9% | at least 65% | `make perf` | 301590f2 |
+| Lanes busy, 16 in flight, 192 bits (prime192v1) | 66.1% | at least 65% | `make perf-widths` | 301590f2 |
+| Lanes busy, 224 bits (secp224r1) | 77.1% | at least 65% | `make perf-widths` | 301590f2 |
+| Lanes busy, 256 bits (secp256k1) | 74.7% | at least 65% | `make perf-widths` | 301590f2 |
+| Lanes busy, 320 bits (brainpoolP320r1) | 86.8% | at least 65% | `make perf-widths` | 301590f2 |
+| Lanes busy, 384 bits (secp384r1) | 87.9% | at least 65% | `make perf-widths` | 301590f2 |
+| Lanes busy, 512 bits (brainpoolP512r1) | 90.7% | at least 65% | `make perf-widths` | 301590f2 |
+| Lanes busy, 521 bits (secp521r1) | 91.0% (109,554 cycles per verification); 91.2% (109,294) on 8e372444 | at least 65% | `make perf-widths` | 301590f2 |
+| MODEXP alone, 2,048-bit m and e, build F, descriptor fetch to record | 1,419,617 cycles | at most 1,450,000 | `make perf-rsa` | 301590f2 |
+| MODEXP alone, 4,096-bit m and e, same | 11,556,843 cycles | at most 11,800,000 | `make perf-rsa` | 301590f2 |
+| Lanes busy, eight 1,024-bit MODEXPs with 1,024-bit e, two per lane | 92.1% | at least 85% | `make perf-rsa` | 301590f2 |
+| Lone long product at 64 / 32 words: steps per cycle, and serial tail to the result / to the next product | 0.993 (2,048 steps in 2,063 cycles), 43 / 46 cycles; 0.987 (512 in 519), 27 / 30 cycles | none | `make perf-rsa` | 301590f2 |
 | MODEXP constant time, build F, one job in flight, 1,024-bit m | 100 random m, b and e and 6 directed exponents: 362,073 cycles and micro-op hash 3128af6c for every one; exponents of 512, 520 and 600 bytes: equal compute cycles | 100 random, identical counts | `make ct-rsa`, `make ct-rsa-directed` | 8e372444 |
 | MODEXP constant time, same, 2,048-bit m | 100 random m, b and e and 6 directed exponents: 1,419,569 cycles and hash 53796bf3 for every one; exponents of 512, 520 and 600 bytes: equal compute cycles | 100 random, identical counts | `make ct-rsa`, `make ct-rsa-directed` | 8e372444 |
 | One lane fed continuously, 256 / 521 bits | 100.0% / 100.0% | none | `make test-mmul` | e3a6b531 |
@@ -227,7 +228,7 @@ None of these is a hang, and the only status that differs from the specification
 
 | Issue | Kind | Figure or reason |
 | --- | --- | --- |
-| The 521-bit figures of `make perf-widths` moved from release 1.1's 109,294 cycles per verification and 91.2% lane use to 109,554 and 91.0% on tree e36ebc3d, while every other width and `make perf` kept their figures. The cause was not found. | missed target | every release 1.1 figure was to stay unchanged; lane use is still above 65% |
+| The 521-bit figures of `make perf-widths` moved from release 1.1's 109,294 cycles per verification and 91.2% lane use to 109,554 and 91.0% on tree e36ebc3d, while every other width and `make perf` kept their figures. Both trees run the same 241,764 products, and bus traces show the operands at other host addresses. The testbench draws its poll intervals and its operand offsets from one random stream, and CTX_LOAD ends 48 cycles later on e36ebc3d, which would move the layout; this was not confirmed. Tree 301590f2 gives the figures of e36ebc3d. | missed target | every release 1.1 figure was to stay unchanged; lane use is still above 65% |
 | Build F's EdDSA and XDH operations are not built. ED_SIGN, ED_KEYGEN, XDH and XDH_KEYGEN complete with BAD_OPCODE in both builds, key slots have no type or curve tag, and CTX_LOAD computes no curve tag. The key store still takes release 1.1's `s_key` message (a header with bits 63:12 reserved, then the key words), not the message with TYPE and the two tag words that `doc/interface.rst` and `sw/isk_regs.h` give. `isk_sha` (SHA-512 with the message polynomial hash) is built and passes `make test-sha` alone, and it is not yet connected to `isk_core`, `isk_seq` or `isk_dma`; the HASH micro-op has no sequencer decode. | feature not yet built | the specification of these operations is in `doc/interface.rst` |
 | `em_form.1` fails in build F. ED_SIGN, ED_KEYGEN, XDH and XDH_KEYGEN complete with BAD_OPCODE there, where the model expects FORM (12 jobs) or CTX_INVALID (4 jobs). `dv/known_failures.txt` lists it for build F alone, so `test-top-f` and `test-top-long-f` report it as a known failure and pass, and any other failure of `em_form.1` in build F is reported as known too. | known failure | the run passes in build V, where a failure fails `test-top`; the four operations are not built in build F |
 | The twist order 2p + 2 - h n of curve448 has 449 bits, one more than the word count of p holds, so the context keeps it less 2^448. A true twist order is at least p + 1 - 2 sqrt(p), so a kept value below 2 sqrt(p) + 1 marks this case. Build F's XDH blinding will need the whole value. | limit | `doc/microcode.rst` gives the rule |
