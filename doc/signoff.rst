@@ -843,36 +843,34 @@ the reduced one among them, also runs two long jobs on each long context
 over 4,000 cycles, and the testbench checks their products, moved-out
 values and flags against its own Montgomery model (``doc/test_plan.rst``).
 
-The rows of ``isk_ring`` and ``isk_seq`` ran on ``rtl/`` tree 8e372444, the
-MODEXP RTL, with the testbenches driving the long-mode ports. The routed
-``isk_dma`` row and the lane's rows ran on ``rtl/`` tree e3a6b531. The
-synthesized ``isk_dma`` row ran on tree 8e372444, on a netlist that holds the
-long load and store engines and their staging RAMs, which the RAM wrapper
-keeps in flops at 16 rows. Besides its short loads and stores the DMA's
-testbench issues one long load of 32 bytes and no long store, so the long
-store engine is checked through reset and while idle. A routed
-netlist is the final netlist of ``make pnr``, and a synthesized one that of
-``make pnr-synth``. On a shared machine the ring took 3 minutes to synthesize,
-the four-slot sequencer 4 and the flat sequencer 63. On tree 8e372444
-``make test-gate-isk_dma`` took 165 s with its synthesis, which took 139 s at
-a peak of 446 MB. The full-size lane took 15 minutes to synthesize on tree
-e3a6b531.
+The rows of ``isk_dma``, ``isk_ring`` and the flat ``isk_seq`` ran on
+``rtl/`` tree 301590f2, with the testbenches driving the long-mode ports.
+The four-slot ``isk_seq`` row ran on tree 8e372444 and the lane's rows on
+tree e3a6b531 unless the text below names another. The DMA is laid out with
+its long engines as hardened blocks, so its test takes the flat netlist of
+``make pnr-synth UNIT=isk_dma``, which holds the long load and store engines
+and their staging RAMs in flops at 16 rows. The DMA's testbench
+(``doc/test_plan.rst``) runs a long load, three long stores beside element
+stores and write responses late enough that the four outstanding writes are
+reached. A routed netlist is the final netlist of ``make pnr``, and a
+synthesized one that of ``make pnr-synth``. On a shared machine the ring
+took 2.5 minutes to synthesize, the DMA 2.7, the four-slot sequencer 4 and
+the flat sequencer 21. The full-size lane took 15 minutes to synthesize on
+tree e3a6b531.
 
 =================  ===========  =======  ========================================
 Unit               Netlist      Cells    Result
 =================  ===========  =======  ========================================
-``isk_dma``        routed       49,340   passes: 1,351 reset bits known after
-                                         reset, 375,156 known RTL output bits
-                                         over 400 cycles match
-``isk_dma``        synthesized  106,866  passes: 1,631 reset bits known,
-                                         374,352 known RTL output bits over 400
-                                         cycles match, one long load
-``isk_ring``       synthesized  75,474   passes: 1,465 reset bits known,
-                                         407,124 known RTL output bits over 500
+``isk_dma``        synthesized  107,046  passes: 1,717 reset bits known,
+                                         762,538 known RTL output bits over 800
+                                         cycles match, one long load, three
+                                         long stores (6 bursts)
+``isk_ring``       synthesized  74,765   passes: 1,363 reset bits known,
+                                         411,124 known RTL output bits over 500
                                          cycles match, long slots at most 2
-``isk_seq`` flat   synthesized  159,096  passes: 4,368 reset bits known,
-                                         515,956 known RTL output bits over
-                                         4,000 cycles match, 816 long
+``isk_seq`` flat   synthesized  173,558  passes: 4,528 reset bits known,
+                                         493,235 known RTL output bits over
+                                         4,000 cycles match, 1,536 long
                                          micro-ops
 ``isk_seq``,       synthesized  66,212   passes: 1,040 reset bits known,
 four slots                               1,075,534 known RTL output bits over
@@ -927,24 +925,21 @@ the synthesized netlist.
 
 ``make test-gate-isk_seq`` drives 4,000 cycles of traffic that keeps every
 issue port taking micro-ops, with MODEXP jobs among the starts. On the flat
-netlist the ports took 2,574 MUL micro-ops (816 of them long, among them 27
-LBIND and 17 LMVO) and 1,863 ALU micro-ops, and 742, 470, 134 and 430 on the
-AUX units of the DMA, the context store, the precompute unit and the scalar
-unit. The key unit takes none, because the netlist is build V's. The long
-micro-ops went to both long contexts of lanes 0 to 2, and 31 of 34 MODEXPs
-were done, 17 with OK. The ring's testbench holds a long ring at
+netlist the ports took 2,977 MUL micro-ops (1,536 of them long, among them
+39 LBIND and 28 LMVO) and 1,796 ALU micro-ops, and 670, 410, 154 and 560 on
+the AUX units of the DMA, the context store, the precompute unit and the
+scalar unit. The key unit takes none, because the netlist is build V's. The
+long micro-ops went to both long contexts of every lane, and 40 of 46
+MODEXPs were done, 28 with OK. The sequencer's ``ctx_form`` input stays at
+the short Weierstrass form in this testbench. The ring's testbench holds a long ring at
 ``LONG_LIMIT`` 1 and 2 and lowers the limit below ``LONG_USED``.
-
-``make test-gate-top`` has not run on tree 8e372444. Its run for ``isk_ring``
-was stopped before the top-level build because the shared machine had no
-memory left for a whole-top compile, and the flat ``isk_seq`` and a MODEXP
-run were not started. The figures that follow are those of tree e3a6b531.
 
 ``make test-gate-top`` builds the build V top-level testbench with the
 synthesized netlist of ``isk_dma``, ``isk_ring`` or the flat ``isk_seq`` in
 place of its RTL and runs ``verify.1.0`` on it after the same run on the RTL.
-On ``rtl/`` tree e3a6b531 it passed for all three, with the same jobs in
-the same cycles as the RTL run. The test plan describes the conversion, the
+On ``rtl/`` tree 301590f2 it passed for ``isk_dma`` and ``isk_ring``, each
+run checking 35 jobs in the cycles of the RTL run, and on tree e3a6b531 for
+all three. The flat ``isk_seq`` was not run on tree 301590f2. The test plan describes the conversion, the
 checkers left out and the run times. Verilator's two-state simulation cannot
 show unknowns, which ``make test-gate`` checks. The lane has not been run
 this way.
