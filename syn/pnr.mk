@@ -12,6 +12,7 @@ PNR_REDUCED := isk_ring isk_mmul
 
 # Units laid out with hardened blocks (see syn/pnr/config.mk). PNR_SEQ_SLOTS
 # lays the sequencer out flat at that many job slots instead.
+PNR_BLOCKS_isk_dma := isk_dma_lrd isk_dma_lwr
 PNR_SEQ_SLOTS ?=
 ifeq ($(PNR_SEQ_SLOTS),)
 PNR_BLOCKS_isk_seq := isk_seq_job
