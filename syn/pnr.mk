@@ -43,7 +43,7 @@ PNR_REPORTS = $(PNR_WORK)/reports/asap7/$(UNIT)/base
 PNR_LOGS = $(PNR_WORK)/logs/asap7/$(UNIT)/base
 PNR_BLOCK_LOGS = $(foreach b,$(PNR_BLOCKS_$(UNIT)),$(PNR_WORK)/logs/asap7/$(UNIT)_$(b)/base)
 
-.PHONY: pnr pnr-blocks pnr-block-grt pnr-synth pnr-report
+.PHONY: pnr pnr-blocks pnr-block-grt pnr-synth pnr-report pnr-report-block
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
@@ -109,9 +109,12 @@ pnr-synth:
 	ulimit -v $(PNR_MEMORY_KB) && $(MAKE) $(PNR_FLOW_BASE) $(PNR_SYNTH_ARGS) \
 		WORK_HOME=$(PNR_SYNTH_WORK) $(PNR_SYNTH_WORK)/results/asap7/$(UNIT)/base/1_2_yosys.v
 
-# Time the unit at both corners, then check the figures
+# Time the unit at both corners, then check the figures. A routed unit's
+# hardened blocks are checked first, because the unit's own timing sees each
+# block only through its abstract.
 pnr-report:
 	@test -f $(PNR_RESULTS)/$(PNR_STAGE).odb || { echo "pnr-report: $(UNIT) has no $(PNR_STAGE) result"; exit 1; }
+	$(if $(PNR_STOP),,$(foreach b,$(PNR_BLOCKS_$(UNIT)),$(MAKE) --no-print-directory pnr-report-block UNIT=$(UNIT) PNR_BLOCK=$(b) &&) true)
 	@echo "pnr-report: timing $(UNIT) at each corner after $(PNR_STAGE)"
 	ulimit -v $(PNR_MEMORY_KB) && $(MAKE) --no-print-directory $(PNR_FLOW_ARGS) \
 		$(if $(filter grt,$(PNR_STOP)),ISK_REPORT_STAGE=$(PNR_STAGE)) \
@@ -119,3 +122,16 @@ pnr-report:
 	@python3 syn/isk_pnr_report.py --unit $(UNIT) --stage $(PNR_STAGE) --reports $(PNR_REPORTS) \
 		--logs $(PNR_LOGS) $(foreach l,$(PNR_BLOCK_LOGS),--block-logs $(l)) \
 		$(if $(PNR_BLOCKS_$(UNIT)),--time $(PNR_WORK)/time_blocks.txt) --time $(PNR_WORK)/time.txt
+
+# Time one hardened block of the unit at both corners, then check its figures
+PNR_BLOCK_REPORTS = $(PNR_WORK)/reports/asap7/$(UNIT)_$(PNR_BLOCK)/base
+
+pnr-report-block:
+	@test -f $(PNR_BLOCK_RESULTS)/6_final.odb || { echo "pnr-report: block $(PNR_BLOCK) has no 6_final result"; exit 1; }
+	@echo "pnr-report: timing block $(PNR_BLOCK) of $(UNIT) at each corner"
+	ulimit -v $(PNR_MEMORY_KB) && $(MAKE) --no-print-directory $(PNR_FLOW_ARGS) \
+		DESIGN_CONFIG=$(CURDIR)/syn/pnr/$(PNR_BLOCK)/config.mk \
+		RUN_SCRIPT=$(CURDIR)/syn/pnr/report.tcl RUN_LOG_NAME_STEM=isk_pnr_report run
+	@python3 syn/isk_pnr_report.py --unit $(PNR_BLOCK) --reports $(PNR_BLOCK_REPORTS) \
+		--logs $(PNR_WORK)/logs/asap7/$(UNIT)_$(PNR_BLOCK)/base
+
