@@ -104,6 +104,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(foreach m,$(ISK_MACROS),$(PLATFORM_
 	$(call ISK_BLOCK_LIBS,BC)
 export CORE_UTILIZATION = 40
 export DETAIL_PLACEMENT_ARGS = -max_displacement {150 150}
+export PRE_GLOBAL_ROUTE_TCL = $(ISK_ROOT)/syn/pnr/block_grt.tcl
 endif
 
 # Sequencer layout at reduced size: flat, at ISK_SEQ_SLOTS job slots. At
