@@ -10,9 +10,12 @@ PNR_MEMORY_KB ?= 21000000
 # full-size netlists of the gate-level test.
 PNR_REDUCED := isk_ring isk_mmul
 
+# Units laid out part by part. Each part is laid out alone, as a block of its
+# unit, from the same config and SDC.
+PNR_PARTS_isk_dma := isk_dma_rd isk_dma_wr isk_dma_decode isk_dma_lrd isk_dma_lwr
+
 # Units laid out with hardened blocks (see syn/pnr/config.mk). PNR_SEQ_SLOTS
 # lays the sequencer out flat at that many job slots instead.
-PNR_BLOCKS_isk_dma := isk_dma_lrd isk_dma_lwr
 PNR_SEQ_SLOTS ?=
 ifeq ($(PNR_SEQ_SLOTS),)
 PNR_BLOCKS_isk_seq := isk_seq_job
@@ -43,18 +46,30 @@ PNR_REPORTS = $(PNR_WORK)/reports/asap7/$(UNIT)/base
 PNR_LOGS = $(PNR_WORK)/logs/asap7/$(UNIT)/base
 PNR_BLOCK_LOGS = $(foreach b,$(PNR_BLOCKS_$(UNIT)),$(PNR_WORK)/logs/asap7/$(UNIT)_$(b)/base)
 
-.PHONY: pnr pnr-blocks pnr-block-grt pnr-synth pnr-report pnr-report-block
+.PHONY: pnr pnr-part pnr-blocks pnr-block-grt pnr-synth pnr-report pnr-report-block
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@case " $(PNR_UNITS) " in *" $(UNIT) "*) ;; *) echo "pnr: UNIT must be one of $(PNR_UNITS)"; exit 1;; esac
 	@mkdir -p $(PNR_WORK)
+ifneq ($(PNR_PARTS_$(UNIT)),)
+	@echo "pnr: placing and routing the parts of $(UNIT) on ASAP7 at 2222 ps, up to $(PNR_STAGE)"
+	$(foreach p,$(PNR_PARTS_$(UNIT)),$(MAKE) --no-print-directory pnr-part UNIT=$(UNIT) PNR_BLOCK=$(p) &&) true
+	$(MAKE) --no-print-directory pnr-report UNIT=$(UNIT)
+else
 	@echo "pnr: placing and routing $(UNIT) on ASAP7 at 2222 ps, up to $(PNR_STAGE)"
 	$(if $(PNR_BLOCKS_$(UNIT)),ulimit -v $(PNR_MEMORY_KB) && /usr/bin/time -v -o $(PNR_WORK)/time_blocks.txt \
 		$(MAKE) --no-print-directory pnr-blocks UNIT=$(UNIT))
 	ulimit -v $(PNR_MEMORY_KB) && /usr/bin/time -v -o $(PNR_WORK)/time.txt \
 		$(MAKE) $(PNR_FLOW_ARGS) $(PNR_GOAL)
 	$(MAKE) --no-print-directory pnr-report UNIT=$(UNIT)
+endif
+
+# Lay out one part of a unit
+pnr-part:
+	@echo "pnr: placing and routing part $(PNR_BLOCK) of $(UNIT)"
+	ulimit -v $(PNR_MEMORY_KB) && /usr/bin/time -v -o $(PNR_WORK)/time_$(PNR_BLOCK).txt \
+		$(MAKE) $(PNR_FLOW_ARGS) DESIGN_CONFIG=$(CURDIR)/syn/pnr/$(PNR_BLOCK)/config.mk $(PNR_GOAL)
 
 # Harden the blocks of a unit. A run that stops after global routing takes
 # each block's abstract from its global route and leaves a mark, so that a
@@ -109,12 +124,19 @@ pnr-synth:
 	ulimit -v $(PNR_MEMORY_KB) && $(MAKE) $(PNR_FLOW_BASE) $(PNR_SYNTH_ARGS) \
 		WORK_HOME=$(PNR_SYNTH_WORK) $(PNR_SYNTH_WORK)/results/asap7/$(UNIT)/base/1_2_yosys.v
 
-# Time the unit at both corners, then check the figures. A routed unit's
-# hardened blocks are checked first, because the unit's own timing sees each
-# block only through its abstract.
+# Time the unit at both corners, then check the figures. A unit laid out part
+# by part is checked part by part.
+ifneq ($(PNR_PARTS_$(UNIT)),)
+pnr-report:
+	@failed=0; \
+	for part in $(PNR_PARTS_$(UNIT)); do \
+		$(MAKE) --no-print-directory pnr-report-block UNIT=$(UNIT) PNR_BLOCK=$$part || failed=$$((failed + 1)); \
+	done; \
+	echo "pnr-report: $(words $(PNR_PARTS_$(UNIT))) parts of $(UNIT), $$failed failed"; \
+	test $$failed -eq 0
+else
 pnr-report:
 	@test -f $(PNR_RESULTS)/$(PNR_STAGE).odb || { echo "pnr-report: $(UNIT) has no $(PNR_STAGE) result"; exit 1; }
-	$(if $(PNR_STOP),,$(foreach b,$(PNR_BLOCKS_$(UNIT)),$(MAKE) --no-print-directory pnr-report-block UNIT=$(UNIT) PNR_BLOCK=$(b) &&) true)
 	@echo "pnr-report: timing $(UNIT) at each corner after $(PNR_STAGE)"
 	ulimit -v $(PNR_MEMORY_KB) && $(MAKE) --no-print-directory $(PNR_FLOW_ARGS) \
 		$(if $(filter grt,$(PNR_STOP)),ISK_REPORT_STAGE=$(PNR_STAGE)) \
@@ -122,16 +144,18 @@ pnr-report:
 	@python3 syn/isk_pnr_report.py --unit $(UNIT) --stage $(PNR_STAGE) --reports $(PNR_REPORTS) \
 		--logs $(PNR_LOGS) $(foreach l,$(PNR_BLOCK_LOGS),--block-logs $(l)) \
 		$(if $(PNR_BLOCKS_$(UNIT)),--time $(PNR_WORK)/time_blocks.txt) --time $(PNR_WORK)/time.txt
+endif
 
-# Time one hardened block of the unit at both corners, then check its figures
+# Time one block or part of the unit at both corners, then check its figures
 PNR_BLOCK_REPORTS = $(PNR_WORK)/reports/asap7/$(UNIT)_$(PNR_BLOCK)/base
+PNR_BLOCK_TIME = $(wildcard $(PNR_WORK)/time_$(PNR_BLOCK).txt)
 
 pnr-report-block:
-	@test -f $(PNR_BLOCK_RESULTS)/6_final.odb || { echo "pnr-report: block $(PNR_BLOCK) has no 6_final result"; exit 1; }
-	@echo "pnr-report: timing block $(PNR_BLOCK) of $(UNIT) at each corner"
+	@test -f $(PNR_BLOCK_RESULTS)/$(PNR_STAGE).odb || { echo "pnr-report: $(PNR_BLOCK) has no $(PNR_STAGE) result"; exit 1; }
+	@echo "pnr-report: timing $(PNR_BLOCK) of $(UNIT) at each corner after $(PNR_STAGE)"
 	ulimit -v $(PNR_MEMORY_KB) && $(MAKE) --no-print-directory $(PNR_FLOW_ARGS) \
 		DESIGN_CONFIG=$(CURDIR)/syn/pnr/$(PNR_BLOCK)/config.mk \
+		$(if $(filter grt,$(PNR_STOP)),ISK_REPORT_STAGE=$(PNR_STAGE)) \
 		RUN_SCRIPT=$(CURDIR)/syn/pnr/report.tcl RUN_LOG_NAME_STEM=isk_pnr_report run
-	@python3 syn/isk_pnr_report.py --unit $(PNR_BLOCK) --reports $(PNR_BLOCK_REPORTS) \
-		--logs $(PNR_WORK)/logs/asap7/$(UNIT)_$(PNR_BLOCK)/base
-
+	@python3 syn/isk_pnr_report.py --unit $(PNR_BLOCK) --stage $(PNR_STAGE) --reports $(PNR_BLOCK_REPORTS) \
+		--logs $(PNR_WORK)/logs/asap7/$(UNIT)_$(PNR_BLOCK)/base $(if $(PNR_BLOCK_TIME),--time $(PNR_BLOCK_TIME))

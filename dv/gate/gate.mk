@@ -17,8 +17,7 @@ GATE_RTL_isk_mmul_lane := rtl/isk_ram_sp.v rtl/isk_mmul_tree.v rtl/isk_mmul_mi.v
 GATE_SHARED_RTL := rtl/isk_ram_sp.v
 # Models of the platform macros that a unit's netlist holds
 GATE_MACROS_isk_mmul_lane := $(FAKERAM_MODELS)
-# The DMA's and the sequencer's layouts hold hardened blocks, so their tests take the flat netlists.
-GATE_WORK_isk_dma := pnr_isk_dma_flat
+# The sequencer's layout holds its jobs as hardened blocks, so its test takes the flat netlist.
 # PNR_SEQ_SLOTS tests the flat layout at that many job slots, with the RTL at the same count.
 ifeq ($(PNR_SEQ_SLOTS),)
 GATE_WORK_isk_seq := pnr_isk_seq_flat

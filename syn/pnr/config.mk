@@ -39,16 +39,16 @@ export LATCH_MAP_FILE = $(ISK_ROOT)/syn/pnr/cells_sync_reset.v
 # Time the reset from the clock tree onwards
 export POST_CTS_TCL = $(ISK_ROOT)/syn/pnr/reset_timing.tcl
 
-# Hardened block: power pins on M5 and signal routing up to M5, so that the
-# unit's grid reaches the block from M6 and routes over it
+# Hardened block or DMA part: power pins on M5 and signal routing up to M5,
+# so that the unit's grid reaches the block from M6 and routes over it
 ifneq ($(ISK_BLOCK),)
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
 endif
 
-# Skip resource sharing in the flat sequencer of the gate-level test. Its
-# SAT-based search ran for over half an hour there.
-ifeq ($(ISK_UNIT)$(ISK_FLAT),isk_seq1)
+# Skip resource sharing in the flat netlist of the gate-level test. Its
+# SAT-based search ran for over half an hour on the flat sequencer.
+ifneq ($(ISK_FLAT),)
 export SYNTH_ARGS += -noshare
 endif
 
@@ -85,26 +85,6 @@ export ISK_REPAIR_ITERATIONS ?= 300
 # Let detailed placement move a cell past a whole block. With the default
 # limit a buffer that the placement repair left over a block found no site.
 export DETAIL_PLACEMENT_ARGS = -max_displacement {150 150}
-endif
-
-# DMA: harden the long load and store engines and place them as macros,
-# unless ISK_FLAT asks for the flat netlist of the gate-level test. Their
-# RTL is left out of the DMA's synthesis, so that slang takes each block's
-# liberty cell as its black box, as in the sequencer.
-ifeq ($(ISK_UNIT)$(ISK_BLOCK)$(ISK_FLAT),isk_dma)
-export BLOCKS = isk_dma_lrd isk_dma_lwr
-export SYNTH_BLACKBOXES = isk_dma_lrd isk_dma_lwr
-export VERILOG_FILES := $(filter-out %/isk_dma_lrd.v %/isk_dma_lwr.v,$(VERILOG_FILES))
-export SYNTH_CANONICALIZE_TCL = $(ISK_ROOT)/syn/pnr/block_box.tcl
-export ISK_BOX_MODULE = isk_dma_lrd isk_dma_lwr
-ISK_BLOCK_LIBS = $(foreach b,$(BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/isk_dma_$(b)/base/$(b)_$(1).lib)
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(foreach m,$(ISK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib) \
-	$(call ISK_BLOCK_LIBS,WC)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(foreach m,$(ISK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib) \
-	$(call ISK_BLOCK_LIBS,BC)
-export CORE_UTILIZATION = 40
-export DETAIL_PLACEMENT_ARGS = -max_displacement {150 150}
-export PRE_GLOBAL_ROUTE_TCL = $(ISK_ROOT)/syn/pnr/block_grt.tcl
 endif
 
 # Sequencer layout at reduced size: flat, at ISK_SEQ_SLOTS job slots. At

@@ -53,19 +53,19 @@ if { $::env(DESIGN_NAME) == "isk_seq_job" } {
   set_input_delay -min [expr {0.02 * $clk_period}] -clock clk $data_inputs
 }
 
-# DMA long engine blocks. Their inputs come from the DMA's registers and
-# ports on the block's own clock, so the minimum is a register's
-# clock-to-output time, and each block pads its inputs for its internal tree.
-if { $::env(DESIGN_NAME) in {isk_dma_lrd isk_dma_lwr} } {
+# DMA parts. Their inputs come from the DMA's registers and ports on the
+# part's own clock, so the minimum is a register's clock-to-output time, and
+# each part pads its inputs for its internal tree.
+if { $::env(DESIGN_NAME) in {isk_dma_rd isk_dma_wr isk_dma_decode isk_dma_lrd isk_dma_lwr} } {
   set_input_delay -min [expr {0.02 * $clk_period}] -clock clk $data_inputs
 }
 
-# Unit with hardened blocks. Its inputs come from units on the same clock
-# tree, so their delays are taken from the clock at one of the unit's own
-# registers. Once the clock is propagated they then include the tree's
-# latency, as the driving units' launch does, and the minimum is a register's
-# clock-to-output time.
-if { $::env(DESIGN_NAME) in {isk_seq isk_dma} && [info exists ::env(BLOCKS)] } {
+# Sequencer with hardened blocks. Its inputs come from units on the same
+# clock tree, so their delays are taken from the clock at one of the
+# sequencer's own registers. Once the clock is propagated they then include
+# the tree's latency, as the driving units' launch does, and the minimum is a
+# register's clock-to-output time.
+if { $::env(DESIGN_NAME) == "isk_seq" && [info exists ::env(BLOCKS)] } {
   set reference_pins [all_registers -clock_pins]
   if { [llength $reference_pins] > 0 } {
     set reference_pin [lindex $reference_pins 0]
