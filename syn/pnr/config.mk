@@ -39,9 +39,9 @@ export LATCH_MAP_FILE = $(ISK_ROOT)/syn/pnr/cells_sync_reset.v
 # Time the reset from the clock tree onwards
 export POST_CTS_TCL = $(ISK_ROOT)/syn/pnr/reset_timing.tcl
 
-# Sequencer job block: power pins on M5 and signal routing up to M5, so that
-# the sequencer's grid reaches the block from M6 and routes over it
-ifeq ($(ISK_BLOCK),isk_seq_job)
+# Hardened block or DMA part: power pins on M5 and signal routing up to M5,
+# so that the unit's grid reaches the block from M6 and routes over it
+ifneq ($(ISK_BLOCK),)
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
 endif

@@ -53,6 +53,13 @@ if { $::env(DESIGN_NAME) == "isk_seq_job" } {
   set_input_delay -min [expr {0.02 * $clk_period}] -clock clk $data_inputs
 }
 
+# DMA parts. Their inputs come from the DMA's registers and ports on the
+# part's own clock, so the minimum is a register's clock-to-output time, and
+# each part pads its inputs for its internal tree.
+if { $::env(DESIGN_NAME) in {isk_dma_rd isk_dma_wr isk_dma_decode isk_dma_lrd isk_dma_lwr} } {
+  set_input_delay -min [expr {0.02 * $clk_period}] -clock clk $data_inputs
+}
+
 # Sequencer with hardened blocks. Its inputs come from units on the same
 # clock tree, so their delays are taken from the clock at one of the
 # sequencer's own registers. Once the clock is propagated they then include
