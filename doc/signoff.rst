@@ -617,13 +617,31 @@ estimated from the global route and lists each stage's time and peak memory.
 Such a run is no release result, because nothing is detail-routed.
 ``PNR_CORES`` sets the flow's threads and ``PNR_MEMORY_KB`` the virtual
 memory limit of every run, by default 21,000,000 KiB. The detailed router of
-the DMA and of the four-slot sequencer needs more than 14 GiB, so you need
-about 20 GiB free for those two layouts.
+the four-slot sequencer peaked at 18.9 GiB, so you need about 20 GiB free for
+that layout, and about 11 GiB for each of the others.
 
 Unit sizes
 ~~~~~~~~~~
 
-The DMA is laid out whole. The ring and the multiplier are past 40,000 cells,
+The DMA with its long load and store engines synthesizes to 107,046 cells,
+and its detailed routing needs more memory than a 24 GB machine has, so
+``make pnr UNIT=isk_dma`` lays it out part by part (``PNR_PARTS_isk_dma``).
+Each of its five parts is laid out alone at full size from the same config
+and SDC, as a block of the DMA would be: its pins and wires stop at M5, it
+takes the block power grid, and its minimum input delay is 2% of the
+period, a register's clock-to-output time, because the part's inputs come
+from the DMA's registers and ports on the same clock. The parts are the read
+engine (``isk_dma_rd`` with its fetch and writeback units), the write engine
+(``isk_dma_wr``), the micro-op decoder (``isk_dma_decode``) and the long
+load and store engines (``isk_dma_lrd``, ``isk_dma_lwr``). The wiring of
+``isk_dma`` itself, which merges the engines' requests onto the shared
+ports, is timed with the rest of the DMA only in ``make synth``.
+``make pnr-report`` checks each part, and ``make pnr-report-block
+UNIT=isk_dma PNR_BLOCK=<part>`` checks one. The parts' layouts go to
+``build/pnr_isk_dma``, where ``make pnr-synth UNIT=isk_dma`` also writes
+the DMA's whole netlist for the gate-level test.
+
+The ring and the multiplier are past 40,000 cells,
 so ``make pnr`` lays them out at reduced sizes set in ``syn/pnr/config.mk``,
 and ``make pnr-synth`` still synthesizes the full ring and the full lane
 (``UNIT=isk_mmul_lane``) for the gate-level test. The reduced layouts go to
@@ -683,47 +701,69 @@ simulation although its logic is correct. In the ring this left six flops of
 Routed units
 ~~~~~~~~~~~~
 
-The layouts of the DMA and the reduced lane ran on ``rtl/`` tree e3a6b531,
-and that of the reduced ring on tree fc9ba55c. The ring's RTL files are the
-same in both trees, so its layout holds for this release. Each layout ran through detailed routing and the final report, and
-``make pnr-report`` timed each with extracted parasitics at both corners.
-Every net is routed, the router reports no DRC violation, and no setup or
-hold slack is negative.
+The DMA's parts and the reduced ring were laid out on ``rtl/`` tree
+301590f2, and the reduced lane on tree e3a6b531. Each layout ran through
+detailed routing and the final report, and ``make pnr-report`` timed each
+with extracted parasitics at both corners. Every net is routed, the router
+reports no DRC violation, and no setup or hold slack is negative.
 
-============  ======  ===========  ==========  =====  ========
-Unit          Corner  Setup slack  Hold slack  TNS    Power
-============  ======  ===========  ==========  =====  ========
-``isk_dma``   WC      +248.1 ps    +54.1 ps    0 ps   11.83 mW
-``isk_dma``   BC      +759.4 ps    +29.2 ps    0 ps   18.88 mW
-``isk_ring``  WC      +655.4 ps    +66.5 ps    0 ps   8.13 mW
-``isk_ring``  BC      +1,294.9 ps  +51.5 ps    0 ps   13.00 mW
-``isk_mmul``  WC      +320.0 ps    +57.1 ps    0 ps   10.35 mW
-``isk_mmul``  BC      +1,069.2 ps  +25.6 ps    0 ps   16.59 mW
-============  ======  ===========  ==========  =====  ========
+==================  ======  ===========  ==========  =====  ========
+Unit or part        Corner  Setup slack  Hold slack  TNS    Power
+==================  ======  ===========  ==========  =====  ========
+``isk_dma_rd``      WC      +573.6 ps    +70.3 ps    0 ps   6.22 mW
+``isk_dma_rd``      BC      +987.4 ps    +31.5 ps    0 ps   9.88 mW
+``isk_dma_wr``      WC      +588.6 ps    +45.4 ps    0 ps   5.20 mW
+``isk_dma_wr``      BC      +1,200.2 ps  +26.3 ps    0 ps   8.28 mW
+``isk_dma_decode``  WC      +1,289.0 ps  +6.9 ps     0 ps   1.03 mW
+``isk_dma_decode``  BC      +1,548.6 ps  +22.6 ps    0 ps   1.66 mW
+``isk_dma_lrd``     WC      +726.0 ps    +93.5 ps    0 ps   8.14 mW
+``isk_dma_lrd``     BC      +1,285.1 ps  +43.9 ps    0 ps   12.93 mW
+``isk_dma_lwr``     WC      +679.5 ps    +86.5 ps    0 ps   6.58 mW
+``isk_dma_lwr``     BC      +1,029.2 ps  +42.1 ps    0 ps   10.43 mW
+``isk_ring``        WC      +544.8 ps    +69.9 ps    0 ps   7.98 mW
+``isk_ring``        BC      +1,257.8 ps  +51.3 ps    0 ps   12.76 mW
+``isk_mmul``        WC      +320.0 ps    +57.1 ps    0 ps   10.35 mW
+``isk_mmul``        BC      +1,069.2 ps  +25.6 ps    0 ps   16.59 mW
+==================  ======  ===========  ==========  =====  ========
 
-============  =======  ==========  =========  ==========  ===========  ======  ==========  ========
-Unit          Cells    Fill, taps  Cell area  Core area   Utilization  Nets    Run time    Memory
-============  =======  ==========  =========  ==========  ===========  ======  ==========  ========
-``isk_dma``   49,340   63,021      6,899 um2  13,323 um2  51.8%        50,353  89 min      14.5 GiB
-``isk_ring``  35,448   47,101      5,123 um2  9,739 um2   52.6%        36,180  61 min      11.0 GiB
-``isk_mmul``  29,411   40,580      4,419 um2  8,602 um2   51.4%        29,340  41 min      9.0 GiB
-============  =======  ==========  =========  ==========  ===========  ======  ==========  ========
+==================  =======  ==========  =========  ==========  ===========  ======  ==========  ========
+Unit or part        Cells    Fill, taps  Cell area  Core area   Utilization  Nets    Run time    Memory
+==================  =======  ==========  =========  ==========  ===========  ======  ==========  ========
+``isk_dma_rd``      34,596   41,699      4,771 um2  8,910 um2   53.5%        34,744  53 min      10.1 GiB
+``isk_dma_wr``      18,360   19,783      2,371 um2  4,143 um2   57.2%        18,816  30 min      5.7 GiB
+``isk_dma_decode``  3,786    3,908       472 um2    747 um2     63.2%        4,520   7 min       1.7 GiB
+``isk_dma_lrd``     29,192   38,637      4,274 um2  7,953 um2   53.7%        29,172  61 min      8.8 GiB
+``isk_dma_lwr``     28,960   37,078      4,344 um2  7,905 um2   54.9%        29,047  65 min      9.1 GiB
+``isk_ring``        35,464   46,982      5,092 um2  9,686 um2   52.6%        36,220  57 min      10.4 GiB
+``isk_mmul``        29,411   40,580      4,419 um2  8,602 um2   51.4%        29,340  41 min      9.0 GiB
+==================  =======  ==========  =========  ==========  ===========  ======  ==========  ========
 
 Nets are signal nets. Detailed routing took most of each run and all of its
-peak memory (53 minutes for the DMA and 32 for the ring with
-``PNR_CORES=4``, and 29 for the lane with ``PNR_CORES=3``).
+peak memory. The DMA's parts and the ring ran with ``PNR_CORES=3`` (the
+decoder with 2), the read and write engines side by side, and the lane with
+``PNR_CORES=3``. The long load and store engines ran side by side with the
+ring, and their routers were held stopped for 29 and 21 minutes while the
+ring's router ran, which their run times above leave out. The five parts of
+the DMA hold 114,894 cells as laid out, with the buffers that placement, the
+clock tree and timing repair add, and the DMA synthesized whole holds
+107,046.
 
-On ``rtl/`` tree 301590f2, whose DMA has the long load and store engines,
-one write count for the master and a registered ``m_axi_bready``, ``make pnr
-UNIT=isk_dma PNR_CORES=4`` synthesized the DMA to 107,046 cells (14,866 um2)
-and reached global routing with no overflow, 108,682 signal nets and 52%
-utilization. The flow's global route report, with estimated parasitics,
-gives +388.5 ps of worst setup slack, no total negative slack and +13.9 ps
-of worst hold slack. Detailed routing stopped with ``out of memory`` after
-15 minutes, at 20% of the design with no violation open, when the router
-reached the 21,000,000 KiB of virtual memory that ``PNR_MEMORY_KB`` allows
-(20.7 GB resident). So the DMA has no routed result on this tree, and the
-ring was not laid out on it.
+On ``rtl/`` tree 301590f2 the DMA was first laid out whole and then as its
+top level over its long engines hardened as blocks. Whole, ``make pnr
+UNIT=isk_dma PNR_CORES=4`` synthesized it to 107,046 cells (14,866 um2) and
+reached global routing with no overflow, +388.5 ps of worst setup slack and
++13.9 ps of worst hold slack with estimated parasitics. Its detailed routing
+stopped with ``out of memory`` at 20% of the design, when the router
+reached the 21,000,000 KiB that ``PNR_MEMORY_KB`` allows (20.7 GB
+resident). With the two long engines hardened, the top level held 54,442
+cells and the two blocks on a die of 251 by 251 um, which the blocks' area
+set at 40% utilization. Over the blocks only M6 and M7 were free, and
+global routing stopped on 57 overflowing edges until it was given every
+track of those two layers. It then ended with no overflow, at +71.6 ps of
+setup and +10.3 ps of hold slack, and detailed routing ran out of memory at
+20.6 GB, 40% through its first pass. In the runs above the router's peak
+memory grows with the core area, from 1.7 GiB at 747 um2 to 10.4 GiB at
+9,686 um2, so the DMA is laid out part by part.
 
 The lane's RTL has changed since tree e3a6b531, because long mode added its
 hooks to the lane's issue, step and completion logic, so the lane's layout
@@ -846,10 +886,10 @@ values and flags against its own Montgomery model (``doc/test_plan.rst``).
 The rows of ``isk_dma``, ``isk_ring`` and the flat ``isk_seq`` ran on
 ``rtl/`` tree 301590f2, with the testbenches driving the long-mode ports.
 The four-slot ``isk_seq`` row ran on tree 8e372444 and the lane's rows on
-tree e3a6b531 unless the text below names another. The DMA is laid out with
-its long engines as hardened blocks, so its test takes the flat netlist of
-``make pnr-synth UNIT=isk_dma``, which holds the long load and store engines
-and their staging RAMs in flops at 16 rows. The DMA's testbench
+tree e3a6b531 unless the text below names another. The DMA is laid out
+part by part, so its test takes the whole DMA's netlist of ``make pnr-synth
+UNIT=isk_dma``, which holds the long load and store engines and their
+staging RAMs in flops at 16 rows. The DMA's testbench
 (``doc/test_plan.rst``) runs a long load, three long stores beside element
 stores and write responses late enough that the four outstanding writes are
 reached. A routed netlist is the final netlist of ``make pnr``, and a

@@ -126,7 +126,7 @@ says which run covers each command, status and error path. Set `BUILD` to use an
 | `make formal-seq` | the sequencer's issue order and bounded grant by induction, with free job contexts | about 12 minutes, a minute or so per proof task; one cover task fails | no |
 | `make eqy-split` | eqy proofs that `isk_seq_job`, `isk_mmul_lctx` and `isk_mmul_lane` equal their RTL before they were split into sub-units, at the product's parameters in both builds and for the lane also at the layout's reduced size | about 12 minutes at `JOBS=3` beside other jobs | no |
 | `make syn-lane`, `make synth` | one multiplier lane, and each whole build, synthesized and timed on ASAP7 | about 45 minutes, and about an hour per build | no |
-| `make pnr UNIT=<unit>`, `make pnr-report` | the layout of `isk_dma`, `isk_ring`, `isk_seq` or `isk_mmul`, and its report; `PNR_SEQ_SLOTS=4` lays the sequencer out flat at four job slots | 1 to 2.5 hours per unit | no |
+| `make pnr UNIT=<unit>`, `make pnr-report` | the layout of `isk_dma` (part by part), `isk_ring`, `isk_seq` or `isk_mmul`, and its report; `PNR_SEQ_SLOTS=4` lays the sequencer out flat at four job slots | 1 to 2.5 hours per unit | no |
 | `make test-gate`, `make test-gate-top` | the gate-level reset test of each unit's netlist in Icarus, and one top-level run with a unit's netlist in place of its RTL; `PNR_SEQ_SLOTS=4` tests the sequencer's four-slot netlist and `PNR_LANE_REDUCED=1` the lane of the multiplier's layout | 10 to 20 minutes per unit | no |
 
 Each run-list target stops with an error when its list is empty.
@@ -202,9 +202,8 @@ them on the new tree.
 | Build V worst setup slack, slow corner, 450 MHz, as synthesized / after floorplan | +316 ps / +316 ps, total negative slack 0 ps | 0 ps or more | `make synth` with `SYNTH_TIMING_STAGE=1_synth`, and `make synth` | a446b66a |
 | Build F worst setup slack, same | +318 ps / +318 ps, total negative slack 0 ps | 0 ps or more | `make synth` with `SYNTH_TIMING_STAGE=1_synth`, and `make synth` | a446b66a |
 | Build V / F size as synthesized | 2,904,746 / 2,981,447 cells, 444,588 / 457,648 um2 | none | `make synth` | a446b66a |
-| `isk_dma` routed whole, setup / hold slack at WC | +248.1 ps / +54.1 ps, no DRC violation | 0 ps or more, no violation | `make pnr` | e3a6b531 |
-| `isk_dma` with the long engines, after global routing: setup slack / TNS / hold slack | +388.5 ps / 0 ps / +13.9 ps with estimated parasitics, no overflow (107,046 cells); detailed routing stopped at the 21,000,000 KiB memory limit, 20% done with no violation open | 0 ps or more, routed with no violation | `make pnr UNIT=isk_dma PNR_CORES=4` | 301590f2 |
-| `isk_ring` routed at 4 rings of 8 slots, same | +655.4 ps / +66.5 ps, no DRC violation | 0 ps or more, no violation | `make pnr` | fc9ba55c |
+| `isk_dma` routed part by part, setup / hold slack at WC: read engine / write engine / decoder / long load / long store | +573.6 ps / +588.6 ps / +1,289.0 ps / +726.0 ps / +679.5 ps; +70.3 ps / +45.4 ps / +6.9 ps / +93.5 ps / +86.5 ps; no DRC violation in any | 0 ps or more, no violation | `make pnr UNIT=isk_dma` | 301590f2 |
+| `isk_ring` routed at 4 rings of 8 slots, setup / hold slack at WC | +544.8 ps / +69.9 ps, no DRC violation | 0 ps or more, no violation | `make pnr UNIT=isk_ring` | 301590f2 |
 | `isk_mmul` routed as one 16-bit lane, same | +320.0 ps / +57.1 ps, no DRC violation | 0 ps or more, no violation | `make pnr` | e3a6b531 |
 | `isk_mmul` as one 8-bit lane with long mode (48,680 cells, two 256 x 32 macros), setup slack at WC / hold slack after global routing | +236.2 ps / +22.4 ps with estimated parasitics, no overflow; detailed routing killed twice by the out-of-memory killer, so no DRC count and no routed result | 0 ps or more, routed with no violation | `make pnr UNIT=isk_mmul PNR_CORES=3` | c3f46f03 |
 | `isk_seq` routed flat at 4 job slots, setup / hold slack at WC | +417.5 ps / +71.6 ps, no DRC violation | 0 ps or more, no violation | `make pnr UNIT=isk_seq PNR_SEQ_SLOTS=4` | e3a6b531 |
@@ -267,7 +266,7 @@ None of these is a hang, and the only status that differs from the specification
 | At the reduced lane's 8-bit words, long mode runs only in the gate-level test's four long jobs (12 long products), because the lane test of `make test-mmul` drives no long micro-op, and that testbench writes a long job's bit length into a field that an 8-bit word cannot hold, which the lane does not read. | verification gap | `make test-mmul-long` runs long mode at the lane's full size |
 | The models of the RAM macros in `dv/macros` hold their output while the macro is disabled, where the platform gives no behaviour. Only the key store was run with a model that drives unknowns while disabled (`make test-key-macros` passes with it). | verification gap | the RTL's own RAM model also holds its output |
 | When a job's failing read beat and failing write response are taken at the same edge, the engine's error record names the write, as `doc/interface.rst` says, but the register model would name the read. The tests do not make such a tie, because a job writes its result after its operand reads have returned. | verification gap | the model checks the error record of every failing job in `bus_error.1` and `errlog_kinds.1` |
-| `isk_dma` and `isk_ring` have no routed layout on tree 301590f2, where register commands act in the write's own cycle, `FETCH` counts at the grant, the AXI master keeps one write count and `m_axi_bready` comes from registers. The DMA, which now has its long engines, reached global routing and its detailed routing outgrew the 21,000,000 KiB limit (`PNR_MEMORY_KB`) at 20.7 GB. The ring was not run. The routed figures above for both belong to earlier trees. | unmeasured check | the DMA's router needs more than 21 GB with `PNR_CORES=4`; both builds meet timing after floorplan on this tree (`make synth`) |
+| The DMA is routed only part by part. Whole (107,046 cells), and as its top level over its two long engines hardened as blocks, its detailed routing ran out of memory at about 20.6 GB, so the wiring of `isk_dma` that joins its five parts is timed only in the whole builds. | limit of the method | the specification allows unit by unit past 40,000 cells; `make synth` gives `u_dma` +587 ps in build F on tree 301590f2 |
 | The coalescing model leaves unchecked an s_axil read at the edge after a write that was held behind a write response. | verification gap | reads at the edge after every other write are checked against the value before it (`coal_read_edges`) |
 | An AUX unit takes at most one micro-op every three cycles. | performance limit | `make perf` shows no loss from it |
 | The modulus table (32 x 576 bits) and the ALU result queue (10 x 576 bits) are flop banks. | area | `make synth` allows inferred arrays up to the size of the microcode ROM |
