@@ -126,7 +126,7 @@ says which run covers each command, status and error path. Set `BUILD` to use an
 | `make formal-seq` | the sequencer's issue order and bounded grant by induction, with free job contexts | about 12 minutes, a minute or so per proof task; one cover task fails | no |
 | `make eqy-split` | eqy proofs that `isk_seq_job`, `isk_mmul_lctx` and `isk_mmul_lane` equal their RTL before they were split into sub-units, at the product's parameters in both builds and for the lane also at the layout's reduced size | about 12 minutes at `JOBS=3` beside other jobs | no |
 | `make syn-lane`, `make synth` | one multiplier lane, and each whole build, synthesized and timed on ASAP7 | about 45 minutes, and about an hour per build | no |
-| `make pnr UNIT=<unit>`, `make pnr-report` | the layout of `isk_dma` (part by part), `isk_ring`, `isk_seq` or `isk_mmul`, and its report; `PNR_SEQ_SLOTS=4` lays the sequencer out flat at four job slots | 1 to 2.5 hours per unit | no |
+| `make pnr UNIT=<unit>`, `make pnr-report` | the layout of `isk_dma` (part by part), `isk_ring`, `isk_seq` or `isk_mmul`, and its report; `PNR_SEQ_SLOTS=4` lays the sequencer out flat at four job slots | 1 to 2.5 hours per unit, and about 3.5 hours for the DMA's five parts in turn at `PNR_CORES=3` | no |
 | `make test-gate`, `make test-gate-top` | the gate-level reset test of each unit's netlist in Icarus, and one top-level run with a unit's netlist in place of its RTL; `PNR_SEQ_SLOTS=4` tests the sequencer's four-slot netlist and `PNR_LANE_REDUCED=1` the lane of the multiplier's layout | 10 to 20 minutes per unit | no |
 
 Each run-list target stops with an error when its list is empty.
@@ -175,7 +175,7 @@ them on the new tree.
 | One lane fed continuously, 256 / 521 bits | 100.0% / 100.0% | none | `make test-mmul` | e3a6b531 |
 | SIGN / ECDH / KEYGEN on P-256, one job in flight | 226,650 / 227,636 / 202,310 cycles, identical over 4 / 5 / 4 jobs | identical counts | `make ct-short` | a446b66a |
 | SIGN, ECDH, KEYGEN: directed set and random keys per operation | every pair's directed set (19 to 24 cases); random keys per operation 600 on secp256k1, 600 on brainpoolP256r1 and on P-256 400 for SIGN, 400 for ECDH and 800 for KEYGEN, 10 on P-384 and brainpoolP384r1, none on P-521 and brainpoolP512r1; identical cycles and micro-op hash within each pair | 1,000 keys per curve, identical counts | `make ct`, `make ct-directed` | e3a6b531 |
-| Test command on 8 cores | 1,745 s on a clean clone with `TOP_SERIAL_BUILD=1` and `make synth-f` beside it; every check passes (mutants 29 killed and 1 proved equivalent of the 30 per-change rows), `test-top` 1,546 s and `test-top-f` 455 s in the shared pool | at most 30 minutes | `.ci/run` | 301590f2 |
+| Test command on 8 cores | 1,339 s on a clean clone with nothing beside it, peaking at 3.4 GB in one process; 1,745 s with `TOP_SERIAL_BUILD=1` and `make synth-f` beside it; every check passes (mutants 29 killed and 1 proved equivalent of the 30 per-change rows), `test-top` 1,546 s and `test-top-f` 455 s in the shared pool | at most 30 minutes | `.ci/run` | 301590f2 |
 | Test command on 6 cores (`taskset -c 2-7`, so `nproc` gives 6), final tree | 2,134 s on a clean clone with the two-core run beside it; every check passes (mutants 29 killed and 1 proved equivalent of the 30 per-change rows) | none for 6 cores | `.ci/run` | c4dab0f6 |
 | Test command on 6 cores (`taskset -c 2-7`, so `nproc` gives 6) | 2,065 s on a clean clone with the two-core run and `make perf-widths` beside it; every check passed but `key_errors.1`, which the define of the next tree fixes (mutants 29 killed and 1 proved equivalent of the 30 per-change rows) | none for 6 cores | `.ci/run` | e36ebc3d |
 | Test command on 2 cores (`taskset -c 0,1`) | 5,211 s (87 minutes) on a clean clone, with `make pnr UNIT=isk_dma` on four of the other cores; every check passes (mutants 29 killed and 1 proved equivalent of the 30 per-change rows), `test-top` 3,091 s and `test-top-f` 1,039 s in the shared pool. Its peak memory was not measured. The first attempt, on tree e36ebc3d, took 5,876 s | at most 90 minutes | `.ci/run` | 301590f2 |
