@@ -209,7 +209,7 @@ them on the new tree.
 | `isk_seq` routed flat at 4 job slots, setup / hold slack at WC | +417.5 ps / +71.6 ps, no DRC violation | 0 ps or more, no violation | `make pnr UNIT=isk_seq PNR_SEQ_SLOTS=4` | e3a6b531 |
 | `isk_seq` at 16 slots, hardened job blocks: block routed / top level after the clock-tree stage, setup slack at WC | +30.9 ps / -58.0 ps, no hold violation; the top level's global routing fails on congestion | 0 ps or more, routed | `make pnr UNIT=isk_seq` | 9ffe350b |
 | Netlists from X through reset | `isk_dma`, `isk_ring` and the flat `isk_seq` synthesized: all pass, 1,717, 1,363 and 4,528 reset register bits known; the lane at full size synthesized, the reduced lane and `isk_seq` at four slots routed: all passed on e3a6b531 | all pass | `make test-gate` | 301590f2, e3a6b531 |
-| `verify.1.0` with a unit's netlist in the top level | `isk_dma` and `isk_ring` pass with the 35 jobs and the cycles of the RTL run; the flat `isk_seq` passed on e3a6b531 | all pass | `make test-gate-top` | 301590f2, e3a6b531 |
+| `verify.1.0` with a unit's netlist in the top level | `isk_dma`, `isk_ring` and the flat `isk_seq` pass with the 35 jobs and the cycles of the RTL run | all pass | `make test-gate-top` | 301590f2 |
 | Flat sequencer netlist against its RTL, 4,000 cycles of traffic with MODEXPs | 493,235 known output bits match, 4,528 reset bits known; 2,977 MUL micro-ops (1,536 long), 1,796 ALU and 1,794 AUX taken; 40 of 46 MODEXPs done | all match | `make test-gate-isk_seq` | 301590f2 |
 | Routed four-slot sequencer against its RTL, 16,000 cycles of traffic | 981,746 known output bits match, 875 reset bits known; 4,136 MUL, 5,462 ALU and 3,625 AUX micro-ops taken | all match | `make test-gate-isk_seq PNR_SEQ_SLOTS=4` | e3a6b531 |
 | Ring netlist against its RTL with long-mode traffic | 411,124 known output bits over 500 cycles with two long rings and the long-slot limit reached, 1,363 reset bits known; all match | all match | `make test-gate-isk_ring` | 301590f2 |
@@ -246,7 +246,7 @@ None of these is a hang, and the only status that differs from the specification
 | The micro-op hash of `make ct-rsa` records an LMUL whose source is a table entry with a marker instead of the entry, because the entry comes from the secret exponent's digit. | verification gap | the cycle counts cover the timing; `make test-ucode` checks the table index against the microcode |
 | `make elab` never compiles the RAM wrapper's ASAP7 branch (`ISK_ASAP7_MACROS`), and `make lint` elaborates it only in the units of the gate-level lists (`lint-gate-lists`), so the RAM shapes of `isk_opm`, `isk_ctx_store`, `isk_key` and `isk_scal_store` are compiled only by synthesis and, for the key RAM, `make test-key-macros`. | verification gap | `make synth` elaborates it for both builds |
 | The joined floorplans of `make synth` peak at 13.7 GB (V) and 14.1 GB (F) resident on tree 301590f2, and each flow run may take 19,000,000 KiB of virtual memory (`SYNTH_MEMORY_KB`), so `make synth` needs a machine with about 20 GB free. | tool limit | set `SYNTH_MEMORY_KB` to what the machine has |
-| `make test-gate-top` with the flat `isk_seq` last ran on tree e3a6b531, and `make test-gate` on the lanes and the four-slot sequencer on earlier trees. The long-mode run of `make test-gate-isk_mmul_lane` on the full lane did not finish (its RTL half reached cycle 2,651 of 4,000 with its 52 long micro-ops matching the testbench's model), so only the reduced lane's netlist has a gate-level result with long mode. In that netlist `a3_long_reg` and `a4_long_reg` of `isk_mmul_array` leave no flop or wire of their name, so the reset check does not cover them. The reset check places each flop in its RTL module. It finds no flop of their own name for 12 reset registers of the DMA (among them `aw_sent_reg` of `isk_dma_lwr`), `cpl_turn_reg` and `start_turn_reg` of the ring, and four of the sequencer, so it does not check those by name. Synthesis merged at least one of them with another reset flop (`run_reg` of `isk_dma_decode` with `rready_reg` of `isk_dma_rd`). The staging clear that `zeroize` starts is not in the DMA's build V netlist, so the DMA's gate-level test does not reach it. | unmeasured check | each outside the test command; the ring and sequencer gate runs pass with long-mode traffic |
+| `make test-gate` last ran on the lanes and the four-slot sequencer on earlier trees. The long-mode run of `make test-gate-isk_mmul_lane` on the full lane did not finish (its RTL half reached cycle 2,651 of 4,000 with its 52 long micro-ops matching the testbench's model), so only the reduced lane's netlist has a gate-level result with long mode. In that netlist `a3_long_reg` and `a4_long_reg` of `isk_mmul_array` leave no flop or wire of their name, so the reset check does not cover them. The reset check places each flop in its RTL module. It finds no flop of their own name for 12 reset registers of the DMA (among them `aw_sent_reg` of `isk_dma_lwr`), `cpl_turn_reg` and `start_turn_reg` of the ring, and four of the sequencer, so it does not check those by name. Synthesis merged at least one of them with another reset flop (`run_reg` of `isk_dma_decode` with `rready_reg` of `isk_dma_rd`). The staging clear that `zeroize` starts is not in the DMA's build V netlist, so the DMA's gate-level test does not reach it. | unmeasured check | each outside the test command; the ring and sequencer gate runs pass with long-mode traffic |
 | `make pnr UNIT=isk_seq` at the full 16 slots has no routed result. The hardened job block routes and meets, but the top level's global routing fails on congestion, mostly on M6 and M7 above the blocks. The sequencer is routed flat at four slots (`PNR_SEQ_SLOTS=4`), which the specification allows past 40,000 cells. | missed target | best -58.0 ps setup at WC after the clock-tree stage at 16 slots; +417.5 ps routed at 4 slots (`doc/signoff.rst`) |
 | `make ct` on release 1.0's tree has run these numbers of the 1,000 random keys per operation: 600 on secp256k1, 600 on brainpoolP256r1 and on P-256 400 for SIGN, 400 for ECDH and 800 for KEYGEN, 10 on P-384 and brainpoolP384r1 and none on P-521 and brainpoolP512r1, so `make ct-report` fails. Every pair's directed set passes, and within each pair every job took the same cycles and micro-op hash. The shards ran at nice 19 on the cores that other work left idle. | missed target | 3,800 keys are missing on the 256-bit curves, about 7 core-hours at 28,600 cycles per CPU second, and about 136 core-hours more for 1,000 keys on the wider curves (`doc/signoff.rst`) |
 | The ring and the lane are routed only at reduced sizes. | limit of the method | the specification allows reduced sizes past 40,000 cells |
